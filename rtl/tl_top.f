@@ -1,0 +1,15 @@
+-f rtl/common.f
+rtl/tl_pkg.sv
+rtl/tl_ingress.sv
+rtl/tl_req_queue.sv
+rtl/tl_sched.sv
+rtl/tl_watchdog.sv
+rtl/tl_cc.sv
+rtl/tl_tracker.sv
+rtl/tl_flit_pack.sv
+rtl/tl_flit_unpack.sv
+rtl/tl_retry.sv
+rtl/tl_link_ctrl.sv
+rtl/tl_target.sv
+rtl/tl_csr.sv
+rtl/tl_top.sv
