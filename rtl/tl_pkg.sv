@@ -79,6 +79,10 @@ package tl_pkg;
   localparam int unsigned StreamBufLines = StreamBufBytes / LineBytes;
   localparam int unsigned RspHdrEntries = 256;
 
+  // Fixed latencies between units
+  localparam int unsigned PopLatency = 2;
+  localparam int unsigned WdataRdLatency = 2;
+
   // Target storage
   localparam int unsigned TgtHdrEntries = 256;
   localparam int unsigned TgtDataLines = 256;
