@@ -1,0 +1,24 @@
+// Simulation model of the PDK macro fakeram7_128x64
+
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] storage_q[128];
+
+  // A write cycle leaves rd_out unchanged
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      storage_q[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= storage_q[addr_in];
+    end
+  end
+
+endmodule
