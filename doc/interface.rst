@@ -1,0 +1,339 @@
+Tartu-LSL interface specification
+=================================
+
+Tartu-LSL is one endpoint of a load-store link. Local compute engines send AXI
+reads, writes and atomics into four AXI4 slave ports, and the block carries them
+over the link to its peer, which performs them on its own memory through its
+AXI5 master. This document gives everything that can be seen at the ports and
+registers of one instance, so that a testbench can be written from it. The
+inner workings are in the Tartu-LSL Specification. The registers are listed in
+the Tartu-LSL Register Map.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i``, designed for 450 MHz, and one active-low
+asynchronous reset, ``rst_ni``. Every output is driven to its idle value while
+``rst_ni`` is low: every ``valid`` and ``ready`` output is low, ``irq_o`` is low
+and ``pcs_retrain_o`` is low. No port accepts a transfer while the block is in
+reset, and the first transfer can be accepted in the first cycle after
+``rst_ni`` rises.
+
+A reset of one endpoint alone loses everything that endpoint held: requests in
+its queues, outstanding requests and their responses, and the link state. The
+peer sees the reset as a link down (see `Link down`_) and completes its own
+outstanding requests with SLVERR. Requests that the reset endpoint had accepted
+on its AXI4 ports get no response after the reset, because the AXI4 masters
+that issued them share the reset.
+
+Ports
+-----
+
+All AXI4 slave signals are packed per port, so ``s_axi_awaddr_i[p]`` is the
+write address of port ``p``. ``AxiIdWidth`` is a parameter of ``tl_top`` with
+a default of 4.
+
+.. list-table:: AXI4 slave ports (four)
+   :header-rows: 1
+
+   * - Signal
+     - Width per port
+     - Direction
+     - Notes
+   * - ``s_axi_aw{valid,ready}``
+     - 1
+     - in, out
+     -
+   * - ``s_axi_awid_i``, ``s_axi_arid_i``
+     - AxiIdWidth
+     - in
+     -
+   * - ``s_axi_awaddr_i``, ``s_axi_araddr_i``
+     - 48
+     - in
+     - byte address
+   * - ``s_axi_awlen_i``, ``s_axi_arlen_i``
+     - 8
+     - in
+     - beats minus one
+   * - ``s_axi_awsize_i``, ``s_axi_arsize_i``
+     - 3
+     - in
+     - 1 to 64 bytes per beat
+   * - ``s_axi_awburst_i``, ``s_axi_arburst_i``
+     - 2
+     - in
+     - FIXED, INCR, WRAP
+   * - ``s_axi_awprot_i``, ``s_axi_arprot_i``
+     - 3
+     - in
+     - carried to the peer's memory
+   * - ``s_axi_awqos_i``, ``s_axi_arqos_i``
+     - 4
+     - in
+     - selects the traffic class
+   * - ``s_axi_awatop_i``
+     - 6
+     - in
+     - AXI5 atomic operation, zero for a plain write
+   * - ``s_axi_w{valid,ready,data,strb,last}``
+     - 1, 1, 512, 64, 1
+     -
+     -
+   * - ``s_axi_b{valid,ready,id,resp}``
+     - 1, 1, AxiIdWidth, 2
+     -
+     -
+   * - ``s_axi_ar{valid,ready}``
+     - 1
+     - in, out
+     -
+   * - ``s_axi_r{valid,ready,id,data,resp,last}``
+     - 1, 1, AxiIdWidth, 512, 2, 1
+     -
+     -
+
+The ports carry no lock, cache, region or user signals. A master that drives
+AxLOCK must expect that an exclusive access is performed as a normal one and
+answered with OKAY, which AXI reads as a failed exclusive.
+
+.. list-table:: AXI5 memory master
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Notes
+   * - ``m_axi_aw{valid,ready,id,addr,len,size,burst,prot,atop}``
+     - 1, 1, 7, 48, 8, 3, 2, 3, 6
+     - IDs 0 to 63 are reads and atomics, 64 to 79 are writes
+   * - ``m_axi_w{valid,ready,data,strb,last}``
+     - 1, 1, 512, 64, 1
+     - W follows AW order
+   * - ``m_axi_b{valid,ready,id,resp}``
+     - 1, 1, 7, 2
+     -
+   * - ``m_axi_ar{valid,ready,id,addr,len,size,burst,prot}``
+     - 1, 1, 7, 48, 8, 3, 2, 3
+     -
+   * - ``m_axi_r{valid,ready,id,data,resp,last}``
+     - 1, 1, 7, 512, 2, 1
+     -
+
+The master keeps at most 64 transactions outstanding. It declares the AXI5
+property Read_Interleaving_Disabled, so the memory must return the beats of one
+read burst without beats of another read between them. Responses of different
+IDs may return in any order.
+
+.. list-table:: PCS and sideband
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Notes
+   * - ``pcs_tx_{valid,ready,data,sof}``
+     - 1, 1, 512, 1
+     - out, in, out, out
+     - one flit is four beats, ``sof`` on the first
+   * - ``pcs_rx_{valid,data,sof}``
+     - 1, 512, 1
+     - in
+     - no ready, the PCS cannot be stalled
+   * - ``pcs_link_up_i``
+     - 1
+     - in
+     - the lanes are trained
+   * - ``pcs_width_i``
+     - 2
+     - in
+     - current width: 0 is x1, 1 is x2, 2 is x4
+   * - ``pcs_width_req_o``
+     - 2
+     - out
+     - width the PCS should apply at a flit boundary
+   * - ``pcs_retrain_o``
+     - 1
+     - out
+     - asks the PCS to retrain the lanes
+
+.. list-table:: APB4 register port and interrupt
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Notes
+   * - ``apb_p{sel,enable,write}_i``
+     - 1
+     -
+   * - ``apb_paddr_i``
+     - 12
+     - byte address, registers are 32-bit aligned
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - 32
+     -
+   * - ``apb_pstrb_i``
+     - 4
+     - honored on every writable register
+   * - ``apb_pprot_i``
+     - 3
+     - ignored
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - 1
+     - PSLVERR for an unmapped address or a write to a read-only register
+   * - ``irq_o``
+     - 1
+     - level, high while any enabled interrupt status bit is set
+
+Requests at the AXI4 ports
+--------------------------
+
+Every accepted AXI request gets exactly one response: one B for a write burst,
+the full R burst with RLAST on its last beat for a read, and both B and R for
+an atomic that returns data. Responses of one port and ID come back in request
+order, separately for reads and writes, as AXI requires. Responses of
+different IDs, or of different ports, may come back in any order.
+
+Each burst is cut into pieces of at most 256 bytes that never cross a 256-byte
+boundary. Every piece is performed by the peer as one AXI5 transaction, so a
+burst is not atomic as a whole. A B response carries the worst response code of
+the burst's pieces (DECERR over SLVERR over OKAY). The R beats of a piece that
+failed carry that piece's code, and the other beats of the same burst keep
+their own.
+
+Traffic class and destination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The class of a request is the class map entry selected by its AxQOS. A request
+whose port, ID and direction still have an older request queued or
+outstanding joins the class of that older request instead, so a QoS change on
+a busy ID takes effect once the ID drains. The destination node is the 10-bit
+address field starting at the node field position register.
+
+Local errors
+~~~~~~~~~~~~
+
+Some requests are answered by the ingress without reaching the link.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Response
+   * - FIXED burst longer than one beat
+     - SLVERR
+   * - INCR burst that crosses a 4 KiB boundary
+     - SLVERR
+   * - address outside the aperture, ``(addr & mask) != base``
+     - DECERR
+   * - atomic with AWLEN other than 0, an unsupported AWATOP, a size the
+       operation does not allow, or an address not aligned to the operand
+     - SLVERR
+
+The W data of a refused write is taken and dropped, and a refused read gets its
+full burst of beats with the error code and zero data. A local error keeps its
+place in the per-ID order: it is answered only after every older request of
+its port, ID and direction has been answered, and younger requests of that
+port, ID and direction are held until the error response has been delivered.
+
+Atomics
+~~~~~~~
+
+AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare are supported with every
+AXI5 operation and both endiannesses, as single-beat transactions. The peer's
+memory performs them. AtomicStore returns a B only. The others return a B and
+a single R beat with the original data and the same ID. An atomic is held at
+the ingress until no other transaction of its port and ID is outstanding in
+either direction, and younger transactions of that ID wait until both of its
+responses have been delivered.
+
+Responses from the peer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event at the peer
+     - Response at the requester
+   * - memory returns SLVERR
+     - SLVERR, read data unspecified
+   * - memory returns DECERR
+     - DECERR, read data unspecified
+   * - destination node is not the peer's node ID
+     - DECERR, no memory access at the peer
+   * - link down while the request is outstanding
+     - SLVERR, see `Link down`_
+
+Requests that meet
+------------------
+
+Where requests can meet on one address or resource, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two writes of one port and ID to one address
+     - performed in request order, so the later data remains
+   * - two writes of different IDs or ports to one address
+     - order free: memory holds the bytes of either write, chosen per byte
+   * - a read and a write to one address, any IDs
+     - order free: each byte read is either its value before or after the write
+   * - AtomicCompare racing a write to the same bytes from another ID or port
+     - either the atomic is performed first (it compares against the old value
+       and the write then lands) or the write is performed first (the atomic
+       compares against the written value); nothing else
+   * - a class change on an ID with requests outstanding
+     - the new request joins the class of the outstanding ones
+   * - requests of one ID across a link down
+     - every outstanding one completes with SLVERR in per-ID order, and
+       younger queued ones are sent after the link is back
+
+A read that overlaps a write of the same port and ID is not ordered against it,
+because AXI does not order the read and write channels.
+
+Link down
+---------
+
+The link goes down when ``pcs_link_up_i`` falls or when the peer is reset. A
+retrain that keeps link up only loses flits, and the retry recovers them. Every request that has left the request queue and has not
+completed is answered with SLVERR, exactly once and in per-ID order. A write
+answered this way may or may not have been performed at the peer, and an
+atomic likewise. A read has no effect on memory. Requests still in the request
+queue stay there and are sent once the link is active again. At the target
+side, transactions already on the AXI5 master complete to memory and their
+responses are dropped, and requests still in the inbound queue are dropped
+without a memory access.
+
+After a reset or a link down the endpoint waits for the quiet time set in the
+link registers before it accepts the peer's initialization, so that flits
+still on the wire from before are not taken as a new handshake.
+
+Flits on the PCS ports
+----------------------
+
+A flit is 256 bytes sent as four 512-bit beats. Byte k of a flit is byte k mod
+64 of beat k/64, and byte 0 of a beat is bits 7:0. Slot 0 holds the flit header
+(``flit_hdr_t``), slots 1 to 14 the message stream and slot 15 the CRC-32 of
+bytes 0 to 251 in bytes 252 to 255, least significant byte first, as zlib's
+``crc32`` computes it. The header, message and credit formats are given with
+their bit positions in the Tartu-LSL Specification, Flits and messages.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+   * - flit bytes carrying write data, 256-byte writes in all classes at x4
+     - at least 75%
+   * - each class's memory bytes, weights 8:4:2:1:1:1:1:1, 100,000 cycles
+     - within 3% of its weight share
+   * - wait of a backlogged class's head
+     - at most its watchdog threshold plus 64 cycles
+   * - reads in flight
+     - 256, of up to 256 bytes each
+   * - writes in flight
+     - 128
