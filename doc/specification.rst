@@ -1,0 +1,135 @@
+Tartu-LSL Specification
+=======================
+
+Tartu-LSL is one endpoint of a load-store link between two accelerators. Each
+instance is a requester, which turns AXI traffic from local compute engines
+into link requests, and a target, which performs the peer's requests on local
+memory. The two directions share nothing but the flit headers that carry
+acknowledgments and credits, so traffic in one direction never waits on
+traffic in the other. The whole block runs on one clock at 450 MHz with one
+active-low asynchronous reset.
+
+.. code-block:: text
+
+   AXI4 s0..s3 -> ingress x4 -> request queue -> scheduler -> tracker -> packer -> retry TX -> PCS TX
+        ^                      (shared SRAM,     (DRR, caps,   (tags,        ^  (req VC, rsp VC)
+        |                       class lists)      watchdog, CC) per-ID order)|
+        +-- R/B <-- tracker: response buffers <-- response VC <---+           |
+                                                                  |           |
+   AXI5 m <-- target engine <-- inbound queue <-- unpacker <-- retry RX <-- PCS RX
+                    +----> responses -----------------------------------------+
+   APB4 -> registers          link control: init, width, retrain, link down
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Ingress
+     - ``tl_ingress`` (four)
+     - AXI4 slave port, burst split at 256-byte boundaries, class and node
+       mapping, local errors, R and B generation
+   * - Request queue
+     - ``tl_req_queue``
+     - 512 headers and 32 KiB of write data shared by per-class read and write
+       lists
+   * - Scheduler
+     - ``tl_sched``
+     - one grant per cycle: DRR, strict priority over groups or FIFO, rate
+       buckets, congestion limit
+   * - Watchdog
+     - ``tl_watchdog``
+     - per-class head age and expiry
+   * - Congestion control
+     - ``tl_cc``
+     - per-class AIMD issue rate
+   * - Tracker
+     - ``tl_tracker``
+     - read and write tags, per-ID order, response buffers
+   * - Packer, unpacker
+     - ``tl_flit_pack``, ``tl_flit_unpack``
+     - flits from and to the two virtual channels, credits
+   * - Retry
+     - ``tl_retry``
+     - CRC-32, sequence numbers, ack and NAK, go-back-N replay, retrain
+   * - Link control
+     - ``tl_link_ctrl``
+     - initialization handshake, width, link down
+   * - Target
+     - ``tl_target``
+     - inbound queue, AXI5 master, atomics, poison, congestion marks
+   * - Registers
+     - ``tl_csr``
+     - APB4 registers, shadow registers, counters, interrupts
+
+Common parts (RAM wrappers, FIFOs, spill registers, arbiters, CRC-32 and the
+assertion macros) are in ``rtl/common``. Every array above 4,096 bits sits
+behind a RAM wrapper, which maps it to ASAP7 fakeram (one port) or
+fakeregfile (one read, one write) macros. Smaller arrays are flip-flops.
+
+Chapters
+--------
+
+.. toctree::
+   :maxdepth: 1
+
+   spec/flits
+   spec/ingress
+   spec/req_queue
+   spec/scheduler
+   spec/tracker
+   spec/link_retry
+   spec/protocol_models
+   spec/target
+   spec/csr
+
+Area trades
+-----------
+
+The design aims at least area. These are the choices that trade area for a
+feature the product needs, or a feature for area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Choice
+     - Area
+     - What it buys or costs
+   * - one shared header RAM and write-data SRAM with per-class linked lists
+     - 512 headers and 32 KiB instead of eight FIFOs
+     - a class can use the whole queue, and a per-class minimum keeps one class
+       from filling it
+   * - separate read and write lists per class
+     - 16 list heads instead of 8, two summaries per class in the scheduler
+     - a write is never stuck behind a read that waits for a tag or response
+       room, which would deadlock a copy engine whose R channel waits on its
+       own W channel
+   * - two lists per class used in turn, with the next entry's summary in the
+       link RAM
+     - a wider link RAM and twice the head registers
+     - one grant per cycle from a single class
+   * - go-back-N retry instead of selective replay
+     - one 16 KiB one-port replay buffer and no reorder buffer at the receiver
+     - a lost flit costs a round trip of replayed flits
+   * - a home for every read before it is sent
+     - 12 KiB of streaming buffer per port and a 16 KiB shared response buffer,
+       64 KiB in all
+     - responses never wait at the receiver, so the response channel needs only
+       header credits. With 4 KiB streaming buffers only 128 reads of 256 bytes
+       could be in flight, against the required 256
+   * - two copies of the read tag table
+     - a second 256-entry RAM
+     - a response can arrive and a reserved response be released in the same
+       cycle
+   * - 16 KiB inbound data buffer at the target
+     - 16 KiB with strobes
+     - writes alone can run at line rate over a 600 ns round trip
+   * - read data collected per transaction at the target
+     - no per-slot read buffer, the memory must not interleave read data
+     - the AXI5 master declares Read_Interleaving_Disabled
+
+Smaller buffer sizes are parameters of the package.
