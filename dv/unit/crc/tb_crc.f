@@ -1,0 +1,2 @@
+-f rtl/common.f
+dv/unit/crc/tb_crc.sv
