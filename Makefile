@@ -1,0 +1,104 @@
+# Tartu-LSL build targets. Every file list rtl/NAME.f builds module NAME; rtl/common.f and
+# rtl/macros.f are pieces of the others, and rtl/macros.f (the macro simulation models) is
+# added wherever a whole build is read.
+
+SHELL := bash
+.DEFAULT_GOAL := help
+
+BUILD := build
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+JOBS ?= $(shell nproc)
+
+TOOLS_BUILD := $(BUILD)
+include tools/tools.mk
+
+.PHONY: help lint test elab model formal coverage mutants synth pnr clean
+
+help:
+	@echo "targets: lint test elab model formal coverage mutants synth pnr clean"
+
+# Lint of every shipped build with Verilator and slang
+LIST_DIR ?= rtl
+LINT_LISTS := $(filter-out %/common.f %/macros.f,$(wildcard $(LIST_DIR)/*.f))
+LINT_TOPS := $(basename $(notdir $(LINT_LISTS)))
+LINT_TARGETS := $(addprefix lint-,$(LINT_TOPS))
+VERILATOR_WAIVERS := rtl/lint/verilator_waivers.vlt
+
+.PHONY: $(LINT_TARGETS) lint-tools
+
+lint: $(LINT_TARGETS)
+	@[ -n "$(LINT_TOPS)" ] || { echo "lint: no build file lists in $(LIST_DIR)/"; exit 1; }
+	@echo "lint: clean in $(words $(LINT_TOPS)) builds ($(LINT_TOPS))"
+
+lint-tools:
+	@for tool in $(VERILATOR) $(SLANG); do \
+	  command -v $$tool >/dev/null || { echo "lint: $$tool not found on PATH"; exit 1; }; done
+
+$(LINT_TARGETS): lint-%: lint-tools
+	@mkdir -p $(BUILD)/lint/$*
+	@$(VERILATOR) --lint-only -Wall --Mdir $(BUILD)/lint/$*/verilator $(VERILATOR_WAIVERS) \
+	  -f rtl/macros.f -f $(LIST_DIR)/$*.f --top-module $* > $(BUILD)/lint/$*/verilator.log 2>&1 \
+	  || { grep -E '^%(Warning|Error)' $(BUILD)/lint/$*/verilator.log; \
+	       echo "lint: Verilator FAILED on $* ($(BUILD)/lint/$*/verilator.log)"; exit 1; }
+	@$(SLANG) -q -Werror -f rtl/macros.f -f $(LIST_DIR)/$*.f --top $* > $(BUILD)/lint/$*/slang.log 2>&1 \
+	  || { grep -E 'error:' $(BUILD)/lint/$*/slang.log; \
+	       echo "lint: slang FAILED on $* ($(BUILD)/lint/$*/slang.log)"; exit 1; }
+	@echo "lint: $* clean"
+
+# Simulation tests, run by the test runner in dv/
+ifneq ($(wildcard dv/dv.mk),)
+include dv/dv.mk
+test: dv-test
+else
+test:
+	@echo "test: dv/dv.mk is missing, so no tests are defined"
+	@echo "0 passed, 1 failed"
+	@exit 1
+endif
+
+# Elaboration by synthesis: no latch, loop, undriven or multiply driven net
+elab: tools-elab
+
+# Protocol models
+ifneq ($(wildcard dv/murphi/murphi.mk),)
+include dv/murphi/murphi.mk
+model: murphi-model
+else
+model:
+	@echo "model: dv/murphi/murphi.mk is missing, so no protocol model is defined"
+	@exit 1
+endif
+
+# Proofs: every dv/formal/NAME.sby is run in $(BUILD)/formal/NAME
+FORMAL_JOBS := $(wildcard dv/formal/*.sby)
+
+formal:
+	@[ -n "$(FORMAL_JOBS)" ] || { echo "formal: no proofs in dv/formal"; exit 1; }
+	@command -v sby >/dev/null || { echo "formal: sby not found on PATH"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@failed=0; for job in $(FORMAL_JOBS); do name=$$(basename $$job .sby); \
+	  if sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; \
+	  then echo "formal: PASS $$name"; \
+	  else echo "formal: FAIL $$name ($(BUILD)/formal/$$name.log)"; failed=$$((failed + 1)); fi; \
+	done; echo "formal: $$failed of $(words $(FORMAL_JOBS)) proofs failed"; [ $$failed -eq 0 ]
+
+coverage:
+	@echo "coverage: not set up yet (needs the Verilator build of the tests)"
+	@exit 1
+
+mutants:
+	@echo "mutants: not set up yet (no mutant table in dv/)"
+	@exit 1
+
+synth:
+	@echo "synth: not set up yet (no synthesis script or constraints)"
+	@exit 1
+
+pnr:
+	@echo "pnr: not set up yet (no layout configuration)"
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)
