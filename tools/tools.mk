@@ -44,3 +44,44 @@ tools-elab:
 tools-versions:
 	@for tool in $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK); do \
 	  printf '%s: ' $$tool; $$tool --version 2>&1 | head -n 1; done
+
+# Full-size synthesis at the slow corner of ASAP7
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_VT ?= RVT
+SYNTH_CELL_LIBS = $(foreach group,AO OA INVBUF SEQ SIMPLE,\
+  $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_$(ASAP7_VT)_SS_nldm_*.lib*))
+# Macro libraries come last, because the first library sets the time unit
+SYNTH_MACRO_LIBS = $(foreach model,$(MACRO_MODELS),\
+  $(ASAP7_LIB_DIR)/$(basename $(notdir $(model))).lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_TOP ?= tl_top
+SYNTH_LIST ?= rtl/$(SYNTH_TOP).f
+SYNTH_SDC ?= syn/tl_top.sdc syn/tl_top_pre_layout.sdc
+SYNTH_FLAGS ?=
+SYNTH_THREADS ?= 8
+SYNTH_DIR = $(TOOLS_BUILD)/synth
+
+.PHONY: tools-synth
+
+tools-synth:
+	@command -v $(GATESYN) >/dev/null || { echo "synth: $(GATESYN) not found on PATH"; exit 1; }
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@[ $(words $(SYNTH_CELL_LIBS)) -eq 5 ] || \
+	  { echo "synth: ASAP7 $(ASAP7_VT) slow-corner libraries not found in $(ASAP7_LIB_DIR)"; exit 1; }
+	@for file in $(SYNTH_MACRO_LIBS) $(SYNTH_SDC) $(SYNTH_LIST); do \
+	  [ -f $$file ] || { echo "synth: $$file is missing"; exit 1; }; done
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(SYNTH_TOP) from $(SYNTH_LIST) at the slow corner ($(ASAP7_VT))"
+	@$(GATESYN) --top $(SYNTH_TOP) $(SYNTH_FLAGS) \
+	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+	  $(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)') \
+	  $(foreach sdc,$(SYNTH_SDC),--sdc $(sdc)) \
+	  --reset rst_ni --same-polarity --threads $(SYNTH_THREADS) \
+	  --stages $(SYNTH_DIR)/stages --stat $(SYNTH_DIR)/$(SYNTH_TOP)_stat.txt \
+	  -o $(SYNTH_DIR)/$(SYNTH_TOP).v -f $(SYNTH_LIST) > $(SYNTH_DIR)/$(SYNTH_TOP).log 2>&1; \
+	status=$$?; \
+	grep -E '^(Warning|ERROR)|FLOW-04[02]' $(SYNTH_DIR)/$(SYNTH_TOP).log; \
+	if [ $$status -ne 0 ] || grep -qE '^(Warning|ERROR)|FLOW-042' $(SYNTH_DIR)/$(SYNTH_TOP).log \
+	   || ! grep -qE 'FLOW-040.* is met' $(SYNTH_DIR)/$(SYNTH_TOP).log; then \
+	  echo "synth: FAILED (exit $$status, full log in $(SYNTH_DIR)/$(SYNTH_TOP).log)"; exit 1; fi
+	@echo "synth: clock met; netlist and cell counts in $(SYNTH_DIR)"
