@@ -92,9 +92,8 @@ mutants:
 	@echo "mutants: not set up yet (no mutant table in dv/)"
 	@exit 1
 
-synth:
-	@echo "synth: not set up yet (no synthesis script or constraints)"
-	@exit 1
+# Full-size synthesis and timing at the slow corner
+synth: tools-synth
 
 pnr:
 	@echo "pnr: not set up yet (no layout configuration)"
