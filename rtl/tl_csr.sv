@@ -1,3 +1,10 @@
+// Register block on APB4. Read data and the error flag are captured in the setup phase, so
+// every transfer completes without wait states. Plain configuration lives in one table of
+// masked read-write words, event counters in a second table, and the scheduler words are
+// shadow registers whose pending flag stays set until the scheduler reports them applied.
+
+`include "tl_assert.svh"
+
 module tl_csr
   import tl_pkg::*;
 (
@@ -38,4 +45,582 @@ module tl_csr
 
     output logic irq_o
 );
+
+  localparam int unsigned WordWidth = ApbAddrWidth - 2;
+  localparam int unsigned CounterWidth = 32;
+
+  typedef logic [WordWidth-1:0] word_t;
+  typedef logic [ApbDataWidth-1:0] data_t;
+
+  // ---------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------
+
+  // Link and interrupts
+  localparam logic [ApbAddrWidth-1:0] AddrLinkCtrl = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrNodeId = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkTimers = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkStatus = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] AddrIntrStatus = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrIntrEnable = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrWdThreshold = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] AddrWdExpired = 12'h01C;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkCounters = 12'h020;
+
+  // Requester
+  localparam logic [ApbAddrWidth-1:0] AddrClassMap0 = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] AddrClassMap1 = 12'h104;
+  localparam logic [ApbAddrWidth-1:0] AddrApertureBaseLo = 12'h108;
+  localparam logic [ApbAddrWidth-1:0] AddrApertureBaseHi = 12'h10C;
+  localparam logic [ApbAddrWidth-1:0] AddrApertureMaskLo = 12'h110;
+  localparam logic [ApbAddrWidth-1:0] AddrApertureMaskHi = 12'h114;
+  localparam logic [ApbAddrWidth-1:0] AddrNodeField = 12'h118;
+  localparam logic [ApbAddrWidth-1:0] AddrPortCap = 12'h120;
+  localparam logic [ApbAddrWidth-1:0] AddrLocalErrors = 12'h130;
+  localparam logic [ApbAddrWidth-1:0] AddrRqMin = 12'h140;
+
+  // Scheduler shadow registers
+  localparam logic [ApbAddrWidth-1:0] AddrSchedMode = 12'h200;
+  localparam logic [ApbAddrWidth-1:0] AddrSchedStatus = 12'h204;
+  localparam logic [ApbAddrWidth-1:0] AddrQuantum0 = 12'h208;
+  localparam logic [ApbAddrWidth-1:0] AddrQuantum1 = 12'h20C;
+  localparam logic [ApbAddrWidth-1:0] AddrGroup = 12'h210;
+  localparam logic [ApbAddrWidth-1:0] AddrRate = 12'h220;
+  localparam logic [ApbAddrWidth-1:0] AddrSchedLast = 12'h23C;
+
+  // Congestion
+  localparam logic [ApbAddrWidth-1:0] AddrCcCtrl = 12'h300;
+  localparam logic [ApbAddrWidth-1:0] AddrCcTiming = 12'h304;
+  localparam logic [ApbAddrWidth-1:0] AddrCcStep = 12'h308;
+  localparam logic [ApbAddrWidth-1:0] AddrTgtCong = 12'h30C;
+  localparam logic [ApbAddrWidth-1:0] AddrCcClassRate = 12'h320;
+
+  // Per-class and target counters
+  localparam logic [ApbAddrWidth-1:0] AddrGrants = 12'h400;
+  localparam logic [ApbAddrWidth-1:0] AddrGrantBytes = 12'h420;
+  localparam logic [ApbAddrWidth-1:0] AddrWdExpiries = 12'h440;
+  localparam logic [ApbAddrWidth-1:0] AddrCcMarks = 12'h460;
+  localparam logic [ApbAddrWidth-1:0] AddrTgtCounters = 12'h480;
+
+  // Read-write word indices
+  localparam int unsigned RwLinkCtrl = 0;
+  localparam int unsigned RwNodeId = 1;
+  localparam int unsigned RwLinkTimers = 2;
+  localparam int unsigned RwIntrEnable = 3;
+  localparam int unsigned RwWdThreshold = 4;
+  localparam int unsigned RwClassMap0 = 5;
+  localparam int unsigned RwClassMap1 = 6;
+  localparam int unsigned RwApertureBaseLo = 7;
+  localparam int unsigned RwApertureBaseHi = 8;
+  localparam int unsigned RwApertureMaskLo = 9;
+  localparam int unsigned RwApertureMaskHi = 10;
+  localparam int unsigned RwNodeField = 11;
+  localparam int unsigned RwPortCap = 12;
+  localparam int unsigned RwRqMin = RwPortCap + NumPorts;
+  localparam int unsigned RwSchedMode = RwRqMin + NumClasses;
+  localparam int unsigned RwQuantum0 = RwSchedMode + 1;
+  localparam int unsigned RwQuantum1 = RwSchedMode + 2;
+  localparam int unsigned RwGroup = RwSchedMode + 3;
+  localparam int unsigned RwRate = RwSchedMode + 4;
+  localparam int unsigned RwCcCtrl = RwRate + NumClasses;
+  localparam int unsigned RwCcTiming = RwCcCtrl + 1;
+  localparam int unsigned RwCcStep = RwCcCtrl + 2;
+  localparam int unsigned RwTgtCong = RwCcCtrl + 3;
+  localparam int unsigned NumRw = RwTgtCong + 1;
+
+  // Counter indices
+  localparam int unsigned CntCrcErrors = 0;
+  localparam int unsigned CntNaksSent = 1;
+  localparam int unsigned CntNaksReceived = 2;
+  localparam int unsigned CntReplays = 3;
+  localparam int unsigned CntTimeouts = 4;
+  localparam int unsigned CntRetrains = 5;
+  localparam int unsigned CntLinkDowns = 6;
+  localparam int unsigned NumLinkCounters = 7;
+  localparam int unsigned CntLocalErrors = NumLinkCounters;
+  localparam int unsigned CntGrants = CntLocalErrors + NumPorts;
+  localparam int unsigned CntGrantBytes = CntGrants + NumClasses;
+  localparam int unsigned CntWdExpiries = CntGrantBytes + NumClasses;
+  localparam int unsigned CntCcMarks = CntWdExpiries + NumClasses;
+  localparam int unsigned CntTgtNodeErrors = CntCcMarks + NumClasses;
+  localparam int unsigned CntTgtPoison = CntTgtNodeErrors + 1;
+  localparam int unsigned CntTgtMarks = CntTgtNodeErrors + 2;
+  localparam int unsigned NumCounters = CntTgtMarks + 1;
+
+  // Interrupt bits
+  localparam int unsigned IntrLinkDown = 0;
+  localparam int unsigned IntrLinkUp = 1;
+  localparam int unsigned IntrRetrain = 2;
+  localparam int unsigned IntrWatchdog = 3;
+  localparam int unsigned IntrNodeError = 4;
+  localparam int unsigned IntrPoison = 5;
+  localparam int unsigned NumIntr = 6;
+
+  // Reset values chosen for a working link between two nodes numbered zero
+  localparam int unsigned ResetReplayTimeout = 512;
+  localparam int unsigned ResetQuietTime = 1024;
+  localparam int unsigned ResetRetrainCount = 8;
+  localparam int unsigned ResetWdThreshold = 4096;
+  localparam int unsigned ResetNodeLsb = AxiAddrWidth - NodeWidth;
+  localparam int unsigned ResetPortCap = RspBufLines / 2;
+  localparam int unsigned ResetMinHeaders = 16;
+  localparam int unsigned ResetMinBlocks = 4;
+  localparam int unsigned ResetMinWriteHeaders = 4;
+  localparam int unsigned ResetQuantum = 4;
+  localparam int unsigned ResetCcShift = 1;
+  localparam int unsigned ResetCcWindow = 256;
+  localparam int unsigned ResetCcPeriod = 1024;
+  localparam int unsigned ResetCcStep = 16;
+  localparam int unsigned ResetCcMinRate = 64;
+  localparam int unsigned ResetCongData = TgtDataLines * 3 / 4;
+  localparam int unsigned ResetCongOutstanding = MstSlots * 3 / 4;
+
+  // Identity table: class c for QoS c and c + 8
+  localparam data_t ResetNibbleIndex = 32'h7654_3210;
+
+  function automatic word_t word_of(logic [ApbAddrWidth-1:0] addr);
+    return word_t'(addr >> 2);
+  endfunction
+
+  function automatic word_t rw_word(int unsigned index);
+    word_t word;
+    if (index >= RwRate && index < RwRate + NumClasses) begin
+      word = word_of(AddrRate) + word_t'(index - RwRate);
+    end else if (index >= RwRqMin && index < RwRqMin + NumClasses) begin
+      word = word_of(AddrRqMin) + word_t'(index - RwRqMin);
+    end else if (index >= RwPortCap && index < RwPortCap + NumPorts) begin
+      word = word_of(AddrPortCap) + word_t'(index - RwPortCap);
+    end else begin
+      case (index)
+        RwLinkCtrl:       word = word_of(AddrLinkCtrl);
+        RwNodeId:         word = word_of(AddrNodeId);
+        RwLinkTimers:     word = word_of(AddrLinkTimers);
+        RwIntrEnable:     word = word_of(AddrIntrEnable);
+        RwWdThreshold:    word = word_of(AddrWdThreshold);
+        RwClassMap0:      word = word_of(AddrClassMap0);
+        RwClassMap1:      word = word_of(AddrClassMap1);
+        RwApertureBaseLo: word = word_of(AddrApertureBaseLo);
+        RwApertureBaseHi: word = word_of(AddrApertureBaseHi);
+        RwApertureMaskLo: word = word_of(AddrApertureMaskLo);
+        RwApertureMaskHi: word = word_of(AddrApertureMaskHi);
+        RwNodeField:      word = word_of(AddrNodeField);
+        RwSchedMode:      word = word_of(AddrSchedMode);
+        RwQuantum0:       word = word_of(AddrQuantum0);
+        RwQuantum1:       word = word_of(AddrQuantum1);
+        RwGroup:          word = word_of(AddrGroup);
+        RwCcCtrl:         word = word_of(AddrCcCtrl);
+        RwCcTiming:       word = word_of(AddrCcTiming);
+        RwCcStep:         word = word_of(AddrCcStep);
+        default:          word = word_of(AddrTgtCong);
+      endcase
+    end
+    return word;
+  endfunction
+
+  // Implemented bits of each read-write word
+  function automatic data_t rw_mask(int unsigned index);
+    data_t mask;
+    if (index >= RwRate && index < RwRate + NumClasses) begin
+      mask = 32'h07FF_07FF;
+    end else if (index >= RwRqMin && index < RwRqMin + NumClasses) begin
+      mask = 32'h1FF7_F1FF;
+    end else if (index >= RwPortCap && index < RwPortCap + NumPorts) begin
+      mask = 32'h0000_01FF;
+    end else begin
+      case (index)
+        RwLinkCtrl:       mask = 32'h003F_0331;
+        RwNodeId:         mask = 32'h0000_03FF;
+        RwLinkTimers:     mask = 32'hFFFF_FFFF;
+        RwIntrEnable:     mask = data_t'((1 << NumIntr) - 1);
+        RwWdThreshold:    mask = 32'h0000_FFFF;
+        RwClassMap0:      mask = 32'h7777_7777;
+        RwClassMap1:      mask = 32'h7777_7777;
+        RwApertureBaseLo: mask = 32'hFFFF_FFFF;
+        RwApertureBaseHi: mask = 32'h0000_FFFF;
+        RwApertureMaskLo: mask = 32'hFFFF_FFFF;
+        RwApertureMaskHi: mask = 32'h0000_FFFF;
+        RwNodeField:      mask = 32'h0000_003F;
+        RwSchedMode:      mask = 32'h0000_0003;
+        RwQuantum0:       mask = 32'hFFFF_FFFF;
+        RwQuantum1:       mask = 32'hFFFF_FFFF;
+        RwGroup:          mask = 32'h7777_7777;
+        RwCcCtrl:         mask = 32'h0000_00F1;
+        RwCcTiming:       mask = 32'hFFFF_FFFF;
+        RwCcStep:         mask = 32'h07FF_07FF;
+        default:          mask = 32'h007F_01FF;
+      endcase
+    end
+    return mask;
+  endfunction
+
+  function automatic data_t rw_reset(int unsigned index);
+    data_t value;
+    if (index >= RwRate && index < RwRate + NumClasses) begin
+      value = data_t'(RateOne) << 16;
+    end else if (index >= RwRqMin && index < RwRqMin + NumClasses) begin
+      value = data_t'(ResetMinHeaders) | (data_t'(ResetMinBlocks) << 12)
+          | (data_t'(ResetMinWriteHeaders) << 20);
+    end else if (index >= RwPortCap && index < RwPortCap + NumPorts) begin
+      value = data_t'(ResetPortCap);
+    end else begin
+      case (index)
+        RwLinkCtrl:
+        value = 32'h1 | (data_t'(WidthX4) << 4) | (data_t'(WidthX4) << 8)
+            | (data_t'(ResetRetrainCount) << 16);
+        RwLinkTimers: value = data_t'(ResetReplayTimeout) | (data_t'(ResetQuietTime) << 16);
+        RwWdThreshold: value = data_t'(ResetWdThreshold);
+        RwClassMap0, RwClassMap1, RwGroup: value = ResetNibbleIndex;
+        RwNodeField: value = data_t'(ResetNodeLsb);
+        RwSchedMode: value = data_t'(SchedDrr);
+        RwQuantum0, RwQuantum1: value = {4{8'(ResetQuantum)}};
+        RwCcCtrl: value = data_t'(ResetCcShift) << 4;
+        RwCcTiming: value = data_t'(ResetCcWindow) | (data_t'(ResetCcPeriod) << 16);
+        RwCcStep: value = data_t'(ResetCcStep) | (data_t'(ResetCcMinRate) << 16);
+        RwTgtCong: value = data_t'(ResetCongData) | (data_t'(ResetCongOutstanding) << 16);
+        default: value = '0;
+      endcase
+    end
+    return value & rw_mask(index);
+  endfunction
+
+  function automatic word_t counter_word(int unsigned index);
+    word_t word;
+    if (index >= CntTgtNodeErrors) begin
+      word = word_of(AddrTgtCounters) + word_t'(index - CntTgtNodeErrors);
+    end else if (index >= CntCcMarks) begin
+      word = word_of(AddrCcMarks) + word_t'(index - CntCcMarks);
+    end else if (index >= CntWdExpiries) begin
+      word = word_of(AddrWdExpiries) + word_t'(index - CntWdExpiries);
+    end else if (index >= CntGrantBytes) begin
+      word = word_of(AddrGrantBytes) + word_t'(index - CntGrantBytes);
+    end else if (index >= CntGrants) begin
+      word = word_of(AddrGrants) + word_t'(index - CntGrants);
+    end else if (index >= CntLocalErrors) begin
+      word = word_of(AddrLocalErrors) + word_t'(index - CntLocalErrors);
+    end else begin
+      word = word_of(AddrLinkCounters) + word_t'(index);
+    end
+    return word;
+  endfunction
+
+  function automatic data_t apply_strobes(data_t old_value, data_t new_value,
+                                          logic [ApbStrbWidth-1:0] strobes);
+    data_t value;
+    value = old_value;
+    for (int unsigned i = 0; i < ApbStrbWidth; i++) begin
+      if (strobes[i]) begin
+        value[8*i+:8] = new_value[8*i+:8];
+      end
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Bus decode
+  // ---------------------------------------------------------------------
+
+  word_t word;
+  logic  setup_phase;
+  logic  write_access;
+  logic  aligned;
+
+  assign word = word_of(paddr_i);
+  assign setup_phase = psel_i && !penable_i;
+  assign aligned = (paddr_i[1:0] == 2'b00);
+
+  data_t [NumRw-1:0] rw_q;
+  data_t [NumCounters-1:0] counter_q;
+  logic [NumIntr-1:0] intr_status_q;
+  logic sched_pending_q;
+
+  logic [NumRw-1:0] rw_hit;
+  logic [NumCounters-1:0] counter_hit;
+  logic status_hit;
+  logic read_only_hit;
+  logic mapped;
+  data_t read_value;
+  data_t status_value;
+
+  for (genvar i = 0; i < NumRw; i++) begin : g_rw_hit
+    assign rw_hit[i] = aligned && (word == rw_word(i));
+  end
+
+  for (genvar i = 0; i < NumCounters; i++) begin : g_counter_hit
+    assign counter_hit[i] = aligned && (word == counter_word(i));
+  end
+
+  // Read-only status words that mirror the units
+  always_comb begin
+    status_hit   = aligned;
+    status_value = '0;
+    if (word == word_of(AddrLinkStatus)) begin
+      status_value[2:0]   = link_status_i.state;
+      status_value[5:4]   = link_status_i.width;
+      status_value[25:16] = link_status_i.peer_node;
+    end else if (word == word_of(AddrIntrStatus)) begin
+      status_value[NumIntr-1:0] = intr_status_q;
+    end else if (word == word_of(AddrWdExpired)) begin
+      status_value[NumClasses-1:0] = wd_status_i.expired;
+    end else if (word == word_of(AddrSchedStatus)) begin
+      status_value[0] = sched_pending_q;
+    end else if (word >= word_of(
+            AddrCcClassRate
+        ) && word < word_of(
+            AddrCcClassRate
+        ) + word_t'(NumClasses)) begin
+      status_value[RateWidth:0] = cc_status_i.rate[ClassWidth'(word-word_of(AddrCcClassRate))];
+    end else begin
+      status_hit = 1'b0;
+    end
+  end
+
+  always_comb begin
+    read_value = status_value;
+    for (int unsigned i = 0; i < NumRw; i++) begin
+      if (rw_hit[i]) begin
+        read_value = rw_q[i];
+      end
+    end
+    for (int unsigned i = 0; i < NumCounters; i++) begin
+      if (counter_hit[i]) begin
+        read_value = counter_q[i];
+      end
+    end
+  end
+
+  // INTR_STATUS takes writes, although it holds no read-write word
+  assign mapped = (|rw_hit) || (|counter_hit) || status_hit;
+  assign read_only_hit = (|counter_hit) || (status_hit && word != word_of(AddrIntrStatus));
+
+  // ---------------------------------------------------------------------
+  // APB response
+  // ---------------------------------------------------------------------
+
+  data_t rdata_q;
+  logic  error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else if (setup_phase) begin
+      rdata_q <= pwrite_i ? '0 : read_value;
+      error_q <= !mapped || (pwrite_i && read_only_hit);
+    end
+  end
+
+  assign pready_o = 1'b1;
+  assign prdata_o = rdata_q;
+  assign pslverr_o = error_q;
+  assign write_access = psel_i && penable_i && pwrite_i && !error_q;
+
+  // ---------------------------------------------------------------------
+  // Read-write words
+  // ---------------------------------------------------------------------
+
+  for (genvar i = 0; i < NumRw; i++) begin : g_rw
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rw_q[i] <= rw_reset(i);
+      end else if (write_access && rw_hit[i]) begin
+        rw_q[i] <= apply_strobes(rw_q[i], pwdata_i, pstrb_i) & rw_mask(i);
+      end
+    end
+  end
+
+  // Scheduler update flag, set at reset as well so the scheduler loads the reset values
+  logic sched_write;
+
+  assign sched_write = write_access && (word >= word_of(
+      AddrSchedMode
+  )) && (word <= word_of(
+      AddrSchedLast
+  )) && (|pstrb_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_pending_q <= 1'b1;
+    end else if (sched_write) begin
+      sched_pending_q <= 1'b1;
+    end else if (sched_applied_i) begin
+      sched_pending_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------
+
+  logic [NumCounters-1:0][CostWidth-1:0] counter_add;
+
+  always_comb begin
+    counter_add = '0;
+    counter_add[CntCrcErrors] = CostWidth'(retry_status_i.crc_error_evt);
+    counter_add[CntNaksSent] = CostWidth'(retry_status_i.nak_sent_evt);
+    counter_add[CntNaksReceived] = CostWidth'(retry_status_i.nak_received_evt);
+    counter_add[CntReplays] = CostWidth'(retry_status_i.replay_evt);
+    counter_add[CntTimeouts] = CostWidth'(retry_status_i.timeout_evt);
+    counter_add[CntRetrains] = CostWidth'(link_status_i.retrain_evt);
+    counter_add[CntLinkDowns] = CostWidth'(link_status_i.link_down_evt);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      counter_add[CntLocalErrors+p] = CostWidth'(ingress_status_i[p].local_error_evt);
+    end
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (sched_status_i.valid && sched_status_i.cls == ClassWidth'(c)) begin
+        counter_add[CntGrants+c] = CostWidth'(1);
+        counter_add[CntGrantBytes+c] = sched_status_i.bytes;
+      end
+      counter_add[CntWdExpiries+c] = CostWidth'(wd_status_i.expire_evt[c]);
+      if (cc_status_i.mark_evt && cc_status_i.mark_cls == ClassWidth'(c)) begin
+        counter_add[CntCcMarks+c] = CostWidth'(1);
+      end
+    end
+    counter_add[CntTgtNodeErrors] = CostWidth'(tgt_status_i.node_error_evt);
+    counter_add[CntTgtPoison] = CostWidth'(tgt_status_i.poison_evt);
+    counter_add[CntTgtMarks] = CostWidth'(tgt_status_i.mark_evt);
+  end
+
+  // Counters wrap at 2^32
+  for (genvar i = 0; i < NumCounters; i++) begin : g_counter
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counter_q[i] <= '0;
+      end else if (counter_add[i] != '0) begin
+        counter_q[i] <= counter_q[i] + CounterWidth'(counter_add[i]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------
+
+  logic  [NumIntr-1:0] intr_event;
+  logic  [NumIntr-1:0] intr_clear;
+  // Only the implemented bits of the written word matter
+  /* verilator lint_off UNUSEDSIGNAL */
+  data_t               intr_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    intr_event = '0;
+    intr_event[IntrLinkDown] = link_status_i.link_down_evt;
+    intr_event[IntrLinkUp] = link_status_i.link_up_evt;
+    intr_event[IntrRetrain] = link_status_i.retrain_evt;
+    intr_event[IntrWatchdog] = |wd_status_i.expire_evt;
+    intr_event[IntrNodeError] = tgt_status_i.node_error_evt;
+    intr_event[IntrPoison] = tgt_status_i.poison_evt;
+  end
+
+  assign intr_write = apply_strobes('0, pwdata_i, pstrb_i);
+  assign intr_clear = (write_access && aligned && word == word_of(
+      AddrIntrStatus
+  )) ? intr_write[NumIntr-1:0] : '0;
+
+  // A new event wins over a clear in the same cycle, so it is never lost
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intr_status_q <= '0;
+    end else begin
+      intr_status_q <= (intr_status_q & ~intr_clear) | intr_event;
+    end
+  end
+
+  assign irq_o = |(intr_status_q & rw_q[RwIntrEnable][NumIntr-1:0]);
+
+  // ---------------------------------------------------------------------
+  // Configuration outputs
+  // ---------------------------------------------------------------------
+
+  // Word views, whose unimplemented bits are constant zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  data_t link_ctrl;
+  data_t link_timers;
+  data_t cc_ctrl;
+  data_t cc_timing;
+  data_t cc_step;
+  data_t tgt_cong;
+  /* verilator lint_on UNUSEDSIGNAL */
+  node_t node_id;
+
+  assign link_ctrl   = rw_q[RwLinkCtrl];
+  assign link_timers = rw_q[RwLinkTimers];
+  assign cc_ctrl     = rw_q[RwCcCtrl];
+  assign cc_timing   = rw_q[RwCcTiming];
+  assign cc_step     = rw_q[RwCcStep];
+  assign tgt_cong    = rw_q[RwTgtCong];
+  assign node_id     = rw_q[RwNodeId][NodeWidth-1:0];
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumClasses; q++) begin
+      cfg_ingress_o.class_map[q] = rw_q[RwClassMap0][4*q+:ClassWidth];
+      cfg_ingress_o.class_map[NumClasses+q] = rw_q[RwClassMap1][4*q+:ClassWidth];
+    end
+    cfg_ingress_o.aperture_base = {rw_q[RwApertureBaseHi][15:0], rw_q[RwApertureBaseLo]};
+    cfg_ingress_o.aperture_mask = {rw_q[RwApertureMaskHi][15:0], rw_q[RwApertureMaskLo]};
+    cfg_ingress_o.node_lsb = rw_q[RwNodeField][5:0];
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      cfg_rq_o.min_headers[c] = rw_q[RwRqMin+c][RqEntryWidth-1:0];
+      cfg_rq_o.min_blocks[c] = rw_q[RwRqMin+c][12+:RqBlockWidth];
+      cfg_rq_o.min_write_headers[c] = rw_q[RwRqMin+c][20+:RqEntryWidth];
+    end
+  end
+
+  always_comb begin
+    cfg_sched_o.update = sched_pending_q;
+    cfg_sched_o.mode   = sched_mode_e'(rw_q[RwSchedMode][1:0]);
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      cfg_sched_o.quantum[c] = (c < 4) ? rw_q[RwQuantum0][8*(c%4)+:QuantumWidth]
+                                       : rw_q[RwQuantum1][8*(c%4)+:QuantumWidth];
+      cfg_sched_o.group[c] = rw_q[RwGroup][4*c+:GroupWidth];
+      cfg_sched_o.min_rate[c] = rw_q[RwRate+c][RateWidth:0];
+      cfg_sched_o.max_rate[c] = rw_q[RwRate+c][16+:RateWidth+1];
+    end
+  end
+
+  assign cfg_wd_o.threshold = rw_q[RwWdThreshold][CycleCountWidth-1:0];
+
+  assign cfg_cc_o.enable = cc_ctrl[0];
+  assign cfg_cc_o.shift = cc_ctrl[7:4];
+  assign cfg_cc_o.window = cc_timing[15:0];
+  assign cfg_cc_o.period = cc_timing[31:16];
+  assign cfg_cc_o.step = cc_step[RateWidth:0];
+  assign cfg_cc_o.min_rate = cc_step[16+:RateWidth+1];
+
+  always_comb begin
+    cfg_trk_o.node_id = node_id;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      cfg_trk_o.port_cap[p] = rw_q[RwPortCap+p][RspBufLineWidth:0];
+    end
+  end
+
+  assign cfg_link_o.node_id = node_id;
+  assign cfg_link_o.enable = link_ctrl[0];
+  assign cfg_link_o.max_width = link_width_e'(link_ctrl[5:4]);
+  assign cfg_link_o.req_width = link_width_e'(link_ctrl[9:8]);
+  assign cfg_link_o.retrain_count = link_ctrl[21:16];
+  assign cfg_link_o.replay_timeout = link_timers[15:0];
+  assign cfg_link_o.quiet_time = link_timers[31:16];
+
+  assign cfg_tgt_o.node_id = node_id;
+  assign cfg_tgt_o.cong_data_threshold = tgt_cong[TgtDataLineWidth:0];
+  assign cfg_tgt_o.cong_outstanding_threshold = tgt_cong[16+:MstSlotWidth+1];
+
+  // Protection and the grant direction play no part here
+  logic unused;
+  assign unused = ^{pprot_i, sched_status_i.dir};
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+
+  `TL_ASSERT(ApbAccessFollowsSetup_A, psel_i && penable_i |-> $past(psel_i && !penable_i))
+  `TL_ASSERT(ApbStableInAccess_A, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
+                                  && $stable(pwdata_i))
+  `TL_ASSERT(OneWordHit_A, $onehot0({rw_hit, counter_hit}))
+  `TL_ASSERT_KNOWN(IrqKnown_A, irq_o)
+
 endmodule

@@ -1,0 +1,2 @@
+-f rtl/tl_csr.f
+dv/unit/target/tb_csr.sv

@@ -1,0 +1,622 @@
+// Register block testbench: the register list from the C header against the RTL over APB4
+
+`timescale 1ns / 1ps
+
+module tb_csr;
+  import tl_pkg::*;
+
+  localparam int unsigned MaxRegs = 256;
+  localparam int unsigned AccessRw = 0;
+  localparam int unsigned AccessRo = 1;
+  localparam int unsigned AccessW1c = 2;
+  localparam int unsigned NumIntr = 6;
+
+  // Offsets from the register description, for the directed checks
+  localparam logic [11:0] OffNodeId = 12'h004;
+  localparam logic [11:0] OffLinkStatus = 12'h00C;
+  localparam logic [11:0] OffIntrStatus = 12'h010;
+  localparam logic [11:0] OffIntrEnable = 12'h014;
+  localparam logic [11:0] OffWdExpired = 12'h01C;
+  localparam logic [11:0] OffCrcErrors = 12'h020;
+  localparam logic [11:0] OffLocalErrors = 12'h130;
+  localparam logic [11:0] OffSchedStatus = 12'h204;
+  localparam logic [11:0] OffQuantum0 = 12'h208;
+  localparam logic [11:0] OffCcClassRate = 12'h320;
+  localparam logic [11:0] OffGrants = 12'h400;
+  localparam logic [11:0] OffGrantBytes = 12'h420;
+  localparam logic [11:0] OffWdExpiries = 12'h440;
+  localparam logic [11:0] OffCcMarks = 12'h460;
+  localparam logic [11:0] OffTgtCounters = 12'h480;
+
+  logic clk;
+  logic rst_n;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ApbAddrWidth-1:0] paddr;
+  logic [ApbDataWidth-1:0] pwdata;
+  logic [ApbStrbWidth-1:0] pstrb;
+  logic [ApbDataWidth-1:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  cfg_ingress_t cfg_ingress;
+  cfg_rq_t cfg_rq;
+  cfg_sched_t cfg_sched;
+  cfg_wd_t cfg_wd;
+  cfg_cc_t cfg_cc;
+  cfg_trk_t cfg_trk;
+  cfg_link_t cfg_link;
+  cfg_tgt_t cfg_tgt;
+  logic sched_applied;
+
+  ingress_status_t [NumPorts-1:0] ingress_status;
+  sched_status_t sched_status;
+  wd_status_t wd_status;
+  cc_status_t cc_status;
+  link_status_t link_status;
+  retry_status_t retry_status;
+  tgt_status_t tgt_status;
+  logic irq;
+
+  int unsigned errors;
+  int unsigned checks;
+
+  // Register list
+  int unsigned num_regs;
+  logic [11:0] reg_offset[MaxRegs];
+  int unsigned reg_access[MaxRegs];
+  logic [31:0] reg_mask[MaxRegs];
+  logic [31:0] reg_reset[MaxRegs];
+  int unsigned reg_live[MaxRegs];
+  string reg_name[MaxRegs];
+  logic [31:0] mirror[MaxRegs];
+
+  tl_csr u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (3'b000),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .cfg_ingress_o   (cfg_ingress),
+      .cfg_rq_o        (cfg_rq),
+      .cfg_sched_o     (cfg_sched),
+      .cfg_wd_o        (cfg_wd),
+      .cfg_cc_o        (cfg_cc),
+      .cfg_trk_o       (cfg_trk),
+      .cfg_link_o      (cfg_link),
+      .cfg_tgt_o       (cfg_tgt),
+      .sched_applied_i (sched_applied),
+      .ingress_status_i(ingress_status),
+      .sched_status_i  (sched_status),
+      .wd_status_i     (wd_status),
+      .cc_status_i     (cc_status),
+      .link_status_i   (link_status),
+      .retry_status_i  (retry_status),
+      .tgt_status_i    (tgt_status),
+      .irq_o           (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------
+  // Checking helpers
+  // ---------------------------------------------------------------------
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // APB4 master
+  // ---------------------------------------------------------------------
+
+  task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strobes, output logic [31:0] rdata,
+                              output logic error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strobes : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!pready);
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobes, output logic error);
+    logic [31:0] unused_data;
+    apb_transfer(1'b1, addr, data, strobes, unused_data, error);
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic error);
+    apb_transfer(1'b0, addr, '0, 4'b0000, data, error);
+  endtask
+
+  task automatic expect_read(input logic [11:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    logic error;
+    apb_read(addr, data, error);
+    check(!error, $sformatf("%s: read of 0x%03x gave PSLVERR", what, addr));
+    check(data == expected, $sformatf("%s: read 0x%08x at 0x%03x, expected 0x%08x", what, data,
+                                      addr, expected));
+  endtask
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
+                                        logic [3:0] strobes);
+    logic [31:0] value;
+    value = old_value;
+    for (int i = 0; i < 4; i++) begin
+      if (strobes[i]) value[8*i+:8] = new_value[8*i+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic int find_reg(logic [11:0] offset);
+    for (int i = 0; i < int'(num_regs); i++) begin
+      if (reg_offset[i] == offset) return i;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Register list from the header
+  // ---------------------------------------------------------------------
+
+  task automatic load_registers(input string path);
+    int file;
+    int count;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open register list %s", path);
+    end
+    count = $fscanf(file, "%d\n", num_regs);
+    if (count != 1 || num_regs == 0 || num_regs > MaxRegs) begin
+      $fatal(1, "bad register list %s", path);
+    end
+    for (int i = 0; i < int'(num_regs); i++) begin
+      count = $fscanf(file, "%h %d %h %h %d %s\n", reg_offset[i], reg_access[i], reg_mask[i],
+                      reg_reset[i], reg_live[i], reg_name[i]);
+      if (count != 6) begin
+        $fatal(1, "bad line %0d in register list %s", i + 2, path);
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+
+  task automatic test_reset_values();
+    for (int i = 0; i < int'(num_regs); i++) begin
+      if (!reg_live[i]) begin
+        expect_read(reg_offset[i], reg_reset[i], {"reset value of ", reg_name[i]});
+      end
+    end
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic [3:0] strobes;
+    logic error;
+    for (int i = 0; i < int'(num_regs); i++) begin
+      mirror[i] = reg_reset[i];
+    end
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < int'(num_regs); i++) begin
+        if (reg_access[i] != AccessRw) continue;
+        value = $urandom();
+        strobes = (round == 0) ? 4'hF : 4'($urandom());
+        apb_write(reg_offset[i], value, strobes, error);
+        check(!error, $sformatf("write to %s gave PSLVERR", reg_name[i]));
+        mirror[i] = merge(mirror[i], value, strobes) & reg_mask[i];
+      end
+      for (int i = 0; i < int'(num_regs); i++) begin
+        if (reg_access[i] == AccessRw) begin
+          expect_read(reg_offset[i], mirror[i], {"read-write ", reg_name[i]});
+        end
+      end
+      check_config_outputs();
+    end
+
+    // All ones shows the implemented bits, and zero strobes change nothing
+    for (int i = 0; i < int'(num_regs); i++) begin
+      if (reg_access[i] != AccessRw) continue;
+      apb_write(reg_offset[i], '1, 4'hF, error);
+      expect_read(reg_offset[i], reg_mask[i], {"all ones in ", reg_name[i]});
+      apb_write(reg_offset[i], '0, 4'h0, error);
+      expect_read(reg_offset[i], reg_mask[i], {"zero strobes on ", reg_name[i]});
+      apb_write(reg_offset[i], reg_reset[i], 4'hF, error);
+      mirror[i] = reg_reset[i];
+    end
+  endtask
+
+  task automatic test_read_only();
+    logic error;
+    logic [31:0] value_before;
+    logic [31:0] value_after;
+    for (int i = 0; i < int'(num_regs); i++) begin
+      if (reg_access[i] != AccessRo) continue;
+      apb_read(reg_offset[i], value_before, error);
+      apb_write(reg_offset[i], ~value_before, 4'hF, error);
+      check(error, $sformatf("write to read-only %s gave no PSLVERR", reg_name[i]));
+      apb_read(reg_offset[i], value_after, error);
+      check(value_after == value_before, $sformatf("write to read-only %s changed it", reg_name[i]));
+    end
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic error;
+    int tried;
+    tried = 0;
+    while (tried < 64) begin
+      addr = {10'($urandom()), 2'b00};
+      if (find_reg(addr) >= 0) continue;
+      tried++;
+      apb_read(addr, data, error);
+      check(error, $sformatf("read of unmapped 0x%03x gave no PSLVERR", addr));
+      apb_write(addr, $urandom(), 4'hF, error);
+      check(error, $sformatf("write to unmapped 0x%03x gave no PSLVERR", addr));
+    end
+    apb_read(OffNodeId + 12'd2, data, error);
+    check(error, "misaligned read gave no PSLVERR");
+    apb_write(OffNodeId + 12'd1, '1, 4'hF, error);
+    check(error, "misaligned write gave no PSLVERR");
+    expect_read(OffNodeId, reg_reset[find_reg(OffNodeId)], "node ID after misaligned write");
+  endtask
+
+  task automatic pulse_interrupt_events(input logic [NumIntr-1:0] events);
+    @(negedge clk);
+    link_status.link_down_evt = events[0];
+    link_status.link_up_evt = events[1];
+    link_status.retrain_evt = events[2];
+    wd_status.expire_evt = events[3] ? 8'h01 : 8'h00;
+    tgt_status.node_error_evt = events[4];
+    tgt_status.poison_evt = events[5];
+    @(negedge clk);
+    link_status.link_down_evt = 1'b0;
+    link_status.link_up_evt = 1'b0;
+    link_status.retrain_evt = 1'b0;
+    wd_status.expire_evt = '0;
+    tgt_status.node_error_evt = 1'b0;
+    tgt_status.poison_evt = 1'b0;
+  endtask
+
+  task automatic test_interrupts();
+    logic error;
+    logic [NumIntr-1:0] all;
+    all = '1;
+    check(!irq, "interrupt raised after reset");
+    for (int bit_index = 0; bit_index < NumIntr; bit_index++) begin
+      pulse_interrupt_events(NumIntr'(1) << bit_index);
+      expect_read(OffIntrStatus, 32'(1) << bit_index, $sformatf("interrupt bit %0d", bit_index));
+      check(!irq, "interrupt raised while disabled");
+      apb_write(OffIntrEnable, 32'(1) << bit_index, 4'hF, error);
+      @(posedge clk);
+      check(irq, $sformatf("no interrupt for enabled bit %0d", bit_index));
+      apb_write(OffIntrStatus, 32'(1) << bit_index, 4'h0, error);
+      expect_read(OffIntrStatus, 32'(1) << bit_index, "clear without strobes");
+      apb_write(OffIntrStatus, ~(32'(1) << bit_index), 4'hF, error);
+      expect_read(OffIntrStatus, 32'(1) << bit_index, "writing zero keeps the bit");
+      apb_write(OffIntrStatus, 32'(1) << bit_index, 4'hF, error);
+      check(!error, "write one to clear gave PSLVERR");
+      expect_read(OffIntrStatus, 32'h0, "write one to clear");
+      @(posedge clk);
+      check(!irq, "interrupt stays after clear");
+      apb_write(OffIntrEnable, 32'h0, 4'hF, error);
+    end
+
+    // Counters of the same events
+    pulse_interrupt_events(all);
+    expect_read(OffIntrStatus, 32'(all), "all interrupt bits");
+    apb_write(OffIntrStatus, 32'h5, 4'hF, error);
+    expect_read(OffIntrStatus, 32'(all) & ~32'h5, "clear of two bits");
+    apb_write(OffIntrStatus, '1, 4'hF, error);
+    expect_read(OffIntrStatus, 32'h0, "clear all");
+  endtask
+
+  task automatic test_counters();
+    int unsigned grants[NumClasses];
+    int unsigned grant_bytes[NumClasses];
+    int unsigned expiries[NumClasses];
+    int unsigned marks[NumClasses];
+    int unsigned local_errors[NumPorts];
+    int unsigned link_events[7];
+    int unsigned target_events[3];
+    int unsigned link_downs_before;
+    int unsigned retrains_before;
+    logic [31:0] value;
+    logic error;
+
+    // Counts left from the interrupt test
+    apb_read(OffCrcErrors + 12'h014, value, error);
+    retrains_before = value;
+    apb_read(OffCrcErrors + 12'h018, value, error);
+    link_downs_before = value;
+    apb_read(OffTgtCounters, value, error);
+    target_events[0] = value;
+    apb_read(OffTgtCounters + 12'h004, value, error);
+    target_events[1] = value;
+    target_events[2] = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      apb_read(OffWdExpiries + 12'(4 * c), value, error);
+      expiries[c] = value;
+      grants[c] = 0;
+      grant_bytes[c] = 0;
+      marks[c] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) local_errors[p] = 0;
+    for (int k = 0; k < 7; k++) link_events[k] = 0;
+    link_events[5] = retrains_before;
+    link_events[6] = link_downs_before;
+
+    for (int cycle = 0; cycle < 2000; cycle++) begin
+      @(negedge clk);
+      retry_status.crc_error_evt = 1'($urandom_range(0, 3) == 0);
+      retry_status.nak_sent_evt = 1'($urandom_range(0, 3) == 0);
+      retry_status.nak_received_evt = 1'($urandom_range(0, 3) == 0);
+      retry_status.replay_evt = 1'($urandom_range(0, 3) == 0);
+      retry_status.timeout_evt = 1'($urandom_range(0, 3) == 0);
+      link_status.retrain_evt = 1'($urandom_range(0, 7) == 0);
+      link_status.link_down_evt = 1'($urandom_range(0, 7) == 0);
+      for (int p = 0; p < NumPorts; p++) begin
+        ingress_status[p].local_error_evt = 1'($urandom_range(0, 3) == 0);
+      end
+      sched_status.valid = 1'($urandom_range(0, 1));
+      sched_status.cls = class_t'($urandom());
+      sched_status.dir = dir_e'($urandom_range(0, 1));
+      sched_status.bytes = cost_t'($urandom());
+      wd_status.expire_evt = 8'($urandom()) & 8'($urandom());
+      cc_status.mark_evt = 1'($urandom_range(0, 1));
+      cc_status.mark_cls = class_t'($urandom());
+      tgt_status.node_error_evt = 1'($urandom_range(0, 3) == 0);
+      tgt_status.poison_evt = 1'($urandom_range(0, 3) == 0);
+      tgt_status.mark_evt = 1'($urandom_range(0, 3) == 0);
+
+      link_events[0] += retry_status.crc_error_evt;
+      link_events[1] += retry_status.nak_sent_evt;
+      link_events[2] += retry_status.nak_received_evt;
+      link_events[3] += retry_status.replay_evt;
+      link_events[4] += retry_status.timeout_evt;
+      link_events[5] += link_status.retrain_evt;
+      link_events[6] += link_status.link_down_evt;
+      for (int p = 0; p < NumPorts; p++) local_errors[p] += ingress_status[p].local_error_evt;
+      if (sched_status.valid) begin
+        grants[sched_status.cls]++;
+        grant_bytes[sched_status.cls] += sched_status.bytes;
+      end
+      for (int c = 0; c < NumClasses; c++) expiries[c] += wd_status.expire_evt[c];
+      if (cc_status.mark_evt) marks[cc_status.mark_cls]++;
+      target_events[0] += tgt_status.node_error_evt;
+      target_events[1] += tgt_status.poison_evt;
+      target_events[2] += tgt_status.mark_evt;
+    end
+    @(negedge clk);
+    retry_status = '0;
+    link_status.retrain_evt = 1'b0;
+    link_status.link_down_evt = 1'b0;
+    ingress_status = '0;
+    sched_status = '0;
+    wd_status.expire_evt = '0;
+    cc_status.mark_evt = 1'b0;
+    tgt_status = '0;
+
+    for (int k = 0; k < 7; k++) begin
+      expect_read(OffCrcErrors + 12'(4 * k), link_events[k], $sformatf("link counter %0d", k));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_read(OffLocalErrors + 12'(4 * p), local_errors[p], "local errors");
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      expect_read(OffGrants + 12'(4 * c), grants[c], $sformatf("grants of class %0d", c));
+      expect_read(OffGrantBytes + 12'(4 * c), grant_bytes[c], "grant bytes");
+      expect_read(OffWdExpiries + 12'(4 * c), expiries[c], "watchdog expiries");
+      expect_read(OffCcMarks + 12'(4 * c), marks[c], "congestion marks");
+    end
+    for (int k = 0; k < 3; k++) begin
+      expect_read(OffTgtCounters + 12'(4 * k), target_events[k], "target counter");
+    end
+    apb_write(OffIntrStatus, '1, 4'hF, error);
+  endtask
+
+  task automatic test_live_status();
+    logic [31:0] expected;
+    for (int round = 0; round < 8; round++) begin
+      @(negedge clk);
+      link_status.state = link_state_e'($urandom_range(0, 4));
+      link_status.width = link_width_e'($urandom_range(0, 2));
+      link_status.peer_node = node_t'($urandom());
+      wd_status.expired = 8'($urandom());
+      for (int c = 0; c < NumClasses; c++) cc_status.rate[c] = rate_t'($urandom());
+      expected = 32'(link_status.state) | (32'(link_status.width) << 4) |
+          (32'(link_status.peer_node) << 16);
+      expect_read(OffLinkStatus, expected, "link status");
+      expect_read(OffWdExpired, 32'(wd_status.expired), "watchdog expired");
+      for (int c = 0; c < NumClasses; c++) begin
+        expect_read(OffCcClassRate + 12'(4 * c), 32'(cc_status.rate[c]), "class rate");
+      end
+    end
+  endtask
+
+  task automatic test_sched_shadow();
+    logic error;
+    expect_read(OffSchedStatus, 32'h1, "scheduler update pending after reset");
+    check(cfg_sched.update, "update low after reset");
+    @(negedge clk);
+    sched_applied = 1'b1;
+    @(negedge clk);
+    sched_applied = 1'b0;
+    expect_read(OffSchedStatus, 32'h0, "pending cleared by applied");
+    check(!cfg_sched.update, "update still high after applied");
+    apb_write(OffQuantum0, 32'h0A0B_0C0D, 4'h0, error);
+    check(!cfg_sched.update, "write without strobes set update");
+    apb_write(OffQuantum0, 32'h0A0B_0C0D, 4'h2, error);
+    check(cfg_sched.update, "scheduler write did not set update");
+    check(cfg_sched.quantum[1] == 8'h0C, "quantum of class 1");
+    repeat (5) @(posedge clk);
+    check(cfg_sched.update, "update dropped before applied");
+    @(negedge clk);
+    sched_applied = 1'b1;
+    @(negedge clk);
+    sched_applied = 1'b0;
+    check(!cfg_sched.update, "update still high after second applied");
+    apb_write(OffNodeId, 32'h3, 4'hF, error);
+    check(!cfg_sched.update, "write outside the scheduler set update");
+    apb_write(OffNodeId, 32'h0, 4'hF, error);
+  endtask
+
+  // Configuration outputs against the mirror, field positions as documented
+  function automatic logic [31:0] mirror_at(logic [11:0] offset);
+    int index;
+    index = find_reg(offset);
+    return (index >= 0) ? mirror[index] : 32'hDEAD_BEEF;
+  endfunction
+
+  task automatic check_config_outputs();
+    logic [31:0] link_ctrl;
+    logic [31:0] timers;
+    logic [31:0] cc_ctrl;
+    logic [31:0] cc_timing;
+    logic [31:0] cc_step;
+    logic [31:0] cong;
+    link_ctrl = mirror_at(12'h000);
+    timers = mirror_at(12'h008);
+    check(cfg_link.enable == link_ctrl[0], "link enable");
+    check(cfg_link.max_width == link_width_e'(link_ctrl[5:4]), "max width");
+    check(cfg_link.req_width == link_width_e'(link_ctrl[9:8]), "requested width");
+    check(cfg_link.retrain_count == link_ctrl[21:16], "retrain count");
+    check(cfg_link.replay_timeout == timers[15:0], "replay timeout");
+    check(cfg_link.quiet_time == timers[31:16], "quiet time");
+    check(cfg_link.node_id == mirror_at(OffNodeId) && cfg_tgt.node_id == cfg_link.node_id &&
+          cfg_trk.node_id == cfg_link.node_id, "node ID");
+    check(cfg_wd.threshold == mirror_at(12'h018), "watchdog threshold");
+    for (int q = 0; q < 16; q++) begin
+      check(cfg_ingress.class_map[q] == mirror_at(12'h100 + 12'(4 * (q / 8)))[4*(q%8)+:3],
+            $sformatf("class map of QoS %0d", q));
+    end
+    check(cfg_ingress.aperture_base == {mirror_at(12'h10C)[15:0], mirror_at(12'h108)},
+          "aperture base");
+    check(cfg_ingress.aperture_mask == {mirror_at(12'h114)[15:0], mirror_at(12'h110)},
+          "aperture mask");
+    check(cfg_ingress.node_lsb == mirror_at(12'h118)[5:0], "node field");
+    for (int p = 0; p < NumPorts; p++) begin
+      check(32'(cfg_trk.port_cap[p]) == mirror_at(12'h120 + 12'(4 * p)), "port cap");
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [31:0] rq_min;
+      logic [31:0] rate;
+      rq_min = mirror_at(12'h140 + 12'(4 * c));
+      rate = mirror_at(12'h220 + 12'(4 * c));
+      check(cfg_rq.min_headers[c] == rq_min[8:0], "minimum headers");
+      check(cfg_rq.min_blocks[c] == rq_min[18:12], "minimum blocks");
+      check(cfg_rq.min_write_headers[c] == rq_min[28:20], "minimum write headers");
+      check(cfg_sched.quantum[c] == mirror_at(12'h208 + 12'(4 * (c / 4)))[8*(c%4)+:8], "quantum");
+      check(cfg_sched.group[c] == mirror_at(12'h210)[4*c+:3], "group");
+      check(cfg_sched.min_rate[c] == rate[10:0], "minimum rate");
+      check(cfg_sched.max_rate[c] == rate[26:16], "maximum rate");
+    end
+    check(cfg_sched.mode == sched_mode_e'(mirror_at(12'h200)[1:0]), "scheduler mode");
+    cc_ctrl = mirror_at(12'h300);
+    cc_timing = mirror_at(12'h304);
+    cc_step = mirror_at(12'h308);
+    cong = mirror_at(12'h30C);
+    check(cfg_cc.enable == cc_ctrl[0] && cfg_cc.shift == cc_ctrl[7:4], "congestion control");
+    check(cfg_cc.window == cc_timing[15:0] && cfg_cc.period == cc_timing[31:16],
+          "congestion timing");
+    check(cfg_cc.step == cc_step[10:0] && cfg_cc.min_rate == cc_step[26:16], "congestion step");
+    check(32'(cfg_tgt.cong_data_threshold) == 32'(cong[8:0]) &&
+          32'(cfg_tgt.cong_outstanding_threshold) == 32'(cong[22:16]),
+          "congestion thresholds");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------
+
+  initial begin
+    string path;
+    int seed;
+    errors = 0;
+    checks = 0;
+    if (!$value$plusargs("regs=%s", path)) begin
+      $fatal(1, "no +regs=FILE given");
+    end
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    load_registers(path);
+
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    sched_applied = 1'b0;
+    ingress_status = '0;
+    sched_status = '0;
+    wd_status = '0;
+    cc_status = '0;
+    link_status = '0;
+    retry_status = '0;
+    tgt_status = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Register access in the first cycle after reset
+    expect_read(OffNodeId, reg_reset[find_reg(OffNodeId)], "first access after reset");
+
+    test_reset_values();
+    for (int i = 0; i < int'(num_regs); i++) mirror[i] = reg_reset[i];
+    check_config_outputs();
+    test_sched_shadow();
+    test_read_write();
+    test_read_only();
+    test_unmapped();
+    test_interrupts();
+    test_counters();
+    test_live_status();
+
+    if (errors == 0 && checks > 0) begin
+      $display("%0d checks on %0d registers", checks, num_regs);
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
