@@ -94,7 +94,7 @@ def fill(template, test, build):
         "repo": str(REPO),
         "dut": test.options.get("dut", ""),
         "plusargs": " ".join(shlex.quote(arg.replace("{build}", str(build)))
-                             for arg in test.plusargs),
+                             for arg in test.plusargs + [f"+SEED={test.seed}"]),
     }
     return template.format(**values)
 

@@ -1,0 +1,269 @@
+// Flit checks and statistics on both directions of the PCS
+module tl_flit_monitor
+  import tl_pkg::*;
+  import tl_tb_pkg::*;
+(
+    input logic clk_i,
+    input logic [NumInst-1:0] rst_ni,
+
+    // Transmit side of each endpoint, as accepted by the PCS
+    input logic [NumInst-1:0]  tx_valid_i,
+    input logic [NumInst-1:0]  tx_ready_i,
+    input line_t [NumInst-1:0] tx_data_i,
+    input logic [NumInst-1:0]  tx_sof_i,
+
+    // Receive side of each endpoint
+    input logic [NumInst-1:0]  rx_valid_i,
+    input line_t [NumInst-1:0] rx_data_i,
+    input logic [NumInst-1:0]  rx_sof_i
+);
+
+  localparam int unsigned PayloadBits = PayloadSlots * SlotWidth;
+  localparam int unsigned SeqSpace = 1 << SeqWidth;
+
+  typedef logic [8*FlitBytes-1:0] flit_t;
+  typedef logic [PayloadBits-1:0] payload_t;
+
+  logic [31:0] crc_table[256];
+
+  initial begin
+    for (int n = 0; n < 256; n++) begin
+      automatic logic [31:0] value = 32'(n);
+      for (int k = 0; k < 8; k++) value = value[0] ? (value >> 1) ^ 32'hEDB8_8320 : value >> 1;
+      crc_table[n] = value;
+    end
+  end
+
+  // zlib crc32 of bytes 0 to 251
+  function automatic logic [31:0] flit_crc(flit_t flit);
+    logic [31:0] state = 32'hFFFF_FFFF;
+    for (int i = 0; i < CrcByteOffset; i++)
+      state = (state >> 8) ^ crc_table[(state[7:0] ^ flit[8*i+:8])];
+    return ~state;
+  endfunction
+
+  function automatic bit crc_good(flit_t flit);
+    return flit[8*CrcByteOffset+:32] == flit_crc(flit);
+  endfunction
+
+  function automatic flit_hdr_t header_of(flit_t flit);
+    return flit_hdr_t'(flit[SlotWidth-1:0]);
+  endfunction
+
+  function automatic payload_t payload_of(flit_t flit);
+    return flit[SlotWidth+:PayloadBits];
+  endfunction
+
+  // Slots taken by the message whose header slot is given, 0 for a bad op
+  function automatic int message_slots(slot_t slot, output bit is_write, output int data_slots);
+    req_hdr_t request = req_hdr_t'(slot);
+    rsp_hdr_t response = rsp_hdr_t'(slot);
+    int lines;
+    is_write = 0;
+    data_slots = 0;
+    case (msg_op_e'(slot[3:0]))
+      MsgPad: return 1;
+      MsgRead: return 1;
+      MsgWrite: begin
+        lines = int'(request.lines_m1) + 1;
+        is_write = 1;
+        data_slots = lines * SlotsPerLine;
+        return 1 + (request.sparse ? StrobeSlots : 0) + data_slots;
+      end
+      MsgAtomic: return 1 + (request.sparse ? StrobeSlots : 0) + SlotsPerLine;
+      MsgReadRsp: return 1 + (int'(response.lines_m1) + 1) * SlotsPerLine;
+      MsgWriteRsp: return 1;
+      MsgAtomicRsp: return 1 + SlotsPerLine;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Statistics read by the tests
+  longint unsigned tx_flits[NumInst];
+  longint unsigned tx_new_flits[NumInst];
+  longint unsigned tx_replayed_flits[NumInst];
+  longint unsigned tx_ctrl_flits[NumInst];
+  longint unsigned tx_init_flits[NumInst];
+  longint unsigned tx_write_data_slots[NumInst];
+  longint unsigned tx_messages[NumInst];
+  longint unsigned rx_accepted[NumInst];
+  longint unsigned rx_bad_crc[NumInst];
+  longint unsigned tx_highest_seq_count[NumInst];
+
+  function automatic void clear_statistics();
+    for (int dir = 0; dir < NumInst; dir++) begin
+      tx_flits[dir] = 0;
+      tx_new_flits[dir] = 0;
+      tx_replayed_flits[dir] = 0;
+      tx_ctrl_flits[dir] = 0;
+      tx_init_flits[dir] = 0;
+      tx_write_data_slots[dir] = 0;
+      tx_messages[dir] = 0;
+    end
+  endfunction
+
+  for (genvar dir = 0; dir < NumInst; dir++) begin : g_dir
+    localparam int Receiver = 1 - dir;
+
+    flit_t tx_flit;
+    int tx_beat;
+    flit_t rx_flit;
+    int rx_beat;
+    bit rx_in_flit;
+
+    // Sender's sequence state and the payloads of unacknowledged flits
+    seq_t next_new;
+    bit synced;
+    payload_t sent[SeqSpace];
+    bit sent_valid[SeqSpace];
+    int msg_remaining;
+    bit msg_is_write;
+    int msg_data_slots;
+
+    // Receiver's expected sequence number as seen from the wire
+    seq_t rx_expected;
+
+    function automatic void restart();
+      next_new = '0;
+      synced = 1;
+      msg_remaining = 0;
+      msg_data_slots = 0;
+      for (int s = 0; s < SeqSpace; s++) sent_valid[s] = 0;
+    endfunction
+
+    function automatic void decode_payload(payload_t payload);
+      for (int index = 0; index < PayloadSlots; index++) begin
+        slot_t slot = payload[SlotWidth*index+:SlotWidth];
+        if (msg_remaining == 0) begin
+          bit is_write;
+          int data_slots;
+          int slots = message_slots(slot, is_write, data_slots);
+          if (slots == 0) begin
+            tb_error($sformatf("flits %0d->%0d: message with op %0d", dir, Receiver, slot[3:0]));
+            slots = 1;
+          end
+          if (slot[3:0] != MsgPad) tx_messages[dir]++;
+          msg_remaining = slots - 1;
+          msg_is_write = is_write;
+          msg_data_slots = data_slots;
+        end else begin
+          if (msg_is_write && msg_remaining <= msg_data_slots) tx_write_data_slots[dir]++;
+          msg_remaining--;
+        end
+      end
+    endfunction
+
+    function automatic void transmitted(flit_t flit);
+      flit_hdr_t header = header_of(flit);
+      tx_flits[dir]++;
+      if (!crc_good(flit))
+        tb_error($sformatf("flits %0d->%0d: sent with a bad CRC", dir, Receiver));
+      if (flit[8*(CrcSlot*SlotBytes)+:8*(CrcByteOffset-CrcSlot*SlotBytes)] != '0)
+        tb_error($sformatf("flits %0d->%0d: CRC slot bytes 240 to 251 not zero", dir, Receiver));
+      case (header.kind)
+        FlitInit: begin
+          tx_init_flits[dir]++;
+          if (!header.init.seen) restart();
+        end
+        FlitCtrl: tx_ctrl_flits[dir]++;
+        FlitData: begin
+          seq_t distance = next_new - header.seq;
+          if (!synced) begin
+            // Joined mid-stream: take the first data flit as the reference
+            synced = 1;
+            next_new = header.seq;
+            distance = 0;
+          end
+          if (distance == 0) begin
+            tx_new_flits[dir]++;
+            tx_highest_seq_count[dir]++;
+            sent[header.seq] = payload_of(flit);
+            sent_valid[header.seq] = 1;
+            decode_payload(payload_of(flit));
+            next_new = header.seq + 1'b1;
+          end else if (int'(distance) <= ReplayFlits && sent_valid[header.seq]) begin
+            tx_replayed_flits[dir]++;
+            if (sent[header.seq] != payload_of(flit))
+              tb_error($sformatf("flits %0d->%0d: replay of sequence %0d differs from the original",
+                                 dir, Receiver, header.seq));
+          end else begin
+            tb_error($sformatf("flits %0d->%0d: sequence %0d sent, next new one is %0d", dir,
+                               Receiver, header.seq, next_new));
+            next_new = header.seq + 1'b1;
+          end
+        end
+        default: tb_error($sformatf("flits %0d->%0d: header kind 0", dir, Receiver));
+      endcase
+    endfunction
+
+    function automatic void received(flit_t flit);
+      flit_hdr_t header = header_of(flit);
+      if (!crc_good(flit)) begin
+        rx_bad_crc[dir]++;
+        return;
+      end
+      if (header.kind == FlitInit && !header.init.seen) rx_expected = '0;
+      if (header.kind == FlitData && header.seq == rx_expected) begin
+        rx_accepted[dir]++;
+        rx_expected++;
+      end
+    endfunction
+
+    initial begin
+      tx_beat = 0;
+      rx_beat = 0;
+      rx_in_flit = 0;
+      rx_expected = '0;
+      synced = 0;
+      msg_remaining = 0;
+    end
+
+    always @(posedge clk_i) begin
+      if (!rst_ni[dir]) begin
+        tx_beat = 0;
+        synced = 0;
+      end else if (tx_valid_i[dir] && tx_ready_i[dir]) begin
+        if (tx_sof_i[dir] != (tx_beat == 0))
+          tb_error($sformatf("flits %0d->%0d: sof on beat %0d", dir, Receiver, tx_beat));
+        tx_flit[AxiDataWidth*tx_beat+:AxiDataWidth] = tx_data_i[dir];
+        tx_beat++;
+        if (tx_beat == BeatsPerFlit) begin
+          tx_beat = 0;
+          transmitted(tx_flit);
+        end
+      end
+
+      if (rx_valid_i[Receiver]) begin
+        if (rx_sof_i[Receiver]) begin
+          rx_beat = 0;
+          rx_in_flit = 1;
+        end
+        if (rx_in_flit) begin
+          rx_flit[AxiDataWidth*rx_beat+:AxiDataWidth] = rx_data_i[Receiver];
+          rx_beat++;
+          if (rx_beat == BeatsPerFlit) begin
+            rx_in_flit = 0;
+            received(rx_flit);
+          end
+        end
+      end
+    end
+  end
+
+  // The ack that an endpoint sends may trail, but never lead, the flits it
+  // could have accepted.
+  for (genvar dir = 0; dir < NumInst; dir++) begin : g_ack
+    localparam int Peer = 1 - dir;
+    always @(posedge clk_i) begin
+      if (rst_ni[dir] && rst_ni[Peer] && tx_valid_i[dir] && tx_ready_i[dir] && tx_sof_i[dir]) begin
+        automatic flit_hdr_t header = flit_hdr_t'(tx_data_i[dir][SlotWidth-1:0]);
+        automatic seq_t lag = g_dir[Peer].rx_expected - header.ack;
+        if ((header.kind == FlitData || header.kind == FlitCtrl) && g_dir[Peer].synced &&
+            int'(lag) >= SeqSpace / 2)
+          tb_error($sformatf("endpoint %0d acks %0d, but only flits up to %0d arrived intact", dir,
+                             header.ack, g_dir[Peer].rx_expected - 1'b1));
+      end
+    end
+  end
+
+endmodule

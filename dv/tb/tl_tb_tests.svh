@@ -1,0 +1,716 @@
+// Top-level tests, included in tl_tb_top
+
+string test_name;
+int unsigned seed;
+longint unsigned max_cycles;
+int unsigned hang_cycles;
+int unsigned port_outstanding_limit;
+bit allow_atomics;
+bit allow_local_errors;
+bit sparse_strobes;
+int unsigned read_percent;
+
+localparam int unsigned PortRegionShift = 18;
+localparam int unsigned RegionBytes = 1 << PortRegionShift;
+localparam int unsigned ResetCycles = 20;
+
+// ---------------------------------------------------------------------
+// Registers
+// ---------------------------------------------------------------------
+
+task automatic csr_write(int inst, logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
+  if (inst == 0) g_inst[0].u_apb.write(addr, data);
+  else g_inst[1].u_apb.write(addr, data);
+endtask
+
+task automatic csr_read(int inst, logic [ApbAddrWidth-1:0] addr, output logic [ApbDataWidth-1:0] data);
+  if (inst == 0) g_inst[0].u_apb.read(addr, data);
+  else g_inst[1].u_apb.read(addr, data);
+endtask
+
+// ---------------------------------------------------------------------
+// Transactions
+// ---------------------------------------------------------------------
+
+function automatic addr_t region_base(int port);
+  return addr_t'(port + 1) << PortRegionShift;
+endfunction
+
+function automatic line_t random_line();
+  line_t data;
+  for (int word = 0; word < AxiDataWidth / 32; word++) data[32*word+:32] = $urandom();
+  return data;
+endfunction
+
+function automatic tl_txn make_txn(int inst, int port, txn_kind_e kind, int id, addr_t addr,
+                                   int len, int size, axi_burst_e burst, int qos = 0);
+  tl_txn txn = new();
+  txn.inst = inst;
+  txn.port = port;
+  txn.kind = kind;
+  txn.id = tb_id_t'(id);
+  txn.addr = addr;
+  txn.len = axi_len_t'(len);
+  txn.size = axi_size_t'(size);
+  txn.burst = burst;
+  txn.prot = axi_prot_t'($urandom_range(7));
+  txn.qos = axi_qos_t'(qos);
+  txn.atop = '0;
+  if (kind != KindRead) begin
+    for (int beat = 0; beat < len + 1; beat++) begin
+      strb_t lanes = lane_mask(beat_address(addr, axi_len_t'(len), axi_size_t'(size), burst, beat),
+                               axi_size_t'(size));
+      strb_t strobes = lanes;
+      if (sparse_strobes && $urandom_range(3) == 0) strobes = lanes & strb_t'({$urandom(), $urandom()});
+      txn.wdata.push_back(random_line());
+      txn.wstrb.push_back(strobes);
+    end
+  end
+  return txn;
+endfunction
+
+function automatic tl_txn make_atomic(int inst, int port, int id, addr_t addr, axi_atop_t atop,
+                                      int size, int qos = 0);
+  tl_txn txn = make_txn(inst, port, KindAtomic, id, addr, 0, size, BurstIncr, qos);
+  int operand_lane;
+  int swap_lane;
+  int bytes;
+  txn.atop = atop;
+  atomic_lanes(atop, axi_size_t'(size), addr, operand_lane, swap_lane, bytes);
+  txn.wstrb[0] = '0;
+  for (int i = 0; i < (1 << size); i++) txn.wstrb[0][operand_lane-(operand_lane%(1<<size))+i] = 1'b1;
+  return txn;
+endfunction
+
+task automatic submit(tl_txn txn);
+  register_issue(txn);
+  if (txn.kind == KindRead) ar_fifo[txn.inst][txn.port].push_back(txn);
+  else aw_fifo[txn.inst][txn.port].push_back(txn);
+endtask
+
+function automatic int port_outstanding(int inst, int port);
+  int count = 0;
+  for (int id = 0; id < NumIds; id++) count += id_outstanding(inst, port, id);
+  return count;
+endfunction
+
+// ---------------------------------------------------------------------
+// Waiting and ending
+// ---------------------------------------------------------------------
+
+function automatic bit hung();
+  return outstanding() != 0 && cycle - last_progress > hang_cycles;
+endfunction
+
+task automatic wait_cycles(int cycles);
+  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic wait_drain();
+  while (outstanding() != 0 && !hung()) @(posedge clk);
+  if (hung()) tb_error($sformatf("no response for %0d cycles with %0d requests outstanding",
+                                 hang_cycles, outstanding()));
+endtask
+
+task automatic finish_test();
+  wait_drain();
+  check_drained();
+  check_memory();
+  tb_info($sformatf("%0d requests issued, %0d completed, %0d dropped by reset", issued_count,
+                    completed_count, dropped_count));
+  for (int dir = 0; dir < NumInst; dir++)
+    tb_info($sformatf("flits %0d->%0d: %0d sent, %0d new, %0d replayed, %0d control, %0d init, %0d corrupted, %0d dropped, %0d bad CRC seen",
+                      dir, 1 - dir, u_flits.tx_flits[dir], u_flits.tx_new_flits[dir],
+                      u_flits.tx_replayed_flits[dir], u_flits.tx_ctrl_flits[dir],
+                      u_flits.tx_init_flits[dir], lane_corrupted[dir], lane_dropped[dir],
+                      u_flits.rx_bad_crc[dir]));
+  if (issued_count == 0) tb_error("the test issued no request");
+  if (error_count == 0) begin
+    $display("TEST PASSED %s", test_name);
+  end else begin
+    $display("TEST FAILED %s with %0d errors", test_name, error_count);
+    $error("TEST FAILED");
+  end
+  $finish;
+endtask
+
+initial begin : watchdog
+  wait (max_cycles != 0);
+  forever begin
+    @(posedge clk);
+    if (cycle > max_cycles) begin
+      tb_error($sformatf("cycle limit %0d reached with %0d requests outstanding", max_cycles,
+                         outstanding()));
+      finish_test();
+    end
+    if (hung()) begin
+      tb_error($sformatf("hung: no response for %0d cycles", hang_cycles));
+      finish_test();
+    end
+  end
+end
+
+// ---------------------------------------------------------------------
+// Reset and link events
+// ---------------------------------------------------------------------
+
+task automatic reset_endpoint(int inst, int cycles = ResetCycles);
+  @(negedge clk);
+  rst_n[inst] = 1'b0;
+  drop_outstanding(inst);
+  allow_link_failure(1 - inst);
+  tb_info($sformatf("endpoint %0d reset", inst));
+  repeat (cycles) @(negedge clk);
+  rst_n[inst] = 1'b1;
+endtask
+
+task automatic link_down(int cycles);
+  allow_link_failure(0);
+  allow_link_failure(1);
+  lane_link_up = 0;
+  tb_info("link down");
+  wait_cycles(cycles);
+  lane_link_up = 1;
+endtask
+
+// ---------------------------------------------------------------------
+// Random traffic
+// ---------------------------------------------------------------------
+
+function automatic int pick_id(int inst, int port, txn_kind_e kind);
+  for (int attempt = 0; attempt < 32; attempt++) begin
+    int id = $urandom_range(NumIds - 1);
+    if (id_has_atomic(inst, port, id)) continue;
+    if (kind == KindAtomic && id_outstanding(inst, port, id) != 0) continue;
+    return id;
+  end
+  return -1;
+endfunction
+
+function automatic tl_txn random_txn(int inst, int port);
+  int choice = $urandom_range(99);
+  txn_kind_e kind = choice < read_percent ? KindRead : KindWrite;
+  int id;
+  int size;
+  int len;
+  axi_burst_e burst;
+  addr_t addr;
+  int qos = $urandom_range(7);
+  tl_txn txn;
+
+  if (allow_atomics && $urandom_range(9) == 0) kind = KindAtomic;
+  id = pick_id(inst, port, kind);
+  if (id < 0) return null;
+
+  if (kind == KindAtomic) begin
+    axi_atop_t atop;
+    case ($urandom_range(3))
+      0: atop = {AtopStore, 1'($urandom_range(1)), 3'($urandom_range(7))};
+      1: atop = {AtopLoad, 1'($urandom_range(1)), 3'($urandom_range(7))};
+      2: atop = AtopSwap;
+      default: atop = AtopCompare;
+    endcase
+    size = atop == AtopCompare ? $urandom_range(5, 1) : $urandom_range(3);
+    addr = region_base(port) + addr_t'($urandom_range(RegionBytes - 1));
+    addr = addr - (addr % addr_t'(atomic_operand_bytes(atop, axi_size_t'(size))));
+    txn = make_atomic(inst, port, id, addr, atop, size, qos);
+  end else begin
+    size = $urandom_range(3) == 0 ? $urandom_range(5) : 6;
+    case ($urandom_range(9))
+      0: begin
+        burst = BurstWrap;
+        len = (2 << $urandom_range(3)) - 1;
+      end
+      1: begin
+        burst = BurstFixed;
+        len = allow_local_errors && $urandom_range(3) == 0 ? 1 : 0;
+      end
+      default: begin
+        burst = BurstIncr;
+        len = $urandom_range(3) == 0 ? $urandom_range(15) : $urandom_range(3);
+      end
+    endcase
+    addr = region_base(port) + addr_t'($urandom_range(RegionBytes - 4096));
+    if (burst == BurstWrap) addr = (addr >> size) << size;
+    if (burst == BurstIncr && crosses_4k(addr, axi_len_t'(len), axi_size_t'(size)) &&
+        !(allow_local_errors && $urandom_range(3) == 0))
+      addr = (addr >> 12) << 12;
+    txn = make_txn(inst, port, kind, id, addr, len, size, burst, qos);
+  end
+  txn.qos = axi_qos_t'(qos);
+  if (!lines_free(txn)) return null;
+  return txn;
+endfunction
+
+task automatic port_traffic(int inst, int port, int count);
+  int issued = 0;
+  while (issued < count && !hung()) begin
+    tl_txn txn;
+    if (port_outstanding(inst, port) >= port_outstanding_limit || !rst_n[inst]) begin
+      @(posedge clk);
+      continue;
+    end
+    txn = random_txn(inst, port);
+    if (txn != null) begin
+      submit(txn);
+      issued++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic random_traffic(int count, bit both = 1);
+  for (int inst = 0; inst < NumInst; inst++) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (inst == 1 && !both) continue;
+      fork
+        automatic int i = inst;
+        automatic int p = port;
+        port_traffic(i, p, count);
+      join_none
+    end
+  end
+endtask
+
+task automatic wait_traffic();
+  wait fork;
+endtask
+
+// ---------------------------------------------------------------------
+// Directed tests
+// ---------------------------------------------------------------------
+
+task automatic test_basic_rw();
+  for (int inst = 0; inst < NumInst; inst++) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      addr_t base = region_base(port);
+      submit(make_txn(inst, port, KindWrite, port, base, 0, 6, BurstIncr));
+      submit(make_txn(inst, port, KindWrite, port, base + 256, 3, 6, BurstIncr));
+      wait_drain();
+      submit(make_txn(inst, port, KindRead, port, base, 0, 6, BurstIncr));
+      submit(make_txn(inst, port, KindRead, port, base + 256, 3, 6, BurstIncr));
+      wait_drain();
+    end
+  end
+endtask
+
+task automatic test_random();
+  allow_atomics = 1;
+  sparse_strobes = 1;
+  random_traffic(200);
+  wait_traffic();
+endtask
+
+task automatic test_bursts();
+  int id = 0;
+  sparse_strobes = 1;
+  for (int size = 0; size <= 6; size++) begin
+    int lens[] = '{0, 1, 2, 3, 7, 15, 63, 255};
+    foreach (lens[i]) begin
+      int port = (size + i) % NumPorts;
+      addr_t addr = region_base(port) + addr_t'(16 * 1024) + addr_t'($urandom_range(4095));
+      if (crosses_4k(addr, axi_len_t'(lens[i]), axi_size_t'(size))) addr = (addr >> 12) << 12;
+      submit(make_txn(0, port, KindWrite, id % NumIds, addr, lens[i], size, BurstIncr));
+      wait_drain();
+      submit(make_txn(0, port, KindRead, id % NumIds, addr, lens[i], size, BurstIncr));
+      id++;
+    end
+    foreach (lens[i]) begin
+      if (lens[i] inside {1, 3, 7, 15}) begin
+        int port = (size + i) % NumPorts;
+        addr_t addr = region_base(port) + addr_t'(32 * 1024) + addr_t'($urandom_range(4095));
+        addr = (addr >> size) << size;
+        submit(make_txn(1, port, KindWrite, id % NumIds, addr, lens[i], size, BurstWrap));
+        wait_drain();
+        submit(make_txn(1, port, KindRead, id % NumIds, addr, lens[i], size, BurstWrap));
+        id++;
+      end
+    end
+    submit(make_txn(1, size % NumPorts, KindWrite, 3, region_base(size % NumPorts) + 48 * 1024 +
+                    addr_t'($urandom_range(63)), 0, size, BurstFixed));
+    wait_drain();
+  end
+  wait_drain();
+endtask
+
+task automatic test_local_errors();
+  // One ID: good, FIXED with two beats, good, 4 KiB crossing, good
+  for (int inst = 0; inst < NumInst; inst++) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      addr_t base = region_base(port);
+      submit(make_txn(inst, port, KindWrite, 5, base, 3, 6, BurstIncr));
+      submit(make_txn(inst, port, KindWrite, 5, base + 4096, 1, 6, BurstFixed));
+      submit(make_txn(inst, port, KindWrite, 5, base + 8192, 3, 6, BurstIncr));
+      submit(make_txn(inst, port, KindWrite, 5, base + 3 * 4096 - 128, 3, 6, BurstIncr));
+      submit(make_txn(inst, port, KindWrite, 5, base + 16384, 0, 6, BurstIncr));
+      submit(make_txn(inst, port, KindRead, 6, base + 20480, 3, 6, BurstIncr));
+      submit(make_txn(inst, port, KindRead, 6, base + 24576, 2, 6, BurstFixed));
+      submit(make_txn(inst, port, KindRead, 6, base + 7 * 4096 - 64, 1, 6, BurstIncr));
+      submit(make_txn(inst, port, KindRead, 6, base + 32768, 0, 6, BurstIncr));
+      submit(make_atomic(inst, port, 7, base + 36864 + 2, AtopSwap, 2));
+    end
+    wait_drain();
+  end
+endtask
+
+task automatic test_atomics();
+  addr_t addr;
+  int id = 0;
+  for (int kind = 0; kind < 4; kind++) begin
+    for (int op = 0; op < 8; op++) begin
+      for (int endian = 0; endian < 2; endian++) begin
+        for (int size = 0; size <= 5; size++) begin
+          axi_atop_t atop;
+          int port = id % NumPorts;
+          case (kind)
+            0: atop = {AtopStore, 1'(endian), 3'(op)};
+            1: atop = {AtopLoad, 1'(endian), 3'(op)};
+            2: atop = AtopSwap;
+            default: atop = AtopCompare;
+          endcase
+          if (kind >= 2 && (op != 0 || endian != 0)) continue;
+          if (atop == AtopCompare ? size == 0 : size > 3) continue;
+          addr = region_base(port) + addr_t'(64 * id) +
+              addr_t'(atomic_operand_bytes(atop, axi_size_t'(size)) * $urandom_range(1));
+          // Seed the operand so that compares match about half the time
+          submit(make_txn(id % NumInst, port, KindWrite, 1, (addr >> 6) << 6, 0, 6, BurstIncr));
+          wait_drain();
+          submit(make_atomic(id % NumInst, port, 2, addr, atop, size));
+          id++;
+        end
+      end
+    end
+    wait_drain();
+  end
+  // Compares that match: swap in the value that memory holds
+  for (int size = 1; size <= 5; size++) begin
+    tl_txn txn;
+    int operand_lane;
+    int swap_lane;
+    int bytes;
+    addr = region_base(0) + addr_t'(128 * 1024) + addr_t'(64 * size);
+    txn = make_atomic(0, 0, 3, addr, AtopCompare, size);
+    atomic_lanes(AtopCompare, axi_size_t'(size), addr, operand_lane, swap_lane, bytes);
+    for (int i = 0; i < bytes; i++) txn.wdata[0][8*(operand_lane+i)+:8] = expect_byte(1, addr + addr_t'(i));
+    submit(txn);
+    wait_drain();
+    submit(make_txn(0, 0, KindRead, 3, (addr >> 6) << 6, 0, 6, BurstIncr));
+    wait_drain();
+  end
+endtask
+
+task automatic test_memory_errors();
+  error_window_t window;
+  for (int inst = 0; inst < NumInst; inst++) begin
+    window.inst = inst;
+    window.base = region_base(0) + 256;
+    window.last = window.base + 255;
+    window.resp = RespSlverr;
+    error_windows.push_back(window);
+    window.base = region_base(1) + 1024;
+    window.last = window.base + 511;
+    window.resp = RespDecerr;
+    error_windows.push_back(window);
+  end
+  for (int inst = 0; inst < NumInst; inst++) begin
+    int peer = 1 - inst;
+    // Whole burst in the window, and bursts with one bad piece
+    submit(make_txn(inst, 0, KindWrite, 1, region_base(0) + 256, 3, 6, BurstIncr));
+    submit(make_txn(inst, 0, KindWrite, 1, region_base(0), 15, 6, BurstIncr));
+    submit(make_txn(inst, 0, KindRead, 2, region_base(0), 15, 6, BurstIncr));
+    submit(make_txn(inst, 1, KindRead, 2, region_base(1) + 768, 15, 6, BurstIncr));
+    submit(make_txn(inst, 1, KindWrite, 3, region_base(1) + 1024 + 64, 0, 6, BurstIncr));
+    submit(make_atomic(inst, 2, 4, region_base(0) + 256 + 8, AtopSwap, 3));
+    submit(make_txn(inst, 3, KindRead, 5, region_base(0) + 200, 3, 4, BurstIncr));
+    wait_drain();
+  end
+endtask
+
+// AtomicCompare against a write to the same bytes from another port. The
+// compare value equals the write data, so the two orders give different
+// results: atomic first returns the old value and memory keeps the write,
+// write first returns the write data and memory holds the swap value.
+task automatic test_atomic_race();
+  for (int round = 0; round < 16; round++) begin
+    int inst = round % NumInst;
+    int peer = 1 - inst;
+    addr_t addr = region_base(2) + addr_t'(256 * round) + 8;
+    tl_txn atomic;
+    tl_txn write;
+    logic [63:0] old_value;
+    logic [63:0] write_value;
+    logic [63:0] swap_value;
+    logic [63:0] returned;
+    logic [63:0] final_value;
+    int lane = int'(addr % LaneBytes);
+    int operand_lane;
+    int swap_lane;
+    int bytes;
+
+    for (int i = 0; i < 8; i++) old_value[8*i+:8] = expect_byte(peer, addr + addr_t'(i));
+    write = make_txn(inst, 1, KindWrite, 1, addr, 0, 3, BurstIncr);
+    write_value = write.wdata[0][8*lane+:64];
+    atomic = make_atomic(inst, 0, 1, addr, AtopCompare, 4);
+    atomic_lanes(AtopCompare, 3'd4, addr, operand_lane, swap_lane, bytes);
+    atomic.wdata[0][8*operand_lane+:64] = write_value;
+    swap_value = atomic.wdata[0][8*swap_lane+:64];
+
+    // Outcome is checked here, so the reference model must not predict it
+    for (int i = 0; i < 8; i++) mem_unknown[mem_key(peer, addr + addr_t'(i))] = 1;
+    register_issue(write);
+    register_issue(atomic);
+    for (int i = 0; i < 8; i++) mem_unknown[mem_key(peer, addr + addr_t'(i))] = 1;
+    atomic.exp_mask[0] = '0;
+    if (round % 2 == 0) begin
+      aw_fifo[inst][0].push_back(atomic);
+      aw_fifo[inst][1].push_back(write);
+    end else begin
+      aw_fifo[inst][1].push_back(write);
+      wait_cycles($urandom_range(40));
+      aw_fifo[inst][0].push_back(atomic);
+    end
+    wait_drain();
+    returned = atomic.rdata_seen[0][8*operand_lane+:64];
+    for (int i = 0; i < 8; i++) final_value[8*i+:8] = actual_byte(peer, addr + addr_t'(i));
+    if (returned == old_value && final_value == write_value)
+      tb_info($sformatf("race %0d: atomic first", round));
+    else if (returned == write_value && final_value == swap_value)
+      tb_info($sformatf("race %0d: write first", round));
+    else
+      tb_error($sformatf("race %0d: returned %h and memory %h, old %h write %h swap %h", round,
+                         returned, final_value, old_value, write_value, swap_value));
+    for (int i = 0; i < 8; i++) begin
+      mem_expect[mem_key(peer, addr + addr_t'(i))] = final_value[8*i+:8];
+      mem_unknown.delete(mem_key(peer, addr + addr_t'(i)));
+    end
+  end
+endtask
+
+task automatic test_link_errors();
+  for (int dir = 0; dir < NumInst; dir++) begin
+    lane_error_flits[dir] = 25;
+    lane_drop_flits[dir] = 40;
+  end
+  allow_atomics = 1;
+  random_traffic(150);
+  wait_traffic();
+  wait_drain();
+  for (int dir = 0; dir < NumInst; dir++)
+    if (lane_corrupted[dir] == 0 || lane_dropped[dir] == 0)
+      tb_error($sformatf("lanes %0d: no flit was corrupted or dropped", dir));
+endtask
+
+task automatic test_seq_wrap();
+  for (int dir = 0; dir < NumInst; dir++) lane_error_flits[dir] = 200;
+  read_percent = 30;
+  random_traffic(700);
+  wait_traffic();
+  wait_drain();
+  for (int dir = 0; dir < NumInst; dir++)
+    if (u_flits.tx_new_flits[dir] < 3000)
+      tb_error($sformatf("lanes %0d: only %0d new data flits, the sequence number did not wrap often",
+                         dir, u_flits.tx_new_flits[dir]));
+endtask
+
+task automatic test_burst_corruption();
+  random_traffic(120);
+  wait_cycles(3000);
+  lane_burst_until[0] = cycle + 20000;
+  tb_info("every flit from endpoint 0 corrupted for 20000 cycles");
+  wait_traffic();
+  wait_drain();
+  if (lane_retrains == 0) tb_error("no retrain was requested during the corruption burst");
+endtask
+
+task automatic test_link_bringup();
+  // Init flits are corrupted and dropped until the link has come up once
+  for (int dir = 0; dir < NumInst; dir++) begin
+    lane_error_flits[dir] = 3;
+    lane_drop_flits[dir] = 4;
+  end
+  for (int port = 0; port < NumPorts; port++) begin
+    submit(make_txn(0, port, KindWrite, 0, region_base(port), 3, 6, BurstIncr));
+    submit(make_txn(1, port, KindRead, 0, region_base(port), 3, 6, BurstIncr));
+  end
+  wait_cycles(20000);
+  for (int dir = 0; dir < NumInst; dir++) begin
+    lane_error_flits[dir] = 0;
+    lane_drop_flits[dir] = 0;
+  end
+  wait_drain();
+  random_traffic(40);
+  wait_traffic();
+endtask
+
+task automatic test_link_down();
+  allow_atomics = 1;
+  random_traffic(200);
+  wait_cycles(4000);
+  link_down(500);
+  wait_cycles(6000);
+  link_down(50);
+  wait_traffic();
+endtask
+
+task automatic test_reset(int inst);
+  random_traffic(150);
+  wait_cycles(5000);
+  // The first access is presented in the first cycle after the reset ends.
+  fork
+    reset_endpoint(inst);
+    begin
+      wait (!rst_n[inst]);
+      @(negedge clk);
+      for (int port = 0; port < NumPorts; port++) begin
+        tl_txn txn = make_txn(inst, port, KindWrite, 15, region_base(port) + RegionBytes - 512, 0, 6,
+                              BurstIncr);
+        tl_txn read = make_txn(inst, port, KindRead, 15, region_base(port) + RegionBytes - 1024, 0,
+                               6, BurstIncr);
+        wait (rst_n[inst]);
+        submit(txn);
+        submit(read);
+      end
+    end
+  join
+  wait_traffic();
+endtask
+
+task automatic test_rready_low();
+  rready_percent[0][0] = 0;
+  rready_percent[1][2] = 0;
+  for (int id = 0; id < 8; id++) begin
+    submit(make_txn(0, 0, KindRead, id, region_base(0) + addr_t'(1024 * id), 15, 6, BurstIncr));
+    submit(make_txn(1, 2, KindRead, id, region_base(2) + addr_t'(1024 * id), 15, 6, BurstIncr));
+  end
+  fork
+    port_traffic(0, 1, 100);
+    port_traffic(0, 2, 100);
+    port_traffic(0, 3, 100);
+    port_traffic(1, 0, 100);
+    port_traffic(1, 1, 100);
+    port_traffic(1, 3, 100);
+  join
+  while (outstanding() > 16 && !hung()) @(posedge clk);
+  if (port_outstanding(0, 0) != 8 || port_outstanding(1, 2) != 8)
+    tb_error("a port with RREADY low completed its reads");
+  if (outstanding() != 16) tb_error("traffic on other ports did not finish while RREADY was low");
+  rready_percent[0][0] = 100;
+  rready_percent[1][2] = 100;
+endtask
+
+// Port 0 copies a buffer: it accepts read data only while few of its own
+// writes are outstanding, and writes each read back to another place.
+task automatic test_copy_engine();
+  int blocks = 96;
+  addr_t source = region_base(0);
+  addr_t target = region_base(0) + 128 * 1024;
+  rready_percent[0][0] = 0;
+  fork
+    for (int block = 0; block < blocks; block++) begin
+      while (port_outstanding(0, 0) >= 48) @(posedge clk);
+      submit(make_txn(0, 0, KindRead, block % 4, source + addr_t'(256 * block), 3, 6, BurstIncr));
+      @(posedge clk);
+    end
+    while (completed_count < blocks * 2 && !hung()) begin
+      int writes = 0;
+      for (int id = 0; id < NumIds; id++) writes += write_queue[0][0][id].size();
+      rready_percent[0][0] = writes < 4 ? 100 : 0;
+      @(posedge clk);
+    end
+    for (int block = 0; block < blocks; block++) begin
+      tl_txn txn;
+      wait (completed_count > block || hung());
+      if (hung()) break;
+      txn = make_txn(0, 0, KindWrite, 8 + block % 4, target + addr_t'(256 * block), 3, 6, BurstIncr);
+      for (int beat = 0; beat < 4; beat++)
+        for (int lane = 0; lane < LaneBytes; lane++)
+          txn.wdata[beat][8*lane+:8] = expect_byte(1, source + addr_t'(256 * block + 64 * beat + lane));
+      submit(txn);
+    end
+  join
+  rready_percent[0][0] = 100;
+endtask
+
+// Backlogged 256-byte writes in every class at x4
+task automatic test_write_fraction();
+  longint unsigned flits;
+  longint unsigned data_slots;
+  real fraction;
+  read_percent = 0;
+  for (int inst = 0; inst < NumInst; inst++)
+    for (int port = 0; port < NumPorts; port++) begin
+      wvalid_percent[inst][port] = 100;
+      bready_percent[inst][port] = 100;
+    end
+  fork
+    for (int port = 0; port < NumPorts; port++) begin
+      fork
+        automatic int p = port;
+        for (int n = 0; n < 400; n++) begin
+          while (port_outstanding(0, p) >= 32) @(posedge clk);
+          submit(make_txn(0, p, KindWrite, n % NumIds, region_base(p) + addr_t'(256 * (n % 512)), 3,
+                          6, BurstIncr, (2 * p + n) % NumClasses));
+        end
+      join_none
+    end
+  join_none
+  wait_cycles(6000);
+  flits = u_flits.tx_flits[0];
+  data_slots = u_flits.tx_write_data_slots[0];
+  wait_cycles(10000);
+  flits = u_flits.tx_flits[0] - flits;
+  data_slots = u_flits.tx_write_data_slots[0] - data_slots;
+  fraction = flits == 0 ? 0.0 : real'(data_slots * SlotBytes) / real'(flits * FlitBytes);
+  $display("MEASURE write_data_fraction %.3f target 0.750 flits %0d", fraction, flits);
+  if (fraction < 0.75) tb_error($sformatf("write data fraction %.3f below 0.75", fraction));
+  wait fork;
+endtask
+
+// ---------------------------------------------------------------------
+// Test selection
+// ---------------------------------------------------------------------
+
+initial begin : main
+  reset_knobs();
+  reset_model();
+  rst_n = '0;
+  cycle = 0;
+  error_count = 0;
+  if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic_rw";
+  if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+  if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
+  if (!$value$plusargs("HANG_CYCLES=%d", hang_cycles)) hang_cycles = 30000;
+  void'($urandom(seed));
+  port_outstanding_limit = 24;
+  read_percent = 50;
+  allow_atomics = 0;
+  allow_local_errors = 0;
+  sparse_strobes = 0;
+  tb_info($sformatf("test %s seed %0d", test_name, seed));
+
+  repeat (ResetCycles) @(negedge clk);
+  rst_n = '1;
+  last_progress = cycle;
+
+  case (test_name)
+    "basic_rw": test_basic_rw();
+    "random": test_random();
+    "bursts": test_bursts();
+    "local_errors": test_local_errors();
+    "atomics": test_atomics();
+    "atomic_race": test_atomic_race();
+    "memory_errors": test_memory_errors();
+    "link_errors": test_link_errors();
+    "seq_wrap": test_seq_wrap();
+    "burst_corruption": test_burst_corruption();
+    "link_bringup": test_link_bringup();
+    "link_down": test_link_down();
+    "reset_0": test_reset(0);
+    "reset_1": test_reset(1);
+    "rready_low": test_rready_low();
+    "copy_engine": test_copy_engine();
+    "write_fraction": test_write_fraction();
+    default: tb_error($sformatf("unknown test %s", test_name));
+  endcase
+  finish_test();
+end
