@@ -89,6 +89,8 @@ module tl_flit_monitor
   longint unsigned rx_accepted[NumInst];
   longint unsigned rx_bad_crc[NumInst];
   longint unsigned tx_highest_seq_count[NumInst];
+  longint unsigned class_messages[NumInst][NumClasses];
+  longint unsigned class_last_cycle[NumInst][NumClasses];
 
   function automatic void clear_statistics();
     for (int dir = 0; dir < NumInst; dir++) begin
@@ -143,6 +145,11 @@ module tl_flit_monitor
             slots = 1;
           end
           if (slot[3:0] != MsgPad) tx_messages[dir]++;
+          if (slot[3:0] inside {MsgRead, MsgWrite, MsgAtomic}) begin
+            req_hdr_t request = req_hdr_t'(slot);
+            class_messages[dir][request.cls]++;
+            class_last_cycle[dir][request.cls] = cycle;
+          end
           msg_remaining = slots - 1;
           msg_is_write = is_write;
           msg_data_slots = data_slots;

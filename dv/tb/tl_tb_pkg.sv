@@ -18,6 +18,29 @@ package tl_tb_pkg;
   } txn_kind_e;
 
   // ---------------------------------------------------------------------
+  // Register offsets from the Tartu-LSL Register Map
+  // ---------------------------------------------------------------------
+
+  localparam logic [ApbAddrWidth-1:0] RegLinkCtrl = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] RegLinkStatus = 12'h00c;
+  localparam logic [ApbAddrWidth-1:0] RegWdThreshold = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] RegApertureBaseLo = 12'h108;
+  localparam logic [ApbAddrWidth-1:0] RegApertureBaseHi = 12'h10c;
+  localparam logic [ApbAddrWidth-1:0] RegApertureMaskLo = 12'h110;
+  localparam logic [ApbAddrWidth-1:0] RegApertureMaskHi = 12'h114;
+  localparam logic [ApbAddrWidth-1:0] RegSchedMode = 12'h200;
+  localparam logic [ApbAddrWidth-1:0] RegSchedStatus = 12'h204;
+  localparam logic [ApbAddrWidth-1:0] RegQuantum0 = 12'h208;
+  localparam logic [ApbAddrWidth-1:0] RegQuantum1 = 12'h20c;
+
+  // LINK_CTRL fields
+  localparam int unsigned LinkEnableBit = 0;
+  localparam int unsigned LinkMaxWidthShift = 4;
+  localparam int unsigned LinkReqWidthShift = 8;
+  localparam int unsigned LinkRetrainShift = 16;
+  localparam int unsigned DefaultRetrainCount = 8;
+
+  // ---------------------------------------------------------------------
   // Error reporting and cycle count
   // ---------------------------------------------------------------------
 

@@ -9,6 +9,7 @@ bit allow_atomics;
 bit allow_local_errors;
 bit sparse_strobes;
 int unsigned read_percent;
+bit writers_running = 1;
 
 localparam int unsigned PortRegionShift = 18;
 localparam int unsigned RegionBytes = 1 << PortRegionShift;
@@ -599,33 +600,39 @@ task automatic test_rready_low();
 endtask
 
 // Port 0 copies a buffer: it accepts read data only while few of its own
-// writes are outstanding, and writes each read back to another place.
+// writes are outstanding, and writes each block it has read to another place.
 task automatic test_copy_engine();
   int blocks = 96;
   addr_t source = region_base(0);
   addr_t target = region_base(0) + 128 * 1024;
+  tl_txn reads[$];
+  bit copying = 1;
   rready_percent[0][0] = 0;
   fork
     for (int block = 0; block < blocks; block++) begin
+      tl_txn txn = make_txn(0, 0, KindRead, block % 4, source + addr_t'(256 * block), 3, 6, BurstIncr);
       while (port_outstanding(0, 0) >= 48) @(posedge clk);
-      submit(make_txn(0, 0, KindRead, block % 4, source + addr_t'(256 * block), 3, 6, BurstIncr));
+      submit(txn);
+      reads.push_back(txn);
       @(posedge clk);
     end
-    while (completed_count < blocks * 2 && !hung()) begin
+    while (copying && !hung()) begin
       int writes = 0;
       for (int id = 0; id < NumIds; id++) writes += write_queue[0][0][id].size();
       rready_percent[0][0] = writes < 4 ? 100 : 0;
       @(posedge clk);
     end
-    for (int block = 0; block < blocks; block++) begin
-      tl_txn txn;
-      wait (completed_count > block || hung());
-      if (hung()) break;
-      txn = make_txn(0, 0, KindWrite, 8 + block % 4, target + addr_t'(256 * block), 3, 6, BurstIncr);
-      for (int beat = 0; beat < 4; beat++)
-        for (int lane = 0; lane < LaneBytes; lane++)
-          txn.wdata[beat][8*lane+:8] = expect_byte(1, source + addr_t'(256 * block + 64 * beat + lane));
-      submit(txn);
+    begin
+      for (int block = 0; block < blocks; block++) begin
+        tl_txn txn;
+        while ((reads.size() <= block || reads[block].done_cycle == 0) && !hung()) @(posedge clk);
+        if (hung()) break;
+        txn = make_txn(0, 0, KindWrite, 8 + block % 4, target + addr_t'(256 * block), 3, 6, BurstIncr);
+        for (int beat = 0; beat < 4; beat++) txn.wdata[beat] = reads[block].rdata_seen[beat];
+        submit(txn);
+      end
+      wait_drain();
+      copying = 0;
     end
   join
   rready_percent[0][0] = 100;
@@ -663,6 +670,165 @@ task automatic test_write_fraction();
   fraction = flits == 0 ? 0.0 : real'(data_slots * SlotBytes) / real'(flits * FlitBytes);
   $display("MEASURE write_data_fraction %.3f target 0.750 flits %0d", fraction, flits);
   if (fraction < 0.75) tb_error($sformatf("write data fraction %.3f below 0.75", fraction));
+  wait fork;
+endtask
+
+// Aperture of endpoint 0 limited to the low 2 MiB
+task automatic test_aperture();
+  addr_t mask = ~addr_t'(2 * 1024 * 1024 - 1);
+  csr_write(0, RegApertureBaseLo, 32'h0);
+  csr_write(0, RegApertureBaseHi, 32'h0);
+  csr_write(0, RegApertureMaskLo, mask[31:0]);
+  csr_write(0, RegApertureMaskHi, 32'(mask[AxiAddrWidth-1:32]));
+  aperture_base[0] = '0;
+  aperture_mask[0] = mask;
+  for (int port = 0; port < NumPorts; port++) begin
+    addr_t outside = addr_t'(4 * 1024 * 1024) + region_base(port);
+    submit(make_txn(0, port, KindWrite, 2, region_base(port), 1, 6, BurstIncr));
+    submit(make_txn(0, port, KindWrite, 2, outside, 3, 6, BurstIncr));
+    submit(make_txn(0, port, KindWrite, 2, region_base(port) + 512, 0, 6, BurstIncr));
+    submit(make_txn(0, port, KindRead, 3, outside + 1024, 7, 5, BurstIncr));
+    submit(make_txn(0, port, KindRead, 3, region_base(port), 1, 6, BurstIncr));
+    submit(make_txn(1, port, KindRead, 3, outside, 3, 6, BurstIncr));
+  end
+  wait_drain();
+endtask
+
+function automatic logic [ApbDataWidth-1:0] link_ctrl(link_width_e req_width);
+  return (32'(1) << LinkEnableBit) | (32'(WidthX4) << LinkMaxWidthShift) |
+      (32'(req_width) << LinkReqWidthShift) | (32'(DefaultRetrainCount) << LinkRetrainShift);
+endfunction
+
+// Narrow the link from x4 to x2 while every port is busy
+task automatic test_width_change();
+  longint unsigned beats;
+  real rate;
+  allow_atomics = 1;
+  port_outstanding_limit = 32;
+  random_traffic(250);
+  wait_cycles(8000);
+  fork
+    csr_write(0, RegLinkCtrl, link_ctrl(WidthX2));
+    csr_write(1, RegLinkCtrl, link_ctrl(WidthX2));
+  join
+  wait_cycles(2000);
+  if (pcs_width[0] != WidthX2 || pcs_width[1] != WidthX2)
+    tb_error($sformatf("width is %0d and %0d after asking for x2", pcs_width[0], pcs_width[1]));
+  beats = lane_beats[0] + lane_beats[1];
+  wait_cycles(4000);
+  rate = real'(lane_beats[0] + lane_beats[1] - beats) / (2.0 * 4000.0);
+  $display("MEASURE x2_beats_per_cycle %.3f limit %.3f", rate, 125.0 / 288.0);
+  if (rate > 125.0 / 288.0 + 0.01) tb_error("the lanes carried more than x2 allows");
+  wait_traffic();
+endtask
+
+// Write traffic per class on endpoint 0. Each class has its own ID and is
+// kept backlogged, with a cap on its outstanding writes so that the request
+// queue never runs out of blocks and one class cannot block a port.
+function automatic int class_port(int cls);
+  return cls % NumPorts;
+endfunction
+
+task automatic class_writer(int cls, int limit);
+  int n = 0;
+  while (writers_running && !hung()) begin
+    int count = id_outstanding(0, class_port(cls), cls + 8);
+    if (count < limit) begin
+      addr_t addr = region_base(class_port(cls)) + addr_t'(cls / NumPorts) * (RegionBytes / 2) +
+          addr_t'(256 * (n % 256));
+      tl_txn txn = make_txn(0, class_port(cls), KindWrite, cls + 8, addr, 3, 6, BurstIncr, cls);
+      if (lines_free(txn)) submit(txn);
+      n++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic test_drr_shares();
+  int weights[NumClasses] = '{8, 4, 2, 1, 1, 1, 1, 1};
+  int total_weight = 19;
+  int window = 100000;
+  longint unsigned start_bytes[NumClasses];
+  longint unsigned bytes[NumClasses];
+  longint unsigned sum = 0;
+
+  // Quanta of 4 x weight in 64-byte units
+  csr_write(0, RegQuantum0, {8'(4 * weights[3]), 8'(4 * weights[2]), 8'(4 * weights[1]),
+                             8'(4 * weights[0])});
+  csr_write(0, RegQuantum1, {8'(4 * weights[7]), 8'(4 * weights[6]), 8'(4 * weights[5]),
+                             8'(4 * weights[4])});
+  for (int port = 0; port < NumPorts; port++) begin
+    wvalid_percent[0][port] = 100;
+    bready_percent[0][port] = 100;
+  end
+  mem_stall_percent[1] = 0;
+  for (int cls = 0; cls < NumClasses; cls++) begin
+    fork
+      automatic int c = cls;
+      class_writer(c, 10 + (64 * weights[c]) / total_weight);
+    join_none
+  end
+  wait_cycles(20000);
+  for (int cls = 0; cls < NumClasses; cls++) start_bytes[cls] = completed_bytes[0][cls];
+  wait_cycles(window);
+  for (int cls = 0; cls < NumClasses; cls++) begin
+    bytes[cls] = completed_bytes[0][cls] - start_bytes[cls];
+    sum += bytes[cls];
+  end
+  writers_running = 0;
+  for (int cls = 0; cls < NumClasses; cls++) begin
+    real share = sum == 0 ? 0.0 : real'(bytes[cls]) / real'(sum);
+    real expected = real'(weights[cls]) / real'(total_weight);
+    real deviation = 100.0 * (share / expected - 1.0);
+    $display("MEASURE drr_share class %0d share %.4f expected %.4f deviation %+.2f%% bytes %0d",
+             cls, share, expected, deviation, bytes[cls]);
+    if (deviation > 3.0 || deviation < -3.0)
+      tb_error($sformatf("class %0d share %.4f is not within 3%% of %.4f", cls, share, expected));
+  end
+  wait fork;
+endtask
+
+// Strict priority with class 0 saturating the link: class 7 is served only
+// when its watchdog expires. The wait is taken between class 7 requests on
+// the wire while class 7 still has requests accepted and not yet sent.
+task automatic test_watchdog_bound();
+  int threshold = 2000;
+  int bound = threshold + 64;
+  longint unsigned accepted;
+  longint unsigned previous_sent;
+  longint unsigned previous_cycle;
+  longint unsigned longest = 0;
+  int waits = 0;
+
+  csr_write(0, RegWdThreshold, 32'(threshold));
+  csr_write(0, RegSchedMode, 32'(SchedStrict));
+  for (int port = 0; port < NumPorts; port++) begin
+    wvalid_percent[0][port] = 100;
+    bready_percent[0][port] = 100;
+  end
+  fork
+    class_writer(0, 40);
+    class_writer(4, 40);
+    class_writer(7, 6);
+  join_none
+  wait_cycles(10000);
+  previous_sent = u_flits.class_messages[0][7];
+  previous_cycle = cycle;
+  repeat (60000) begin
+    @(posedge clk);
+    if (u_flits.class_messages[0][7] != previous_sent) begin
+      longint unsigned gap = u_flits.class_last_cycle[0][7] - previous_cycle;
+      if (gap > longest) longest = gap;
+      waits++;
+      previous_sent = u_flits.class_messages[0][7];
+      previous_cycle = u_flits.class_last_cycle[0][7];
+    end
+  end
+  writers_running = 0;
+  $display("MEASURE watchdog_max_wait %0d bound %0d threshold %0d waits %0d", longest, bound,
+           threshold, waits);
+  if (waits == 0) tb_error("class 7 was never served");
+  if (longest > bound) tb_error($sformatf("class 7 waited %0d cycles, bound %0d", longest, bound));
   wait fork;
 endtask
 
@@ -710,6 +876,10 @@ initial begin : main
     "rready_low": test_rready_low();
     "copy_engine": test_copy_engine();
     "write_fraction": test_write_fraction();
+    "aperture": test_aperture();
+    "width_change": test_width_change();
+    "drr_shares": test_drr_shares();
+    "watchdog_bound": test_watchdog_bound();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
