@@ -56,6 +56,14 @@ package tl_tb_pkg;
     if (error_count == MaxErrorsShown) $display("[%0d] further errors are counted but not shown", cycle);
   endfunction
 
+  // Cover points, printed at the end of a test
+  int unsigned cover_count[string];
+
+  function automatic void cover_hit(string name);
+    if (!cover_count.exists(name)) cover_count[name] = 0;
+    cover_count[name]++;
+  endfunction
+
   function automatic void tb_info(string message);
     $display("[%0d] %s", cycle, message);
   endfunction
@@ -526,10 +534,25 @@ package tl_tb_pkg;
   // Issue and completion
   // ---------------------------------------------------------------------
 
+  function automatic void cover_txn(tl_txn txn);
+    cover_hit($sformatf("%s_burst_%s", txn.kind.name(), txn.burst.name()));
+    cover_hit($sformatf("%s_size_%0d", txn.kind.name(), 1 << txn.size));
+    if (txn.len inside {0, 1, 3, 7, 15, 63, 255})
+      cover_hit($sformatf("%s_beats_%0d", txn.kind.name(), int'(txn.len) + 1));
+    if (txn.kind == KindAtomic) cover_hit($sformatf("atomic_%h_size_%0d", txn.atop, 1 << txn.size));
+    if (txn.local_error) cover_hit($sformatf("local_error_%s", txn.exp_bresp.name()));
+    foreach (txn.exp_resp[i])
+      if (!txn.local_error && txn.exp_resp[i] != RespOkay)
+        cover_hit($sformatf("memory_error_%s", txn.exp_resp[i].name()));
+    if (txn.kind == KindWrite && !txn.local_error && txn.exp_bresp != RespOkay)
+      cover_hit($sformatf("memory_error_%s", txn.exp_bresp.name()));
+  endfunction
+
   function automatic void register_issue(tl_txn txn);
     txn.uid = next_uid++;
     txn.issue_cycle = cycle;
     predict(txn);
+    cover_txn(txn);
     mark_lines(txn, 1);
     issued_count++;
     if (txn.kind == KindRead) read_queue[txn.inst][txn.port][txn.id].push_back(txn);
@@ -555,6 +578,7 @@ package tl_tb_pkg;
   // A link down lets every outstanding request of the instance fail with
   // SLVERR, and a write that fails may or may not have reached memory.
   function automatic void allow_link_failure(int inst);
+    cover_hit("link_failure_window");
     for (int port = 0; port < NumPorts; port++) begin
       for (int id = 0; id < NumIds; id++) begin
         for (int i = 0; i < read_queue[inst][port][id].size(); i++) read_queue[inst][port][id][i].may_fail = 1;
@@ -569,6 +593,7 @@ package tl_tb_pkg;
   // The requester of inst was reset: its outstanding requests get no
   // response, and their writes may or may not have been performed.
   function automatic void drop_outstanding(int inst);
+    cover_hit($sformatf("reset_endpoint_%0d", inst));
     for (int port = 0; port < NumPorts; port++) begin
       for (int id = 0; id < NumIds; id++) begin
         for (int i = 0; i < read_queue[inst][port][id].size(); i++) begin
@@ -606,6 +631,7 @@ package tl_tb_pkg;
     last_progress = cycle;
     if (txn.may_fail && resp == RespSlverr) begin
       // A request cut by a link down carries no data to check.
+      cover_hit("read_cut_by_link_down");
     end else begin
       if (resp != txn.exp_resp[beat])
         tb_error($sformatf("%s beat %0d: RRESP %0d, expected %0d", txn.describe(), beat, resp,
@@ -650,7 +676,7 @@ package tl_tb_pkg;
     end
     txn.b_seen = 1;
     if (txn.may_fail && resp == RespSlverr) begin
-      // Cut by a link down
+      cover_hit("write_cut_by_link_down");
     end else if (resp != txn.exp_bresp) begin
       tb_error($sformatf("%s: BRESP %0d, expected %0d", txn.describe(), resp, txn.exp_bresp));
     end else if (txn.may_fail && txn.kind == KindWrite && !txn.local_error) begin

@@ -125,6 +125,13 @@ task automatic finish_test();
                       u_flits.tx_replayed_flits[dir], u_flits.tx_ctrl_flits[dir],
                       u_flits.tx_init_flits[dir], lane_corrupted[dir], lane_dropped[dir],
                       u_flits.rx_bad_crc[dir]));
+  for (int dir = 0; dir < NumInst; dir++) begin
+    if (lane_corrupted[dir] != 0) cover_hit("lane_flit_corrupted");
+    if (lane_dropped[dir] != 0) cover_hit("lane_flit_dropped");
+    if (u_flits.tx_replayed_flits[dir] != 0) cover_hit("flit_replayed");
+  end
+  if (lane_retrains != 0) cover_hit("retrain");
+  foreach (cover_count[name]) $display("COVER %s %0d", name, cover_count[name]);
   if (issued_count == 0) tb_error("the test issued no request");
   if (error_count == 0) begin
     $display("TEST PASSED %s", test_name);
@@ -169,6 +176,7 @@ task automatic link_down(int cycles);
   allow_link_failure(0);
   allow_link_failure(1);
   lane_link_up = 0;
+  cover_hit("link_down");
   tb_info("link down");
   wait_cycles(cycles);
   lane_link_up = 1;
@@ -592,6 +600,7 @@ task automatic test_rready_low();
     port_traffic(1, 3, 100);
   join
   while (outstanding() > 16 && !hung()) @(posedge clk);
+  if (outstanding() == 16) cover_hit("rready_low_others_done");
   if (port_outstanding(0, 0) != 8 || port_outstanding(1, 2) != 8)
     tb_error("a port with RREADY low completed its reads");
   if (outstanding() != 16) tb_error("traffic on other ports did not finish while RREADY was low");
@@ -712,6 +721,7 @@ task automatic test_width_change();
     csr_write(1, RegLinkCtrl, link_ctrl(WidthX2));
   join
   wait_cycles(2000);
+  if (pcs_width[0] == WidthX2) cover_hit("width_x2");
   if (pcs_width[0] != WidthX2 || pcs_width[1] != WidthX2)
     tb_error($sformatf("width is %0d and %0d after asking for x2", pcs_width[0], pcs_width[1]));
   beats = lane_beats[0] + lane_beats[1];

@@ -1,0 +1,263 @@
+Verification plan
+=================
+
+The top-level testbench connects two ``tl_top`` instances back to back through
+a behavioral model of the lanes and PCS, and drives both directions at once.
+Each instance has four AXI4 masters on its ingress ports, an AXI5 memory model
+on its master port and an APB4 requester on its register port. Every request
+is predicted by a transaction-level reference model written from the
+Tartu-LSL Interface Specification, and every response seen at an AXI4 port is
+checked against it as it arrives. The unit testbenches of the designers run
+through the same runner (see ``dv/README.rst``).
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/tb/tl_tb_top.sv``
+     - two endpoints, their models, the lanes, checks on the master and reset
+       behavior
+   * - ``dv/tb/tl_tb_pkg.sv``
+     - transactions, memory images, the reference model, knobs of the models
+   * - ``dv/tb/tl_tb_tests.svh``
+     - traffic generators and the tests, selected with ``+TEST=name``
+   * - ``dv/tb/tl_axi_master_bfm.sv``
+     - AXI4 master per ingress port, random BREADY and RREADY
+   * - ``dv/tb/tl_axi_mem_model.sv``
+     - AXI5 memory with latency, stalls, per-ID reordering, error windows and
+       the four atomic transactions
+   * - ``dv/tb/tl_apb_bfm.sv``
+     - APB4 read, write with strobes, expected error
+   * - ``dv/tb/tl_lane_model.sv``, ``dv/tb/tl_lane_pipe.sv``
+     - delay, pacing by width, bit errors, dropped flits, burst corruption,
+       retrain, width changes, link up and down
+   * - ``dv/tb/tl_flit_monitor.sv``
+     - CRC, sequence and replay checks on the wire, message decoding,
+       flit statistics
+
+The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
+quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
+cycles (600 ns) of the specification. Each direction applies a width change
+from its sender's ``pcs_width_req_o`` at its next flit boundary and reports it
+on that sender's ``pcs_width_i``. A retrain request keeps link up and loses
+every beat on both directions for 300 cycles.
+
+The memory model performs a write when it picks the write's B response, and
+returns the beats of one read burst without interleaving. Responses of
+different IDs come back in random order after a latency of 20 to 28 cycles,
+and the ready signals stall 10% of the cycles by default. A transaction that
+touches an error window gets that window's response and does not change the
+memory.
+
+Reference model
+---------------
+
+The reference model keeps an expected image of each memory and a queue of
+outstanding requests per port, ID and direction. When a request is submitted
+it predicts the response code of every R beat and of the B response, the read
+data, and the memory contents after the write or atomic. The predictions
+follow the interface specification:
+
+* a local error (FIXED burst over one beat, INCR across 4 KiB, address outside
+  the aperture, illegal atomic) gives SLVERR or DECERR, zero read data and no
+  memory access;
+* every piece of at most 256 bytes is performed on its own, so an R beat
+  carries the code of its own piece and a B response the worst code of the
+  burst;
+* an atomic returns the original operand and leaves the result of its AXI5
+  operation in memory, for every operation and both endiannesses.
+
+A response must belong to the oldest outstanding request of its port, ID and
+direction, so a response out of per-ID order, a second response, or a
+response with nothing outstanding is an error. At the end of a test every
+request must have had exactly one response and every byte that the model
+knows must match the memory model.
+
+Where the specification leaves an order free, the generators avoid the race or
+the test accepts exactly the allowed outcomes. The random generators never
+issue a request that touches a 64-byte line with another request outstanding,
+so the result of every request is defined. The AtomicCompare race test
+accepts the two orders listed in the specification and nothing else. After a
+link down or a reset, a request that was outstanding may complete with SLVERR,
+and a write that fails this way leaves its bytes unknown until they are
+written again.
+
+Checks on the wire
+------------------
+
+The flit monitor checks every flit that an endpoint sends: the CRC against
+its own zlib-compatible table, bytes 240 to 251 zero, ``sof`` on the first beat
+only, new data flits numbered one after another, and every replayed flit equal
+in slots 1 to 14 to the flit first sent with that sequence number. On the
+receiving side it tracks the sequence number that the receiver can have
+accepted, and an ack that runs ahead of it is an error, which catches a flit
+taken twice or skipped. The message stream of new data flits is decoded, so an
+unknown opcode is an error, and the write-data slots and the requests per
+class are counted.
+
+The master port checks include read data interleaving, IDs outside the read
+and write ranges, an ID reused while outstanding by a read or atomic, more
+than 64 outstanding transactions, a burst crossing 4 KiB and write strobes
+outside the active lanes. Every output must be idle while its endpoint is in
+reset. A test ends as a failure when no response arrives for 30,000 cycles
+while requests are outstanding, or when it reaches its cycle limit.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``basic_rw``
+     - one write and one read of 64 and 256 bytes on every port of both
+       endpoints
+   * - ``random`` (three seeds)
+     - random reads, writes and atomics on all eight ports, every burst type,
+       narrow sizes, sparse strobes, random BREADY and RREADY
+   * - ``bursts``
+     - INCR of every size with lengths up to 256 beats and unaligned starts,
+       WRAP of 2, 4, 8 and 16 beats, single-beat FIXED
+   * - ``local_errors``
+     - FIXED over one beat, 4 KiB crossing and an unaligned atomic, between
+       good requests of the same ID, so the per-ID order of local errors is
+       checked
+   * - ``aperture``
+     - DECERR for addresses outside a programmed aperture, mixed with good
+       requests of the same ID
+   * - ``atomics``
+     - AtomicStore and AtomicLoad with all eight operations and both
+       endiannesses, AtomicSwap and AtomicCompare of every legal size, compares
+       that match and that do not
+   * - ``atomic_race``
+     - AtomicCompare racing a write to the same bytes from another port
+   * - ``memory_errors``
+     - SLVERR and DECERR from memory for whole bursts, one piece of a burst,
+       narrow reads and atomics
+   * - ``link_errors`` (two seeds)
+     - one flit in 25 corrupted and one in 40 dropped, with random traffic
+   * - ``seq_wrap``
+     - more than 3,000 new data flits per direction with occasional errors,
+       so the sequence number wraps many times
+   * - ``burst_corruption``
+     - every flit of one direction corrupted for 20,000 cycles, a retrain must
+       be requested and all traffic must complete
+   * - ``link_bringup``
+     - one init flit in three corrupted and one in four dropped until the
+       link has come up
+   * - ``link_down``
+     - link down for 500 and 50 cycles in mid-traffic
+   * - ``reset_0``, ``reset_1``
+     - each endpoint reset alone in mid-traffic, with a request on every port
+       presented in the first cycle after the reset ends
+   * - ``rready_low``
+     - RREADY held low on one port of each endpoint while the other ports
+       finish their traffic
+   * - ``copy_engine``
+     - a port that accepts read data only while it has few writes outstanding
+       and writes back what it read
+   * - ``width_change``
+     - x4 to x2 by register write under full traffic, lane rate checked after
+       the change
+   * - ``write_fraction``
+     - 256-byte writes backlogged in all classes at x4
+   * - ``drr_shares``
+     - weights 8:4:2:1:1:1:1:1 for 100,000 cycles
+   * - ``watchdog_bound``
+     - strict priority with class 0 saturating the link, wait of class 7
+
+Measured targets
+----------------
+
+The target tests print one line each, which ``grep MEASURE`` collects from
+the logs in ``build/dv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Line
+     - Target
+   * - ``write_fraction``
+     - ``MEASURE write_data_fraction F target 0.750 flits N``
+     - F at least 0.75, over 10,000 cycles after a 6,000-cycle start
+   * - ``drr_shares``
+     - ``MEASURE drr_share class C share S expected E deviation D%``
+     - every D within 3% of E, over 100,000 cycles after a 20,000-cycle start
+   * - ``watchdog_bound``
+     - ``MEASURE watchdog_max_wait W bound B threshold T waits N``
+     - W at most T + 64 with T = 2,000
+   * - ``width_change``
+     - ``MEASURE x2_beats_per_cycle R limit L``
+     - R at most 125/288 per direction
+
+The write fraction counts the write-data slots of new data flits against all
+flits sent, control and replayed flits included. The DRR shares are the bytes
+of completed writes per class at the requester. The watchdog wait is the gap
+between consecutive class 7 requests seen on the wire, so it includes the
+time from grant to wire, which makes the check stricter than the
+specification's.
+
+Cover points
+------------
+
+The tests are written so that each of the following happens at least once.
+The testbench counts them and prints one ``COVER name count`` line per point
+at the end of each test.
+
+* every burst type, every size from 1 to 64 bytes and lengths of 1, 2, 4, 8,
+  16, 64 and 256 beats;
+* each atomic transaction, each AtomicLoad and AtomicStore operation in both
+  endiannesses, AtomicCompare of 2 to 32 bytes;
+* each local error kind, SLVERR and DECERR from memory;
+* a corrupted flit, a dropped flit, a replay, a retrain, a link down, a reset
+  of each endpoint, a width change;
+* a port with RREADY low while other ports complete.
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Covered by
+   * - 1, init flits on the wire after activation
+     - ``link_bringup``, ``link_down``, ``reset_0``, ``reset_1``
+   * - 2, link down with a write half packed
+     - ``link_down``, ``reset_0``, ``reset_1`` with 256-byte writes in flight
+   * - 3, a lane corrupting every flit
+     - ``burst_corruption``
+   * - 4, capped or blocked class holding up the round, quantum change
+     - ``drr_shares`` (quanta written while backlogged), scheduler unit test
+   * - 5, expired class starved of response room
+     - ``watchdog_bound``, scheduler unit test
+   * - 6, one grant per cycle from one class
+     - ``write_fraction``, request queue unit test
+   * - 7, same-block writes at full rate
+     - ``write_fraction``, ``random`` (same-block write order is checked by
+       the memory image)
+   * - 8, response release rate
+     - ``random``, tracker unit test
+   * - 9, back-to-back grants of one ID
+     - ``random``, ``bursts`` (multi-piece bursts on one ID), tracker unit test
+   * - 10, slow R channel
+     - ``rready_low``, ``copy_engine``
+   * - 11, min-rate grants and the deficit
+     - scheduler unit test
+   * - 12, read data interleaving at the memory
+     - interleaving check on every master port, the memory model never
+       interleaves
+
+Not covered yet
+---------------
+
+Line and branch coverage in Verilator is not collected by the runner yet, and
+the cover points are counted per test but not merged over the suite. The corner cases of two watchdogs firing in the same
+cycle, a min rate above the weight share and a non-oldest read blocked on a
+full response buffer are left to the scheduler and tracker unit tests.
