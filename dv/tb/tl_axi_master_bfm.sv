@@ -54,8 +54,9 @@ module tl_axi_master_bfm
   tl_txn w_queue[$];
   int w_beat;
 
-  // Address and data channels
-  always @(posedge clk_i or negedge rst_ni) begin
+  // Address and data channels. The block also runs as the reset ends, so a
+  // request queued during reset is presented in the first cycle after it.
+  always @(posedge clk_i or negedge rst_ni or posedge rst_ni) begin
     if (!rst_ni) begin
       awvalid_o <= 1'b0;
       wvalid_o  <= 1'b0;

@@ -564,21 +564,24 @@ endtask
 task automatic test_reset(int inst);
   random_traffic(150);
   wait_cycles(5000);
-  // The first access is presented in the first cycle after the reset ends.
+  // Requests queued while the endpoint is in reset are presented in the
+  // first cycle after the reset ends.
   fork
     reset_endpoint(inst);
     begin
       wait (!rst_n[inst]);
       @(negedge clk);
       for (int port = 0; port < NumPorts; port++) begin
-        tl_txn txn = make_txn(inst, port, KindWrite, 15, region_base(port) + RegionBytes - 512, 0, 6,
-                              BurstIncr);
-        tl_txn read = make_txn(inst, port, KindRead, 15, region_base(port) + RegionBytes - 1024, 0,
-                               6, BurstIncr);
-        wait (rst_n[inst]);
-        submit(txn);
-        submit(read);
+        submit(make_txn(inst, port, KindWrite, 15, region_base(port) + RegionBytes - 512, 0, 6,
+                        BurstIncr));
+        submit(make_txn(inst, port, KindRead, 15, region_base(port) + RegionBytes - 1024, 0, 6,
+                        BurstIncr));
       end
+      wait (rst_n[inst]);
+      @(posedge clk);
+      if (s_awvalid[inst] != '1 || s_arvalid[inst] != '1)
+        tb_error("requests were not presented in the first cycle after reset");
+      cover_hit("access_first_cycle_after_reset");
     end
   join
   wait_traffic();
