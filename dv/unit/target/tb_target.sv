@@ -324,6 +324,26 @@ module tb_target;
 
   expect_ax_t expect_aw[$];
   expect_ax_t expect_ar[$];
+  // Requests from before a link down, of which the engine may have issued a prefix
+  expect_ax_t stale_aw[$];
+  expect_ax_t stale_ar[$];
+
+  function automatic bit same_ax(expect_ax_t a, expect_ax_t b);
+    return a.addr == b.addr && a.len == b.len && a.size == b.size && a.atop == b.atop;
+  endfunction
+
+  function automatic expect_ax_t observed_ax(logic [47:0] addr, axi_len_t len, axi_size_t size,
+                                            axi_atop_t atop);
+    expect_ax_t ax;
+    ax.addr = addr;
+    ax.len = len;
+    ax.size = size;
+    ax.atop = atop;
+    ax.is_atomic = (atop != '0);
+    ax.complete_cycle = 0;
+    ax.tag = 0;
+    return ax;
+  endfunction
   int unsigned last_line_cycle[NumWriteTags];
 
   always @(posedge clk) begin
@@ -406,7 +426,12 @@ module tb_target;
     last_line = (op == OpAtomic) ? first_line : (start + bytes - 1) / LineBytes;
     tag = (op == OpRead) ? free_read_tag() : free_write_tag();
 
-    request = '{default: '0};
+    for (int i = 0; i < BlockBytes; i++) begin
+      request.expect_data[i] = 8'h00;
+      request.expect_valid[i] = 1'b0;
+    end
+    request.marked_known = 1'b0;
+    request.marked = 1'b0;
     request.op = op;
     request.tag = tag;
     request.cls = class_t'($urandom());
@@ -550,7 +575,7 @@ module tb_target;
     int unsigned read_tags;
     int unsigned write_tags;
 
-    choice = $urandom_range(0, 99);
+    choice = only_reads ? 0 : $urandom_range(0, 99);
     node_error = ($urandom_range(0, 99) < 4);
     block = $urandom_range(0, block_limit - 1);
     if ($urandom_range(0, 99) < 6) block = $urandom_range(SlverrBlock, DecerrBlock);
@@ -612,6 +637,7 @@ module tb_target;
   bit check_marks_none;
   int unsigned marks_expected_from;
   bit marks_by_index;
+  bit only_reads;
 
   task automatic retire(input request_t request, input bit is_read);
     if (is_read) begin
@@ -743,6 +769,21 @@ module tb_target;
     arready <= ($urandom_range(0, 99) < ready_percent);
   end
 
+  function automatic mem_txn_t blank_txn();
+    mem_txn_t txn;
+    txn.id = '0;
+    txn.addr = '0;
+    txn.beats = 0;
+    txn.size = '0;
+    txn.atop = '0;
+    txn.ready_cycle = 0;
+    txn.resp = RespOkay;
+    for (int b = 0; b < LineBytes; b++) txn.rbytes[b] = 8'h00;
+    txn.has_r = 1'b0;
+    txn.seq = 0;
+    return txn;
+  endfunction
+
   function automatic int unsigned latency();
     return $urandom_range(mem_latency_min, mem_latency_max);
   endfunction
@@ -753,15 +794,21 @@ module tb_target;
       mem_txn_t txn;
       expect_ax_t ax;
       check(awburst == BurstIncr, "AW burst type");
-      check(expect_aw.size() > 0, "AW with no write expected");
-      if (expect_aw.size() > 0) begin
-        ax = expect_aw.pop_front();
+      if (stale_aw.size() > 0 &&
+          same_ax(stale_aw[0], observed_ax(awaddr, awlen, awsize, awatop))) begin
+        void'(stale_aw.pop_front());
+      end else begin
+        stale_aw.delete();
+        check(expect_aw.size() > 0, "AW with no write expected");
+        if (expect_aw.size() > 0) begin
+          ax = expect_aw.pop_front();
         check(awaddr == ax.addr && awlen == ax.len && awsize == ax.size && awatop == ax.atop,
               $sformatf("AW 0x%012x len %0d size %0d atop 0x%02x, expected 0x%012x %0d %0d 0x%02x",
                         awaddr, awlen, awsize, awatop, ax.addr, ax.len, ax.size, ax.atop));
-        check(last_line_cycle[ax.tag] < cycle, "AW issued before all its data arrived");
+          check(last_line_cycle[ax.tag] < cycle, "AW issued before all its data arrived");
+        end
       end
-      txn = '{default: '0};
+      txn = blank_txn();
       txn.id = awid;
       txn.addr = awaddr;
       txn.beats = awlen + 1;
@@ -796,17 +843,23 @@ module tb_target;
       mem_txn_t txn;
       expect_ax_t ax;
       check(arburst == BurstIncr && arsize == axi_size_t'(LineOffsetWidth), "AR burst and size");
-      check(expect_ar.size() > 0, "AR with no read expected");
-      if (expect_ar.size() > 0) begin
-        ax = expect_ar.pop_front();
-        check(araddr == ax.addr && arlen == ax.len,
-              $sformatf("AR 0x%012x len %0d, expected 0x%012x %0d", araddr, arlen, ax.addr,
-                        ax.len));
+      if (stale_ar.size() > 0 &&
+          same_ax(stale_ar[0], observed_ax(araddr, arlen, axi_size_t'(LineOffsetWidth), '0))) begin
+        void'(stale_ar.pop_front());
+      end else begin
+        stale_ar.delete();
+        check(expect_ar.size() > 0, "AR with no read expected");
+        if (expect_ar.size() > 0) begin
+          ax = expect_ar.pop_front();
+          check(araddr == ax.addr && arlen == ax.len,
+                $sformatf("AR 0x%012x len %0d, expected 0x%012x %0d", araddr, arlen, ax.addr,
+                          ax.len));
+        end
       end
       check(arid < MstSlots && !slot_id_busy[arid], "read AXI ID not a free slot");
       slot_id_busy[arid[5:0]] = 1'b1;
       atomic_slot[arid[5:0]] = 1'b0;
-      txn = '{default: '0};
+      txn = blank_txn();
       txn.id = arid;
       txn.addr = araddr;
       txn.beats = arlen + 1;
@@ -1074,6 +1127,8 @@ module tb_target;
 
     // Every request before the flush is done for the requester
     send_queue.delete();
+    stale_aw = expect_aw;
+    stale_ar = expect_ar;
     expect_aw.delete();
     expect_ar.delete();
     foreach (read_busy[t]) begin
@@ -1134,6 +1189,9 @@ module tb_target;
     link_flush = 1'b0;
     driver_lines_left = 0;
     mem_hold_r = 1'b0;
+    only_reads = 1'b0;
+    check_marks_all = 1'b0;
+    check_marks_none = 1'b0;
     req_hdr_valid = 1'b0;
     req_line_valid = 1'b0;
     req_hdr = '0;
@@ -1189,6 +1247,22 @@ module tb_target;
         random_traffic(count / 4, LastPlainBlock + 1);
         wait_idle(50000, "marks off");
         check_marks_none = 1'b0;
+
+        // Data occupancy alone: at zero every request is marked, and reads that leave an
+        // empty line buffer stay under a threshold of one line
+        cfg.cong_data_threshold = '0;
+        check_marks_all = 1'b1;
+        random_traffic(count / 8, LastPlainBlock + 1);
+        wait_idle(50000, "data marks on");
+        check_marks_all = 1'b0;
+        cfg.cong_data_threshold = 1;
+        only_reads = 1'b1;
+        check_marks_none = 1'b1;
+        random_traffic(count / 8, LastPlainBlock + 1);
+        wait_idle(50000, "data marks off");
+        check_marks_none = 1'b0;
+        only_reads = 1'b0;
+        cfg.cong_data_threshold = '1;
         outstanding_test();
         check_credits("marks");
       end
