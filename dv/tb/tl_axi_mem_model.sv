@@ -144,17 +144,19 @@ module tl_axi_mem_model
     int id = int'(txn.id);
     if (txn.burst == BurstIncr && crosses_4k(txn.addr, txn.len, txn.size))
       tb_error($sformatf("memory %0d: burst at %h crosses 4 KiB", Inst, txn.addr));
-    if (txn.write && txn.atop == '0 && (id < ReadIdLimit || id >= WriteIdLimit))
+    if (!mem_check_ids) begin
+      // IDs and the outstanding limit are the design's to keep
+    end else if (txn.write && txn.atop == '0 && (id < ReadIdLimit || id >= WriteIdLimit))
       tb_error($sformatf("memory %0d: write with id %0d", Inst, id));
-    if ((!txn.write || txn.atop != '0) && id >= ReadIdLimit)
+    else if ((!txn.write || txn.atop != '0) && id >= ReadIdLimit)
       tb_error($sformatf("memory %0d: read or atomic with id %0d", Inst, id));
     if (unique_id) begin
-      if (id_in_use.exists(id))
+      if (id_in_use.exists(id) && mem_check_ids)
         tb_error($sformatf("memory %0d: id %0d reused while outstanding", Inst, id));
       id_in_use[id] = 1;
     end
     outstanding++;
-    if (outstanding > MstSlots)
+    if (outstanding > MstSlots && mem_check_ids)
       tb_error($sformatf("memory %0d: more than %0d transactions outstanding", Inst, MstSlots));
   endfunction
 

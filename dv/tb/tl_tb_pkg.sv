@@ -311,6 +311,7 @@ package tl_tb_pkg;
   int unsigned bready_percent[NumInst][NumPorts];
   int unsigned rready_percent[NumInst][NumPorts];
 
+  bit mem_check_ids;
   int unsigned mem_latency[NumInst];
   int unsigned mem_jitter[NumInst];
   int unsigned mem_stall_percent[NumInst];
@@ -736,6 +737,7 @@ package tl_tb_pkg;
     end
     lane_link_up = 1;
     lane_retrain_cycles = 300;
+    mem_check_ids = 1;
   endfunction
 
   function automatic void reset_model();
