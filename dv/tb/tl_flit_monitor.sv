@@ -20,6 +20,7 @@ module tl_flit_monitor
 
   localparam int unsigned PayloadBits = PayloadSlots * SlotWidth;
   localparam int unsigned SeqSpace = 1 << SeqWidth;
+  localparam int unsigned AckQuietCycles = 2000;
 
   typedef logic [8*FlitBytes-1:0] flit_t;
   typedef logic [PayloadBits-1:0] payload_t;
@@ -124,9 +125,15 @@ module tl_flit_monitor
 
     // Receiver's expected sequence number as seen from the wire
     seq_t rx_expected;
+    longint unsigned ack_check_from;
 
+    // A new handshake restarts both ends of this direction at sequence 0.
+    // The ack check rests for a while because flits from before can still
+    // be on the wire.
     function automatic void restart();
       next_new = '0;
+      rx_expected = '0;
+      ack_check_from = cycle + AckQuietCycles;
       synced = 1;
       msg_remaining = 0;
       msg_data_slots = 0;
@@ -209,7 +216,6 @@ module tl_flit_monitor
         rx_bad_crc[dir]++;
         return;
       end
-      if (header.kind == FlitInit && !header.init.seen) rx_expected = '0;
       if (header.kind == FlitData && header.seq == rx_expected) begin
         rx_accepted[dir]++;
         rx_expected++;
@@ -221,6 +227,7 @@ module tl_flit_monitor
       rx_beat = 0;
       rx_in_flit = 0;
       rx_expected = '0;
+      ack_check_from = 0;
       synced = 0;
       msg_remaining = 0;
     end
@@ -266,7 +273,7 @@ module tl_flit_monitor
         automatic flit_hdr_t header = flit_hdr_t'(tx_data_i[dir][SlotWidth-1:0]);
         automatic seq_t lag = g_dir[Peer].rx_expected - header.ack;
         if ((header.kind == FlitData || header.kind == FlitCtrl) && g_dir[Peer].synced &&
-            int'(lag) >= SeqSpace / 2)
+            cycle >= g_dir[Peer].ack_check_from && int'(lag) >= SeqSpace / 2)
           tb_error($sformatf("endpoint %0d acks %0d, but only flits up to %0d arrived intact", dir,
                              header.ack, g_dir[Peer].rx_expected - 1'b1));
       end
