@@ -1,0 +1,363 @@
+Register map
+============
+
+The register block sits on a 4 KiB APB4 port with 32-bit registers at word
+offsets. Every transfer completes without wait states (PREADY is always high).
+PSTRB is honored on writes, so a write with a byte strobe low leaves that byte
+unchanged. An unaligned or unmapped address, and a write to a read-only
+register, end with PSLVERR and change nothing. Bits outside the fields read as
+zero and ignore writes.
+
+Access types are RW (read and write), RO (read only) and W1C (read, and write
+one to clear a bit). A register marked live mirrors state of another unit and
+has no reset value of its own. Every counter is 32 bits wide, counts from zero
+after reset and wraps.
+
+The C header ``sw/tl_regs.h`` gives each register's offset, access type,
+implemented bits, reset value and field positions. It is written by
+``sw/gen_tl_regs.py`` from the table in that script, which must be kept equal
+to this document. The register test reads the header and checks every reset
+value, access type and write-one-to-clear bit against the RTL over APB.
+
+With the reset values the link comes up between two nodes that both have
+node ID 0 and addresses below 2^38, at width x4, with DRR over equal quanta and
+congestion control off.
+
+Link and interrupts
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - LINK_CTRL
+     - RW
+     - 0x00080221
+     - ENABLE [0], MAX_WIDTH [5:4], REQ_WIDTH [9:8], RETRAIN_COUNT [21:16]
+   * - 0x004
+     - NODE_ID
+     - RW
+     - 0x00000000
+     - NODE [9:0]
+   * - 0x008
+     - LINK_TIMERS
+     - RW
+     - 0x04000200
+     - REPLAY_TIMEOUT [15:0], QUIET_TIME [31:16]
+   * - 0x00C
+     - LINK_STATUS
+     - RO
+     - live
+     - STATE [2:0], WIDTH [5:4], PEER_NODE [25:16]
+   * - 0x010
+     - INTR_STATUS
+     - W1C
+     - 0x00000000
+     - LINK_DOWN [0], LINK_UP [1], RETRAIN [2], WATCHDOG [3], NODE_ERROR [4], POISON [5]
+   * - 0x014
+     - INTR_ENABLE
+     - RW
+     - 0x00000000
+     - ENABLE [5:0]
+   * - 0x018
+     - WD_THRESHOLD
+     - RW
+     - 0x00001000
+     - CYCLES [15:0]
+   * - 0x01C
+     - WD_EXPIRED
+     - RO
+     - live
+     - CLASS [7:0]
+   * - 0x020
+     - CRC_ERRORS
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x024
+     - NAKS_SENT
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x028
+     - NAKS_RECEIVED
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x02C
+     - REPLAYS
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x030
+     - TIMEOUTS
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x034
+     - RETRAINS
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x038
+     - LINK_DOWNS
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+
+MAX_WIDTH and REQ_WIDTH use the width code of the link (0 for x1, 1 for x2,
+2 for x4). REQ_WIDTH asks the PCS for a narrower link, and MAX_WIDTH is the
+width advertised in init flits. RETRAIN_COUNT is the number of NAKs and replay
+timer expiries since the ack last advanced at which a retrain is requested.
+REPLAY_TIMEOUT and QUIET_TIME are in clock cycles. The reset replay timeout of
+512 cycles covers the 600 ns round trip (270 cycles at 450 MHz) with the time
+to send a flit and a margin. The quiet time after reset or link down must be
+longer than the largest round trip, and its reset value is 1024 cycles.
+
+NODE_ID is used by the link (init flits), by the tracker and by the target,
+which answers a request for any other node with DECERR.
+
+An interrupt status bit is set by its event and cleared by writing one to it.
+An event in the same cycle as the clear wins, so no event is lost. ``irq_o``
+is high while any bit is set in both INTR_STATUS and INTR_ENABLE. WATCHDOG is
+set by the expiry of any class, and WD_EXPIRED shows which classes are expired
+now. LINK_STATUS.STATE is the link control state (0 down, 1 quiet, 2 init,
+3 active, 4 retrain).
+
+Requester
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - CLASS_MAP0
+     - RW
+     - 0x76543210
+     - QOS0 [2:0], QOS1 [6:4], QOS2 [10:8], QOS3 [14:12], QOS4 [18:16], QOS5 [22:20], QOS6 [26:24], QOS7 [30:28]
+   * - 0x104
+     - CLASS_MAP1
+     - RW
+     - 0x76543210
+     - QOS8 [2:0], QOS9 [6:4], QOS10 [10:8], QOS11 [14:12], QOS12 [18:16], QOS13 [22:20], QOS14 [26:24], QOS15 [30:28]
+   * - 0x108
+     - APERTURE_BASE_LO
+     - RW
+     - 0x00000000
+     - ADDR [31:0]
+   * - 0x10C
+     - APERTURE_BASE_HI
+     - RW
+     - 0x00000000
+     - ADDR [15:0]
+   * - 0x110
+     - APERTURE_MASK_LO
+     - RW
+     - 0x00000000
+     - ADDR [31:0]
+   * - 0x114
+     - APERTURE_MASK_HI
+     - RW
+     - 0x00000000
+     - ADDR [15:0]
+   * - 0x118
+     - NODE_FIELD
+     - RW
+     - 0x00000026
+     - LSB [5:0]
+   * - 0x120 + 4i
+     - PORT_CAP[i], i < 4
+     - RW
+     - 0x00000080
+     - LINES [8:0]
+   * - 0x130 + 4i
+     - LOCAL_ERRORS[i], i < 4
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x140 + 4i
+     - RQ_MIN[i], i < 8
+     - RW
+     - 0x00404010
+     - HEADERS [8:0], BLOCKS [18:12], WRITE_HEADERS [28:20]
+
+The class of an AXI request is CLASS_MAP[QoS]. The reset table maps QoS q to
+class q mod 8. A request is inside the aperture when
+``(addr & APERTURE_MASK) == APERTURE_BASE``, so the reset mask of zero lets
+every address through. The destination node is the 10-bit address field that
+starts at bit NODE_FIELD.LSB (reset 38, address bits 47:38).
+
+PORT_CAP is the number of 64-byte lines of the shared response buffer that one
+port may hold. RQ_MIN gives per class the request queue headers and write
+blocks that only that class may use, and the headers kept for its writes.
+LOCAL_ERRORS counts the requests each port answered locally.
+
+Scheduler
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - SCHED_MODE
+     - RW
+     - 0x00000000
+     - MODE [1:0]
+   * - 0x204
+     - SCHED_STATUS
+     - RO
+     - live
+     - PENDING [0]
+   * - 0x208
+     - QUANTUM0
+     - RW
+     - 0x04040404
+     - CLASS0 [7:0], CLASS1 [15:8], CLASS2 [23:16], CLASS3 [31:24]
+   * - 0x20C
+     - QUANTUM1
+     - RW
+     - 0x04040404
+     - CLASS4 [7:0], CLASS5 [15:8], CLASS6 [23:16], CLASS7 [31:24]
+   * - 0x210
+     - GROUP
+     - RW
+     - 0x76543210
+     - CLASS0 [2:0], CLASS1 [6:4], CLASS2 [10:8], CLASS3 [14:12], CLASS4 [18:16], CLASS5 [22:20], CLASS6 [26:24], CLASS7 [30:28]
+   * - 0x220 + 4i
+     - RATE[i], i < 8
+     - RW
+     - 0x04000000
+     - MIN_RATE [10:0], MAX_RATE [26:16]
+
+The scheduler registers are shadow registers. Any write to one of them with a
+byte strobe set raises SCHED_STATUS.PENDING (the ``update`` flag of the
+scheduler configuration), and the scheduler takes the new values at its next
+round boundary and then clears the flag. PENDING is also set by reset, so the
+scheduler loads the reset values at its first round boundary. MODE is 0 for
+DRR, 1 for strict priority over DRR groups and 2 for FIFO. Quanta are in
+64-byte units. Rates are fractions of the current link bandwidth where 1024
+stands for the full rate, so MAX_RATE = 1024 means no cap and MIN_RATE = 0
+means no minimum. GROUP gives the strict-priority group of each class, where
+the lowest group number wins.
+
+Congestion
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x300
+     - CC_CTRL
+     - RW
+     - 0x00000010
+     - ENABLE [0], SHIFT [7:4]
+   * - 0x304
+     - CC_TIMING
+     - RW
+     - 0x04000100
+     - WINDOW [15:0], PERIOD [31:16]
+   * - 0x308
+     - CC_STEP
+     - RW
+     - 0x00400010
+     - STEP [10:0], MIN_RATE [26:16]
+   * - 0x30C
+     - TGT_CONG
+     - RW
+     - 0x003000C0
+     - DATA_LINES [8:0], OUTSTANDING [22:16]
+   * - 0x320 + 4i
+     - CC_CLASS_RATE[i], i < 8
+     - RO
+     - live
+     - RATE [10:0]
+
+CC_CTRL.ENABLE turns the requester's rate limit on. A marked response lowers
+its class's rate by rate >> SHIFT at most once per WINDOW cycles, and every
+PERIOD cycles without a mark raise it by STEP, never below MIN_RATE. Rates use
+the same scale as the scheduler rates. CC_CLASS_RATE shows the current rate of
+each class.
+
+TGT_CONG holds the target's marking thresholds. A response is marked when, as
+its request left the inbound queue, the queue held DATA_LINES or more 64-byte
+lines, or OUTSTANDING or more transactions were open on the memory master.
+Setting a threshold above its range (511 lines or 127 transactions) turns that
+test off, and a threshold of zero marks every response.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x400 + 4i
+     - GRANTS[i], i < 8
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x420 + 4i
+     - GRANT_BYTES[i], i < 8
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x440 + 4i
+     - WD_EXPIRIES[i], i < 8
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x460 + 4i
+     - CC_MARKS[i], i < 8
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x480
+     - TGT_NODE_ERRORS
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x484
+     - TGT_POISON
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+   * - 0x488
+     - TGT_MARKS
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+
+GRANTS and GRANT_BYTES count the scheduler's grants of each class and the
+bytes charged for them. WD_EXPIRIES counts watchdog expiries per class and
+CC_MARKS the marked responses received per class. The target counters count
+requests answered for another node, error responses from memory and requests
+that left the inbound queue marked.

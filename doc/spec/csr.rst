@@ -1,0 +1,113 @@
+Register block
+==============
+
+``tl_csr`` is the APB4 slave that holds the configuration of every unit, the
+status and event counters, and the interrupt. Its registers are listed in the
+Tartu-LSL register map, and this chapter describes how the block behaves.
+
+Bus timing
+----------
+
+The block decodes the address in the setup phase of every transfer and
+registers the read data and the error flag there, so the access phase always
+completes in its first cycle (PREADY is tied high). A write takes effect at the
+end of the access phase. PSLVERR is set for an unaligned or unmapped address
+and for a write to a read-only register. Such a write changes nothing. PSTRB
+selects the bytes a write changes, and PPROT is ignored.
+
+Configuration
+-------------
+
+The read-write registers are kept as masked 32-bit words, and the
+configuration structures of the units are wired from their fields. Bits
+outside the fields are constant zero. The node ID goes to the link, the
+tracker and the target from one register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Output
+     - Registers
+   * - ``cfg_ingress_o``
+     - CLASS_MAP0, CLASS_MAP1, APERTURE_BASE_LO/HI, APERTURE_MASK_LO/HI,
+       NODE_FIELD
+   * - ``cfg_rq_o``
+     - RQ_MIN
+   * - ``cfg_sched_o``
+     - SCHED_MODE, QUANTUM0, QUANTUM1, GROUP, RATE, and SCHED_STATUS.PENDING
+       as ``update``
+   * - ``cfg_wd_o``
+     - WD_THRESHOLD
+   * - ``cfg_cc_o``
+     - CC_CTRL, CC_TIMING, CC_STEP
+   * - ``cfg_trk_o``
+     - NODE_ID, PORT_CAP
+   * - ``cfg_link_o``
+     - NODE_ID, LINK_CTRL, LINK_TIMERS
+   * - ``cfg_tgt_o``
+     - NODE_ID, TGT_CONG
+
+The scheduler fields are shadow registers. The scheduler reads them only
+while ``update`` is set, at its next round boundary, and pulses
+``sched_applied_i`` when it has taken them. A write with any byte strobe set to
+a scheduler register sets ``update``, and ``sched_applied_i`` clears it. A
+write in the same cycle as ``sched_applied_i`` keeps it set, so the scheduler
+takes the new value at the following boundary. ``update`` is also set by
+reset, so the scheduler starts from the register reset values whatever its own
+reset state is.
+
+Counters and interrupts
+-----------------------
+
+Each counter adds its event in the cycle after the event and wraps at 2^32.
+GRANT_BYTES adds the ``bytes`` field of the scheduler status. Link counters
+come from the retry unit (CRC errors, NAKs sent and received, replays,
+timeouts) and from link control (retrains, link downs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bit
+     - Event
+   * - 0
+     - link down (``link_status_i.link_down_evt``)
+   * - 1
+     - link up (``link_status_i.link_up_evt``)
+   * - 2
+     - retrain request (``link_status_i.retrain_evt``)
+   * - 3
+     - watchdog expiry of any class (``wd_status_i.expire_evt``)
+   * - 4
+     - request for another node at the target (``tgt_status_i.node_error_evt``)
+   * - 5
+     - error response from memory at the target (``tgt_status_i.poison_evt``)
+
+An event sets its bit in INTR_STATUS, and a write of one clears it. An event
+and a clear in the same cycle leave the bit set. ``irq_o`` is the OR of the
+bits set in both INTR_STATUS and INTR_ENABLE.
+
+Verification
+------------
+
+The test ``csr_regs`` (``dv/unit/target/tb_csr.sv``) takes the register list
+from the C header, through ``dv/unit/target/csr_vectors.py``, so the header
+and the RTL are checked against each other. It checks over APB:
+
+- the reset value of every register with a fixed reset, and a read in the first
+  cycle after reset;
+- every read-write register with random data and random strobes, all ones
+  (which shows the implemented bits) and zero strobes;
+- every configuration output field against the data written;
+- that every read-only register gives PSLVERR on a write and keeps its value;
+- PSLVERR on 64 random unmapped addresses and on unaligned accesses;
+- each interrupt bit alone, its enable, write one to clear, a clear without
+  strobes and a write of zero;
+- every counter against a count of 2,000 cycles of random events;
+- the live status registers against random unit status;
+- the scheduler update flag at reset, after ``sched_applied_i`` and after
+  writes with and without strobes.
+
+It passes on two seeds in the simulator, from random register state, and in
+Verilator.

@@ -1,0 +1,251 @@
+Target engine
+=============
+
+The target engine performs the peer's requests on local memory. Requests
+arrive on the request VC, wait in the inbound queue, leave it in arrival order
+at up to one per cycle and go out on the AXI5 master. Their responses are
+collected and handed to the packer on the response VC. The engine is
+``tl_target`` with three parts of its own: ``tl_target_inbound`` (the inbound
+queue and the W streamer), ``tl_target_rsp`` (response assembly) and the
+types in ``tl_target_pkg``.
+
+Inbound queue
+-------------
+
+The inbound queue is the request VC buffer. It holds 256 request headers in a
+RAM FIFO and 256 lines of 64 bytes with their strobes (16 KiB) in a circular
+line buffer, both in 1R1W RAMs, so one request can arrive and one can leave
+in every cycle. A header is queued as it arrives, with the node check and the
+block hash already worked out. The lines of a write follow it into the line
+buffer in order.
+
+A write or an atomic may leave the queue only when all its lines are in the
+line buffer, so an AW never goes out before its data is complete. When it
+leaves, it claims its lines, and the W streamer reads them out in AW order,
+one line per cycle, through a three-line output FIFO. W may therefore reach
+the memory before its AW has been accepted, which AXI allows, but W bursts are
+always in AW order.
+
+Credits
+~~~~~~~
+
+The free space of the queue is the request VC credit. A header credit is
+returned when a request leaves the queue, and a data credit when a line has
+been read for W or was dropped at arrival (the lines of a write for another
+node are never stored). ``req_hdr_credit_o`` and ``req_data_credit_o`` pulse
+once per credit, at most once per cycle each, and data credits that meet in one
+cycle wait in a small count. ``req_hdr_free_o`` and ``req_data_free_o`` give
+the free space, and a credit pulse is already counted in the free space of the
+same cycle. A free-space sample taken in some cycle plus every pulse after
+that cycle is therefore exactly the space that the peer may use.
+
+Issue
+-----
+
+The oldest request leaves the queue when it can be issued:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Request
+     - Needs
+   * - read
+     - a free slot and room in the AR register
+   * - write
+     - a free slot, all lines in the buffer, room in the AW register and in
+       the claim FIFO, and no atomic outstanding on its block hash
+   * - atomic
+     - as a write, and also no write outstanding on its block hash
+   * - other node
+     - room in the response queue
+
+Up to 64 transactions are outstanding on the master, one per slot. The slot
+table keeps, per slot, what the response needs (tag, class, kind, line count
+and congestion mark) in flip-flops. The lowest free slot is taken.
+
+Because requests leave in order, a write or atomic that waits for a hazard
+also holds the requests behind it. Reads never wait for a hazard of their
+own. We accept this because the waits are rare: an atomic waits while a write
+or atomic to its block hash is outstanding, and a write waits while an atomic
+to its block hash is outstanding. Same-block writes never wait (see below).
+
+AXI IDs
+~~~~~~~
+
+A read or an atomic uses its slot number as AXI ID (0 to 63), so no other
+outstanding transaction has its ID, as AXI5 requires of atomics. A write uses
+ID 64 + h, where h is the block hash of its address. The hash is the XOR of
+the 4-bit pieces of address bits 47:8, starting at bit 8, so two writes to one
+256-byte block always share an ID and the memory keeps them in order without
+the engine waiting. For example, address 0x0000_0012_3400 has block bits
+0x0000_1234, and h = 0x4 ^ 0x3 ^ 0x2 ^ 0x1 = 0x4, so its write ID is 68.
+
+B responses of writes find their slot through a FIFO per write ID. The FIFOs
+are linked lists in flip-flops, with a head and tail per write ID and a next
+pointer per slot, because sixteen separate FIFOs of 64 entries would cost
+sixteen times the storage.
+
+Memory master
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Transaction
+     - Fields
+   * - read
+     - ARADDR = request address, ARLEN = lines - 1, ARSIZE = 64 bytes, INCR
+   * - write
+     - AWADDR = request address, AWLEN = lines - 1, AWSIZE = 64 bytes, INCR,
+       AWATOP = 0, W strobes as received
+   * - atomic
+     - AWADDR, AWSIZE and AWATOP as received, AWLEN = 0, one W beat
+
+The start address is not aligned to 64 bytes, so the first beat carries only
+the bytes from the start address on, and each beat lands on the absolute byte
+lanes of its line. The response lines are passed back as whole lines, and the
+requester picks the bytes it asked for. AxPROT is passed through. Every AR and
+AW leaves from a spill register, and R and B enter through one.
+
+The master declares the Read_Interleaving_Disabled property: the memory must
+return all beats of one read burst before any beat of another. The assertion
+``ReadNotInterleaved_A`` checks it on the R channel. We rely on it because
+read data is collected per transaction in one small FIFO, and a per-slot read
+buffer would cost far more area.
+
+AtomicStore, AtomicLoad (every operation, both endiannesses), AtomicSwap and
+AtomicCompare go to memory unchanged and the memory performs them. AtomicLoad,
+AtomicSwap and AtomicCompare return their data on R and also a B. Their
+response is sent when R completes, with the R response code, and the slot is
+freed when both have arrived. AtomicStore has no R, and its response is sent
+at B.
+
+Responses
+---------
+
+A response header is queued only once all its data lines are in the
+eight-line response FIFO, so the packer can take the header and then every
+line without waiting. R beats are written into the FIFO as they arrive, and
+the header follows at RLAST. B responses of writes queue a header with no
+lines. Responses that come from R, from B and from a request for another node
+are merged round robin into an eight-entry header FIFO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 16 40
+
+   * - Request
+     - Response op
+     - Lines
+     - Data
+   * - read
+     - MsgReadRsp
+     - lines_m1 + 1
+     - R data
+   * - write
+     - MsgWriteRsp
+     - none
+     -
+   * - atomic with data
+     - MsgAtomicRsp
+     - 1
+     - R data
+   * - AtomicStore
+     - MsgAtomicRsp
+     - 1
+     - zero
+   * - any, other node
+     - as above
+     - as above
+     - zero
+
+The response carries the request's tag and class, our node ID as source node,
+and the congestion mark. ``lines_m1`` is that of the request for a read and
+zero otherwise.
+
+Errors and poison
+~~~~~~~~~~~~~~~~~
+
+OKAY and EXOKAY from memory give resp = OKAY. SLVERR or DECERR gives a
+poisoned response with the same code (the first error code of a read burst).
+A request whose destination node is not our node ID is answered with DECERR,
+poisoned, without a memory access. It is counted in TGT_NODE_ERRORS and sets
+the NODE_ERROR interrupt. Error responses from memory are counted in
+TGT_POISON and set the POISON interrupt.
+
+Congestion marks
+~~~~~~~~~~~~~~~~
+
+A response is marked (``cmark``) when, in the cycle its request left the
+inbound queue, the line buffer held at least ``cong_data_threshold`` lines or
+at least ``cong_outstanding_threshold`` transactions were outstanding on the
+master. The mark goes back with the request's class, and TGT_MARKS counts the
+marked requests.
+
+Link down
+---------
+
+``link_flush_i`` pulses once at link down. In that cycle:
+
+- every request still in the inbound queue, and the message being received, is
+  dropped, and so are the lines of writes that have not left the queue;
+- transactions already on the master run to completion in memory, including
+  the W data of writes whose AW has been issued, and their responses are
+  dropped;
+- responses waiting for the packer are dropped;
+- no request leaves the queue.
+
+No credit pulse is given for anything dropped. The free space shows the
+result from the next cycle on, and lines still held for W come back later as
+normal credit pulses, which fits the rule that the receiver samples its free
+space once after the flush.
+
+A requester sees every one of these requests complete with SLVERR through the
+tracker's flush, and never sees their responses. A write or atomic that was on
+the master at link down may or may not have been performed in memory, so
+software must not rely on the memory contents of a flushed write.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/target/tb_target.sv`` drives request headers and
+lines as the unpacker does, including a header in the same cycle as the last
+line before it, and keeps the request VC credits itself. An AXI5 memory model
+with random latency and ready stalls performs the transactions on its own
+memory, reorders responses of different IDs, never interleaves read data,
+answers SLVERR and DECERR in two address windows and performs the atomics. A
+reference model applies writes and atomics in arrival order and predicts every
+response (op, class, code, poison, data and, where set, the mark). The
+testbench also checks the AW and AR order and fields, that no AW leaves before
+its last line arrived, the write IDs, the atomic hazards, that no slot ID is
+reused while outstanding, credit conservation, and the final memory contents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it covers
+   * - target_random
+     - mixed reads, writes (dense and sparse), atomics of every kind, node
+       errors and memory errors on 40 blocks
+   * - target_same_block
+     - the same mix on three blocks with a fast memory, so writes and atomics
+       meet on one block hash
+   * - target_backpressure
+     - slow memory (up to 300 cycles) and ready at 25 to 30 percent on every
+       channel
+   * - target_marks
+     - marks at threshold zero and none under the thresholds, for both tests,
+       and 80 reads against a held memory with the outstanding threshold at
+       40: exactly the 41st to 64th are marked, and at most 64 are
+       outstanding
+   * - target_flush
+     - three link downs in mid-traffic, including inside a message, with
+       credits checked after each and traffic resumed
+
+Every test runs on two or three seeds in the simulator with the design
+started from random register state, and the testbench also builds and passes
+in Verilator. The assertions of the design are on in every run.
