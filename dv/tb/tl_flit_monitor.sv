@@ -93,6 +93,36 @@ module tl_flit_monitor
   longint unsigned class_messages[NumInst][NumClasses];
   longint unsigned class_last_cycle[NumInst][NumClasses];
 
+  // Credits that each endpoint has advertised, and what its peer has used
+  // of them since the peer's own handshake started
+  credit_cnt_t sent_credits[NumInst];
+  credit_cnt_t sent_init_credits[NumInst];
+  credit_cnt_t used_credits[NumInst];
+  bit credits_tracked[NumInst];
+
+  function automatic int credit_room(credit_t advertised, credit_t returned, credit_t used);
+    credit_t room = advertised + returned - used;
+    return room >= credit_t'(1 << (CreditWidth - 1)) ? int'(room) - (1 << CreditWidth) : int'(room);
+  endfunction
+
+  // Checked as each message header leaves its sender
+  function automatic void check_credits(int sender);
+    int receiver = 1 - sender;
+    int room_hdr = credit_room(sent_init_credits[receiver].req_hdr, sent_credits[receiver].req_hdr,
+                               used_credits[sender].req_hdr);
+    int room_data = credit_room(sent_init_credits[receiver].req_data,
+                                sent_credits[receiver].req_data, used_credits[sender].req_data);
+    int room_rsp = credit_room(sent_init_credits[receiver].rsp_hdr, sent_credits[receiver].rsp_hdr,
+                               used_credits[sender].rsp_hdr);
+    if (!credits_tracked[sender]) return;
+    if (room_hdr < 0 || room_data < 0 || room_rsp < 0)
+      tb_error($sformatf("endpoint %0d sent beyond its credits (room %0d %0d %0d)", sender, room_hdr,
+                         room_data, room_rsp));
+    if (room_hdr > TgtHdrEntries || room_data > TgtDataLines || room_rsp > RspHdrEntries)
+      tb_error($sformatf("endpoint %0d was given more credits than its peer has room (room %0d %0d %0d)",
+                         sender, room_hdr, room_data, room_rsp));
+  endfunction
+
   function automatic void clear_statistics();
     for (int dir = 0; dir < NumInst; dir++) begin
       tx_flits[dir] = 0;
@@ -138,6 +168,9 @@ module tl_flit_monitor
       msg_remaining = 0;
       msg_data_slots = 0;
       for (int s = 0; s < SeqSpace; s++) sent_valid[s] = 0;
+      used_credits[dir] = '0;
+      sent_credits[dir] = '0;
+      credits_tracked[dir] = 1;
     endfunction
 
     function automatic void decode_payload(payload_t payload);
@@ -156,6 +189,14 @@ module tl_flit_monitor
             req_hdr_t request = req_hdr_t'(slot);
             class_messages[dir][request.cls]++;
             class_last_cycle[dir][request.cls] = cycle;
+            used_credits[dir].req_hdr++;
+            if (slot[3:0] == MsgWrite) used_credits[dir].req_data += credit_t'(request.lines_m1) + 1'b1;
+            if (slot[3:0] == MsgAtomic) used_credits[dir].req_data++;
+            check_credits(dir);
+          end
+          if (slot[3:0] inside {MsgReadRsp, MsgWriteRsp, MsgAtomicRsp}) begin
+            used_credits[dir].rsp_hdr++;
+            check_credits(dir);
           end
           msg_remaining = slots - 1;
           msg_is_write = is_write;
@@ -178,6 +219,7 @@ module tl_flit_monitor
         FlitInit: begin
           tx_init_flits[dir]++;
           if (!header.init.seen) restart();
+          sent_init_credits[dir] = header.init.credits;
         end
         FlitCtrl: tx_ctrl_flits[dir]++;
         FlitData: begin
@@ -208,6 +250,7 @@ module tl_flit_monitor
         end
         default: tb_error($sformatf("flits %0d->%0d: header kind 0", dir, Receiver));
       endcase
+      sent_credits[dir] = header.credits;
     endfunction
 
     function automatic void received(flit_t flit);
@@ -236,6 +279,7 @@ module tl_flit_monitor
       if (!rst_ni[dir]) begin
         tx_beat = 0;
         synced = 0;
+        credits_tracked[dir] = 0;
       end else if (tx_valid_i[dir] && tx_ready_i[dir]) begin
         if (tx_sof_i[dir] != (tx_beat == 0))
           tb_error($sformatf("flits %0d->%0d: sof on beat %0d", dir, Receiver, tx_beat));
