@@ -374,19 +374,17 @@ module tl_csr
     end
   end
 
+  // The hits are one-hot, so an AND-OR tree replaces a priority chain
   always_comb begin
     read_value = status_value;
     for (int unsigned i = 0; i < NumRw; i++) begin
-      if (rw_hit[i]) begin
-        read_value = rw_q[i];
-      end
+      read_value = read_value | (rw_q[i] & {ApbDataWidth{rw_hit[i]}});
     end
     for (int unsigned i = 0; i < NumCounters; i++) begin
-      if (counter_hit[i]) begin
-        read_value = counter_q[i];
-      end
+      read_value = read_value | (counter_q[i] & {ApbDataWidth{counter_hit[i]}});
     end
   end
+
 
   // INTR_STATUS takes writes, although it holds no read-write word
   assign mapped = (|rw_hit) || (|counter_hit) || status_hit;
