@@ -765,11 +765,6 @@ task automatic test_drr_shares();
   longint unsigned bytes[NumClasses];
   longint unsigned sum = 0;
 
-  // Quanta of 4 x weight in 64-byte units
-  csr_write(0, RegQuantum0, {8'(4 * weights[3]), 8'(4 * weights[2]), 8'(4 * weights[1]),
-                             8'(4 * weights[0])});
-  csr_write(0, RegQuantum1, {8'(4 * weights[7]), 8'(4 * weights[6]), 8'(4 * weights[5]),
-                             8'(4 * weights[4])});
   for (int port = 0; port < NumPorts; port++) begin
     wvalid_percent[0][port] = 100;
     bready_percent[0][port] = 100;
@@ -778,9 +773,18 @@ task automatic test_drr_shares();
   for (int cls = 0; cls < NumClasses; cls++) begin
     fork
       automatic int c = cls;
-      class_writer(c, 10 + (64 * weights[c]) / total_weight);
+      class_writer(c, 10 + (80 * weights[c]) / total_weight);
     join_none
   end
+
+  // The weights are written while every class is backlogged
+  wait_cycles(10000);
+  // Quanta of 4 x weight in 64-byte units
+  csr_write(0, RegQuantum0, {8'(4 * weights[3]), 8'(4 * weights[2]), 8'(4 * weights[1]),
+                             8'(4 * weights[0])});
+  csr_write(0, RegQuantum1, {8'(4 * weights[7]), 8'(4 * weights[6]), 8'(4 * weights[5]),
+                             8'(4 * weights[4])});
+  cover_hit("quantum_written_while_backlogged");
   wait_cycles(20000);
   for (int cls = 0; cls < NumClasses; cls++) start_bytes[cls] = completed_bytes[0][cls];
   wait_cycles(window);
