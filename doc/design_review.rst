@@ -1,0 +1,159 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and again later by reading the plan against the
+requirements. Each row below is a case that broke the plan as it stood, the
+change made to the plan, and the test or run that covers it. The status of
+every test named here is in the known-issues list when it does not pass.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Init flits still on the wire reach a side that has just gone active.
+       Taking any init as a peer reset drops the link again, and sending init
+       only once deadlocks on one corrupted init.
+     - critical
+     - Only an init with the seen bit clear means a peer reset. Init with the
+       seen bit set is ignored while active, and init is repeated until the
+       first non-init flit arrives.
+     - ``tb_link_bringup``, message model (``make model``)
+   * - Link down while a write is half packed. The rest of the flit goes out as
+       sequence 0 after reactivation and the peer reads write data as a
+       header. A granted read still in the packer goes out with a tag that has
+       already completed.
+     - critical
+     - Link down flushes everything between tracker and PCS. Flushed tags
+       complete with SLVERR once, their blocks and headers are freed, and the
+       packer restarts at a message boundary.
+     - ``tb_link_down``, ``tb_reset_0``, ``tb_reset_1``, message model
+   * - A lane corrupts every flit. The receiver sends one NAK and then only
+       timer replays follow, so a count of consecutive NAKs never reaches the
+       retrain threshold.
+     - critical
+     - The sender counts NAKs and replay-timer expiries since the ack last
+       advanced and requests retrain at the register count.
+     - ``tb_burst_corruption``
+   * - A class whose deficit covers its head but which is capped, congested or
+       blocked by the tracker keeps the round from ending. Lowering a quantum
+       while a capped class holds a large deficit breaks the deficit bound.
+     - major
+     - A class is ready only when it is also eligible and under its limits. A
+       new quantum clamps the deficit to the quantum plus 256 bytes.
+     - scheduler unit tests (``sched_*``), deficit-bound assertion in
+       ``tl_sched``
+   * - An expired class whose head needs four response-buffer lines never sees
+       four free, because other classes take each line as it frees.
+     - major
+     - While an expired class waits only for a tag or response-buffer room, no
+       other class is granted a request that takes that resource.
+     - scheduler unit tests, ``tb_watchdog_bound``
+   * - Each grant reads the header RAM twice and the pointer chase takes two
+       cycles, so grants are capped at one every other cycle.
+     - major
+     - One header read per grant. The link RAM carries the summary of the next
+       entry, and each class is kept as two lists used in turn.
+     - request queue unit test (single-list throughput)
+   * - The target waits on an outstanding write to the same 256-byte block, so
+       sequential 64-byte writes run at one per memory latency.
+     - major
+     - Writes take an AXI ID from a hash of their block, so same-block writes
+       share an ID and memory keeps their order. Only atomics and writes behind
+       atomics wait.
+     - target unit tests (``target_*``), ``tb_random``
+   * - A reserved response reads the tag table on arrival and again on
+       release, so release runs at half rate.
+     - major
+     - Two copies of the tag table, with per-tag next pointers and done flags
+       in flip-flops.
+     - tracker unit tests (``tracker_*``)
+   * - Two pieces of one burst granted in consecutive cycles both look like the
+       oldest of their ID, so data returns out of order. A retirement in the
+       same cycle as a new link loses a response.
+     - critical
+     - The grant pipeline forwards grants in flight and same-cycle retirements
+       into the oldest-of-ID status and predecessor tag. Counts are debited in
+       the grant cycle.
+     - pipeline model (``make model``), tracker unit tests, ``tb_bursts``
+   * - Streaming responses of a port with a slow R channel fill the shared
+       response channel buffer and block every other port, and a copy engine
+       whose RREADY waits on its own writes deadlocks.
+     - critical
+     - Every read has a home before it is sent, so the response channel needs
+       header credits only, with a per-port cap on the shared buffer.
+     - ``tb_rready_low``, ``tb_copy_engine``
+   * - A min-rate grant charges a class already at zero deficit, so the
+       deficit goes negative and can wrap.
+     - major
+     - Watchdog and min-rate grants charge the deficit only as far as zero.
+     - scheduler unit tests, deficit-bound assertion
+   * - A memory that interleaves read data of two IDs mixes two responses or
+       hangs the target.
+     - critical
+     - The AXI5 master declares Read_Interleaving_Disabled, and an assertion
+       checks it. No per-slot read buffer is built.
+     - interleaving assertion in ``tl_target``, memory model never interleaves
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The inbound queue is full of stalled requests when the link drops. An
+       init that advertises the buffer size overflows it, and one that
+       advertises the free space loses the credits freed during the handshake,
+       because activation zeroes the return counter.
+     - critical
+     - At link down, after the flush, the free space is sampled once and the
+       return counter zeroed in the same cycle. The sample is sent in every
+       init flit, and activation does not zero the counter again.
+     - message model, ``tb_link_down``
+   * - A short reset of one side while stale init flits with the seen bit set
+       are still arriving completes the handshake before the reset side has
+       sent a seen-clear init. The peer never goes down and its lost request
+       is never answered.
+     - critical
+     - After reset or link down a side sends init with the seen bit clear and
+       ignores every received flit for the quiet time, which is longer than
+       the maximum round trip.
+     - message model, ``tb_reset_0``, ``tb_reset_1``
+   * - A copy engine takes R data only while its W channel moves. Its writes
+       fill every block behind queued reads that wait for a tag, so R, W and
+       the tags wait on each other.
+     - critical
+     - Separate read and write lists per class. A class offers its write head
+       when its read head lacks a tag or room, and some headers are reserved
+       for writes.
+     - ``tb_copy_engine``
+   * - With reads limited by response room, every idle cycle ends a DRR round
+       and refills every deficit, so all classes get an equal share.
+     - major
+     - A round ends only when no class is ready and at least one class is
+       eligible, under its limits, and short only of deficit.
+     - scheduler unit tests, ``tb_drr_shares``
+   * - A locally answered error is returned while an older request of the same
+       ID is still outstanding, so the master pairs the responses wrongly.
+     - critical
+     - A local error waits until every older request of its port, ID and
+       direction is answered, and younger ones wait for the error response.
+     - ``tb_local_errors``
+   * - Storage for read data admits only 128 reads of 256 bytes, against the
+       required 256 in flight.
+     - major
+     - Streaming buffers are 12 KiB per port, which with the 16 KiB response
+       buffer holds 256 reads of 256 bytes.
+     - tracker unit tests, ``tb_random``
