@@ -99,6 +99,15 @@ taken twice or skipped. The message stream of new data flits is decoded, so an
 unknown opcode is an error, and the write-data slots and the requests per
 class are counted.
 
+Credits are checked from the same decoding. Each endpoint advertises a free
+space sample in its init flits and cumulative returns in every header. When a
+message header leaves an endpoint, the credits it has used since its own
+handshake started (one header per message, one data credit per 64-byte line of
+a write or atomic, one response header per response) must not exceed the
+peer's sample plus the peer's latest returns, and the difference must not
+exceed the peer's buffer size (256 headers and 256 lines in the request VC,
+256 response headers). So a credit used twice or returned twice is caught.
+
 The master port checks include read data interleaving, IDs outside the read
 and write ranges, an ID reused while outstanding by a read or atomic, more
 than 64 outstanding transactions, a burst crossing 4 KiB and write strobes
