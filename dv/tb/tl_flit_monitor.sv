@@ -5,6 +5,7 @@ module tl_flit_monitor
 (
     input logic clk_i,
     input logic [NumInst-1:0] rst_ni,
+    input logic link_up_i,
 
     // Transmit side of each endpoint, as accepted by the PCS
     input logic [NumInst-1:0]  tx_valid_i,
@@ -276,6 +277,7 @@ module tl_flit_monitor
     end
 
     always @(posedge clk_i) begin
+      if (!link_up_i) tx_beat = 0;
       if (!rst_ni[dir]) begin
         tx_beat = 0;
         synced = 0;

@@ -288,6 +288,7 @@ module tl_tb_top;
   tl_flit_monitor u_flits (
       .clk_i     (clk),
       .rst_ni    (rst_n),
+      .link_up_i (pcs_link_up),
       .tx_valid_i(pcs_tx_valid),
       .tx_ready_i(pcs_tx_ready),
       .tx_data_i (pcs_tx_data),
