@@ -1,3 +1,10 @@
+// Congestion controller. Each class has an issue rate that a marked response lowers by
+// rate >> shift, at most once per window, and that rises by a step after every period
+// without a mark, up to full rate and never below the minimum. With the controller
+// disabled every class sits at full rate.
+
+`include "tl_assert.svh"
+
 module tl_cc
   import tl_pkg::*;
 (
@@ -11,4 +18,102 @@ module tl_cc
     output rate_t      [NumClasses-1:0] rate_o,
     output cc_status_t                  status_o
 );
+
+  typedef logic [CycleCountWidth:0] count_t;
+
+  // Marks are registered first so the decrease starts from flops
+  logic   mark_valid_q;
+  class_t mark_cls_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q <= 1'b0;
+      mark_cls_q   <= '0;
+    end else begin
+      mark_valid_q <= mark_valid_i;
+      mark_cls_q   <= mark_cls_i;
+    end
+  end
+
+  // One decrease per cycle at most, computed for the marked class only
+  rate_t marked_rate;
+  rate_t lowered_rate;
+  rate_t decrement;
+
+  rate_t [NumClasses-1:0] rate_q;
+  rate_t [NumClasses-1:0] rate_d;
+  cycles_t [NumClasses-1:0] since_cut_q;
+  cycles_t [NumClasses-1:0] since_cut_d;
+  cycles_t [NumClasses-1:0] since_mark_q;
+  cycles_t [NumClasses-1:0] since_mark_d;
+
+  assign marked_rate = rate_q[mark_cls_q];
+  assign decrement = marked_rate >> cfg_i.shift;
+  assign lowered_rate = (marked_rate - decrement < cfg_i.min_rate) ? cfg_i.min_rate :
+      marked_rate - decrement;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      logic   marked;
+      count_t since_mark_next;
+      count_t raised;
+
+      marked = mark_valid_q && mark_cls_q == class_t'(cls);
+      since_mark_next = count_t'(since_mark_q[cls]) + 1'b1;
+      raised = count_t'(rate_q[cls]) + count_t'(cfg_i.step);
+
+      rate_d[cls] = rate_q[cls];
+      since_cut_d[cls] = (since_cut_q[cls] == '1) ? since_cut_q[cls] : since_cut_q[cls] + 1'b1;
+      since_mark_d[cls] = cycles_t'(since_mark_next);
+
+      if (!cfg_i.enable) begin
+        rate_d[cls] = rate_t'(RateOne);
+        since_cut_d[cls] = '1;
+        since_mark_d[cls] = '0;
+      end else if (marked) begin
+        since_mark_d[cls] = '0;
+        if (since_cut_q[cls] >= cfg_i.window) begin
+          rate_d[cls] = lowered_rate;
+          since_cut_d[cls] = '0;
+        end
+      end else if (since_mark_next >= count_t'(cfg_i.period)) begin
+        since_mark_d[cls] = '0;
+        rate_d[cls] = (raised > count_t'(RateOne)) ? rate_t'(RateOne) : rate_t'(raised);
+      end
+
+      if (cfg_i.enable && rate_d[cls] < cfg_i.min_rate) begin
+        rate_d[cls] = cfg_i.min_rate;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q       <= {NumClasses{rate_t'(RateOne)}};
+      since_cut_q  <= {NumClasses{cycles_t'('1)}};
+      since_mark_q <= '0;
+    end else begin
+      rate_q       <= rate_d;
+      since_cut_q  <= since_cut_d;
+      since_mark_q <= since_mark_d;
+    end
+  end
+
+  assign rate_o = rate_q;
+
+  assign status_o.mark_evt = mark_valid_q;
+  assign status_o.mark_cls = mark_cls_q;
+  assign status_o.rate = rate_q;
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
+    `TL_ASSERT(RateAtMostFull_A, rate_q[cls] <= rate_t'(RateOne))
+    `TL_ASSERT(FullWhenDisabled_A, !$past(cfg_i.enable) |-> rate_q[cls] == rate_t'(RateOne))
+    `TL_ASSERT(RateAboveMinimum_A,
+               $past(
+                   cfg_i.enable
+               ) && $stable(
+                   cfg_i.min_rate
+               ) && cfg_i.min_rate <= rate_t'(RateOne) |-> rate_q[cls] >= cfg_i.min_rate)
+  end
+
 endmodule

@@ -1,3 +1,10 @@
+// QoS scheduler. Each cycle we grant at most one class head to the tracker: a class whose
+// watchdog expired first, then a class holding min-rate tokens, then deficit round robin
+// among the classes under their rate cap and congestion limit. Strict-priority mode runs
+// the round robin inside the lowest busy group, and FIFO mode grants the oldest head.
+
+`include "tl_assert.svh"
+
 module tl_sched
   import tl_pkg::*;
 (
@@ -17,4 +24,457 @@ module tl_sched
     output grant_t        grant_o,
     output sched_status_t status_o
 );
+
+  localparam int unsigned NumDirs = 2;
+  localparam int unsigned NumHeads = NumDirs * NumClasses;
+  localparam int unsigned DeficitSlackBytes = BlockBytes;
+
+  // Reset values of the active configuration: one block per round, no rate limits
+  localparam logic [QuantumWidth-1:0] ResetQuantum = QuantumWidth'(BlockBytes >> QuantumUnitShift);
+
+  typedef logic [DeficitWidth-1:0] deficit_t;
+  typedef logic [NumClasses-1:0] class_mask_t;
+
+  typedef enum logic [1:0] {
+    LevelWatchdog = 2'd0,
+    LevelMinRate  = 2'd1,
+    LevelDrr      = 2'd2,
+    LevelFifo     = 2'd3
+  } grant_level_e;
+
+  function automatic logic older(enq_seq_t first, enq_seq_t second);
+    enq_seq_t diff;
+    diff  = first - second;
+    older = diff[EnqSeqWidth-1];
+  endfunction
+
+  function automatic deficit_t quantum_bytes(logic [QuantumWidth-1:0] quantum);
+    quantum_bytes = deficit_t'(quantum) << QuantumUnitShift;
+  endfunction
+
+  // Classes of the lowest group that holds a candidate
+  function automatic class_mask_t lowest_group(class_mask_t candidates,
+                                               class_mask_t [NumGroups-1:0] members);
+    lowest_group = '0;
+    for (int group = NumGroups - 1; group >= 0; group--) begin
+      if ((candidates & members[group]) != '0) begin
+        lowest_group = members[group];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Active configuration and shadow apply
+  // ---------------------------------------------------------------------------
+
+  sched_mode_e mode_q;
+  logic [NumClasses-1:0][QuantumWidth-1:0] quantum_q;
+  group_t [NumClasses-1:0] group_q;
+  rate_t [NumClasses-1:0] min_rate_q;
+  rate_t [NumClasses-1:0] max_rate_q;
+  logic applied_q;
+
+  logic round_end;
+  logic boundary;
+  logic apply;
+
+  // The register block drops update in the cycle after our pulse, so we ignore it there.
+  assign apply = cfg_i.update && boundary && !applied_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q     <= SchedDrr;
+      quantum_q  <= {NumClasses{ResetQuantum}};
+      group_q    <= '0;
+      min_rate_q <= '0;
+      max_rate_q <= {NumClasses{rate_t'(RateOne)}};
+      applied_q  <= 1'b0;
+    end else begin
+      applied_q <= apply;
+      if (apply) begin
+        mode_q     <= cfg_i.mode;
+        quantum_q  <= cfg_i.quantum;
+        group_q    <= cfg_i.group;
+        min_rate_q <= cfg_i.min_rate;
+        max_rate_q <= cfg_i.max_rate;
+      end
+    end
+  end
+
+  assign cfg_applied_o = applied_q;
+
+  class_mask_t [NumGroups-1:0] group_members;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        group_members[group][cls] = group_q[cls] == group_t'(group);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rate buckets
+  // ---------------------------------------------------------------------------
+
+  class_mask_t min_tokens;
+  class_mask_t under_max;
+  class_mask_t under_cc;
+
+  tl_sched_rates u_rates (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_width_i  (link_width_i),
+      .min_rate_i    (min_rate_q),
+      .max_rate_i    (max_rate_q),
+      .cc_rate_i     (cc_rate_i),
+      .charge_valid_i(grant_o.valid),
+      .charge_cls_i  (grant_o.cls),
+      .charge_bytes_i(grant_o.head.cost),
+      .min_tokens_o  (min_tokens),
+      .under_max_o   (under_max),
+      .under_cc_o    (under_cc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Head ages
+  // ---------------------------------------------------------------------------
+
+  // ahead_of[h][k] says head h is older than head k, with h = 2 * class + dir. Equal
+  // sequence numbers never meet among live entries, and the lower index wins them.
+  logic [NumHeads-1:0][NumHeads-1:0] ahead_of;
+
+  always_comb begin
+    ahead_of = '0;
+    for (int unsigned first = 0; first < NumHeads; first++) begin
+      for (int unsigned second = first + 1; second < NumHeads; second++) begin
+        ahead_of[first][second] = !older(head_i[second/NumDirs][second%NumDirs].seq,
+                                         head_i[first/NumDirs][first%NumDirs].seq);
+        ahead_of[second][first] = !ahead_of[first][second];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Eligibility and the reservation for expired classes
+  // ---------------------------------------------------------------------------
+
+  logic [NumClasses-1:0][NumDirs-1:0] head_ok;
+  class_mask_t backlogged;
+  class_mask_t waiting;
+  class_mask_t read_tag_hold;
+  class_mask_t write_tag_hold;
+  class_mask_t room_hold;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        head_ok[cls][dir] = head_i[cls][dir].valid && head_status_i[cls][dir].tag_ok &&
+            head_status_i[cls][dir].room_ok;
+      end
+      backlogged[cls] = head_i[cls][DirRead].valid || head_i[cls][DirWrite].valid;
+      waiting[cls] = wd_expired_i[cls] && backlogged[cls] && head_ok[cls] == '0;
+      read_tag_hold[cls] = waiting[cls] && head_i[cls][DirRead].valid &&
+          !head_status_i[cls][DirRead].tag_ok;
+      write_tag_hold[cls] = waiting[cls] && head_i[cls][DirWrite].valid &&
+          !head_status_i[cls][DirWrite].tag_ok;
+      room_hold[cls] = waiting[cls] &&
+          ((head_i[cls][DirRead].valid && !head_status_i[cls][DirRead].room_ok) ||
+           (head_i[cls][DirWrite].valid && !head_status_i[cls][DirWrite].room_ok));
+    end
+  end
+
+  // A class may not take a tag or response buffer room that another expired class waits for
+  logic [NumClasses-1:0][NumDirs-1:0] head_eligible;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_mask_t others;
+      logic tag_blocked;
+      logic room_blocked;
+      others = ~(class_mask_t'(1) << cls);
+      room_blocked = (room_hold & others) != '0;
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        tag_blocked = (dir_e'(dir) == DirRead) ? (read_tag_hold & others) != '0 :
+                                         (write_tag_hold & others) != '0;
+        head_eligible[cls][dir] = head_ok[cls][dir] && !tag_blocked &&
+            !(room_blocked && head_status_i[cls][dir].shared_room);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidate per class
+  // ---------------------------------------------------------------------------
+
+  // The older head goes when both can; a class with no eligible head still names its
+  // older head, whose cost decides whether the class gets a quantum at round end.
+  dir_e [NumClasses-1:0] pick_dir;
+  class_mask_t eligible;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      logic write_older;
+      write_older   = ahead_of[NumDirs*cls+DirWrite][NumDirs*cls+DirRead];
+      eligible[cls] = head_eligible[cls] != '0;
+      if (head_eligible[cls] == '1) begin
+        pick_dir[cls] = write_older ? DirWrite : DirRead;
+      end else if (head_eligible[cls][DirWrite]) begin
+        pick_dir[cls] = DirWrite;
+      end else if (head_eligible[cls][DirRead]) begin
+        pick_dir[cls] = DirRead;
+      end else if (head_i[cls][DirWrite].valid &&
+                   (!head_i[cls][DirRead].valid || write_older)) begin
+        pick_dir[cls] = DirWrite;
+      end else begin
+        pick_dir[cls] = DirRead;
+      end
+    end
+  end
+
+  // Deficit against both heads, so the compare does not wait for the pick
+  deficit_t [NumClasses-1:0] deficit_q;
+  deficit_t [NumClasses-1:0] deficit_d;
+  logic [NumClasses-1:0][NumDirs-1:0] covers;
+  class_mask_t pick_covered;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        covers[cls][dir] = deficit_q[cls] >= deficit_t'(head_i[cls][dir].cost);
+      end
+      pick_covered[cls] = covers[cls][pick_dir[cls]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidate sets per level
+  // ---------------------------------------------------------------------------
+
+  logic strict_mode;
+  logic fifo_mode;
+  class_mask_t contender;
+  class_mask_t drr_scope;
+  class_mask_t watchdog_req;
+  class_mask_t min_rate_req;
+  class_mask_t drr_req;
+
+  assign strict_mode = mode_q == SchedStrict;
+  assign fifo_mode   = mode_q == SchedFifo;
+  assign contender   = eligible & under_max & under_cc;
+
+  always_comb begin
+    watchdog_req = wd_expired_i & eligible;
+    if (strict_mode) begin
+      watchdog_req = watchdog_req & lowest_group(watchdog_req, group_members);
+    end
+
+    min_rate_req = fifo_mode ? '0 : min_tokens & contender;
+
+    drr_scope = strict_mode ? lowest_group(contender, group_members) : '1;
+    drr_req = fifo_mode ? '0 : contender & pick_covered & drr_scope;
+  end
+
+  // Oldest eligible head for FIFO mode
+  logic [NumHeads-1:0] fifo_win;
+  logic fifo_found;
+  class_t fifo_cls;
+  dir_e fifo_dir;
+
+  always_comb begin
+    fifo_found = 1'b0;
+    fifo_cls   = '0;
+    fifo_dir   = DirRead;
+    for (int unsigned head = 0; head < NumHeads; head++) begin
+      fifo_win[head] = head_eligible[head/NumDirs][head%NumDirs];
+      for (int unsigned other = 0; other < NumHeads; other++) begin
+        if (other != head && head_eligible[other/NumDirs][other%NumDirs] &&
+            !ahead_of[head][other]) begin
+          fifo_win[head] = 1'b0;
+        end
+      end
+    end
+    for (int unsigned head = 0; head < NumHeads; head++) begin
+      if (fifo_win[head]) begin
+        fifo_found = 1'b1;
+        fifo_cls   = class_t'(head / NumDirs);
+        fifo_dir   = dir_e'(head % NumDirs);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grant
+  // ---------------------------------------------------------------------------
+
+  logic can_grant;
+  logic watchdog_found;
+  logic min_rate_found;
+  logic drr_found;
+  class_t watchdog_cls;
+  class_t min_rate_cls;
+  class_t drr_cls;
+  grant_level_e level;
+  logic grant_valid;
+  class_t grant_cls;
+  dir_e grant_dir;
+
+  assign can_grant = link_active_i && trk_ready_i;
+
+  // Only the index of each arbiter is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  tl_rr_arb #(
+      .N(NumClasses)
+  ) u_watchdog_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (watchdog_req),
+      .advance_i  (can_grant),
+      .gnt_o      (),
+      .gnt_valid_o(watchdog_found),
+      .gnt_idx_o  (watchdog_cls)
+  );
+
+  tl_rr_arb #(
+      .N(NumClasses)
+  ) u_min_rate_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (min_rate_req),
+      .advance_i  (can_grant && !watchdog_found),
+      .gnt_o      (),
+      .gnt_valid_o(min_rate_found),
+      .gnt_idx_o  (min_rate_cls)
+  );
+
+  tl_rr_arb #(
+      .N(NumClasses)
+  ) u_drr_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (drr_req),
+      .advance_i  (can_grant && !watchdog_found && !min_rate_found),
+      .gnt_o      (),
+      .gnt_valid_o(drr_found),
+      .gnt_idx_o  (drr_cls)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    grant_valid = can_grant;
+    level = LevelDrr;
+    grant_cls = drr_cls;
+    grant_dir = pick_dir[drr_cls];
+    if (watchdog_found) begin
+      level = LevelWatchdog;
+      grant_cls = watchdog_cls;
+      grant_dir = pick_dir[watchdog_cls];
+    end else if (fifo_mode) begin
+      level = LevelFifo;
+      grant_cls = fifo_cls;
+      grant_dir = fifo_dir;
+      grant_valid = can_grant && fifo_found;
+    end else if (min_rate_found) begin
+      level = LevelMinRate;
+      grant_cls = min_rate_cls;
+      grant_dir = pick_dir[min_rate_cls];
+    end else begin
+      grant_valid = can_grant && drr_found;
+    end
+  end
+
+  assign grant_o.valid = grant_valid;
+  assign grant_o.cls = grant_cls;
+  assign grant_o.dir = grant_dir;
+  assign grant_o.head = head_i[grant_cls][grant_dir];
+
+  // ---------------------------------------------------------------------------
+  // Round end and deficits
+  // ---------------------------------------------------------------------------
+
+  // A round ends only when some class could go but for its deficit. Cycles in which every
+  // backlogged class waits for a tag or room give no quantum.
+  assign round_end = can_grant && !fifo_mode && !watchdog_found && !min_rate_found &&
+      !drr_found && (contender & drr_scope) != '0;
+
+  assign boundary = round_end || backlogged == '0 || !link_active_i || fifo_mode;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      logic [QuantumWidth-1:0] quantum;
+      deficit_t limit;
+      deficit_t charged_read;
+      deficit_t charged_write;
+      deficit_t charged;
+      logic short_read;
+      logic short_write;
+
+      quantum = apply ? cfg_i.quantum[cls] : quantum_q[cls];
+      limit = quantum_bytes(cfg_i.quantum[cls]) + deficit_t'(DeficitSlackBytes);
+      short_read = !covers[cls][DirRead];
+      short_write = !covers[cls][DirWrite];
+      charged_read = short_read ? '0 : deficit_q[cls] - deficit_t'(head_i[cls][DirRead].cost);
+      charged_write = short_write ? '0 : deficit_q[cls] - deficit_t'(head_i[cls][DirWrite].cost);
+      charged = (grant_dir == DirWrite) ? charged_write : charged_read;
+
+      deficit_d[cls] = deficit_q[cls];
+      if (!backlogged[cls]) begin
+        deficit_d[cls] = '0;
+      end else if (grant_valid && grant_cls == class_t'(cls) && !fifo_mode) begin
+        deficit_d[cls] = charged;
+      end else if (round_end && drr_scope[cls] && !pick_covered[cls]) begin
+        deficit_d[cls] = deficit_q[cls] + quantum_bytes(quantum);
+      end else if (apply && deficit_q[cls] > limit) begin
+        deficit_d[cls] = limit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+    end else begin
+      deficit_q <= deficit_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_o <= '0;
+    end else begin
+      status_o.valid <= grant_o.valid;
+      status_o.cls   <= grant_o.cls;
+      status_o.dir   <= grant_o.dir;
+      status_o.bytes <= grant_o.head.cost;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `TL_ASSERT_KNOWN(GrantValidKnown_A, grant_o.valid)
+  `TL_ASSERT(GrantNeedsLink_A, grant_o.valid |-> link_active_i && trk_ready_i)
+  `TL_ASSERT(GrantHeadValid_A, grant_o.valid |-> grant_o.head.valid)
+  `TL_ASSERT(
+      GrantHeadTaken_A,
+      grant_o.valid |-> head_status_i[grant_o.cls][grant_o.dir].tag_ok && head_status_i[grant_o.cls][grant_o.dir].room_ok)
+  `TL_ASSERT(DrrGrantCovered_A,
+             grant_o.valid && level == LevelDrr |-> covers[grant_o.cls][grant_o.dir])
+  `TL_ASSERT(ApplyOnBoundary_A, cfg_applied_o |-> $past(boundary))
+  `TL_ASSERT(RoundEndNoGrant_A, round_end |-> !grant_o.valid)
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
+    `TL_ASSERT(HeadCostInBlock_A,
+               head_i[cls][DirRead].valid |-> head_i[cls][DirRead].cost <= cost_t'(BlockBytes))
+    `TL_ASSERT(WriteCostInBlock_A,
+               head_i[cls][DirWrite].valid |-> head_i[cls][DirWrite].cost <= cost_t'(BlockBytes))
+    `TL_ASSERT(DeficitBound_A, deficit_q[cls] <= quantum_bytes(quantum_q[cls]
+               ) + deficit_t'(DeficitSlackBytes))
+  end
+
 endmodule

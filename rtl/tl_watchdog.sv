@@ -1,3 +1,9 @@
+// Starvation watchdog. Per class we count the cycles that a backlogged class has gone
+// without a grant and restart at each grant of that class. Once the count reaches the
+// threshold the class is expired until its next grant, and each expiry gives one event.
+
+`include "tl_assert.svh"
+
 module tl_watchdog
   import tl_pkg::*;
 (
@@ -6,9 +12,64 @@ module tl_watchdog
     input  cfg_wd_t cfg_i,
 
     input rq_head_t [NumClasses-1:0][1:0] head_i,
+    // Only the class of a grant matters here, not its head copy
+    /* verilator lint_off UNUSEDSIGNAL */
     input grant_t                         grant_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic       [NumClasses-1:0] expired_o,
     output wd_status_t                  status_o
 );
+
+  cycles_t [NumClasses-1:0] wait_q;
+  cycles_t [NumClasses-1:0] wait_d;
+  logic [NumClasses-1:0] expired_q;
+  logic [NumClasses-1:0] expired_d;
+  logic [NumClasses-1:0] expire_evt_q;
+  logic [NumClasses-1:0] backlogged;
+  logic [NumClasses-1:0] granted;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      backlogged[cls] = head_i[cls][DirRead].valid || head_i[cls][DirWrite].valid;
+      granted[cls] = grant_i.valid && grant_i.cls == class_t'(cls);
+
+      wait_d[cls] = '0;
+      expired_d[cls] = 1'b0;
+      if (backlogged[cls] && !granted[cls]) begin
+        wait_d[cls] = (wait_q[cls] == '1) ? wait_q[cls] : wait_q[cls] + 1'b1;
+        expired_d[cls] = expired_q[cls] || wait_q[cls] >= cfg_i.threshold;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q       <= '0;
+      expired_q    <= '0;
+      expire_evt_q <= '0;
+    end else begin
+      wait_q       <= wait_d;
+      expired_q    <= expired_d;
+      expire_evt_q <= expired_d & ~expired_q;
+    end
+  end
+
+  assign expired_o = expired_q;
+  assign status_o.expired = expired_q;
+  assign status_o.expire_evt = expire_evt_q;
+
+  `TL_ASSERT(
+      GrantOnlyBacklogged_A,
+      grant_i.valid |-> head_i[grant_i.cls][DirRead].valid || head_i[grant_i.cls][DirWrite].valid)
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
+    `TL_ASSERT(
+        ExpiredAfterThreshold_A,
+        expired_q[cls] |-> $past(wait_q[cls]) >= $past(cfg_i.threshold) || $past(expired_q[cls]))
+    `TL_ASSERT(GrantClearsExpiry_A,
+               grant_i.valid && grant_i.cls == class_t'(cls) |=> !expired_q[cls])
+    `TL_ASSERT(EventOnRise_A, expire_evt_q[cls] |-> expired_q[cls] && !$past(expired_q[cls]))
+  end
+
 endmodule

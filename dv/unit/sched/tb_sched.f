@@ -1,0 +1,3 @@
+-f rtl/tl_sched.f
+rtl/tl_watchdog.sv
+dv/unit/sched/tb_sched.sv

@@ -1,0 +1,669 @@
+// Scheduler and watchdog against a rule model, with queue and tracker models around them
+
+module tb_sched;
+  import tl_pkg::*;
+
+  localparam int unsigned NumDirs = 2;
+  localparam int unsigned DeficitSlackBytes = BlockBytes;
+  localparam int unsigned QuantumUnitBytes = 1 << QuantumUnitShift;
+  localparam int unsigned ListDepth = 6;
+  localparam int unsigned SeqHalfRange = 1 << (EnqSeqWidth - 1);
+  localparam int unsigned WaitMargin = 64;
+  localparam real ShareTolerance = 0.03;
+  localparam real LinkBytesX4 = 64.0 * 125.0 / 144.0;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the units under test
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  cfg_sched_t cfg;
+  logic cfg_applied;
+  logic link_active;
+  link_width_e link_width;
+  rq_head_t [NumClasses-1:0][NumDirs-1:0] head;
+  head_status_t [NumClasses-1:0][NumDirs-1:0] status;
+  logic trk_ready;
+  logic [NumClasses-1:0] expired;
+  rate_t [NumClasses-1:0] cc_rate;
+  grant_t grant;
+  sched_status_t sched_status;
+  cfg_wd_t wd_cfg;
+  wd_status_t wd_status;
+
+  tl_sched u_sched (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .cfg_applied_o(cfg_applied),
+      .link_active_i(link_active),
+      .link_width_i (link_width),
+      .head_i       (head),
+      .head_status_i(status),
+      .trk_ready_i  (trk_ready),
+      .wd_expired_i (expired),
+      .cc_rate_i    (cc_rate),
+      .grant_o      (grant),
+      .status_o     (sched_status)
+  );
+
+  tl_watchdog u_watchdog (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cfg_i    (wd_cfg),
+      .head_i   (head),
+      .grant_i  (grant),
+      .expired_o(expired),
+      .status_o (wd_status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test settings
+  // ---------------------------------------------------------------------------
+
+  string test_name;
+  int unsigned errors;
+  longint unsigned cycle;
+
+  // Traffic per class
+  bit traffic_on[NumClasses];
+  int unsigned read_percent[NumClasses];
+  int unsigned atomic_percent[NumClasses];
+  int unsigned min_bytes[NumClasses];
+  int unsigned max_bytes[NumClasses];
+
+  // Tracker model limits
+  int unsigned read_tags_total;
+  int unsigned write_tags_total;
+  int unsigned room_lines_total;
+  int unsigned latency_min;
+  int unsigned latency_max;
+  int unsigned ready_percent;
+  bit check_wait_bound;
+
+  // ---------------------------------------------------------------------------
+  // Request queue model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    rq_head_t head;
+    longint unsigned seq;
+  } entry_t;
+
+  entry_t lists[NumClasses][NumDirs][$];
+  longint unsigned next_seq;
+
+  function automatic int unsigned lines_of(int unsigned offset, int unsigned bytes);
+    return (offset + bytes - 1) / LineBytes - offset / LineBytes + 1;
+  endfunction
+
+  function automatic longint unsigned oldest_live();
+    longint unsigned oldest = next_seq;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        if (lists[cls][dir].size() != 0 && lists[cls][dir][0].seq < oldest) begin
+          oldest = lists[cls][dir][0].seq;
+        end
+      end
+    end
+    return oldest;
+  endfunction
+
+  // One new request per class and cycle keeps an active class backlogged
+  task automatic refill();
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      int unsigned queued = lists[cls][DirRead].size() + lists[cls][DirWrite].size();
+      if (traffic_on[cls] && queued < ListDepth && next_seq - oldest_live() < SeqHalfRange - 8) begin
+        entry_t entry;
+        int unsigned bytes;
+        int unsigned offset;
+        int dir;
+        bytes = $urandom_range(max_bytes[cls], min_bytes[cls]);
+        offset = $urandom_range(BlockBytes - bytes, 0);
+        dir = ($urandom_range(99, 0) < read_percent[cls]) ? DirRead : DirWrite;
+        entry.head = '0;
+        entry.head.valid = 1'b1;
+        entry.head.port = port_t'($urandom);
+        entry.head.id = axi_id_t'($urandom);
+        entry.head.lines_m1 = line_index_t'(lines_of(offset, bytes) - 1);
+        entry.head.cost = cost_t'(bytes);
+        if (dir == DirWrite && $urandom_range(99, 0) < atomic_percent[cls]) begin
+          entry.head.atomic = 1'b1;
+          entry.head.lines_m1 = '0;
+          entry.head.cost = cost_t'(2 * $urandom_range(32, 1));
+        end
+        entry.seq = next_seq;
+        entry.head.seq = enq_seq_t'(next_seq);
+        next_seq++;
+        lists[cls][dir].push_back(entry);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tracker model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned release_cycle;
+    bit read_tag;
+    int unsigned lines;
+  } outstanding_t;
+
+  outstanding_t outstanding[$];
+  int unsigned free_read_tags;
+  int unsigned free_write_tags;
+  int unsigned free_lines;
+
+  function automatic int unsigned room_needed(rq_head_t entry, int dir);
+    if (dir == DirRead) return entry.lines_m1 + 1;
+    return entry.atomic ? 1 : 0;
+  endfunction
+
+  task automatic drive_inputs();
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        rq_head_t entry;
+        entry = (lists[cls][dir].size() != 0) ? lists[cls][dir][0].head : '0;
+        head[cls][dir] <= entry;
+        status[cls][dir].tag_ok <= (dir == DirRead) ? free_read_tags != 0 : free_write_tags != 0;
+        status[cls][dir].room_ok <= free_lines >= room_needed(entry, dir);
+        status[cls][dir].shared_room <= room_needed(entry, dir) != 0;
+      end
+    end
+    trk_ready <= $urandom_range(99, 0) < ready_percent;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rule model
+  // ---------------------------------------------------------------------------
+
+  // Active configuration as the model sees it, from the scheduler's reset values
+  sched_mode_e model_mode;
+  int unsigned model_quantum[NumClasses];
+  int unsigned model_group[NumClasses];
+  longint model_deficit[NumClasses];
+  bit model_applied;
+  bit expect_applied;
+
+  // Measurements
+  longint unsigned class_bytes[NumClasses];
+  longint unsigned class_grants[NumClasses];
+  longint unsigned wait_count[NumClasses];
+  longint unsigned max_wait[NumClasses];
+  longint unsigned round_ends;
+  longint unsigned watchdog_grants;
+  longint unsigned min_rate_grants;
+  longint unsigned applies;
+  bit measuring;
+
+  task automatic model_reset();
+    model_mode = SchedDrr;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      model_quantum[cls] = BlockBytes / QuantumUnitBytes;
+      model_group[cls] = 0;
+      model_deficit[cls] = 0;
+      wait_count[cls] = 0;
+      max_wait[cls] = 0;
+    end
+    model_applied  = 0;
+    expect_applied = 0;
+  endtask
+
+  function automatic bit is_older(longint unsigned first, longint unsigned second);
+    return first < second;
+  endfunction
+
+  function automatic longint unsigned entry_seq(int cls, int dir);
+    return lists[cls][dir][0].seq;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Lowest group among the classes set in the mask; -1 when none
+  function automatic int lowest_group_of(bit mask[NumClasses]);
+    int best = -1;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      if (mask[cls] && (best < 0 || model_group[cls] < best)) best = model_group[cls];
+    end
+    return best;
+  endfunction
+
+  // Checks one cycle's grant against the rules and moves the model on
+  task automatic model_cycle();
+    bit valid[NumClasses][NumDirs];
+    bit ok[NumClasses][NumDirs];
+    bit usable[NumClasses][NumDirs];
+    bit backlogged[NumClasses];
+    bit eligible[NumClasses];
+    int pick[NumClasses];
+    bit read_tag_wait[NumClasses];
+    bit write_tag_wait[NumClasses];
+    bit room_wait[NumClasses];
+    bit contender[NumClasses];
+    bit in_scope[NumClasses];
+    bit watchdog_set[NumClasses];
+    bit min_rate_set[NumClasses];
+    bit ready_set[NumClasses];
+    bit any_watchdog, any_min_rate, any_ready, any_contender, any_backlog;
+    bit strict, fifo, can_grant, round_end, boundary, apply;
+    int scope_group, watchdog_group;
+    int cls_granted, dir_granted;
+    longint unsigned cost;
+
+    strict = model_mode == SchedStrict;
+    fifo = model_mode == SchedFifo;
+    can_grant = link_active && trk_ready;
+
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      if (u_sched.deficit_q[cls] !== DeficitWidth'(model_deficit[cls])) begin
+        fail($sformatf(
+             "class %0d deficit %0d, model %0d", cls, u_sched.deficit_q[cls], model_deficit[cls]));
+        model_deficit[cls] = u_sched.deficit_q[cls];
+      end
+    end
+
+    if (cfg_applied !== expect_applied) begin
+      fail($sformatf("cfg_applied_o is %b, expected %b", cfg_applied, expect_applied));
+    end
+
+    // Heads the tracker can take
+    any_backlog = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        valid[cls][dir] = lists[cls][dir].size() != 0;
+        ok[cls][dir] = valid[cls][dir] && status[cls][dir].tag_ok && status[cls][dir].room_ok;
+      end
+      backlogged[cls] = valid[cls][0] || valid[cls][1];
+      any_backlog |= backlogged[cls];
+    end
+
+    // Expired classes that wait for a resource keep it from everyone else
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      bit waits;
+      waits = expired[cls] && backlogged[cls] && !ok[cls][0] && !ok[cls][1];
+      read_tag_wait[cls] = waits && valid[cls][DirRead] && !status[cls][DirRead].tag_ok;
+      write_tag_wait[cls] = waits && valid[cls][DirWrite] && !status[cls][DirWrite].tag_ok;
+      room_wait[cls] = waits && ((valid[cls][DirRead] && !status[cls][DirRead].room_ok) ||
+                                 (valid[cls][DirWrite] && !status[cls][DirWrite].room_ok));
+    end
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      bit other_read_tag, other_write_tag, other_room;
+      other_read_tag = 0;
+      other_write_tag = 0;
+      other_room = 0;
+      for (int other = 0; other < NumClasses; other++) begin
+        if (other != cls) begin
+          other_read_tag |= read_tag_wait[other];
+          other_write_tag |= write_tag_wait[other];
+          other_room |= room_wait[other];
+        end
+      end
+      usable[cls][DirRead] = ok[cls][DirRead] && !other_read_tag &&
+          !(other_room && status[cls][DirRead].shared_room);
+      usable[cls][DirWrite] = ok[cls][DirWrite] && !other_write_tag &&
+          !(other_room && status[cls][DirWrite].shared_room);
+      eligible[cls] = usable[cls][DirRead] || usable[cls][DirWrite];
+      if (usable[cls][DirRead] && usable[cls][DirWrite]) begin
+        pick[cls] = is_older(entry_seq(cls, DirWrite), entry_seq(cls, DirRead)) ? DirWrite :
+            DirRead;
+      end else if (usable[cls][DirRead] || usable[cls][DirWrite]) begin
+        pick[cls] = usable[cls][DirWrite] ? DirWrite : DirRead;
+      end else if (valid[cls][DirRead] && valid[cls][DirWrite]) begin
+        pick[cls] = is_older(entry_seq(cls, DirWrite), entry_seq(cls, DirRead)) ? DirWrite :
+            DirRead;
+      end else begin
+        pick[cls] = valid[cls][DirWrite] ? DirWrite : DirRead;
+      end
+    end
+
+    // Candidate sets. The bucket flags are taken from the scheduler's rate unit, whose
+    // rates are checked on their own by the byte counts of the rate tests.
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      contender[cls] = eligible[cls] && u_sched.under_max[cls] && u_sched.under_cc[cls];
+      watchdog_set[cls] = expired[cls] && eligible[cls];
+    end
+    watchdog_group = lowest_group_of(watchdog_set);
+    scope_group = lowest_group_of(contender);
+    any_watchdog = 0;
+    any_min_rate = 0;
+    any_ready = 0;
+    any_contender = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      if (strict && model_group[cls] != watchdog_group) watchdog_set[cls] = 0;
+      in_scope[cls] = !strict || model_group[cls] == scope_group;
+      min_rate_set[cls] = !fifo && contender[cls] && u_sched.min_tokens[cls];
+      ready_set[cls] = !fifo && contender[cls] && in_scope[cls] && backlogged[cls] &&
+          model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
+      any_watchdog |= watchdog_set[cls];
+      any_min_rate |= min_rate_set[cls];
+      any_ready |= ready_set[cls];
+      any_contender |= contender[cls] && in_scope[cls];
+    end
+
+    // The grant
+    cls_granted = -1;
+    dir_granted = -1;
+    if (grant.valid === 1'b1) begin
+      cls_granted = grant.cls;
+      dir_granted = grant.dir;
+      if (!can_grant) fail("grant without link or tracker");
+      if (!usable[cls_granted][dir_granted]) begin
+        fail($sformatf("grant of class %0d dir %0d, which is not eligible", cls_granted, dir_granted
+             ));
+      end else begin
+        if (grant.head !== lists[cls_granted][dir_granted][0].head) fail("grant head copy differs");
+        if (!fifo && dir_granted != pick[cls_granted]) begin
+          fail($sformatf(
+               "class %0d granted dir %0d, the older eligible head is dir %0d",
+               cls_granted,
+               dir_granted,
+               pick[cls_granted]
+               ));
+        end
+      end
+    end else if (grant.valid !== 1'b0) begin
+      fail("grant valid unknown");
+    end
+
+    if (can_grant && cls_granted >= 0) begin
+      if (any_watchdog) begin
+        if (!watchdog_set[cls_granted]) begin
+          fail($sformatf("class %0d granted while an expired class waits", cls_granted));
+        end
+        watchdog_grants++;
+      end else if (fifo) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          for (int dir = 0; dir < NumDirs; dir++) begin
+            if (usable[cls][dir] && is_older(
+                    entry_seq(cls, dir), entry_seq(cls_granted, dir_granted)
+                )) begin
+              fail($sformatf(
+                   "FIFO grant of class %0d dir %0d, class %0d dir %0d is older",
+                   cls_granted,
+                   dir_granted,
+                   cls,
+                   dir
+                   ));
+            end
+          end
+        end
+      end else if (any_min_rate) begin
+        if (!min_rate_set[cls_granted]) fail("grant outside the min-rate classes");
+        min_rate_grants++;
+      end else if (!ready_set[cls_granted]) begin
+        fail($sformatf(
+             "DRR grant of class %0d, which is not ready (deficit %0d)",
+             cls_granted,
+             model_deficit[cls_granted]
+             ));
+      end
+    end
+
+    // Work conservation
+    if (can_grant && cls_granted < 0) begin
+      bit fifo_any = 0;
+      for (int cls = 0; cls < NumClasses; cls++) fifo_any |= fifo && eligible[cls];
+      if (any_watchdog || any_min_rate || any_ready || fifo_any)
+        fail("no grant, but a class can go");
+    end
+
+    // Round end and shadow apply
+    round_end = can_grant && !fifo && !any_watchdog && !any_min_rate && !any_ready && any_contender;
+    boundary = round_end || !any_backlog || !link_active || fifo;
+    apply = cfg.update && boundary && !model_applied;
+    model_applied = apply;
+    expect_applied = apply;
+    if (round_end) round_ends++;
+
+    // Deficits
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      longint limit;
+      int unsigned quantum;
+      quantum = apply ? cfg.quantum[cls] : model_quantum[cls];
+      limit   = cfg.quantum[cls] * QuantumUnitBytes + DeficitSlackBytes;
+      if (!backlogged[cls]) begin
+        model_deficit[cls] = 0;
+      end else if (cls == cls_granted && !fifo) begin
+        cost = grant.head.cost;
+        model_deficit[cls] = (model_deficit[cls] > cost) ? model_deficit[cls] - cost : 0;
+      end else if (round_end && in_scope[cls] &&
+                   model_deficit[cls] < lists[cls][pick[cls]][0].head.cost) begin
+        model_deficit[cls] += quantum * QuantumUnitBytes;
+      end else if (apply && model_deficit[cls] > limit) begin
+        model_deficit[cls] = limit;
+      end
+    end
+
+    if (apply) begin
+      applies++;
+      model_mode = cfg.mode;
+      for (int cls = 0; cls < NumClasses; cls++) begin
+        model_quantum[cls] = cfg.quantum[cls];
+        model_group[cls]   = cfg.group[cls];
+      end
+    end
+
+    // Head waits, counted like the watchdog does
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      if (!backlogged[cls] || cls == cls_granted) begin
+        wait_count[cls] = 0;
+      end else begin
+        wait_count[cls]++;
+        if (wait_count[cls] > max_wait[cls]) max_wait[cls] = wait_count[cls];
+        if (check_wait_bound && wait_count[cls] > wd_cfg.threshold + WaitMargin) begin
+          fail($sformatf("class %0d waited %0d cycles", cls, wait_count[cls]));
+          check_wait_bound = 0;
+        end
+      end
+    end
+
+    if (measuring && cls_granted >= 0) begin
+      class_bytes[cls_granted] += grant.head.cost;
+      class_grants[cls_granted]++;
+    end
+  endtask
+
+  // Queue pops and tracker debits of the grant just made, and releases
+  task automatic apply_grant();
+    outstanding_t entry;
+    if (grant.valid === 1'b1 && link_active && trk_ready) begin
+      rq_head_t granted;
+      granted = lists[grant.cls][grant.dir][0].head;
+      void'(lists[grant.cls][grant.dir].pop_front());
+      entry.release_cycle = cycle + $urandom_range(latency_max, latency_min);
+      entry.read_tag = grant.dir == DirRead;
+      entry.lines = room_needed(granted, grant.dir);
+      if (entry.read_tag) free_read_tags--;
+      else free_write_tags--;
+      free_lines -= entry.lines;
+      outstanding.push_back(entry);
+    end
+    for (int index = outstanding.size() - 1; index >= 0; index--) begin
+      if (outstanding[index].release_cycle <= cycle) begin
+        if (outstanding[index].read_tag) free_read_tags++;
+        else free_write_tags++;
+        free_lines += outstanding[index].lines;
+        outstanding.delete(index);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle loop
+  // ---------------------------------------------------------------------------
+
+  bit running;
+
+  initial begin
+    running = 0;
+    cycle   = 0;
+    forever begin
+      @(negedge clk);
+      if (running) model_cycle();
+      @(posedge clk);
+      #1;
+      cycle++;
+      if (running) begin
+        apply_grant();
+        refill();
+        drive_inputs();
+      end
+    end
+  end
+
+  // Register writes land in the shadow copy; update stays up until the pulse
+  task automatic program_cfg(cfg_sched_t next);
+    next.update = 1'b1;
+    cfg <= next;
+    do @(negedge clk); while (cfg_applied !== 1'b1);
+    @(posedge clk);
+    #1;
+    cfg.update <= 1'b0;
+  endtask
+
+  task automatic run_cycles(longint unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic clear_counts();
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      class_bytes[cls]  = 0;
+      class_grants[cls] = 0;
+    end
+    round_ends = 0;
+    watchdog_grants = 0;
+    min_rate_grants = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Result checks
+  // ---------------------------------------------------------------------------
+
+  // Byte shares of the classes in the mask against their weights
+  task automatic check_shares(int unsigned weight[NumClasses], bit mask[NumClasses]);
+    longint unsigned total_bytes = 0;
+    longint unsigned total_weight = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      if (mask[cls]) begin
+        total_bytes += class_bytes[cls];
+        total_weight += weight[cls];
+      end
+    end
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      if (mask[cls]) begin
+        real expected, seen, deviation;
+        expected = real'(weight[cls]) / real'(total_weight);
+        seen = real'(class_bytes[cls]) / real'(total_bytes);
+        deviation = (seen - expected) / expected;
+        $display("SHARE class %0d weight %0d bytes %0d share %.4f expected %.4f deviation %.2f%%",
+                 cls, weight[cls], class_bytes[cls], seen, expected, 100.0 * deviation);
+        if (deviation > ShareTolerance || deviation < -ShareTolerance) begin
+          fail($sformatf("class %0d share off by %.2f%%", cls, 100.0 * deviation));
+        end
+      end
+    end
+  endtask
+
+  task automatic report_waits();
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      $display("WAIT class %0d max %0d cycles (threshold %0d)", cls, max_wait[cls],
+               wd_cfg.threshold);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  function automatic cfg_sched_t weights_cfg(int unsigned weight[NumClasses],
+                                             int unsigned quantum_scale);
+    cfg_sched_t next;
+    next = '0;
+    next.mode = SchedDrr;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      next.quantum[cls]  = QuantumWidth'(weight[cls] * quantum_scale);
+      next.max_rate[cls] = rate_t'(RateOne);
+    end
+    return next;
+  endfunction
+
+  int unsigned weights_8421[NumClasses] = '{8, 4, 2, 1, 1, 1, 1, 1};
+  bit all_classes[NumClasses] = '{default: 1};
+
+  task automatic test_drr_share();
+    program_cfg(weights_cfg(weights_8421, 4));
+    run_cycles(2000);
+    clear_counts();
+    measuring = 1;
+    run_cycles(100000);
+    measuring = 0;
+    check_shares(weights_8421, all_classes);
+    $display("ROUNDS %0d round ends", round_ends);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "drr_share";
+    errors = 0;
+    measuring = 0;
+    next_seq = 0;
+    cfg = '0;
+    wd_cfg.threshold = cycles_t'(4096);
+    link_active = 1'b1;
+    link_width = WidthX4;
+    cc_rate = {NumClasses{rate_t'(RateOne)}};
+    head = '0;
+    status = '0;
+    trk_ready = 1'b0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      traffic_on[cls] = 1;
+      read_percent[cls] = 50;
+      atomic_percent[cls] = 5;
+      min_bytes[cls] = 1;
+      max_bytes[cls] = BlockBytes;
+    end
+    read_tags_total = NumReadTags;
+    write_tags_total = NumWriteTags;
+    room_lines_total = RspBufLines;
+    latency_min = 20;
+    latency_max = 200;
+    ready_percent = 100;
+    check_wait_bound = 1;
+    model_reset();
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    free_read_tags = read_tags_total;
+    free_write_tags = write_tags_total;
+    free_lines = room_lines_total;
+    running = 1;
+
+    case (test_name)
+      "drr_share": test_drr_share();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    report_waits();
+    $display("tb_sched %s: %0d errors", test_name, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

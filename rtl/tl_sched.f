@@ -1,0 +1,4 @@
+-f rtl/common.f
+rtl/tl_pkg.sv
+rtl/tl_sched_rates.sv
+rtl/tl_sched.sv
