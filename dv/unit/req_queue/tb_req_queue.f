@@ -1,0 +1,3 @@
+-f rtl/tl_req_queue.f
+-f rtl/macros.f
+dv/unit/req_queue/tb_req_queue.sv
