@@ -426,8 +426,11 @@ module tl_csr
     end
   end
 
-  // Scheduler update flag, set at reset as well so the scheduler loads the reset values
+  // Scheduler update flag, set at reset as well so the scheduler loads the reset values. The
+  // scheduler takes its copy one cycle before it reports it applied, so a write in that cycle
+  // is not in the copy and keeps the flag set.
   logic sched_write;
+  logic sched_write_q;
 
   assign sched_write = write_access && (word >= word_of(
       AddrSchedMode
@@ -438,10 +441,14 @@ module tl_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sched_pending_q <= 1'b1;
-    end else if (sched_write) begin
-      sched_pending_q <= 1'b1;
-    end else if (sched_applied_i) begin
-      sched_pending_q <= 1'b0;
+      sched_write_q   <= 1'b0;
+    end else begin
+      sched_write_q <= sched_write;
+      if (sched_write) begin
+        sched_pending_q <= 1'b1;
+      end else if (sched_applied_i && !sched_write_q) begin
+        sched_pending_q <= 1'b0;
+      end
     end
   end
 

@@ -51,9 +51,11 @@ tracker and the target from one register.
 The scheduler fields are shadow registers. The scheduler reads them only
 while ``update`` is set, at its next round boundary, and pulses
 ``sched_applied_i`` when it has taken them. A write with any byte strobe set to
-a scheduler register sets ``update``, and ``sched_applied_i`` clears it. A
-write in the same cycle as ``sched_applied_i`` keeps it set, so the scheduler
-takes the new value at the following boundary. ``update`` is also set by
+a scheduler register sets ``update``, and ``sched_applied_i`` clears it. The
+scheduler copies the registers one cycle before it pulses
+``sched_applied_i``, so a write in that cycle or in the pulse cycle itself is
+not in the copy. Such a write keeps ``update`` set, and the scheduler takes
+the new value at the following boundary. ``update`` is also set by
 reset, so the scheduler starts from the register reset values whatever its own
 reset state is.
 
@@ -106,8 +108,9 @@ and the RTL are checked against each other. It checks over APB:
   strobes and a write of zero;
 - every counter against a count of 2,000 cycles of random events;
 - the live status registers against random unit status;
-- the scheduler update flag at reset, after ``sched_applied_i`` and after
-  writes with and without strobes.
+- the scheduler update flag at reset, after ``sched_applied_i``, after writes
+  with and without strobes, and after a write in the cycle before
+  ``sched_applied_i``.
 
 It passes on two seeds in the simulator, from random register state, and in
 Verilator.

@@ -491,6 +491,18 @@ module tb_csr;
     @(negedge clk);
     sched_applied = 1'b0;
     check(!cfg_sched.update, "update still high after second applied");
+
+    // A write in the cycle before applied missed the scheduler's copy
+    apb_write(OffQuantum0, 32'h0102_0304, 4'hF, error);
+    sched_applied = 1'b1;
+    @(negedge clk);
+    sched_applied = 1'b0;
+    check(cfg_sched.update, "write just before applied lost its update");
+    @(negedge clk);
+    sched_applied = 1'b1;
+    @(negedge clk);
+    sched_applied = 1'b0;
+    check(!cfg_sched.update, "update still high after third applied");
     apb_write(OffNodeId, 32'h3, 4'hF, error);
     check(!cfg_sched.update, "write outside the scheduler set update");
     apb_write(OffNodeId, 32'h0, 4'hF, error);
