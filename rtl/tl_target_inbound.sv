@@ -155,7 +155,7 @@ module tl_target_inbound
 
   assign head_o = tgt_entry_t'(head_bits);
 
-  // The pulse shows in the same cycle as the lower count
+  // Popped entries leave the count a cycle before their pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_credit_q <= 1'b0;
@@ -165,7 +165,8 @@ module tl_target_inbound
   end
 
   assign req_hdr_credit_o = hdr_credit_q;
-  assign req_hdr_free_o   = credit_t'(TgtHdrEntries) - credit_t'(hdr_count);
+  // Free space leaves out the credit pulsed in this cycle, which the packer counts on its own
+  assign req_hdr_free_o = credit_t'(TgtHdrEntries) - credit_t'(hdr_count) - credit_t'(hdr_credit_q);
 
   // ---------------------------------------------------------------------
   // Line buffer
@@ -316,8 +317,7 @@ module tl_target_inbound
   end
 
   assign req_data_credit_o = data_credit;
-  assign req_data_free_o = credit_t'(TgtDataLines) - credit_t'(data_used) - credit_t'(pending_q)
-      + credit_t'(data_credit);
+  assign req_data_free_o   = credit_t'(TgtDataLines) - credit_t'(data_used) - credit_t'(pending_q);
 
   // ---------------------------------------------------------------------
   // Assertions

@@ -35,9 +35,10 @@ been read for W or was dropped at arrival (the lines of a write for another
 node are never stored). ``req_hdr_credit_o`` and ``req_data_credit_o`` pulse
 once per credit, at most once per cycle each, and data credits that meet in one
 cycle wait in a small count. ``req_hdr_free_o`` and ``req_data_free_o`` give
-the free space, and a credit pulse is already counted in the free space of the
-same cycle. A free-space sample taken in some cycle plus every pulse after
-that cycle is therefore exactly the space that the peer may use.
+the free space without the credits still to be pulsed, including the one
+pulsed in the same cycle. A free-space sample taken in some cycle plus every
+pulse from that cycle on is therefore exactly the space that the peer may
+use.
 
 Issue
 -----

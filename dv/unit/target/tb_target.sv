@@ -1120,10 +1120,10 @@ module tb_target;
     flush_request = 1'b1;
     @(posedge clk);
     while (!link_flush) @(posedge clk);
-    // Sample in the cycle after the flush; a pulse of that same cycle is already in the sample
+    // Sample in the cycle after the flush, and count the pulses from that cycle on
     @(negedge clk);
-    hdr_sample = req_hdr_free - credit_t'(req_hdr_credit);
-    data_sample = req_data_free - credit_t'(req_data_credit);
+    hdr_sample = req_hdr_free;
+    data_sample = req_data_free;
 
     // Every request before the flush is done for the requester
     send_queue.delete();
