@@ -2,14 +2,24 @@
 rtl/tl_pkg.sv
 rtl/tl_ingress.sv
 rtl/tl_req_queue.sv
+rtl/tl_sched_rates.sv
 rtl/tl_sched.sv
 rtl/tl_watchdog.sv
 rtl/tl_cc.sv
+rtl/tl_tracker_pkg.sv
+rtl/tl_tracker_chain.sv
+rtl/tl_tracker_arrival.sv
+rtl/tl_tracker_release.sv
+rtl/tl_tracker_port.sv
 rtl/tl_tracker.sv
+rtl/tl_flit_pack_wide_fifo.sv
 rtl/tl_flit_pack.sv
 rtl/tl_flit_unpack.sv
 rtl/tl_retry.sv
 rtl/tl_link_ctrl.sv
+rtl/tl_target_pkg.sv
+rtl/tl_target_inbound.sv
+rtl/tl_target_rsp.sv
 rtl/tl_target.sv
 rtl/tl_csr.sv
 rtl/tl_top.sv
