@@ -203,6 +203,10 @@ module tb_sched;
   longint unsigned min_rate_grants;
   longint unsigned applies;
   bit measuring;
+  longint unsigned measured_cycles;
+  longint unsigned empty_cycles[NumClasses];
+  longint unsigned simultaneous_expiries;
+  bit last_expired[NumClasses];
 
   task automatic model_reset();
     model_mode = SchedDrr;
@@ -455,7 +459,22 @@ module tb_sched;
     end
 
     // Head waits, counted like the watchdog does
+    simultaneous_expiries += $countones(wd_status.expire_evt) >= 2;
     for (int cls = 0; cls < NumClasses; cls++) begin
+      bit expect_expired;
+      expect_expired = wait_count[cls] > wd_cfg.threshold;
+      if (expired[cls] !== expect_expired) begin
+        fail($sformatf(
+             "class %0d expired is %b after %0d cycles of waiting",
+             cls,
+             expired[cls],
+             wait_count[cls]
+             ));
+      end
+      if (wd_status.expire_evt[cls] !== (expect_expired && !last_expired[cls])) begin
+        fail($sformatf("class %0d expiry event is %b", cls, wd_status.expire_evt[cls]));
+      end
+      last_expired[cls] = expect_expired;
       if (!backlogged[cls] || cls == cls_granted) begin
         wait_count[cls] = 0;
       end else begin
@@ -468,6 +487,12 @@ module tb_sched;
       end
     end
 
+    if (measuring) begin
+      measured_cycles++;
+      for (int cls = 0; cls < NumClasses; cls++) begin
+        if (traffic_on[cls] && !backlogged[cls]) empty_cycles[cls]++;
+      end
+    end
     if (measuring && cls_granted >= 0) begin
       class_bytes[cls_granted] += grant.head.cost;
       class_grants[cls_granted]++;
@@ -532,16 +557,20 @@ module tb_sched;
     cfg.update <= 1'b0;
   endtask
 
+  // Test steps change inputs just after an edge, like the cycle loop
   task automatic run_cycles(longint unsigned count);
     repeat (count) @(posedge clk);
+    #2;
   endtask
 
   task automatic clear_counts();
     for (int cls = 0; cls < NumClasses; cls++) begin
       class_bytes[cls]  = 0;
       class_grants[cls] = 0;
+      empty_cycles[cls] = 0;
     end
     round_ends = 0;
+    measured_cycles = 0;
     watchdog_grants = 0;
     min_rate_grants = 0;
   endtask
@@ -568,6 +597,8 @@ module tb_sched;
         deviation = (seen - expected) / expected;
         $display("SHARE class %0d weight %0d bytes %0d share %.4f expected %.4f deviation %.2f%%",
                  cls, weight[cls], class_bytes[cls], seen, expected, 100.0 * deviation);
+        if (empty_cycles[cls] != 0)
+          $display("class %0d empty for %0d cycles", cls, empty_cycles[cls]);
         if (deviation > ShareTolerance || deviation < -ShareTolerance) begin
           fail($sformatf("class %0d share off by %.2f%%", cls, 100.0 * deviation));
         end
@@ -612,6 +643,214 @@ module tb_sched;
     $display("ROUNDS %0d round ends", round_ends);
   endtask
 
+  // Reads only, throttled by tags or by response buffer room
+  task automatic run_reads(int unsigned tags, int unsigned lines, int unsigned smallest, bit check);
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      read_percent[cls] = 100;
+      min_bytes[cls] = smallest;
+    end
+    free_read_tags = tags;
+    free_lines = lines;
+    latency_min = 60;
+    latency_max = 240;
+    ready_percent = 90;
+    program_cfg(weights_cfg(weights_8421, 4));
+    run_cycles(2000);
+    clear_counts();
+    measuring = 1;
+    run_cycles(100000);
+    measuring = 0;
+    if (check) begin
+      check_shares(weights_8421, all_classes);
+    end else begin
+      // Shares are only reported here, every grant is still checked against the rules
+      for (int cls = 0; cls < NumClasses; cls++) begin
+        $display("SHARE class %0d bytes %0d share %.4f (weight share %.4f, not checked)", cls,
+                 class_bytes[cls], real'(class_bytes[cls]) / real'(total_bytes()),
+                 real'(weights_8421[cls]) / 19.0);
+      end
+    end
+    $display("ROUNDS %0d round ends, %0d grants in %0d cycles", round_ends, total_grants(),
+             measured_cycles);
+  endtask
+
+  function automatic longint unsigned total_bytes();
+    longint unsigned total = 0;
+    for (int cls = 0; cls < NumClasses; cls++) total += class_bytes[cls];
+    return total;
+  endfunction
+
+  function automatic longint unsigned total_grants();
+    longint unsigned total = 0;
+    for (int cls = 0; cls < NumClasses; cls++) total += class_grants[cls];
+    return total;
+  endfunction
+
+  // Bytes per cycle of one class against a fraction of the link
+  task automatic check_rate(int cls, real fraction, real link_bytes);
+    real expected, seen;
+    expected = fraction * link_bytes;
+    seen = real'(class_bytes[cls]) / real'(measured_cycles);
+    $display("RATE class %0d %.3f bytes per cycle, limit %.3f", cls, seen, expected);
+    if (seen > expected * (1.0 + ShareTolerance) || seen < expected * (1.0 - ShareTolerance)) begin
+      fail($sformatf("class %0d runs at %.3f bytes per cycle, expected %.3f", cls, seen, expected));
+    end
+  endtask
+
+  // Class 0 under its max-rate cap and class 2 under a congestion limit, at x4 and x2
+  task automatic test_drr_cap();
+    cfg_sched_t next;
+    int unsigned others[NumClasses] = '{0, 4, 0, 1, 1, 1, 1, 1};
+    bit mask[NumClasses] = '{0, 1, 0, 1, 1, 1, 1, 1};
+    next = weights_cfg(weights_8421, 4);
+    next.max_rate[0] = rate_t'(RateOne / 4);
+    cc_rate[2] = rate_t'(RateOne / 8);
+    program_cfg(next);
+    for (int width = 0; width < 2; width++) begin
+      real link_bytes;
+      link_width = (width == 0) ? WidthX4 : WidthX2;
+      link_bytes = (width == 0) ? LinkBytesX4 : LinkBytesX4 / 2.0;
+      run_cycles(2000);
+      clear_counts();
+      measuring = 1;
+      run_cycles(50000);
+      measuring = 0;
+      check_rate(0, 1.0 / 4.0, link_bytes);
+      check_rate(2, 1.0 / 8.0, link_bytes);
+      check_shares(others, mask);
+    end
+  endtask
+
+  // New quanta while backlogged, a large deficit clamped, and an apply while the link is down
+  task automatic test_quantum_change();
+    cfg_sched_t next;
+    int unsigned reversed[NumClasses] = '{1, 1, 1, 1, 1, 1, 4, 8};
+    int unsigned equal[NumClasses] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    longint unsigned applied_before;
+
+    // Class 0 holds a large deficit because its cap keeps it out of the rounds
+    next = weights_cfg(weights_8421, 4);
+    next.quantum[0] = '1;
+    next.max_rate[0] = rate_t'(RateOne / 64);
+    program_cfg(next);
+    run_cycles(5000);
+    $display("class 0 deficit %0d before the change", u_sched.deficit_q[0]);
+    if (u_sched.deficit_q[0] <= 4 * QuantumUnitBytes + DeficitSlackBytes) begin
+      fail("class 0 never built up a large deficit");
+    end
+
+    applied_before = applies;
+    program_cfg(weights_cfg(reversed, 4));
+    run_cycles(2000);
+    clear_counts();
+    measuring = 1;
+    run_cycles(50000);
+    measuring = 0;
+    check_shares(reversed, all_classes);
+
+    // With the link down every cycle is a boundary
+    link_active = 1'b0;
+    run_cycles(10);
+    program_cfg(weights_cfg(equal, 2));
+    run_cycles(10);
+    link_active = 1'b1;
+    run_cycles(2000);
+    clear_counts();
+    measuring = 1;
+    run_cycles(30000);
+    measuring = 0;
+    check_shares(equal, all_classes);
+    if (applies != applied_before + 2) fail($sformatf("%0d shadow applies", applies));
+  endtask
+
+  // Strict priority: group 0 always busy, two starved classes expire together
+  task automatic test_strict_watchdog();
+    cfg_sched_t next;
+    wd_cfg.threshold = cycles_t'(300);
+    for (int cls = 2; cls < NumClasses; cls++) traffic_on[cls] = 0;
+    next = weights_cfg(weights_8421, 4);
+    next.mode = SchedStrict;
+    for (int cls = 0; cls < NumClasses; cls++) next.group[cls] = group_t'(cls < 2 ? 0 : cls - 1);
+    program_cfg(next);
+    run_cycles(500);
+    traffic_on[6] = 1;
+    traffic_on[5] = 1;
+    run_cycles(5000);
+    traffic_on[3] = 1;
+    run_cycles(20000);
+    $display("EXPIRY %0d cycles with two or more expiries, %0d watchdog grants",
+             simultaneous_expiries, watchdog_grants);
+    if (simultaneous_expiries == 0) fail("no two watchdogs expired in the same cycle");
+    if (class_grants_total(5) == 0 || class_grants_total(6) == 0) fail("starved classes never ran");
+  endtask
+
+  longint unsigned grants_seen[NumClasses];
+
+  function automatic longint unsigned class_grants_total(int cls);
+    return grants_seen[cls];
+  endfunction
+
+  always @(negedge clk) begin
+    if (running && grant.valid === 1'b1 && link_active && trk_ready) grants_seen[grant.cls]++;
+  end
+
+  // One class needs four response buffer lines while the others take single lines
+  task automatic test_watchdog_room();
+    cfg_sched_t  next;
+    int unsigned weight[NumClasses] = '{8, 8, 8, 8, 8, 8, 8, 1};
+    wd_cfg.threshold = cycles_t'(400);
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      read_percent[cls] = 100;
+      min_bytes[cls] = (cls == 7) ? BlockBytes : 1;
+      max_bytes[cls] = (cls == 7) ? BlockBytes : LineBytes / 2;
+    end
+    free_lines  = 8;
+    latency_min = 10;
+    latency_max = 40;
+    program_cfg(weights_cfg(weight, 1));
+    run_cycles(40000);
+    $display("EXPIRY %0d watchdog grants, class 7 %0d grants", watchdog_grants, grants_seen[7]);
+    if (grants_seen[7] < 40000 / (400 + WaitMargin)) fail("class 7 starved");
+  endtask
+
+  // Oldest head first, with tags, room and tracker stalls in the way
+  task automatic test_fifo();
+    cfg_sched_t next;
+    next = weights_cfg(weights_8421, 4);
+    next.mode = SchedFifo;
+    free_read_tags = 16;
+    free_write_tags = 8;
+    free_lines = 24;
+    latency_min = 10;
+    latency_max = 80;
+    ready_percent = 80;
+    program_cfg(next);
+    run_cycles(30000);
+    next.mode = SchedDrr;
+    program_cfg(next);
+    run_cycles(5000);
+  endtask
+
+  // A min rate above the weight share of class 7
+  task automatic test_min_rate();
+    cfg_sched_t next;
+    next = weights_cfg(weights_8421, 4);
+    next.min_rate[7] = rate_t'(RateOne / 4);
+    next.min_rate[3] = rate_t'(RateOne / 64);
+    program_cfg(next);
+    run_cycles(2000);
+    clear_counts();
+    measuring = 1;
+    run_cycles(50000);
+    measuring = 0;
+    if (real'(class_bytes[7]) / real'(measured_cycles) < 0.97 * LinkBytesX4 / 4.0) begin
+      fail("class 7 runs below its min rate");
+    end
+    $display("RATE class 7 %.3f bytes per cycle with min rate %.3f, %0d min-rate grants",
+             real'(class_bytes[7]) / real'(measured_cycles), LinkBytesX4 / 4.0, min_rate_grants);
+    if (min_rate_grants == 0) fail("no min-rate grant");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -640,7 +879,7 @@ module tb_sched;
     write_tags_total = NumWriteTags;
     room_lines_total = RspBufLines;
     latency_min = 20;
-    latency_max = 200;
+    latency_max = 100;
     ready_percent = 100;
     check_wait_bound = 1;
     model_reset();
@@ -656,6 +895,15 @@ module tb_sched;
 
     case (test_name)
       "drr_share": test_drr_share();
+      "drr_tags": run_reads(24, RspBufLines, 1, 1);
+      "drr_room": run_reads(NumReadTags, 40, BlockBytes, 1);
+      "drr_room_mixed": run_reads(NumReadTags, 40, 1, 0);
+      "drr_cap": test_drr_cap();
+      "quantum_change": test_quantum_change();
+      "strict_watchdog": test_strict_watchdog();
+      "watchdog_room": test_watchdog_room();
+      "fifo": test_fifo();
+      "min_rate": test_min_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

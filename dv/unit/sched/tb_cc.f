@@ -1,0 +1,2 @@
+-f rtl/tl_cc.f
+dv/unit/sched/tb_cc.sv
