@@ -32,7 +32,7 @@ DV_COV_TESTS ?= basic_rw random bursts local_errors aperture atomics atomic_race
   link_errors seq_wrap burst_corruption link_bringup link_down reset_0 reset_1 rready_low \
   copy_engine width_change write_fraction
 DV_COV_FLAGS = --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
-  -Wno-style -O2 -j $(DV_JOBS) --top-module tl_tb_top
+  -Wno-style --unroll-count 4 -j $(DV_JOBS) --top-module tl_tb_top
 
 .PHONY: dv-coverage
 

@@ -797,7 +797,7 @@ task automatic test_drr_shares();
     real share = sum == 0 ? 0.0 : real'(bytes[cls]) / real'(sum);
     real expected = real'(weights[cls]) / real'(total_weight);
     real deviation = 100.0 * (share / expected - 1.0);
-    $display("MEASURE drr_share class %0d share %.4f expected %.4f deviation %+.2f%% bytes %0d",
+    $display("MEASURE drr_share class %0d share %.4f expected %.4f deviation %.2f%% bytes %0d",
              cls, share, expected, deviation, bytes[cls]);
     if (deviation > 3.0 || deviation < -3.0)
       tb_error($sformatf("class %0d share %.4f is not within 3%% of %.4f", cls, share, expected));
@@ -849,6 +849,56 @@ task automatic test_watchdog_bound();
   wait fork;
 endtask
 
+// Each test runs in a process of its own. Verilator inlines the tasks that a
+// process calls, and one process that called every test would be too large
+// to compile.
+bit test_started;
+bit test_done;
+int unsigned test_matches;
+
+`define TL_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == NAME) begin \
+      test_matches++; \
+      CALL; \
+      test_done = 1; \
+    end \
+  end
+
+`TL_TEST("basic_rw", test_basic_rw())
+`TL_TEST("random", test_random())
+`TL_TEST("bursts", test_bursts())
+`TL_TEST("local_errors", test_local_errors())
+`TL_TEST("atomics", test_atomics())
+`TL_TEST("atomic_race", test_atomic_race())
+`TL_TEST("memory_errors", test_memory_errors())
+`TL_TEST("link_errors", test_link_errors())
+`TL_TEST("seq_wrap", test_seq_wrap())
+`TL_TEST("burst_corruption", test_burst_corruption())
+`TL_TEST("link_bringup", test_link_bringup())
+`TL_TEST("link_down", test_link_down())
+`TL_TEST("reset_0", test_reset(0))
+`TL_TEST("reset_1", test_reset(1))
+`TL_TEST("rready_low", test_rready_low())
+`TL_TEST("copy_engine", test_copy_engine())
+`TL_TEST("write_fraction", test_write_fraction())
+`TL_TEST("aperture", test_aperture())
+`TL_TEST("width_change", test_width_change())
+`TL_TEST("drr_shares", test_drr_shares())
+`TL_TEST("watchdog_bound", test_watchdog_bound())
+
+`undef TL_TEST
+
+initial begin
+  wait (test_started);
+  #1;
+  if (test_matches == 0) begin
+    tb_error($sformatf("unknown test %s", test_name));
+    test_done = 1;
+  end
+end
+
 // ---------------------------------------------------------------------
 // Test selection
 // ---------------------------------------------------------------------
@@ -875,29 +925,7 @@ initial begin : main
   rst_n = '1;
   last_progress = cycle;
 
-  case (test_name)
-    "basic_rw": test_basic_rw();
-    "random": test_random();
-    "bursts": test_bursts();
-    "local_errors": test_local_errors();
-    "atomics": test_atomics();
-    "atomic_race": test_atomic_race();
-    "memory_errors": test_memory_errors();
-    "link_errors": test_link_errors();
-    "seq_wrap": test_seq_wrap();
-    "burst_corruption": test_burst_corruption();
-    "link_bringup": test_link_bringup();
-    "link_down": test_link_down();
-    "reset_0": test_reset(0);
-    "reset_1": test_reset(1);
-    "rready_low": test_rready_low();
-    "copy_engine": test_copy_engine();
-    "write_fraction": test_write_fraction();
-    "aperture": test_aperture();
-    "width_change": test_width_change();
-    "drr_shares": test_drr_shares();
-    "watchdog_bound": test_watchdog_bound();
-    default: tb_error($sformatf("unknown test %s", test_name));
-  endcase
+  test_started = 1;
+  wait (test_done);
   finish_test();
 end
