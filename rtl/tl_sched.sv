@@ -29,7 +29,8 @@ module tl_sched
   localparam int unsigned NumHeads = NumDirs * NumClasses;
   localparam int unsigned DeficitSlackBytes = BlockBytes;
 
-  // Reset values of the active configuration: one block per round, no rate limits
+  // Reset values of the active configuration: one block per round, a group per class, no
+  // rate limits
   localparam logic [QuantumWidth-1:0] ResetQuantum = QuantumWidth'(BlockBytes >> QuantumUnitShift);
 
   typedef logic [DeficitWidth-1:0] deficit_t;
@@ -83,9 +84,11 @@ module tl_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q     <= SchedDrr;
-      quantum_q  <= {NumClasses{ResetQuantum}};
-      group_q    <= '0;
+      mode_q    <= SchedDrr;
+      quantum_q <= {NumClasses{ResetQuantum}};
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        group_q[cls] <= group_t'(cls);
+      end
       min_rate_q <= '0;
       max_rate_q <= {NumClasses{rate_t'(RateOne)}};
       applied_q  <= 1'b0;

@@ -74,6 +74,7 @@ module tb_sched;
 
   // Traffic per class
   bit traffic_on[NumClasses];
+  int unsigned list_depth[NumClasses];
   int unsigned read_percent[NumClasses];
   int unsigned atomic_percent[NumClasses];
   int unsigned min_bytes[NumClasses];
@@ -120,7 +121,7 @@ module tb_sched;
   task automatic refill();
     for (int cls = 0; cls < NumClasses; cls++) begin
       int unsigned queued = lists[cls][DirRead].size() + lists[cls][DirWrite].size();
-      if (traffic_on[cls] && queued < ListDepth && next_seq - oldest_live() < SeqHalfRange - 8) begin
+      if (traffic_on[cls] && queued < list_depth[cls] && next_seq - oldest_live() < SeqHalfRange - 8) begin
         entry_t entry;
         int unsigned bytes;
         int unsigned offset;
@@ -212,7 +213,7 @@ module tb_sched;
     model_mode = SchedDrr;
     for (int cls = 0; cls < NumClasses; cls++) begin
       model_quantum[cls] = BlockBytes / QuantumUnitBytes;
-      model_group[cls] = 0;
+      model_group[cls] = cls;
       model_deficit[cls] = 0;
       wait_count[cls] = 0;
       max_wait[cls] = 0;
@@ -597,8 +598,9 @@ module tb_sched;
         deviation = (seen - expected) / expected;
         $display("SHARE class %0d weight %0d bytes %0d share %.4f expected %.4f deviation %.2f%%",
                  cls, weight[cls], class_bytes[cls], seen, expected, 100.0 * deviation);
-        if (empty_cycles[cls] != 0)
-          $display("class %0d empty for %0d cycles", cls, empty_cycles[cls]);
+        if (empty_cycles[cls] != 0) begin
+          fail($sformatf("class %0d ran empty for %0d cycles", cls, empty_cycles[cls]));
+        end
         if (deviation > ShareTolerance || deviation < -ShareTolerance) begin
           fail($sformatf("class %0d share off by %.2f%%", cls, 100.0 * deviation));
         end
@@ -645,9 +647,11 @@ module tb_sched;
 
   // Reads only, throttled by tags or by response buffer room
   task automatic run_reads(int unsigned tags, int unsigned lines, int unsigned smallest, bit check);
+    // One entry per class keeps the live sequence numbers within half their range
     for (int cls = 0; cls < NumClasses; cls++) begin
       read_percent[cls] = 100;
       min_bytes[cls] = smallest;
+      list_depth[cls] = 1;
     end
     free_read_tags = tags;
     free_lines = lines;
@@ -767,7 +771,10 @@ module tb_sched;
   task automatic test_strict_watchdog();
     cfg_sched_t next;
     wd_cfg.threshold = cycles_t'(300);
-    for (int cls = 2; cls < NumClasses; cls++) traffic_on[cls] = 0;
+    for (int cls = 2; cls < NumClasses; cls++) begin
+      traffic_on[cls] = 0;
+      list_depth[cls] = 1;
+    end
     next = weights_cfg(weights_8421, 4);
     next.mode = SchedStrict;
     for (int cls = 0; cls < NumClasses; cls++) next.group[cls] = group_t'(cls < 2 ? 0 : cls - 1);
@@ -802,6 +809,7 @@ module tb_sched;
     for (int cls = 0; cls < NumClasses; cls++) begin
       read_percent[cls] = 100;
       min_bytes[cls] = (cls == 7) ? BlockBytes : 1;
+      list_depth[cls] = (cls == 7) ? 1 : ListDepth;
       max_bytes[cls] = (cls == 7) ? BlockBytes : LineBytes / 2;
     end
     free_lines  = 8;
@@ -870,6 +878,7 @@ module tb_sched;
     trk_ready = 1'b0;
     for (int cls = 0; cls < NumClasses; cls++) begin
       traffic_on[cls] = 1;
+      list_depth[cls] = ListDepth;
       read_percent[cls] = 50;
       atomic_percent[cls] = 5;
       min_bytes[cls] = 1;
