@@ -68,7 +68,7 @@ package tl_pkg;
   localparam int unsigned RqEntryWidth = $clog2(RqEntries);
   localparam int unsigned RqBlocks = 128;
   localparam int unsigned RqBlockWidth = $clog2(RqBlocks);
-  localparam int unsigned EnqSeqWidth = RqEntryWidth + 1;
+  localparam int unsigned EnqSeqWidth = 16;
   localparam int unsigned NumReadTags = 256;
   localparam int unsigned NumWriteTags = 128;
   localparam int unsigned TagWidth = $clog2(NumReadTags);
