@@ -14,10 +14,10 @@ JOBS ?= $(shell nproc)
 TOOLS_BUILD := $(BUILD)
 include tools/tools.mk
 
-.PHONY: help lint test elab model formal coverage mutants synth pnr clean
+.PHONY: help lint test elab model formal coverage mutants flops synth pnr clean
 
 help:
-	@echo "targets: lint test elab model formal coverage mutants synth pnr clean"
+	@echo "targets: lint test elab model formal coverage mutants flops synth pnr clean"
 
 # Lint of every shipped build with Verilator and slang
 LIST_DIR ?= rtl
@@ -84,13 +84,30 @@ formal:
 	  else echo "formal: FAIL $$name ($(BUILD)/formal/$$name.log)"; failed=$$((failed + 1)); fi; \
 	done; echo "formal: $$failed of $(words $(FORMAL_JOBS)) proofs failed"; [ $$failed -eq 0 ]
 
+# Line and branch coverage of the RTL over every registered test, built with Verilator
 coverage:
-	@echo "coverage: not set up yet (needs the Verilator build of the tests)"
-	@exit 1
+	@command -v $(VERILATOR) >/dev/null || { echo "coverage: $(VERILATOR) not found on PATH"; exit 1; }
+	@rm -rf $(BUILD)/coverage
+	@$(PYTHON) dv/coverage/run.py --out $(CURDIR)/$(BUILD)/coverage --jobs $(JOBS)
 
+# Mutants of the units in dv/mutants/units_in_ci.txt, each run against its test on a copy
 mutants:
-	@echo "mutants: not set up yet (no mutant table in dv/)"
-	@exit 1
+	@$(PYTHON) dv/mutants/run.py --out $(CURDIR)/$(BUILD)/mutants --jobs $(JOBS)
+
+# Flip-flops outside the SRAM macros, from a generic synthesis of rtl/tl_top.f
+FLOPS_TARGET := 60000
+
+flops:
+	@command -v yosys >/dev/null || { echo "flops: yosys not found on PATH"; exit 1; }
+	@mkdir -p $(BUILD)/flops
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/flops/yosys.log -s syn/flop_count.ys >/dev/null 2>&1 \
+	  || { grep -E 'error|ERROR' $(BUILD)/flops/yosys.log | head -20; \
+	       echo "flops: synthesis FAILED ($(BUILD)/flops/yosys.log)"; exit 1; }
+	@count=$$(sed -n '/Printing statistics/,$$p' $(BUILD)/flops/yosys.log \
+	  | awk '$$2 ~ /^\$$_(DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|ALDFFE|DFFSR|DFFSRE|DLATCH|SR)_/ \
+	         { sum += $$1; found = 1 } END { if (found) print sum }'); \
+	  [ -n "$$count" ] || { echo "flops: no flip-flop count in $(BUILD)/flops/yosys.log"; exit 1; }; \
+	  echo "flops: $$count (target < $(FLOPS_TARGET))"; [ $$count -lt $(FLOPS_TARGET) ]
 
 # Full-size synthesis and timing at the slow corner
 synth: tools-synth
