@@ -1,8 +1,20 @@
+// AXI4 slave port of the requester. Bursts are checked and cut into sub-requests of at most
+// 256 bytes, which take a header entry and, for writes, a data block in the request queue; W
+// beats follow into the block's lines. Local errors are answered here once every older
+// request of their ID is done. Per ID we count started bursts, so that a class change can't
+// reorder an ID and atomics run alone on their ID.
+
+`include "tl_assert.svh"
+
 module tl_ingress
   import tl_pkg::*;
+  import tl_ingress_pkg::*;
 #(
     parameter int unsigned AxiIdWidth = 4,
+    // Names the instance only
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned PortIndex  = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -65,4 +77,542 @@ module tl_ingress
 
     output ingress_status_t status_o
 );
+
+  localparam int unsigned NumIds = 1 << AxiIdWidth;
+  localparam int unsigned CountWidth = RqEntryWidth + 1;
+  localparam int unsigned WdescCountWidth = $clog2(WdescDepth + 1);
+
+  typedef logic [AxiIdWidth-1:0] id_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef struct packed {
+    line_t data;
+    strb_t strb;
+    logic  last;
+  } w_beat_t;
+
+  // No channel takes a transfer before the first clock edge after reset
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Address and write data channels
+  // ---------------------------------------------------------------------------------------------
+
+  logic aw_spill_ready;
+  logic aw_valid;
+  logic aw_ready;
+  axi_ax_t aw_in;
+  axi_ax_t aw;
+  logic ar_spill_ready;
+  logic ar_valid;
+  logic ar_ready;
+  axi_ax_t ar_in;
+  axi_ax_t ar;
+  logic w_spill_ready;
+  logic w_valid;
+  logic w_ready;
+  w_beat_t w_beat;
+
+  assign aw_in = '{
+          id: axi_id_t'(s_awid_i),
+          addr: s_awaddr_i,
+          len: s_awlen_i,
+          size: s_awsize_i,
+          burst: s_awburst_i,
+          prot: s_awprot_i,
+          qos: s_awqos_i,
+          atop: s_awatop_i
+      };
+  assign ar_in = '{
+          id: axi_id_t'(s_arid_i),
+          addr: s_araddr_i,
+          len: s_arlen_i,
+          size: s_arsize_i,
+          burst: s_arburst_i,
+          prot: s_arprot_i,
+          qos: s_arqos_i,
+          atop: '0
+      };
+
+  assign s_awready_o = aw_spill_ready && running_q;
+  assign s_arready_o = ar_spill_ready && running_q;
+  assign s_wready_o = w_spill_ready && running_q;
+
+  tl_spill #(
+      .T(axi_ax_t)
+  ) u_aw_spill (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_awvalid_i && running_q),
+      .in_ready_o (aw_spill_ready),
+      .in_data_i  (aw_in),
+      .out_valid_o(aw_valid),
+      .out_ready_i(aw_ready),
+      .out_data_o (aw)
+  );
+
+  tl_spill #(
+      .T(axi_ax_t)
+  ) u_ar_spill (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_arvalid_i && running_q),
+      .in_ready_o (ar_spill_ready),
+      .in_data_i  (ar_in),
+      .out_valid_o(ar_valid),
+      .out_ready_i(ar_ready),
+      .out_data_o (ar)
+  );
+
+  tl_spill #(
+      .T(w_beat_t)
+  ) u_w_spill (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_wvalid_i && running_q),
+      .in_ready_o (w_spill_ready),
+      .in_data_i  ('{data: s_wdata_i, strb: s_wstrb_i, last: s_wlast_i}),
+      .out_valid_o(w_valid),
+      .out_ready_i(w_ready),
+      .out_data_o (w_beat)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Splitters
+  // ---------------------------------------------------------------------------------------------
+
+  logic aw_head_valid;
+  // The splitters use the address fields of their heads, we look at the ID and the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  burst_t aw_head;
+  logic aw_can_start;
+  logic aw_start;
+  logic aw_drop;
+  class_t aw_cls;
+  logic aw_piece_valid;
+  rq_req_t aw_piece;
+  logic aw_take;
+  logic ar_head_valid;
+  burst_t ar_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ar_can_start;
+  logic ar_start;
+  logic ar_drop;
+  class_t ar_cls;
+  logic ar_piece_valid;
+  rq_req_t ar_piece;
+  logic ar_take;
+
+  tl_ingress_split #(
+      .IsWrite(1'b1)
+  ) u_aw_split (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .ax_valid_i   (aw_valid),
+      .ax_ready_o   (aw_ready),
+      .ax_i         (aw),
+      .head_valid_o (aw_head_valid),
+      .head_o       (aw_head),
+      .can_start_o  (aw_can_start),
+      .start_i      (aw_start),
+      .start_cls_i  (aw_cls),
+      .drop_i       (aw_drop),
+      .piece_valid_o(aw_piece_valid),
+      .piece_o      (aw_piece),
+      .piece_take_i (aw_take)
+  );
+
+  tl_ingress_split #(
+      .IsWrite(1'b0)
+  ) u_ar_split (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .ax_valid_i   (ar_valid),
+      .ax_ready_o   (ar_ready),
+      .ax_i         (ar),
+      .head_valid_o (ar_head_valid),
+      .head_o       (ar_head),
+      .can_start_o  (ar_can_start),
+      .start_i      (ar_start),
+      .start_cls_i  (ar_cls),
+      .drop_i       (ar_drop),
+      .piece_valid_o(ar_piece_valid),
+      .piece_o      (ar_piece),
+      .piece_take_i (ar_take)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-ID state
+  // ---------------------------------------------------------------------------------------------
+
+  // Bursts started and not yet answered, per direction and ID, and the class they went to.
+  // Atomics and local errors are tracked apart from these counts.
+  count_t [1:0][NumIds-1:0] pending_q;
+  class_t [1:0][NumIds-1:0] pending_cls_q;
+  logic [NumIds-1:0] atomic_wait_b_q;
+  logic [NumIds-1:0] atomic_wait_r_q;
+  logic [1:0] error_busy_q;
+  id_t [1:0] error_id_q;
+  logic read_end;
+  logic read_end_local;
+  logic read_end_atomic;
+  // IDs come back at the block's full width, with the upper bits zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  axi_id_t read_end_id;
+  logic write_end;
+  logic write_end_local;
+  logic write_end_atomic;
+  axi_id_t write_end_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic local_read_busy;
+  id_t aw_id;
+  id_t ar_id;
+  logic aw_id_clear;
+  logic ar_id_clear;
+  logic aw_error;
+  logic ar_error;
+  logic aw_atomic_claim;
+  logic aw_needs_read;
+  logic wdesc_room;
+  logic aw_piece_idle;
+
+  function automatic logic id_blocked(id_t id, logic [NumIds-1:0] wait_b, logic [NumIds-1:0] wait_r,
+                                      logic [1:0] error_busy, id_t [1:0] error_id);
+    return wait_b[id] || wait_r[id] || (error_busy[DirRead] && error_id[DirRead] == id) ||
+        (error_busy[DirWrite] && error_id[DirWrite] == id);
+  endfunction
+
+  assign aw_id = aw_head.id[AxiIdWidth-1:0];
+  assign ar_id = ar_head.id[AxiIdWidth-1:0];
+  assign aw_id_clear = !id_blocked(
+      aw_id, atomic_wait_b_q, atomic_wait_r_q, error_busy_q, error_id_q
+  );
+  assign ar_id_clear = !id_blocked(
+      ar_id, atomic_wait_b_q, atomic_wait_r_q, error_busy_q, error_id_q
+  );
+  assign aw_error = aw_head.error != RespOkay;
+  assign ar_error = ar_head.error != RespOkay;
+  assign aw_needs_read = aw_head.atomic && aw_head.atomic_read;
+
+  // An atomic, or a refused write, waits until nothing older of its ID is left
+  always_comb begin
+    logic aw_ready_to_go;
+    logic aw_id_idle;
+    aw_ready_to_go = aw_head_valid && aw_can_start && aw_id_clear;
+    aw_id_idle = (pending_q[DirWrite][aw_id] == '0) &&
+        (!aw_head.atomic || (pending_q[DirRead][aw_id] == '0));
+    aw_start = 1'b0;
+    aw_drop = 1'b0;
+    if (aw_ready_to_go) begin
+      if (!aw_error) begin
+        aw_start = !aw_head.atomic || aw_id_idle;
+      end else begin
+        aw_drop = aw_id_idle && !error_busy_q[DirWrite] && aw_piece_idle && wdesc_room &&
+            (!aw_needs_read || (!error_busy_q[DirRead] && !local_read_busy));
+      end
+    end
+  end
+
+  // An atomic claims its ID from reads started in the same cycle
+  assign aw_atomic_claim = (aw_start || aw_drop) && aw_head.atomic;
+
+  always_comb begin
+    logic ar_ready_to_go;
+    ar_ready_to_go = ar_head_valid && ar_can_start && ar_id_clear &&
+        !(aw_atomic_claim && aw_id == ar_id);
+    ar_start = ar_ready_to_go && !ar_error;
+    ar_drop = ar_ready_to_go && ar_error && (pending_q[DirRead][ar_id] == '0) &&
+        !error_busy_q[DirRead] && !local_read_busy && !(aw_drop && aw_needs_read);
+  end
+
+  assign aw_cls = (pending_q[DirWrite][aw_id] != '0) ? pending_q_cls(
+      DirWrite, aw_id
+  ) : cfg_i.class_map[aw_head.qos];
+  assign ar_cls = (pending_q[DirRead][ar_id] != '0) ? pending_q_cls(
+      DirRead, ar_id
+  ) : cfg_i.class_map[ar_head.qos];
+
+  function automatic class_t pending_q_cls(dir_e dir, id_t id);
+    return pending_cls_q[dir][id];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q       <= '0;
+      pending_cls_q   <= '0;
+      atomic_wait_b_q <= '0;
+      atomic_wait_r_q <= '0;
+      error_busy_q    <= '0;
+      error_id_q      <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        logic read_up;
+        logic read_down;
+        logic write_up;
+        logic write_down;
+        read_up = ar_start && (ar_id == id_t'(i));
+        read_down = read_end && !read_end_local && !read_end_atomic &&
+            (read_end_id[AxiIdWidth-1:0] == id_t'(i));
+        write_up = aw_start && !aw_head.atomic && (aw_id == id_t'(i));
+        write_down = write_end && !write_end_local && !write_end_atomic &&
+            (write_end_id[AxiIdWidth-1:0] == id_t'(i));
+        if (read_up && !read_down) begin
+          pending_q[DirRead][i] <= pending_q[DirRead][i] + 1'b1;
+        end else if (read_down && !read_up) begin
+          pending_q[DirRead][i] <= pending_q[DirRead][i] - 1'b1;
+        end
+        if (write_up && !write_down) begin
+          pending_q[DirWrite][i] <= pending_q[DirWrite][i] + 1'b1;
+        end else if (write_down && !write_up) begin
+          pending_q[DirWrite][i] <= pending_q[DirWrite][i] - 1'b1;
+        end
+      end
+      if (ar_start) begin
+        pending_cls_q[DirRead][ar_id] <= ar_cls;
+      end
+      if (aw_start && !aw_head.atomic) begin
+        pending_cls_q[DirWrite][aw_id] <= aw_cls;
+      end
+
+      // Atomics
+      if (aw_start && aw_head.atomic) begin
+        atomic_wait_b_q[aw_id] <= 1'b1;
+        atomic_wait_r_q[aw_id] <= aw_head.atomic_read;
+      end
+      if (write_end && !write_end_local && write_end_atomic) begin
+        atomic_wait_b_q[write_end_id[AxiIdWidth-1:0]] <= 1'b0;
+      end
+      if (read_end && !read_end_local && read_end_atomic) begin
+        atomic_wait_r_q[read_end_id[AxiIdWidth-1:0]] <= 1'b0;
+      end
+
+      // Local errors
+      if (aw_drop) begin
+        error_busy_q[DirWrite] <= 1'b1;
+        error_id_q[DirWrite]   <= aw_id;
+      end else if (write_end && write_end_local) begin
+        error_busy_q[DirWrite] <= 1'b0;
+      end
+      if (ar_drop || (aw_drop && aw_needs_read)) begin
+        error_busy_q[DirRead] <= 1'b1;
+        error_id_q[DirRead]   <= ar_drop ? ar_id : aw_id;
+      end else if (read_end && read_end_local) begin
+        error_busy_q[DirRead] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Pieces to the request queue
+  // ---------------------------------------------------------------------------------------------
+
+  logic out_ready;
+  logic out_valid;
+  rq_req_t out_req;
+  logic prefer_write_q;
+  logic aw_offer;
+  logic pick_write;
+  logic [1:0] aw_in_flight_q;
+  logic accept;
+  logic accept_write;
+  logic wdesc_push;
+  logic wdesc_in_ready;
+  wdesc_t wdesc_in;
+  logic wdesc_valid;
+  logic wdesc_ready;
+  wdesc_t wdesc;
+  logic [WdescCountWidth-1:0] wdesc_count;
+
+  // Write pieces wait for room to note their W beats
+  assign wdesc_room = (int'(wdesc_count) + int'(aw_in_flight_q)) < WdescDepth;
+  assign aw_offer = aw_piece_valid && wdesc_room;
+  assign pick_write = aw_offer && (!ar_piece_valid || prefer_write_q);
+  assign aw_take = pick_write && out_ready;
+  assign ar_take = ar_piece_valid && !pick_write && out_ready;
+  assign aw_piece_idle = (aw_in_flight_q == '0) && !aw_take;
+
+  tl_spill #(
+      .T(rq_req_t)
+  ) u_req_spill (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_offer || ar_piece_valid),
+      .in_ready_o (out_ready),
+      .in_data_i  (pick_write ? aw_piece : ar_piece),
+      .out_valid_o(out_valid),
+      .out_ready_i(rq_req_ready_i),
+      .out_data_o (out_req)
+  );
+
+  assign rq_req_valid_o = out_valid;
+  assign rq_req_o = out_req;
+  assign accept = out_valid && rq_req_ready_i;
+  assign accept_write = accept && (out_req.dir == DirWrite);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_write_q <= 1'b0;
+      aw_in_flight_q <= '0;
+    end else begin
+      if (aw_take || ar_take) begin
+        prefer_write_q <= !pick_write;
+      end
+      if (aw_take && !accept_write) begin
+        aw_in_flight_q <= aw_in_flight_q + 1'b1;
+      end else if (accept_write && !aw_take) begin
+        aw_in_flight_q <= aw_in_flight_q - 1'b1;
+      end
+    end
+  end
+
+  // W beat placement for every accepted write piece, and a drop for every refused write
+  always_comb begin
+    block_offset_t first_byte;
+    block_offset_t atomic_mask;
+    first_byte = out_req.addr[BlockOffsetWidth-1:0];
+    atomic_mask = block_offset_t'((1 << out_req.size) - 1);
+    wdesc_in = '{
+        drop: 1'b0,
+        id: out_req.id,
+        error: RespOkay,
+        entry: rq_alloc_entry_i,
+        block: rq_alloc_block_i,
+        cls: out_req.cls,
+        first_byte: first_byte,
+        last_byte: first_byte + out_req.bytes_m1,
+        size: out_req.size,
+        beats_m1: out_req.piece.beats_m1
+    };
+    // The outbound data of an atomic fills its aligned container, also for a wrapped compare
+    if (out_req.atomic) begin
+      wdesc_in.first_byte = first_byte & ~atomic_mask;
+      wdesc_in.last_byte  = first_byte | atomic_mask;
+    end
+    if (aw_drop) begin
+      wdesc_in = '0;
+      wdesc_in.drop = 1'b1;
+      wdesc_in.id = aw_head.id;
+      wdesc_in.error = aw_head.error;
+    end
+  end
+
+  assign wdesc_push = accept_write || aw_drop;
+
+  tl_fifo #(
+      .T    (wdesc_t),
+      .Depth(WdescDepth)
+  ) u_wdesc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wdesc_push),
+      .in_ready_o (wdesc_in_ready),
+      .in_data_i  (wdesc_in),
+      .out_valid_o(wdesc_valid),
+      .out_ready_i(wdesc_ready),
+      .out_data_o (wdesc),
+      .count_o    (wdesc_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Write data and responses
+  // ---------------------------------------------------------------------------------------------
+
+  logic refused_valid;
+  logic refused_ready;
+  local_write_t refused;
+
+  tl_ingress_wdata u_wdata (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .desc_valid_i   (wdesc_valid),
+      .desc_ready_o   (wdesc_ready),
+      .desc_i         (wdesc),
+      .w_valid_i      (w_valid),
+      .w_ready_o      (w_ready),
+      .w_data_i       (w_beat.data),
+      .w_strb_i       (w_beat.strb),
+      .w_last_i       (w_beat.last),
+      .line_valid_o   (rq_wdata_valid_o),
+      .line_ready_i   (rq_wdata_ready_i),
+      .line_o         (rq_wdata_o),
+      .refused_valid_o(refused_valid),
+      .refused_ready_i(refused_ready),
+      .refused_o      (refused)
+  );
+
+  local_read_t local_read;
+
+  assign local_read = ar_drop ?
+      '{id: ar_head.id, len: ar_head.len, resp: ar_head.error} :
+      '{id: aw_head.id, len: '0, resp: aw_head.error};
+
+  tl_ingress_rsp #(
+      .AxiIdWidth(AxiIdWidth)
+  ) u_rsp (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rd_line_valid_i    (rd_line_valid_i),
+      .rd_line_ready_o    (rd_line_ready_o),
+      .rd_line_i          (rd_line_i),
+      .wr_done_valid_i    (wr_done_valid_i),
+      .wr_done_ready_o    (wr_done_ready_o),
+      .wr_done_i          (wr_done_i),
+      .local_read_start_i (ar_drop || (aw_drop && aw_needs_read)),
+      .local_read_i       (local_read),
+      .local_read_busy_o  (local_read_busy),
+      .local_write_valid_i(refused_valid),
+      .local_write_ready_o(refused_ready),
+      .local_write_i      (refused),
+      .read_end_o         (read_end),
+      .read_end_local_o   (read_end_local),
+      .read_end_atomic_o  (read_end_atomic),
+      .read_end_id_o      (read_end_id),
+      .write_end_o        (write_end),
+      .write_end_local_o  (write_end_local),
+      .write_end_atomic_o (write_end_atomic),
+      .write_end_id_o     (write_end_id),
+      .s_rvalid_o         (s_rvalid_o),
+      .s_rready_i         (s_rready_i),
+      .s_rid_o            (s_rid_o),
+      .s_rdata_o          (s_rdata_o),
+      .s_rresp_o          (s_rresp_o),
+      .s_rlast_o          (s_rlast_o),
+      .s_bvalid_o         (s_bvalid_o),
+      .s_bready_i         (s_bready_i),
+      .s_bid_o            (s_bid_o),
+      .s_bresp_o          (s_bresp_o)
+  );
+
+  assign status_o.local_error_evt = aw_drop || ar_drop;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+
+  `TL_ASSERT(ReqHeld_A, rq_req_valid_o && !rq_req_ready_i |=> rq_req_valid_o && $stable(rq_req_o))
+  `TL_ASSERT(WdescNoOverflow_A, wdesc_push |-> wdesc_in_ready)
+  `TL_ASSERT(OneWdescPush_A, !(accept_write && aw_drop))
+  `TL_ASSERT(InFlightBounded_A, aw_in_flight_q <= 2'd2)
+  `TL_ASSERT(NoAcceptInReset_A, !running_q |-> !s_awready_o && !s_arready_o && !s_wready_o)
+  `TL_ASSERT(
+      ReadEndPending_A,
+      read_end && !read_end_local && !read_end_atomic |-> pending_q[DirRead][read_end_id[AxiIdWidth-1:0]] != '0)
+  `TL_ASSERT(
+      WriteEndPending_A,
+      write_end && !write_end_local && !write_end_atomic |-> pending_q[DirWrite][write_end_id[AxiIdWidth-1:0]] != '0)
+  `TL_ASSERT(
+      AtomicAlone_A,
+      aw_start && aw_head.atomic |-> pending_q[DirRead][aw_id] == '0 && pending_q[DirWrite][aw_id] == '0)
+
 endmodule

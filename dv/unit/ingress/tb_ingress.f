@@ -1,0 +1,2 @@
+-f rtl/tl_ingress.f
+dv/unit/ingress/tb_ingress.sv

@@ -1,0 +1,267 @@
+// Burst checker and splitter for one address channel. Each burst is checked once on its way
+// into a short queue, and the burst at the head is started or dropped by the port. A started
+// burst is cut into pieces of at most 256 bytes that never cross a 256-byte boundary, one per
+// cycle, walking the one or two runs of bytes that the burst covers.
+
+`include "tl_assert.svh"
+
+module tl_ingress_split
+  import tl_pkg::*;
+  import tl_ingress_pkg::*;
+#(
+    parameter bit IsWrite = 1'b0,
+    parameter int unsigned QueueDepth = 2
+) (
+    input logic         clk_i,
+    input logic         rst_ni,
+    // The class map is applied by the port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_ingress_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic    ax_valid_i,
+    output logic    ax_ready_o,
+    input  axi_ax_t ax_i,
+
+    // Burst waiting at the head of the queue
+    output logic   head_valid_o,
+    output burst_t head_o,
+    output logic   can_start_o,
+    input  logic   start_i,
+    input  class_t start_cls_i,
+    input  logic   drop_i,
+
+    // Pieces of the started burst
+    output logic    piece_valid_o,
+    output rq_req_t piece_o,
+    input  logic    piece_take_i
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int unsigned TotalWidth = AxiLenWidth + MaxBeatSize + 2;
+
+  burst_t decoded;
+
+  always_comb begin
+    logic [TotalWidth-1:0] beat_bytes;
+    logic [TotalWidth-1:0] total;
+    logic [TotalWidth-1:0] incr_end;
+    logic [TotalWidth-1:0] wrap_start;
+    logic [TotalWidth-1:0] offset;
+    logic [TotalWidth-1:0] aligned;
+    logic wrap_len_ok;
+    logic aligned_full;
+    logic aligned_half;
+    logic single_ok;
+    logic compare_ok;
+    logic is_swap;
+    logic is_compare;
+    logic store_or_load;
+    logic protocol_error;
+    logic atomic_error;
+    logic in_aperture;
+    // Only the node field of the shifted address is kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    addr_t node_field;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    offset = TotalWidth'(ax_i.addr[PageOffsetWidth-1:0]);
+    beat_bytes = TotalWidth'(1) << ax_i.size;
+    total = TotalWidth'({1'b0, ax_i.len} + 1'b1) << ax_i.size;
+    aligned = offset & ~(beat_bytes - 1'b1);
+    incr_end = aligned + total - 1'b1;
+    wrap_start = offset & ~(total - 1'b1);
+    wrap_len_ok = (ax_i.len == 8'd1) || (ax_i.len == 8'd3) || (ax_i.len == 8'd7) ||
+        (ax_i.len == 8'd15);
+    aligned_full = (offset & (beat_bytes - 1'b1)) == '0;
+    aligned_half = (offset & ((beat_bytes >> 1) - 1'b1)) == '0;
+
+    // AXI rules for the burst itself
+    protocol_error = 1'b0;
+    if (int'(ax_i.size) > MaxBeatSize) begin
+      protocol_error = 1'b1;
+    end
+    unique case (ax_i.burst)
+      BurstFixed: protocol_error |= ax_i.len != '0;
+      BurstIncr:  protocol_error |= incr_end >= TotalWidth'(PageBytes);
+      BurstWrap:  protocol_error |= !wrap_len_ok || !aligned_full;
+      default:    protocol_error = 1'b1;
+    endcase
+
+    // Atomics are single beat, of the sizes and alignment AXI5 allows for their kind
+    store_or_load = (ax_i.atop[5:4] == AtopStore) || (ax_i.atop[5:4] == AtopLoad);
+    is_swap = ax_i.atop == AtopSwap;
+    is_compare = ax_i.atop == AtopCompare;
+    single_ok = (store_or_load || is_swap) && (ax_i.size <= 3'd3) && aligned_full &&
+        (ax_i.burst == BurstIncr);
+    compare_ok = is_compare && (ax_i.size >= 3'd1) && (ax_i.size <= 3'd5) && aligned_half &&
+        (aligned_full ? (ax_i.burst == BurstIncr) : (ax_i.burst == BurstWrap));
+    atomic_error = (ax_i.len != '0) || !(single_ok || compare_ok);
+
+    in_aperture = (ax_i.addr & cfg_i.aperture_mask) == cfg_i.aperture_base;
+    node_field = ax_i.addr >> cfg_i.node_lsb;
+
+    decoded.id = ax_i.id;
+    decoded.page = ax_i.addr[AxiAddrWidth-1:PageOffsetWidth];
+    decoded.start = ax_i.addr[PageOffsetWidth-1:0];
+    decoded.end1 = page_offset_t'(incr_end);
+    decoded.wraps = 1'b0;
+    decoded.start2 = page_offset_t'(wrap_start);
+    decoded.end2 = ax_i.addr[PageOffsetWidth-1:0] - 1'b1;
+    decoded.len = ax_i.len;
+    decoded.size = ax_i.size;
+    decoded.prot = ax_i.prot;
+    decoded.qos = ax_i.qos;
+    decoded.atop = IsWrite ? ax_i.atop : '0;
+    decoded.atomic = IsWrite && (ax_i.atop != '0);
+    decoded.atomic_read = ax_i.atop[5:4] != AtopStore;
+    decoded.atomic_cost = cost_t'(beat_bytes);
+    if (ax_i.atop[5:4] == AtopLoad || is_swap) begin
+      decoded.atomic_cost = cost_t'(beat_bytes << 1);
+    end else if (is_compare) begin
+      decoded.atomic_cost = cost_t'(beat_bytes + (beat_bytes >> 1));
+    end
+    decoded.node = node_field[NodeWidth-1:0];
+    if (ax_i.burst == BurstWrap) begin
+      decoded.end1  = page_offset_t'(wrap_start + total - 1'b1);
+      decoded.wraps = offset != wrap_start;
+    end
+
+    decoded.error = RespOkay;
+    if (!in_aperture) begin
+      decoded.error = RespDecerr;
+    end else if (decoded.atomic ? atomic_error : protocol_error) begin
+      decoded.error = RespSlverr;
+    end
+  end
+
+  // The queue's occupancy is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  tl_fifo #(
+      .T    (burst_t),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ax_valid_i),
+      .in_ready_o (ax_ready_o),
+      .in_data_i  (decoded),
+      .out_valid_o(head_valid_o),
+      .out_ready_i(start_i || drop_i),
+      .out_data_o (head_o),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------------------------
+  // Pieces
+  // ---------------------------------------------------------------------------------------------
+
+  logic active_q;
+  // The checks and the class were settled before the start
+  /* verilator lint_off UNUSEDSIGNAL */
+  burst_t burst_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  page_offset_t cursor_q;
+  page_offset_t run_end_q;
+  logic second_run_q;
+  logic first_q;
+  class_t cls_q;
+  page_offset_t piece_end;
+  logic run_done;
+  logic piece_last;
+
+  always_comb begin
+    block_offset_t first_byte;
+    block_offset_t last_byte;
+    logic [BlockOffsetWidth-1:0] bytes_m1;
+    line_index_t lines_m1;
+    axi_len_t beats_m1;
+
+    if (run_end_q[PageOffsetWidth-1:BlockOffsetWidth] == cursor_q[PageOffsetWidth-1:BlockOffsetWidth])
+    begin
+      piece_end = run_end_q;
+    end else begin
+      piece_end = {cursor_q[PageOffsetWidth-1:BlockOffsetWidth], {BlockOffsetWidth{1'b1}}};
+    end
+    run_done = piece_end == run_end_q;
+    piece_last = burst_q.atomic || (run_done && (second_run_q || !burst_q.wraps));
+
+    first_byte = cursor_q[BlockOffsetWidth-1:0];
+    last_byte = piece_end[BlockOffsetWidth-1:0];
+    bytes_m1 = last_byte - first_byte;
+    lines_m1 = last_byte[BlockOffsetWidth-1-:LineIndexWidth] -
+        first_byte[BlockOffsetWidth-1-:LineIndexWidth];
+    beats_m1 = AxiLenWidth'((last_byte >> burst_q.size) - (first_byte >> burst_q.size));
+    if (burst_q.atomic) begin
+      bytes_m1 = BlockOffsetWidth'((1 << burst_q.size) - 1);
+      lines_m1 = '0;
+      beats_m1 = '0;
+    end
+
+    piece_o = '{
+        dir: IsWrite ? DirWrite : DirRead,
+        atomic: burst_q.atomic,
+        cls: cls_q,
+        id: burst_q.id,
+        dst_node: burst_q.node,
+        addr: {burst_q.page, cursor_q},
+        bytes_m1: bytes_m1,
+        lines_m1: lines_m1,
+        size: burst_q.size,
+        atop: burst_q.atop,
+        prot: burst_q.prot,
+        piece: '{
+            offset: first_byte,
+            size: burst_q.size,
+            beats_m1: beats_m1,
+            first: first_q,
+            last: piece_last
+        },
+        cost: burst_q.atomic ? burst_q.atomic_cost : cost_t'(bytes_m1) + 1'b1
+    };
+  end
+
+  assign piece_valid_o = active_q;
+  assign can_start_o   = !active_q || (piece_take_i && piece_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else if (start_i) begin
+      active_q <= 1'b1;
+    end else if (piece_take_i && piece_last) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      burst_q      <= head_o;
+      cursor_q     <= head_o.start;
+      run_end_q    <= head_o.end1;
+      second_run_q <= 1'b0;
+      first_q      <= 1'b1;
+      cls_q        <= start_cls_i;
+    end else if (piece_take_i) begin
+      first_q <= 1'b0;
+      if (run_done) begin
+        cursor_q     <= burst_q.start2;
+        run_end_q    <= burst_q.end2;
+        second_run_q <= 1'b1;
+      end else begin
+        cursor_q <= {cursor_q[PageOffsetWidth-1:BlockOffsetWidth] + 1'b1, {BlockOffsetWidth{1'b0}}};
+      end
+    end
+  end
+
+  `TL_ASSERT(StartOnlyWhenFree_A, start_i |-> can_start_o && head_valid_o)
+  `TL_ASSERT(DropOnlyWhenFree_A, drop_i |-> can_start_o && head_valid_o && !start_i)
+  `TL_ASSERT(TakeOnlyValid_A, piece_take_i |-> piece_valid_o)
+  `TL_ASSERT(PieceInsideBlock_A, piece_valid_o |-> piece_end >= cursor_q)
+
+endmodule
