@@ -341,7 +341,7 @@ module tb_ingress;
       for (
           int p = bursts[b].first_piece; p < bursts[b].first_piece + bursts[b].num_pieces; p++
       ) begin
-        expected_pieces[write][$+1] = p;
+        expected_pieces[write].push_back(p);
       end
     end
     if (write) begin
@@ -950,7 +950,7 @@ module tb_ingress;
     int unsigned seed;
     errors = 0;
     cycle  = 0;
-    if (!$value$plusargs("seed=%d", seed)) begin
+    if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
     void'($urandom(seed));
@@ -1017,9 +1017,11 @@ module tb_ingress;
     run_until_idle("random");
 
     if (errors == 0) begin
-      $display("PASS tb_ingress: %0d bursts, %0d pieces", bursts.size(), pieces.size());
+      $display("%0d bursts in %0d pieces", bursts.size(), pieces.size());
+      $display("TEST PASSED");
     end else begin
-      $fatal(1, "FAIL tb_ingress: %0d errors", errors);
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "%0d errors", errors);
     end
     $finish;
   end

@@ -615,10 +615,15 @@ module tb_req_queue;
     step(cycles);
   endtask
 
-  // Fill one class with reads while nothing is granted and count what it gets
+  int unsigned first_accept;
+  int unsigned last_accept;
+
+  // Fill one list while nothing is granted and count what it gets
   task automatic fill_count(int cls, dir_e dir, int port, output int taken);
     int idle;
     taken = 0;
+    first_accept = 0;
+    last_accept = 0;
     idle = 0;
     grant_percent = 0;
     req_percent = 0;
@@ -637,6 +642,8 @@ module tb_req_queue;
       end
       @(posedge clk);
       if (req_valid[port] && req_ready[port]) begin
+        if (taken == 0) first_accept = cycle;
+        last_accept = cycle;
         taken++;
         idle = 0;
       end else begin
@@ -688,11 +695,12 @@ module tb_req_queue;
   initial begin
     int taken;
     int unsigned seed;
+    string test;
     errors = 0;
     cycle = 0;
     grants = 0;
     enqueues = 0;
-    if (!$value$plusargs("seed=%d", seed)) begin
+    if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
     void'($urandom(seed));
@@ -704,59 +712,73 @@ module tb_req_queue;
     apply_reset();
     step(5);
 
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "all";
+    end
+
     // Random traffic with small reservations
-    random_traffic(20000);
-    drain();
-    $display("random: %0d enqueued, %0d granted", enqueues, grants);
-
-    // Reservations: one class fills everything it may
-    set_reservations(8, 4, 4);
-    step(8);
-    fill_count(0, DirRead, 0, taken);
-    check_count("class 0 reads", taken, 8 + RqEntries - NumClasses * 12);
-    class_lo = 1;
-    class_hi = 1;
-    fill_count(1, DirWrite, 1, taken);
-    check_count("class 1 writes", taken, 12);
-    fill_count(2, DirRead, 2, taken);
-    check_count("class 2 reads", taken, 8);
-    fill_count(2, DirWrite, 3, taken);
-    check_count("class 2 writes", taken, 4);
-    for (int p = 0; p < NumPorts; p++) begin
-      req_pending[p] = 1'b0;
+    if (test == "all" || test == "random") begin
+      random_traffic(20000);
+      drain();
+      $display("random: %0d enqueued, %0d granted", enqueues, grants);
     end
-    drain();
 
-    // Block reservations bind before headers
-    set_reservations(0, 0, 12);
-    step(8);
-    fill_count(3, DirWrite, 3, taken);
-    check_count("class 3 writes", taken, 12 + RqBlocks - NumClasses * 12);
-    fill_count(4, DirWrite, 0, taken);
-    check_count("class 4 writes", taken, 12);
-    for (int p = 0; p < NumPorts; p++) begin
-      req_pending[p] = 1'b0;
+    // Reservations: each class fills what it may while nothing is granted
+    if (test == "all" || test == "reserve") begin
+      set_reservations(8, 4, 4);
+      step(8);
+      fill_count(0, DirRead, 0, taken);
+      check_count("class 0 reads", taken, 8 + RqEntries - NumClasses * 12);
+      fill_count(1, DirWrite, 1, taken);
+      check_count("class 1 writes", taken, 12);
+      fill_count(2, DirRead, 2, taken);
+      check_count("class 2 reads", taken, 8);
+      fill_count(2, DirWrite, 3, taken);
+      check_count("class 2 writes", taken, 4);
+      for (int p = 0; p < NumPorts; p++) begin
+        req_pending[p] = 1'b0;
+      end
+      drain();
+
+      // Block reservations bind before headers
+      set_reservations(0, 0, 12);
+      step(8);
+      fill_count(3, DirWrite, 3, taken);
+      check_count("class 3 writes", taken, 12 + RqBlocks - NumClasses * 12);
+      fill_count(4, DirWrite, 0, taken);
+      check_count("class 4 writes", taken, 12);
+      for (int p = 0; p < NumPorts; p++) begin
+        req_pending[p] = 1'b0;
+      end
+      drain();
     end
-    drain();
 
-    // Throughput of one list
-    set_reservations(0, 0, 0);
-    step(8);
-    read_percent = 100;
-    throughput(5, DirRead, 300);
-    read_percent = 0;
-    throughput(6, DirWrite, 100);
+    // One list granted every cycle, after enough traffic that entries come from the free list
+    if (test == "all" || test == "throughput") begin
+      random_traffic(2000);
+      drain();
+      set_reservations(0, 0, 0);
+      step(8);
+      read_percent = 100;
+      throughput(5, DirRead, 300);
+      read_percent = 0;
+      throughput(6, DirWrite, 100);
+    end
 
     // Reset in mid-traffic, then traffic again
-    random_traffic(3000);
-    apply_reset();
-    random_traffic(5000);
-    drain();
+    if (test == "all" || test == "reset") begin
+      random_traffic(3000);
+      apply_reset();
+      random_traffic(5000);
+      drain();
+    end
 
     if (errors == 0) begin
-      $display("PASS tb_req_queue: %0d enqueued, %0d granted", enqueues, grants);
+      $display("%0d enqueued, %0d granted", enqueues, grants);
+      $display("TEST PASSED");
     end else begin
-      $fatal(1, "FAIL tb_req_queue: %0d errors", errors);
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "%0d errors", errors);
     end
     $finish;
   end
