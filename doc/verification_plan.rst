@@ -266,7 +266,10 @@ Design review findings
 Not covered yet
 ---------------
 
-Line and branch coverage in Verilator is not collected by the runner yet, and
-the cover points are counted per test but not merged over the suite. The corner cases of two watchdogs firing in the same
+Line and branch coverage is collected by ``make coverage``, which builds every
+registered test in Verilator and merges the cover points of all tests. The
+top-level testbench must be built there with loop unrolling limited
+(``--unroll-count 4``), because fully unrolled test loops make a model too
+large to compile. The corner cases of two watchdogs firing in the same
 cycle, a min rate above the weight share and a non-oldest read blocked on a
 full response buffer are left to the scheduler and tracker unit tests.
