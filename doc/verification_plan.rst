@@ -1,5 +1,5 @@
-Verification plan
-=================
+Tartu-LSL verification plan
+===========================
 
 The top-level testbench connects two ``tl_top`` instances back to back through
 a behavioral model of the lanes and PCS, and drives both directions at once.
