@@ -1,0 +1,198 @@
+Request queue
+=============
+
+The request queue (``tl_req_queue``) holds every sub-request between the
+ingress ports and the scheduler. All ports and classes share one header RAM of
+512 entries and one write-data SRAM of 128 blocks of 256 bytes. The entries
+are chained into sixteen lists, a read list and a write list for each of the
+eight classes, and the scheduler sees only the head of each list.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Written
+     - Read
+   * - Header RAM
+     - 512 x (``rq_req_t``, port, block)
+     - at enqueue
+     - at grant, for the popped entry
+   * - Summary RAM
+     - 512 x (atomic, port, ID, cost, ``lines_m1``)
+     - at enqueue of a write
+     - at the write's commit
+   * - Link RAM
+     - 512 x (next entry, summary and sequence number of that entry)
+     - when an entry is appended behind a list tail
+     - at grant, to refill the head
+   * - Data RAM, strobe RAM
+     - 512 x 512 bits, 512 x 64 bits
+     - one W line per cycle
+     - packer reads
+   * - Header free list
+     - 512 x 9 bits, FIFO in a 1R1W RAM
+     - at grant
+     - at enqueue
+   * - Block free list
+     - 128 x 7 bits, flip-flops
+     - at block return
+     - at enqueue of a write
+
+All RAMs go through ``tl_ram_1r1w``. After reset the free lists are empty and
+entries and blocks are handed out from two counters in index order, so no RAM
+has to be filled. Once a counter has run through its range, everything comes
+from the free list. Per entry we also keep the ``sparse`` flag of a write in
+512 flip-flops and per block its class in 128 x 3 flip-flops.
+
+Enqueue
+-------
+
+One sub-request is taken per cycle, round robin over the ports that have a
+request the queue can place. The queue shows the entry it would hand out on
+``alloc_entry_o`` and the block on ``alloc_block_o``, and makes ready the one
+port it picked. A write takes both, a read only the entry.
+
+A read joins its list at once. A write joins its list when the W line with
+``last`` set is taken, so a granted write never waits for data. Both kinds go
+through the same two-stage append pipeline, because a write's summary has to
+be read back from the summary RAM. The pipeline appends one entry per cycle,
+and for that reason a read is not enqueued in a cycle in which a W line
+commits a write.
+
+Every append takes the next value of one global sequence counter
+(``enq_seq_t``), which the scheduler uses as the enqueue time in FIFO mode and
+to order the two heads of a class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle t
+     - Visible at
+   * - read enqueued, or write committed by its last line
+     - ``head_o`` in cycle t + 3 if the list was empty
+   * - grant of a head
+     - next head on ``head_o`` in cycle t + 1, entry on ``pop_o`` in cycle
+       t + ``PopLatency`` (2)
+   * - ``data_rd_en_i``
+     - ``data_rd_data_o`` and ``data_rd_strb_o`` in cycle
+       t + ``WdataRdLatency`` (2), held until the next read
+
+Lists
+-----
+
+A grant must be followed by the next head in the very next cycle, but a link
+RAM read and the register behind it take two cycles. We therefore keep each
+list as two half lists used in turn: appends go to the halves alternately, and
+so do pops. The head of each half is kept in flip-flops (entry and summary),
+together with its tail entry.
+
+When the head of half A is granted in cycle t, the scheduler sees the head of
+half B in cycle t + 1, which is already in flip-flops. Meanwhile the link RAM
+is read at the old head of half A in cycle t, and its output (the next entry
+and its summary) is loaded into the head of half A at the end of cycle t + 1.
+Half A is not needed before cycle t + 2, so one list can be granted in every
+cycle. For example, with entries 7, 9, 4 appended to the read list of class 3,
+half 0 holds 7 and 4 and half 1 holds 9. Granting three times in a row shows
+7, 9 and 4, with 4 fetched from the link entry of 7 while 9 is shown.
+
+Appending to a half that is empty, or whose only entry is popped in the same
+cycle, writes the head registers directly. Any other append writes the new
+entry and its summary into the link RAM entry of the tail. A pop of the only
+entry of a half empties it without a link RAM read.
+
+The header RAM is read once per grant, at the head entry of the granted list,
+and the popped entry is pushed to the header free list in the same cycle. The
+entry on ``pop_o`` carries the header, the port, the block and the ``sparse``
+flag.
+
+Write data and blocks
+---------------------
+
+W lines are taken one per cycle, round robin over the ports, and written to
+the data and strobe RAMs at the line ``{block, line}``. Lines outside a
+sub-request's span are never written and never read.
+
+Blocks come back on two paths. The packer returns a block on ``pack_free_*``
+after reading its last line, and this is always taken. The tracker returns
+the blocks of writes flushed before the packer took them on ``flush_free_*``,
+which is ready in every cycle in which the packer returns nothing.
+
+Reservations
+------------
+
+Each class has three register minimums: ``min_headers`` and
+``min_write_headers`` of the header entries and ``min_blocks`` of the blocks.
+What the classes' minimums leave is shared by all of them.
+
+For each class we count its writes and its "rest", which is every header
+entry of the class not covered by its write minimum::
+
+   rest = reads + writes - min(writes, min_write_headers)
+   shared headers in use = sum over classes of max(0, rest - min_headers)
+   shared blocks in use  = sum over classes of max(0, blocks - min_blocks)
+
+A sub-request of class c may be enqueued when, at the start of the cycle:
+
+* for a write, writes < ``min_write_headers`` of c, or rest < ``min_headers``
+  of c, or the shared headers in use are below 512 minus the sum of every
+  class's ``min_headers`` and ``min_write_headers``;
+* for a read, rest < ``min_headers`` of c, or the same shared condition;
+* for a write also, blocks < ``min_blocks`` of c, or the shared blocks in use
+  are below 128 minus the sum of every class's ``min_blocks``.
+
+A header entry counts from enqueue to grant, a block from enqueue to its
+return. As an example, with 8, 4 and 4 for every class and nothing granted,
+class 0 can take 424 reads (its own 8 and the 416 shared), after which class 1
+still takes 12 writes (4 for writes and 8 of its own) and class 2 takes 8
+reads and then 4 writes. A sum of minimums above the pool size leaves no
+shared space.
+
+The shared counts are kept up to date one event at a time, so they are only
+correct against the minimums they were counted with. New register values
+therefore pass two staging cycles, in which their sums are formed, and are
+taken over only in a cycle in which the queue holds no entry and no block. In
+such a cycle enqueue is held off. A change made while traffic runs takes
+effect when the queue is next empty. After reset, enqueue starts once the
+settings have been taken over, three cycles after the reset ends.
+
+Checks
+------
+
+The module carries assertions that the free lists never overflow and that the
+free list counts plus the held entries and blocks always match what the
+counters have handed out, that no entry or block is handed out while held,
+that no entry is linked twice or popped unlinked, that a grant only pops a
+valid head and never a half that is being refilled, and that the shared
+counts stay within their caps, equal the sums above and leave every class's
+unused minimum free.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/req_queue/tb_req_queue.sv`` drives four ports,
+a random scheduler, a packer that reads back every line of every granted
+write and returns blocks on both paths, and checks everything against a
+reference model of the lists, the headers, the data and the reservation rule
+above. The tests start from random register state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``rq_random``
+     - 20,000 cycles of random enqueue, commit, grant, read back and block
+       return; list order, head contents, pop contents and latency, data,
+       reservation rule on every enqueue
+   * - ``rq_reserve``
+     - exact counts each class gets when nothing is granted, for headers and
+       for blocks
+   * - ``rq_throughput``
+     - 300 reads and 100 writes of one list granted in as many cycles, and
+       reads enqueued in consecutive cycles from the free list
+   * - ``rq_reset``
+     - reset in mid-traffic, then traffic again
