@@ -335,16 +335,10 @@ module tl_ingress
         !error_busy_q[DirRead] && !local_read_busy && !(aw_drop && aw_needs_read);
   end
 
-  assign aw_cls = (pending_q[DirWrite][aw_id] != '0) ? pending_q_cls(
-      DirWrite, aw_id
-  ) : cfg_i.class_map[aw_head.qos];
-  assign ar_cls = (pending_q[DirRead][ar_id] != '0) ? pending_q_cls(
-      DirRead, ar_id
-  ) : cfg_i.class_map[ar_head.qos];
-
-  function automatic class_t pending_q_cls(dir_e dir, id_t id);
-    return pending_cls_q[dir][id];
-  endfunction
+  assign aw_cls = (pending_q[DirWrite][aw_id] != '0) ? pending_cls_q[DirWrite][aw_id] :
+      cfg_i.class_map[aw_head.qos];
+  assign ar_cls = (pending_q[DirRead][ar_id] != '0) ? pending_cls_q[DirRead][ar_id] :
+      cfg_i.class_map[ar_head.qos];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
