@@ -1,9 +1,9 @@
 // Flit packer. Request messages (with write data read ahead from the request queue SRAM) and
 // response messages are cut into 16-byte slots and streamed through slots 1 to 14 of four-beat
-// flits. We pick a VC round robin at message boundaries once the peer's credits and the VC's
-// slot-rate tokens cover the message, and close a flit early with zero slots when nothing is
-// ready. The tokens cap each VC at one receiver output cycle per beat, so the unpacker at the
-// peer never falls behind.
+// flits. We pick a VC round robin at message boundaries once the peer's credits cover the
+// message and the VC holds a slot-rate token, and close a flit early with zero slots when
+// nothing is ready. The tokens hold each VC to about one receiver output cycle per beat, so the
+// unpacker at the peer never falls behind.
 
 `include "tl_assert.svh"
 
@@ -113,10 +113,13 @@ module tl_flit_pack
   localparam int unsigned LastBeat = BeatsPerFlit - 1;
 
   // Each beat sent earns one token per VC, and a message spends one token per receiver output
-  // cycle it needs there (one for a header without data, else one per line).
-  localparam int unsigned TokenMax = 8;
-  localparam int unsigned TokenWidth = $clog2(TokenMax + 1);
-  typedef logic [TokenWidth-1:0] token_t;
+  // cycle it needs there (one for a header without data, else one per line). A message may
+  // start on any positive balance and leave the VC in debt. Its own beats then bring the
+  // balance back above zero, so a VC can never wait for tokens on an empty stream.
+  localparam int unsigned TokenMax = 4;
+  localparam int unsigned CostMax = LinesPerBlock;
+  localparam int unsigned TokenWidth = $clog2(TokenMax + 1) + 1;
+  typedef logic signed [TokenWidth-1:0] token_t;
 
   function automatic credit_cnt_t add_credits(credit_cnt_t a, credit_cnt_t b);
     credit_cnt_t sum;
@@ -511,11 +514,11 @@ module tl_flit_pack
   assign boundary = !cur_active_q || (line_push && (cur_left_q == line_count_t'(1)));
 
   assign req_cost = message_cost(asm_head.lines);
-  assign req_token_blocked = tokens_q[VcReq] < req_cost;
+  assign req_token_blocked = tokens_q[VcReq] <= 0;
   assign req_ready = asm_valid && (!asm_head.strobes || strobe_valid) && !req_token_blocked;
   assign rsp_cost = message_cost(rsp_lines);
   assign rsp_ready = rsp_msg_valid_i && link_active_i && (available.rsp_hdr != '0) &&
-      (tokens_q[VcRsp] >= rsp_cost);
+      (tokens_q[VcRsp] > 0);
 
   assign pick_rsp = rsp_ready && (!req_ready || (prio_q == VcRsp));
   assign hdr_push = !link_flush_i && slot_room && boundary && (req_ready || rsp_ready);
@@ -567,11 +570,11 @@ module tl_flit_pack
   // Slot tokens
   for (genvar v = 0; v < NumVcs; v++) begin : g_tokens
     token_t spend;
-    logic [TokenWidth:0] next;
+    token_t next;
 
     assign spend = (req_take && (v == VcReq)) ? req_cost :
                    (rsp_take && (v == VcRsp)) ? rsp_cost : '0;
-    assign next = {1'b0, tokens_q[v]} - {1'b0, spend} + (TokenWidth + 1)'(beat_push);
+    assign next = tokens_q[v] - spend + token_t'(beat_push);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -579,7 +582,7 @@ module tl_flit_pack
       end else if (link_flush_i) begin
         tokens_q[v] <= token_t'(TokenMax);
       end else begin
-        tokens_q[v] <= (32'(next) > TokenMax) ? token_t'(TokenMax) : next[TokenWidth-1:0];
+        tokens_q[v] <= (next > token_t'(TokenMax)) ? token_t'(TokenMax) : next;
       end
     end
   end
@@ -665,14 +668,19 @@ module tl_flit_pack
     end
   end
 
+  // Beat 0 starts after the flit header slot
   always_comb begin
-    int unsigned first_payload;
-    first_payload = (beat_q == '0) ? 1 : 0;
-    beat.data = '0;
+    beat.data  = '0;
     beat.index = beat_q;
-    for (int unsigned j = 0; j < SlotsPerBeat; j++) begin
-      if (j >= first_payload && (j - first_payload) < 32'(pop_count)) begin
-        beat.data[j*SlotWidth+:SlotWidth] = peek_slots[j-first_payload];
+    for (int unsigned k = 0; k < SlotsPerBeat; k++) begin
+      if (k < 32'(pop_count)) begin
+        if (beat_q == '0) begin
+          if (k + 1 < SlotsPerBeat) begin
+            beat.data[(k+1)*SlotWidth+:SlotWidth] = peek_slots[k];
+          end
+        end else begin
+          beat.data[k*SlotWidth+:SlotWidth] = peek_slots[k];
+        end
       end
     end
   end
@@ -741,7 +749,12 @@ module tl_flit_pack
   `TL_ASSERT(LineFifoReady_A, read_land |-> line_in_ready)
   `TL_ASSERT(StrobeFifoReady_A, read_land && read_out.last && read_out.strobes |-> strobe_in_ready)
   `TL_ASSERT(StrobePendingBound_A, 32'(sparse_pending_q) <= StrobeDepth)
-  `TL_ASSERT(TokensBound_A, 32'(tokens_q[VcReq]) <= TokenMax && 32'(tokens_q[VcRsp]) <= TokenMax)
+  `TL_ASSERT(
+      TokensBound_A,
+      tokens_q[VcReq] <= token_t'(TokenMax) && tokens_q[VcRsp] <= token_t'(TokenMax) && tokens_q[VcReq] > -token_t'(CostMax) && tokens_q[VcRsp] > -token_t'(CostMax))
+  `TL_ASSERT(
+      NoTokenWaitWhenIdle_A,
+      !cur_active_q && slot_count == '0 && beat_q == '0 |-> tokens_q[VcReq] > 0 && tokens_q[VcRsp] > 0)
   `TL_ASSERT(OneBlockFree_A, !(read_out.free && drain_pop))
   `TL_ASSERT(NoReadWhileDraining_A, draining_q |-> !wdata_rd_en_o && !req_msg_ready_o)
   `TL_ASSERT(LineOnlyInMessage_A, line_push |-> cur_left_q != '0)

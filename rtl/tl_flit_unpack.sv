@@ -45,7 +45,7 @@ module tl_flit_unpack
   localparam int unsigned LastBeat = BeatsPerFlit - 1;
 
   // Queue sizes, enough for the burst that the packer's slot tokens allow
-  localparam int unsigned HeaderDepth = 8;
+  localparam int unsigned HeaderDepth = 16;
   localparam int unsigned HeaderCountWidth = $clog2(HeaderDepth + 1);
   localparam int unsigned HeaderPushWidth = $clog2(SlotsPerBeat + 1);
   localparam int unsigned PushIndexWidth = $clog2(SlotsPerBeat);
@@ -99,6 +99,33 @@ module tl_flit_unpack
   logic                              bad_header;
 
   // ---------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------
+
+  // The beat is registered first, so the slot walk starts from flops
+  logic                              beat_valid_q;
+  line_t                             beat_q;
+  logic        [ BeatIndexWidth-1:0] beat_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_index_q <= '0;
+    end else begin
+      beat_valid_q <= rx_beat_valid_i && !link_flush_i;
+      if (rx_beat_valid_i) begin
+        beat_index_q <= rx_beat_index_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rx_beat_valid_i) begin
+      beat_q <= rx_beat_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Slot walk
   // ---------------------------------------------------------------------
 
@@ -117,7 +144,7 @@ module tl_flit_unpack
     line_data      = '0;
     bad_header     = 1'b0;
 
-    if (rx_beat_valid_i) begin
+    if (beat_valid_q) begin
       for (int unsigned j = 0; j < SlotsPerBeat; j++) begin
         slot_t    slot;
         logic     payload;
@@ -126,11 +153,11 @@ module tl_flit_unpack
         req_hdr_t req_hdr;
         rsp_hdr_t rsp_hdr;
         /* verilator lint_on UNUSEDSIGNAL */
-        slot = rx_beat_i[j*SlotWidth+:SlotWidth];
+        slot = beat_q[j*SlotWidth+:SlotWidth];
         req_hdr = req_hdr_t'(slot);
         rsp_hdr = rsp_hdr_t'(slot);
-        payload  = !((rx_beat_index_i == '0) && (j == HeaderSlot)) &&
-            !((rx_beat_index_i == BeatIndexWidth'(LastBeat)) && (j == SlotsPerBeat - 1));
+        payload  = !((beat_index_q == '0) && (j == HeaderSlot)) &&
+            !((beat_index_q == BeatIndexWidth'(LastBeat)) && (j == SlotsPerBeat - 1));
 
         if (payload && !parse_d.pad) begin
           unique case (parse_d.phase)
@@ -205,7 +232,7 @@ module tl_flit_unpack
         end
       end
 
-      if (rx_beat_index_i == BeatIndexWidth'(LastBeat)) begin
+      if (beat_index_q == BeatIndexWidth'(LastBeat)) begin
         parse_d.pad = 1'b0;
       end
     end
@@ -505,12 +532,12 @@ module tl_flit_unpack
       expect_index_q <= '0;
     end else if (link_flush_i) begin
       expect_index_q <= '0;
-    end else if (rx_beat_valid_i) begin
-      expect_index_q <= rx_beat_index_i + 1'b1;
+    end else if (beat_valid_q) begin
+      expect_index_q <= beat_index_q + 1'b1;
     end
   end
 
-  `TL_ASSERT(BeatsInOrder_A, rx_beat_valid_i && !link_flush_i |-> rx_beat_index_i == expect_index_q)
+  `TL_ASSERT(BeatsInOrder_A, beat_valid_q && !link_flush_i |-> beat_index_q == expect_index_q)
   `TL_ASSERT(ReqHeaderRoom_A,
              !link_flush_i |-> 32'(req_hdr_count) + 32'(req_push_count) <= HeaderDepth)
   `TL_ASSERT(RspHeaderRoom_A,

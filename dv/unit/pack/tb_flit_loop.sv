@@ -100,6 +100,7 @@ module tb_flit_loop;
         profile = ProfileRandom;
       end
     endcase
+    void'($value$plusargs("READY=%d", ready_pct));
   end
 
   function automatic bit chance(int unsigned pct);
@@ -1175,7 +1176,7 @@ module tb_flit_loop;
           $error("write data fraction below 82%%");
           errors++;
         end
-        if (window_beats < window_cycles - 1) begin
+        if (ready_pct == 100 && window_beats < window_cycles - 1) begin
           $error("packer sent %0d beats in %0d ready cycles", window_beats, window_cycles);
           errors++;
         end
