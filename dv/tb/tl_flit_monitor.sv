@@ -91,6 +91,7 @@ module tl_flit_monitor
   longint unsigned rx_accepted[NumInst];
   longint unsigned rx_bad_crc[NumInst];
   longint unsigned tx_highest_seq_count[NumInst];
+  int unsigned tx_restarts[NumInst];
   longint unsigned class_messages[NumInst][NumClasses];
   longint unsigned class_last_cycle[NumInst][NumClasses];
 
@@ -162,6 +163,7 @@ module tl_flit_monitor
     // The ack check rests for a while because flits from before can still
     // be on the wire.
     function automatic void restart();
+      tx_restarts[dir]++;
       next_new = '0;
       rx_expected = '0;
       ack_check_from = cycle + AckQuietCycles;

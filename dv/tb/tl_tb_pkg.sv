@@ -549,11 +549,19 @@ package tl_tb_pkg;
       cover_hit($sformatf("memory_error_%s", txn.exp_bresp.name()));
   endfunction
 
+  // While set, every new request of the instance may be cut by a link down
+  // that the instance has not noticed yet.
+  bit failure_window[NumInst];
+
   function automatic void register_issue(tl_txn txn);
     txn.uid = next_uid++;
     txn.issue_cycle = cycle;
     predict(txn);
     cover_txn(txn);
+    if (failure_window[txn.inst]) begin
+      txn.may_fail = 1;
+      if (txn.kind != KindRead && !txn.local_error) forget_write(txn);
+    end
     mark_lines(txn, 1);
     issued_count++;
     if (txn.kind == KindRead) read_queue[txn.inst][txn.port][txn.id].push_back(txn);

@@ -8,6 +8,7 @@ int unsigned port_outstanding_limit;
 bit allow_atomics;
 bit allow_local_errors;
 bit sparse_strobes;
+bit whole_blocks;
 int unsigned read_percent;
 bit writers_running = 1;
 
@@ -162,22 +163,41 @@ end
 // Reset and link events
 // ---------------------------------------------------------------------
 
+// Requests of an endpoint may fail from a link down until the endpoint
+// starts a new handshake, which shows as an init flit with the seen bit clear.
+localparam int unsigned HandshakeWaitCycles = 20000;
+localparam int unsigned HandshakeMarginCycles = 64;
+
+task automatic open_failure_window(int inst);
+  int unsigned restarts = u_flits.tx_restarts[inst];
+  longint unsigned limit = cycle + HandshakeWaitCycles;
+  failure_window[inst] = 1;
+  allow_link_failure(inst);
+  while (u_flits.tx_restarts[inst] == restarts && cycle < limit) @(posedge clk);
+  wait_cycles(HandshakeMarginCycles);
+  failure_window[inst] = 0;
+endtask
+
 task automatic reset_endpoint(int inst, int cycles = ResetCycles);
   @(negedge clk);
   rst_n[inst] = 1'b0;
   drop_outstanding(inst);
-  allow_link_failure(1 - inst);
   tb_info($sformatf("endpoint %0d reset", inst));
+  fork
+    open_failure_window(1 - inst);
+  join_none
   repeat (cycles) @(negedge clk);
   rst_n[inst] = 1'b1;
 endtask
 
 task automatic link_down(int cycles);
-  allow_link_failure(0);
-  allow_link_failure(1);
   lane_link_up = 0;
   cover_hit("link_down");
   tb_info("link down");
+  fork
+    open_failure_window(0);
+    open_failure_window(1);
+  join_none
   wait_cycles(cycles);
   lane_link_up = 1;
 endtask
@@ -244,6 +264,12 @@ function automatic tl_txn random_txn(int inst, int port);
     if (burst == BurstIncr && crosses_4k(addr, axi_len_t'(len), axi_size_t'(size)) &&
         !(allow_local_errors && $urandom_range(3) == 0))
       addr = (addr >> 12) << 12;
+    if (whole_blocks) begin
+      burst = BurstIncr;
+      size = 6;
+      len = 3;
+      addr = (addr >> BlockOffsetWidth) << BlockOffsetWidth;
+    end
     txn = make_txn(inst, port, kind, id, addr, len, size, burst, qos);
   end
   txn.qos = axi_qos_t'(qos);
@@ -422,13 +448,13 @@ task automatic test_memory_errors();
     error_windows.push_back(window);
   end
   for (int inst = 0; inst < NumInst; inst++) begin
-    int peer = 1 - inst;
     // Whole burst in the window, and bursts with one bad piece
     submit(make_txn(inst, 0, KindWrite, 1, region_base(0) + 256, 3, 6, BurstIncr));
     submit(make_txn(inst, 0, KindWrite, 1, region_base(0), 15, 6, BurstIncr));
+    submit(make_txn(inst, 1, KindWrite, 3, region_base(1) + 1024 + 64, 0, 6, BurstIncr));
+    wait_drain();
     submit(make_txn(inst, 0, KindRead, 2, region_base(0), 15, 6, BurstIncr));
     submit(make_txn(inst, 1, KindRead, 2, region_base(1) + 768, 15, 6, BurstIncr));
-    submit(make_txn(inst, 1, KindWrite, 3, region_base(1) + 1024 + 64, 0, 6, BurstIncr));
     submit(make_atomic(inst, 2, 4, region_base(0) + 256 + 8, AtopSwap, 3));
     submit(make_txn(inst, 3, KindRead, 5, region_base(0) + 200, 3, 4, BurstIncr));
     wait_drain();
@@ -512,7 +538,8 @@ endtask
 task automatic test_seq_wrap();
   for (int dir = 0; dir < NumInst; dir++) lane_error_flits[dir] = 200;
   read_percent = 30;
-  random_traffic(700);
+  whole_blocks = 1;
+  random_traffic(1000);
   wait_traffic();
   wait_drain();
   for (int dir = 0; dir < NumInst; dir++)
@@ -919,6 +946,7 @@ initial begin : main
   allow_atomics = 0;
   allow_local_errors = 0;
   sparse_strobes = 0;
+  whole_blocks = 0;
   tb_info($sformatf("test %s seed %0d", test_name, seed));
 
   repeat (ResetCycles) @(negedge clk);
