@@ -145,6 +145,7 @@ package tl_tb_pkg;
     int first = int'(beat_addr % LaneBytes);
     int last = int'((((longint'(beat_addr) >> size) << size) % LaneBytes) + (1 << size) - 1);
     strb_t mask = '0;
+    if (last >= LaneBytes) last = LaneBytes - 1;
     for (int lane = first; lane <= last; lane++) mask[lane] = 1'b1;
     return mask;
   endfunction
@@ -226,7 +227,14 @@ package tl_tb_pkg;
     return atop == AtopCompare ? (1 << size) / 2 : (1 << size);
   endfunction
 
-  function automatic bit atomic_legal(axi_atop_t atop, axi_len_t len, axi_size_t size, addr_t addr);
+  // AtomicCompare addressed to the upper half of its container is a WRAP
+  // burst, every other atomic an INCR burst.
+  function automatic axi_burst_e atomic_burst(axi_atop_t atop, axi_size_t size, addr_t addr);
+    return (atop == AtopCompare && (addr % (1 << size)) != 0) ? BurstWrap : BurstIncr;
+  endfunction
+
+  function automatic bit atomic_legal(axi_atop_t atop, axi_len_t len, axi_size_t size,
+                                      axi_burst_e burst, addr_t addr);
     int operand;
     if (!atomic_supported(atop) || len != 0) return 0;
     if (atop == AtopCompare) begin
@@ -235,7 +243,8 @@ package tl_tb_pkg;
       return 0;
     end
     operand = atomic_operand_bytes(atop, size);
-    return (addr % operand) == 0;
+    if ((addr % operand) != 0) return 0;
+    return burst == atomic_burst(atop, size, addr);
   endfunction
 
   // Value that an atomic leaves in memory, from the old operand bytes, the
@@ -409,9 +418,14 @@ package tl_tb_pkg;
 
   function automatic axi_resp_e local_error_resp(tl_txn txn);
     if ((txn.addr & aperture_mask[txn.inst]) != aperture_base[txn.inst]) return RespDecerr;
-    if (txn.kind == KindAtomic && !atomic_legal(txn.atop, txn.len, txn.size, txn.addr))
+    if (txn.kind == KindAtomic && !atomic_legal(txn.atop, txn.len, txn.size, txn.burst, txn.addr))
       return RespSlverr;
+    if (txn.kind != KindAtomic && txn.size > LineOffsetWidth) return RespSlverr;
+    if (!(txn.burst inside {BurstFixed, BurstIncr, BurstWrap})) return RespSlverr;
     if (txn.burst == BurstFixed && txn.len != 0) return RespSlverr;
+    if (txn.kind != KindAtomic && txn.burst == BurstWrap &&
+        (!(txn.len inside {1, 3, 7, 15}) || (txn.addr % (1 << txn.size)) != 0))
+      return RespSlverr;
     if (txn.burst == BurstIncr && crosses_4k(txn.addr, txn.len, txn.size)) return RespSlverr;
     return RespOkay;
   endfunction
@@ -497,7 +511,8 @@ package tl_tb_pkg;
       end
       txn.exp_resp.push_back(txn.exp_bresp);
       txn.exp_data.push_back(rdata);
-      txn.exp_mask.push_back(txn.local_error ? '1 : rmask);
+      // The data of a refused atomic is not specified
+      txn.exp_mask.push_back(txn.local_error ? '0 : rmask);
       return;
     end
 

@@ -73,7 +73,8 @@ endfunction
 
 function automatic tl_txn make_atomic(int inst, int port, int id, addr_t addr, axi_atop_t atop,
                                       int size, int qos = 0);
-  tl_txn txn = make_txn(inst, port, KindAtomic, id, addr, 0, size, BurstIncr, qos);
+  tl_txn txn = make_txn(inst, port, KindAtomic, id, addr, 0, size,
+                        atomic_burst(atop, axi_size_t'(size), addr), qos);
   int operand_lane;
   int swap_lane;
   int bytes;
@@ -383,6 +384,23 @@ task automatic test_local_errors();
       submit(make_txn(inst, port, KindRead, 6, base + 7 * 4096 - 64, 1, 6, BurstIncr));
       submit(make_txn(inst, port, KindRead, 6, base + 32768, 0, 6, BurstIncr));
       submit(make_atomic(inst, port, 7, base + 36864 + 2, AtopSwap, 2));
+      // Reserved burst type, size over 64 bytes, bad WRAP length and address
+      submit(make_txn(inst, port, KindWrite, 8, base + 40960, 1, 6, axi_burst_e'(3)));
+      submit(make_txn(inst, port, KindRead, 8, base + 45056, 0, 7, BurstIncr));
+      submit(make_txn(inst, port, KindRead, 8, base + 45056 + 512, 2, 6, BurstWrap));
+      submit(make_txn(inst, port, KindWrite, 9, base + 49152 + 4, 3, 3, BurstWrap));
+      // Malformed atomics: two beats, INCR to the upper half, undefined AWATOP
+      begin
+        tl_txn txn = make_atomic(inst, port, 10, base + 53248, AtopLoad, 3);
+        txn.len = 1;
+        txn.wdata.push_back(random_line());
+        txn.wstrb.push_back('0);
+        submit(txn);
+        txn = make_atomic(inst, port, 11, base + 53248 + 72, AtopCompare, 4);
+        txn.burst = BurstIncr;
+        submit(txn);
+        submit(make_atomic(inst, port, 12, base + 53248 + 128, 6'b110100, 2));
+      end
     end
     wait_drain();
   end
