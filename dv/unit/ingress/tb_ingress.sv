@@ -946,7 +946,64 @@ module tb_ingress;
     end
   endtask
 
+  task automatic set_pace(int valid, int ready);
+    valid_percent = valid;
+    ready_percent = ready == 100 ? 100 : ready + 10;
+    req_ready_percent = ready;
+    wdata_ready_percent = ready == 100 ? 100 : ready + 10;
+    tracker_percent = ready;
+  endtask
+
+  // Throw away everything in flight, hold reset for a few cycles and check that no channel
+  // takes a transfer meanwhile. The master has valid up at the first cycle after reset.
+  task automatic reset_in_traffic();
+    @(negedge clk);
+    rst_n = 1'b0;
+    aw_queue.delete();
+    ar_queue.delete();
+    w_queue.delete();
+    write_slots.delete();
+    read_returns.delete();
+    write_returns.delete();
+    atomic_returns.delete();
+    for (int d = 0; d < 2; d++) begin
+      expected_pieces[d].delete();
+      for (int i = 0; i < NumIds; i++) begin
+        expected_rsp[d][i].delete();
+      end
+    end
+    for (int i = 0; i < NumIds; i++) begin
+      r_beat[i] = 0;
+    end
+    w_beat = 0;
+    read_line = 0;
+    s_awvalid = 1'b1;
+    s_arvalid = 1'b1;
+    s_wvalid = 1'b1;
+    rd_line_valid = 1'b0;
+    wr_done_valid = 1'b0;
+    rq_req_ready = 1'b1;
+    rq_wdata_ready = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      if (s_awready || s_arready || s_wready) begin
+        fail("a channel took a transfer in reset");
+      end
+    end
+    @(negedge clk);
+    s_awvalid = 1'b0;
+    s_arvalid = 1'b0;
+    s_wvalid = 1'b0;
+    aw_taken = 1'b0;
+    ar_taken = 1'b0;
+    w_taken = 1'b0;
+    rd_taken = 1'b0;
+    wd_taken = 1'b0;
+    rst_n = 1'b1;
+  endtask
+
   initial begin
+    string test;
     int unsigned seed;
     errors = 0;
     cycle  = 0;
@@ -987,32 +1044,49 @@ module tb_ingress;
     @(negedge clk);
     rst_n = 1'b1;
 
-    // Directed cases, everything always ready
-    valid_percent = 100;
-    ready_percent = 100;
-    req_ready_percent = 100;
-    wdata_ready_percent = 100;
-    tracker_percent = 100;
-    directed();
-    run_until_idle("directed");
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "split";
+    end
 
-    // Directed again under backpressure everywhere
-    valid_percent = 60;
-    ready_percent = 50;
-    req_ready_percent = 40;
-    wdata_ready_percent = 50;
-    tracker_percent = 40;
-    directed();
-    run_until_idle("directed with backpressure");
+    if (test == "split") begin
+      // Directed cases, everything always ready
+      set_pace(100, 100);
+      directed();
+      run_until_idle("directed");
 
-    // An atomic arriving while a read of its ID is still out
-    add_burst(0, 10, Base + 'h7000, 15, 6, BurstIncr, '0);
-    step(8);
-    add_burst(1, 10, Base + 'h7400, 0, 2, BurstIncr, 6'b010011);
-    add_burst(1, 10, Base + 'h7500, 1, 6, BurstIncr, '0);
-    run_until_idle("atomic behind a read");
+      // Directed again under backpressure everywhere
+      set_pace(60, 40);
+      directed();
+      run_until_idle("directed with backpressure");
+
+      // An atomic arriving while a read of its ID is still out
+      add_burst(0, 10, Base + 'h7000, 15, 6, BurstIncr, '0);
+      step(8);
+      add_burst(1, 10, Base + 'h7400, 0, 2, BurstIncr, 6'b010011);
+      add_burst(1, 10, Base + 'h7500, 1, 6, BurstIncr, '0);
+      run_until_idle("atomic behind a read");
+    end
+
+    if (test == "reset") begin
+      // Reset with bursts in every stage, bursts waiting at the first cycle after it
+      for (int round = 0; round < 4; round++) begin
+        set_pace(70, 50);
+        random_bursts(60);
+        step(100 + $urandom_range(200));
+        reset_in_traffic();
+        set_pace(100, 50);
+        directed();
+        drive_master();
+        drive_models();
+        @(posedge clk);
+        sample ();
+        set_pace(70, 50);
+        run_until_idle($sformatf("after reset %0d", round));
+      end
+    end
 
     // Random bursts
+    set_pace(60, 40);
     random_bursts(600);
     run_until_idle("random");
 

@@ -541,11 +541,23 @@ module tb_req_queue;
     flush_pending = 1'b0;
   endtask
 
+  // Valid is held high on every input during reset, and nothing may be taken
   task automatic apply_reset();
     rst_n = 1'b0;
     reset_model();
-    repeat (3) @(posedge clk);
+    req_valid = '1;
+    wdata_valid = '1;
+    flush_free_valid = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      if (req_ready != '0 || wdata_ready != '0 || flush_free_ready) begin
+        fail("an input was taken in reset");
+      end
+    end
     @(negedge clk);
+    req_valid = '0;
+    wdata_valid = '0;
+    flush_free_valid = 1'b0;
     rst_n = 1'b1;
   endtask
 
