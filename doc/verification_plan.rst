@@ -129,13 +129,18 @@ Tests
    * - ``random`` (three seeds)
      - random reads, writes and atomics on all eight ports, every burst type,
        narrow sizes, sparse strobes, random BREADY and RREADY
+   * - ``random_errors`` (two seeds)
+     - random traffic with local errors of every kind and 256-byte memory
+       error windows (SLVERR and DECERR) spread over every port's region, so
+       error responses meet good ones on the same IDs
    * - ``bursts``
      - INCR of every size with lengths up to 256 beats and unaligned starts,
        WRAP of 2, 4, 8 and 16 beats, single-beat FIXED
    * - ``local_errors``
-     - FIXED over one beat, 4 KiB crossing and an unaligned atomic, between
-       good requests of the same ID, so the per-ID order of local errors is
-       checked
+     - FIXED over one beat, 4 KiB crossing, reserved burst type, size over 64
+       bytes, WRAP of a bad length or address, and malformed atomics (two
+       beats, wrong burst, undefined ``AWATOP``, unaligned), between good
+       requests of the same ID, so the per-ID order of local errors is checked
    * - ``aperture``
      - DECERR for addresses outside a programmed aperture, mixed with good
        requests of the same ID

@@ -337,6 +337,27 @@ task automatic test_random();
   wait_traffic();
 endtask
 
+// Random traffic with local errors and memory error windows mixed in
+task automatic test_random_errors();
+  error_window_t window;
+  allow_atomics = 1;
+  allow_local_errors = 1;
+  sparse_strobes = 1;
+  for (int inst = 0; inst < NumInst; inst++) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int block = 0; block < 64; block++) begin
+        window.inst = inst;
+        window.base = region_base(port) + addr_t'(block) * addr_t'(RegionBytes / 64);
+        window.last = window.base + BlockBytes - 1;
+        window.resp = block % 2 ? RespDecerr : RespSlverr;
+        error_windows.push_back(window);
+      end
+    end
+  end
+  random_traffic(200);
+  wait_traffic();
+endtask
+
 task automatic test_bursts();
   int id = 0;
   sparse_strobes = 1;
@@ -913,6 +934,7 @@ int unsigned test_matches;
 
 `TL_TEST("basic_rw", test_basic_rw())
 `TL_TEST("random", test_random())
+`TL_TEST("random_errors", test_random_errors())
 `TL_TEST("bursts", test_bursts())
 `TL_TEST("local_errors", test_local_errors())
 `TL_TEST("atomics", test_atomics())
