@@ -1,8 +1,8 @@
 // Flit unpacker. We walk the four slots of each accepted beat in order, keep the message
 // stream going across flits and drop everything after a padding slot up to the end of its flit.
 // Headers go into a small queue per VC, because one beat can carry up to four of them, and the
-// data lines wait behind their own headers. Each VC then presents one header or one line per
-// cycle, with a message's first line in the same cycle as its header.
+// data lines wait behind their own headers. Each VC presents at most one header and one line
+// per cycle, and a line in the same cycle as a header belongs to the message before it.
 
 `include "tl_assert.svh"
 
@@ -45,7 +45,7 @@ module tl_flit_unpack
   localparam int unsigned LastBeat = BeatsPerFlit - 1;
 
   // Queue sizes, enough for the burst that the packer's slot tokens allow
-  localparam int unsigned HeaderDepth = 16;
+  localparam int unsigned HeaderDepth = 8;
   localparam int unsigned HeaderCountWidth = $clog2(HeaderDepth + 1);
   localparam int unsigned HeaderPushWidth = $clog2(SlotsPerBeat + 1);
   localparam int unsigned PushIndexWidth = $clog2(SlotsPerBeat);
@@ -365,25 +365,12 @@ module tl_flit_unpack
   assign req_head = req_hdr_t'(req_head_slots[0]);
   assign req_head_lines = request_lines(req_head.op, req_head.lines_m1);
 
-  // A header with data waits for its first line
-  always_comb begin
-    req_hdr_send  = 1'b0;
-    req_line_send = 1'b0;
-    if (req_left_q == '0) begin
-      if (req_hdr_count != '0) begin
-        if (req_head_lines == '0) begin
-          req_hdr_send = 1'b1;
-        end else if (req_line_valid) begin
-          req_hdr_send  = 1'b1;
-          req_line_send = 1'b1;
-        end
-      end
-    end else begin
-      req_line_send = req_line_valid;
-    end
-  end
+  // The next header may go with the last line of the message before it
+  assign req_line_send = (req_left_q != '0) && req_line_valid;
+  assign req_hdr_send = (req_hdr_count != '0) &&
+      ((req_left_q == '0) || ((req_left_q == line_count_t'(1)) && req_line_send));
 
-  assign req_hdr_pop  = req_hdr_send && !link_flush_i;
+  assign req_hdr_pop = req_hdr_send && !link_flush_i;
   assign req_line_pop = req_line_send && !link_flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,7 +386,7 @@ module tl_flit_unpack
       tgt_hdr_valid_o  <= req_hdr_pop;
       tgt_line_valid_o <= req_line_pop;
       if (req_hdr_pop) begin
-        req_left_q <= req_head_lines - line_count_t'(req_line_pop);
+        req_left_q <= req_head_lines;
       end else if (req_line_pop) begin
         req_left_q <= req_left_q - 1'b1;
       end
@@ -413,8 +400,7 @@ module tl_flit_unpack
     if (req_line_pop) begin
       tgt_line_o.data <= req_line_data;
       tgt_line_o.strb <= req_line_strb;
-      tgt_line_o.last <= req_hdr_pop ? (req_head_lines == line_count_t'(1)) :
-          (req_left_q == line_count_t'(1));
+      tgt_line_o.last <= (req_left_q == line_count_t'(1));
     end
   end
 
@@ -470,24 +456,11 @@ module tl_flit_unpack
   assign rsp_head = rsp_hdr_t'(rsp_head_slots[0]);
   assign rsp_head_lines = response_lines(rsp_head.op, rsp_head.lines_m1);
 
-  always_comb begin
-    rsp_hdr_send  = 1'b0;
-    rsp_line_send = 1'b0;
-    if (rsp_left_q == '0) begin
-      if (rsp_hdr_count != '0) begin
-        if (rsp_head_lines == '0) begin
-          rsp_hdr_send = 1'b1;
-        end else if (rsp_line_valid) begin
-          rsp_hdr_send  = 1'b1;
-          rsp_line_send = 1'b1;
-        end
-      end
-    end else begin
-      rsp_line_send = rsp_line_valid;
-    end
-  end
+  assign rsp_line_send = (rsp_left_q != '0) && rsp_line_valid;
+  assign rsp_hdr_send = (rsp_hdr_count != '0) &&
+      ((rsp_left_q == '0) || ((rsp_left_q == line_count_t'(1)) && rsp_line_send));
 
-  assign rsp_hdr_pop  = rsp_hdr_send && !link_flush_i;
+  assign rsp_hdr_pop = rsp_hdr_send && !link_flush_i;
   assign rsp_line_pop = rsp_line_send && !link_flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,7 +476,7 @@ module tl_flit_unpack
       trk_hdr_valid_o  <= rsp_hdr_pop;
       trk_line_valid_o <= rsp_line_pop;
       if (rsp_hdr_pop) begin
-        rsp_left_q <= rsp_head_lines - line_count_t'(rsp_line_pop);
+        rsp_left_q <= rsp_head_lines;
       end else if (rsp_line_pop) begin
         rsp_left_q <= rsp_left_q - 1'b1;
       end
@@ -516,8 +489,7 @@ module tl_flit_unpack
     end
     if (rsp_line_pop) begin
       trk_line_o.data <= rsp_line_data;
-      trk_line_o.last <= rsp_hdr_pop ? (rsp_head_lines == line_count_t'(1)) :
-          (rsp_left_q == line_count_t'(1));
+      trk_line_o.last <= (rsp_left_q == line_count_t'(1));
     end
   end
 
@@ -546,11 +518,12 @@ module tl_flit_unpack
   `TL_ASSERT(StrobesBesideData_A, req_strb_valid == req_line_valid)
   `TL_ASSERT(RspLineRoom_A, rsp_line_push |-> rsp_line_ready)
   `TL_ASSERT(OneLinePerBeat_A, line_done |-> parse_q.phase == ParseLine)
-  `TL_ASSERT(LineFollowsHeader_A, tgt_line_valid_o && !tgt_hdr_valid_o |-> $past(req_left_q) != '0)
-  `TL_ASSERT(RspLineFollowsHeader_A, trk_line_valid_o && !trk_hdr_valid_o |-> $past(rsp_left_q)
-                                     != '0)
-  `TL_ASSERT(NoHeaderInsideMessage_A, req_hdr_pop |-> req_left_q == '0)
-  `TL_ASSERT(NoRspHeaderInsideMessage_A, rsp_hdr_pop |-> rsp_left_q == '0)
+  `TL_ASSERT(LineInsideMessage_A, req_line_pop |-> req_left_q != '0)
+  `TL_ASSERT(RspLineInsideMessage_A, rsp_line_pop |-> rsp_left_q != '0)
+  `TL_ASSERT(HeaderAfterLastLine_A,
+             req_hdr_pop |-> req_left_q == '0 || (req_left_q == line_count_t'(1) && req_line_pop))
+  `TL_ASSERT(RspHeaderAfterLastLine_A,
+             rsp_hdr_pop |-> rsp_left_q == '0 || (rsp_left_q == line_count_t'(1) && rsp_line_pop))
   `TL_ASSERT(
       SpanInBlock_A,
       parse_q.phase == ParseLine |-> 32'(parse_q.line) + 32'(parse_q.lines_left) <= LinesPerBlock)

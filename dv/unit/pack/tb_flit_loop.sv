@@ -939,33 +939,6 @@ module tb_flit_loop;
       rsp_left = cur_rsp_left;
       rsp_line = cur_rsp_line;
 
-      if (tgt_hdr_valid) begin
-        if (req_left != 0) begin
-          $error("request header before the last line of the previous request");
-          errors++;
-        end
-        if (out_req_q.size() == 0) begin
-          $error("request header %h from the unpacker, none expected", tgt_hdr);
-          errors++;
-        end else begin
-          req = out_req_q.pop_front();
-          if (slot_t'(tgt_hdr) !== req.hdr) begin
-            $error("request header %h from the unpacker, expected %h", tgt_hdr, req.hdr);
-            errors++;
-          end
-          req_left = req.lines;
-          req_line = 0;
-          if (req.lines != 0 && !tgt_line_valid) begin
-            $error("request header without its first line");
-            errors++;
-          end
-          if (cycle - req.accept_cycle > max_latency) max_latency <= cycle - req.accept_cycle;
-          if (req.lines == 0 && cycle - req.accept_cycle > max_latency_read) begin
-            max_latency_read <= cycle - req.accept_cycle;
-          end
-        end
-        if (req.lines == 0) req_done++;
-      end
       if (tgt_line_valid) begin
         if (req_left == 0) begin
           $error("request line with no request open");
@@ -989,30 +962,30 @@ module tb_flit_loop;
           if (req_left == 0) req_done++;
         end
       end
-
-      if (trk_hdr_valid) begin
-        if (rsp_left != 0) begin
-          $error("response header before the last line of the previous response");
+      if (tgt_hdr_valid) begin
+        if (req_left != 0) begin
+          $error("request header before the last line of the previous request");
           errors++;
         end
-        if (out_rsp_q.size() == 0) begin
-          $error("response header %h from the unpacker, none expected", trk_hdr);
+        if (out_req_q.size() == 0) begin
+          $error("request header %h from the unpacker, none expected", tgt_hdr);
           errors++;
         end else begin
-          rsp = out_rsp_q.pop_front();
-          if (slot_t'(trk_hdr) !== rsp.hdr) begin
-            $error("response header %h from the unpacker, expected %h", trk_hdr, rsp.hdr);
+          req = out_req_q.pop_front();
+          if (slot_t'(tgt_hdr) !== req.hdr) begin
+            $error("request header %h from the unpacker, expected %h", tgt_hdr, req.hdr);
             errors++;
           end
-          rsp_left = rsp.lines;
-          rsp_line = 0;
-          if (rsp.lines != 0 && !trk_line_valid) begin
-            $error("response header without its first line");
-            errors++;
+          req_left = req.lines;
+          req_line = 0;
+          if (cycle - req.accept_cycle > max_latency) max_latency <= cycle - req.accept_cycle;
+          if (req.lines == 0 && cycle - req.accept_cycle > max_latency_read) begin
+            max_latency_read <= cycle - req.accept_cycle;
           end
         end
-        if (rsp.lines == 0) rsp_done++;
+        if (req.lines == 0) req_done++;
       end
+
       if (trk_line_valid) begin
         if (rsp_left == 0) begin
           $error("response line with no response open");
@@ -1030,6 +1003,25 @@ module tb_flit_loop;
           rsp_line++;
           if (rsp_left == 0) rsp_done++;
         end
+      end
+      if (trk_hdr_valid) begin
+        if (rsp_left != 0) begin
+          $error("response header before the last line of the previous response");
+          errors++;
+        end
+        if (out_rsp_q.size() == 0) begin
+          $error("response header %h from the unpacker, none expected", trk_hdr);
+          errors++;
+        end else begin
+          rsp = out_rsp_q.pop_front();
+          if (slot_t'(trk_hdr) !== rsp.hdr) begin
+            $error("response header %h from the unpacker, expected %h", trk_hdr, rsp.hdr);
+            errors++;
+          end
+          rsp_left = rsp.lines;
+          rsp_line = 0;
+        end
+        if (rsp.lines == 0) rsp_done++;
       end
 
       if (unpack_error) begin

@@ -481,6 +481,22 @@ module tb_flit_unpack;
       sdone = rsp_done;
       if (unpack_error) error_pulses <= error_pulses + 1;
 
+      if (tgt_line_valid) begin
+        if (rl == 0) begin
+          $error("request line outside a request");
+          errors++;
+        end else begin
+          if (tgt_line.data !== req.data[rline] || tgt_line.strb !== req.strb[rline] ||
+              tgt_line.last !== (rl == 1)) begin
+            $error("request line %0d: data, strobes %h (expected %h) or last wrong", rline,
+                   tgt_line.strb, req.strb[rline]);
+            errors++;
+          end
+          rl--;
+          rline++;
+          if (rl == 0) rdone++;
+        end
+      end
       if (tgt_hdr_valid) begin
         if (rl != 0) begin
           $error("request header inside a request");
@@ -499,29 +515,23 @@ module tb_flit_unpack;
         end
         rl = req.lines;
         rline = 0;
-        if (rl != 0 && !tgt_line_valid) begin
-          $error("request header without its first line");
-          errors++;
-        end
         if (rl == 0) rdone++;
       end
-      if (tgt_line_valid) begin
-        if (rl == 0) begin
-          $error("request line outside a request");
+
+      if (trk_line_valid) begin
+        if (sl == 0) begin
+          $error("response line outside a response");
           errors++;
         end else begin
-          if (tgt_line.data !== req.data[rline] || tgt_line.strb !== req.strb[rline] ||
-              tgt_line.last !== (rl == 1)) begin
-            $error("request line %0d: data, strobes %h (expected %h) or last wrong", rline,
-                   tgt_line.strb, req.strb[rline]);
+          if (trk_line.data !== rsp.data[sline] || trk_line.last !== (sl == 1)) begin
+            $error("response line %0d: data or last wrong", sline);
             errors++;
           end
-          rl--;
-          rline++;
-          if (rl == 0) rdone++;
+          sl--;
+          sline++;
+          if (sl == 0) sdone++;
         end
       end
-
       if (trk_hdr_valid) begin
         if (sl != 0) begin
           $error("response header inside a response");
@@ -540,25 +550,7 @@ module tb_flit_unpack;
         end
         sl = rsp.lines;
         sline = 0;
-        if (sl != 0 && !trk_line_valid) begin
-          $error("response header without its first line");
-          errors++;
-        end
         if (sl == 0) sdone++;
-      end
-      if (trk_line_valid) begin
-        if (sl == 0) begin
-          $error("response line outside a response");
-          errors++;
-        end else begin
-          if (trk_line.data !== rsp.data[sline] || trk_line.last !== (sl == 1)) begin
-            $error("response line %0d: data or last wrong", sline);
-            errors++;
-          end
-          sl--;
-          sline++;
-          if (sl == 0) sdone++;
-        end
       end
       cur_req  <= req;
       cur_rsp  <= rsp;
