@@ -141,6 +141,10 @@ Tests
        bytes, WRAP of a bad length or address, and malformed atomics (two
        beats, wrong burst, undefined ``AWATOP``, unaligned), between good
        requests of the same ID, so the per-ID order of local errors is checked
+   * - ``csr_access``
+     - register reset values, a write with half of its strobes, PSLVERR for an
+       unmapped address and a write to a read-only register, then traffic
+       with the changed quanta
    * - ``aperture``
      - DECERR for addresses outside a programmed aperture, mixed with good
        requests of the same ID

@@ -242,6 +242,7 @@ module tl_flit_monitor
             next_new = header.seq + 1'b1;
           end else if (int'(distance) <= ReplayFlits && sent_valid[header.seq]) begin
             tx_replayed_flits[dir]++;
+            if (lane_flit_hit[dir]) cover_hit("replayed_flit_lost");
             if (sent[header.seq] != payload_of(flit))
               tb_error($sformatf("flits %0d->%0d: replay of sequence %0d differs from the original",
                                  dir, Receiver, header.seq));

@@ -76,6 +76,7 @@ module tl_lane_pipe
             (lane_error_flits[Dir] != 0 && $urandom_range(lane_error_flits[Dir] - 1) == 0);
         drop_flit = lane_drop_flits[Dir] != 0 && $urandom_range(lane_drop_flits[Dir] - 1) == 0;
         corrupt_beat = $urandom_range(BeatsPerFlit - 1);
+        lane_flit_hit[Dir] = corrupt_flit || drop_flit;
         if (drop_flit) lane_dropped[Dir]++;
         else if (corrupt_flit) lane_corrupted[Dir]++;
       end

@@ -23,6 +23,7 @@ package tl_tb_pkg;
 
   localparam logic [ApbAddrWidth-1:0] RegLinkCtrl = 12'h000;
   localparam logic [ApbAddrWidth-1:0] RegLinkStatus = 12'h00c;
+  localparam logic [ApbAddrWidth-1:0] RegUnmapped = 12'hffc;
   localparam logic [ApbAddrWidth-1:0] RegWdThreshold = 12'h018;
   localparam logic [ApbAddrWidth-1:0] RegApertureBaseLo = 12'h108;
   localparam logic [ApbAddrWidth-1:0] RegApertureBaseHi = 12'h10c;
@@ -335,6 +336,7 @@ package tl_tb_pkg;
   int unsigned lane_drop_flits[NumInst];
   longint unsigned lane_burst_until[NumInst];
   int unsigned lane_corrupted[NumInst];
+  bit lane_flit_hit[NumInst];
   int unsigned lane_dropped[NumInst];
   longint unsigned lane_beats[NumInst];
   bit lane_link_up;

@@ -751,6 +751,33 @@ task automatic test_write_fraction();
   wait fork;
 endtask
 
+// Register port at the top: reset values, strobes and refused accesses,
+// then traffic with a changed quantum
+task automatic test_csr_access();
+  logic [ApbDataWidth-1:0] data;
+  for (int inst = 0; inst < NumInst; inst++) begin
+    csr_read(inst, RegWdThreshold, data);
+    if (data != 32'h0000_1000) tb_error($sformatf("apb %0d: watchdog threshold %h after reset", inst, data));
+    csr_read(inst, RegQuantum0, data);
+    if (data != 32'h0404_0404) tb_error($sformatf("apb %0d: QUANTUM0 %h after reset", inst, data));
+    if (inst == 0) g_inst[0].u_apb.write(RegQuantum0, 32'h1122_3344, 4'b0101);
+    else g_inst[1].u_apb.write(RegQuantum0, 32'h1122_3344, 4'b0101);
+    csr_read(inst, RegQuantum0, data);
+    if (data != 32'h0422_0444) tb_error($sformatf("apb %0d: QUANTUM0 %h after a strobed write", inst, data));
+    if (inst == 0) begin
+      g_inst[0].u_apb.expect_error(0, RegUnmapped);
+      g_inst[0].u_apb.expect_error(1, RegUnmapped);
+      g_inst[0].u_apb.expect_error(1, RegLinkStatus);
+    end else begin
+      g_inst[1].u_apb.expect_error(0, RegUnmapped);
+      g_inst[1].u_apb.expect_error(1, RegUnmapped);
+      g_inst[1].u_apb.expect_error(1, RegLinkStatus);
+    end
+  end
+  random_traffic(60);
+  wait_traffic();
+endtask
+
 // Aperture of endpoint 0 limited to the low 2 MiB
 task automatic test_aperture();
   addr_t mask = ~addr_t'(2 * 1024 * 1024 - 1);
@@ -951,6 +978,7 @@ int unsigned test_matches;
 `TL_TEST("copy_engine", test_copy_engine())
 `TL_TEST("write_fraction", test_write_fraction())
 `TL_TEST("aperture", test_aperture())
+`TL_TEST("csr_access", test_csr_access())
 `TL_TEST("width_change", test_width_change())
 `TL_TEST("drr_shares", test_drr_shares())
 `TL_TEST("watchdog_bound", test_watchdog_bound())
