@@ -19,15 +19,12 @@ module tl_lane_model
     input  logic [NumInst-1:0]       retrain_i
 );
 
-  logic [NumInst-1:0] retrain_q;
+  logic [NumInst-1:0] retrain_q = '0;
+  logic link_up_q = 1'b0;
   logic lose;
-  longint unsigned lose_until;
+  longint unsigned lose_until = 0;
 
-  initial begin
-    retrain_q <= '0;
-    link_up_o <= 1'b0;
-    lose_until = 0;
-  end
+  assign link_up_o = link_up_q;
 
   // A retrain keeps link up and loses every beat while it runs
   always @(posedge clk_i) begin
@@ -36,7 +33,7 @@ module tl_lane_model
       lose_until = cycle + lane_retrain_cycles;
       lane_retrains++;
     end
-    link_up_o <= lane_link_up;
+    link_up_q <= lane_link_up;
   end
 
   assign lose = lose_until > cycle;

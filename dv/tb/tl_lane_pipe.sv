@@ -34,12 +34,15 @@ module tl_lane_pipe
   } beat_t;
 
   beat_t in_flight[$];
-  int unsigned credit;
-  int beat_in_flit;
+  int unsigned credit = 0;
+  int beat_in_flit = 0;
   bit corrupt_flit;
   bit drop_flit;
   int corrupt_beat;
-  link_width_e width_q;
+  link_width_e width_q = WidthX4;
+  logic rx_valid_q = 1'b0;
+  logic rx_sof_q = 1'b0;
+  line_t rx_data_q = '0;
 
   function automatic int unsigned rate(link_width_e width);
     case (width)
@@ -51,15 +54,9 @@ module tl_lane_pipe
 
   assign width_o = width_q;
   assign tx_ready_o = link_up_i && credit >= BeatCost;
-
-  initial begin
-    credit = 0;
-    beat_in_flit = 0;
-    width_q <= WidthX4;
-    rx_valid_o <= 1'b0;
-    rx_sof_o <= 1'b0;
-    rx_data_o <= '0;
-  end
+  assign rx_valid_o = rx_valid_q;
+  assign rx_sof_o = rx_sof_q;
+  assign rx_data_o = rx_data_q;
 
   always @(posedge clk_i) begin
     // Pacing
@@ -97,13 +94,13 @@ module tl_lane_pipe
 
     // Receive side, never stalled
     if (!link_up_i || lose_i) in_flight.delete();
-    rx_valid_o <= 1'b0;
-    rx_sof_o <= 1'b0;
+    rx_valid_q <= 1'b0;
+    rx_sof_q <= 1'b0;
     if (in_flight.size() != 0 && in_flight[0].due <= cycle) begin
       automatic beat_t beat = in_flight.pop_front();
-      rx_valid_o <= 1'b1;
-      rx_data_o <= beat.data;
-      rx_sof_o <= beat.sof;
+      rx_valid_q <= 1'b1;
+      rx_data_q <= beat.data;
+      rx_sof_q <= beat.sof;
     end
   end
 
