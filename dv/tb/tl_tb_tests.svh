@@ -731,8 +731,8 @@ task automatic test_write_fraction();
     for (int port = 0; port < NumPorts; port++) begin
       fork
         automatic int p = port;
-        for (int n = 0; n < 400; n++) begin
-          while (port_outstanding(0, p) >= 32) @(posedge clk);
+        for (int n = 0; n < 1500; n++) begin
+          while (port_outstanding(0, p) >= 48) @(posedge clk);
           submit(make_txn(0, p, KindWrite, n % NumIds, region_base(p) + addr_t'(256 * (n % 512)), 3,
                           6, BurstIncr, (2 * p + n) % NumClasses));
         end
