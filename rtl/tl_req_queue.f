@@ -1,3 +1,6 @@
 -f rtl/common.f
 rtl/tl_pkg.sv
+rtl/tl_req_queue_pkg.sv
+rtl/tl_req_queue_space.sv
+rtl/tl_req_queue_lists.sv
 rtl/tl_req_queue.sv

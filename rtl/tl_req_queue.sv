@@ -8,6 +8,7 @@
 
 module tl_req_queue
   import tl_pkg::*;
+  import tl_req_queue_pkg::*;
 (
     input  logic    clk_i,
     input  logic    rst_ni,
@@ -46,40 +47,8 @@ module tl_req_queue
     input  rq_block_t flush_free_block_i
 );
 
-  localparam int unsigned NumLists = 2 * NumClasses;
-  localparam int unsigned ListWidth = $clog2(NumLists);
-  localparam int unsigned NumHalves = 2 * NumLists;
-  localparam int unsigned HalfWidth = $clog2(NumHalves);
   localparam int unsigned DataAddrWidth = RqBlockWidth + LineIndexWidth;
   localparam int unsigned DataLines = RqBlocks * LinesPerBlock;
-  localparam int unsigned HdrCountWidth = RqEntryWidth + 1;
-  localparam int unsigned BlkCountWidth = RqBlockWidth + 1;
-  localparam int unsigned HdrSumWidth = HdrCountWidth + ClassWidth + 1;
-  localparam int unsigned BlkSumWidth = BlkCountWidth + ClassWidth;
-
-  typedef logic [HdrCountWidth-1:0] hdr_count_t;
-  typedef logic [BlkCountWidth-1:0] blk_count_t;
-  typedef logic [ListWidth-1:0] list_t;
-  typedef logic [HalfWidth-1:0] half_t;
-
-  // What the scheduler sees of an entry, less its enqueue order
-  typedef struct packed {
-    logic        atomic;
-    port_t       port;
-    axi_id_t     id;
-    cost_t       cost;
-    line_index_t lines_m1;
-  } summary_t;
-
-  typedef struct packed {
-    summary_t summary;
-    enq_seq_t seq;
-  } head_info_t;
-
-  typedef struct packed {
-    rq_entry_t  next;
-    head_info_t info;
-  } link_t;
 
   typedef struct packed {
     rq_block_t block;
@@ -94,80 +63,11 @@ module tl_req_queue
     summary_t  summary;
   } append_t;
 
-  function automatic list_t list_index(class_t cls, dir_e dir);
-    return {cls, dir};
-  endfunction
-
-  // ---------------------------------------------------------------------------------------------
-  // Reservation settings
-  // ---------------------------------------------------------------------------------------------
-
-  // New reservations are staged for two cycles while their sums are formed, and are taken over
-  // only while the queue holds nothing, because the shared counts below are kept incrementally
-  // against the settings in force.
-  cfg_rq_t cfg_stage1_q;
-  cfg_rq_t cfg_stage2_q;
-  cfg_rq_t cfg_q;
-  logic [NumClasses-1:0][HdrCountWidth-1:0] hdr_pair_q;
-  logic [HdrSumWidth-1:0] hdr_sum_q;
-  logic [BlkSumWidth-1:0] blk_sum_q;
-  hdr_count_t hdr_cap_q;
-  blk_count_t blk_cap_q;
-  logic [1:0] stage_valid_q;
-  logic cfg_valid_q;
-  logic cfg_differs_q;
-  logic cfg_apply;
-  logic queue_empty;
+  // Space accounting
   logic hold_enqueue;
-
-  always_ff @(posedge clk_i) begin
-    cfg_stage1_q <= cfg_i;
-    cfg_stage2_q <= cfg_stage1_q;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      hdr_pair_q[c] <= HdrCountWidth'(cfg_i.min_headers[c]) +
-          HdrCountWidth'(cfg_i.min_write_headers[c]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    logic [HdrSumWidth-1:0] hdr_sum;
-    logic [BlkSumWidth-1:0] blk_sum;
-    hdr_sum = '0;
-    blk_sum = '0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      hdr_sum = hdr_sum + HdrSumWidth'(hdr_pair_q[c]);
-      blk_sum = blk_sum + BlkSumWidth'(cfg_stage1_q.min_blocks[c]);
-    end
-    hdr_sum_q <= hdr_sum;
-    blk_sum_q <= blk_sum;
-  end
-
-  assign cfg_apply = stage_valid_q[1] && queue_empty && (!cfg_valid_q || cfg_differs_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-      cfg_valid_q   <= 1'b0;
-      cfg_differs_q <= 1'b0;
-      hdr_cap_q     <= '0;
-      blk_cap_q     <= '0;
-      cfg_q         <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[0], 1'b1};
-      cfg_differs_q <= (cfg_stage2_q != cfg_q);
-      if (cfg_apply) begin
-        cfg_valid_q <= 1'b1;
-        cfg_q <= cfg_stage2_q;
-        hdr_cap_q   <= (hdr_sum_q >= HdrSumWidth'(RqEntries)) ? '0 :
-            HdrCountWidth'(HdrSumWidth'(RqEntries) - hdr_sum_q);
-        blk_cap_q   <= (blk_sum_q >= BlkSumWidth'(RqBlocks)) ? '0 :
-            BlkCountWidth'(BlkSumWidth'(RqBlocks) - blk_sum_q);
-      end
-    end
-  end
-
-  // A pending change holds enqueue off while the queue is empty, so it can be taken over
-  assign hold_enqueue = !cfg_valid_q || (cfg_differs_q && queue_empty);
+  logic running;
+  hdr_count_t hdr_total;
+  blk_count_t blk_total;
 
   // ---------------------------------------------------------------------------------------------
   // Free lists
@@ -253,7 +153,7 @@ module tl_req_queue
   class_t block_class_q[RqBlocks];
   class_t blk_free_cls;
 
-  assign flush_free_ready_o = !pack_free_valid_i && cfg_valid_q;
+  assign flush_free_ready_o = !pack_free_valid_i && running;
   assign blk_free_push = pack_free_valid_i || (flush_free_valid_i && flush_free_ready_o);
   assign blk_free_block = pack_free_valid_i ? pack_free_block_i : flush_free_block_i;
   assign blk_free_cls = block_class_q[blk_free_block];
@@ -272,22 +172,6 @@ module tl_req_queue
   logic [NumPorts-1:0] enq_grant;
   logic [PortWidth-1:0] enq_port;
   rq_req_t enq_req;
-  hdr_count_t [NumClasses-1:0] writes_q;
-  hdr_count_t [NumClasses-1:0] rest_q;
-  blk_count_t [NumClasses-1:0] blocks_q;
-  hdr_count_t shared_hdr_q;
-  blk_count_t shared_blk_q;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      write_reserve_free[c] = writes_q[c] < hdr_count_t'(cfg_q.min_write_headers[c]);
-      class_reserve_free[c] = rest_q[c] < hdr_count_t'(cfg_q.min_headers[c]);
-      block_reserve_free[c] = blocks_q[c] < blk_count_t'(cfg_q.min_blocks[c]);
-    end
-  end
-
-  assign shared_hdr_free = shared_hdr_q < hdr_cap_q;
-  assign shared_blk_free = shared_blk_q < blk_cap_q;
 
   // A read joins its list at once, so it is held back in the cycle a write commits and takes the
   // single append slot
@@ -332,17 +216,6 @@ module tl_req_queue
   // Occupancy and reservations
   // ---------------------------------------------------------------------------------------------
 
-  // Per class we count writes and the "rest": every header not covered by the class's write
-  // reserve. Whatever of the rest lies above min_headers is drawn from the shared pool.
-  hdr_count_t [NumClasses-1:0] writes_d;
-  hdr_count_t [NumClasses-1:0] rest_d;
-  blk_count_t [NumClasses-1:0] blocks_d;
-  hdr_count_t shared_hdr_d;
-  blk_count_t shared_blk_d;
-  hdr_count_t hdr_total_q;
-  hdr_count_t hdr_total_d;
-  blk_count_t blk_total_q;
-  blk_count_t blk_total_d;
   logic pop_fire;
 
   assign pop_fire = pop_i.valid;
@@ -353,100 +226,28 @@ module tl_req_queue
   assign unused_grant_head = ^pop_i.head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    logic shared_hdr_up;
-    logic shared_hdr_down;
-    logic shared_blk_up;
-    logic shared_blk_down;
-    shared_hdr_up   = 1'b0;
-    shared_hdr_down = 1'b0;
-    shared_blk_up   = 1'b0;
-    shared_blk_down = 1'b0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      logic enq_c;
-      logic enq_w;
-      logic pop_c;
-      logic pop_w;
-      logic reserve_up;
-      logic reserve_down;
-      logic rest_up;
-      logic rest_down;
-      logic alloc_c;
-      logic free_c;
-      hdr_count_t min_write;
-      hdr_count_t min_hdr;
-      blk_count_t min_blk;
-
-      min_write = hdr_count_t'(cfg_q.min_write_headers[c]);
-      min_hdr = hdr_count_t'(cfg_q.min_headers[c]);
-      min_blk = blk_count_t'(cfg_q.min_blocks[c]);
-
-      // Headers
-      enq_c = enq_fire && (enq_req.cls == class_t'(c));
-      enq_w = enq_c && enq_write;
-      pop_c = pop_fire && (pop_i.cls == class_t'(c));
-      pop_w = pop_c && (pop_i.dir == DirWrite);
-      reserve_up = enq_w && !pop_w && (writes_q[c] < min_write);
-      reserve_down = pop_w && !enq_w && (writes_q[c] <= min_write);
-      rest_up = (enq_c && !pop_c && !reserve_up) || (enq_c && pop_c && reserve_down);
-      rest_down = (pop_c && !enq_c && !reserve_down) || (enq_c && pop_c && reserve_up);
-
-      writes_d[c] = writes_q[c];
-      if (enq_w && !pop_w) begin
-        writes_d[c] = writes_q[c] + 1'b1;
-      end else if (pop_w && !enq_w) begin
-        writes_d[c] = writes_q[c] - 1'b1;
-      end
-
-      rest_d[c] = rest_q[c];
-      if (rest_up) begin
-        rest_d[c] = rest_q[c] + 1'b1;
-        shared_hdr_up = shared_hdr_up || (rest_q[c] >= min_hdr);
-      end else if (rest_down) begin
-        rest_d[c] = rest_q[c] - 1'b1;
-        shared_hdr_down = shared_hdr_down || (rest_q[c] > min_hdr);
-      end
-
-      // Blocks
-      alloc_c = enq_w;
-      free_c = blk_free_push && (blk_free_cls == class_t'(c));
-      blocks_d[c] = blocks_q[c];
-      if (alloc_c && !free_c) begin
-        blocks_d[c]   = blocks_q[c] + 1'b1;
-        shared_blk_up = shared_blk_up || (blocks_q[c] >= min_blk);
-      end else if (free_c && !alloc_c) begin
-        blocks_d[c] = blocks_q[c] - 1'b1;
-        shared_blk_down = shared_blk_down || (blocks_q[c] > min_blk);
-      end
-    end
-
-    shared_hdr_d = shared_hdr_q + hdr_count_t'(shared_hdr_up) - hdr_count_t'(shared_hdr_down);
-    shared_blk_d = shared_blk_q + blk_count_t'(shared_blk_up) - blk_count_t'(shared_blk_down);
-    hdr_total_d  = hdr_total_q + hdr_count_t'(enq_fire) - hdr_count_t'(pop_fire);
-    blk_total_d  = blk_total_q + blk_count_t'(enq_fire && enq_write) - blk_count_t'(blk_free_push);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      writes_q     <= '0;
-      rest_q       <= '0;
-      blocks_q     <= '0;
-      shared_hdr_q <= '0;
-      shared_blk_q <= '0;
-      hdr_total_q  <= '0;
-      blk_total_q  <= '0;
-    end else begin
-      writes_q     <= writes_d;
-      rest_q       <= rest_d;
-      blocks_q     <= blocks_d;
-      shared_hdr_q <= shared_hdr_d;
-      shared_blk_q <= shared_blk_d;
-      hdr_total_q  <= hdr_total_d;
-      blk_total_q  <= blk_total_d;
-    end
-  end
-
-  assign queue_empty = (hdr_total_q == '0) && (blk_total_q == '0);
+  tl_req_queue_space u_space (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .enq_fire_i          (enq_fire),
+      .enq_cls_i           (enq_req.cls),
+      .enq_write_i         (enq_write),
+      .pop_fire_i          (pop_fire),
+      .pop_cls_i           (pop_i.cls),
+      .pop_write_i         (pop_i.dir == DirWrite),
+      .free_fire_i         (blk_free_push),
+      .free_cls_i          (blk_free_cls),
+      .write_reserve_free_o(write_reserve_free),
+      .class_reserve_free_o(class_reserve_free),
+      .block_reserve_free_o(block_reserve_free),
+      .shared_hdr_free_o   (shared_hdr_free),
+      .shared_blk_free_o   (shared_blk_free),
+      .hold_enqueue_o      (hold_enqueue),
+      .running_o           (running),
+      .hdr_total_o         (hdr_total),
+      .blk_total_o         (blk_total)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Header, summary and write data RAMs
@@ -512,9 +313,9 @@ module tl_req_queue
       .gnt_idx_o  (wdata_port)
   );
 
-  assign wdata_ready_o = cfg_valid_q ? wdata_grant : '0;
+  assign wdata_ready_o = running ? wdata_grant : '0;
   assign wdata = wdata_i[wdata_port];
-  assign wdata_take = wdata_fire && cfg_valid_q;
+  assign wdata_take = wdata_fire && running;
   assign commit_now = wdata_take && wdata.last;
 
   always_ff @(posedge clk_i) begin
@@ -625,143 +426,18 @@ module tl_req_queue
   // Lists
   // ---------------------------------------------------------------------------------------------
 
-  // Half list h of list l is index {l, h}. An append goes to the half after the last append and
-  // a pop takes the half after the last pop, so the halves hold alternate entries of the list.
-  logic [NumHalves-1:0] half_busy_q;
-  logic [NumHalves-1:0] half_busy_d;
-  logic [NumHalves-1:0] half_fetch_q;
-  logic [NumHalves-1:0] half_fetch_d;
-  rq_entry_t [NumHalves-1:0] half_head_q;
-  rq_entry_t [NumHalves-1:0] half_head_d;
-  head_info_t [NumHalves-1:0] half_info_q;
-  head_info_t [NumHalves-1:0] half_info_d;
-  rq_entry_t [NumHalves-1:0] half_tail_q;
-  rq_entry_t [NumHalves-1:0] half_tail_d;
-  logic [NumLists-1:0] enq_side_q;
-  logic [NumLists-1:0] enq_side_d;
-  logic [NumLists-1:0] deq_side_q;
-  logic [NumLists-1:0] deq_side_d;
-  logic fetch_valid_q;
-  half_t fetch_half_q;
-  list_t pop_list;
-  half_t pop_half;
-  logic pop_single;
-  half_t append_half;
-  logic link_wr_en;
-  rq_entry_t link_wr_addr;
-  link_t link_wr;
-  link_t link_rd;
-  logic link_rd_en;
-
-  assign pop_list = list_index(pop_i.cls, pop_i.dir);
-  assign pop_half = {pop_list, deq_side_q[pop_list]};
-  assign pop_entry = half_head_q[pop_half];
-  assign pop_single = half_head_q[pop_half] == half_tail_q[pop_half];
-  assign append_half = {append2_q.list, enq_side_q[append2_q.list]};
-  assign link_rd_en = pop_fire && !pop_single;
-
-  always_comb begin
-    head_info_t append_info;
-    half_busy_d = half_busy_q;
-    half_fetch_d = half_fetch_q;
-    half_head_d = half_head_q;
-    half_info_d = half_info_q;
-    half_tail_d = half_tail_q;
-    enq_side_d = enq_side_q;
-    deq_side_d = deq_side_q;
-    link_wr_en = 1'b0;
-    link_wr_addr = half_tail_q[append_half];
-    append_info = '{summary: append2_q.summary, seq: seq_q};
-    link_wr = '{next: append2_q.entry, info: append_info};
-
-    // Head refill from the link RAM
-    if (fetch_valid_q) begin
-      half_fetch_d[fetch_half_q] = 1'b0;
-      half_head_d[fetch_half_q]  = link_rd.next;
-      half_info_d[fetch_half_q]  = link_rd.info;
-    end
-
-    // Pop
-    if (pop_fire) begin
-      deq_side_d[pop_list] = !deq_side_q[pop_list];
-      if (pop_single) begin
-        half_busy_d[pop_half] = 1'b0;
-      end else begin
-        half_fetch_d[pop_half] = 1'b1;
-      end
-    end
-
-    // Append
-    if (append2_q.valid) begin
-      enq_side_d[append2_q.list] = !enq_side_q[append2_q.list];
-      half_tail_d[append_half]   = append2_q.entry;
-      if (!half_busy_q[append_half] || (pop_fire && pop_single && (pop_half == append_half))) begin
-        half_busy_d[append_half] = 1'b1;
-        half_head_d[append_half] = append2_q.entry;
-        half_info_d[append_half] = append_info;
-      end else begin
-        link_wr_en = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      half_busy_q   <= '0;
-      half_fetch_q  <= '0;
-      enq_side_q    <= '0;
-      deq_side_q    <= '0;
-      fetch_valid_q <= 1'b0;
-      fetch_half_q  <= '0;
-    end else begin
-      half_busy_q   <= half_busy_d;
-      half_fetch_q  <= half_fetch_d;
-      enq_side_q    <= enq_side_d;
-      deq_side_q    <= deq_side_d;
-      fetch_valid_q <= link_rd_en;
-      fetch_half_q  <= pop_half;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    half_head_q <= half_head_d;
-    half_info_q <= half_info_d;
-    half_tail_q <= half_tail_d;
-  end
-
-  tl_ram_1r1w #(
-      .Width($bits(link_t)),
-      .Depth(RqEntries)
-  ) u_link_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (link_wr_en),
-      .wr_addr_i(link_wr_addr),
-      .wr_data_i(link_wr),
-      .rd_en_i  (link_rd_en),
-      .rd_addr_i(pop_entry),
-      .rd_data_o(link_rd)
+  tl_req_queue_lists u_lists (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .append_valid_i(append2_q.valid),
+      .append_entry_i(append2_q.entry),
+      .append_list_i (append2_q.list),
+      .append_info_i ('{summary: append2_q.summary, seq: seq_q}),
+      .pop_valid_i   (pop_fire),
+      .pop_list_i    (list_index(pop_i.cls, pop_i.dir)),
+      .pop_entry_o   (pop_entry),
+      .head_o        (head_o)
   );
-
-  // Heads to the scheduler
-  always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      for (int unsigned d = 0; d < 2; d++) begin
-        list_t list;
-        half_t half;
-        list = list_index(class_t'(c), dir_e'(d));
-        half = {list, deq_side_q[list]};
-        head_o[c][d] = '{
-            valid: half_busy_q[half] && !half_fetch_q[half],
-            atomic: half_info_q[half].summary.atomic,
-            port: half_info_q[half].summary.port,
-            id: half_info_q[half].summary.id,
-            cost: half_info_q[half].summary.cost,
-            lines_m1: half_info_q[half].summary.lines_m1,
-            seq: half_info_q[half].seq
-        };
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Popped entries
@@ -811,10 +487,7 @@ module tl_req_queue
   // Shadow state for the checks only
   logic [RqEntries-1:0] entry_held_q;
   logic [RqEntries-1:0] entry_linked_q;
-  logic [RqBlocks-1:0] block_held_q;
-  logic reserve_intact;
-  logic shared_hdr_consistent;
-  logic shared_blk_consistent;
+  logic [ RqBlocks-1:0] block_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -841,38 +514,9 @@ module tl_req_queue
     end
   end
 
-  // Free space must cover every class's unused reservation
-  always_comb begin
-    int unsigned unused_hdr;
-    int unsigned unused_blk;
-    int unsigned shared_hdr;
-    int unsigned shared_blk;
-    unused_hdr = 0;
-    unused_blk = 0;
-    shared_hdr = 0;
-    shared_blk = 0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      int unsigned min_write;
-      int unsigned min_hdr;
-      int unsigned min_blk;
-      min_write = int'(cfg_q.min_write_headers[c]);
-      min_hdr   = int'(cfg_q.min_headers[c]);
-      min_blk   = int'(cfg_q.min_blocks[c]);
-      if (int'(writes_q[c]) < min_write) unused_hdr += min_write - int'(writes_q[c]);
-      if (int'(rest_q[c]) < min_hdr) unused_hdr += min_hdr - int'(rest_q[c]);
-      else shared_hdr += int'(rest_q[c]) - min_hdr;
-      if (int'(blocks_q[c]) < min_blk) unused_blk += min_blk - int'(blocks_q[c]);
-      else shared_blk += int'(blocks_q[c]) - min_blk;
-    end
-    reserve_intact = (RqEntries - int'(hdr_total_q) >= unused_hdr) &&
-        (RqBlocks - int'(blk_total_q) >= unused_blk);
-    shared_hdr_consistent = shared_hdr == int'(shared_hdr_q);
-    shared_blk_consistent = shared_blk == int'(shared_blk_q);
-  end
-
   // Every entry handed out so far is either held or back in the free list
-  `TL_ASSERT(HdrFreeCount_A, hdr_free_count + hdr_total_q == hdr_fresh_q)
-  `TL_ASSERT(BlkFreeCount_A, blk_free_count + blk_total_q == blk_fresh_q)
+  `TL_ASSERT(HdrFreeCount_A, hdr_free_count + hdr_total == hdr_fresh_q)
+  `TL_ASSERT(BlkFreeCount_A, blk_free_count + blk_total == blk_fresh_q)
   `TL_ASSERT(HdrFreeNoOverflow_A, hdr_free_push |-> hdr_free_in_ready)
   `TL_ASSERT(BlkFreeNoOverflow_A, blk_free_push |-> blk_free_in_ready)
   `TL_ASSERT(AllocEntryFree_A, enq_fire |-> !entry_held_q[alloc_entry_o])
@@ -881,22 +525,11 @@ module tl_req_queue
   `TL_ASSERT(LinkOnce_A,
              append2_q.valid |-> entry_held_q[append2_q.entry] && !entry_linked_q[append2_q.entry])
   `TL_ASSERT(PopLinked_A, pop_fire |-> entry_linked_q[pop_entry])
-  `TL_ASSERT(PopHeadValid_A, pop_fire |-> head_o[pop_i.cls][pop_i.dir].valid)
-  `TL_ASSERT(NoPopWhileFetch_A, pop_fire |-> !half_fetch_q[pop_half])
   `TL_ASSERT(CommitAfterEnqueue_A, commit_now && enq_fire |-> alloc_entry_o != wdata.entry)
-  `TL_ASSERT(SharedHdrWithinCap_A, shared_hdr_q <= hdr_cap_q)
-  `TL_ASSERT(SharedBlkWithinCap_A, shared_blk_q <= blk_cap_q)
-  `TL_ASSERT(SharedHdrConsistent_A, shared_hdr_consistent)
-  `TL_ASSERT(SharedBlkConsistent_A, shared_blk_consistent)
-  `TL_ASSERT(ReservationsIntact_A, reserve_intact)
   `TL_ASSERT(FlushFreeHeld_A, flush_free_valid_i && !flush_free_ready_o |=> flush_free_valid_i)
   `TL_ASSERT_KNOWN(HeadValidKnown_A, head_o[0][0].valid)
+  `TL_ASSERT(PopHeadValid_A, pop_fire |-> head_o[pop_i.cls][pop_i.dir].valid)
 
-  for (genvar l = 0; l < NumLists; l++) begin : g_list_checks
-    `TL_ASSERT(EmptyListSidesMatch_A,
-               !half_busy_q[{l[ListWidth-1:0], deq_side_q[l]}] |-> enq_side_q[l] == deq_side_q[l])
-    `TL_ASSERT(HeadNeverFetching_A, !half_fetch_q[{l[ListWidth-1:0], deq_side_q[l]}])
-  end
 `endif
 
 endmodule

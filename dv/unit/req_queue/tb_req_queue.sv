@@ -541,13 +541,16 @@ module tb_req_queue;
     flush_pending = 1'b0;
   endtask
 
-  // Valid is held high on every input during reset, and nothing may be taken
+  // Valid is held high on every input during reset, and nothing may be taken once the first
+  // edge has reset the flops
   task automatic apply_reset();
     rst_n = 1'b0;
     reset_model();
     req_valid = '1;
     wdata_valid = '1;
     flush_free_valid = 1'b1;
+    // From a random start state the flops are reset at the latest by the first edge
+    @(posedge clk);
     repeat (3) begin
       @(posedge clk);
       if (req_ready != '0 || wdata_ready != '0 || flush_free_ready) begin
@@ -597,10 +600,6 @@ module tb_req_queue;
         $display("class %0d reads %0d writes %0d blocks %0d", c, reads_held[c], writes_held[c],
                  blocks_held[c]);
       end
-      $display("dut hold %0d entry %0d block %0d shh %0d/%0d shb %0d/%0d tot %0d %0d",
-               u_dut.hold_enqueue, u_dut.entry_available, u_dut.block_available,
-               u_dut.shared_hdr_q, u_dut.hdr_cap_q, u_dut.shared_blk_q, u_dut.blk_cap_q,
-               u_dut.hdr_total_q, u_dut.blk_total_q);
       fail("queue did not drain");
     end
     step(4);

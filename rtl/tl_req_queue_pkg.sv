@@ -1,0 +1,36 @@
+// Types shared by the request queue and its parts
+package tl_req_queue_pkg;
+  import tl_pkg::*;
+
+  // A read list and a write list per class, each kept as two halves
+  localparam int unsigned NumLists = 2 * NumClasses;
+  localparam int unsigned ListWidth = $clog2(NumLists);
+  localparam int unsigned NumHalves = 2 * NumLists;
+  localparam int unsigned HalfWidth = $clog2(NumHalves);
+  localparam int unsigned HdrCountWidth = RqEntryWidth + 1;
+  localparam int unsigned BlkCountWidth = RqBlockWidth + 1;
+
+  typedef logic [ListWidth-1:0] list_t;
+  typedef logic [HalfWidth-1:0] half_t;
+  typedef logic [HdrCountWidth-1:0] hdr_count_t;
+  typedef logic [BlkCountWidth-1:0] blk_count_t;
+
+  // What the scheduler sees of an entry, less its enqueue order
+  typedef struct packed {
+    logic        atomic;
+    port_t       port;
+    axi_id_t     id;
+    cost_t       cost;
+    line_index_t lines_m1;
+  } summary_t;
+
+  typedef struct packed {
+    summary_t summary;
+    enq_seq_t seq;
+  } head_info_t;
+
+  function automatic list_t list_index(class_t cls, dir_e dir);
+    return {cls, dir};
+  endfunction
+
+endpackage
