@@ -5,7 +5,9 @@ The request queue (``tl_req_queue``) holds every sub-request between the
 ingress ports and the scheduler. All ports and classes share one header RAM of
 512 entries and one write-data SRAM of 128 blocks of 256 bytes. The entries
 are chained into sixteen lists, a read list and a write list for each of the
-eight classes, and the scheduler sees only the head of each list.
+eight classes, and the scheduler sees only the head of each list. The lists
+live in ``tl_req_queue_lists`` and the per-class space accounting in
+``tl_req_queue_space``.
 
 Storage
 -------
