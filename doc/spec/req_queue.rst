@@ -188,7 +188,8 @@ above. The tests start from random register state.
      - What it checks
    * - ``rq_random``
      - 20,000 cycles of random enqueue, commit, grant, read back and block
-       return; list order, head contents, pop contents and latency, data,
+       return, then 10,000 cycles with grants starved so that the queue runs
+       full; list order, head contents, pop contents and latency, data,
        reservation rule on every enqueue
    * - ``rq_reserve``
      - exact counts each class gets when nothing is granted, for headers and

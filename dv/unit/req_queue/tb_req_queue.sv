@@ -731,6 +731,15 @@ module tb_req_queue;
     if (test == "all" || test == "random") begin
       random_traffic(20000);
       drain();
+
+      // Grants starved, so the queue runs full and the reservations decide every enqueue
+      set_reservations(24, 8, 6);
+      step(8);
+      random_traffic(2000);
+      grant_percent = 4;
+      read_percent  = 90;
+      step(10000);
+      drain();
       $display("random: %0d enqueued, %0d granted", enqueues, grants);
     end
 
