@@ -1,5 +1,14 @@
+// Tag and reorder tracker. Every grant takes a read or write tag and is chained behind the
+// older requests of its port and ID, and every read gets a home for its response before it
+// is sent: the port's streaming buffer when it is the oldest of its ID, else lines of the
+// shared response buffer under the port's cap. Room and tag counts are debited in the
+// grant cycle, and the head status forwards the grant still in the link stage.
+
+`include "tl_assert.svh"
+
 module tl_tracker
   import tl_pkg::*;
+  import tl_tracker_pkg::*;
 #(
     parameter int unsigned AxiIdWidth = 4
 ) (
@@ -9,15 +18,17 @@ module tl_tracker
     input logic     link_active_i,
     input logic     link_flush_i,
 
-    // Scheduler
+    // Scheduler. Cost, sequence and class matter only to the scheduler.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  rq_head_t     [NumClasses-1:0][1:0] head_i,
     output head_status_t [NumClasses-1:0][1:0] head_status_o,
     output logic                               ready_o,
     input  grant_t                             grant_i,
 
-    // Popped entries from the request queue
+    // Popped entries from the request queue. The queue frees the header entry itself.
     input  logic    pop_valid_i,
     input  rq_pop_t pop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Blocks of flushed writes
     output logic      flush_free_valid_o,
@@ -49,4 +60,852 @@ module tl_tracker
     input  logic     [NumPorts-1:0] wr_done_ready_i,
     output wr_done_t [NumPorts-1:0] wr_done_o
 );
+
+  localparam int unsigned IndexWidth = PortWidth + AxiIdWidth;
+  localparam int unsigned NumIndices = 1 << IndexWidth;
+  localparam int unsigned ReadInfoWidth = PortWidth + LineIndexWidth;
+  localparam int unsigned StreamCountWidth = $clog2(StreamBufLines + 1);
+  localparam int unsigned SharedCountWidth = RspBufLineWidth + 1;
+  localparam int unsigned ReleaseCountWidth = $clog2(ReleaseDepth + 1);
+  localparam int unsigned ReqCountWidth = $clog2(ReqMsgDepth + 1);
+  localparam int unsigned DrainCountWidth = $clog2(FlushDrainCycles + 1);
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  // ---------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------
+
+  // Room
+  logic [StreamCountWidth-1:0] stream_free_q[NumPorts];
+  logic [StreamCountWidth-1:0] stream_free_d[NumPorts];
+  logic [SharedCountWidth-1:0] shared_free_q;
+  logic [SharedCountWidth-1:0] shared_free_d;
+  logic [SharedCountWidth-1:0] shared_used_q[NumPorts];
+  logic [SharedCountWidth-1:0] shared_used_d[NumPorts];
+  logic [NumPorts-1:0][LinesPerBlock-1:0] stream_fit_q;
+  logic [NumPorts-1:0][LinesPerBlock-1:0] shared_fit_q;
+
+  // Grant stage
+  logic grant;
+  logic grant_read;
+  logic grant_stream;
+  index_t grant_index;
+  port_t grant_port;
+
+  // Link and send stages
+  logic grant1_valid_q;
+  logic grant1_read_q;
+  logic grant1_stream_q;
+  logic grant2_valid_q;
+  logic grant2_read_q;
+  logic grant2_stream_q;
+  read_tag_t grant2_tag_q;
+
+  // Chains
+  logic read_tag_ok;
+  logic [NumIndices-1:0] read_busy;
+  logic read_link_valid;
+  index_t read_link_index;
+  read_tag_t read_link_tag;
+  logic [NumReadTags-1:0] read_releasable;
+  logic [NumReadTags-1:0] read_flushed;
+  logic [ReadInfoWidth-1:0] read_info[NumReadTags];
+  logic read_take_valid;
+  read_tag_t read_take_tag;
+  logic read_retire_valid;
+  read_tag_t read_retire_tag;
+  index_t read_retire_index;
+
+  logic write_tag_ok;
+  logic write_link_valid;
+  write_tag_t write_link_tag;
+  logic [NumWriteTags-1:0] write_releasable;
+  logic [NumWriteTags-1:0] write_flushed;
+  logic [PortWidth-1:0] write_port[NumWriteTags];
+  logic write_take_valid;
+  write_tag_t write_take_tag;
+  logic write_retire_valid;
+  write_tag_t write_retire_tag;
+  index_t write_retire_index;
+  port_t write_retire_port;
+
+  // Per write tag, for the write done
+  logic [AxiIdWidth-1:0] write_id_q[NumWriteTags];
+  logic [NumWriteTags-1:0] write_last_q;
+  logic [NumWriteTags-1:0] write_atomic_q;
+  logic [NumWriteTags-1:0] write_store_q;
+  logic [NumWriteTags-1:0] write_alloc;
+  logic [NumWriteTags-1:0] write_arrived;
+  logic [NumWriteTags-1:0] atomic_owes_line;
+  logic atomic_error_valid;
+  write_tag_t atomic_error_tag;
+  logic atomic_error_busy;
+  logic write_arrive_valid;
+  write_tag_t write_arrive_tag;
+  axi_resp_e write_resp_q[NumWriteTags];
+
+  // Tables
+  logic read_table_wr_en;
+  read_info_t read_table_wr_data;
+  logic read_table_a_rd_en;
+  read_tag_t read_table_a_rd_addr;
+  read_info_t read_table_a_rd_data;
+  logic read_table_b_rd_en;
+  read_tag_t read_table_b_rd_addr;
+  read_info_t read_table_b_rd_data;
+  logic write_table_wr_en;
+  write_info_t write_table_wr_data;
+  logic write_table_rd_en;
+  write_tag_t write_table_rd_addr;
+  write_info_t write_table_rd_data;
+  logic map_wr_en;
+  read_tag_t map_wr_addr;
+  line_map_t map_wr_data;
+  line_map_t map_rd_data;
+  logic buf_wr_en;
+  buf_line_t buf_wr_addr;
+  line_t buf_wr_data;
+  logic buf_rd_en;
+  buf_line_t buf_rd_addr;
+  line_t buf_rd_data;
+
+  // Arrival
+  logic read_arrive_valid;
+  read_tag_t read_arrive_tag;
+  logic read_done_valid;
+  read_tag_t read_done_tag;
+  logic write_done_valid;
+  write_tag_t write_done_tag;
+  axi_resp_e write_done_resp;
+  logic [NumPorts-1:0] stream_push;
+  port_line_t stream_entry;
+  logic [NumPorts-1:0] drop_credit;
+  logic line_return_valid;
+  buf_line_t line_return;
+  logic context_active;
+  logic [1:0] pending_headers;
+
+  // Release
+  logic shared_credit;
+  port_t shared_credit_port;
+  logic [NumPorts-1:0] release_stream_credit;
+  logic [ReleaseCountWidth-1:0] release_count[NumPorts];
+  logic [NumPorts-1:0] release_push;
+  port_line_t release_entry;
+
+  // Ports
+  logic [NumPorts-1:0] port_stream_credit;
+  logic [NumPorts-1:0] port_retire_valid;
+  read_tag_t port_retire_tag[NumPorts];
+  axi_id_t port_retire_id[NumPorts];
+  logic [NumPorts-1:0] port_retire_ack;
+  logic [NumPorts-1:0] port_done_load;
+  port_done_t port_done_entry;
+  logic [NumPorts-1:0] port_done_free;
+  logic [NumPorts-1:0] port_write_retire_valid;
+  write_tag_t port_write_retire_tag[NumPorts];
+  axi_id_t port_write_retire_id[NumPorts];
+  logic [NumPorts-1:0] port_write_retire_ack;
+  logic read_retire_pick_valid;
+  port_t read_retire_port;
+  logic write_retire_pick_valid;
+  logic [NumWriteTags-1:0] write_eligible;
+  logic write_pick_valid;
+  write_tag_t write_pick_tag;
+  port_t write_pick_port;
+  logic [NumPorts-1:0] write_atomic_credit;
+
+  // Requests to the packer and flush
+  req_msg_t req_msg;
+  logic req_in_ready;
+  logic req_out_valid;
+  logic req_out_ready;
+  req_msg_t req_out;
+  logic [ReqCountWidth-1:0] req_count;
+  logic req_has_block;
+  flush_state_e flush_state_q;
+  flush_state_e flush_state_d;
+  logic [DrainCountWidth-1:0] drain_count_q;
+  logic flushing;
+  logic flush_fill;
+  logic flush_mark;
+  logic flush_free_in_valid;
+  logic flush_free_in_ready;
+  int shared_total;
+
+  // ---------------------------------------------------------------------
+  // Head status
+  // ---------------------------------------------------------------------
+
+  function automatic index_t index_of(port_t port, logic [AxiIdWidth-1:0] id);
+    return {port, id};
+  endfunction
+
+  // The grant in the link stage is not yet in the ID table
+  function automatic logic read_oldest(port_t port, logic [AxiIdWidth-1:0] id);
+    index_t index;
+    index = index_of(port, id);
+    return !read_busy[index] && !(read_link_valid && read_link_index == index);
+  endfunction
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < 2; dir++) begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        rq_head_t head;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic stream_ok;
+        head = head_i[cls][dir];
+        stream_ok = read_oldest(head.port, head.id[AxiIdWidth-1:0]) &&
+            stream_fit_q[head.port][head.lines_m1];
+        if (dir == int'(DirRead)) begin
+          head_status_o[cls][dir].tag_ok = read_tag_ok;
+          head_status_o[cls][dir].room_ok = stream_ok || shared_fit_q[head.port][head.lines_m1];
+          head_status_o[cls][dir].shared_room = !stream_ok;
+        end else begin
+          head_status_o[cls][dir].tag_ok = write_tag_ok;
+          head_status_o[cls][dir].room_ok = !head.atomic || stream_fit_q[head.port][0];
+          head_status_o[cls][dir].shared_room = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ready_o = flush_state_q == FlushIdle &&
+      (int'(req_count) + int'(grant1_valid_q) + int'(grant2_valid_q) < ReqMsgDepth);
+
+  // ---------------------------------------------------------------------
+  // Grant stage: room is debited here
+  // ---------------------------------------------------------------------
+
+  assign grant = grant_i.valid;
+  assign grant_read = grant_i.dir == DirRead;
+  assign grant_port = grant_i.head.port;
+  assign grant_index = index_of(grant_i.head.port, grant_i.head.id[AxiIdWidth-1:0]);
+  assign grant_stream = grant_read ? read_oldest(
+      grant_port, grant_i.head.id[AxiIdWidth-1:0]
+  ) && stream_fit_q[grant_port][grant_i.head.lines_m1] : grant_i.head.atomic;
+
+  always_comb begin
+    shared_free_d = shared_free_q + SharedCountWidth'(shared_credit);
+    if (grant && grant_read && !grant_stream) begin
+      shared_free_d = shared_free_d - SharedCountWidth'(grant_i.head.lines_m1) - 1'b1;
+    end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      stream_free_d[port] = stream_free_q[port] + StreamCountWidth'(port_stream_credit[port]) +
+          StreamCountWidth'(release_stream_credit[port]) + StreamCountWidth'(drop_credit[port]) +
+          StreamCountWidth'(write_atomic_credit[port]);
+      shared_used_d[port] = shared_used_q[port] -
+          SharedCountWidth'(shared_credit && shared_credit_port == port_t'(port));
+      if (grant && grant_port == port_t'(port)) begin
+        if (grant_stream) begin
+          stream_free_d[port] = stream_free_d[port] -
+              StreamCountWidth'(grant_read ? grant_i.head.lines_m1 : '0) - 1'b1;
+        end else if (grant_read) begin
+          shared_used_d[port] = shared_used_d[port] +
+              SharedCountWidth'(grant_i.head.lines_m1) + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fit flags are kept per port and length so the head status is a lookup
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_free_q <= SharedCountWidth'(RspBufLines);
+      stream_fit_q  <= '0;
+      shared_fit_q  <= '0;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        stream_free_q[port] <= StreamCountWidth'(StreamBufLines);
+        shared_used_q[port] <= '0;
+      end
+    end else begin
+      shared_free_q <= shared_free_d;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        stream_free_q[port] <= stream_free_d[port];
+        shared_used_q[port] <= shared_used_d[port];
+        for (int unsigned lines = 1; lines <= LinesPerBlock; lines++) begin
+          stream_fit_q[port][lines-1] <= int'(stream_free_d[port]) >= lines;
+          shared_fit_q[port][lines-1] <= int'(shared_free_d) >= lines &&
+              int'(shared_used_d[port]) + lines <= int'(cfg_i.port_cap[port]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Chains
+  // ---------------------------------------------------------------------
+
+  // Outputs that one chain does not need stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  tl_tracker_chain #(
+      .NumTags   (NumReadTags),
+      .IndexWidth(IndexWidth),
+      .InfoWidth (ReadInfoWidth)
+  ) u_read_chain (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .grant_valid_i (grant && grant_read),
+      .grant_index_i (grant_index),
+      .grant_info_i  ({grant_port, grant_i.head.lines_m1}),
+      .tag_ok_o      (read_tag_ok),
+      .busy_o        (read_busy),
+      .link_valid_o  (read_link_valid),
+      .link_index_o  (read_link_index),
+      .link_tag_o    (read_link_tag),
+      .arrive_valid_i(read_arrive_valid),
+      .arrive_tag_i  (read_arrive_tag),
+      .done_valid_i  (read_done_valid),
+      .done_tag_i    (read_done_tag),
+      .mark_i        (flush_mark),
+      .take_valid_i  (read_take_valid),
+      .take_tag_i    (read_take_tag),
+      .retire_valid_i(read_retire_valid),
+      .retire_tag_i  (read_retire_tag),
+      .retire_index_i(read_retire_index),
+      .releasable_o  (read_releasable),
+      .flushed_o     (read_flushed),
+      .alloc_o       (),
+      .arrived_o     (),
+      .info_o        (read_info)
+  );
+
+  tl_tracker_chain #(
+      .NumTags   (NumWriteTags),
+      .IndexWidth(IndexWidth),
+      .InfoWidth (PortWidth)
+  ) u_write_chain (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .grant_valid_i (grant && !grant_read),
+      .grant_index_i (grant_index),
+      .grant_info_i  (grant_port),
+      .tag_ok_o      (write_tag_ok),
+      .busy_o        (),
+      .link_valid_o  (write_link_valid),
+      .link_index_o  (),
+      .link_tag_o    (write_link_tag),
+      .arrive_valid_i(write_arrive_valid),
+      .arrive_tag_i  (write_arrive_tag),
+      .done_valid_i  (write_done_valid),
+      .done_tag_i    (write_done_tag),
+      .mark_i        (flush_mark),
+      .take_valid_i  (write_take_valid),
+      .take_tag_i    (write_take_tag),
+      .retire_valid_i(write_retire_valid),
+      .retire_tag_i  (write_retire_tag),
+      .retire_index_i(write_retire_index),
+      .releasable_o  (write_releasable),
+      .flushed_o     (write_flushed),
+      .alloc_o       (write_alloc),
+      .arrived_o     (write_arrived),
+      .info_o        (write_port)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------
+  // Link and send stages
+  // ---------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant1_valid_q  <= 1'b0;
+      grant1_read_q   <= 1'b0;
+      grant1_stream_q <= 1'b0;
+      grant2_valid_q  <= 1'b0;
+      grant2_read_q   <= 1'b0;
+      grant2_stream_q <= 1'b0;
+      grant2_tag_q    <= '0;
+    end else begin
+      grant1_valid_q  <= grant;
+      grant1_read_q   <= grant_read;
+      grant1_stream_q <= grant_stream;
+      grant2_valid_q  <= grant1_valid_q;
+      grant2_read_q   <= grant1_read_q;
+      grant2_stream_q <= grant1_stream_q;
+      grant2_tag_q    <= grant1_read_q ? read_link_tag : read_tag_t'(write_link_tag);
+    end
+  end
+
+  always_comb begin
+    req_msg = '0;
+    req_msg.hdr.op = (pop_i.req.dir == DirRead) ? MsgRead :
+        (pop_i.req.atomic ? MsgAtomic : MsgWrite);
+    req_msg.hdr.sparse = pop_i.sparse;
+    req_msg.hdr.tag = tag_t'(grant2_tag_q);
+    req_msg.hdr.cls = pop_i.req.cls;
+    req_msg.hdr.src_node = cfg_i.node_id;
+    req_msg.hdr.dst_node = pop_i.req.dst_node;
+    req_msg.hdr.addr = pop_i.req.addr;
+    req_msg.hdr.bytes_m1 = pop_i.req.bytes_m1;
+    req_msg.hdr.lines_m1 = pop_i.req.lines_m1;
+    req_msg.hdr.size = pop_i.req.size;
+    req_msg.hdr.atop = pop_i.req.atop;
+    req_msg.hdr.prot = pop_i.req.prot;
+    req_msg.block = pop_i.block;
+  end
+
+  // Both copies of the read tag table are written together
+  assign read_table_wr_en = grant2_valid_q && grant2_read_q;
+  always_comb begin
+    read_table_wr_data.port = pop_i.port;
+    read_table_wr_data.id = pop_i.req.id;
+    read_table_wr_data.piece = pop_i.req.piece;
+    read_table_wr_data.lines_m1 = pop_i.req.lines_m1;
+    read_table_wr_data.stream = grant2_stream_q;
+  end
+
+  assign write_table_wr_en = grant2_valid_q && !grant2_read_q;
+  always_comb begin
+    write_table_wr_data.port = pop_i.port;
+    write_table_wr_data.id = pop_i.req.id;
+    write_table_wr_data.piece = pop_i.req.piece;
+    write_table_wr_data.store = atop_kind_e'(pop_i.req.atop[5:4]) == AtopStore;
+  end
+
+  tl_ram_1r1w #(
+      .Width($bits(read_info_t)),
+      .Depth(NumReadTags)
+  ) u_read_table_a (
+      .clk_i    (clk_i),
+      .wr_en_i  (read_table_wr_en),
+      .wr_addr_i(grant2_tag_q),
+      .wr_data_i(read_table_wr_data),
+      .rd_en_i  (read_table_a_rd_en),
+      .rd_addr_i(read_table_a_rd_addr),
+      .rd_data_o(read_table_a_rd_data)
+  );
+
+  tl_ram_1r1w #(
+      .Width($bits(read_info_t)),
+      .Depth(NumReadTags)
+  ) u_read_table_b (
+      .clk_i    (clk_i),
+      .wr_en_i  (read_table_wr_en),
+      .wr_addr_i(grant2_tag_q),
+      .wr_data_i(read_table_wr_data),
+      .rd_en_i  (read_table_b_rd_en),
+      .rd_addr_i(read_table_b_rd_addr),
+      .rd_data_o(read_table_b_rd_data)
+  );
+
+  tl_ram_1r1w #(
+      .Width($bits(write_info_t)),
+      .Depth(NumWriteTags)
+  ) u_write_table (
+      .clk_i    (clk_i),
+      .wr_en_i  (write_table_wr_en),
+      .wr_addr_i(write_tag_t'(grant2_tag_q)),
+      .wr_data_i(write_table_wr_data),
+      .rd_en_i  (write_table_rd_en),
+      .rd_addr_i(write_table_rd_addr),
+      .rd_data_o(write_table_rd_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_last_q   <= '0;
+      write_atomic_q <= '0;
+      write_store_q  <= '0;
+      for (int unsigned tag = 0; tag < NumWriteTags; tag++) begin
+        write_id_q[tag]   <= '0;
+        write_resp_q[tag] <= RespOkay;
+      end
+    end else begin
+      if (write_table_wr_en) begin
+        write_id_q[write_tag_t'(grant2_tag_q)]     <= pop_i.req.id[AxiIdWidth-1:0];
+        write_last_q[write_tag_t'(grant2_tag_q)]   <= pop_i.req.piece.last;
+        write_atomic_q[write_tag_t'(grant2_tag_q)] <= pop_i.req.atomic;
+        write_store_q[write_tag_t'(grant2_tag_q)]  <= write_table_wr_data.store;
+      end
+      if (write_done_valid) begin
+        write_resp_q[write_done_tag] <= write_done_resp;
+      end
+      if (atomic_error_valid) begin
+        write_resp_q[atomic_error_tag] <= RespSlverr;
+      end
+    end
+  end
+
+  // After a flush, an atomic that returns data and got no response still owes its port an
+  // R line. It is sent as SLVERR into the streaming line the atomic reserved.
+  assign atomic_owes_line = write_alloc & write_atomic_q & ~write_store_q & ~write_arrived;
+
+  always_comb begin
+    atomic_error_valid = 1'b0;
+    atomic_error_tag   = '0;
+    if (flush_state_q == FlushAtomic) begin
+      for (int tag = NumWriteTags - 1; tag >= 0; tag--) begin
+        if (atomic_owes_line[tag]) begin
+          atomic_error_valid = 1'b1;
+          atomic_error_tag   = write_tag_t'(tag);
+        end
+      end
+    end
+  end
+
+  assign write_arrive_valid = write_done_valid || atomic_error_valid;
+  assign write_arrive_tag   = atomic_error_valid ? atomic_error_tag : write_done_tag;
+
+  // ---------------------------------------------------------------------
+  // Requests to the packer
+  // ---------------------------------------------------------------------
+
+  tl_fifo #(
+      .T    (req_msg_t),
+      .Depth(ReqMsgDepth)
+  ) u_req_msg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (grant2_valid_q),
+      .in_ready_o (req_in_ready),
+      .in_data_i  (req_msg),
+      .out_valid_o(req_out_valid),
+      .out_ready_i(req_out_ready),
+      .out_data_o (req_out),
+      .count_o    (req_count)
+  );
+
+  // During a flush the queued messages are dropped and the blocks of writes returned
+  assign flushing = flush_state_q != FlushIdle || link_flush_i;
+  assign req_has_block = req_out.hdr.op != MsgRead;
+  assign req_msg_valid_o = req_out_valid && !flushing;
+  assign req_msg_o = req_out;
+  assign flush_free_in_valid = flushing && req_out_valid && req_has_block;
+  assign req_out_ready = flushing ? req_out_valid && (!req_has_block || flush_free_in_ready) :
+      req_msg_ready_i;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tl_fifo #(
+      .T    (rq_block_t),
+      .Depth(FlushFreeDepth)
+  ) u_flush_free (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (flush_free_in_valid),
+      .in_ready_o (flush_free_in_ready),
+      .in_data_i  (req_out.block),
+      .out_valid_o(flush_free_valid_o),
+      .out_ready_i(flush_free_ready_i),
+      .out_data_o (flush_free_block_o),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------
+  // Flush sequence
+  // ---------------------------------------------------------------------
+
+  // Drain the arrival pipeline, complete a cut-off response, mark every tag without a
+  // response as flushed, then wait until no granted message is left.
+  always_comb begin
+    flush_state_d = flush_state_q;
+    unique case (flush_state_q)
+      FlushIdle: ;
+      FlushDrain: begin
+        if (int'(drain_count_q) == FlushDrainCycles - 1) begin
+          flush_state_d = FlushFill;
+        end
+      end
+      FlushFill: begin
+        if (!context_active) begin
+          flush_state_d = FlushAtomic;
+        end
+      end
+      FlushAtomic: begin
+        if (atomic_owes_line == '0 && !atomic_error_busy) begin
+          flush_state_d = FlushMark;
+        end
+      end
+      FlushMark: flush_state_d = FlushEmpty;
+      FlushEmpty: begin
+        if (!req_out_valid && !grant1_valid_q && !grant2_valid_q) begin
+          flush_state_d = FlushIdle;
+        end
+      end
+      default:   flush_state_d = FlushIdle;
+    endcase
+    if (link_flush_i) begin
+      flush_state_d = FlushDrain;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_state_q <= FlushIdle;
+      drain_count_q <= '0;
+    end else begin
+      flush_state_q <= flush_state_d;
+      if (flush_state_d == FlushDrain && flush_state_q != FlushDrain) begin
+        drain_count_q <= '0;
+      end else if (flush_state_q == FlushDrain) begin
+        drain_count_q <= drain_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign flush_fill = flush_state_q == FlushFill;
+  assign flush_mark = flush_state_q == FlushMark;
+
+  // ---------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------
+
+  tl_tracker_arrival u_arrival (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .rsp_hdr_valid_i      (rsp_hdr_valid_i),
+      .rsp_hdr_i            (rsp_hdr_i),
+      .rsp_line_valid_i     (rsp_line_valid_i),
+      .rsp_line_i           (rsp_line_i),
+      .read_table_rd_en_o   (read_table_a_rd_en),
+      .read_table_rd_addr_o (read_table_a_rd_addr),
+      .read_table_rd_data_i (read_table_a_rd_data),
+      .write_table_rd_en_o  (write_table_rd_en),
+      .write_table_rd_addr_o(write_table_rd_addr),
+      .write_table_rd_data_i(write_table_rd_data),
+      .read_arrive_valid_o  (read_arrive_valid),
+      .read_arrive_tag_o    (read_arrive_tag),
+      .read_done_valid_o    (read_done_valid),
+      .read_done_tag_o      (read_done_tag),
+      .write_done_valid_o   (write_done_valid),
+      .write_done_tag_o     (write_done_tag),
+      .write_done_resp_o    (write_done_resp),
+      .stream_push_o        (stream_push),
+      .stream_entry_o       (stream_entry),
+      .drop_credit_o        (drop_credit),
+      .buf_wr_en_o          (buf_wr_en),
+      .buf_wr_addr_o        (buf_wr_addr),
+      .buf_wr_data_o        (buf_wr_data),
+      .map_wr_en_o          (map_wr_en),
+      .map_wr_addr_o        (map_wr_addr),
+      .map_wr_data_o        (map_wr_data),
+      .line_return_valid_i  (line_return_valid),
+      .line_return_i        (line_return),
+      .fill_i               (flush_fill),
+      .context_active_o     (context_active),
+      .atomic_error_valid_i (atomic_error_valid),
+      .atomic_error_tag_i   (atomic_error_tag),
+      .atomic_error_busy_o  (atomic_error_busy),
+      .rsp_credit_o         (rsp_credit_o),
+      .pending_headers_o    (pending_headers),
+      .mark_valid_o         (mark_valid_o),
+      .mark_cls_o           (mark_cls_o)
+  );
+
+  // Headers never wait, so the header buffer is only the arrival pipeline
+  assign rsp_free_o = credit_t'(RspHdrEntries) - credit_t'(pending_headers);
+
+  tl_ram_1r1w #(
+      .Width($bits(line_map_t)),
+      .Depth(NumReadTags)
+  ) u_line_map (
+      .clk_i    (clk_i),
+      .wr_en_i  (map_wr_en),
+      .wr_addr_i(map_wr_addr),
+      .wr_data_i(map_wr_data),
+      .rd_en_i  (read_table_b_rd_en),
+      .rd_addr_i(read_table_b_rd_addr),
+      .rd_data_o(map_rd_data)
+  );
+
+  tl_ram_1r1w #(
+      .Width(AxiDataWidth),
+      .Depth(RspBufLines)
+  ) u_rsp_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (buf_wr_en),
+      .wr_addr_i(buf_wr_addr),
+      .wr_data_i(buf_wr_data),
+      .rd_en_i  (buf_rd_en),
+      .rd_addr_i(buf_rd_addr),
+      .rd_data_o(buf_rd_data)
+  );
+
+  tl_tracker_release u_release (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .releasable_i       (read_releasable),
+      .flushed_i          (read_flushed),
+      .info_i             (read_info),
+      .take_valid_o       (read_take_valid),
+      .take_tag_o         (read_take_tag),
+      .table_rd_en_o      (read_table_b_rd_en),
+      .table_rd_addr_o    (read_table_b_rd_addr),
+      .table_rd_data_i    (read_table_b_rd_data),
+      .map_rd_data_i      (map_rd_data),
+      .buf_rd_en_o        (buf_rd_en),
+      .buf_rd_addr_o      (buf_rd_addr),
+      .buf_rd_data_i      (buf_rd_data),
+      .line_return_valid_o(line_return_valid),
+      .line_return_o      (line_return),
+      .shared_credit_o    (shared_credit),
+      .credit_port_o      (shared_credit_port),
+      .stream_credit_o    (release_stream_credit),
+      .release_count_i    (release_count),
+      .push_o             (release_push),
+      .entry_o            (release_entry)
+  );
+
+  // ---------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    tl_tracker_port u_port (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .stream_push_i       (stream_push[port]),
+        .stream_entry_i      (stream_entry),
+        .release_push_i      (release_push[port]),
+        .release_entry_i     (release_entry),
+        .release_count_o     (release_count[port]),
+        .stream_credit_o     (port_stream_credit[port]),
+        .rd_line_valid_o     (rd_line_valid_o[port]),
+        .rd_line_ready_i     (rd_line_ready_i[port]),
+        .rd_line_o           (rd_line_o[port]),
+        .retire_valid_o      (port_retire_valid[port]),
+        .retire_tag_o        (port_retire_tag[port]),
+        .retire_id_o         (port_retire_id[port]),
+        .retire_ack_i        (port_retire_ack[port]),
+        .done_load_i         (port_done_load[port]),
+        .done_entry_i        (port_done_entry),
+        .done_free_o         (port_done_free[port]),
+        .wr_done_valid_o     (wr_done_valid_o[port]),
+        .wr_done_ready_i     (wr_done_ready_i[port]),
+        .wr_done_o           (wr_done_o[port]),
+        .write_retire_valid_o(port_write_retire_valid[port]),
+        .write_retire_tag_o  (port_write_retire_tag[port]),
+        .write_retire_id_o   (port_write_retire_id[port]),
+        .write_retire_ack_i  (port_write_retire_ack[port])
+    );
+  end
+
+  // One read and one write retirement per cycle, round robin over ports
+  tl_rr_arb #(
+      .N(NumPorts)
+  ) u_read_retire_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (port_retire_valid),
+      .advance_i  (1'b1),
+      .gnt_o      (port_retire_ack),
+      .gnt_valid_o(read_retire_pick_valid),
+      .gnt_idx_o  (read_retire_port)
+  );
+
+  assign read_retire_valid = read_retire_pick_valid;
+  assign read_retire_tag = port_retire_tag[read_retire_port];
+  assign read_retire_index = index_of(
+      read_retire_port, port_retire_id[read_retire_port][AxiIdWidth-1:0]
+  );
+
+  tl_rr_arb #(
+      .N(NumPorts)
+  ) u_write_retire_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (port_write_retire_valid),
+      .advance_i  (1'b1),
+      .gnt_o      (port_write_retire_ack),
+      .gnt_valid_o(write_retire_pick_valid),
+      .gnt_idx_o  (write_retire_port)
+  );
+
+  assign write_retire_valid = write_retire_pick_valid;
+  assign write_retire_tag = port_write_retire_tag[write_retire_port];
+  assign write_retire_index = index_of(
+      write_retire_port, port_write_retire_id[write_retire_port][AxiIdWidth-1:0]
+  );
+
+  // A flushed AtomicStore never used the stream line it reserved
+  always_comb begin
+    write_atomic_credit = '0;
+    if (write_retire_valid && write_atomic_q[write_retire_tag] &&
+        write_flushed[write_retire_tag]) begin
+      write_atomic_credit[write_retire_port] = 1'b1;
+    end
+  end
+
+  // Write done: one tag per cycle into a free port register
+  always_comb begin
+    for (int unsigned tag = 0; tag < NumWriteTags; tag++) begin
+      write_eligible[tag] = write_releasable[tag] && port_done_free[write_port[tag]];
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tl_rr_arb #(
+      .N(NumWriteTags)
+  ) u_write_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (write_eligible),
+      .advance_i  (1'b1),
+      .gnt_o      (),
+      .gnt_valid_o(write_pick_valid),
+      .gnt_idx_o  (write_pick_tag)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign write_pick_port  = write_port[write_pick_tag];
+  assign write_take_valid = write_pick_valid;
+  assign write_take_tag   = write_pick_tag;
+
+  always_comb begin
+    port_done_load = '0;
+    if (write_pick_valid) begin
+      port_done_load[write_pick_port] = 1'b1;
+    end
+    port_done_entry.tag = write_pick_tag;
+    port_done_entry.done.id = axi_id_t'(write_id_q[write_pick_tag]);
+    port_done_entry.done.resp = write_flushed[write_pick_tag] ? RespSlverr :
+        write_resp_q[write_pick_tag];
+    port_done_entry.done.last = write_last_q[write_pick_tag];
+    port_done_entry.done.atomic = write_atomic_q[write_pick_tag];
+  end
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+
+  `TL_ASSERT_INIT(IdFits_A, AxiIdWidth <= MaxAxiIdWidth)
+  `TL_ASSERT(GrantWhenReady_A, grant_i.valid |-> ready_o)
+  `TL_ASSERT(AtomicErrorOnlyIdle_A, atomic_error_valid |-> !write_done_valid)
+  `TL_ASSERT(
+      FlushedAtomicIsStore_A,
+      write_retire_valid && write_atomic_q[write_retire_tag] && write_flushed[write_retire_tag] |-> write_store_q[write_retire_tag])
+  `TL_ASSERT(GrantWhenActive_A, grant_i.valid |-> link_active_i)
+  `TL_ASSERT(GrantTagFree_A, grant_i.valid |-> (grant_read ? read_tag_ok : write_tag_ok))
+  `TL_ASSERT(
+      GrantRoom_A,
+      grant_i.valid && grant_read |-> grant_stream || shared_fit_q[grant_port][grant_i.head.lines_m1])
+  `TL_ASSERT(GrantAtomicRoom_A,
+             grant_i.valid && !grant_read && grant_i.head.atomic |-> stream_fit_q[grant_port][0])
+  `TL_ASSERT(GrantIdInRange_A, grant_i.valid |-> (grant_i.head.id >> AxiIdWidth) == '0)
+  `TL_ASSERT(PopWithGrant_A, pop_valid_i == grant2_valid_q)
+  `TL_ASSERT(PopMatchesGrant_A, pop_valid_i |-> (pop_i.req.dir == DirRead) == grant2_read_q)
+  `TL_ASSERT(ReqNeverFull_A, grant2_valid_q |-> req_in_ready)
+  `TL_ASSERT(SharedRoomInRange_A, int'(shared_free_q) <= RspBufLines)
+  `TL_ASSERT(
+      ReadLinkMatchesGrant_A,
+      grant1_valid_q |-> read_link_valid == grant1_read_q && write_link_valid == !grant1_read_q)
+  for (genvar port = 0; port < NumPorts; port++) begin : g_room_checks
+    `TL_ASSERT(StreamRoomInRange_A, int'(stream_free_q[port]) <= StreamBufLines)
+    `TL_ASSERT(SharedUsedInRange_A, int'(shared_used_q[port]) <= RspBufLines)
+  end
+
+  // Room accounting
+  always_comb begin
+    shared_total = int'(shared_free_q);
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      shared_total += int'(shared_used_q[port]);
+    end
+  end
+  `TL_ASSERT(SharedRoomConserved_A, shared_total == RspBufLines)
+
 endmodule

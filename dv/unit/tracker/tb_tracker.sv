@@ -1,0 +1,1205 @@
+// Tracker unit testbench: random and directed traffic against a model of the tracker rules
+
+module tb_tracker;
+  import tl_pkg::*;
+
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned NumIds = 1 << AxiIdWidth;
+  localparam int unsigned MaxRequests = 1 << 20;
+
+  typedef enum int {
+    RspNone,
+    RspCut,
+    RspFull
+  } rsp_state_e;
+
+  typedef struct {
+    dir_e        dir;
+    logic        atomic;
+    logic        store;
+    port_t       port;
+    int unsigned id;
+    line_index_t lines_m1;
+    class_t      cls;
+    piece_t      piece;
+    rq_req_t     req;
+    rq_block_t   block;
+    logic        sparse;
+    logic        stream;
+    logic        taken;
+    logic        dropped;
+    int unsigned tag;
+    rsp_state_e  rsp_state;
+    int unsigned lines_sent;
+    line_t       data[LinesPerBlock];
+    axi_resp_e   resp;
+    int unsigned lines_handed;
+    logic        read_done;
+    logic        write_done;
+    logic        room_released;
+  } request_t;
+
+  // ---------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  cfg_trk_t cfg;
+  logic link_active;
+  logic link_flush;
+  rq_head_t [NumClasses-1:0][1:0] head;
+  head_status_t [NumClasses-1:0][1:0] head_status;
+  logic ready;
+  grant_t grant;
+  logic pop_valid;
+  rq_pop_t pop;
+  logic flush_free_valid;
+  logic flush_free_ready;
+  rq_block_t flush_free_block;
+  logic req_msg_valid;
+  logic req_msg_ready;
+  req_msg_t req_msg;
+  logic rsp_hdr_valid;
+  rsp_hdr_t rsp_hdr;
+  logic rsp_line_valid;
+  rsp_line_t rsp_line;
+  logic rsp_credit;
+  credit_t rsp_free;
+  logic mark_valid;
+  class_t mark_cls;
+  logic [NumPorts-1:0] rd_line_valid;
+  logic [NumPorts-1:0] rd_line_ready;
+  rd_line_t [NumPorts-1:0] rd_line;
+  logic [NumPorts-1:0] wr_done_valid;
+  logic [NumPorts-1:0] wr_done_ready;
+  wr_done_t [NumPorts-1:0] wr_done;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  tl_tracker #(
+      .AxiIdWidth(AxiIdWidth)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .link_active_i     (link_active),
+      .link_flush_i      (link_flush),
+      .head_i            (head),
+      .head_status_o     (head_status),
+      .ready_o           (ready),
+      .grant_i           (grant),
+      .pop_valid_i       (pop_valid),
+      .pop_i             (pop),
+      .flush_free_valid_o(flush_free_valid),
+      .flush_free_ready_i(flush_free_ready),
+      .flush_free_block_o(flush_free_block),
+      .req_msg_valid_o   (req_msg_valid),
+      .req_msg_ready_i   (req_msg_ready),
+      .req_msg_o         (req_msg),
+      .rsp_hdr_valid_i   (rsp_hdr_valid),
+      .rsp_hdr_i         (rsp_hdr),
+      .rsp_line_valid_i  (rsp_line_valid),
+      .rsp_line_i        (rsp_line),
+      .rsp_credit_o      (rsp_credit),
+      .rsp_free_o        (rsp_free),
+      .mark_valid_o      (mark_valid),
+      .mark_cls_o        (mark_cls),
+      .rd_line_valid_o   (rd_line_valid),
+      .rd_line_ready_i   (rd_line_ready),
+      .rd_line_o         (rd_line),
+      .wr_done_valid_o   (wr_done_valid),
+      .wr_done_ready_i   (wr_done_ready),
+      .wr_done_o         (wr_done)
+  );
+
+  // ---------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------
+
+  request_t requests[];
+  int unsigned request_count;
+  int unsigned errors;
+  longint unsigned cycle;
+
+  // Outstanding requests per port and ID, in grant order
+  int unsigned read_queue[NumPorts][NumIds][$];
+  int unsigned write_queue[NumPorts][NumIds][$];
+  int unsigned atomic_queue[NumPorts][NumIds][$];
+
+  // Granted, not yet taken by the packer, in grant order
+  int unsigned granted[$];
+  int unsigned pop_pipe[PopLatency];
+  logic pop_pipe_valid[PopLatency];
+
+  // Tags in use, from the request message until completion
+  int read_tag_owner[NumReadTags];
+  int write_tag_owner[NumWriteTags];
+  int unsigned reads_outstanding;
+  int unsigned writes_outstanding;
+
+  // Room known to be taken
+  int unsigned stream_committed[NumPorts];
+  int unsigned shared_unarrived;
+  int unsigned shared_unarrived_port[NumPorts];
+
+  // Blocks of granted writes not taken by the packer
+  int unsigned blocks_waiting[RqBlocks];
+  int unsigned next_block;
+
+  // Responder
+  int unsigned awaiting[$];
+  longint unsigned due[MaxRequests];
+  logic sending;
+  int unsigned sending_request;
+  int unsigned sending_line;
+  int unsigned headers_sent;
+  int unsigned credits_returned;
+  class_t marks_expected[$];
+
+  // Knobs
+  int unsigned grant_percent;
+  int unsigned ready_percent[NumPorts];
+  int unsigned done_ready_percent;
+  int unsigned msg_ready_percent;
+  int unsigned id_range;
+  int unsigned port_range;
+  int unsigned max_latency;
+  int unsigned poison_percent;
+  int unsigned write_percent;
+  int unsigned atomic_percent;
+  logic generate_random;
+  logic respond_random;
+  logic hold_responses;
+  int unsigned lines_handed_port[NumPorts];
+
+  // Directed control
+  logic forced_valid;
+  dir_e forced_dir;
+  port_t forced_port;
+  int unsigned forced_id;
+  line_index_t forced_lines_m1;
+  logic forced_atomic;
+  logic forced_granted;
+  logic forced_expect_blocked;
+  logic force_ready_valid;
+  logic [NumPorts-1:0] force_ready;
+
+  task automatic fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic line_t random_line();
+    line_t line;
+    for (int unsigned word = 0; word < AxiDataWidth / 32; word++) begin
+      line[word*32+:32] = $urandom();
+    end
+    return line;
+  endfunction
+
+  function automatic int unsigned count_outstanding(port_t port, int unsigned id);
+    return read_queue[port][id].size() + write_queue[port][id].size() +
+        atomic_queue[port][id].size();
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Request generation, as the request queue and scheduler would
+  // ---------------------------------------------------------------------
+
+  function automatic rq_head_t random_head(int unsigned dir);
+    rq_head_t candidate;
+    candidate = '0;
+    candidate.valid = ($urandom_range(99) < 70);
+    candidate.port = port_t'($urandom_range(port_range - 1));
+    candidate.id = axi_id_t'($urandom_range(id_range - 1));
+    candidate.lines_m1 = line_index_t'($urandom_range(LinesPerBlock - 1));
+    candidate.atomic = (dir == 1) && ($urandom_range(99) < atomic_percent);
+    if (candidate.atomic) begin
+      candidate.lines_m1 = '0;
+    end
+    candidate.cost = cost_t'($urandom());
+    candidate.seq  = enq_seq_t'($urandom());
+    return candidate;
+  endfunction
+
+  // The ingress keeps an atomic alone in its ID
+  function automatic logic ingress_allows(rq_head_t candidate, int unsigned dir);
+    int unsigned id;
+    id = int'(candidate.id);
+    if (atomic_queue[candidate.port][id].size() != 0) begin
+      return 1'b0;
+    end
+    if (dir == 1 && candidate.atomic) begin
+      return count_outstanding(candidate.port, id) == 0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Checks of the head status that follow from the rules alone
+  task automatic check_status(rq_head_t candidate, int unsigned dir, head_status_t status);
+    int unsigned lines;
+    int unsigned id;
+    lines = int'(candidate.lines_m1) + 1;
+    id = int'(candidate.id);
+    if (dir == 0) begin
+      if (reads_outstanding >= NumReadTags && status.tag_ok) begin
+        fail("read tag_ok with every read tag outstanding");
+      end
+      if (status.room_ok && !status.shared_room) begin
+        if (read_queue[candidate.port][id].size() != 0) begin
+          fail($sformatf("port %0d ID %0d streams behind an older read", candidate.port, id));
+        end
+        if (stream_committed[candidate.port] + lines > StreamBufLines) begin
+          fail($sformatf("port %0d streaming buffer over-committed", candidate.port));
+        end
+      end
+      if (status.room_ok && status.shared_room) begin
+        if (shared_unarrived + lines > RspBufLines) begin
+          fail("response buffer over-committed");
+        end
+        if (shared_unarrived_port[candidate.port] + lines > cfg.port_cap[candidate.port]) begin
+          fail($sformatf("port %0d over its response buffer cap", candidate.port));
+        end
+      end
+    end else begin
+      if (writes_outstanding >= NumWriteTags && status.tag_ok) begin
+        fail("write tag_ok with every write tag outstanding");
+      end
+      if (status.shared_room) begin
+        fail("write head asks for shared room");
+      end
+      if (candidate.atomic && status.room_ok &&
+          stream_committed[candidate.port] + 1 > StreamBufLines) begin
+        fail("atomic admitted to a full streaming buffer");
+      end
+    end
+  endtask
+
+  task automatic record_grant(rq_head_t candidate, int unsigned dir, head_status_t status);
+    request_t request;
+    int unsigned index;
+    request = '{default: '0};
+    request.dir = (dir == 0) ? DirRead : DirWrite;
+    request.atomic = candidate.atomic;
+    request.port = candidate.port;
+    request.id = int'(candidate.id);
+    request.lines_m1 = candidate.lines_m1;
+    request.cls = class_t'($urandom());
+    request.piece.offset = BlockOffsetWidth'($urandom());
+    request.piece.size = axi_size_t'($urandom_range(6));
+    request.piece.beats_m1 = AxiLenWidth'($urandom_range(15));
+    request.piece.first = 1'($urandom());
+    request.piece.last = 1'($urandom());
+    request.stream = (dir == 0) ? !status.shared_room : candidate.atomic;
+    request.rsp_state = RspNone;
+    request.resp = RespOkay;
+    request.sparse = 1'($urandom());
+    if (candidate.atomic) begin
+      request.store = ($urandom_range(3) == 0);
+    end
+
+    request.req = '0;
+    request.req.dir = request.dir;
+    request.req.atomic = request.atomic;
+    request.req.cls = request.cls;
+    request.req.id = candidate.id;
+    request.req.dst_node = node_t'($urandom());
+    request.req.addr = addr_t'({$urandom(), $urandom()});
+    request.req.bytes_m1 = BlockOffsetWidth'($urandom());
+    request.req.lines_m1 = candidate.lines_m1;
+    request.req.size = request.piece.size;
+    request.req.atop = request.store ? 6'b010000 : (candidate.atomic ? AtopSwap : '0);
+    request.req.prot = axi_prot_t'($urandom());
+    request.req.piece = request.piece;
+    request.req.cost = candidate.cost;
+    if (dir == 1) begin
+      request.block = rq_block_t'(next_block);
+      next_block = (next_block + 1) % RqBlocks;
+      blocks_waiting[request.block]++;
+    end else begin
+      request.block = rq_block_t'($urandom());
+    end
+
+    index = request_count;
+    requests[index] = request;
+    request_count++;
+    granted.push_back(index);
+
+    if (dir == 0) begin
+      read_queue[request.port][request.id].push_back(index);
+      reads_outstanding++;
+      if (request.stream) begin
+        stream_committed[request.port] += int'(request.lines_m1) + 1;
+      end else begin
+        shared_unarrived += int'(request.lines_m1) + 1;
+        shared_unarrived_port[request.port] += int'(request.lines_m1) + 1;
+      end
+    end else if (request.atomic) begin
+      atomic_queue[request.port][request.id].push_back(index);
+      writes_outstanding++;
+      stream_committed[request.port] += 1;
+    end else begin
+      write_queue[request.port][request.id].push_back(index);
+      writes_outstanding++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Completions
+  // ---------------------------------------------------------------------
+
+  task automatic release_stream_room(int unsigned index);
+    if (requests[index].stream) begin
+      stream_committed[requests[index].port]--;
+    end
+  endtask
+
+  task automatic check_line(int unsigned port, rd_line_t line);
+    int unsigned id;
+    int unsigned index;
+    int unsigned position;
+    logic cut;
+    id = int'(line.id);
+    if (line.atomic) begin
+      if (atomic_queue[port][id].size() == 0) begin
+        fail($sformatf("atomic R line on port %0d ID %0d with no atomic outstanding", port, id));
+        return;
+      end
+      index = atomic_queue[port][id][0];
+      if (requests[index].store) begin
+        fail("R line for an AtomicStore");
+      end
+      if (requests[index].read_done) begin
+        fail("second R line for one atomic");
+      end
+      position = 0;
+    end else begin
+      if (read_queue[port][id].size() == 0) begin
+        fail($sformatf("R line on port %0d ID %0d with no read outstanding", port, id));
+        return;
+      end
+      index = read_queue[port][id][0];
+      position = requests[index].lines_handed;
+    end
+
+    if (line.piece != requests[index].piece) begin
+      fail($sformatf("request %0d: piece differs", index));
+    end
+    if (line.line_last != (position == int'(requests[index].lines_m1))) begin
+      fail($sformatf("request %0d: line_last wrong on line %0d", index, position));
+    end
+
+    // Lines received before a flush keep their data, the rest read as SLVERR zero
+    cut = requests[index].rsp_state != RspFull;
+    if (position < requests[index].lines_sent) begin
+      if (line.data != requests[index].data[position]) begin
+        fail($sformatf("request %0d: data of line %0d differs", index, position));
+      end
+      if (line.resp != requests[index].resp && !(cut && line.resp == RespSlverr)) begin
+        fail($sformatf("request %0d: resp %0d, expected %0d", index, line.resp, requests[index].resp
+             ));
+      end
+    end else begin
+      if (!cut) begin
+        fail($sformatf("request %0d: line %0d handed before it arrived", index, position));
+      end
+      if (line.resp != RespSlverr || line.data != '0) begin
+        fail($sformatf("request %0d: flushed line not SLVERR with zero data", index));
+      end
+    end
+
+    lines_handed_port[port]++;
+    if (requests[index].stream && !requests[index].room_released) begin
+      stream_committed[port]--;
+    end
+    if (line.atomic) begin
+      requests[index].read_done = 1'b1;
+      if (requests[index].write_done) begin
+        void'(atomic_queue[port][id].pop_front());
+      end
+    end else begin
+      requests[index].lines_handed++;
+      if (line.line_last) begin
+        void'(read_queue[port][id].pop_front());
+        reads_outstanding--;
+        requests[index].read_done = 1'b1;
+        if (requests[index].taken) begin
+          read_tag_owner[requests[index].tag] = -1;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_done(int unsigned port, wr_done_t done);
+    int unsigned id;
+    int unsigned index;
+    axi_resp_e   expected;
+    id = int'(done.id);
+    if (done.atomic) begin
+      if (atomic_queue[port][id].size() == 0) begin
+        fail($sformatf("atomic B on port %0d ID %0d with no atomic outstanding", port, id));
+        return;
+      end
+      index = atomic_queue[port][id][0];
+    end else begin
+      if (write_queue[port][id].size() == 0) begin
+        fail($sformatf("B on port %0d ID %0d with no write outstanding", port, id));
+        return;
+      end
+      index = write_queue[port][id][0];
+    end
+    expected = (requests[index].rsp_state == RspNone) ? RespSlverr : requests[index].resp;
+    if (done.resp != expected) begin
+      fail($sformatf("request %0d: write resp %0d, expected %0d", index, done.resp, expected));
+    end
+    if (done.last != requests[index].piece.last) begin
+      fail($sformatf("request %0d: write last flag differs", index));
+    end
+    if (requests[index].write_done) begin
+      fail($sformatf("request %0d: second write done", index));
+    end
+    requests[index].write_done = 1'b1;
+    writes_outstanding--;
+    if (requests[index].taken) begin
+      write_tag_owner[requests[index].tag] = -1;
+    end
+    if (done.atomic) begin
+      // An AtomicStore, or one whose response never came, has no R line to wait for
+      if (requests[index].store || requests[index].read_done) begin
+        void'(atomic_queue[port][id].pop_front());
+        if (requests[index].store) begin
+          requests[index].read_done = 1'b1;
+        end
+      end
+    end else begin
+      void'(write_queue[port][id].pop_front());
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Packer side
+  // ---------------------------------------------------------------------
+
+  task automatic check_request_message(req_msg_t message);
+    int unsigned index;
+    msg_op_e expected_op;
+    if (granted.size() == 0) begin
+      fail("request message with nothing granted");
+      return;
+    end
+    index = granted.pop_front();
+    expected_op = (requests[index].dir == DirRead) ? MsgRead :
+        (requests[index].atomic ? MsgAtomic : MsgWrite);
+    if (message.hdr.op != expected_op) begin
+      fail($sformatf("request %0d: op %0d, expected %0d", index, message.hdr.op, expected_op));
+    end
+    if (message.hdr.addr != requests[index].req.addr || message.hdr.cls != requests[index].cls ||
+        message.hdr.dst_node != requests[index].req.dst_node ||
+        message.hdr.src_node != cfg.node_id ||
+        message.hdr.bytes_m1 != requests[index].req.bytes_m1 ||
+        message.hdr.lines_m1 != requests[index].lines_m1 ||
+        message.hdr.atop != requests[index].req.atop ||
+        message.hdr.sparse != requests[index].sparse ||
+        message.hdr.prot != requests[index].req.prot) begin
+      fail($sformatf("request %0d: header fields differ", index));
+    end
+    if (expected_op != MsgRead && message.block != requests[index].block) begin
+      fail($sformatf("request %0d: block differs", index));
+    end
+    if (expected_op == MsgRead) begin
+      if (read_tag_owner[message.hdr.tag] >= 0) begin
+        fail($sformatf("read tag %0d given twice", message.hdr.tag));
+      end
+      read_tag_owner[message.hdr.tag] = int'(index);
+    end else begin
+      if (int'(message.hdr.tag) >= NumWriteTags) begin
+        fail($sformatf("write tag %0d out of range", message.hdr.tag));
+      end else begin
+        if (write_tag_owner[message.hdr.tag] >= 0) begin
+          fail($sformatf("write tag %0d given twice", message.hdr.tag));
+        end
+        write_tag_owner[message.hdr.tag] = int'(index);
+      end
+      blocks_waiting[requests[index].block]--;
+    end
+    requests[index].taken = 1'b1;
+    requests[index].tag   = int'(message.hdr.tag);
+    awaiting.push_back(index);
+    due[index] = cycle + 4 + $urandom_range(max_latency);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Link flush
+  // ---------------------------------------------------------------------
+
+  task automatic model_flush();
+    // Granted messages not yet taken are dropped by the tracker
+    while (granted.size() != 0) begin
+      int unsigned index;
+      index = granted.pop_front();
+      requests[index].dropped = 1'b1;
+    end
+    if (sending) begin
+      requests[sending_request].rsp_state = RspCut;
+      sending = 1'b0;
+    end
+    awaiting.delete();
+
+    // Room that no response will use any more is taken as free from now on
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        for (int unsigned position = 0; position < read_queue[port][id].size(); position++) begin
+          int unsigned index;
+          int unsigned unsent;
+          index  = read_queue[port][id][position];
+          unsent = int'(requests[index].lines_m1) + 1 - requests[index].lines_sent;
+          if (!requests[index].stream) begin
+            shared_unarrived -= unsent;
+            shared_unarrived_port[port] -= unsent;
+          end else if (requests[index].rsp_state == RspNone && !requests[index].room_released) begin
+            stream_committed[port] -= unsent;
+            requests[index].room_released = 1'b1;
+          end
+        end
+        for (int unsigned position = 0; position < atomic_queue[port][id].size(); position++) begin
+          int unsigned index;
+          index = atomic_queue[port][id][position];
+          if (requests[index].store && requests[index].lines_sent == 0 &&
+              !requests[index].room_released) begin
+            stream_committed[port]--;
+            requests[index].room_released = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Drivers: inputs change at the falling edge
+  // ---------------------------------------------------------------------
+
+  task automatic drive_heads();
+    rq_head_t candidate;
+    logic chosen;
+    int unsigned chosen_class;
+    int unsigned chosen_dir;
+    int unsigned start;
+
+    grant = '0;
+    head  = '0;
+    if (forced_valid && !forced_granted) begin
+      chosen_class = $urandom_range(NumClasses - 1);
+      chosen_dir = (forced_dir == DirRead) ? 0 : 1;
+      head[chosen_class][chosen_dir].valid = 1'b1;
+      head[chosen_class][chosen_dir].port = forced_port;
+      head[chosen_class][chosen_dir].id = axi_id_t'(forced_id);
+      head[chosen_class][chosen_dir].lines_m1 = forced_lines_m1;
+      head[chosen_class][chosen_dir].atomic = forced_atomic;
+    end else if (generate_random) begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        for (int unsigned dir = 0; dir < 2; dir++) begin
+          if (dir == 0 || $urandom_range(99) < write_percent) begin
+            head[cls][dir] = random_head(dir);
+          end
+        end
+      end
+    end
+    #1;
+
+    // Status checks on every valid head
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < 2; dir++) begin
+        if (head[cls][dir].valid) begin
+          check_status(head[cls][dir], dir, head_status[cls][dir]);
+        end
+      end
+    end
+
+    if (forced_valid && !forced_granted) begin
+      chosen_class = 0;
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (head[cls][(forced_dir==DirRead)?0 : 1].valid) begin
+          chosen_class = cls;
+        end
+      end
+      chosen_dir = (forced_dir == DirRead) ? 0 : 1;
+      if (forced_expect_blocked && head_status[chosen_class][chosen_dir].room_ok) begin
+        fail("forced head has room although the response buffer is full");
+      end
+      if (!forced_expect_blocked && link_active && ready &&
+          head_status[chosen_class][chosen_dir].tag_ok &&
+          head_status[chosen_class][chosen_dir].room_ok) begin
+        grant.valid = 1'b1;
+        grant.cls   = class_t'(chosen_class);
+        grant.dir   = forced_dir;
+        grant.head  = head[chosen_class][chosen_dir];
+        record_grant(head[chosen_class][chosen_dir], chosen_dir,
+                     head_status[chosen_class][chosen_dir]);
+        forced_granted = 1'b1;
+      end
+      return;
+    end
+
+    if (!generate_random || !link_active || !ready || $urandom_range(99) >= grant_percent) begin
+      return;
+    end
+    chosen = 1'b0;
+    start  = $urandom_range(2 * NumClasses - 1);
+    for (int unsigned step = 0; step < 2 * NumClasses && !chosen; step++) begin
+      int unsigned slot;
+      slot = (start + step) % (2 * NumClasses);
+      chosen_class = slot / 2;
+      chosen_dir = slot % 2;
+      candidate = head[chosen_class][chosen_dir];
+      if (candidate.valid && head_status[chosen_class][chosen_dir].tag_ok &&
+          head_status[chosen_class][chosen_dir].room_ok &&
+          ingress_allows(
+              candidate, chosen_dir
+          )) begin
+        chosen = 1'b1;
+      end
+    end
+    if (chosen) begin
+      grant.valid = 1'b1;
+      grant.cls   = class_t'(chosen_class);
+      grant.dir   = (chosen_dir == 0) ? DirRead : DirWrite;
+      grant.head  = candidate;
+      record_grant(candidate, chosen_dir, head_status[chosen_class][chosen_dir]);
+    end
+  endtask
+
+  task automatic drive_pop();
+    pop_valid = pop_pipe_valid[PopLatency-1];
+    pop = '0;
+    if (pop_valid) begin
+      int unsigned index;
+      index = pop_pipe[PopLatency-1];
+      pop.entry = rq_entry_t'($urandom());
+      pop.block = requests[index].block;
+      pop.port = requests[index].port;
+      pop.req = requests[index].req;
+      pop.sparse = requests[index].sparse;
+    end
+  endtask
+
+  task automatic drive_responses();
+    rsp_hdr_valid = 1'b0;
+    rsp_hdr = '0;
+    rsp_line_valid = 1'b0;
+    rsp_line = '0;
+    if (!link_active || link_flush) begin
+      return;
+    end
+
+    if (sending) begin
+      if ($urandom_range(3) != 0) begin
+        int unsigned index;
+        index = sending_request;
+        rsp_line_valid = 1'b1;
+        rsp_line.data = requests[index].data[sending_line];
+        rsp_line.last = sending_line == int'(requests[index].lines_m1);
+        requests[index].lines_sent++;
+        if (requests[index].dir == DirRead && !requests[index].stream) begin
+          shared_unarrived--;
+          shared_unarrived_port[requests[index].port]--;
+        end
+        if (requests[index].atomic && requests[index].store) begin
+          stream_committed[requests[index].port]--;
+        end
+        sending_line++;
+        if (rsp_line.last) begin
+          requests[index].rsp_state = RspFull;
+          sending = 1'b0;
+        end
+      end
+      return;
+    end
+
+    if (hold_responses || awaiting.size() == 0 || $urandom_range(3) == 0) begin
+      return;
+    end
+    begin
+      int unsigned pick;
+      int unsigned index;
+      logic found;
+      found = 1'b0;
+      pick  = $urandom_range(awaiting.size() - 1);
+      for (int unsigned step = 0; step < awaiting.size() && !found; step++) begin
+        int unsigned position;
+        position = respond_random ? (pick + step) % awaiting.size() : awaiting.size() - 1 - step;
+        if (due[awaiting[position]] <= cycle || !respond_random) begin
+          found = 1'b1;
+          pick  = position;
+        end
+      end
+      if (!found) begin
+        return;
+      end
+      index = awaiting[pick];
+      awaiting.delete(pick);
+
+      rsp_hdr_valid = 1'b1;
+      rsp_hdr.tag = tag_t'(requests[index].tag);
+      rsp_hdr.cls = requests[index].cls;
+      rsp_hdr.cmark = ($urandom_range(9) == 0);
+      rsp_hdr.src_node = node_t'($urandom());
+      rsp_hdr.resp = RespOkay;
+      requests[index].resp = RespOkay;
+      if ($urandom_range(99) < poison_percent) begin
+        rsp_hdr.poison = 1'b1;
+        rsp_hdr.resp = $urandom_range(1) ? RespDecerr : RespSlverr;
+        requests[index].resp = rsp_hdr.resp;
+      end
+      if (rsp_hdr.cmark) begin
+        marks_expected.push_back(requests[index].cls);
+      end
+      headers_sent++;
+      if (requests[index].dir == DirRead) begin
+        rsp_hdr.op = MsgReadRsp;
+        rsp_hdr.lines_m1 = requests[index].lines_m1;
+      end else if (requests[index].atomic) begin
+        rsp_hdr.op = MsgAtomicRsp;
+      end else begin
+        rsp_hdr.op = MsgWriteRsp;
+        requests[index].rsp_state = RspFull;
+      end
+      if (rsp_hdr.op != MsgWriteRsp) begin
+        requests[index].rsp_state = RspCut;
+        for (int unsigned line = 0; line < LinesPerBlock; line++) begin
+          requests[index].data[line] = random_line();
+        end
+        sending = 1'b1;
+        sending_request = index;
+        sending_line = 0;
+      end
+    end
+  endtask
+
+  task automatic drive_readies();
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      rd_line_ready[port] = ($urandom_range(99) < ready_percent[port]);
+      wr_done_ready[port] = ($urandom_range(99) < done_ready_percent);
+    end
+    if (force_ready_valid) begin
+      rd_line_ready = force_ready;
+    end
+    req_msg_ready = ($urandom_range(99) < msg_ready_percent);
+    flush_free_ready = ($urandom_range(1) == 0);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Monitors: handshakes are taken at the rising edge
+  // ---------------------------------------------------------------------
+
+  task automatic sample ();
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (rd_line_valid[port] && rd_line_ready[port]) begin
+        check_line(port, rd_line[port]);
+      end
+      if (wr_done_valid[port] && wr_done_ready[port]) begin
+        check_done(port, wr_done[port]);
+      end
+    end
+    if (req_msg_valid && req_msg_ready) begin
+      check_request_message(req_msg);
+    end
+    if (flush_free_valid && flush_free_ready) begin
+      if (blocks_waiting[flush_free_block] == 0) begin
+        fail($sformatf("block %0d freed but no flushed write holds it", flush_free_block));
+      end else begin
+        blocks_waiting[flush_free_block]--;
+      end
+    end
+    if (rsp_credit) begin
+      credits_returned++;
+    end
+    if (int'(rsp_free) + (headers_sent - credits_returned) < RspHdrEntries - 2) begin
+      fail("response header credits lost");
+    end
+    if (mark_valid) begin
+      if (marks_expected.size() == 0) begin
+        fail("congestion mark with no marked response");
+      end else if (marks_expected.pop_front() != mark_cls) begin
+        fail("congestion mark for the wrong class");
+      end
+    end
+
+    for (int unsigned stage = PopLatency - 1; stage > 0; stage--) begin
+      pop_pipe[stage] = pop_pipe[stage-1];
+      pop_pipe_valid[stage] = pop_pipe_valid[stage-1];
+    end
+    pop_pipe_valid[0] = grant.valid;
+    pop_pipe[0] = request_count - 1;
+  endtask
+
+  // One cycle of the whole environment
+  task automatic step();
+    @(negedge clk);
+    link_flush = 1'b0;
+    drive_readies();
+    drive_pop();
+    drive_responses();
+    drive_heads();
+    @(posedge clk);
+    sample ();
+    cycle++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Link flush
+  // ---------------------------------------------------------------------
+
+  task automatic flush_link(int unsigned down_cycles);
+    @(negedge clk);
+    link_flush = 1'b1;
+    link_active = 1'b0;
+    grant = '0;
+    model_flush();
+    drive_readies();
+    drive_pop();
+    drive_responses();
+    head = '0;
+    @(posedge clk);
+    sample ();
+    cycle++;
+    repeat (down_cycles) step();
+    link_active = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------
+
+  function automatic logic all_complete();
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        if (count_outstanding(port_t'(port), id) != 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    for (int unsigned block = 0; block < RqBlocks; block++) begin
+      if (blocks_waiting[block] != 0) begin
+        return 1'b0;
+      end
+    end
+    return granted.size() == 0 && !sending;
+  endfunction
+
+  task automatic drain(int unsigned limit);
+    int unsigned waited;
+    generate_random = 1'b0;
+    hold_responses = 1'b0;
+    force_ready_valid = 1'b0;
+    waited = 0;
+    while (!all_complete() && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (!all_complete()) begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned id = 0; id < NumIds; id++) begin
+          if (count_outstanding(port_t'(port), id) != 0) begin
+            $display("port %0d ID %0d: %0d reads, %0d writes, %0d atomics outstanding", port, id,
+                     read_queue[port][id].size(), write_queue[port][id].size(),
+                     atomic_queue[port][id].size());
+          end
+        end
+      end
+      fail($sformatf("%0d cycles after the last grant, requests are still outstanding", limit));
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  task automatic grant_forced(dir_e dir, port_t port, int unsigned id, line_index_t lines_m1);
+    forced_valid = 1'b1;
+    forced_dir = dir;
+    forced_port = port;
+    forced_id = id;
+    forced_lines_m1 = lines_m1;
+    forced_atomic = 1'b0;
+    forced_granted = 1'b0;
+    forced_expect_blocked = 1'b0;
+    while (!forced_granted) begin
+      step();
+    end
+    forced_valid = 1'b0;
+  endtask
+
+  // Random traffic with random latency, backpressure and link flushes
+  task automatic run_random(int unsigned cycles, int unsigned flushes);
+    int unsigned flush_gap;
+    flush_gap = (flushes == 0) ? cycles + 1 : cycles / (flushes + 1);
+    generate_random = 1'b1;
+    for (int unsigned count = 1; count <= cycles; count++) begin
+      step();
+      if (count % flush_gap == 0) begin
+        flush_link(20 + $urandom_range(40));
+      end
+    end
+    drain(20000);
+  endtask
+
+  // Three reads of one ID granted back to back, answered youngest first
+  task automatic run_back_to_back();
+    generate_random = 1'b0;
+    respond_random  = 1'b0;
+    hold_responses  = 1'b1;
+    for (int unsigned round = 0; round < 20; round++) begin
+      for (int unsigned count = 0; count < 3; count++) begin
+        grant_forced(DirRead, port_t'(round % NumPorts), 3, line_index_t'(round % LinesPerBlock));
+      end
+      repeat (8) step();
+      hold_responses = 1'b0;
+      drain(2000);
+      hold_responses = 1'b1;
+    end
+    respond_random = 1'b1;
+  endtask
+
+  // The tail of an ID retires in the cycle that a new read of that ID is granted
+  task automatic run_retire_link();
+    int unsigned first;
+    generate_random = 1'b0;
+    for (int unsigned round = 0; round < 20; round++) begin
+      force_ready_valid = 1'b1;
+      force_ready = '0;
+      grant_forced(DirRead, 0, 5, '0);
+      first = request_count - 1;
+      while (!(requests[first].rsp_state == RspFull && rd_line_valid[0])) begin
+        step();
+      end
+      // Hand the line and grant the next read of the ID in the same cycle, shifted by
+      // one cycle per round to cover the cycles around the retirement
+      if (round % 3 != 0) begin
+        repeat (round % 3) step();
+      end
+      force_ready = 4'b0001;
+      forced_valid = 1'b1;
+      forced_dir = DirRead;
+      forced_port = 0;
+      forced_id = 5;
+      forced_lines_m1 = '0;
+      forced_atomic = 1'b0;
+      forced_granted = 1'b0;
+      forced_expect_blocked = 1'b0;
+      step();
+      if (!forced_granted) begin
+        fail("directed read was not granted");
+      end
+      forced_valid = 1'b0;
+      force_ready_valid = 1'b0;
+      drain(2000);
+    end
+  endtask
+
+  // A non-oldest read waits for a full response buffer while the oldest read streams
+  task automatic run_full_buffer();
+    int unsigned oldest;
+    int unsigned handed;
+    int unsigned idle;
+    generate_random = 1'b0;
+    cfg.port_cap[1] = (RspBufLineWidth + 1)'(RspBufLines);
+
+    // Fill the response buffer from port 1, whose R channel stays stalled, until reads of
+    // port 1 find no more room
+    force_ready_valid = 1'b1;
+    force_ready = 4'b1101;
+    forced_valid = 1'b1;
+    forced_dir = DirRead;
+    forced_port = 1;
+    forced_id = 0;
+    forced_atomic = 1'b0;
+    forced_expect_blocked = 1'b0;
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      forced_lines_m1 = (phase == 0) ? line_index_t'(LinesPerBlock - 1) : '0;
+      idle = 0;
+      while (idle < 300) begin
+        forced_granted = 1'b0;
+        step();
+        idle = forced_granted ? 0 : idle + 1;
+      end
+    end
+    forced_valid = 1'b0;
+    if (shared_unarrived != 0) begin
+      fail("responses of the fill reads did not all arrive");
+    end
+
+    // The oldest read of port 0 ID 2 streams, the next one finds no room
+    hold_responses = 1'b1;
+    grant_forced(DirRead, 0, 2, line_index_t'(LinesPerBlock - 1));
+    oldest = request_count - 1;
+    if (!requests[oldest].stream) begin
+      fail("oldest read did not get the streaming buffer");
+    end
+    forced_valid = 1'b1;
+    forced_dir = DirRead;
+    forced_port = 0;
+    forced_id = 2;
+    forced_lines_m1 = '0;
+    forced_atomic = 1'b0;
+    forced_granted = 1'b0;
+    forced_expect_blocked = 1'b1;
+    handed = lines_handed_port[0];
+    repeat (50) step();
+    hold_responses = 1'b0;
+    for (int unsigned count = 0; count < 2000 && read_queue[0][2].size() != 0; count++) begin
+      step();
+    end
+    forced_valid = 1'b0;
+    forced_expect_blocked = 1'b0;
+    if (read_queue[0][2].size() != 0) begin
+      fail("oldest read did not stream while the next read waited for room");
+    end
+    if (lines_handed_port[0] - handed != LinesPerBlock) begin
+      fail("streamed lines missing");
+    end
+
+    // Room comes back once port 1 drains
+    force_ready_valid = 1'b0;
+    grant_forced(DirRead, 0, 2, '0);
+    drain(20000);
+    cfg.port_cap[1] = (RspBufLineWidth + 1)'(RspBufLines / 2);
+  endtask
+
+  // One port with RREADY held low while the others run
+  task automatic run_slow_port(int unsigned cycles);
+    int unsigned handed_before[NumPorts];
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      handed_before[port] = lines_handed_port[port];
+    end
+    ready_percent[0] = 0;
+    generate_random  = 1'b1;
+    repeat (cycles) step();
+    for (int unsigned port = 1; port < NumPorts; port++) begin
+      if (lines_handed_port[port] - handed_before[port] < cycles / 50) begin
+        fail($sformatf("port %0d starved while port 0 was stalled", port));
+      end
+    end
+    ready_percent[0] = 80;
+    drain(20000);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------
+
+  initial begin
+    string test;
+    int unsigned cycles;
+    int unsigned flushes;
+
+    if (!$value$plusargs("TEST=%s", test)) test = "random";
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("FLUSHES=%d", flushes)) flushes = 0;
+
+    requests = new[MaxRequests];
+    request_count = 0;
+    errors = 0;
+    cycle = 0;
+    next_block = 0;
+    headers_sent = 0;
+    credits_returned = 0;
+    reads_outstanding = 0;
+    writes_outstanding = 0;
+    shared_unarrived = 0;
+    sending = 1'b0;
+    for (int unsigned tag = 0; tag < NumReadTags; tag++) read_tag_owner[tag] = -1;
+    for (int unsigned tag = 0; tag < NumWriteTags; tag++) write_tag_owner[tag] = -1;
+    for (int unsigned block = 0; block < RqBlocks; block++) blocks_waiting[block] = 0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      stream_committed[port] = 0;
+      shared_unarrived_port[port] = 0;
+      lines_handed_port[port] = 0;
+      ready_percent[port] = 80;
+    end
+    for (int unsigned stage = 0; stage < PopLatency; stage++) pop_pipe_valid[stage] = 1'b0;
+
+    grant_percent = 70;
+    done_ready_percent = 70;
+    msg_ready_percent = 80;
+    id_range = 4;
+    port_range = NumPorts;
+    max_latency = 60;
+    poison_percent = 5;
+    write_percent = 60;
+    atomic_percent = 5;
+    generate_random = 1'b0;
+    respond_random = 1'b1;
+    hold_responses = 1'b0;
+    forced_valid = 1'b0;
+    forced_granted = 1'b0;
+    forced_expect_blocked = 1'b0;
+    force_ready_valid = 1'b0;
+    force_ready = '0;
+
+    cfg = '0;
+    cfg.node_id = node_t'(10'h2a5);
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      cfg.port_cap[port] = (RspBufLineWidth + 1)'(RspBufLines / 2);
+    end
+    link_active = 1'b0;
+    link_flush = 1'b0;
+    head = '0;
+    grant = '0;
+    pop_valid = 1'b0;
+    pop = '0;
+    rsp_hdr_valid = 1'b0;
+    rsp_hdr = '0;
+    rsp_line_valid = 1'b0;
+    rsp_line = '0;
+    rd_line_ready = '0;
+    wr_done_ready = '0;
+    req_msg_ready = 1'b0;
+    flush_free_ready = 1'b0;
+
+    // A falling edge after the random start state reaches the asynchronous resets
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    link_active = 1'b1;
+
+    case (test)
+      "random": run_random(cycles, flushes);
+      "one_id": begin
+        id_range = 1;
+        port_range = 1;
+        max_latency = 30;
+        run_random(cycles, flushes);
+      end
+      "back_to_back": run_back_to_back();
+      "retire_link": run_retire_link();
+      "full_buffer": run_full_buffer();
+      "slow_port": run_slow_port(cycles);
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (credits_returned != headers_sent) begin
+      fail($sformatf("%0d headers sent, %0d credits returned", headers_sent, credits_returned));
+    end
+    if (marks_expected.size() != 0) begin
+      fail("congestion marks missing");
+    end
+    if (request_count == 0) begin
+      fail("no request was granted");
+    end
+
+    $display("%s: %0d requests, %0d responses, %0d cycles, %0d errors", test, request_count,
+             headers_sent, cycle, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

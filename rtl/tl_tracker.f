@@ -1,0 +1,8 @@
+-f rtl/common.f
+rtl/tl_pkg.sv
+rtl/tl_tracker_pkg.sv
+rtl/tl_tracker_chain.sv
+rtl/tl_tracker_arrival.sv
+rtl/tl_tracker_release.sv
+rtl/tl_tracker_port.sv
+rtl/tl_tracker.sv

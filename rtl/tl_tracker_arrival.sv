@@ -1,0 +1,356 @@
+// Response arrival. Headers look up their tag in the first copy of the read tag table (or
+// the write tag table) while header and lines move down a two-cycle delay, so each line
+// meets the context of its own response. Streamed and atomic lines go to their port, and
+// reserved lines go to the shared response buffer at lines taken from the line free list.
+// After a link flush, the response cut off mid-way is completed with SLVERR lines.
+
+`include "tl_assert.svh"
+
+module tl_tracker_arrival
+  import tl_pkg::*;
+  import tl_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // From the unpacker
+    input logic      rsp_hdr_valid_i,
+    input rsp_hdr_t  rsp_hdr_i,
+    input logic      rsp_line_valid_i,
+    input rsp_line_t rsp_line_i,
+
+    // Tag tables
+    output logic        read_table_rd_en_o,
+    output read_tag_t   read_table_rd_addr_o,
+    input  read_info_t  read_table_rd_data_i,
+    output logic        write_table_rd_en_o,
+    output write_tag_t  write_table_rd_addr_o,
+    input  write_info_t write_table_rd_data_i,
+
+    // Chain events
+    output logic       read_arrive_valid_o,
+    output read_tag_t  read_arrive_tag_o,
+    output logic       read_done_valid_o,
+    output read_tag_t  read_done_tag_o,
+    output logic       write_done_valid_o,
+    output write_tag_t write_done_tag_o,
+    output axi_resp_e  write_done_resp_o,
+
+    // Line destinations
+    output logic       [NumPorts-1:0] stream_push_o,
+    output port_line_t                stream_entry_o,
+    output logic       [NumPorts-1:0] drop_credit_o,
+    output logic                      buf_wr_en_o,
+    output buf_line_t                 buf_wr_addr_o,
+    output line_t                     buf_wr_data_o,
+    output logic                      map_wr_en_o,
+    output read_tag_t                 map_wr_addr_o,
+    output line_map_t                 map_wr_data_o,
+
+    // Shared lines freed by the release engine
+    input logic      line_return_valid_i,
+    input buf_line_t line_return_i,
+
+    // Flush
+    input  logic       fill_i,
+    output logic       context_active_o,
+    input  logic       atomic_error_valid_i,
+    input  write_tag_t atomic_error_tag_i,
+    output logic       atomic_error_busy_o,
+
+    // Credits and marks
+    output logic rsp_credit_o,
+    output logic [1:0] pending_headers_o,
+    output logic mark_valid_o,
+    output class_t mark_cls_o
+);
+
+  // Delay stages
+  logic                              hdr1_valid_q;
+  rsp_hdr_t                          hdr1_q;
+  logic                              hdr2_valid_q;
+  // The source node and reserved bits of a response are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  rsp_hdr_t                          hdr2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  read_info_t                        read_info2_q;
+  write_info_t                       write_info2_q;
+  logic                              line1_valid_q;
+  rsp_line_t                         line1_q;
+  logic                              line2_valid_q;
+  rsp_line_t                         line2_q;
+  axi_resp_e                         hdr2_resp;
+
+  // Response in progress
+  logic                              ctx_active_q;
+  logic                              ctx_atomic_q;
+  logic                              ctx_stream_q;
+  logic                              ctx_store_q;
+  read_tag_t                         ctx_tag_q;
+  port_t                             ctx_port_q;
+  axi_id_t                           ctx_id_q;
+  piece_t                            ctx_piece_q;
+  line_index_t                       ctx_lines_m1_q;
+  line_index_t                       ctx_count_q;
+  axi_resp_e                         ctx_resp_q;
+  buf_line_t   [LineSlotsPerTag-1:0] ctx_map_q;
+
+  logic                              line_valid;
+  line_t                             line_data;
+  logic                              line_last;
+  logic                              line_to_buffer;
+  axi_resp_e                         line_resp;
+
+  // Lines of the shared buffer in use
+  logic        [    RspBufLines-1:0] line_busy_q;
+  logic                              free_found;
+  buf_line_t                         free_line;
+
+  // Atomics with no response after a flush
+  logic                              atomic_error1_q;
+  logic                              atomic_error2_q;
+  logic                              atomic_error_push;
+
+  // Header lookup. After a flush the write table port also serves the atomics that still
+  // owe an R line, which is safe because no response arrives then.
+  assign read_table_rd_en_o = rsp_hdr_valid_i && rsp_hdr_i.op == MsgReadRsp;
+  assign read_table_rd_addr_o = read_tag_t'(rsp_hdr_i.tag);
+  assign write_table_rd_en_o = (rsp_hdr_valid_i && rsp_hdr_i.op == MsgAtomicRsp) ||
+      atomic_error_valid_i;
+  assign write_table_rd_addr_o = atomic_error_valid_i ? atomic_error_tag_i :
+      write_tag_t'(rsp_hdr_i.tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_error1_q <= 1'b0;
+      atomic_error2_q <= 1'b0;
+    end else begin
+      atomic_error1_q <= atomic_error_valid_i;
+      atomic_error2_q <= atomic_error1_q;
+    end
+  end
+
+  assign atomic_error_push   = atomic_error2_q;
+  assign atomic_error_busy_o = atomic_error1_q || atomic_error2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr1_valid_q  <= 1'b0;
+      hdr2_valid_q  <= 1'b0;
+      line1_valid_q <= 1'b0;
+      line2_valid_q <= 1'b0;
+    end else begin
+      hdr1_valid_q  <= rsp_hdr_valid_i;
+      hdr2_valid_q  <= hdr1_valid_q;
+      line1_valid_q <= rsp_line_valid_i;
+      line2_valid_q <= line1_valid_q;
+    end
+  end
+
+  // Payload stages carry no reset
+  always_ff @(posedge clk_i) begin
+    if (rsp_hdr_valid_i) begin
+      hdr1_q <= rsp_hdr_i;
+    end
+    if (hdr1_valid_q) begin
+      hdr2_q       <= hdr1_q;
+      read_info2_q <= read_table_rd_data_i;
+    end
+    if (hdr1_valid_q || atomic_error1_q) begin
+      write_info2_q <= write_table_rd_data_i;
+    end
+    if (rsp_line_valid_i) begin
+      line1_q <= rsp_line_i;
+    end
+    if (line1_valid_q) begin
+      line2_q <= line1_q;
+    end
+  end
+
+  assign pending_headers_o = {1'b0, hdr1_valid_q} + {1'b0, hdr2_valid_q};
+
+  // Poisoned responses report SLVERR unless the target saw DECERR
+  always_comb begin
+    hdr2_resp = RespOkay;
+    if (hdr2_q.poison) begin
+      hdr2_resp = (hdr2_q.resp == RespDecerr) ? RespDecerr : RespSlverr;
+    end
+  end
+
+  // Header events
+  assign read_arrive_valid_o = hdr2_valid_q && hdr2_q.op == MsgReadRsp;
+  assign read_arrive_tag_o = read_tag_t'(hdr2_q.tag);
+  assign write_done_valid_o = hdr2_valid_q && hdr2_q.op != MsgReadRsp;
+  assign write_done_tag_o = write_tag_t'(hdr2_q.tag);
+  assign write_done_resp_o = hdr2_resp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_credit_o <= 1'b0;
+      mark_valid_o <= 1'b0;
+      mark_cls_o   <= '0;
+    end else begin
+      rsp_credit_o <= hdr2_valid_q;
+      mark_valid_o <= hdr2_valid_q && hdr2_q.cmark;
+      if (hdr2_valid_q) begin
+        mark_cls_o <= hdr2_q.cls;
+      end
+    end
+  end
+
+  // Lines: real ones, or after a flush the missing rest of a cut-off response
+  assign line_valid = line2_valid_q || (fill_i && ctx_active_q);
+  assign line_data = line2_valid_q ? line2_q.data : '0;
+  assign line_last = ctx_count_q == ctx_lines_m1_q;
+  assign line_resp = line2_valid_q ? ctx_resp_q : RespSlverr;
+  assign line_to_buffer = line_valid && !ctx_atomic_q && !ctx_stream_q;
+  assign context_active_o = ctx_active_q;
+
+  always_comb begin
+    stream_entry_o = '0;
+    if (atomic_error_push) begin
+      stream_entry_o.line.id = write_info2_q.id;
+      stream_entry_o.line.resp = RespSlverr;
+      stream_entry_o.line.piece = write_info2_q.piece;
+      stream_entry_o.line.line_last = 1'b1;
+      stream_entry_o.line.atomic = 1'b1;
+    end else begin
+      stream_entry_o.line.id = ctx_id_q;
+      stream_entry_o.line.data = line_data;
+      stream_entry_o.line.resp = line_resp;
+      stream_entry_o.line.piece = ctx_piece_q;
+      stream_entry_o.line.line_last = line_last;
+      stream_entry_o.line.atomic = ctx_atomic_q;
+      stream_entry_o.tag = ctx_tag_q;
+      stream_entry_o.retire = line_last && !ctx_atomic_q;
+    end
+  end
+
+  always_comb begin
+    stream_push_o = '0;
+    drop_credit_o = '0;
+    if (atomic_error_push) begin
+      stream_push_o[write_info2_q.port] = 1'b1;
+    end else if (line_valid && (ctx_stream_q || ctx_atomic_q)) begin
+      if (ctx_atomic_q && ctx_store_q) begin
+        drop_credit_o[ctx_port_q] = 1'b1;
+      end else begin
+        stream_push_o[ctx_port_q] = 1'b1;
+      end
+    end
+  end
+
+  assign buf_wr_en_o   = line_to_buffer;
+  assign buf_wr_addr_o = free_line;
+  assign buf_wr_data_o = line_data;
+
+  always_comb begin
+    map_wr_data_o = '0;
+    map_wr_data_o.lines = ctx_map_q;
+    map_wr_data_o.lines[ctx_count_q] = free_line;
+    map_wr_data_o.resp = line_resp;
+  end
+
+  assign map_wr_en_o = line_to_buffer && line_last;
+  assign map_wr_addr_o = ctx_tag_q;
+  assign read_done_valid_o = map_wr_en_o;
+  assign read_done_tag_o = ctx_tag_q;
+
+  // Context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_active_q   <= 1'b0;
+      ctx_atomic_q   <= 1'b0;
+      ctx_stream_q   <= 1'b0;
+      ctx_store_q    <= 1'b0;
+      ctx_tag_q      <= '0;
+      ctx_port_q     <= '0;
+      ctx_id_q       <= '0;
+      ctx_piece_q    <= '0;
+      ctx_lines_m1_q <= '0;
+      ctx_count_q    <= '0;
+      ctx_resp_q     <= RespOkay;
+      ctx_map_q      <= '0;
+    end else begin
+      if (line_valid) begin
+        ctx_count_q <= ctx_count_q + 1'b1;
+        if (line_to_buffer) begin
+          ctx_map_q[ctx_count_q] <= free_line;
+        end
+        if (!line2_valid_q) begin
+          ctx_resp_q <= RespSlverr;
+        end
+        if (line_last) begin
+          ctx_active_q <= 1'b0;
+        end
+      end
+
+      // A header is processed after any line of the response before it
+      if (hdr2_valid_q && hdr2_q.op != MsgWriteRsp) begin
+        ctx_active_q <= 1'b1;
+        ctx_count_q  <= '0;
+        ctx_resp_q   <= hdr2_resp;
+        ctx_tag_q    <= read_tag_t'(hdr2_q.tag);
+        if (hdr2_q.op == MsgAtomicRsp) begin
+          ctx_atomic_q   <= 1'b1;
+          ctx_stream_q   <= 1'b0;
+          ctx_store_q    <= write_info2_q.store;
+          ctx_port_q     <= write_info2_q.port;
+          ctx_id_q       <= write_info2_q.id;
+          ctx_piece_q    <= write_info2_q.piece;
+          ctx_lines_m1_q <= '0;
+        end else begin
+          ctx_atomic_q   <= 1'b0;
+          ctx_stream_q   <= read_info2_q.stream;
+          ctx_store_q    <= 1'b0;
+          ctx_port_q     <= read_info2_q.port;
+          ctx_id_q       <= read_info2_q.id;
+          ctx_piece_q    <= read_info2_q.piece;
+          ctx_lines_m1_q <= read_info2_q.lines_m1;
+        end
+      end
+    end
+  end
+
+  // Lowest free line. The reservation made at grant time guarantees one.
+  always_comb begin
+    free_found = 1'b0;
+    free_line  = '0;
+    for (int line = RspBufLines - 1; line >= 0; line--) begin
+      if (!line_busy_q[line]) begin
+        free_found = 1'b1;
+        free_line  = buf_line_t'(line);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_busy_q <= '0;
+    end else begin
+      if (line_return_valid_i) begin
+        line_busy_q[line_return_i] <= 1'b0;
+      end
+      if (line_to_buffer) begin
+        line_busy_q[free_line] <= 1'b1;
+      end
+    end
+  end
+
+  `TL_ASSERT(KnownOpcode_A,
+             hdr2_valid_q |-> hdr2_q.op inside {MsgReadRsp, MsgWriteRsp, MsgAtomicRsp})
+  `TL_ASSERT(LineHasContext_A, line2_valid_q |-> ctx_active_q)
+  `TL_ASSERT(LastLineMatches_A, line2_valid_q |-> line2_q.last == line_last)
+  `TL_ASSERT(
+      NoHeaderMidResponse_A,
+      hdr2_valid_q && hdr2_q.op != MsgWriteRsp |-> !ctx_active_q || (line_valid && line_last))
+  `TL_ASSERT(LinesMatchRequest_A, read_arrive_valid_o |-> hdr2_q.lines_m1 == read_info2_q.lines_m1)
+  `TL_ASSERT(FreeLineAvailable_A, line_to_buffer |-> free_found)
+  `TL_ASSERT(ReturnBusyLine_A, line_return_valid_i |-> line_busy_q[line_return_i])
+  `TL_ASSERT(NoFillWithLines_A, fill_i |-> !line2_valid_q)
+  `TL_ASSERT(
+      AtomicErrorAlone_A,
+      atomic_error_valid_i |-> !rsp_hdr_valid_i && !hdr1_valid_q && !hdr2_valid_q && !line_valid)
+  `TL_ASSERT(AtomicErrorNotStore_A, atomic_error_push |-> !write_info2_q.store)
+
+endmodule
