@@ -198,6 +198,20 @@ worst of injected piece errors, per-ID response order, the local error codes,
 the class rule and that an atomic never overlaps another transaction of its
 ID. Directed bursts cover narrow and unaligned INCR, WRAP from the container
 start and from its middle, FIXED, 4 KiB crossings, the aperture, oversized
-beats and every atomic kind, well formed and malformed. They run once without
-and once with backpressure, followed by 600 random bursts. The test
-``ingress_split`` runs with four seeds from random register state.
+beats and every atomic kind, well formed and malformed. Every test ends with
+600 random bursts and starts from random register state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it adds
+   * - ``ingress_split``
+     - the directed bursts once without and once with backpressure, and an
+       atomic that arrives while a read of its ID is out
+   * - ``ingress_reset``
+     - four resets with bursts in every stage, with valid already high in the
+       first cycle after each reset, and no channel ready during reset
+   * - ``ingress_rate``
+     - 64 single-line reads, then 64 single-line writes, each reaching the
+       queue in 64 consecutive cycles

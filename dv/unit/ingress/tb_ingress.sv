@@ -129,6 +129,11 @@ module tb_ingress;
   int unsigned cycle;
   int unsigned errors;
 
+  // Sub-requests taken by the queue, for rate checks
+  int unsigned accepts;
+  int unsigned first_accept;
+  int unsigned last_accept;
+
   // Handshakes seen at the last edge
   bit aw_taken;
   bit ar_taken;
@@ -776,6 +781,9 @@ module tb_ingress;
     check_b();
     if (rq_req_valid && rq_req_ready) begin
       entry_counter++;
+      if (accepts == 0) first_accept = cycle;
+      last_accept = cycle;
+      accepts++;
     end
     aw_taken = s_awvalid && s_awready;
     ar_taken = s_arvalid && s_arready;
@@ -1065,6 +1073,22 @@ module tb_ingress;
       add_burst(1, 10, Base + 'h7400, 0, 2, BurstIncr, 6'b010011);
       add_burst(1, 10, Base + 'h7500, 1, 6, BurstIncr, '0);
       run_until_idle("atomic behind a read");
+    end
+
+    // Single-line bursts leave as one sub-request per cycle, reads alone and writes alone
+    if (test == "rate") begin
+      for (int write = 0; write < 2; write++) begin
+        set_pace(100, 100);
+        accepts = 0;
+        for (int i = 0; i < 64; i++) begin
+          add_burst(write, i % NumIds, Base + 'h8000 + addr_t'(64 * i), 0, 6, BurstIncr, '0);
+        end
+        run_until_idle(write ? "write rate" : "read rate");
+        if (accepts != 64 || last_accept - first_accept + 1 != 64) begin
+          fail($sformatf("%0d sub-requests in %0d cycles", accepts, last_accept - first_accept + 1
+               ));
+        end
+      end
     end
 
     if (test == "reset") begin
