@@ -672,13 +672,15 @@ module tl_flit_pack
   always_comb begin
     beat.data  = '0;
     beat.index = beat_q;
-    for (int unsigned k = 0; k < SlotsPerBeat; k++) begin
-      if (k < 32'(pop_count)) begin
-        if (beat_q == '0) begin
-          if (k + 1 < SlotsPerBeat) begin
-            beat.data[(k+1)*SlotWidth+:SlotWidth] = peek_slots[k];
-          end
-        end else begin
+    if (beat_q == '0) begin
+      for (int unsigned k = 0; k < EdgeBeatSlots; k++) begin
+        if (k < 32'(pop_count)) begin
+          beat.data[(k+1)*SlotWidth+:SlotWidth] = peek_slots[k];
+        end
+      end
+    end else begin
+      for (int unsigned k = 0; k < SlotsPerBeat; k++) begin
+        if (k < 32'(pop_count)) begin
           beat.data[k*SlotWidth+:SlotWidth] = peek_slots[k];
         end
       end

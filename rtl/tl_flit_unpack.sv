@@ -66,21 +66,6 @@ module tl_flit_unpack
     logic                 sparse;
   } parse_t;
 
-  function automatic line_count_t request_lines(msg_op_e op, line_index_t lines_m1);
-    unique case (op)
-      MsgWrite:  return line_count_t'(lines_m1) + 1'b1;
-      MsgAtomic: return line_count_t'(1);
-      default:   return '0;
-    endcase
-  endfunction
-
-  function automatic line_count_t response_lines(msg_op_e op, line_index_t lines_m1);
-    unique case (op)
-      MsgReadRsp: return line_count_t'(lines_m1) + 1'b1;
-      MsgAtomicRsp: return line_count_t'(1);
-      default: return '0;
-    endcase
-  endfunction
 
   parse_t                            parse_q;
   parse_t                            parse_d;
@@ -168,7 +153,11 @@ module tl_flit_unpack
                   req_push_slots[req_push_count[PushIndexWidth-1:0]] = slot;
                   req_push_count = req_push_count + 1'b1;
                   parse_d.rsp = 1'b0;
-                  parse_d.lines_left = request_lines(req_hdr.op, req_hdr.lines_m1);
+                  unique case (req_hdr.op)
+                    MsgWrite:  parse_d.lines_left = line_count_t'(req_hdr.lines_m1) + 1'b1;
+                    MsgAtomic: parse_d.lines_left = line_count_t'(1);
+                    default:   parse_d.lines_left = '0;
+                  endcase
                   parse_d.line = req_hdr.addr[BlockOffsetWidth-1:LineOffsetWidth];
                   parse_d.first_byte = req_hdr.addr[BlockOffsetWidth-1:0];
                   parse_d.last_byte = req_hdr.addr[BlockOffsetWidth-1:0] + req_hdr.bytes_m1;
@@ -184,10 +173,14 @@ module tl_flit_unpack
                   rsp_push_slots[rsp_push_count[PushIndexWidth-1:0]] = slot;
                   rsp_push_count = rsp_push_count + 1'b1;
                   parse_d.rsp = 1'b1;
-                  parse_d.lines_left = response_lines(rsp_hdr.op, rsp_hdr.lines_m1);
-                  parse_d.line = '0;
+                  unique case (rsp_hdr.op)
+                    MsgReadRsp: parse_d.lines_left = line_count_t'(rsp_hdr.lines_m1) + 1'b1;
+                    MsgAtomicRsp: parse_d.lines_left = line_count_t'(1);
+                    default: parse_d.lines_left = '0;
+                  endcase
+                  parse_d.line   = '0;
                   parse_d.sparse = 1'b0;
-                  parse_d.part = '0;
+                  parse_d.part   = '0;
                   if (parse_d.lines_left != '0) begin
                     parse_d.phase = ParseLine;
                   end
@@ -363,7 +356,13 @@ module tl_flit_unpack
   logic        req_line_send;
 
   assign req_head = req_hdr_t'(req_head_slots[0]);
-  assign req_head_lines = request_lines(req_head.op, req_head.lines_m1);
+  always_comb begin
+    unique case (req_head.op)
+      MsgWrite:  req_head_lines = line_count_t'(req_head.lines_m1) + 1'b1;
+      MsgAtomic: req_head_lines = line_count_t'(1);
+      default:   req_head_lines = '0;
+    endcase
+  end
 
   // The next header may go with the last line of the message before it
   assign req_line_send = (req_left_q != '0) && req_line_valid;
@@ -454,7 +453,13 @@ module tl_flit_unpack
   logic        rsp_line_send;
 
   assign rsp_head = rsp_hdr_t'(rsp_head_slots[0]);
-  assign rsp_head_lines = response_lines(rsp_head.op, rsp_head.lines_m1);
+  always_comb begin
+    unique case (rsp_head.op)
+      MsgReadRsp: rsp_head_lines = line_count_t'(rsp_head.lines_m1) + 1'b1;
+      MsgAtomicRsp: rsp_head_lines = line_count_t'(1);
+      default: rsp_head_lines = '0;
+    endcase
+  end
 
   assign rsp_line_send = (rsp_left_q != '0) && rsp_line_valid;
   assign rsp_hdr_send = (rsp_hdr_count != '0) &&

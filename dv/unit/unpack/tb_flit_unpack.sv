@@ -450,8 +450,9 @@ module tb_flit_unpack;
       segment      <= 0;
     end else if (link_flush) begin
       // The cut message is dropped after its first line, and everything before it is out
-      if (req_left == 0 && rsp_left == 0) begin
-        $error("flush with no message cut open");
+      if (!((req_left != 0 && req_line == 1 && rsp_left == 0) ||
+            (rsp_left != 0 && rsp_line == 1 && req_left == 0))) begin
+        $error("flush without exactly the first line of the cut message out");
         errors++;
       end
       if ((expect_req_q.size() != 0 && expect_req_q[0].segment <= segment) ||
