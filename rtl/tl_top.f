@@ -1,6 +1,13 @@
 -f rtl/common.f
 rtl/tl_pkg.sv
+rtl/tl_ingress_pkg.sv
+rtl/tl_ingress_split.sv
+rtl/tl_ingress_wdata.sv
+rtl/tl_ingress_rsp.sv
 rtl/tl_ingress.sv
+rtl/tl_req_queue_pkg.sv
+rtl/tl_req_queue_space.sv
+rtl/tl_req_queue_lists.sv
 rtl/tl_req_queue.sv
 rtl/tl_sched_rates.sv
 rtl/tl_sched.sv
