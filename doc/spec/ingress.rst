@@ -215,3 +215,10 @@ beats and every atomic kind, well formed and malformed. Every test ends with
    * - ``ingress_rate``
      - 64 single-line reads, then 64 single-line writes, each reaching the
        queue in 64 consecutive cycles
+
+A second testbench, ``dv/unit/ingress/tb_ingress_queue.sv`` (test
+``ingress_queue``), joins the four ports to the real request queue, with a
+random scheduler and models of the tracker and the packer. It runs 1,500
+random INCR and WRAP bursts of every size over the four ports and checks every
+R byte, one B per write burst in ID order, and that memory ends up holding
+exactly the strobed bytes of every write.
