@@ -188,7 +188,15 @@ module tl_flit_pack
   credit_cnt_t used_step;
   credit_cnt_t available;
 
+  logic        peer_header;
+
   assign available = sub_credits(peer_limit_q, used_q);
+
+  // While the link is up, an init flit with the seen bit clear comes from a peer that was reset
+  // and counts from a new sample. We skip it, because link down follows, and an active link
+  // takes no new init credits at all.
+  assign peer_header = rx_hdr_valid_i &&
+      !(link_active_i && rx_hdr_i.kind == FlitInit && !rx_hdr_i.init.seen);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,11 +210,11 @@ module tl_flit_pack
       peer_limit_q    <= '0;
       used_q          <= '0;
     end else begin
-      if (rx_hdr_valid_i) begin
+      if (peer_header) begin
         peer_returned_q <= rx_hdr_i.credits;
-        if (rx_hdr_i.kind == FlitInit) begin
-          peer_init_q <= rx_hdr_i.init.credits;
-        end
+      end
+      if (peer_header && !link_active_i && rx_hdr_i.kind == FlitInit) begin
+        peer_init_q <= rx_hdr_i.init.credits;
       end
       peer_limit_q <= add_credits(peer_init_q, peer_returned_q);
       used_q       <= add_credits(used_q, used_step);

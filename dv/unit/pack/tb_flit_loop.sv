@@ -346,7 +346,13 @@ module tb_flit_loop;
       returned_rsp_hdr <= rsp_hdr_next;
 
       rx_hdr_valid <= 1'b0;
-      if (!init_sent || chance(hdr_pct)) begin
+      if (profile == ProfileFlush && link_active && chance(1)) begin
+        // A reset peer's init flit, which must not move the credit limits of an active link
+        rx_hdr_valid     <= 1'b1;
+        rx_hdr           <= '0;
+        rx_hdr.kind      <= FlitInit;
+        rx_hdr.init.node <= node_t'($urandom());
+      end else if (!init_sent || chance(hdr_pct)) begin
         rx_hdr_valid                 <= 1'b1;
         rx_hdr                       <= '0;
         rx_hdr.kind                  <= init_sent ? (chance(50) ? FlitData : FlitCtrl) : FlitInit;
