@@ -346,7 +346,10 @@ The peer's counters restart in the same way at its own link down. Headers
 that arrive before our link is active may still come from before the peer's
 restart, but the last init flit and the last header before activation always
 come after it, because link control waits out the quiet time first, and
-those are the values the packer uses.
+those are the values the packer uses. Once the link is active the packer
+takes no init credits, and it skips an init flit with the seen bit clear
+altogether. Such a flit comes from a peer that was reset and counts from a
+new sample, and link down follows it.
 
 Write data
 ----------
@@ -481,7 +484,8 @@ header and CRC slots and after padding.
        and one beat per cycle when the retry unit is always ready
    * - ``pack_loop_flush``
      - link flushes at random under traffic: every block comes back exactly
-       once and in order, and the stream restarts cleanly
+       once and in order, and the stream restarts cleanly. Init flits of a
+       reset peer arrive while the link is up and leave the credits alone.
    * - ``unpack_dense``, ``unpack_burst``, ``unpack_burst_req``
      - the densest streams the budget allows, many one-slot headers and
        bursts of 256-byte messages, one beat per cycle
