@@ -185,9 +185,11 @@ module tl_flit_monitor
           int slots = message_slots(slot, is_write, data_slots);
           if (slots == 0) begin
             tb_error($sformatf("flits %0d->%0d: message with op %0d", dir, Receiver, slot[3:0]));
-            slots = 1;
+            break;
           end
-          if (slot[3:0] != MsgPad) tx_messages[dir]++;
+          // Padding ends the payload of its flit
+          if (slot[3:0] == MsgPad) break;
+          tx_messages[dir]++;
           if (slot[3:0] inside {MsgRead, MsgWrite, MsgAtomic}) begin
             req_hdr_t request = req_hdr_t'(slot);
             class_messages[dir][request.cls]++;
