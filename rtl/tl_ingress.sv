@@ -1,6 +1,6 @@
 // AXI4 slave port of the requester. Bursts are checked and cut into sub-requests of at most
-// 256 bytes, which take a header entry and, for writes, a data block in the request queue; W
-// beats follow into the block's lines. Local errors are answered here once every older
+// 256 bytes, which take a header entry and, for writes, a data block in the request queue, and
+// W beats follow into the block's lines. Local errors are answered here once every older
 // request of their ID is done. Per ID we count started bursts, so that a class change can't
 // reorder an ID and atomics run alone on their ID.
 

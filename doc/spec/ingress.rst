@@ -45,7 +45,7 @@ For example, a read of ID 3 at ``0x...2f2`` with ``ARSIZE`` = 2 and
    * - ``lines_m1``
      - 64-byte lines the piece touches, minus one
    * - ``cost``
-     - ``bytes_m1 + 1``; for an atomic, outbound plus inbound bytes
+     - ``bytes_m1 + 1``, or for an atomic its outbound plus inbound bytes
    * - ``piece.offset``
      - ``addr[7:0]``, the address of the piece's first beat
    * - ``piece.beats_m1``

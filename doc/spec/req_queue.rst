@@ -141,8 +141,8 @@ A sub-request of class c may be enqueued when, at the start of the cycle:
 
 * for a write, writes < ``min_write_headers`` of c, or rest < ``min_headers``
   of c, or the shared headers in use are below 512 minus the sum of every
-  class's ``min_headers`` and ``min_write_headers``;
-* for a read, rest < ``min_headers`` of c, or the same shared condition;
+  class's ``min_headers`` and ``min_write_headers``,
+* for a read, rest < ``min_headers`` of c, or the same shared condition,
 * for a write also, blocks < ``min_blocks`` of c, or the shared blocks in use
   are below 128 minus the sum of every class's ``min_blocks``.
 
@@ -189,8 +189,8 @@ above. The tests start from random register state.
    * - ``rq_random``
      - 20,000 cycles of random enqueue, commit, grant, read back and block
        return, then 10,000 cycles with grants starved so that the queue runs
-       full; list order, head contents, pop contents and latency, data,
-       reservation rule on every enqueue
+       full. Checks list order, head contents, pop contents and latency, data
+       and the reservation rule on every enqueue.
    * - ``rq_reserve``
      - exact counts each class gets when nothing is granted, for headers and
        for blocks
