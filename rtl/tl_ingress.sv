@@ -588,7 +588,14 @@ module tl_ingress
       .s_bresp_o          (s_bresp_o)
   );
 
-  assign status_o.local_error_evt = aw_drop || ar_drop;
+  // Event to the counters, a cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_o <= '0;
+    end else begin
+      status_o.local_error_evt <= aw_drop || ar_drop;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -93,18 +93,11 @@ module tl_ingress_rsp
   logic r_take;
   r_beat_t r_beat;
 
-  tl_spill #(
-      .T(rd_line_t)
-  ) u_line_spill (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rd_line_valid_i),
-      .in_ready_o (rd_line_ready_o),
-      .in_data_i  (rd_line_i),
-      .out_valid_o(line_valid),
-      .out_ready_i(line_ready),
-      .out_data_o (line)
-  );
+  // The tracker holds its line stable until taken, so we read it in place rather than spend a
+  // 512-bit spill register on it
+  assign line_valid = rd_line_valid_i;
+  assign line = rd_line_i;
+  assign rd_line_ready_o = line_ready;
 
   assign beat_offset = beat_active_q ? beat_offset_q : line.piece.offset;
   assign beat_count = beat_active_q ? beat_count_q : '0;
