@@ -42,71 +42,63 @@ module tl_req_queue_space
   // Settings
   // ---------------------------------------------------------------------------------------------
 
-  // New reservations are staged for two cycles while their sums are formed, and are taken over
-  // only while the queue holds nothing, because the shared counts below are kept incrementally
-  // against the settings in force.
-  cfg_rq_t cfg_stage1_q;
-  cfg_rq_t cfg_stage2_q;
+  // New minimums are taken over only in a cycle in which the queue holds nothing, because the
+  // shared counts below are kept one event at a time against the minimums in force. The caps
+  // of the shared pools follow from the taken-over values in two more cycles, and enqueue waits
+  // for them.
+  localparam int unsigned SettleCycles = 3;
+
   cfg_rq_t cfg_q;
   logic [NumClasses-1:0][HdrCountWidth-1:0] hdr_pair_q;
-  logic [HdrSumWidth-1:0] hdr_sum_q;
-  logic [BlkSumWidth-1:0] blk_sum_q;
   hdr_count_t hdr_cap_q;
   blk_count_t blk_cap_q;
-  logic [1:0] stage_valid_q;
+  logic [1:0] settle_q;
   logic cfg_valid_q;
   logic cfg_differs_q;
   logic cfg_apply;
   logic queue_empty;
 
-  always_ff @(posedge clk_i) begin
-    cfg_stage1_q <= cfg_i;
-    cfg_stage2_q <= cfg_stage1_q;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      hdr_pair_q[c] <= HdrCountWidth'(cfg_i.min_headers[c]) +
-          HdrCountWidth'(cfg_i.min_write_headers[c]);
-    end
-  end
-
+  // Caps of the shared pools
   always_ff @(posedge clk_i) begin
     logic [HdrSumWidth-1:0] hdr_sum;
     logic [BlkSumWidth-1:0] blk_sum;
     hdr_sum = '0;
     blk_sum = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
+      hdr_pair_q[c] <= HdrCountWidth'(cfg_q.min_headers[c]) +
+          HdrCountWidth'(cfg_q.min_write_headers[c]);
       hdr_sum = hdr_sum + HdrSumWidth'(hdr_pair_q[c]);
-      blk_sum = blk_sum + BlkSumWidth'(cfg_stage1_q.min_blocks[c]);
+      blk_sum = blk_sum + BlkSumWidth'(cfg_q.min_blocks[c]);
     end
-    hdr_sum_q <= hdr_sum;
-    blk_sum_q <= blk_sum;
+    hdr_cap_q <= (hdr_sum >= HdrSumWidth'(RqEntries)) ? '0 :
+        HdrCountWidth'(HdrSumWidth'(RqEntries) - hdr_sum);
+    blk_cap_q <= (blk_sum >= BlkSumWidth'(RqBlocks)) ? '0 :
+        BlkCountWidth'(BlkSumWidth'(RqBlocks) - blk_sum);
   end
 
-  assign cfg_apply = stage_valid_q[1] && queue_empty && (!cfg_valid_q || cfg_differs_q);
+  assign cfg_apply = queue_empty && (!cfg_valid_q || cfg_differs_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
       cfg_valid_q   <= 1'b0;
       cfg_differs_q <= 1'b0;
-      hdr_cap_q     <= '0;
-      blk_cap_q     <= '0;
+      settle_q      <= '0;
       cfg_q         <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[0], 1'b1};
-      cfg_differs_q <= (cfg_stage2_q != cfg_q);
+      cfg_differs_q <= !cfg_apply && (cfg_i != cfg_q);
       if (cfg_apply) begin
         cfg_valid_q <= 1'b1;
-        cfg_q <= cfg_stage2_q;
-        hdr_cap_q   <= (hdr_sum_q >= HdrSumWidth'(RqEntries)) ? '0 :
-            HdrCountWidth'(HdrSumWidth'(RqEntries) - hdr_sum_q);
-        blk_cap_q   <= (blk_sum_q >= BlkSumWidth'(RqBlocks)) ? '0 :
-            BlkCountWidth'(BlkSumWidth'(RqBlocks) - blk_sum_q);
+        cfg_q       <= cfg_i;
+        settle_q    <= '0;
+      end else if (settle_q != 2'(SettleCycles)) begin
+        settle_q <= settle_q + 1'b1;
       end
     end
   end
 
   // A pending change holds enqueue off while the queue is empty, so it can be taken over
-  assign hold_enqueue_o = !cfg_valid_q || (cfg_differs_q && queue_empty);
+  assign hold_enqueue_o = !cfg_valid_q || (settle_q != 2'(SettleCycles)) ||
+      (cfg_differs_q && queue_empty);
   assign running_o = cfg_valid_q;
 
   // ---------------------------------------------------------------------------------------------

@@ -154,12 +154,13 @@ reads and then 4 writes. A sum of minimums above the pool size leaves no
 shared space.
 
 The shared counts are kept up to date one event at a time, so they are only
-correct against the minimums they were counted with. New register values
-therefore pass two staging cycles, in which their sums are formed, and are
-taken over only in a cycle in which the queue holds no entry and no block. In
-such a cycle enqueue is held off. A change made while traffic runs takes
-effect when the queue is next empty. After reset, enqueue starts once the
-settings have been taken over, three cycles after the reset ends.
+correct against the minimums they were counted with. New register values are
+therefore taken over only in a cycle in which the queue holds no entry and no
+block, and enqueue then waits three cycles while the caps of the shared pools
+are formed from them. While a change is pending, enqueue is also held off in
+every cycle in which the queue is empty, so that the change can be taken. A
+change made while traffic runs takes effect when the queue is next empty. After
+reset the first enqueue can happen four cycles after the reset ends.
 
 Checks
 ------
