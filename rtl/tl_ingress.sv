@@ -601,6 +601,7 @@ module tl_ingress
   // Assertions
   // ---------------------------------------------------------------------------------------------
 
+  `TL_ASSERT_INIT(IdWidthFits_A, AxiIdWidth <= MaxAxiIdWidth)
   `TL_ASSERT(ReqHeld_A, rq_req_valid_o && !rq_req_ready_i |=> rq_req_valid_o && $stable(rq_req_o))
   `TL_ASSERT(WdescNoOverflow_A, wdesc_push |-> wdesc_in_ready)
   `TL_ASSERT(OneWdescPush_A, !(accept_write && aw_drop))

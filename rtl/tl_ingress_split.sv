@@ -80,7 +80,8 @@ module tl_ingress_split
     aligned_half = (offset & ((beat_bytes >> 1) - 1'b1)) == '0;
 
     // AXI rules for the burst itself
-    protocol_error = 1'b0;
+    // AWATOP with its kind bits clear must be all zero
+    protocol_error = IsWrite && (ax_i.atop != '0);
     if (int'(ax_i.size) > MaxBeatSize) begin
       protocol_error = 1'b1;
     end
@@ -115,8 +116,8 @@ module tl_ingress_split
     decoded.size = ax_i.size;
     decoded.prot = ax_i.prot;
     decoded.qos = ax_i.qos;
-    decoded.atop = IsWrite ? ax_i.atop : '0;
-    decoded.atomic = IsWrite && (ax_i.atop != '0);
+    decoded.atomic = IsWrite && (ax_i.atop[5:4] != AtopNone);
+    decoded.atop = decoded.atomic ? ax_i.atop : '0;
     decoded.atomic_read = ax_i.atop[5:4] != AtopStore;
     decoded.atomic_cost = cost_t'(beat_bytes);
     if (ax_i.atop[5:4] == AtopLoad || is_swap) begin

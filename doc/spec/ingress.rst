@@ -86,6 +86,8 @@ These bursts are answered by the port and never sent:
    * - WRAP burst of a length other than 2, 4, 8 or 16 beats, or with an
        unaligned address
      - SLVERR
+   * - write whose ``AWATOP`` has bits 5:4 clear but is not zero
+     - SLVERR
    * - malformed atomic (next table)
      - SLVERR
 
@@ -103,7 +105,7 @@ finish the burst it is sending, so it is never slipped into another burst.
 Atomics
 -------
 
-An atomic is a write with ``AWATOP`` not zero. We carry AtomicStore,
+An atomic is a write whose ``AWATOP`` bits 5:4 are not zero. We carry AtomicStore,
 AtomicLoad, AtomicSwap and AtomicCompare, each single-beat as AXI5 requires:
 
 .. list-table::

@@ -215,7 +215,7 @@ module tb_ingress;
   endfunction
 
   function automatic bit is_atomic(int b);
-    return bursts[b].write && bursts[b].atop != '0;
+    return bursts[b].write && bursts[b].atop[5:4] != AtopNone;
   endfunction
 
   // Expected local error, straight from the AXI and AXI5 rules
@@ -229,6 +229,7 @@ module tb_ingress;
     aligned = (bursts[b].addr % (1 << size)) == 0;
     half_aligned = size == 0 || (bursts[b].addr % (1 << (size - 1))) == 0;
     if ((bursts[b].addr & ApertureMask) != ApertureBase) return RespDecerr;
+    if (bursts[b].write && !is_atomic(b) && bursts[b].atop != '0) return RespSlverr;
     if (is_atomic(b)) begin
       if (len != 0) return RespSlverr;
       if (bursts[b].atop == AtopCompare) begin
@@ -907,6 +908,8 @@ module tb_ingress;
     add_burst(1, 13, Base + 'h4084, 0, 3, BurstIncr, 6'b100000);
     add_burst(1, 13, Base + 'h40c0, 0, 4, BurstIncr, AtopSwap);
     add_burst(1, 13, Base + 'h40c0, 0, 3, BurstIncr, 6'b110010);
+    // AWATOP that names no atomic kind
+    add_burst(1, 13, Base + 'h4100, 1, 6, BurstIncr, 6'b000011);
     // Refused reads behind and ahead of good ones on one ID
     add_burst(0, 14, Base + 'h5000, 15, 6, BurstIncr, '0);
     add_burst(0, 14, Base + 'h5000, 3, 6, BurstFixed, '0);
