@@ -187,7 +187,8 @@ Tests
    * - ``drr_shares``
      - weights 8:4:2:1:1:1:1:1 for 100,000 cycles
    * - ``watchdog_bound``
-     - strict priority with class 0 saturating the link, wait of class 7
+     - strict priority with class 0 saturating the link, waits of classes 4
+       and 7, which only their watchdogs serve
 
 Measured targets
 ----------------
@@ -217,7 +218,7 @@ the logs in ``build/dv``.
 The write fraction counts the write-data slots of new data flits against all
 flits sent, control and replayed flits included. The DRR shares are the bytes
 of completed writes per class at the requester. The watchdog wait is the gap
-between consecutive class 7 requests seen on the wire, so it includes the
+between consecutive requests of class 4 or 7 seen on the wire, so it includes the
 time from grant to wire, which makes the check stricter than the
 specification's.
 

@@ -898,15 +898,16 @@ task automatic test_drr_shares();
   wait fork;
 endtask
 
-// Strict priority with class 0 saturating the link: class 7 is served only
-// when its watchdog expires. The wait is taken between class 7 requests on
-// the wire while class 7 still has requests accepted and not yet sent.
+// Strict priority with class 0 saturating the link: classes 4 and 7 are
+// served only when their watchdogs expire. A wait is taken between two
+// requests of a class on the wire, and the class always has requests
+// accepted and not yet sent because its writer keeps a few outstanding.
 task automatic test_watchdog_bound();
   int threshold = 2000;
   int bound = threshold + 64;
-  longint unsigned accepted;
-  longint unsigned previous_sent;
-  longint unsigned previous_cycle;
+  int watched[2] = '{4, 7};
+  longint unsigned previous_sent[2];
+  longint unsigned previous_cycle[2];
   longint unsigned longest = 0;
   int waits = 0;
 
@@ -917,28 +918,33 @@ task automatic test_watchdog_bound();
     bready_percent[0][port] = 100;
   end
   fork
-    class_writer(0, 40);
-    class_writer(4, 40);
-    class_writer(7, 6);
+    class_writer(0, 96);
+    class_writer(4, 8);
+    class_writer(7, 8);
   join_none
   wait_cycles(10000);
-  previous_sent = u_flits.class_messages[0][7];
-  previous_cycle = cycle;
+  foreach (watched[i]) begin
+    previous_sent[i] = u_flits.class_messages[0][watched[i]];
+    previous_cycle[i] = cycle;
+  end
   repeat (60000) begin
     @(posedge clk);
-    if (u_flits.class_messages[0][7] != previous_sent) begin
-      longint unsigned gap = u_flits.class_last_cycle[0][7] - previous_cycle;
-      if (gap > longest) longest = gap;
-      waits++;
-      previous_sent = u_flits.class_messages[0][7];
-      previous_cycle = u_flits.class_last_cycle[0][7];
+    foreach (watched[i]) begin
+      if (u_flits.class_messages[0][watched[i]] != previous_sent[i]) begin
+        longint unsigned gap = u_flits.class_last_cycle[0][watched[i]] - previous_cycle[i];
+        if (gap > longest) longest = gap;
+        waits++;
+        previous_sent[i] = u_flits.class_messages[0][watched[i]];
+        previous_cycle[i] = u_flits.class_last_cycle[0][watched[i]];
+      end
     end
   end
   writers_running = 0;
   $display("MEASURE watchdog_max_wait %0d bound %0d threshold %0d waits %0d", longest, bound,
            threshold, waits);
-  if (waits == 0) tb_error("class 7 was never served");
-  if (longest > bound) tb_error($sformatf("class 7 waited %0d cycles, bound %0d", longest, bound));
+  if (waits == 0) tb_error("classes 4 and 7 were never served");
+  if (longest > bound) tb_error($sformatf("a class waited %0d cycles, bound %0d", longest, bound));
+  if (longest < threshold) tb_error("the watchdog never had to act, class 0 did not saturate the link");
   wait fork;
 endtask
 
