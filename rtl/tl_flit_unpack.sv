@@ -66,7 +66,6 @@ module tl_flit_unpack
     logic                 sparse;
   } parse_t;
 
-
   parse_t                            parse_q;
   parse_t                            parse_d;
   block_strb_t                       strobe_q;

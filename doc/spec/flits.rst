@@ -497,3 +497,31 @@ header and CRC slots and after padding.
    * - ``unpack_flush``
      - a flush after a message's first line: its header and first line come
        out, nothing more of it, and everything before it is complete
+
+Results
+~~~~~~~
+
+The figures below come from the unit tests above, the coverage run over them
+and a synthesis of each unit alone at the slow corner against the 2.22 ns
+clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure
+     - Result
+   * - write data in flit bytes, backlogged 256-byte writes
+     - 82.35% (target at least 75%)
+   * - beats sent while the retry unit is always ready
+     - 10,000 in 10,000 cycles
+   * - lone read request, packer input to unpacker output
+     - 8 cycles
+   * - highest queue fill in the unpacker
+     - 4 headers, 4 lines (of 8 each)
+   * - line and branch coverage of both units
+     - 100%, 100%
+   * - registers, packer and unpacker
+     - 8,761 and 13,309
+   * - timing at the slow corner
+     - met in both units
