@@ -482,6 +482,8 @@ header and CRC slots and after padding.
    * - ``pack_loop_wstream``, ``pack_loop_wstream_paced``
      - backlogged 256-byte writes: at least 82% of flit bytes are write data,
        and one beat per cycle when the retry unit is always ready
+   * - ``pack_loop_rstream``
+     - the same with backlogged 256-byte read responses
    * - ``pack_loop_flush``
      - link flushes at random under traffic: every block comes back exactly
        once and in order, and the stream restarts cleanly. Init flits of a

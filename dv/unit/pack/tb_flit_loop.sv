@@ -54,8 +54,10 @@ module tb_flit_loop;
   int unsigned cap_rsp_hdr;
   longint      max_cycles;
   int unsigned errors;
+  bit          stream_rsp;
 
   initial begin
+    stream_rsp = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("MSGS=%d", num_msgs)) num_msgs = 3000;
@@ -90,6 +92,17 @@ module tb_flit_loop;
         ready_pct = 100;
         req_pct = 100;
         rsp_pct = 0;
+        gap_pct = 0;
+        return_pct = 100;
+        num_msgs = 1000000;
+      end
+      "rstream": begin
+        // The same measurement with 256-byte read responses
+        profile = ProfileWriteStream;
+        stream_rsp = 1'b1;
+        ready_pct = 100;
+        req_pct = 0;
+        rsp_pct = 100;
         gap_pct = 0;
         return_pct = 100;
         num_msgs = 1000000;
@@ -620,6 +633,10 @@ module tb_flit_loop;
     pick = $urandom_range(99);
     hdr.op = (pick < 50) ? MsgReadRsp : (pick < 85) ? MsgWriteRsp : MsgAtomicRsp;
     hdr.lines_m1 = (hdr.op == MsgAtomicRsp) ? '0 : $urandom();
+    if (stream_rsp) begin
+      hdr.op = MsgReadRsp;
+      hdr.lines_m1 = '1;
+    end
     hdr.tag = $urandom();
     hdr.cls = $urandom();
     hdr.resp = axi_resp_e'($urandom());
@@ -652,6 +669,7 @@ module tb_flit_loop;
         m = '0;
         m.hdr = slot_t'(rsp_msg);
         m.lines = 3'(model_rsp_lines(rsp_msg));
+        m.write = stream_rsp;
         m.accept_cycle = cycle;
         for (int unsigned k = 0; k < m.lines; k++) begin
           m.data[k] = random_line();
@@ -1166,12 +1184,13 @@ module tb_flit_loop;
         window_beats = wire_beats - start_beats;
         window_write_slots = wire_write_slots - start_slots;
         window_cycles = cycle - start_cycle;
-        $display("write stream: %0d beats in %0d cycles, write data %0.2f%% of flit bytes",
-                 window_beats, window_cycles,
+        $display("%s stream: %0d beats in %0d cycles, %s data %0.2f%% of flit bytes",
+                 stream_rsp ? "read response" : "write", window_beats, window_cycles,
+                 stream_rsp ? "read" : "write",
                  100.0 * real'(window_write_slots) / real'(window_beats * SlotsPerBeat));
         // 17 slots per write in 14 payload slots per flit
         if (real'(window_write_slots) / real'(window_beats * SlotsPerBeat) < 0.82) begin
-          $error("write data fraction below 82%%");
+          $error("data fraction below 82%%");
           errors++;
         end
         if (ready_pct == 100 && window_beats < window_cycles - 1) begin
@@ -1226,7 +1245,8 @@ module tb_flit_loop;
              wire_flits_closed, wire_pad_slots);
     $display("%s: request latency up to %0d cycles, read request up to %0d", test_name,
              max_latency, max_latency_read);
-    if (req_delivered == 0 || (profile != ProfileWriteStream && rsp_delivered == 0)) begin
+    if ((req_delivered == 0 && !stream_rsp) ||
+        (rsp_delivered == 0 && (profile != ProfileWriteStream || stream_rsp))) begin
       $error("no traffic went through");
       errors++;
     end
