@@ -484,6 +484,10 @@ header and CRC slots and after padding.
        and one beat per cycle when the retry unit is always ready
    * - ``pack_loop_rstream``
      - the same with backlogged 256-byte read responses
+   * - ``pack_loop_headers``
+     - backlogged one-slot messages on both VCs and a retry unit ready 40% of
+       the time, so the packer's rate budget alone keeps the unpacker's
+       queues from overflowing (without the budget this test fails)
    * - ``pack_loop_flush``
      - link flushes at random under traffic: every block comes back exactly
        once and in order, and the stream restarts cleanly. Init flits of a

@@ -55,9 +55,11 @@ module tb_flit_loop;
   longint      max_cycles;
   int unsigned errors;
   bit          stream_rsp;
+  bit          stream_headers;
 
   initial begin
     stream_rsp = 1'b0;
+    stream_headers = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("MSGS=%d", num_msgs)) num_msgs = 3000;
@@ -106,6 +108,16 @@ module tb_flit_loop;
         gap_pct = 0;
         return_pct = 100;
         num_msgs = 1000000;
+      end
+      "headers": begin
+        // Backlogged one-slot messages on both VCs against a slow retry unit, so the packer
+        // has full beats of headers to send whenever it may
+        profile = ProfileRandom;
+        stream_headers = 1'b1;
+        ready_pct = 40;
+        req_pct = 100;
+        rsp_pct = 100;
+        return_pct = 100;
       end
       "flush":  profile = ProfileFlush;
       default: begin
@@ -454,7 +466,7 @@ module tb_flit_loop;
     pick = $urandom_range(99);
     if (profile == ProfileWriteStream) begin
       hdr.op = MsgWrite;
-    end else if (pick < 40) begin
+    end else if (pick < 40 || stream_headers) begin
       hdr.op = MsgRead;
     end else if (pick < 85) begin
       hdr.op = MsgWrite;
@@ -637,6 +649,7 @@ module tb_flit_loop;
       hdr.op = MsgReadRsp;
       hdr.lines_m1 = '1;
     end
+    if (stream_headers) hdr.op = MsgWriteRsp;
     hdr.tag = $urandom();
     hdr.cls = $urandom();
     hdr.resp = axi_resp_e'($urandom());
