@@ -1,0 +1,264 @@
+Link protocol model
+===================
+
+The go-back-N retry, the credit counters and the initialization handshake
+were model-checked with a Murphi message model (``dv/murphi/tl_link.m``)
+before their RTL was written. ``make model`` builds and runs it. The model has
+two endpoints joined by two FIFO channels, one for each direction. A channel
+can lose any flit on it or corrupt it, and a corrupted flit reaches the
+receiver with every field unknown, as a flit with a bad CRC does. A flit that
+arrives in a state that does not expect it is an error.
+
+Each endpoint holds the state that the RTL keeps: the link state (quiet time,
+waiting for the peer, active), the seen bit, sequence numbers, the replay
+pointer, the cumulative ack, the NAK episode, the credit counters and the
+target's inbound queue with its return counter. The packer is reduced to "a
+data flit carries one request". The target retires requests at any time,
+including while the link is down. Replay-timer expiry, PCS link-up low and a
+reset of one side can happen at any time, which covers every timer setting.
+
+Sizes
+-----
+
+The model runs at the smallest size at which requests collide. Two
+unacknowledged flits are needed for a NAK to arrive in the middle of a replay,
+and four sequence numbers are the fewest that still let the receiver tell a
+replayed duplicate from a flit that arrives ahead of a lost one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Hardware
+     - Model
+   * - Sequence numbers
+     - 256
+     - 4
+   * - Replay buffer
+     - 64 flits
+     - 2 flits
+   * - Credit counters
+     - modulo 1024
+     - modulo 4
+   * - Target inbound queue
+     - 256 headers
+     - 1 request
+   * - Flits on the wire in each direction
+     - about 40
+     - 1 (2 without link down)
+
+Checks
+------
+
+Ghost fields that the protocol never reads tag every flit with the incarnation
+of its sender and, for a data flit, the incarnation of the peer that the
+sender was paired with. An incarnation ends at every link down and every
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Kind
+   * - A data flit is delivered only with the expected sequence number and
+       only into the session that sent it (no loss, duplicate or reordering
+       across replay and link down)
+     - assertion
+   * - An ack that frees replay buffer entries comes from the paired session
+       and stays inside the replay window
+     - assertion
+   * - A delivered request always finds room in the inbound queue
+     - assertion
+   * - Credits are conserved: for two paired sides, the sender's available
+       credits plus its undelivered requests plus the returns not yet seen
+       equal the free space of the peer's queue
+     - invariant
+   * - The sender never believes in more credits than the queue holds
+     - invariant
+   * - The link is never taken down by an init flit of the session it is in
+     - assertion
+   * - From every reachable state, both sides can become active, paired, with
+       nothing outstanding and all credits back (no deadlock and no livelock
+       that all paths share)
+     - liveness
+   * - A NAK arrives during a replay, the sequence number wraps, the link goes
+       down with a full inbound queue, and a handshake is completed by an init
+       flit of a finished incarnation
+     - cover (an unreached cover fails the run)
+
+Quiet time and receive timeout
+------------------------------
+
+The model has no clock, so the two timers of the handshake are written as
+conditions on the flits in flight. The quiet time may end only when every
+flit that the quiet side sent before its link down is gone, together with its
+first flit after it, and when every flit that the peer sent before that first
+flit could reach it has been received or lost. That is what a quiet time above
+the longest round trip guarantees. The receive timeout adds one condition: a
+peer that was in a session with an earlier incarnation of the quiet side, or
+that opened one from an init still on the wire, must have gone down and all
+its flits of that session must have drained. That holds when the quiet time is
+longer than the longest round trip plus the receive timeout, because such a
+peer either sees one of the seen-clear inits or stops receiving good flits.
+
+Results
+-------
+
+All runs used rumur 2025.02.02 with the verifier compiled by
+``cc -O2 -mcx16`` on eight threads. The first two rows are the design as
+built. Every other row changes one rule back to the plan's first version and
+must end in the counterexample shown, otherwise ``make model`` fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Setting
+     - States
+     - Time
+     - Result
+   * - ``link_down``
+     - link down and reset on both sides, data one way
+     - 162,608
+     - 6 s
+     - no error
+   * - ``retry``
+     - two flits on the wire, no link down
+     - 138,645
+     - 6 s
+     - no error
+   * - ``no_quiet_time``
+     - handshake restarts at once
+     - 2,075
+     - <1 s
+     - data flit delivered into another session
+   * - ``no_receive_timeout``
+     - quiet time only
+     - 8,789
+     - <1 s
+     - data flit delivered into another session
+   * - ``credit_sample_at_activation``
+     - inits advertise the current free space and the return counter is
+       zeroed at activation
+     - 3,284
+     - <1 s
+     - credit view larger than the queue
+   * - ``no_flush``
+     - replay buffer kept over link down
+     - 4,204
+     - <1 s
+     - data flit delivered into another session
+   * - ``any_init_is_reset``
+     - every init while active means a peer reset
+     - 419
+     - <1 s
+     - link taken down by an init of the live session
+
+Three larger settings were run once by hand. Four incarnation numbers instead
+of two gave 365,868 states and no error in 32 s, which supports the argument
+that two cannot alias. An inbound queue of two requests with credit counters
+modulo 8 gave 2,435,024 states and no error in 212 s. With data in both
+directions the safety checks passed over 13.7 million states in 264 s, but
+the liveness pass did not finish within five minutes, so the regular run
+carries data in one direction and relies on the two directions being
+independent except for the header fields.
+
+What the model found
+--------------------
+
+A quiet time alone is not enough. In the ``no_receive_timeout``
+counterexample both sides wait with their seen bits set. Side A drops
+link-up, and its last seen-set init is still on the wire. Side B takes that
+stale init and goes active with A's old incarnation. A's seen-clear init is
+lost, so B never goes down, and A's quiet time ends. A then takes B's
+seen-set init, goes active, and B delivers A's new data flit 0 into the old
+session. The same happens when B is active before A's reset and every
+seen-clear init of A's quiet time is lost. We therefore added a receive
+timeout: an active side that receives no good-CRC flit for a CSR time goes
+down, and the quiet time must be longer than the longest round trip plus that
+timeout. Because an active transmitter sends a control flit in every slot
+that has no data flit, a healthy link never trips it.
+
+The ``no_quiet_time`` counterexample is the stale-init case in its plain
+form. B drops link-up twice while A's seen-set init is on the wire, takes it
+after its handshake restarts, and goes active with a session of A that A has
+already left.
+
+In ``credit_sample_at_activation`` the target retires a request between its
+link down and the peer's activation. The init flit advertises the new free
+space while the return counter also counts the retirement, so the sender
+counts the same entry twice. Sampling the free space once at link down and
+zeroing the return counter in the same cycle removes this, and the fixed
+sample is sent in every init flit.
+
+``no_flush`` shows that an unacknowledged flit kept over a link down goes out
+again as sequence 0 of the next session and is delivered there, which is the
+plan's finding about a half-packed write at flit granularity.
+``any_init_is_reset`` takes a freshly active link down on a seen-set init that
+was still on the wire.
+
+Decisions made for the model
+----------------------------
+
+These rules are not spelled out by the architecture and were settled while
+writing the model. The RTL follows them.
+
+* A good-CRC data flit whose sequence number is behind the expected one (a
+  replayed duplicate) is dropped without a NAK. One that is ahead opens a NAK
+  episode like a bad flit. Ahead means fewer than half the sequence space
+  after the expected number.
+* The cumulative ack of a flit is the receiver's expected sequence number
+  minus one, so 255 after reset means nothing received.
+* A waiting side keeps the values of the latest init it received and
+  activates on an init whose seen bit is set once it has received any init of
+  the peer after its quiet time. The init credit and the credit counter come
+  from the init that completes the handshake.
+* A waiting side drops data and control flits. The peer may already be
+  active and sending data, and its replay timer resends them.
+* An active side uses the ack, NAK and credit fields of every good-CRC flit,
+  including seen-set inits.
+* A link down or reset during the quiet time is not taken. In the RTL it
+  restarts the quiet time. The peer takes its credit values from the init
+  that completes the handshake, which is sent after the quiet time, so we
+  expect nothing to be lost by leaving it out, but the model does not show
+  it.
+
+What the model leaves out
+-------------------------
+
+* Messages that cross flit boundaries and the packer's restart at a message
+  boundary. Every data flit carries exactly one request.
+* The two virtual channels and the data credits. Every credit counter works
+  the same way, so one is modeled.
+* The retrain request and its count of NAKs and replay-timer expiries. The
+  liveness check cannot express "retrain is requested under total
+  corruption", so this is covered by a directed test instead.
+* Width negotiation and node IDs, which carry no ordering.
+* Data in both directions at once in the regular run (see Results).
+
+Directed tests
+--------------
+
+Each counterexample was turned into a directed test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Test
+   * - ``no_quiet_time``
+     - ``lc_stale_init``: seen-set inits arriving during and after the quiet
+       time of a reset side do not activate it before the quiet time ends
+   * - ``no_receive_timeout``
+     - ``lc_rx_timeout``: an active side with no good-CRC flit for the
+       receive timeout goes down, and no earlier
+   * - ``credit_sample_at_activation``
+     - ``lc_credit_sample``: link down with a full inbound queue that drains
+       before activation, checking the advertised init credit and the
+       return counter
+   * - ``no_flush``
+     - ``retry_link_down``: link down with unacknowledged flits, after which
+       the next session starts at sequence 0 and sends no old flit
+   * - ``any_init_is_reset``
+     - ``lc_seen_set_ignored``: seen-set inits while active are ignored and a
+       seen-clear init takes the link down

@@ -1,0 +1,47 @@
+#!/bin/bash
+# Build and run one setting of a Murphi model.
+# Usage: run_model.sh MODEL.m OUT_DIR NAME EXPECT [CONST=VALUE ...]
+# EXPECT is "pass", or text that the checker must report as its error.
+set -euo pipefail
+
+model=$1
+out_dir=$2
+name=$3
+expect=$4
+shift 4
+
+mkdir -p "$out_dir"
+edits=(-e '')
+for setting in "$@"; do
+  key=${setting%%=*}
+  value=${setting#*=}
+  grep -q "^  $key : " "$model" || { echo "$name: no constant $key in $model"; exit 2; }
+  edits+=(-e "s/^  $key : [^;]*;/  $key : $value;/")
+done
+sed "${edits[@]}" "$model" > "$out_dir/$name.m"
+
+rumur --quiet --deadlock-detection stuck --value-type int32_t \
+  --output "$out_dir/$name.c" "$out_dir/$name.m"
+cc -std=c11 -O2 -mcx16 -o "$out_dir/$name" "$out_dir/$name.c" -lpthread
+
+status=0
+timeout 300 "$out_dir/$name" > "$out_dir/$name.log" 2>&1 || status=$?
+summary=$(grep -E '^\s+[0-9]+ states' "$out_dir/$name.log" | tail -1 | sed 's/^\s*//')
+
+if [ "$status" -eq 124 ]; then
+  echo "FAIL $name: ran past five minutes"
+  exit 1
+fi
+if [ "$expect" = pass ]; then
+  if [ "$status" -ne 0 ]; then
+    echo "FAIL $name: $(grep -A2 'error trace for' "$out_dir/$name.log" | tail -1 | sed 's/^\s*//')"
+    exit 1
+  fi
+  echo "PASS $name: $summary"
+else
+  if [ "$status" -eq 0 ] || ! grep -qF "$expect" "$out_dir/$name.log"; then
+    echo "FAIL $name: expected a counterexample for \"$expect\""
+    exit 1
+  fi
+  echo "PASS $name: counterexample found ($expect), $summary"
+fi
