@@ -282,7 +282,12 @@ module tb_tracker;
   task automatic record_grant(rq_head_t candidate, int unsigned dir, head_status_t status);
     request_t request;
     int unsigned index;
-    request = '{default: '0};
+    request = '{
+        dir: DirRead,
+        rsp_state: RspNone,
+        resp: RespOkay,
+        default: '0
+    };
     request.dir = (dir == 0) ? DirRead : DirWrite;
     request.atomic = candidate.atomic;
     request.port = candidate.port;

@@ -1,0 +1,359 @@
+Tracker
+=======
+
+The tracker (``tl_tracker``) gives every granted request a tag, sends it to
+the packer, and turns the responses back into lines and write completions for
+the ingress ports in AXI ID order. It has 256 read tags and 128 write tags
+(writes and atomics share the write tags). Per port and ID, the requests are
+chained in grant order, and a response is handed to its port only when every
+older request of that chain has been handed out.
+
+Every read has a home for its response data before it is sent, so the tracker
+never has to hold back the response channel. A read that is the oldest of its
+port and ID goes to the port's streaming buffer, and its lines go to R as soon
+as they arrive. Any other read, and an oldest read that does not fit the
+streaming buffer, reserves 64-byte lines in the shared response buffer and is
+released from there when its turn comes.
+
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Job
+   * - ``tl_tracker``
+     - head status, grant pipeline, room counters, request messages, write
+       completions, flush sequence
+   * - ``tl_tracker_chain``
+     - one tag pool with its per-ID chains (one instance for reads, one for
+       writes)
+   * - ``tl_tracker_arrival``
+     - response headers and lines, homes of the lines, header credits
+   * - ``tl_tracker_release``
+     - release of reserved reads from the shared buffer
+   * - ``tl_tracker_port``
+     - per port: streaming buffer, release queue, R and B output, retirement
+
+Grant pipeline
+--------------
+
+A grant goes through three cycles. The scheduler decides in the grant cycle
+from the head status, and every count the decision uses is debited in that
+same cycle, so the status of the next cycle already accounts for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - What happens
+   * - G (grant)
+     - The head status of all 16 heads is evaluated. ``grant_i`` picks one. The
+       tag count of its kind is debited, and a read debits its lines from the
+       streaming buffer of its port or from the shared buffer and the port's
+       share. The home (stream or shared) is fixed here.
+   * - L (link)
+     - The lowest free tag is taken and linked behind the tail of its port and
+       ID. If the ID has no outstanding request, the tag becomes the head of a
+       new chain. The ID table's tail is set to the new tag.
+   * - S (send)
+     - The popped request arrives from the queue (``PopLatency`` = 2 after the
+       grant). The request message is written into the message FIFO, and both
+       copies of the read tag table, or the write tag table, are written.
+
+A tag retires in a cycle R when its last line (or its write completion) has
+been handed to the port. The retirement frees the tag, and if the tag has a
+successor in its chain, the successor becomes the head. If it has none, the ID
+table entry is cleared.
+
+Two forwarding paths keep the pipeline correct. Both were found necessary by
+the pipeline model (see below).
+
+* The grant in the L stage is not yet in the ID table. The oldest-of-ID status
+  of every head therefore also compares the head's port and ID with the L
+  stage. Without this, the second of two reads of one ID granted back to back
+  looks like the oldest, gets the streaming buffer, and its data can reach R
+  before the first one's.
+* When the tail of a chain retires in the cycle that a new tag is linked
+  behind it, the new tag becomes the head of the chain and no link is written.
+  Without this, the new tag would be linked behind a freed tag, would never
+  become the head, and its response would be lost.
+
+A retirement in the grant cycle itself is not forwarded into the status: the
+status then still sees the retiring read as outstanding and sends the new read
+to the shared buffer. This costs a little room but is never wrong, and it keeps
+the retirement handshake (``rd_line_ready_i``) off the path into the scheduler.
+
+Head status
+-----------
+
+``head_status_o[c][d]`` is computed for every head in the same cycle. The
+room flags are kept registered per port and per length (1 to 4 lines), so the
+status is a lookup and a few gates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``tag_ok``
+     - a read tag is free (reads) or a write tag is free (writes and atomics)
+   * - ``room_ok``
+     - read: it is the oldest of its port and ID and its lines fit the port's
+       streaming buffer, or its lines fit both the free shared lines and the
+       port's cap. Write: always. Atomic: one line is free in the port's
+       streaming buffer.
+   * - ``shared_room``
+     - read: it would not get the streaming buffer. Writes and atomics: 0.
+
+``ready_o`` is high when no flush is in progress and the message FIFO
+(``ReqMsgDepth`` = 6 entries) has room for the grants already in the pipeline
+and one more.
+
+Responses
+---------
+
+Response headers and lines pass a two-cycle delay. In the first cycle the
+header reads the first copy of the read tag table (or, for an atomic, the
+write tag table), and in the second the result is registered. Each line then
+meets the context of its own response, even when the next header follows
+directly behind the last line. Every header is processed at line rate and
+never waits, so the response header buffer of ``RspHdrEntries`` is reduced to
+this delay line. The tracker returns a header credit on ``rsp_credit_o`` one
+cycle after the header is processed, and ``rsp_free_o`` is 256 minus the
+headers in the delay.
+
+The lines of a response go to one of three places:
+
+* A streamed read and an atomic (other than AtomicStore) push their lines into
+  the port's streaming buffer, 192 lines of 64 bytes in a 1R1W RAM FIFO.
+* A reserved read writes each line into the shared buffer (256 lines) at the
+  lowest free line. The line numbers are collected for the response and
+  written into the line map, indexed by tag, with the last line. The tag is
+  then marked done.
+* The line of an AtomicStore is dropped, and its streaming line is returned.
+
+A poisoned response is reported as SLVERR, or DECERR where the target
+reported DECERR. Congestion marks leave on ``mark_valid_o`` with the class of
+the response, one cycle after the header is processed.
+
+Release and ports
+-----------------
+
+A reserved read can be released when it is done and the head of its chain.
+Each cycle the release engine picks one such tag, round robin, among those
+whose port has room in its release queue for all of the tag's lines
+(``ReleaseDepth`` = 4 lines per port). The pick reads the second copy of the
+read tag table and the line map, then the lines are read from the shared
+buffer one per cycle and pushed into the port's release queue. A shared line
+and its reservation are returned when the line is read. Because the pick looks
+at the port's room, a port whose R channel is stalled holds only its own
+lines and never blocks the release of other ports.
+
+Each port hands out lines from its streaming buffer and its release queue, and
+keeps the lines of one piece together. A read tag retires when the port hands
+out its last line. Each port can have one retirement pending, and one read
+and one write retirement are processed per cycle, round robin over the
+ports.
+
+Write completions work the same way without data. When a write response
+arrives, its tag is marked done. A done write tag that heads its chain is
+loaded into its port's completion register, one per cycle, and retires when
+``wr_done_o`` is taken. Every write or atomic piece gets exactly one
+completion with ``last`` = ``piece.last``. The ingress merges the pieces of a
+burst into one B.
+
+Atomics take a write tag and one line of the port's streaming buffer for their
+R data. The ingress keeps an atomic alone in its ID, so its R line is never
+out of order. AtomicStore returns no R line.
+
+Link flush
+----------
+
+``link_flush_i`` starts a sequence during which ``ready_o`` is low and the
+message FIFO is drained without sending: each dropped write or atomic returns
+its block on ``flush_free_*``. The steps are:
+
+1. Drain. For three cycles, the responses already in the delay line are
+   processed normally.
+2. Fill. A response cut off by the flush is completed with SLVERR lines of
+   zero data, and a reserved read cut off in this way reports SLVERR on all of
+   its lines.
+3. Atomics. Every atomic that returns data and got no response sends an SLVERR
+   R line of zero data through its reserved streaming line, one per cycle.
+4. Mark. Every tag whose response never started is marked done and flushed.
+   Flushed reads are released with SLVERR lines of zero data, and flushed
+   writes complete with SLVERR.
+5. Empty. The sequence ends when the message FIFO and the grant pipeline are
+   empty.
+
+So every outstanding tag completes exactly once. A response that was fully
+received before the flush completes normally. New grants can follow as soon
+as the link is active again, and they are chained behind the flushed tags of
+their ID.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Array
+     - Size
+     - Kind
+   * - Read tag table, two copies
+     - 256 x 34 bits each
+     - 1R1W macros
+   * - Line map
+     - 256 x 34 bits
+     - 1R1W macros
+   * - Shared response buffer
+     - 256 x 512 bits (16 KiB)
+     - 1R1W macros
+   * - Streaming buffers
+     - 4 x 192 x 554 bits (12 KiB of data each)
+     - 1R1W macros
+   * - Write tag table
+     - 128 x 32 bits
+     - flip-flops
+   * - Per-tag chain state (next pointer, flags, port, length)
+     - 256 x 18 and 128 x 24 bits
+     - flip-flops
+   * - ID tables (busy, tail)
+     - 64 x 9 and 64 x 8 bits
+     - flip-flops
+   * - Release queues
+     - 4 x 4 lines
+     - flip-flops
+
+The streaming buffers are 12 KiB per port, so that with the shared buffer 256
+reads of 256 bytes can be in flight. This is an area trade, listed with the
+others in the specification's overview. The free tags and free shared lines
+are found with a find-first over the allocation flags that already exist, so
+there are no free-list RAMs.
+
+Grant pipeline model
+--------------------
+
+The grant pipeline was model-checked cycle by cycle with a Murphi model
+(``dv/murphi/pipeline.m``) before the RTL was written. ``make
+murphi-pipeline`` builds and runs it in about two seconds. One rule is one
+clock cycle: it takes the scheduler's grant, a response arrival and the port's
+ready as free choices, and computes the next state from the current one as
+the RTL does. The model holds the tag table (per tag: allocated, sent, arrived,
+done, released, head, next pointer, ID, home), the ID table (busy and tail),
+the free list and free count, the room counters, the streaming buffer, the
+release queue and the pending retirement. It has only the forwarding paths
+described above, and two switches (``FORWARD_GRANT``, ``FORWARD_RETIRE``)
+turn them off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Hardware
+     - Model
+   * - Ports
+     - 4
+     - 1
+   * - IDs per port
+     - 16
+     - 2
+   * - Read tags
+     - 256
+     - 3
+   * - Streaming buffer
+     - 192 lines per port
+     - 2 lines
+   * - Shared buffer
+     - 256 lines
+     - 2 lines
+   * - Lines per read
+     - 1 to 4
+     - 1
+   * - Release queue
+     - 4 lines per port
+     - 1
+
+The model checks that every line is handed for an allocated tag, at most once
+per tag and in grant order per ID, that no tag is allocated twice, that the
+free count matches the free list, that the room counters add up, that each
+allocated tag is either the head of its chain or the successor of exactly one
+other tag, and that each ID has at most one head. A liveness property requires
+that from every state the pipeline can drain with no tag left allocated, which
+finds a lost response.
+
+With both forwarding paths the model passes (69,312 states). The make rule also
+builds each switch cleared and requires it to fail:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Switch off
+     - Counterexample
+     - Directed test
+   * - ``FORWARD_GRANT``
+     - Three reads of one ID are granted in consecutive cycles. The second one
+       still sees the ID as idle and streams, and its response arrives first,
+       so it reaches R before the first one's.
+     - ``tracker_back_to_back``
+   * - ``FORWARD_RETIRE``
+     - A read of ID 1 is handed out while the next read of ID 1 is granted.
+       Its retirement and the link of the new tag fall in one cycle, the new
+       tag is linked behind the freed one, and the chain breaks.
+     - ``tracker_retire_link``
+
+The model leaves out multi-line reads, writes and atomics, the cap per port,
+the link flush and the two-cycle response delay. None of these changes how a
+tag is linked, becomes the head or retires. Writes use the same chain logic
+with a completion in place of the last line.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/tracker/tb_tracker.sv``) drives the tracker as
+the request queue, scheduler, packer, unpacker and ingress would, and checks it
+against a model written from the rules of this chapter and the unit contract.
+The model keeps the outstanding requests per port and ID and checks that every
+line and completion belongs to the oldest outstanding request of its ID, with
+the right data, piece, ``line_last`` and response code, exactly once. It
+checks every head status against what it knows: a read may stream only when it
+has no older outstanding read of its ID, and no grant may over-commit the
+streaming buffer, the shared buffer or the port's cap, counting only room
+that must still be held. Tags in request messages must be free, header credits
+and congestion marks must all come back, and blocks of flushed writes must be
+returned exactly once. Responses come back in random order after a random
+latency, with poison and marks, and every ready is random.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Scenario
+   * - ``tracker_random``
+     - random reads, writes and atomics on 4 ports and 4 IDs, 20,000 cycles,
+       four link flushes, seeds 1 to 3
+   * - ``tracker_one_id``
+     - the same on one port and one ID, so every grant collides
+   * - ``tracker_back_to_back``
+     - three reads of one ID in consecutive cycles, answered youngest first
+   * - ``tracker_retire_link``
+     - the tail of an ID retires in the cycle a new read of that ID is granted,
+       and one and two cycles around it
+   * - ``tracker_full_buffer``
+     - port 1 fills the shared buffer with its R channel stalled; a non-oldest
+       read of port 0 must see no room while the oldest read of its ID streams
+       to R, and gets room once port 1 drains
+   * - ``tracker_slow_port``
+     - port 0 with RREADY held low while the other ports keep completing
+
+Every test starts the tracker from random register values and runs with
+assertions on. The assertions cover the tag tables (no double allocation,
+retirement only of a chain head, consistent free count), the room counters
+(the shared room adds up, no buffer ever overflows) and the handshakes.
