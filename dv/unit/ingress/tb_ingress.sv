@@ -824,14 +824,26 @@ module tb_ingress;
     cycle++;
   endtask
 
-  task automatic step(int unsigned cycles);
-    repeat (cycles) begin
-      @(negedge clk);
+  // One process drives and samples every cycle, and the tests below only set its knobs and
+  // count cycles. This keeps the model code in one place in the compiled testbench.
+  bit   loop_on;
+  event sampled;
+
+  always begin
+    @(negedge clk);
+    if (loop_on) begin
       drive_master();
       drive_models();
-      @(posedge clk);
+    end
+    @(posedge clk);
+    if (loop_on) begin
       sample ();
     end
+    ->sampled;
+  end
+
+  task automatic step(int unsigned cycles);
+    repeat (cycles) @(sampled);
   endtask
 
   function automatic int outstanding();
@@ -968,8 +980,9 @@ module tb_ingress;
   // Throw away everything in flight, hold reset for a few cycles and check that no channel
   // takes a transfer meanwhile. The master has valid up at the first cycle after reset.
   task automatic reset_in_traffic();
-    @(negedge clk);
-    rst_n = 1'b0;
+    @(sampled);
+    loop_on = 1'b0;
+    rst_n   = 1'b0;
     aw_queue.delete();
     ar_queue.delete();
     w_queue.delete();
@@ -1001,7 +1014,8 @@ module tb_ingress;
         fail("a channel took a transfer in reset");
       end
     end
-    @(negedge clk);
+    // Release between edges, so the next cycle is the first after reset
+    #1;
     s_awvalid = 1'b0;
     s_arvalid = 1'b0;
     s_wvalid = 1'b0;
@@ -1011,6 +1025,7 @@ module tb_ingress;
     rd_taken = 1'b0;
     wd_taken = 1'b0;
     rst_n = 1'b1;
+    loop_on = 1'b1;
   endtask
 
   initial begin
@@ -1052,8 +1067,9 @@ module tb_ingress;
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    #1;
+    rst_n   = 1'b1;
+    loop_on = 1'b1;
 
     if (!$value$plusargs("TEST=%s", test)) begin
       test = "split";
@@ -1103,10 +1119,7 @@ module tb_ingress;
         reset_in_traffic();
         set_pace(100, 50);
         directed();
-        drive_master();
-        drive_models();
-        @(posedge clk);
-        sample ();
+        step(1);
         set_pace(70, 50);
         run_until_idle($sformatf("after reset %0d", round));
       end

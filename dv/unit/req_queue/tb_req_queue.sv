@@ -495,13 +495,27 @@ module tb_req_queue;
     cycle++;
   endtask
 
-  task automatic step(int unsigned cycles);
-    repeat (cycles) begin
-      @(negedge clk);
+  // One process drives and samples every cycle, and the phases below only set its knobs and
+  // count cycles. This keeps the model code in one place in the compiled testbench.
+  bit   loop_on;
+  event sampled;
+
+  always begin
+    @(negedge clk);
+    if (loop_on) begin
       drive();
-      @(posedge clk);
+      fill_drive();
+    end
+    @(posedge clk);
+    if (loop_on) begin
+      fill_sample();
       sample ();
     end
+    ->sampled;
+  end
+
+  task automatic step(int unsigned cycles);
+    repeat (cycles) @(sampled);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -544,7 +558,8 @@ module tb_req_queue;
   // Valid is held high on every input during reset, and nothing may be taken once the first
   // edge has reset the flops
   task automatic apply_reset();
-    rst_n = 1'b0;
+    loop_on = 1'b0;
+    rst_n   = 1'b0;
     reset_model();
     req_valid = '1;
     wdata_valid = '1;
@@ -562,6 +577,7 @@ module tb_req_queue;
     wdata_valid = '0;
     flush_free_valid = 1'b0;
     rst_n = 1'b1;
+    loop_on = 1'b1;
   endtask
 
   // Stop new requests and run until everything is granted, read and returned
@@ -630,38 +646,55 @@ module tb_req_queue;
   int unsigned last_accept;
 
   // Fill one list while nothing is granted and count what it gets
+  bit fill_on;
+  int fill_cls;
+  dir_e fill_dir;
+  int fill_port;
+  int fill_taken;
+  int fill_idle;
+
+  // The filled port always has a request of the chosen list up
+  task automatic fill_drive();
+    if (fill_on && !req_pending[fill_port]) begin
+      req[fill_port] = random_req();
+      req[fill_port].cls = class_t'(fill_cls);
+      req[fill_port].dir = fill_dir;
+      req[fill_port].atomic = 1'b0;
+      req_pending[fill_port] = 1'b1;
+      req_valid[fill_port] = 1'b1;
+    end
+  endtask
+
+  task automatic fill_sample();
+    if (!fill_on) return;
+    if (req_valid[fill_port] && req_ready[fill_port]) begin
+      if (fill_taken == 0) first_accept = cycle;
+      last_accept = cycle;
+      fill_taken++;
+      fill_idle = 0;
+    end else begin
+      fill_idle++;
+    end
+  endtask
+
   task automatic fill_count(int cls, dir_e dir, int port, output int taken);
-    int idle;
-    taken = 0;
     first_accept = 0;
     last_accept = 0;
-    idle = 0;
     grant_percent = 0;
     req_percent = 0;
     wdata_percent = 0;
     packer_percent = 0;
-    while (idle < 20) begin
-      @(negedge clk);
-      drive();
-      if (!req_pending[port]) begin
-        req[port] = random_req();
-        req[port].cls = class_t'(cls);
-        req[port].dir = dir;
-        req[port].atomic = 1'b0;
-        req_pending[port] = 1'b1;
-        req_valid[port] = 1'b1;
-      end
-      @(posedge clk);
-      if (req_valid[port] && req_ready[port]) begin
-        if (taken == 0) first_accept = cycle;
-        last_accept = cycle;
-        taken++;
-        idle = 0;
-      end else begin
-        idle++;
-      end
-      sample ();
+    fill_cls = cls;
+    fill_dir = dir;
+    fill_port = port;
+    fill_taken = 0;
+    fill_idle = 0;
+    fill_on = 1'b1;
+    while (fill_idle < 20) begin
+      step(1);
     end
+    fill_on = 1'b0;
+    taken   = fill_taken;
   endtask
 
   task automatic check_count(string what, int got, int expected);
