@@ -5,4 +5,5 @@ rtl/tl_tracker_chain.sv
 rtl/tl_tracker_arrival.sv
 rtl/tl_tracker_release.sv
 rtl/tl_tracker_port.sv
+rtl/tl_tracker_write.sv
 rtl/tl_tracker.sv

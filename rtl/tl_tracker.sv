@@ -120,30 +120,11 @@ module tl_tracker
   logic write_tag_ok;
   logic write_link_valid;
   write_tag_t write_link_tag;
-  logic [NumWriteTags-1:0] write_releasable;
-  logic [NumWriteTags-1:0] write_flushed;
-  logic [PortWidth-1:0] write_port[NumWriteTags];
-  logic write_take_valid;
-  write_tag_t write_take_tag;
-  logic write_retire_valid;
-  write_tag_t write_retire_tag;
-  index_t write_retire_index;
-  port_t write_retire_port;
 
-  // Per write tag, for the write done
-  logic [AxiIdWidth-1:0] write_id_q[NumWriteTags];
-  logic [NumWriteTags-1:0] write_last_q;
-  logic [NumWriteTags-1:0] write_atomic_q;
-  logic [NumWriteTags-1:0] write_store_q;
-  logic [NumWriteTags-1:0] write_alloc;
-  logic [NumWriteTags-1:0] write_arrived;
-  logic [NumWriteTags-1:0] atomic_owes_line;
   logic atomic_error_valid;
   write_tag_t atomic_error_tag;
   logic atomic_error_busy;
-  logic write_arrive_valid;
-  write_tag_t write_arrive_tag;
-  axi_resp_e write_resp_q[NumWriteTags];
+  logic atomic_error_pending;
 
   // Tables
   logic read_table_wr_en;
@@ -209,11 +190,6 @@ module tl_tracker
   logic [NumPorts-1:0] port_write_retire_ack;
   logic read_retire_pick_valid;
   port_t read_retire_port;
-  logic write_retire_pick_valid;
-  logic [NumWriteTags-1:0] write_eligible;
-  logic write_pick_valid;
-  write_tag_t write_pick_tag;
-  port_t write_pick_port;
   logic [NumPorts-1:0] write_atomic_credit;
 
   // Requests to the packer and flush
@@ -338,7 +314,7 @@ module tl_tracker
   // Chains
   // ---------------------------------------------------------------------
 
-  // Outputs that one chain does not need stay open
+  // Reads need no allocation or arrival flags outside the chain
   /* verilator lint_off PINCONNECTEMPTY */
   tl_tracker_chain #(
       .NumTags   (NumReadTags),
@@ -372,37 +348,6 @@ module tl_tracker
       .info_o        (read_info)
   );
 
-  tl_tracker_chain #(
-      .NumTags   (NumWriteTags),
-      .IndexWidth(IndexWidth),
-      .InfoWidth (PortWidth)
-  ) u_write_chain (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .grant_valid_i (grant && !grant_read),
-      .grant_index_i (grant_index),
-      .grant_info_i  (grant_port),
-      .tag_ok_o      (write_tag_ok),
-      .busy_o        (),
-      .link_valid_o  (write_link_valid),
-      .link_index_o  (),
-      .link_tag_o    (write_link_tag),
-      .arrive_valid_i(write_arrive_valid),
-      .arrive_tag_i  (write_arrive_tag),
-      .done_valid_i  (write_done_valid),
-      .done_tag_i    (write_done_tag),
-      .mark_i        (flush_mark),
-      .take_valid_i  (write_take_valid),
-      .take_tag_i    (write_take_tag),
-      .retire_valid_i(write_retire_valid),
-      .retire_tag_i  (write_retire_tag),
-      .retire_index_i(write_retire_index),
-      .releasable_o  (write_releasable),
-      .flushed_o     (write_flushed),
-      .alloc_o       (write_alloc),
-      .arrived_o     (write_arrived),
-      .info_o        (write_port)
-  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------
@@ -491,63 +436,42 @@ module tl_tracker
       .rd_data_o(read_table_b_rd_data)
   );
 
-  tl_ram_1r1w #(
-      .Width($bits(write_info_t)),
-      .Depth(NumWriteTags)
-  ) u_write_table (
-      .clk_i    (clk_i),
-      .wr_en_i  (write_table_wr_en),
-      .wr_addr_i(write_tag_t'(grant2_tag_q)),
-      .wr_data_i(write_table_wr_data),
-      .rd_en_i  (write_table_rd_en),
-      .rd_addr_i(write_table_rd_addr),
-      .rd_data_o(write_table_rd_data)
+  tl_tracker_write #(
+      .AxiIdWidth(AxiIdWidth)
+  ) u_write (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .grant_valid_i         (grant && !grant_read),
+      .grant_index_i         (grant_index),
+      .grant_port_i          (grant_port),
+      .tag_ok_o              (write_tag_ok),
+      .link_valid_o          (write_link_valid),
+      .link_tag_o            (write_link_tag),
+      .table_wr_en_i         (write_table_wr_en),
+      .table_wr_tag_i        (write_tag_t'(grant2_tag_q)),
+      .table_wr_data_i       (write_table_wr_data),
+      .table_wr_last_i       (pop_i.req.piece.last),
+      .table_wr_atomic_i     (pop_i.req.atomic),
+      .table_rd_en_i         (write_table_rd_en),
+      .table_rd_addr_i       (write_table_rd_addr),
+      .table_rd_data_o       (write_table_rd_data),
+      .done_valid_i          (write_done_valid),
+      .done_tag_i            (write_done_tag),
+      .done_resp_i           (write_done_resp),
+      .mark_i                (flush_mark),
+      .atomic_error_enable_i (flush_state_q == FlushAtomic),
+      .atomic_error_valid_o  (atomic_error_valid),
+      .atomic_error_tag_o    (atomic_error_tag),
+      .atomic_error_pending_o(atomic_error_pending),
+      .port_done_free_i      (port_done_free),
+      .port_done_load_o      (port_done_load),
+      .port_done_entry_o     (port_done_entry),
+      .port_retire_valid_i   (port_write_retire_valid),
+      .port_retire_tag_i     (port_write_retire_tag),
+      .port_retire_id_i      (port_write_retire_id),
+      .port_retire_ack_o     (port_write_retire_ack),
+      .stream_credit_o       (write_atomic_credit)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_last_q   <= '0;
-      write_atomic_q <= '0;
-      write_store_q  <= '0;
-      for (int unsigned tag = 0; tag < NumWriteTags; tag++) begin
-        write_id_q[tag]   <= '0;
-        write_resp_q[tag] <= RespOkay;
-      end
-    end else begin
-      if (write_table_wr_en) begin
-        write_id_q[write_tag_t'(grant2_tag_q)]     <= pop_i.req.id[AxiIdWidth-1:0];
-        write_last_q[write_tag_t'(grant2_tag_q)]   <= pop_i.req.piece.last;
-        write_atomic_q[write_tag_t'(grant2_tag_q)] <= pop_i.req.atomic;
-        write_store_q[write_tag_t'(grant2_tag_q)]  <= write_table_wr_data.store;
-      end
-      if (write_done_valid) begin
-        write_resp_q[write_done_tag] <= write_done_resp;
-      end
-      if (atomic_error_valid) begin
-        write_resp_q[atomic_error_tag] <= RespSlverr;
-      end
-    end
-  end
-
-  // After a flush, an atomic that returns data and got no response still owes its port an
-  // R line. It is sent as SLVERR into the streaming line the atomic reserved.
-  assign atomic_owes_line = write_alloc & write_atomic_q & ~write_store_q & ~write_arrived;
-
-  always_comb begin
-    atomic_error_valid = 1'b0;
-    atomic_error_tag   = '0;
-    if (flush_state_q == FlushAtomic) begin
-      for (int tag = NumWriteTags - 1; tag >= 0; tag--) begin
-        if (atomic_owes_line[tag]) begin
-          atomic_error_valid = 1'b1;
-          atomic_error_tag   = write_tag_t'(tag);
-        end
-      end
-    end
-  end
-
-  assign write_arrive_valid = write_done_valid || atomic_error_valid;
-  assign write_arrive_tag   = atomic_error_valid ? atomic_error_tag : write_done_tag;
 
   // ---------------------------------------------------------------------
   // Requests to the packer
@@ -617,7 +541,7 @@ module tl_tracker
         end
       end
       FlushAtomic: begin
-        if (atomic_owes_line == '0 && !atomic_error_busy) begin
+        if (!atomic_error_pending && !atomic_error_busy) begin
           flush_state_d = FlushMark;
         end
       end
@@ -785,7 +709,7 @@ module tl_tracker
     );
   end
 
-  // One read and one write retirement per cycle, round robin over ports
+  // One read retirement per cycle, round robin over ports
   tl_rr_arb #(
       .N(NumPorts)
   ) u_read_retire_arb (
@@ -804,81 +728,12 @@ module tl_tracker
       read_retire_port, port_retire_id[read_retire_port][AxiIdWidth-1:0]
   );
 
-  tl_rr_arb #(
-      .N(NumPorts)
-  ) u_write_retire_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (port_write_retire_valid),
-      .advance_i  (1'b1),
-      .gnt_o      (port_write_retire_ack),
-      .gnt_valid_o(write_retire_pick_valid),
-      .gnt_idx_o  (write_retire_port)
-  );
-
-  assign write_retire_valid = write_retire_pick_valid;
-  assign write_retire_tag = port_write_retire_tag[write_retire_port];
-  assign write_retire_index = index_of(
-      write_retire_port, port_write_retire_id[write_retire_port][AxiIdWidth-1:0]
-  );
-
-  // A flushed AtomicStore never used the stream line it reserved
-  always_comb begin
-    write_atomic_credit = '0;
-    if (write_retire_valid && write_atomic_q[write_retire_tag] &&
-        write_flushed[write_retire_tag]) begin
-      write_atomic_credit[write_retire_port] = 1'b1;
-    end
-  end
-
-  // Write done: one tag per cycle into a free port register
-  always_comb begin
-    for (int unsigned tag = 0; tag < NumWriteTags; tag++) begin
-      write_eligible[tag] = write_releasable[tag] && port_done_free[write_port[tag]];
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  tl_rr_arb #(
-      .N(NumWriteTags)
-  ) u_write_pick (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (write_eligible),
-      .advance_i  (1'b1),
-      .gnt_o      (),
-      .gnt_valid_o(write_pick_valid),
-      .gnt_idx_o  (write_pick_tag)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign write_pick_port  = write_port[write_pick_tag];
-  assign write_take_valid = write_pick_valid;
-  assign write_take_tag   = write_pick_tag;
-
-  always_comb begin
-    port_done_load = '0;
-    if (write_pick_valid) begin
-      port_done_load[write_pick_port] = 1'b1;
-    end
-    port_done_entry.tag = write_pick_tag;
-    port_done_entry.done.id = axi_id_t'(write_id_q[write_pick_tag]);
-    port_done_entry.done.resp = write_flushed[write_pick_tag] ? RespSlverr :
-        write_resp_q[write_pick_tag];
-    port_done_entry.done.last = write_last_q[write_pick_tag];
-    port_done_entry.done.atomic = write_atomic_q[write_pick_tag];
-  end
-
   // ---------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------
 
   `TL_ASSERT_INIT(IdFits_A, AxiIdWidth <= MaxAxiIdWidth)
   `TL_ASSERT(GrantWhenReady_A, grant_i.valid |-> ready_o)
-  `TL_ASSERT(AtomicErrorOnlyIdle_A, atomic_error_valid |-> !write_done_valid)
-  `TL_ASSERT(
-      FlushedAtomicIsStore_A,
-      write_retire_valid && write_atomic_q[write_retire_tag] && write_flushed[write_retire_tag] |-> write_store_q[write_retire_tag])
   `TL_ASSERT(GrantWhenActive_A, grant_i.valid |-> link_active_i)
   `TL_ASSERT(GrantTagFree_A, grant_i.valid |-> (grant_read ? read_tag_ok : write_tag_ok))
   `TL_ASSERT(
