@@ -105,6 +105,7 @@ module tl_tracker
   // Chains
   logic read_tag_ok;
   logic [NumIndices-1:0] read_busy;
+  logic [NumIndices-1:0] read_idle;
   logic read_link_valid;
   index_t read_link_index;
   read_tag_t read_link_tag;
@@ -218,12 +219,13 @@ module tl_tracker
     return {port, id};
   endfunction
 
-  // The grant in the link stage is not yet in the ID table
-  function automatic logic read_oldest(port_t port, logic [AxiIdWidth-1:0] id);
-    index_t index;
-    index = index_of(port, id);
-    return !read_busy[index] && !(read_link_valid && read_link_index == index);
-  endfunction
+  // IDs with no read outstanding. The grant in the link stage is not yet in the ID table.
+  always_comb begin
+    read_idle = ~read_busy;
+    if (read_link_valid) begin
+      read_idle[read_link_index] = 1'b0;
+    end
+  end
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
@@ -233,7 +235,7 @@ module tl_tracker
         /* verilator lint_on UNUSEDSIGNAL */
         logic stream_ok;
         head = head_i[cls][dir];
-        stream_ok = read_oldest(head.port, head.id[AxiIdWidth-1:0]) &&
+        stream_ok = read_idle[index_of(head.port, head.id[AxiIdWidth-1:0])] &&
             stream_fit_q[head.port][head.lines_m1];
         if (dir == int'(DirRead)) begin
           head_status_o[cls][dir].tag_ok = read_tag_ok;
@@ -259,9 +261,8 @@ module tl_tracker
   assign grant_read = grant_i.dir == DirRead;
   assign grant_port = grant_i.head.port;
   assign grant_index = index_of(grant_i.head.port, grant_i.head.id[AxiIdWidth-1:0]);
-  assign grant_stream = grant_read ? read_oldest(
-      grant_port, grant_i.head.id[AxiIdWidth-1:0]
-  ) && stream_fit_q[grant_port][grant_i.head.lines_m1] : grant_i.head.atomic;
+  assign grant_stream = grant_read ? read_idle[grant_index] &&
+      stream_fit_q[grant_port][grant_i.head.lines_m1] : grant_i.head.atomic;
 
   always_comb begin
     shared_free_d = shared_free_q + SharedCountWidth'(shared_credit);
