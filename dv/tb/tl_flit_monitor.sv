@@ -217,7 +217,9 @@ module tl_flit_monitor
       flit_hdr_t header = header_of(flit);
       tx_flits[dir]++;
       if (!crc_good(flit))
-        tb_error($sformatf("flits %0d->%0d: sent with a bad CRC", dir, Receiver));
+        tb_error($sformatf("flits %0d->%0d: sent with CRC %h, expected %h (kind %0d seq %0d)", dir,
+                           Receiver, flit[8*CrcByteOffset+:32], flit_crc(flit), header.kind,
+                           header.seq));
       if (flit[8*(CrcSlot*SlotBytes)+:8*(CrcByteOffset-CrcSlot*SlotBytes)] != '0)
         tb_error($sformatf("flits %0d->%0d: CRC slot bytes 240 to 251 not zero", dir, Receiver));
       case (header.kind)
