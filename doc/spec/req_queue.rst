@@ -107,7 +107,10 @@ entry and its summary into the link RAM entry of the tail. A pop of the only
 entry of a half empties it without a link RAM read.
 
 The header RAM is read once per grant, at the head entry of the granted list,
-and the popped entry is pushed to the header free list in the same cycle. The
+and the popped entry is pushed to the header free list in the same cycle. It
+can therefore be handed out to a new request one cycle after its grant, before
+it appears on ``pop_o``. The header read is already done by then, so the
+popped contents are those of the old request. The
 entry on ``pop_o`` carries the header, the port, the block and the ``sparse``
 flag.
 

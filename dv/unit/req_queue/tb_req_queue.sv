@@ -97,10 +97,15 @@ module tb_req_queue;
   int writes_held[NumClasses];
   int blocks_held[NumClasses];
 
-  // Pops on their way out
+  // Pops on their way out. The entry is free again from the grant on and may be handed out
+  // before it leaves on pop_o, so its contents are copied here.
   typedef struct {
     int unsigned due;
     int entry;
+    rq_req_t req;
+    port_t port;
+    rq_block_t block;
+    logic sparse;
   } pop_due_t;
   pop_due_t pops_due[$];
 
@@ -367,7 +372,9 @@ module tb_req_queue;
       end else begin
         int e;
         e = lists[l].pop_front();
-        pops_due.push_back('{due: cycle + PopLatency, entry: e});
+        pops_due.push_back('{due: cycle + PopLatency, entry: e, req: entry_req[e],
+                           port: entry_port[e], block: entry_block[e], sparse: entry_sparse[e]});
+        entry_held[e] = 1'b0;
         if (pop.dir == DirWrite) begin
           writes_held[pop.cls]--;
         end else begin
@@ -385,18 +392,17 @@ module tb_req_queue;
       e = d.entry;
       if (!pop_valid) begin
         fail($sformatf("entry %0d not popped on time", e));
-      end else if (pop_out.entry !== rq_entry_t'(e) || pop_out.req !== entry_req[e] ||
-                   pop_out.port !== entry_port[e] ||
-                   (entry_req[e].dir == DirWrite &&
-                    (pop_out.block !== entry_block[e] || pop_out.sparse !== entry_sparse[e]))) begin
+      end else if (pop_out.entry !== rq_entry_t'(e) || pop_out.req !== d.req ||
+                   pop_out.port !== d.port ||
+                   (d.req.dir == DirWrite &&
+                    (pop_out.block !== d.block || pop_out.sparse !== d.sparse))) begin
         fail($sformatf("popped entry %0d content wrong", e));
       end
-      if (entry_req[e].dir == DirWrite) begin
-        pjobs.push_back('{block: entry_block[e], first_line: int'(entry_req[e].addr[7:6]),
-                        last_line: int'(entry_req[e].addr[7:6]) + int'(entry_req[e].lines_m1),
-                        line: int'(entry_req[e].addr[7:6])});
+      if (d.req.dir == DirWrite) begin
+        pjobs.push_back('{block: d.block, first_line: int'(d.req.addr[7:6]),
+                        last_line: int'(d.req.addr[7:6]) + int'(d.req.lines_m1),
+                        line: int'(d.req.addr[7:6])});
       end
-      entry_held[e] = 1'b0;
     end else if (pop_valid) begin
       fail("unexpected pop");
     end
