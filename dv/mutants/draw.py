@@ -124,7 +124,8 @@ def candidates(path):
             continue
         parts = re.split(r"<=|(?<![=!<>])=(?!=)", code, maxsplit=1)
         target, value = (parts[0], parts[1]) if len(parts) == 2 else ("", code)
-        decision = re.search(r"\b(if|case)\b|\?|&&|\|\||1'b|==|!=|(?<= )[<>]=?(?= )", value)
+        decision = (re.search(r"\b(if|case)\b", code) or
+                    re.search(r"\?|&&|\|\||1'b|==|!=|(?<= )[<>]=?(?= )", value))
         kind = "control" if decision or CONTROL_NAME.search(target) else "datapath"
         found.append((number, code, kind))
     return found
@@ -189,7 +190,7 @@ def main():
         shuffled.remove(pick)
         relative, number, kind = pick.split("\t")
         text = committed(REPO / relative).splitlines()[int(number) - 1].split("//", 1)[0]
-        identity = len(rows) + 1
+        identity = max((int(row["id"][1:]) for row in rows), default=0) + 1
         order = random.Random(f"{SEED}:{identity}").sample(OPERATORS, len(OPERATORS))
         operator, new = next((name, apply(text)) for name, apply in order if apply(text))
         rows.append({"id": f"M{identity:02d}", "file": relative, "line": number,

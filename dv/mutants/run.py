@@ -51,13 +51,16 @@ def copy_tree(destination):
 
 
 def apply(row, tree):
+    """Mutate the row's line, found by its text nearest to its recorded number."""
     path = tree / row["file"]
     if not path.exists():
         return False
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].split("//", 1)[0].strip() != row["old"]:
+    matches = [index for index, line in enumerate(lines)
+               if line.split("//", 1)[0].strip() == row["old"]]
+    if not matches:
         return False
+    number = min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
