@@ -15,6 +15,38 @@ combinationally from one side of the port to the other. AW and AR each go into
 a two-entry queue after their checks. No channel takes a transfer while the
 port is in reset or in the first cycle after it.
 
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Peer
+     - Use
+   * - ``s_aw*``, ``s_w*``, ``s_b*``, ``s_ar*``, ``s_r*``
+     - AXI master
+     - AXI4 slave port, with ``AWATOP`` added
+   * - ``rq_req_*``, ``rq_alloc_entry_i``, ``rq_alloc_block_i``
+     - request queue
+     - sub-requests, held stable while valid
+   * - ``rq_wdata_*``
+     - request queue
+     - W lines of accepted write pieces
+   * - ``rd_line_*``
+     - tracker
+     - read lines, whole pieces in order per ID
+   * - ``wr_done_*``
+     - tracker
+     - one completion per write piece
+   * - ``status_o``
+     - registers
+     - pulse a cycle after each locally answered burst, counted in
+       ``LOCAL_ERRORS[i]``
+
+The port reads the registers CLASS_MAP0/1, APERTURE_BASE, APERTURE_MASK and
+NODE_FIELD.
+
 Sub-requests
 ------------
 

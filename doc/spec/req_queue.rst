@@ -9,6 +9,41 @@ eight classes, and the scheduler sees only the head of each list. The lists
 live in ``tl_req_queue_lists`` and the per-class space accounting in
 ``tl_req_queue_space``.
 
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Peer
+     - Use
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``, ``alloc_entry_o``,
+       ``alloc_block_o``
+     - ingress ports
+     - one sub-request per cycle, with the entry and block it takes
+   * - ``wdata_valid_i``, ``wdata_ready_o``, ``wdata_i``
+     - ingress ports
+     - one W line per cycle, ``last`` commits the write
+   * - ``head_o``
+     - scheduler, watchdog
+     - head of each class's read list and write list
+   * - ``pop_i``
+     - scheduler
+     - grant, pops that head at the end of the cycle
+   * - ``pop_valid_o``, ``pop_o``
+     - tracker
+     - the popped entry, ``PopLatency`` cycles after the grant
+   * - ``data_rd_*``
+     - packer
+     - line reads, ``WdataRdLatency`` cycles
+   * - ``pack_free_*``, ``flush_free_*``
+     - packer, tracker
+     - block returns
+
+The minimums come from the registers ``RQ_MIN[i]`` (fields HEADERS,
+WRITE_HEADERS and BLOCKS, one register per class).
+
 Storage
 -------
 
