@@ -218,6 +218,16 @@ far per ID (DECERR above SLVERR above OKAY) and send one B with it when the
 completion with ``last`` arrives. An atomic's B and R come back the same way,
 marked ``atomic``.
 
+Size and timing
+---------------
+
+Synthesized alone at the slow corner with the project's constraints (every
+port delayed by 30% of the 2.22 ns cycle), one port meets 450 MHz with 18,749
+cells, of which 5,096 are flip-flops. Most of them are the spill registers of
+the 512-bit W and R channels and the line being merged from W beats. The
+tracker's read lines are used in place, without a register of their own,
+because the tracker holds a line stable until it is taken.
+
 Verification
 ------------
 

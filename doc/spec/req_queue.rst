@@ -200,6 +200,27 @@ every cycle in which the queue is empty, so that the change can be taken. A
 change made while traffic runs takes effect when the queue is next empty. After
 reset the first enqueue can happen four cycles after the reset ends.
 
+Size and timing
+---------------
+
+Synthesized alone at the slow corner with the project's constraints (every
+port delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 24,258
+   * - flip-flops
+     - 5,232
+   * - register-file macros (128 x 64)
+     - 60: data 32, strobes 4, headers 12, summaries 4, links 4, free list 4
+
+The flip-flops are mostly the heads and tails of the 32 half lists, the
+``sparse`` flags, the block free list and the class of each block.
+
 Checks
 ------
 
