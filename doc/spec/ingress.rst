@@ -237,8 +237,9 @@ model lists every beat address of a burst from the AXI rules and groups the
 beats into pieces at 256-byte boundaries and wrap jumps, which is a different
 method from the splitter's walk over runs. It checks every sub-request field,
 every W line with its strobes, ``last`` and ``sparse``, every R byte on the
-beat's lanes against a memory pattern, RLAST, every B code including the
-worst of injected piece errors, per-ID response order, the local error codes,
+beat's lanes against a memory pattern, RLAST, the RRESP of every beat against
+errors injected per piece, every B code including the worst of injected piece
+errors, per-ID response order, the local error codes,
 the class rule and that an atomic never overlaps another transaction of its
 ID. Directed bursts cover narrow and unaligned INCR, WRAP from the container
 start and from its middle, FIXED, 4 KiB crossings, the aperture, oversized

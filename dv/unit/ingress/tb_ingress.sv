@@ -180,6 +180,7 @@ module tb_ingress;
     int beats;
     bit first;
     bit last;
+    axi_resp_e resp;
   } piece_t;
 
   burst_t bursts[$];
@@ -262,7 +263,7 @@ module tb_ingress;
     if (is_atomic(b)) begin
       pieces.push_back('{burst: b, start: bursts[b].addr,
                        finish: bursts[b].addr + (addr_t'(1) << bursts[b].size) - 1, first_beat: 0,
-                       beats: 1, first: 1'b1, last: 1'b1});
+                       beats: 1, first: 1'b1, last: 1'b1, resp: RespOkay});
       bursts[b].num_pieces = 1;
       return;
     end
@@ -274,7 +275,7 @@ module tb_ingress;
           pieces[$].last = 1'b0;
         end
         pieces.push_back('{burst: b, start: a, finish: beat_end(b, i), first_beat: i, beats: 1,
-                         first: i == 0, last: 1'b1});
+                         first: i == 0, last: 1'b1, resp: RespOkay});
         bursts[b].num_pieces++;
       end else begin
         pieces[$].finish = beat_end(b, i);
@@ -427,7 +428,18 @@ module tb_ingress;
     if (bursts[b].error != RespOkay) begin
       if (s_rresp != bursts[b].error) fail($sformatf("R burst %0d: wrong local error", b));
     end else begin
-      if (s_rresp != RespOkay) fail($sformatf("R burst %0d: unexpected error", b));
+      axi_resp_e expected;
+      expected = RespOkay;
+      for (
+          int p = bursts[b].first_piece; p < bursts[b].first_piece + bursts[b].num_pieces; p++
+      ) begin
+        if (i >= pieces[p].first_beat && i < pieces[p].first_beat + pieces[p].beats) begin
+          expected = pieces[p].resp;
+        end
+      end
+      if (s_rresp != expected) begin
+        fail($sformatf("R burst %0d beat %0d: RRESP %0d, expected %0d", b, i, s_rresp, expected));
+      end
       a = beat_addr(b, i);
       finish = beat_end(b, i);
       for (addr_t x = a; x <= finish; x++) begin
@@ -488,6 +500,7 @@ module tb_ingress;
   int wdata_ready_percent;
   int tracker_percent;
   int write_error_percent;
+  int read_error_percent;
 
   // Expected W line of a piece, merged from the master's beats
   task automatic expected_line(int p, int line, output line_t data, output strb_t strb,
@@ -738,11 +751,18 @@ module tb_ingress;
         b = pieces[p].burst;
         line_addr = {pieces[p].start[47:8], 8'd0} + addr_t'((int'(pieces[p].start[7:6]) +
                                                              read_line) * LineBytes);
+        // A poisoned response carries its code on every line of the piece
+        if (read_line == 0) begin
+          pieces[p].resp = RespOkay;
+          if ($urandom_range(99) < read_error_percent) begin
+            pieces[p].resp = ($urandom_range(1) == 0) ? RespSlverr : RespDecerr;
+          end
+        end
         rd_line_valid = 1'b1;
         rd_line = '{
             id: axi_id_t'(bursts[b].id),
             data: memory_line(line_addr),
-            resp: RespOkay,
+            resp: pieces[p].resp,
             piece: '{
                 offset: pieces[p].start[7:0],
                 size: axi_size_t'(bursts[b].size),
@@ -1064,6 +1084,7 @@ module tb_ingress;
       last_cls[1][i] = -1;
     end
     write_error_percent = 10;
+    read_error_percent = 10;
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
