@@ -1,8 +1,8 @@
-// Request queue shared by all ports and classes. Headers live in a header RAM and are chained
-// per class and direction through a link RAM that also holds the summary of the entry each
-// pointer leads to, so one link read refills a head. Every list is kept as two half lists used
-// in turn, which gives each pointer chase two cycles while one list is granted every cycle.
-// Header entries and write-data blocks come from free lists under per-class reservations.
+// Request queue shared by all ports and classes, whose header entries and write-data blocks
+// come from free lists under per-class reservations. Headers live in a header RAM and are
+// chained per class and direction through a link RAM that also holds the summary of the entry
+// each pointer leads to, so one link read refills a head. Every list is kept as two half lists
+// used in turn, which gives each pointer chase two cycles while one list is granted every cycle.
 
 `include "tl_assert.svh"
 
