@@ -1,3 +1,8 @@
+// Link retry: sequence numbers, CRC, ack and NAK, go-back-N replay and the retrain request. The
+// transmitter and receiver are separate units and share only the ack and NAK state.
+
+`include "tl_assert.svh"
+
 module tl_retry
   import tl_pkg::*;
 (
@@ -35,4 +40,63 @@ module tl_retry
     output logic          retrain_o,
     output retry_status_t status_o
 );
+
+  seq_t rx_ack;
+  logic nak_req;
+  logic peer_hdr_valid;
+  seq_t peer_ack;
+  logic peer_nak;
+
+  tl_retry_tx u_tx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .link_active_i     (link_active_i),
+      .link_flush_i      (link_flush_i),
+      .send_init_i       (send_init_i),
+      .init_i            (init_i),
+      .tx_beat_valid_i   (tx_beat_valid_i),
+      .tx_beat_ready_o   (tx_beat_ready_o),
+      .tx_beat_i         (tx_beat_i),
+      .tx_beat_index_i   (tx_beat_index_i),
+      .credit_cnt_i      (credit_cnt_i),
+      .rx_ack_i          (rx_ack),
+      .nak_req_i         (nak_req),
+      .peer_hdr_valid_i  (peer_hdr_valid),
+      .peer_ack_i        (peer_ack),
+      .peer_nak_i        (peer_nak),
+      .pcs_tx_valid_o    (pcs_tx_valid_o),
+      .pcs_tx_ready_i    (pcs_tx_ready_i),
+      .pcs_tx_data_o     (pcs_tx_data_o),
+      .pcs_tx_sof_o      (pcs_tx_sof_o),
+      .retrain_o         (retrain_o),
+      .nak_sent_evt_o    (status_o.nak_sent_evt),
+      .nak_received_evt_o(status_o.nak_received_evt),
+      .replay_evt_o      (status_o.replay_evt),
+      .timeout_evt_o     (status_o.timeout_evt)
+  );
+
+  tl_retry_rx u_rx (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_active_i   (link_active_i),
+      .link_flush_i    (link_flush_i),
+      .pcs_rx_valid_i  (pcs_rx_valid_i),
+      .pcs_rx_data_i   (pcs_rx_data_i),
+      .pcs_rx_sof_i    (pcs_rx_sof_i),
+      .rx_hdr_valid_o  (rx_hdr_valid_o),
+      .rx_hdr_o        (rx_hdr_o),
+      .rx_beat_valid_o (rx_beat_valid_o),
+      .rx_beat_o       (rx_beat_o),
+      .rx_beat_index_o (rx_beat_index_o),
+      .rx_ack_o        (rx_ack),
+      .nak_req_o       (nak_req),
+      .peer_hdr_valid_o(peer_hdr_valid),
+      .peer_ack_o      (peer_ack),
+      .peer_nak_o      (peer_nak),
+      .crc_error_evt_o (status_o.crc_error_evt)
+  );
+
+  `TL_ASSERT(FlushOnlyWhenDown_A, link_flush_i |=> !link_active_i)
+
 endmodule

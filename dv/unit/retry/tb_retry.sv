@@ -1,0 +1,868 @@
+// Retry unit against a peer model written from the specification, over two delayed lanes that
+// lose, corrupt and cut flits. Expected CRCs are built from zlib values in the vector files.
+
+module tb_retry;
+
+  import tl_pkg::*;
+
+  localparam int unsigned NumVectors = 64;
+  localparam int unsigned SeqCount = 1 << SeqWidth;
+  localparam int unsigned CrcLow = AxiDataWidth - 32;
+  localparam int unsigned ZeroLow = AxiDataWidth - 8 * SlotBytes;
+  localparam int unsigned LastBeat = BeatsPerFlit - 1;
+  localparam int unsigned NoVector = NumVectors;
+
+  typedef enum int {
+    FateGood,
+    FateCorrupt,
+    FateCut,
+    FateHeadless
+  } fate_e;
+
+  // A flit on a lane
+  typedef struct {
+    flit_hdr_t   hdr;
+    int unsigned vector;
+    fate_e       fate;
+    int unsigned bit_index;
+    longint      due;
+  } lane_flit_t;
+
+  typedef struct {
+    flit_hdr_t   hdr;
+    int unsigned vector;
+  } expect_flit_t;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------
+
+  string       test_name;
+  string       vector_dir;
+  int unsigned seed;
+  int unsigned tx_target;
+  int unsigned rx_target;
+  int unsigned lane_delay;
+  int unsigned ready_pct;
+  int unsigned beat_pct;
+  int unsigned gap_pct;
+  int unsigned to_peer_corrupt_pct;
+  int unsigned to_peer_drop_pct;
+  int unsigned to_dut_corrupt_pct;
+  int unsigned to_dut_drop_pct;
+  int unsigned to_dut_cut_pct;
+  int unsigned peer_timeout;
+  int unsigned flush_count;
+  longint      burst_start;
+  longint      burst_end;
+  longint      max_cycles;
+  cfg_link_t   cfg;
+  int unsigned errors;
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("VECTORS=%s", vector_dir)) vector_dir = "vectors";
+    void'($urandom(seed));
+    tx_target = 700;
+    rx_target = 700;
+    lane_delay = 40;
+    ready_pct = 75;
+    beat_pct = 85;
+    gap_pct = 10;
+    to_peer_corrupt_pct = 0;
+    to_peer_drop_pct = 0;
+    to_dut_corrupt_pct = 0;
+    to_dut_drop_pct = 0;
+    to_dut_cut_pct = 0;
+    peer_timeout = 400;
+    flush_count = 0;
+    burst_start = 0;
+    burst_end = 0;
+    max_cycles = 200000;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.node_id = node_t'(10'h2a5);
+    cfg.max_width = WidthX4;
+    cfg.req_width = WidthX4;
+    cfg.replay_timeout = cycles_t'(300);
+    cfg.retrain_count = 6'd8;
+    cfg.quiet_time = cycles_t'(256);
+    case (test_name)
+      "basic": ;
+      "errors": begin
+        to_peer_corrupt_pct = 4;
+        to_peer_drop_pct = 2;
+        to_dut_corrupt_pct = 4;
+        to_dut_drop_pct = 2;
+        to_dut_cut_pct = 2;
+      end
+      "dense": begin
+        // Back-to-back beats both ways and a short lane, so replays and NAKs pile up
+        ready_pct = 100;
+        beat_pct = 100;
+        gap_pct = 0;
+        lane_delay = 6;
+        cfg.replay_timeout = cycles_t'(120);
+        peer_timeout = 150;
+        to_peer_corrupt_pct = 6;
+        to_dut_corrupt_pct = 6;
+        to_dut_drop_pct = 3;
+      end
+      "retrain": begin
+        // Every flit to the peer is corrupted for a while, so only timer replays follow the
+        // first NAK and the count must reach the retrain threshold
+        cfg.retrain_count = 6'd4;
+        burst_start = 4000;
+        burst_end = 9000;
+      end
+      "link_down": begin
+        to_peer_corrupt_pct = 2;
+        to_dut_corrupt_pct = 2;
+        flush_count = 3;
+        tx_target = 300;
+        rx_target = 300;
+      end
+      default: begin
+        $error("unknown test %s", test_name);
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------
+  // Vectors from zlib
+  // ---------------------------------------------------------------------
+
+  line_t       payload_beats[NumVectors*BeatsPerFlit];
+  logic [31:0] payload_crc  [NumVectors];
+  logic [31:0] header_delta [SlotWidth];
+  logic [31:0] zero_crc     [1];
+
+  initial begin
+    $readmemh({vector_dir, "/payload.hex"}, payload_beats);
+    $readmemh({vector_dir, "/payload_crc.hex"}, payload_crc);
+    $readmemh({vector_dir, "/hdr_delta.hex"}, header_delta);
+    $readmemh({vector_dir, "/zero_crc.hex"}, zero_crc);
+    for (int i = 0; i < NumVectors * BeatsPerFlit; i++) begin
+      if ($isunknown(payload_beats[i])) $fatal(1, "payload vectors missing");
+    end
+    for (int i = 0; i < NumVectors; i++) begin
+      if ($isunknown(payload_crc[i])) $fatal(1, "payload CRCs missing");
+    end
+    for (int i = 0; i < SlotWidth; i++) begin
+      if ($isunknown(header_delta[i])) $fatal(1, "header CRC terms missing");
+    end
+    if ($isunknown(zero_crc[0])) $fatal(1, "zero CRC missing");
+  end
+
+  function automatic logic [31:0] expected_crc(int unsigned vector, flit_hdr_t hdr);
+    logic [31:0] crc;
+    crc = (vector == NoVector) ? zero_crc[0] : payload_crc[vector];
+    for (int i = 0; i < SlotWidth; i++) begin
+      if (hdr[i]) crc ^= header_delta[i];
+    end
+    return crc;
+  endfunction
+
+  function automatic line_t flit_beat(int unsigned vector, flit_hdr_t hdr, int unsigned beat);
+    line_t data;
+    data = (vector == NoVector) ? '0 : payload_beats[vector*BeatsPerFlit+beat];
+    if (beat == 0) data[SlotWidth-1:0] = hdr;
+    if (beat == LastBeat) data[AxiDataWidth-1:CrcLow] = expected_crc(vector, hdr);
+    return data;
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------
+
+  logic                      link_active;
+  logic                      link_flush;
+  logic                      send_init;
+  init_fields_t              init;
+  logic                      tx_beat_valid;
+  logic                      tx_beat_ready;
+  line_t                     tx_beat;
+  logic [BeatIndexWidth-1:0] tx_beat_index;
+  credit_cnt_t               credit_cnt;
+  logic                      pcs_tx_valid;
+  logic                      pcs_tx_ready;
+  line_t                     pcs_tx_data;
+  logic                      pcs_tx_sof;
+  logic                      pcs_rx_valid;
+  line_t                     pcs_rx_data;
+  logic                      pcs_rx_sof;
+  logic                      rx_hdr_valid;
+  flit_hdr_t                 rx_hdr;
+  logic                      rx_beat_valid;
+  line_t                     rx_beat;
+  logic [BeatIndexWidth-1:0] rx_beat_index;
+  logic                      retrain;
+  retry_status_t             status;
+
+  tl_retry u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .link_active_i  (link_active),
+      .link_flush_i   (link_flush),
+      .send_init_i    (send_init),
+      .init_i         (init),
+      .tx_beat_valid_i(tx_beat_valid),
+      .tx_beat_ready_o(tx_beat_ready),
+      .tx_beat_i      (tx_beat),
+      .tx_beat_index_i(tx_beat_index),
+      .credit_cnt_i   (credit_cnt),
+      .pcs_tx_valid_o (pcs_tx_valid),
+      .pcs_tx_ready_i (pcs_tx_ready),
+      .pcs_tx_data_o  (pcs_tx_data),
+      .pcs_tx_sof_o   (pcs_tx_sof),
+      .pcs_rx_valid_i (pcs_rx_valid),
+      .pcs_rx_data_i  (pcs_rx_data),
+      .pcs_rx_sof_i   (pcs_rx_sof),
+      .rx_hdr_valid_o (rx_hdr_valid),
+      .rx_hdr_o       (rx_hdr),
+      .rx_beat_valid_o(rx_beat_valid),
+      .rx_beat_o      (rx_beat),
+      .rx_beat_index_o(rx_beat_index),
+      .retrain_o      (retrain),
+      .status_o       (status)
+  );
+
+  // ---------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------
+
+  longint      cycle;
+  longint      flush_at[$];
+  longint      quiet_until;
+  int unsigned drain_count;
+  longint      last_active_cycle;
+  bit          quiet;
+  bit          done;
+
+  // Packer
+  int unsigned pk_sent;
+  int unsigned pk_vector_of_seq[SeqCount];
+  bit          pk_assigned[SeqCount];
+  int unsigned prev_vector_of_seq[SeqCount];
+  bit          prev_assigned[SeqCount];
+  int unsigned pk_beat;
+  int unsigned pk_vector;
+  bit          pk_busy;
+  credit_cnt_t credit_prev;
+
+  // Output of the DUT
+  line_t       sink_beats[BeatsPerFlit];
+  int unsigned sink_count;
+  bit          sink_aborted;
+  bit          sink_use_prev;
+  bit          sink_leftover;
+  seq_t        last_ack;
+  longint      last_data_cycle;
+  lane_flit_t  to_peer[$];
+
+  // Peer
+  seq_t        peer_expect;
+  bit          peer_episode;
+  bit          peer_nak_pending;
+  int unsigned peer_delivered;
+  seq_t        peer_tx_next;
+  seq_t        peer_acked;
+  seq_t        peer_replay;
+  int unsigned peer_timer;
+  int unsigned peer_sent;
+  int unsigned peer_vector_of_seq[SeqCount];
+  credit_cnt_t peer_credits;
+  lane_flit_t  to_dut[$];
+  fate_e       last_fate;
+
+  // Serializer onto pcs_rx
+  lane_flit_t  ser_flit;
+  bit          ser_busy;
+  int unsigned ser_beat;
+
+  // What the DUT receiver must do, from the flits in the order it gets them
+  seq_t         shadow_expect;
+  bit           shadow_episode;
+  int unsigned  exp_naks;
+  int unsigned  exp_crc_errors;
+  int unsigned  exp_naks_received;
+  flit_hdr_t    exp_hdrs[$];
+  expect_flit_t exp_deliver[$];
+
+  // Receiver outputs
+  line_t       out_beats[BeatsPerFlit];
+  int unsigned dut_delivered;
+
+  // Counts
+  int unsigned naks_seen;
+  int unsigned nak_sent_evts;
+  int unsigned nak_received_evts;
+  int unsigned crc_error_evts;
+  int unsigned replay_evts;
+  int unsigned timeout_evts;
+  int unsigned retrains;
+  int unsigned retrains_outside;
+  int unsigned flushes_done;
+  int unsigned data_flits_out;
+
+  task automatic fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Session start and link down
+  // ---------------------------------------------------------------------
+
+  task automatic new_session();
+    prev_vector_of_seq = pk_vector_of_seq;
+    prev_assigned = pk_assigned;
+    pk_sent = 0;
+    pk_busy = 0;
+    pk_beat = 0;
+    for (int i = 0; i < SeqCount; i++) pk_assigned[i] = 0;
+    last_ack = '0;
+    peer_expect = '0;
+    peer_episode = 0;
+    peer_nak_pending = 0;
+    peer_delivered = 0;
+    peer_tx_next = '0;
+    peer_acked = '0;
+    peer_replay = '0;
+    peer_timer = 0;
+    peer_sent = 0;
+    shadow_expect = '0;
+    shadow_episode = 0;
+    dut_delivered = 0;
+    exp_deliver.delete();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // DUT transmit side: packer model and PCS sink
+  // ---------------------------------------------------------------------
+
+  task automatic check_tx_flit();
+    flit_hdr_t   hdr;
+    int unsigned vector;
+    line_t       expect_beat;
+    seq_t        ack_limit;
+    lane_flit_t  item;
+    bit          in_burst;
+
+    hdr = flit_hdr_t'(sink_beats[0][SlotWidth-1:0]);
+    vector = NoVector;
+    if (hdr.reserved != '0) fail("reserved header bits set");
+
+    unique case (hdr.kind)
+      FlitData: begin
+        if (cycle - last_active_cycle > 8) fail("data flit while the link is down");
+        // A flit whose last beat left after the flush belongs to the old session
+        if (sink_use_prev ? !prev_assigned[hdr.seq] : !pk_assigned[hdr.seq]) begin
+          fail($sformatf("data flit with sequence %0d, which the packer never gave", hdr.seq));
+          return;
+        end
+        vector = sink_use_prev ? prev_vector_of_seq[hdr.seq] : pk_vector_of_seq[hdr.seq];
+        data_flits_out++;
+        last_data_cycle = cycle;
+      end
+      FlitCtrl: begin
+        if (cycle - last_active_cycle > 8) fail("control flit while the link is down");
+        if (hdr.init != '0) fail("init fields in a control flit");
+      end
+      FlitInit: begin
+        if (hdr.init.node != init.node || hdr.init.max_width != init.max_width ||
+            hdr.init.credits != init.credits)
+          fail("init fields differ from init_i");
+      end
+      default: begin
+        fail("flit with an empty kind");
+        return;
+      end
+    endcase
+    if (hdr.kind != FlitData && hdr.seq != '0) fail("sequence number in a non-data flit");
+    if (hdr.credits != credit_cnt && hdr.credits != credit_prev)
+      fail("header credits are not the current returns");
+
+    // Every beat must equal the payload with this header and the CRC that zlib gives
+    for (int beat = 0; beat < BeatsPerFlit; beat++) begin
+      expect_beat = flit_beat(vector, hdr, beat);
+      if (sink_beats[beat] != expect_beat) begin
+        if (beat == LastBeat &&
+            sink_beats[beat][CrcLow-1:0] == expect_beat[CrcLow-1:0])
+          fail($sformatf("CRC %08x, zlib gives %08x", sink_beats[beat][AxiDataWidth-1:CrcLow],
+                         expect_beat[AxiDataWidth-1:CrcLow]));
+        else fail($sformatf("beat %0d of a flit differs from what was sent", beat));
+      end
+    end
+    if (sink_beats[LastBeat][CrcLow-1:ZeroLow] != '0) fail("bytes 240 to 251 not zero");
+
+    // The ack never passes what the receiver has delivered, and never goes back
+    if (link_active) begin
+      ack_limit = seq_t'(dut_delivered + 1);
+      if (seq_t'(hdr.ack - last_ack) > seq_t'(ack_limit - last_ack))
+        fail($sformatf("ack %0d outside %0d..%0d", hdr.ack, last_ack, ack_limit));
+      else last_ack = hdr.ack;
+    end
+    if (hdr.nak) naks_seen++;
+
+    // Onto the lane
+    in_burst = cycle >= burst_start && cycle < burst_end;
+    if (!in_burst && chance(to_peer_drop_pct)) return;
+    item.hdr = hdr;
+    item.vector = vector;
+    item.fate = (in_burst || chance(to_peer_corrupt_pct)) ? FateCorrupt : FateGood;
+    item.bit_index = 0;
+    item.due = cycle + lane_delay;
+    to_peer.push_back(item);
+  endtask
+
+  task automatic step_sink();
+    if (pcs_tx_valid && pcs_tx_ready) begin
+      // The beat left in the output register at a flush still belongs to the old session
+      if (sink_leftover) begin
+        sink_leftover = 0;
+        if (pcs_tx_sof) sink_count = 0;
+      end else if (pcs_tx_sof) begin
+        if (sink_count != 0 && !sink_aborted) fail("sof in the middle of a flit");
+        sink_count = 0;
+        sink_aborted = 0;
+        sink_use_prev = 0;
+      end else if (sink_count == 0) begin
+        fail("flit without sof");
+      end
+      sink_beats[sink_count] = pcs_tx_data;
+      sink_count++;
+      if (sink_count == BeatsPerFlit) begin
+        sink_count = 0;
+        check_tx_flit();
+      end
+    end
+  endtask
+
+  task automatic step_packer();
+    if (tx_beat_valid && tx_beat_ready) begin
+      pk_beat++;
+      if (pk_beat == BeatsPerFlit) begin
+        pk_beat = 0;
+        pk_busy = 0;
+      end
+    end
+    // The packer drops its beats at a flush
+    if (link_flush) begin
+      tx_beat_valid <= 1'b0;
+      return;
+    end
+    if (tx_beat_valid && !tx_beat_ready) return;
+    tx_beat_valid <= 1'b0;
+    if (!link_active || link_flush || quiet) return;
+    if (!pk_busy && pk_sent < tx_target) begin
+      pk_busy = 1;
+      pk_beat = 0;
+      pk_vector = $urandom_range(NumVectors - 1);
+      pk_vector_of_seq[seq_t'(pk_sent)] = pk_vector;
+      pk_assigned[seq_t'(pk_sent)] = 1;
+      pk_sent++;
+    end
+    if (pk_busy && chance(beat_pct)) begin
+      tx_beat_valid <= 1'b1;
+      tx_beat_index <= BeatIndexWidth'(pk_beat);
+      tx_beat <= (pk_beat == 0) ? '0 : payload_beats[pk_vector*BeatsPerFlit+pk_beat];
+      if (pk_beat == 0) begin
+        line_t first;
+        first = payload_beats[pk_vector*BeatsPerFlit];
+        first[SlotWidth-1:0] = '0;
+        tx_beat <= first;
+      end
+      if (pk_beat == LastBeat) begin
+        line_t last;
+        last = payload_beats[pk_vector*BeatsPerFlit+LastBeat];
+        last[AxiDataWidth-1:ZeroLow] = '0;
+        tx_beat <= last;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Peer
+  // ---------------------------------------------------------------------
+
+  task automatic peer_receive();
+    lane_flit_t item;
+    seq_t outstanding;
+    seq_t step;
+    seq_t ahead;
+
+    if (to_peer.size() == 0 || to_peer[0].due > cycle) return;
+    item = to_peer.pop_front();
+    if (quiet) return;
+
+    if (item.fate != FateGood) begin
+      if (!peer_episode) begin
+        peer_episode = 1;
+        peer_nak_pending = 1;
+      end
+      return;
+    end
+
+    // Ack and NAK
+    outstanding = peer_tx_next - peer_acked;
+    step = item.hdr.ack - peer_acked;
+    if (step > outstanding) begin
+      fail($sformatf("DUT ack %0d outside the window %0d..%0d", item.hdr.ack, peer_acked,
+                     peer_tx_next));
+    end else if (step != 0) begin
+      peer_acked = item.hdr.ack;
+      peer_timer = 0;
+    end
+    if (item.hdr.nak) peer_replay = peer_acked;
+
+    if (item.hdr.kind == FlitData) begin
+      ahead = item.hdr.seq - peer_expect;
+      if (ahead == 0) begin
+        peer_expect++;
+        peer_delivered++;
+        peer_episode = 0;
+      end else if (ahead < SeqCount / 2 && !peer_episode) begin
+        peer_episode = 1;
+        peer_nak_pending = 1;
+      end
+    end
+  endtask
+
+  task automatic shadow_receive(lane_flit_t item);
+    seq_t ahead;
+    if (item.fate != FateGood) begin
+      exp_crc_errors++;
+      if (link_active && !shadow_episode) begin
+        shadow_episode = 1;
+        exp_naks++;
+      end
+      return;
+    end
+    exp_hdrs.push_back(item.hdr);
+    if (!link_active) return;
+    if (item.hdr.nak) exp_naks_received++;
+    if (item.hdr.kind == FlitData) begin
+      ahead = item.hdr.seq - shadow_expect;
+      if (ahead == 0) begin
+        shadow_expect++;
+        shadow_episode = 0;
+        exp_deliver.push_back('{item.hdr, item.vector});
+      end else if (ahead < SeqCount / 2 && !shadow_episode) begin
+        shadow_episode = 1;
+        exp_naks++;
+      end
+    end
+  endtask
+
+  task automatic peer_send();
+    lane_flit_t item;
+    seq_t outstanding;
+    bit in_quiet_gap;
+
+    // Timer replay
+    outstanding = peer_tx_next - peer_acked;
+    if (outstanding != 0 && peer_replay == peer_tx_next) begin
+      peer_timer++;
+      if (peer_timer >= peer_timeout) begin
+        peer_timer = 0;
+        peer_replay = peer_acked;
+      end
+    end else begin
+      peer_timer = 0;
+    end
+
+    if (to_dut.size() > 1 || (quiet && quiet_until == 0) || done) return;
+    in_quiet_gap = quiet || !link_active;
+
+    item.hdr = '0;
+    item.vector = NoVector;
+    item.hdr.ack = in_quiet_gap ? '0 : peer_expect;
+    item.hdr.credits = peer_credits;
+    item.hdr.nak = !in_quiet_gap && peer_nak_pending;
+    peer_nak_pending = peer_nak_pending && in_quiet_gap;
+    if (!in_quiet_gap && peer_replay != peer_tx_next) begin
+      item.hdr.kind = FlitData;
+      item.hdr.seq = peer_replay;
+      item.vector = peer_vector_of_seq[peer_replay];
+      peer_replay++;
+    end else if (!in_quiet_gap && peer_sent < rx_target && outstanding < ReplayFlits &&
+                 chance(80)) begin
+      item.hdr.kind = FlitData;
+      item.hdr.seq = peer_tx_next;
+      item.vector = $urandom_range(NumVectors - 1);
+      peer_vector_of_seq[peer_tx_next] = item.vector;
+      peer_tx_next++;
+      peer_replay = peer_tx_next;
+      peer_sent++;
+    end else if (in_quiet_gap || chance(10)) begin
+      item.hdr.kind = FlitInit;
+      item.hdr.init.node = node_t'($urandom());
+      item.hdr.init.max_width = link_width_e'($urandom_range(2));
+      item.hdr.init.seen = !in_quiet_gap;
+      item.hdr.init.credits = credit_cnt_t'({$urandom(), $urandom()});
+    end else begin
+      item.hdr.kind = FlitCtrl;
+    end
+    if (chance(20)) peer_credits.req_hdr++;
+
+    // Errors only while the link is up, where the shadow knows what the receiver does with
+    // them. A cut flit is never followed by another, so two cuts cannot merge into one.
+    item.fate = FateGood;
+    if (!in_quiet_gap) begin
+      if (chance(to_dut_drop_pct)) return;
+      if (chance(to_dut_corrupt_pct)) item.fate = FateCorrupt;
+      else if (last_fate == FateGood && chance(to_dut_cut_pct))
+        item.fate = chance(50) ? FateCut : FateHeadless;
+    end
+    last_fate = item.fate;
+    item.bit_index = $urandom_range(BeatsPerFlit * AxiDataWidth - 1);
+    item.due = cycle + lane_delay;
+    to_dut.push_back(item);
+    shadow_receive(item);
+  endtask
+
+  // Beats onto pcs_rx. A cut flit stops after two beats and a headless one loses its first
+  // beat, so its other beats arrive without sof.
+  task automatic step_serializer();
+    line_t data;
+    pcs_rx_valid <= 1'b0;
+    pcs_rx_sof   <= 1'b0;
+    if (!ser_busy) begin
+      if (to_dut.size() == 0 || to_dut[0].due > cycle) return;
+      ser_flit = to_dut.pop_front();
+      ser_busy = 1;
+      ser_beat = (ser_flit.fate == FateHeadless) ? 1 : 0;
+    end
+    if (chance(gap_pct)) return;
+    data = flit_beat(ser_flit.vector, ser_flit.hdr, ser_beat);
+    if (ser_flit.fate == FateCorrupt && ser_flit.bit_index / AxiDataWidth == ser_beat)
+      data[ser_flit.bit_index%AxiDataWidth] = !data[ser_flit.bit_index%AxiDataWidth];
+    pcs_rx_valid <= 1'b1;
+    pcs_rx_sof   <= ser_beat == 0;
+    pcs_rx_data  <= data;
+    ser_beat++;
+    if (ser_beat == BeatsPerFlit || (ser_flit.fate == FateCut && ser_beat == 2)) ser_busy = 0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // DUT receive side
+  // ---------------------------------------------------------------------
+
+  task automatic step_outputs();
+    expect_flit_t expect_flit;
+    flit_hdr_t hdr;
+    if (rx_hdr_valid) begin
+      if (exp_hdrs.size() == 0) fail("header out with no good flit sent");
+      else begin
+        hdr = exp_hdrs.pop_front();
+        if (rx_hdr != hdr) fail("received header differs from the one sent");
+      end
+    end
+    if (rx_beat_valid) begin
+      out_beats[rx_beat_index] = rx_beat;
+      if (rx_beat_index == BeatIndexWidth'(LastBeat)) begin
+        if (exp_deliver.size() == 0) fail("flit delivered that should not be");
+        else begin
+          expect_flit = exp_deliver.pop_front();
+          for (int beat = 0; beat < BeatsPerFlit; beat++) begin
+            if (out_beats[beat] != flit_beat(expect_flit.vector, expect_flit.hdr, beat))
+              fail($sformatf("delivered flit %0d differs in beat %0d", dut_delivered, beat));
+          end
+        end
+        dut_delivered++;
+      end
+    end
+    if (status.nak_sent_evt) nak_sent_evts++;
+    if (status.nak_received_evt) nak_received_evts++;
+    if (status.crc_error_evt) crc_error_evts++;
+    if (status.replay_evt) replay_evts++;
+    if (status.timeout_evt) timeout_evts++;
+    if (retrain) begin
+      retrains++;
+      if (cycle < burst_start || cycle > burst_end + 4 * cfg.replay_timeout) retrains_outside++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main loop
+  // ---------------------------------------------------------------------
+
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (link_active) last_active_cycle = cycle;
+      step_sink();
+      step_packer();
+      peer_receive();
+      peer_send();
+      step_serializer();
+      step_outputs();
+
+      pcs_tx_ready <= chance(ready_pct);
+      if (cycle % 64 == 0) begin
+        credit_prev = credit_cnt;
+        credit_cnt.rsp_hdr <= credit_cnt.rsp_hdr + credit_t'($urandom_range(3));
+        credit_cnt.req_data <= credit_cnt.req_data + credit_t'($urandom_range(3));
+      end else if (cycle % 64 == 32) begin
+        credit_prev = credit_cnt;
+      end
+
+      // Bring-up: init flits, then active with inits in idle slots, then plain control flits
+      link_flush <= 1'b0;
+      if (cycle == 300) link_active <= 1'b1;
+      if (cycle == 300) init.seen <= 1'b1;
+      if (cycle == 600) send_init <= 1'b0;
+
+      // Link down: stop sending, let the lane to the DUT drain, then flush and keep quiet for
+      // longer than the lane delay, as the quiet time does
+      if (flush_at.size() != 0 && cycle >= flush_at[0] && !quiet) begin
+        quiet = 1;
+        quiet_until = 0;
+    drain_count = 0;
+      end
+      drain_count = (quiet && to_dut.size() == 0 && !ser_busy) ? drain_count + 1 : 0;
+      if (quiet && quiet_until == 0 && drain_count > 16) begin
+        void'(flush_at.pop_front());
+        link_flush <= 1'b1;
+        link_active <= 1'b0;
+        send_init <= 1'b1;
+        init.seen <= 1'b0;
+        flushes_done++;
+        quiet_until = cycle + 3 * lane_delay + 50;
+        new_session();
+        sink_use_prev = 1;
+      end
+      if (quiet && quiet_until != 0 && cycle >= quiet_until) begin
+        quiet = 0;
+        link_active <= 1'b1;
+        init.seen <= 1'b1;
+        send_init <= 1'b0;
+        sink_aborted = 1;
+      end
+      if (link_flush) begin
+        sink_aborted  = 1;
+        sink_leftover = pcs_tx_valid && !pcs_tx_ready;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    last_active_cycle = -100;
+    quiet = 0;
+    done = 0;
+    sink_count = 0;
+    sink_aborted = 0;
+    sink_use_prev = 0;
+    sink_leftover = 0;
+    ser_busy = 0;
+    last_fate = FateGood;
+    quiet_until = 0;
+    exp_naks = 0;
+    exp_crc_errors = 0;
+    exp_naks_received = 0;
+    naks_seen = 0;
+    nak_sent_evts = 0;
+    nak_received_evts = 0;
+    crc_error_evts = 0;
+    replay_evts = 0;
+    timeout_evts = 0;
+    retrains = 0;
+    retrains_outside = 0;
+    flushes_done = 0;
+    data_flits_out = 0;
+    last_data_cycle = 0;
+    peer_credits = '0;
+    credit_prev = '0;
+    new_session();
+
+    rst_n = 1'b0;
+    link_active = 1'b0;
+    link_flush = 1'b0;
+    send_init = 1'b1;
+    init = '0;
+    tx_beat_valid = 1'b0;
+    tx_beat = '0;
+    tx_beat_index = '0;
+    credit_cnt = '0;
+    pcs_tx_ready = 1'b0;
+    pcs_rx_valid = 1'b0;
+    pcs_rx_data = '0;
+    pcs_rx_sof = 1'b0;
+    #1;
+    init.node = cfg.node_id;
+    init.max_width = cfg.max_width;
+    init.credits = credit_cnt_t'({$urandom(), $urandom()});
+    for (int i = 0; i < int'(flush_count); i++) begin
+      flush_at.push_back(longint'(1500 + i * 2500 + $urandom_range(800)));
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Run until both directions have delivered everything, then idle for several replay
+    // timeouts: a flit still unacknowledged would show up as a timer replay
+    while (cycle < max_cycles &&
+           !(flush_at.size() == 0 && !quiet && pk_sent == tx_target &&
+             peer_delivered == tx_target && peer_sent == rx_target &&
+             exp_deliver.size() == 0 && shadow_expect == seq_t'(rx_target) &&
+             cycle > burst_end)) begin
+      @(posedge clk);
+    end
+    if (cycle >= max_cycles) fail("traffic did not complete");
+    repeat (4 * cfg.replay_timeout) @(posedge clk);
+    if (cycle - last_data_cycle < 2 * cfg.replay_timeout)
+      fail("data flits still sent after everything was acknowledged");
+
+    // Stop the peer and let the lane drain, so every header sent has come out
+    done = 1;
+    repeat (2 * lane_delay + 40) @(posedge clk);
+
+    // Counts against the model
+    if (naks_seen != exp_naks)
+      fail($sformatf("%0d NAKs sent, the error episodes need %0d", naks_seen, exp_naks));
+    if (nak_sent_evts != naks_seen) fail("NAK-sent events differ from NAKs on the wire");
+    if (crc_error_evts != exp_crc_errors)
+      fail($sformatf("%0d CRC error events for %0d bad flits", crc_error_evts, exp_crc_errors));
+    if (nak_received_evts != exp_naks_received)
+      fail($sformatf("%0d NAK-received events for %0d NAKs", nak_received_evts,
+                     exp_naks_received));
+    if (exp_hdrs.size() != 0) fail($sformatf("%0d good headers never came out", exp_hdrs.size()));
+    if (flushes_done != flush_count) fail("not every link down was run");
+    if (test_name == "retrain" && retrains_outside != 0)
+      fail("retrain requested outside the error burst");
+    if (test_name == "retrain" && retrains == 0) fail("no retrain during total corruption");
+    if (test_name == "retrain" && timeout_evts < int'(cfg.retrain_count) - 1)
+      fail("too few replay timeouts during total corruption");
+    if ((to_peer_corrupt_pct != 0 || burst_end != 0) && replay_evts == 0)
+      fail("errors but no replay");
+
+    $display("retry %s: %0d and %0d flits, %0d DUT data flits sent, %0d NAKs, %0d CRC errors, %0d replays, %0d timeouts, %0d retrains, %0d link downs",
+             test_name, tx_target, rx_target, data_flits_out, naks_seen, crc_error_evts,
+             replay_evts, timeout_evts, retrains, flushes_done);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
