@@ -22,6 +22,8 @@ rtl/tl_tracker.sv
 rtl/tl_flit_pack_wide_fifo.sv
 rtl/tl_flit_pack.sv
 rtl/tl_flit_unpack.sv
+rtl/tl_retry_tx.sv
+rtl/tl_retry_rx.sv
 rtl/tl_retry.sv
 rtl/tl_link_ctrl.sv
 rtl/tl_target_pkg.sv
