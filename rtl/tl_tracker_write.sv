@@ -97,8 +97,8 @@ module tl_tracker_write
       .link_tag_o    (link_tag_o),
       .arrive_valid_i(arrive_valid),
       .arrive_tag_i  (arrive_tag),
-      .done_valid_i  (done_valid_i),
-      .done_tag_i    (done_tag_i),
+      .done_valid_i  (arrive_valid),
+      .done_tag_i    (arrive_tag),
       .mark_i        (mark_i),
       .take_valid_i  (pick_valid),
       .take_tag_i    (pick_tag),
@@ -169,6 +169,7 @@ module tl_tracker_write
     end
   end
 
+  // The SLVERR R line also completes the atomic, so it counts as its response
   assign arrive_valid = done_valid_i || atomic_error_valid_o;
   assign arrive_tag   = atomic_error_valid_o ? atomic_error_tag_o : done_tag_i;
 

@@ -175,6 +175,14 @@ module tb_tracker;
   logic respond_random;
   logic hold_responses;
   int unsigned lines_handed_port[NumPorts];
+  int open_piece[NumPorts];
+
+  // What the run covered
+  int unsigned stream_reads;
+  int unsigned shared_reads;
+  int unsigned atomics;
+  int unsigned flushed_lines;
+  int unsigned flushed_writes;
 
   // Directed control
   logic forced_valid;
@@ -218,8 +226,10 @@ module tb_tracker;
     candidate.id = axi_id_t'($urandom_range(id_range - 1));
     candidate.lines_m1 = line_index_t'($urandom_range(LinesPerBlock - 1));
     candidate.atomic = (dir == 1) && ($urandom_range(99) < atomic_percent);
+    // Atomics use two IDs of their own, which are idle often enough to be granted
     if (candidate.atomic) begin
       candidate.lines_m1 = '0;
+      candidate.id = axi_id_t'(id_range + $urandom_range(1));
     end
     candidate.cost = cost_t'($urandom());
     candidate.seq  = enq_seq_t'($urandom());
@@ -282,12 +292,7 @@ module tb_tracker;
   task automatic record_grant(rq_head_t candidate, int unsigned dir, head_status_t status);
     request_t request;
     int unsigned index;
-    request = '{
-        dir: DirRead,
-        rsp_state: RspNone,
-        resp: RespOkay,
-        default: '0
-    };
+    request = '{dir: DirRead, rsp_state: RspNone, resp: RespOkay, default: '0};
     request.dir = (dir == 0) ? DirRead : DirWrite;
     request.atomic = candidate.atomic;
     request.port = candidate.port;
@@ -338,12 +343,18 @@ module tb_tracker;
       read_queue[request.port][request.id].push_back(index);
       reads_outstanding++;
       if (request.stream) begin
+        stream_reads++;
+      end else begin
+        shared_reads++;
+      end
+      if (request.stream) begin
         stream_committed[request.port] += int'(request.lines_m1) + 1;
       end else begin
         shared_unarrived += int'(request.lines_m1) + 1;
         shared_unarrived_port[request.port] += int'(request.lines_m1) + 1;
       end
     end else if (request.atomic) begin
+      atomics++;
       atomic_queue[request.port][request.id].push_back(index);
       writes_outstanding++;
       stream_committed[request.port] += 1;
@@ -391,6 +402,17 @@ module tb_tracker;
       position = requests[index].lines_handed;
     end
 
+    // The lines of one piece stay together on their port
+    if (open_piece[port] >= 0 && open_piece[port] != int'(index)) begin
+      fail($sformatf(
+           "port %0d: a line of request %0d inside the piece of request %0d",
+           port,
+           index,
+           open_piece[port]
+           ));
+    end
+    open_piece[port] = line.line_last ? -1 : int'(index);
+
     if (line.piece != requests[index].piece) begin
       fail($sformatf("request %0d: piece differs", index));
     end
@@ -415,6 +437,7 @@ module tb_tracker;
       if (line.resp != RespSlverr || line.data != '0) begin
         fail($sformatf("request %0d: flushed line not SLVERR with zero data", index));
       end
+      flushed_lines++;
     end
 
     lines_handed_port[port]++;
@@ -458,6 +481,9 @@ module tb_tracker;
       index = write_queue[port][id][0];
     end
     expected = (requests[index].rsp_state == RspNone) ? RespSlverr : requests[index].resp;
+    if (requests[index].rsp_state == RspNone) begin
+      flushed_writes++;
+    end
     if (done.resp != expected) begin
       fail($sformatf("request %0d: write resp %0d, expected %0d", index, done.resp, expected));
     end
@@ -967,11 +993,24 @@ module tb_tracker;
     respond_random = 1'b1;
   endtask
 
-  // The tail of an ID retires in the cycle that a new read of that ID is granted
+  // The tail of an ID retires in the cycle that a new read of that ID is linked, and one cycle
+  // before and after
+  task automatic arm_read(port_t port, int unsigned id);
+    forced_valid = 1'b1;
+    forced_dir = DirRead;
+    forced_port = port;
+    forced_id = id;
+    forced_lines_m1 = '0;
+    forced_atomic = 1'b0;
+    forced_granted = 1'b0;
+    forced_expect_blocked = 1'b0;
+  endtask
+
   task automatic run_retire_link();
     int unsigned first;
     generate_random = 1'b0;
-    for (int unsigned round = 0; round < 20; round++) begin
+    for (int unsigned round = 0; round < 30; round++) begin
+      repeat (3) step();
       force_ready_valid = 1'b1;
       force_ready = '0;
       grant_forced(DirRead, 0, 5, '0);
@@ -979,21 +1018,28 @@ module tb_tracker;
       while (!(requests[first].rsp_state == RspFull && rd_line_valid[0])) begin
         step();
       end
-      // Hand the line and grant the next read of the ID in the same cycle, shifted by
-      // one cycle per round to cover the cycles around the retirement
-      if (round % 3 != 0) begin
-        repeat (round % 3) step();
-      end
-      force_ready = 4'b0001;
-      forced_valid = 1'b1;
-      forced_dir = DirRead;
-      forced_port = 0;
-      forced_id = 5;
-      forced_lines_m1 = '0;
-      forced_atomic = 1'b0;
-      forced_granted = 1'b0;
-      forced_expect_blocked = 1'b0;
-      step();
+
+      case (round % 3)
+        0: begin
+          force_ready = 4'b0001;
+          arm_read(0, 5);
+          step();
+        end
+        1: begin
+          arm_read(0, 5);
+          step();
+          forced_valid = 1'b0;
+          force_ready  = 4'b0001;
+          step();
+        end
+        default: begin
+          force_ready = 4'b0001;
+          step();
+          force_ready = '0;
+          arm_read(0, 5);
+          step();
+        end
+      endcase
       if (!forced_granted) begin
         fail("directed read was not granted");
       end
@@ -1114,12 +1160,18 @@ module tb_tracker;
     writes_outstanding = 0;
     shared_unarrived = 0;
     sending = 1'b0;
+    stream_reads = 0;
+    shared_reads = 0;
+    atomics = 0;
+    flushed_lines = 0;
+    flushed_writes = 0;
     for (int unsigned tag = 0; tag < NumReadTags; tag++) read_tag_owner[tag] = -1;
     for (int unsigned tag = 0; tag < NumWriteTags; tag++) write_tag_owner[tag] = -1;
     for (int unsigned block = 0; block < RqBlocks; block++) blocks_waiting[block] = 0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       stream_committed[port] = 0;
       shared_unarrived_port[port] = 0;
+      open_piece[port] = -1;
       lines_handed_port[port] = 0;
       ready_percent[port] = 80;
     end
@@ -1180,6 +1232,11 @@ module tb_tracker;
         max_latency = 30;
         run_random(cycles, flushes);
       end
+      "many_ids": begin
+        id_range = NumIds - 2;
+        grant_percent = 15;
+        run_random(cycles, flushes);
+      end
       "back_to_back": run_back_to_back();
       "retire_link": run_retire_link();
       "full_buffer": run_full_buffer();
@@ -1196,6 +1253,12 @@ module tb_tracker;
     if (request_count == 0) begin
       fail("no request was granted");
     end
+    if (flushes != 0 && (flushed_lines == 0 || flushed_writes == 0)) begin
+      fail("the link flushes completed no outstanding read or write");
+    end
+    $display(
+        "%0d streamed and %0d reserved reads, %0d atomics, %0d flushed lines, %0d flushed writes",
+        stream_reads, shared_reads, atomics, flushed_lines, flushed_writes);
 
     $display("%s: %0d requests, %0d responses, %0d cycles, %0d errors", test, request_count,
              headers_sent, cycle, errors);
