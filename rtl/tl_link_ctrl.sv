@@ -1,9 +1,19 @@
+// Link control. After reset or a link down we send seen-clear init flits and ignore the peer for
+// the quiet time, then take the peer's init and go active once the peer reports seeing ours.
+// An active link goes down on PCS link-up low, a seen-clear init (the peer was reset), a broken
+// message stream or the receive timeout, and every such link down pulses link_flush once.
+
+`include "tl_assert.svh"
+
 module tl_link_ctrl
   import tl_pkg::*;
 (
     input logic      clk_i,
     input logic      rst_ni,
+    // The replay timeout and retrain count belong to the retry unit
+    /* verilator lint_off UNUSEDSIGNAL */
     input cfg_link_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // PCS sideband
     input  logic        pcs_link_up_i,
@@ -12,9 +22,11 @@ module tl_link_ctrl
     output logic        pcs_retrain_o,
     input  logic        retrain_req_i,
 
-    // Received headers
+    // Received headers, of which only the kind and init fields matter here
     input logic      rx_hdr_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input flit_hdr_t rx_hdr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      unpack_error_i,
 
     // Initialization flits
@@ -27,4 +39,189 @@ module tl_link_ctrl
     output link_width_e  link_width_o,
     output link_status_t status_o
 );
+
+  link_state_e state_q;
+  link_state_e state_d;
+  cycles_t     timer_q;
+  cycles_t     timer_d;
+  cycles_t     rx_timeout;
+  logic        seen_q;
+  logic        seen_d;
+  logic        non_init_q;
+  logic        non_init_d;
+  node_t       peer_node_q;
+  link_width_e peer_width_q;
+  logic        active;
+  logic        link_up;
+  logic        peer_init;
+  logic        peer_reset;
+  logic        drop;
+  logic        flush_q;
+  logic        link_down_evt_q;
+  logic        link_up_evt_q;
+  logic        retrain_q;
+  link_width_e width_q;
+  link_width_e width_req_q;
+  link_width_e agreed_width;
+
+  assign active = state_q inside {LinkActive, LinkRetrain};
+  assign link_up = pcs_link_up_i && cfg_i.enable;
+  assign peer_init = rx_hdr_valid_i && rx_hdr_i.kind == FlitInit;
+  assign peer_reset = peer_init && !rx_hdr_i.init.seen;
+
+  // The receive timeout is half the quiet time. The quiet time must outlast the longest round
+  // trip plus the receive timeout, so that a peer still in the old session has gone down and
+  // its flits have drained before we take an init again.
+  assign rx_timeout = cfg_i.quiet_time >> 1;
+
+  assign drop = active &&
+      (peer_reset || unpack_error_i || (rx_timeout != '0 && timer_q >= rx_timeout));
+
+  always_comb begin
+    state_d    = state_q;
+    timer_d    = (timer_q == '1) ? timer_q : timer_q + 1'b1;
+    seen_d     = seen_q;
+    non_init_d = non_init_q;
+
+    unique case (state_q)
+      LinkDown: begin
+        timer_d = '0;
+        if (link_up) begin
+          state_d = LinkQuiet;
+        end
+      end
+
+      LinkQuiet: begin
+        if (timer_q >= cfg_i.quiet_time) begin
+          state_d = LinkInit;
+          timer_d = '0;
+        end
+      end
+
+      LinkInit: begin
+        if (peer_init) begin
+          seen_d = 1'b1;
+          if (rx_hdr_i.init.seen) begin
+            state_d    = LinkActive;
+            timer_d    = '0;
+            non_init_d = 1'b0;
+          end
+        end
+      end
+
+      default: begin
+        if (rx_hdr_valid_i) begin
+          timer_d = '0;
+          if (rx_hdr_i.kind != FlitInit) begin
+            non_init_d = 1'b1;
+          end
+          if (state_q == LinkRetrain) begin
+            state_d = LinkActive;
+          end
+        end
+        if (retrain_req_i) begin
+          state_d = LinkRetrain;
+        end
+        if (drop) begin
+          state_d = LinkQuiet;
+          timer_d = '0;
+          seen_d  = 1'b0;
+        end
+      end
+    endcase
+
+    if (!link_up) begin
+      state_d = LinkDown;
+      timer_d = '0;
+      seen_d  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= LinkDown;
+      timer_q         <= '0;
+      seen_q          <= 1'b0;
+      non_init_q      <= 1'b0;
+      peer_node_q     <= '0;
+      peer_width_q    <= WidthX1;
+      flush_q         <= 1'b0;
+      link_down_evt_q <= 1'b0;
+      link_up_evt_q   <= 1'b0;
+      retrain_q       <= 1'b0;
+    end else begin
+      state_q         <= state_d;
+      timer_q         <= timer_d;
+      seen_q          <= seen_d;
+      non_init_q      <= non_init_d;
+      flush_q         <= active && !(state_d inside {LinkActive, LinkRetrain});
+      link_down_evt_q <= active && !(state_d inside {LinkActive, LinkRetrain});
+      link_up_evt_q   <= !active && state_d == LinkActive;
+      retrain_q       <= active && !drop && link_up && retrain_req_i;
+      if (state_q == LinkInit && peer_init) begin
+        peer_node_q  <= rx_hdr_i.init.node;
+        peer_width_q <= rx_hdr_i.init.max_width;
+      end
+    end
+  end
+
+  // Width: the smaller maximum once active, and never above the requested width
+  always_comb begin
+    agreed_width = cfg_i.max_width;
+    if (active && peer_width_q < agreed_width) begin
+      agreed_width = peer_width_q;
+    end
+    if (cfg_i.req_width < agreed_width) begin
+      agreed_width = cfg_i.req_width;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      width_q     <= WidthX1;
+      width_req_q <= WidthX1;
+    end else begin
+      width_q     <= pcs_width_i;
+      width_req_q <= agreed_width;
+    end
+  end
+
+  assign pcs_width_req_o = width_req_q;
+  assign pcs_retrain_o   = retrain_q;
+  assign link_width_o    = width_q;
+  assign link_active_o   = active;
+  assign link_flush_o    = flush_q;
+
+  assign send_init_o = (state_q inside {LinkQuiet, LinkInit}) || (active && !non_init_q);
+
+  always_comb begin
+    init_o           = '0;
+    init_o.node      = cfg_i.node_id;
+    init_o.max_width = cfg_i.max_width;
+    init_o.seen      = active || (state_q == LinkInit && seen_q);
+    init_o.credits   = init_credit_i;
+  end
+
+  always_comb begin
+    status_o               = '0;
+    status_o.state         = state_q;
+    status_o.width         = width_q;
+    status_o.peer_node     = peer_node_q;
+    status_o.link_down_evt = link_down_evt_q;
+    status_o.link_up_evt   = link_up_evt_q;
+    status_o.retrain_evt   = retrain_q;
+  end
+
+  `TL_ASSERT(FlushOnLeavingActive_A, link_flush_o |-> !link_active_o && $past(link_active_o))
+  `TL_ASSERT(NoFlushAtActivation_A, link_active_o && !$past(link_active_o) |-> !link_flush_o)
+  `TL_ASSERT(QuietBeforeInit_A, state_q == LinkInit && $past(state_q) == LinkQuiet |-> $past
+                                (timer_q) >= $past(cfg_i.quiet_time))
+  `TL_ASSERT(SeenClearWhileQuiet_A, state_q == LinkQuiet |-> send_init_o && !init_o.seen)
+  `TL_ASSERT(RetrainPulse_A, pcs_retrain_o |=> !pcs_retrain_o || $past(retrain_req_i))
+  `TL_ASSERT_KNOWN(ActiveKnown_A, link_active_o)
+  `TL_ASSERT_KNOWN(FlushKnown_A, link_flush_o)
+  `TL_COVER(PeerReset_C, active && peer_reset)
+  `TL_COVER(RxTimeout_C, active && rx_timeout != '0 && timer_q >= rx_timeout)
+  `TL_COVER(StaleSeenSetIgnored_C, active && peer_init && rx_hdr_i.init.seen)
+
 endmodule

@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/tl_pkg.sv
+rtl/tl_link_ctrl.sv
