@@ -24,8 +24,8 @@ The unit is split into these modules:
    * - Module
      - Job
    * - ``tl_tracker``
-     - head status, grant pipeline, room counters, request messages, write
-       completions, flush sequence
+     - head status, grant pipeline, room counters, request messages, flush
+       sequence
    * - ``tl_tracker_chain``
      - one tag pool with its per-ID chains (one instance for reads, one for
        writes)
@@ -35,6 +35,8 @@ The unit is split into these modules:
      - release of reserved reads from the shared buffer
    * - ``tl_tracker_port``
      - per port: streaming buffer, release queue, R and B output, retirement
+   * - ``tl_tracker_write``
+     - write tag chains, write tag table, write completions
 
 Grant pipeline
 --------------
@@ -183,7 +185,8 @@ its block on ``flush_free_*``. The steps are:
    zero data, and a reserved read cut off in this way reports SLVERR on all of
    its lines.
 3. Atomics. Every atomic that returns data and got no response sends an SLVERR
-   R line of zero data through its reserved streaming line, one per cycle.
+   R line of zero data through its reserved streaming line, one per cycle, and
+   is completed with SLVERR.
 4. Mark. Every tag whose response never started is marked done and flushed.
    Flushed reads are released with SLVERR lines of zero data, and flushed
    writes complete with SLVERR.
@@ -229,6 +232,13 @@ Storage
    * - Release queues
      - 4 x 4 lines
      - flip-flops
+
+Counted by Yosys after ``proc``, ``flatten`` and ``memory`` with the PDK macros
+as black boxes, the tracker has 31,689 flip-flops. The largest parts are the
+release queues (8,864), the prefetch stages of the four streaming buffers
+(6,648), the write tag table (4,096) and the per-tag chain state. This is more
+than half of the whole block's flip-flop budget, so the release queues are the
+first place to save.
 
 The streaming buffers are 12 KiB per port, so that with the shared buffer 256
 reads of 256 bytes can be in flight. This is an area trade, listed with the
@@ -341,11 +351,13 @@ latency, with poison and marks, and every ready is random.
        four link flushes, seeds 1 to 3
    * - ``tracker_one_id``
      - the same on one port and one ID, so every grant collides
+   * - ``tracker_many_ids``
+     - 14 IDs per port at a low grant rate, so that most reads stream
    * - ``tracker_back_to_back``
      - three reads of one ID in consecutive cycles, answered youngest first
    * - ``tracker_retire_link``
-     - the tail of an ID retires in the cycle a new read of that ID is granted,
-       and one and two cycles around it
+     - the tail of an ID retires in the cycle a new read of that ID is linked,
+       and one cycle before and after
    * - ``tracker_full_buffer``
      - port 1 fills the shared buffer with its R channel stalled; a non-oldest
        read of port 0 must see no room while the oldest read of its ID streams
@@ -357,3 +369,22 @@ Every test starts the tracker from random register values and runs with
 assertions on. The assertions cover the tag tables (no double allocation,
 retirement only of a chain head, consistent free count), the room counters
 (the shared room adds up, no buffer ever overflows) and the handshakes.
+
+Results
+~~~~~~~
+
+All eleven runs of the table above pass in the simulator, with random start
+state and assertions on. Between them they grant about 46,000 requests,
+including about 740 atomics, and complete about 1,900 lines and 1,100 write
+pieces with SLVERR after link flushes. Lint with Verilator ``-Wall`` and slang
+is clean, and the elaboration check finds no latch, loop, undriven or
+multiply driven net. Two deliberate faults were each caught by the test made
+from their model counterexample: removing the grant forwarding fails
+``tracker_back_to_back``, and removing the retirement forwarding makes
+``tracker_retire_link`` end with requests still outstanding.
+
+The testbench also builds in Verilator, but the C++ compile of the tracker's
+unrolled 256-entry tables is slow, and line and branch coverage has not been
+measured yet. Timing has not been checked by synthesis. The paths to watch are
+the two round-robin picks over 256 read tags and 128 write tags, and the
+find-first of a free tag in the link stage.
