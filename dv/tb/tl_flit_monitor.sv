@@ -317,19 +317,18 @@ module tl_flit_monitor
     end
   end
 
-  // The ack that an endpoint sends may trail, but never lead, the flits it
-  // could have accepted. An ack names the last flit taken, one less than the
-  // expected sequence number, so 255 after a restart means none.
+  // The ack that an endpoint sends, the next sequence number it expects, may
+  // trail but never lead the flits it could have accepted.
   for (genvar dir = 0; dir < NumInst; dir++) begin : g_ack
     localparam int Peer = 1 - dir;
     always @(posedge clk_i) begin
       if (rst_ni[dir] && rst_ni[Peer] && tx_valid_i[dir] && tx_ready_i[dir] && tx_sof_i[dir]) begin
         automatic flit_hdr_t header = flit_hdr_t'(tx_data_i[dir][SlotWidth-1:0]);
-        automatic seq_t lag = g_dir[Peer].rx_expected - 1'b1 - header.ack;
+        automatic seq_t lag = g_dir[Peer].rx_expected - header.ack;
         if ((header.kind == FlitData || header.kind == FlitCtrl) && g_dir[Peer].synced &&
             cycle >= g_dir[Peer].ack_check_from && int'(lag) >= SeqSpace / 2)
-          tb_error($sformatf("endpoint %0d acks %0d, but only flits up to %0d arrived intact", dir,
-                             header.ack, seq_t'(g_dir[Peer].rx_expected - 1'b1)));
+          tb_error($sformatf("endpoint %0d expects flit %0d, but only flits up to %0d arrived intact",
+                             dir, header.ack, seq_t'(g_dir[Peer].rx_expected - 1'b1)));
       end
     end
   end
