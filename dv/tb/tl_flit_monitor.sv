@@ -216,10 +216,14 @@ module tl_flit_monitor
     function automatic void transmitted(flit_t flit);
       flit_hdr_t header = header_of(flit);
       tx_flits[dir]++;
-      if (!crc_good(flit))
-        tb_error($sformatf("flits %0d->%0d: sent with CRC %h, expected %h (kind %0d seq %0d)", dir,
+      if (!crc_good(flit)) begin
+        string unknown = "";
+        for (int slot = 0; slot < SlotsPerFlit; slot++)
+          if ($isunknown(flit[SlotWidth*slot+:SlotWidth])) unknown = {unknown, $sformatf(" %0d", slot)};
+        tb_error($sformatf("flits %0d->%0d: sent with CRC %h, expected %h (kind %0d seq %0d%s)", dir,
                            Receiver, flit[8*CrcByteOffset+:32], flit_crc(flit), header.kind,
-                           header.seq));
+                           header.seq, unknown == "" ? "" : {", unknown slots", unknown}));
+      end
       if (flit[8*(CrcSlot*SlotBytes)+:8*(CrcByteOffset-CrcSlot*SlotBytes)] != '0)
         tb_error($sformatf("flits %0d->%0d: CRC slot bytes 240 to 251 not zero", dir, Receiver));
       case (header.kind)
