@@ -1005,8 +1005,11 @@ end
 // ---------------------------------------------------------------------
 
 initial begin : main
+  // Reset is asserted after time 0 so that every flop sees its edge.
+  rst_n = '1;
   reset_knobs();
   reset_model();
+  #1;
   rst_n = '0;
   cycle = 0;
   error_count = 0;

@@ -5,10 +5,15 @@ module tl_tb_top;
 
   localparam time ClockPeriod = 2222ps;
 
-  logic clk = 1'b0;
+  logic clk;
   logic [NumInst-1:0] rst_n;
 
-  always #(ClockPeriod / 2) clk = ~clk;
+  // The clock starts after reset has been asserted
+  initial begin
+    clk = 1'b0;
+    #(2 * ClockPeriod);
+    forever #(ClockPeriod / 2) clk = ~clk;
+  end
 
   // AXI4 slave ports
   logic [NumInst-1:0][NumPorts-1:0] s_awvalid, s_awready, s_wvalid, s_wready, s_wlast;
