@@ -184,6 +184,9 @@ module tb_tracker;
   int unsigned flushed_lines;
   int unsigned flushed_writes;
 
+  logic running;
+  logic flush_request;
+
   // Directed control
   logic forced_valid;
   dir_e forced_dir;
@@ -868,16 +871,40 @@ module tb_tracker;
   endtask
 
   // One cycle of the whole environment
+  // The drivers and monitors run in their own processes, so that the scenarios only wait for
+  // clock cycles. This keeps the simulator from copying the whole environment into every
+  // place that waits.
+  always @(negedge clk) begin
+    if (running) begin
+      link_flush = 1'b0;
+      if (flush_request) begin
+        flush_request = 1'b0;
+        link_flush = 1'b1;
+        link_active = 1'b0;
+        model_flush();
+      end
+      drive_readies();
+      drive_pop();
+      drive_responses();
+      if (link_flush) begin
+        grant = '0;
+        head  = '0;
+      end else begin
+        drive_heads();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (running) begin
+      sample ();
+      cycle++;
+    end
+  end
+
   task automatic step();
-    @(negedge clk);
-    link_flush = 1'b0;
-    drive_readies();
-    drive_pop();
-    drive_responses();
-    drive_heads();
     @(posedge clk);
-    sample ();
-    cycle++;
+    #1;
   endtask
 
   // ---------------------------------------------------------------------
@@ -885,18 +912,8 @@ module tb_tracker;
   // ---------------------------------------------------------------------
 
   task automatic flush_link(int unsigned down_cycles);
-    @(negedge clk);
-    link_flush = 1'b1;
-    link_active = 1'b0;
-    grant = '0;
-    model_flush();
-    drive_readies();
-    drive_pop();
-    drive_responses();
-    head = '0;
-    @(posedge clk);
-    sample ();
-    cycle++;
+    flush_request = 1'b1;
+    step();
     repeat (down_cycles) step();
     link_active = 1'b1;
   endtask
@@ -1189,6 +1206,8 @@ module tb_tracker;
     generate_random = 1'b0;
     respond_random = 1'b1;
     hold_responses = 1'b0;
+    running = 1'b0;
+    flush_request = 1'b0;
     forced_valid = 1'b0;
     forced_granted = 1'b0;
     forced_expect_blocked = 1'b0;
@@ -1223,6 +1242,7 @@ module tb_tracker;
     @(negedge clk);
     rst_n = 1'b1;
     link_active = 1'b1;
+    running = 1'b1;
 
     case (test)
       "random": run_random(cycles, flushes);
