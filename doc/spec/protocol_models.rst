@@ -174,9 +174,9 @@ lost, so B never goes down, and A's quiet time ends. A then takes B's
 seen-set init, goes active, and B delivers A's new data flit 0 into the old
 session. The same happens when B is active before A's reset and every
 seen-clear init of A's quiet time is lost. We therefore added a receive
-timeout: an active side that receives no good-CRC flit for a CSR time goes
-down, and the quiet time must be longer than the longest round trip plus that
-timeout. Because an active transmitter sends a control flit in every slot
+timeout: an active side that receives no good-CRC flit for half the quiet
+time goes down, and the quiet time must be longer than the longest round trip
+plus that timeout, which is twice the longest round trip. Because an active transmitter sends a control flit in every slot
 that has no data flit, a healthy link never trips it.
 
 The ``no_quiet_time`` counterexample is the stale-init case in its plain
@@ -207,8 +207,9 @@ writing the model. The RTL follows them.
   replayed duplicate) is dropped without a NAK. One that is ahead opens a NAK
   episode like a bad flit. Ahead means fewer than half the sequence space
   after the expected number.
-* The cumulative ack of a flit is the receiver's expected sequence number
-  minus one, so 255 after reset means nothing received.
+* The cumulative ack is the next sequence number the receiver expects, so 0
+  after activation means nothing received. The model writes the same value
+  as the last number received, which is equivalent.
 * A waiting side keeps the values of the latest init it received and
   activates on an init whose seen bit is set once it has received any init of
   the peer after its quiet time. The init credit and the credit counter come

@@ -1,0 +1,352 @@
+Retry and link control
+======================
+
+The retry unit (``tl_retry``) sits between the packer and the PCS. It numbers
+data flits, keeps them until the peer acknowledges them, checks the CRC of
+everything it receives and replays from the oldest unacknowledged flit on a
+NAK or a replay-timer expiry. It has a transmitter (``tl_retry_tx``) and a
+receiver (``tl_retry_rx``), which share only the ack and NAK state. Link
+control (``tl_link_ctrl``) runs the initialization handshake and decides when
+the link is up. The rules below were checked with a message model first (see
+Link protocol model).
+
+Transmitter
+-----------
+
+At every flit boundary the transmitter picks what to send next:
+
+1. the next flit of a replay, if one is running;
+2. otherwise a new data flit from the packer, if the link is active and fewer
+   than 64 flits are unacknowledged;
+3. otherwise a control flit, or an init flit while link control asks for
+   them.
+
+A flit goes out as four beats through one output register in front of the
+PCS. In that register we write the header slot over slot 0 and the CRC over
+bytes 252 to 255, so a replayed flit carries the ack, NAK and credits of the
+moment it is sent, exactly like a new one. The packer leaves both slots zero.
+
+A new data flit takes the next sequence number, starting from 0 at each
+activation and wrapping at 256. Its beats are written into the replay buffer
+as they are accepted, at line ``{seq[5:0], beat}`` of a one-port RAM of 256
+lines of 512 bits (16 KiB, ``tl_ram_1rw``). The header and CRC are not
+stored. A control or init flit carries no sequence number and is never
+replayed. We send a control flit in every slot that has no data flit, so the
+peer always sees traffic, which its receive timeout relies on.
+
+The header of every flit carries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``kind``
+     - data, control, or init while ``send_init_i`` is high
+   * - ``seq``
+     - the flit's sequence number, zero in control and init flits
+   * - ``ack``
+     - the next sequence number our receiver expects
+   * - ``nak``
+     - set in the first header after the receiver opened a NAK episode
+   * - ``credits``
+     - ``credit_cnt_i`` from the packer, as it is when the flit goes out
+   * - ``init``
+     - ``init_i`` in init flits, zero otherwise
+
+Acks and replays
+~~~~~~~~~~~~~~~~
+
+Every good header from the peer, while the link is active, brings an ack. The
+ack is taken when it lies between the oldest unacknowledged flit and the next
+new one, and frees every flit before it. An ack outside that window cannot
+come from the current session and is ignored.
+
+A NAK or a replay-timer expiry asks for a rewind. The rewind waits for the end
+of the flit in progress and then restarts transmission at the oldest
+unacknowledged flit, which for a NAK is the flit after the NAK's own ack. A
+second NAK during a replay restarts it from its own point in the same way.
+New data flits wait while a rewind is pending or a replay runs.
+
+During a replay the buffer is read ahead, one beat per cycle, into a
+three-beat FIFO, because the RAM output is registered before the CRC logic.
+Reads happen only between a rewind and the moment the newest flit's last beat
+has been read, and new flits are written only outside that span, so the one
+port never sees a read and a write in the same cycle. If an ack arrives in the
+middle of a replay, the replay still sends the flits that were just
+acknowledged. The peer drops them as duplicates, and the buffer still holds
+them because no new flit can be written during a replay.
+
+The replay timer counts while flits are unacknowledged and no replay is
+pending or running, and restarts whenever the ack advances. It expires after
+``REPLAY_TIMEOUT`` cycles (0 turns it off).
+
+Retrain request
+~~~~~~~~~~~~~~~
+
+After a bad flit the peer sends one NAK and no other until the expected flit
+arrives, so on a lane that corrupts everything only timer replays follow the
+first NAK. We therefore count NAKs received and timer expiries since the ack
+last advanced. When the count reaches ``RETRAIN_COUNT`` (0 turns it off),
+``retrain_o`` pulses for one cycle and the count restarts.
+
+Receiver
+--------
+
+A flit starts with the beat that carries ``sof`` and has four beats. A ``sof``
+in the middle of a flit, or beats that arrive outside any flit, mean that
+beats were lost. Each such break counts once as a bad flit, and the receiver
+waits for the next ``sof``.
+
+Each beat is registered at the input and added to a running CRC-32, and the
+flit is held in a four-beat staging ring. When the last beat is in, the CRC of
+bytes 0 to 251 is compared with bytes 252 to 255, least significant byte
+first, which is zlib's ``crc32`` of the same bytes. A flit is good when the
+CRC matches and its kind is not zero.
+
+The header of every good flit goes out on ``rx_hdr_valid_o``/``rx_hdr_o``,
+whatever the link state, for the packer's credits and for link control. While
+the link is active the receiver also acts on it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Flit
+     - Action
+   * - good, data, expected sequence number
+     - delivered, expected number advances, NAK episode ends
+   * - good, data, ahead by 1 to 127
+     - dropped, a NAK episode opens if none is open
+   * - good, data, any other number
+     - a replayed duplicate, dropped without a NAK
+   * - bad (CRC, zero kind or a break)
+     - dropped, a NAK episode opens if none is open
+   * - good, control or init
+     - ack, NAK and credits used, nothing delivered
+
+Opening an episode asks the transmitter for one NAK. A delivered flit leaves
+on ``rx_beat_valid_o`` as four consecutive beats with their index. The ring
+slot of beat k is overwritten by beat k of the next flit at the earliest in
+the cycle in which beat k is read out, so delivery never waits.
+
+Latency
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - From
+     - Cycles
+   * - packer beat accepted to the same beat on ``pcs_tx``
+     - 1
+   * - last beat on ``pcs_rx`` to the header on ``rx_hdr_o`` and the first
+       beat on ``rx_beat_o``
+     - 3
+
+Link control
+------------
+
+Link control follows the states below, which ``LINK_STATUS.STATE`` shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Code
+     - State
+     - Behavior
+   * - 0
+     - down
+     - PCS link-up low or ``ENABLE`` clear. Nothing is sent.
+   * - 1
+     - quiet
+     - init flits with the seen bit clear. Every received flit is ignored for
+       ``QUIET_TIME`` cycles.
+   * - 2
+     - init
+     - init flits whose seen bit says whether a peer init has arrived since
+       the quiet time. A peer init with its seen bit set makes the link
+       active.
+   * - 3
+     - active
+     - data flows. Init flits go on in idle slots until the first non-init
+       flit arrives from the peer.
+   * - 4
+     - retrain
+     - active, with a retrain requested from the PCS. Back to active at the
+       next good flit.
+
+An init flit carries our node ID, ``MAX_WIDTH``, the seen bit and the
+packer's free-space sample (``init_credit_i``). The peer's node ID and
+maximum width are taken from its inits in the init state. The width asked of
+the PCS is the smallest of ``MAX_WIDTH``, ``REQ_WIDTH`` and, once active, the
+peer's maximum. ``link_width_o`` follows ``pcs_width_i``.
+
+An active link goes down when:
+
+* PCS link-up falls or ``ENABLE`` is cleared (to the down state);
+* an init with the seen bit clear arrives, which means the peer was reset;
+* the unpacker reports a broken message stream;
+* no good flit has arrived for the receive timeout.
+
+In each case ``link_flush_o`` pulses exactly once, in the cycle in which
+``link_active_o`` falls, and the link goes to the quiet state unless PCS
+link-up is low. An init with the seen bit set is ignored while active, because
+up to a round trip of them can still be on the wire after activation. A link
+that goes down before it was active does not flush.
+
+On the flush the retry unit drops its replay buffer contents, the pending NAK
+and the rewind, and restarts both sequence numbers at 0. The flit in progress
+on ``pcs_tx`` is cut after the beat already in the output register, and the
+next flit starts with ``sof``. The packer takes its free-space sample in the
+cycle after the flush and advertises that fixed sample in every init until
+the next flush (see Flits and messages, Credits). Link control never flushes
+at activation, which would take a second sample and lose the returns counted
+since the first.
+
+Quiet time and receive timeout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The quiet time keeps flits of the previous session out of a new handshake.
+The model showed that it is not enough alone: if every seen-clear init that
+we send during our quiet time is lost, a peer still in its old session keeps
+sending seen-set inits, and one of them would complete our handshake after
+the quiet time. The receive timeout closes that case. An active side that
+receives no good flit for the timeout goes down, so a peer in the old session
+has left it by one timeout after our seen-clear inits should have reached it.
+
+The receive timeout is half of ``QUIET_TIME``. The quiet time must be longer
+than the longest round trip plus the receive timeout, that is longer than
+twice the longest round trip. With the reset value of 1,024 cycles the
+receive timeout is 512 cycles and round trips up to 512 cycles (1.1 us) are
+covered, against the specification's 600 ns (270 cycles). The receive timeout
+must also be longer than any gap in the peer's flits while the link is
+healthy, which a lane retrain (a few hundred cycles in the lane model) comes
+closest to.
+
+Example: side A is reset while B is active. A comes out of reset into the
+quiet state and sends seen-clear inits. B takes the first one that arrives
+intact, goes down and starts its own quiet time. Any seen-set init that B sent
+before that reaches A within the round trip, inside A's quiet time, and is
+ignored. If none of A's inits gets through, B stops receiving good flits and
+goes down after 512 cycles, still within A's 1,024-cycle quiet time.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Counted in
+   * - bad flit received, in any state
+     - CRC_ERRORS
+   * - header sent with the NAK bit
+     - NAKS_SENT
+   * - header received with the NAK bit while active
+     - NAKS_RECEIVED
+   * - rewind with at least one flit to replay
+     - REPLAYS
+   * - replay-timer expiry
+     - TIMEOUTS
+   * - retrain requested
+     - RETRAINS, and the RETRAIN interrupt
+   * - active link goes down
+     - LINK_DOWNS, and the LINK_DOWN interrupt
+   * - link becomes active
+     - the LINK_UP interrupt
+
+Area
+----
+
+Go-back-N keeps one flat 16 KiB one-port buffer and two sequence counters,
+where selective replay would need a receive reorder buffer of the same size
+and per-flit state on both sides. The receiver stages one flit in flops
+(2,048 bits) instead of two, which works because delivery of a good flit
+never stalls. The replay FIFO holds three beats, the fewest that keep a replay
+at one beat per cycle behind the registered RAM output.
+
+Verification
+------------
+
+The retry testbench (``dv/unit/retry/tb_retry.sv``) connects one retry unit to
+a peer model written from this chapter over two lanes with a delay. The peer
+numbers, acknowledges, NAKs and replays like a second retry unit. The lanes
+drop and corrupt flits, and the lane into the unit also cuts flits short or
+loses their first beat. Every expected CRC is built from zlib values written
+by ``gen_vectors.py`` at test time. The testbench checks every beat that the
+unit sends (payload, header fields and CRC), that the peer receives every
+packer flit once and in order, that the unit delivers every peer flit once and
+in order and passes on every good header, and that the number of NAKs sent
+equals the number of error episodes that a model of the receiver predicts.
+The link control testbench (``dv/unit/link_ctrl/tb_link_ctrl.sv``) drives
+headers directly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it shows
+   * - ``retry_basic``
+     - 700 flits each way with PCS backpressure and gaps, sequence wrap, and
+       init and control flits around activation
+   * - ``retry_errors``
+     - corrupted, lost and cut flits both ways: replays, NAK episodes and
+       exact error counts
+   * - ``retry_dense``
+     - back-to-back beats and a short lane, so NAKs arrive during replays
+   * - ``retry_retrain``
+     - every flit to the peer corrupted for 5,000 cycles: one NAK, then timer
+       replays, and the retrain request within the burst only
+   * - ``retry_link_down``
+     - three link downs with flits unacknowledged: the next session starts
+       at sequence 0 and no flit of the old session is sent again
+   * - ``lc_handshake``
+     - quiet time, inits ignored during it, activation, width, inits until
+       the first non-init flit
+   * - ``lc_stale_init``
+     - after a reset, seen-set inits and data of the old session during and
+       after the quiet time do not activate the link
+   * - ``lc_seen_set_ignored``
+     - seen-set inits keep an active link up, a seen-clear init takes it down
+       with one flush
+   * - ``lc_rx_timeout``
+     - the link stays up with headers just inside the receive timeout and
+       goes down one timeout after the last one
+   * - ``lc_credit_sample``
+     - one flush per link down and none at activation, and the sample in
+       every init
+   * - ``lc_pcs_down``, ``lc_unpack_error``, ``lc_retrain``, ``lc_width``
+     - the other causes of link down, retrain and width selection
+
+Results
+~~~~~~~
+
+All tests above pass in the simulator and in Verilator. Coverage is from
+Verilator over the same tests with seed 1, and timing from a synthesis of each
+unit alone at the slow corner against the 2.22 ns clock, with 30% of the cycle
+taken at every port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure
+     - Result
+   * - line coverage, ``tl_retry_tx``, ``tl_retry_rx``, ``tl_link_ctrl``
+     - 100%, 100%, 100%
+   * - branch coverage, same order
+     - 58 of 59, 32 of 32, 32 of 33
+   * - registers, ``tl_retry`` and ``tl_link_ctrl``
+     - 5,423 and 40
+   * - timing at the slow corner
+     - met in both units, 83 ps of slack in ``tl_retry``
+
+The two branches not covered are the saturation of the replay timer and of
+the link control timer at 65,535 cycles, which no test runs long enough to
+reach.
