@@ -54,6 +54,15 @@ module tl_axi_master_bfm
   tl_txn w_queue[$];
   int w_beat;
 
+  // Requests queued before a reset are lost with it. Those queued while the
+  // reset is held are kept.
+  always @(negedge rst_ni) begin
+    w_queue.delete();
+    w_beat = 0;
+    aw_fifo[Inst][Port].delete();
+    ar_fifo[Inst][Port].delete();
+  end
+
   // Address and data channels. The block also runs as the reset ends, so a
   // request queued during reset is presented in the first cycle after it.
   always @(posedge clk_i or negedge rst_ni or posedge rst_ni) begin
@@ -62,10 +71,6 @@ module tl_axi_master_bfm
       wvalid_o  <= 1'b0;
       arvalid_o <= 1'b0;
       wlast_o   <= 1'b0;
-      w_queue.delete();
-      w_beat = 0;
-      aw_fifo[Inst][Port].delete();
-      ar_fifo[Inst][Port].delete();
     end else begin
       // AW
       if (awvalid_o && awready_i) begin

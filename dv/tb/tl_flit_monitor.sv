@@ -142,6 +142,10 @@ module tl_flit_monitor
 
     flit_t tx_flit;
     int tx_beat;
+    logic tx_valid_q;
+    logic tx_ready_q;
+    line_t tx_data_q;
+    logic tx_sof_q;
     flit_t rx_flit;
     int rx_beat;
     bit rx_in_flit;
@@ -294,15 +298,34 @@ module tl_flit_monitor
         synced = 0;
         credits_tracked[dir] = 0;
       end else if (tx_valid_i[dir] && tx_ready_i[dir]) begin
-        if (tx_sof_i[dir] != (tx_beat == 0))
-          tb_error($sformatf("flits %0d->%0d: sof on beat %0d", dir, Receiver, tx_beat));
-        tx_flit[AxiDataWidth*tx_beat+:AxiDataWidth] = tx_data_i[dir];
-        tx_beat++;
+        // A misplaced sof is reported, and the flit restarts at a beat with sof
+        if (tx_sof_i[dir] != (tx_beat == 0)) begin
+          tb_error($sformatf("flits %0d->%0d: sof %0d on beat %0d of a flit", dir, Receiver,
+                             tx_sof_i[dir], tx_beat));
+          tx_beat = tx_sof_i[dir] ? 0 : -1;
+        end
+        if (tx_beat >= 0) begin
+          tx_flit[AxiDataWidth*tx_beat+:AxiDataWidth] = tx_data_i[dir];
+          tx_beat++;
+        end else begin
+          tx_beat = 0;
+        end
         if (tx_beat == BeatsPerFlit) begin
           tx_beat = 0;
           transmitted(tx_flit);
         end
       end
+
+      // Handshake on the transmit side
+      if (rst_ni[dir] && link_up_i && tx_valid_q && !tx_ready_q &&
+          (!tx_valid_i[dir] || tx_data_i[dir] !== tx_data_q || tx_sof_i[dir] !== tx_sof_q))
+        tb_error($sformatf("flits %0d->%0d: beat not held while the PCS was not ready (valid %b, sof %b to %b, data %s)",
+                           dir, Receiver, tx_valid_i[dir], tx_sof_q, tx_sof_i[dir],
+                           tx_data_i[dir] === tx_data_q ? "held" : "changed"));
+      tx_valid_q = tx_valid_i[dir];
+      tx_ready_q = tx_ready_i[dir];
+      tx_data_q = tx_data_i[dir];
+      tx_sof_q = tx_sof_i[dir];
 
       if (rx_valid_i[Receiver]) begin
         if (rx_sof_i[Receiver]) begin

@@ -646,7 +646,8 @@ task automatic test_reset(int inst);
       wait (rst_n[inst]);
       @(posedge clk);
       if (s_awvalid[inst] != '1 || s_arvalid[inst] != '1)
-        tb_error("requests were not presented in the first cycle after reset");
+        tb_error($sformatf("requests were not presented in the first cycle after reset (AWVALID %b ARVALID %b)",
+                           s_awvalid[inst], s_arvalid[inst]));
       cover_hit("access_first_cycle_after_reset");
     end
   join
