@@ -375,16 +375,19 @@ Results
 
 All eleven runs of the table above pass in the simulator, with random start
 state and assertions on. Between them they grant about 46,000 requests,
-including about 740 atomics, and complete about 1,900 lines and 1,100 write
-pieces with SLVERR after link flushes. Lint with Verilator ``-Wall`` and slang
-is clean, and the elaboration check finds no latch, loop, undriven or
-multiply driven net. Two deliberate faults were each caught by the test made
-from their model counterexample: removing the grant forwarding fails
-``tracker_back_to_back``, and removing the retirement forwarding makes
-``tracker_retire_link`` end with requests still outstanding.
+including about 720 atomics, and complete about 1,900 lines and 1,100 write
+pieces with SLVERR after link flushes. Before each flush the packer stalls for
+a few cycles and the returned blocks are held back, so the flush finds
+messages queued. Lint with Verilator ``-Wall`` and slang is clean, and the
+elaboration check finds no latch, loop, undriven or multiply driven net. Two
+deliberate faults were each caught by the test made from their model
+counterexample: removing the grant forwarding fails ``tracker_back_to_back``,
+and removing the retirement forwarding makes ``tracker_retire_link`` end with
+requests still outstanding.
 
-The testbench also builds in Verilator, but the C++ compile of the tracker's
-unrolled 256-entry tables is slow, and line and branch coverage has not been
-measured yet. Timing has not been checked by synthesis. The paths to watch are
-the two round-robin picks over 256 read tags and 128 write tags, and the
+The same testbench runs in Verilator, where one seed of each test reaches 321
+of the 322 line and branch points of the tracker's own modules. The point
+missed is the default branch of the flush state machine, which no state
+reaches. Timing has not been checked by synthesis. The paths to watch are the
+two round-robin picks over 256 read tags and 128 write tags, and the
 find-first of a free tag in the link stage.

@@ -186,6 +186,7 @@ module tb_tracker;
 
   logic running;
   logic flush_request;
+  int unsigned flush_free_hold;
 
   // Directed control
   logic forced_valid;
@@ -822,7 +823,14 @@ module tb_tracker;
       rd_line_ready = force_ready;
     end
     req_msg_ready = ($urandom_range(99) < msg_ready_percent);
-    flush_free_ready = ($urandom_range(1) == 0);
+    // After a flush the returned blocks are held back for a while, so the dropped messages
+    // are still queued when the flushed tags are marked
+    if (flush_free_hold != 0) begin
+      flush_free_hold--;
+      flush_free_ready = 1'b0;
+    end else begin
+      flush_free_ready = ($urandom_range(1) == 0);
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -881,6 +889,7 @@ module tb_tracker;
         flush_request = 1'b0;
         link_flush = 1'b1;
         link_active = 1'b0;
+        flush_free_hold = 12;
         model_flush();
       end
       drive_readies();
@@ -911,7 +920,13 @@ module tb_tracker;
   // Link flush
   // ---------------------------------------------------------------------
 
+  // The packer stalls for a few cycles first, so the flush finds messages queued
   task automatic flush_link(int unsigned down_cycles);
+    int unsigned ready_percent_saved;
+    ready_percent_saved = msg_ready_percent;
+    msg_ready_percent   = 0;
+    repeat (8) step();
+    msg_ready_percent = ready_percent_saved;
     flush_request = 1'b1;
     step();
     repeat (down_cycles) step();
@@ -1208,6 +1223,7 @@ module tb_tracker;
     hold_responses = 1'b0;
     running = 1'b0;
     flush_request = 1'b0;
+    flush_free_hold = 0;
     forced_valid = 1'b0;
     forced_granted = 1'b0;
     forced_expect_blocked = 1'b0;
