@@ -107,7 +107,12 @@ Results
 All runs used rumur 2025.02.02 with the verifier compiled by
 ``cc -O2 -mcx16`` on eight threads. The first two rows are the design as
 built. Every other row changes one rule back to the plan's first version and
-must end in the counterexample shown, otherwise ``make model`` fails.
+must end in the counterexample shown, otherwise ``make model`` fails. These
+runs use one thread, so the search is breadth first and reports a shortest
+counterexample. The two runs without the full quiet time rules also allow at
+most three link downs and use four incarnation numbers, because without the
+quiet time a side can go down again and again while an old flit is on the
+wire, and the numbers would otherwise wrap and give false traces.
 
 .. list-table::
    :header-rows: 1
@@ -129,28 +134,28 @@ must end in the counterexample shown, otherwise ``make model`` fails.
      - no error
    * - ``no_quiet_time``
      - handshake restarts at once
-     - 2,075
+     - 1,688
      - <1 s
      - data flit delivered into another session
    * - ``no_receive_timeout``
      - quiet time only
-     - 8,789
+     - 3,079
      - <1 s
      - data flit delivered into another session
    * - ``credit_sample_at_activation``
      - inits advertise the current free space and the return counter is
        zeroed at activation
-     - 3,284
+     - 11,821
      - <1 s
      - credit view larger than the queue
    * - ``no_flush``
      - replay buffer kept over link down
-     - 4,204
-     - <1 s
-     - data flit delivered into another session
+     - 10,772
+     - 1 s
+     - credit view larger than the queue
    * - ``any_init_is_reset``
      - every init while active means a peer reset
-     - 419
+     - 437
      - <1 s
      - link taken down by an init of the live session
 
@@ -167,33 +172,37 @@ What the model found
 --------------------
 
 A quiet time alone is not enough. In the ``no_receive_timeout``
-counterexample both sides wait with their seen bits set. Side A drops
-link-up, and its last seen-set init is still on the wire. Side B takes that
-stale init and goes active with A's old incarnation. A's seen-clear init is
-lost, so B never goes down, and A's quiet time ends. A then takes B's
-seen-set init, goes active, and B delivers A's new data flit 0 into the old
-session. The same happens when B is active before A's reset and every
-seen-clear init of A's quiet time is lost. We therefore added a receive
+counterexample side A has sent its seen-set init and side B goes active on
+it. Then A drops link-up and starts its quiet time, but its seen-clear init
+is lost, so B never learns of it and stays in the old session, sending
+seen-set inits in its idle slots. When A's quiet time ends, A takes one of
+them and goes active, and B delivers A's new data flit 0 into the old
+session. The same happens whenever every seen-clear init of A's quiet time is
+lost. We therefore added a receive
 timeout: an active side that receives no good-CRC flit for half the quiet
 time goes down, and the quiet time must be longer than the longest round trip
 plus that timeout, which is twice the longest round trip. Because an active transmitter sends a control flit in every slot
 that has no data flit, a healthy link never trips it.
 
 The ``no_quiet_time`` counterexample is the stale-init case in its plain
-form. B drops link-up twice while A's seen-set init is on the wire, takes it
-after its handshake restarts, and goes active with a session of A that A has
-already left.
+form. Both sides are active when B drops link-up while one of A's seen-set
+inits is on the wire. B restarts its handshake, takes that init at once and
+goes active, while A still holds its session with B's old incarnation, so
+A's next data flit is delivered into the wrong session.
 
-In ``credit_sample_at_activation`` the target retires a request between its
-link down and the peer's activation. The init flit advertises the new free
-space while the return counter also counts the retirement, so the sender
-counts the same entry twice. Sampling the free space once at link down and
+In ``credit_sample_at_activation`` the target retires a request just before
+its link down. Its init flits advertise the free space, which includes that
+entry, while its return counter, not zeroed until activation, still counts
+the retirement, so the sender counts the same entry twice. Sampling the free space once at link down and
 zeroing the return counter in the same cycle removes this, and the fixed
 sample is sent in every init flit.
 
-``no_flush`` shows that an unacknowledged flit kept over a link down goes out
-again as sequence 0 of the next session and is delivered there, which is the
-plan's finding about a half-packed write at flit granularity.
+``no_flush`` keeps an unacknowledged flit over a link down and sends it again
+as sequence 0 of the next session, which is the plan's finding about a
+half-packed write at flit granularity. The shortest trace shows the kept flit
+charged against the new session's credits, so the sender's count wraps and it
+believes in more credits than the queue has. Longer traces, found by the
+multithreaded search, deliver the old flit into the new session.
 ``any_init_is_reset`` takes a freshly active link down on a seen-set init that
 was still on the wire.
 

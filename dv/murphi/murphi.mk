@@ -8,8 +8,8 @@ MURPHI_RUN := bash $(MURPHI_DIR)/run_model.sh $(MURPHI_DIR)/tl_link.m $(MURPHI_B
 murphi-model:
 	$(MURPHI_RUN) link_down pass
 	$(MURPHI_RUN) retry pass CHANNEL_DEPTH=2 LINK_DOWN=false
-	$(MURPHI_RUN) no_quiet_time "data flit delivered into another session" QUIET_MODE=0 GEN_COUNT=4
-	$(MURPHI_RUN) no_receive_timeout "data flit delivered into another session" QUIET_MODE=1 GEN_COUNT=4
+	$(MURPHI_RUN) no_quiet_time "another session" QUIET_MODE=0 GEN_COUNT=4 DOWN_LIMIT=3
+	$(MURPHI_RUN) no_receive_timeout "another session" QUIET_MODE=1 GEN_COUNT=4 DOWN_LIMIT=3
 	$(MURPHI_RUN) credit_sample_at_activation "credit view never exceeds the queue" CREDIT_SAMPLE_AT_DOWN=false
-	$(MURPHI_RUN) no_flush "data flit delivered into another session" FLUSH_AT_DOWN=false
+	$(MURPHI_RUN) no_flush "another session|credit view" FLUSH_AT_DOWN=false
 	$(MURPHI_RUN) any_init_is_reset "link taken down by an init of the live session" SEEN_SET_IGNORED=false

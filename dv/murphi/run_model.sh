@@ -1,7 +1,7 @@
 #!/bin/bash
 # Build and run one setting of a Murphi model.
 # Usage: run_model.sh MODEL.m OUT_DIR NAME EXPECT [CONST=VALUE ...]
-# EXPECT is "pass", or text that the checker must report as its error.
+# EXPECT is "pass", or an extended regular expression that the checker's error must match.
 set -euo pipefail
 
 model=$1
@@ -20,7 +20,11 @@ for setting in "$@"; do
 done
 sed "${edits[@]}" "$model" > "$out_dir/$name.m"
 
-rumur --quiet --deadlock-detection stuck --value-type int32_t \
+# A setting that must fail runs on one thread, so its search is breadth first and the
+# counterexample it reports is a shortest one, the same on every run.
+threads=()
+[ "$expect" = pass ] || threads=(--threads 1)
+rumur --quiet --deadlock-detection stuck --value-type int32_t "${threads[@]}" \
   --output "$out_dir/$name.c" "$out_dir/$name.m"
 cc -std=c11 -O2 -mcx16 -o "$out_dir/$name" "$out_dir/$name.c" -lpthread
 
@@ -39,7 +43,7 @@ if [ "$expect" = pass ]; then
   fi
   echo "PASS $name: $summary"
 else
-  if [ "$status" -eq 0 ] || ! grep -qF "$expect" "$out_dir/$name.log"; then
+  if [ "$status" -eq 0 ] || ! grep -A2 'error trace for' "$out_dir/$name.log" | grep -qE "$expect"; then
     echo "FAIL $name: expected a counterexample for \"$expect\""
     exit 1
   fi

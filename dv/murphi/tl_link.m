@@ -13,6 +13,12 @@ const
   ONE_WAY_DATA : true;
   LINK_DOWN : true;
 
+  -- Link downs and resets over the whole run, 0 for no limit. The settings
+  -- without the quiet time set a limit below GEN_COUNT, because there a side
+  -- can go down any number of times while an old flit is on the wire and the
+  -- incarnation numbers would wrap.
+  DOWN_LIMIT : 0;
+
   -- Design switches. The shipped design is QUIET_MODE 2 with every other
   -- switch true. The Makefile builds the other settings to show that each
   -- rule is needed.
@@ -97,6 +103,7 @@ type
 var
   side : array [side_t] of side_rec_t;
   chan : array [side_t] of channel_t;
+  downs : 0..DOWN_LIMIT;
 
 function peer(s : side_t) : side_t;
 begin
@@ -498,17 +505,23 @@ ruleset s : side_t do
   end;
 
   rule "PCS drops link-up"
-    LINK_DOWN & side[s].state != QUIET
+    LINK_DOWN & side[s].state != QUIET & (DOWN_LIMIT = 0 | downs < DOWN_LIMIT)
   ==>
   begin
     link_down(s, false);
+    if DOWN_LIMIT != 0 then
+      downs := downs + 1;
+    end;
   end;
 
   rule "reset"
-    LINK_DOWN & side[s].state != QUIET
+    LINK_DOWN & side[s].state != QUIET & (DOWN_LIMIT = 0 | downs < DOWN_LIMIT)
   ==>
   begin
     link_down(s, true);
+    if DOWN_LIMIT != 0 then
+      downs := downs + 1;
+    end;
   end;
 
   ruleset i : position_t do
@@ -541,6 +554,7 @@ end;
 startstate "both sides just out of reset"
   undefine side;
   undefine chan;
+  downs := 0;
   for s : side_t do
     chan[s].fill := 0;
     side[s].state := WAIT;
