@@ -92,6 +92,7 @@ module tl_flit_monitor
   longint unsigned rx_bad_crc[NumInst];
   longint unsigned tx_highest_seq_count[NumInst];
   int unsigned tx_restarts[NumInst];
+  int unsigned tx_not_held[NumInst];
   longint unsigned class_messages[NumInst][NumClasses];
   longint unsigned class_last_cycle[NumInst][NumClasses];
 
@@ -121,8 +122,9 @@ module tl_flit_monitor
       tb_error($sformatf("endpoint %0d sent beyond its credits (room %0d %0d %0d)", sender, room_hdr,
                          room_data, room_rsp));
     if (room_hdr > TgtHdrEntries || room_data > TgtDataLines || room_rsp > RspHdrEntries)
-      tb_error($sformatf("endpoint %0d was given more credits than its peer has room (room %0d %0d %0d)",
-                         sender, room_hdr, room_data, room_rsp));
+      tb_error($sformatf("endpoint %0d was given more credits than its peer has room (room %0d %0d %0d, init %p, returned %p, used %p)",
+                         sender, room_hdr, room_data, room_rsp, sent_init_credits[receiver],
+                         sent_credits[receiver], used_credits[sender]));
   endfunction
 
   function automatic void clear_statistics();
@@ -318,7 +320,8 @@ module tl_flit_monitor
 
       // Handshake on the transmit side
       if (rst_ni[dir] && link_up_i && tx_valid_q && !tx_ready_q &&
-          (!tx_valid_i[dir] || tx_data_i[dir] !== tx_data_q || tx_sof_i[dir] !== tx_sof_q))
+          (!tx_valid_i[dir] || tx_data_i[dir] !== tx_data_q || tx_sof_i[dir] !== tx_sof_q) &&
+          tx_not_held[dir]++ == 0)
         tb_error($sformatf("flits %0d->%0d: beat not held while the PCS was not ready (valid %b, sof %b to %b, data %s)",
                            dir, Receiver, tx_valid_i[dir], tx_sof_q, tx_sof_i[dir],
                            tx_data_i[dir] === tx_data_q ? "held" : "changed"));

@@ -219,8 +219,10 @@ package tl_tb_pkg;
     return atop[5:4] == AtopStore || atop[5:4] == AtopLoad;
   endfunction
 
+  // An AWATOP whose top bits are zero names no atomic, and such a write
+  // gets no R beat.
   function automatic bit atomic_returns_data(axi_atop_t atop);
-    return atop[5:4] != AtopStore;
+    return atop[5:4] == AtopLoad || atop[5:4] == AtopSwapCmp;
   endfunction
 
   // Operand bytes of an atomic of outbound size 2**size

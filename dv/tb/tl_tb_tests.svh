@@ -128,6 +128,9 @@ task automatic finish_test();
                       u_flits.tx_init_flits[dir], lane_corrupted[dir], lane_dropped[dir],
                       u_flits.rx_bad_crc[dir]));
   for (int dir = 0; dir < NumInst; dir++) begin
+    if (u_flits.tx_not_held[dir] > 1)
+      tb_error($sformatf("flits %0d->%0d: %0d beats in all not held while the PCS was not ready",
+                         dir, 1 - dir, u_flits.tx_not_held[dir]));
     if (lane_corrupted[dir] != 0) cover_hit("lane_flit_corrupted");
     if (lane_dropped[dir] != 0) cover_hit("lane_flit_dropped");
     if (u_flits.tx_replayed_flits[dir] != 0) cover_hit("flit_replayed");
@@ -412,7 +415,7 @@ task automatic test_local_errors();
       submit(make_txn(inst, port, KindWrite, 9, base + 49152 + 4, 3, 3, BurstWrap));
       // Malformed atomics: two beats, INCR to the upper half, undefined AWATOP
       begin
-        tl_txn txn = make_atomic(inst, port, 10, base + 53248, AtopLoad, 3);
+        tl_txn txn = make_atomic(inst, port, 10, base + 53248, {AtopLoad, 4'b0000}, 3);
         txn.len = 1;
         txn.wdata.push_back(random_line());
         txn.wstrb.push_back('0);
@@ -587,11 +590,20 @@ task automatic test_seq_wrap();
                          dir, u_flits.tx_new_flits[dir]));
 endtask
 
+// A receiver that gets no good flit for its receive timeout takes the link
+// down, so requests may fail with SLVERR from the start of the burst until the
+// link has been up again for a while after it.
 task automatic test_burst_corruption();
   random_traffic(120);
   wait_cycles(3000);
   lane_burst_until[0] = cycle + 20000;
   tb_info("every flit from endpoint 0 corrupted for 20000 cycles");
+  for (int inst = 0; inst < NumInst; inst++) begin
+    failure_window[inst] = 1;
+    allow_link_failure(inst);
+  end
+  wait_cycles(20000 + HandshakeWaitCycles / 4);
+  for (int inst = 0; inst < NumInst; inst++) failure_window[inst] = 0;
   wait_traffic();
   wait_drain();
   if (lane_retrains == 0) tb_error("no retrain was requested during the corruption burst");
