@@ -201,8 +201,9 @@ sample is sent in every init flit.
 as sequence 0 of the next session, which is the plan's finding about a
 half-packed write at flit granularity. The shortest trace shows the kept flit
 charged against the new session's credits, so the sender's count wraps and it
-believes in more credits than the queue has. Longer traces, found by the
-multithreaded search, deliver the old flit into the new session.
+believes in more credits than the queue has. With the two credit invariants
+taken out, a run by hand reached the other outcome, in which the peer
+delivers the old flit into the new session.
 ``any_init_is_reset`` takes a freshly active link down on a seen-set init that
 was still on the wire.
 
