@@ -18,6 +18,7 @@ rtl/tl_tracker_chain.sv
 rtl/tl_tracker_arrival.sv
 rtl/tl_tracker_release.sv
 rtl/tl_tracker_port.sv
+rtl/tl_tracker_write.sv
 rtl/tl_tracker.sv
 rtl/tl_flit_pack_wide_fifo.sv
 rtl/tl_flit_pack.sv
