@@ -112,19 +112,30 @@ module tl_tracker_write
       .info_o        (tag_port)
   );
 
-  // Write tag table, read when an atomic response arrives
+  // Write tag table, read when an atomic response arrives. Port and ID are already kept in
+  // flops per tag, so the RAM holds only the piece and is read alongside them.
   tl_ram_1r1w #(
-      .Width($bits(write_info_t)),
+      .Width($bits(piece_t) + 1),
       .Depth(NumWriteTags)
   ) u_table (
       .clk_i    (clk_i),
       .wr_en_i  (table_wr_en_i),
       .wr_addr_i(table_wr_tag_i),
-      .wr_data_i(table_wr_data_i),
+      .wr_data_i({table_wr_data_i.piece, table_wr_data_i.store}),
       .rd_en_i  (table_rd_en_i),
       .rd_addr_i(table_rd_addr_i),
-      .rd_data_o(table_rd_data_o)
+      .rd_data_o({table_rd_data_o.piece, table_rd_data_o.store})
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_rd_data_o.port <= '0;
+      table_rd_data_o.id   <= '0;
+    end else if (table_rd_en_i) begin
+      table_rd_data_o.port <= tag_port[table_rd_addr_i];
+      table_rd_data_o.id   <= axi_id_t'(id_q[table_rd_addr_i]);
+    end
+  end
 
   // What the completion needs, per tag
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,6 +242,7 @@ module tl_tracker_write
     end
   end
 
+  `TL_ASSERT(TablePortMatches_A, table_wr_en_i |-> tag_port[table_wr_tag_i] == table_wr_data_i.port)
   `TL_ASSERT(AtomicErrorOnlyIdle_A, atomic_error_valid_o |-> !done_valid_i)
   `TL_ASSERT(FlushedAtomicIsStore_A,
              retire_valid && atomic_q[retire_tag] && flushed[retire_tag] |-> store_q[retire_tag])

@@ -220,8 +220,8 @@ Storage
    * - Streaming buffers
      - 4 x 192 x 554 bits (12 KiB of data each)
      - 1R1W macros
-   * - Write tag table
-     - 128 x 32 bits
+   * - Write tag table (piece of an atomic)
+     - 128 x 22 bits
      - flip-flops
    * - Per-tag chain state (next pointer, flags, port, length)
      - 256 x 18 and 128 x 24 bits
@@ -234,9 +234,10 @@ Storage
      - flip-flops
 
 Counted by Yosys after ``proc``, ``flatten`` and ``memory`` with the PDK macros
-as black boxes, the tracker has 31,689 flip-flops. The largest parts are the
+as black boxes, the tracker has 30,401 flip-flops. The largest parts are the
 release queues (8,864), the prefetch stages of the four streaming buffers
-(6,648), the write tag table (4,096) and the per-tag chain state. This is more
+(6,648), the per-tag chain state (about 6,500) and the write tag table
+(2,816). This is more
 than half of the whole block's flip-flop budget, so the release queues are the
 first place to save.
 
@@ -250,8 +251,9 @@ Grant pipeline model
 --------------------
 
 The grant pipeline was model-checked cycle by cycle with a Murphi model
-(``dv/murphi/pipeline.m``) before the RTL was written. ``make
-murphi-pipeline`` builds and runs it in about two seconds. One rule is one
+(``dv/murphi/pipeline.m``) before the RTL was written. The make fragment
+``dv/murphi/pipeline.mk`` builds and runs it (target ``murphi-pipeline``) in
+about two seconds. One rule is one
 clock cycle: it takes the scheduler's grant, a response arrival and the port's
 ready as free choices, and computes the next state from the current one as
 the RTL does. The model holds the tag table (per tag: allocated, sent, arrived,
