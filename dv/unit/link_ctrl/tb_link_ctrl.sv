@@ -15,10 +15,10 @@ module tb_link_ctrl;
     forever #1 clk = !clk;
   end
 
-  string       test_name;
-  int unsigned seed;
-  int unsigned errors;
-  longint      cycle;
+  string        test_name;
+  int unsigned  seed;
+  int unsigned  errors;
+  longint       cycle;
 
   cfg_link_t    cfg;
   logic         pcs_link_up;
@@ -344,7 +344,7 @@ module tb_link_ctrl;
   endtask
 
   task automatic test_width();
-    pcs_link_up <= 1'b1;
+    pcs_link_up   <= 1'b1;
     cfg.req_width <= WidthX4;
     tick(3);
     if (pcs_width_req != WidthX4) fail("width request before activation");

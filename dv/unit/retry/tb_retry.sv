@@ -141,10 +141,10 @@ module tb_retry;
   // Vectors from zlib
   // ---------------------------------------------------------------------
 
-  line_t       payload_beats[NumVectors*BeatsPerFlit];
-  logic [31:0] payload_crc  [NumVectors];
-  logic [31:0] header_delta [SlotWidth];
-  logic [31:0] zero_crc     [1];
+  line_t        payload_beats[NumVectors*BeatsPerFlit];
+  logic  [31:0] payload_crc  [             NumVectors];
+  logic  [31:0] header_delta [              SlotWidth];
+  logic  [31:0] zero_crc     [                      1];
 
   initial begin
     $readmemh({vector_dir, "/payload.hex"}, payload_beats);
@@ -188,29 +188,29 @@ module tb_retry;
   // DUT
   // ---------------------------------------------------------------------
 
-  logic                      link_active;
-  logic                      link_flush;
-  logic                      send_init;
-  init_fields_t              init;
-  logic                      tx_beat_valid;
-  logic                      tx_beat_ready;
-  line_t                     tx_beat;
-  logic [BeatIndexWidth-1:0] tx_beat_index;
-  credit_cnt_t               credit_cnt;
-  logic                      pcs_tx_valid;
-  logic                      pcs_tx_ready;
-  line_t                     pcs_tx_data;
-  logic                      pcs_tx_sof;
-  logic                      pcs_rx_valid;
-  line_t                     pcs_rx_data;
-  logic                      pcs_rx_sof;
-  logic                      rx_hdr_valid;
-  flit_hdr_t                 rx_hdr;
-  logic                      rx_beat_valid;
-  line_t                     rx_beat;
-  logic [BeatIndexWidth-1:0] rx_beat_index;
-  logic                      retrain;
-  retry_status_t             status;
+  logic                               link_active;
+  logic                               link_flush;
+  logic                               send_init;
+  init_fields_t                       init;
+  logic                               tx_beat_valid;
+  logic                               tx_beat_ready;
+  line_t                              tx_beat;
+  logic          [BeatIndexWidth-1:0] tx_beat_index;
+  credit_cnt_t                        credit_cnt;
+  logic                               pcs_tx_valid;
+  logic                               pcs_tx_ready;
+  line_t                              pcs_tx_data;
+  logic                               pcs_tx_sof;
+  logic                               pcs_rx_valid;
+  line_t                              pcs_rx_data;
+  logic                               pcs_rx_sof;
+  logic                               rx_hdr_valid;
+  flit_hdr_t                          rx_hdr;
+  logic                               rx_beat_valid;
+  line_t                              rx_beat;
+  logic          [BeatIndexWidth-1:0] rx_beat_index;
+  logic                               retrain;
+  retry_status_t                      status;
 
   tl_retry u_dut (
       .clk_i          (clk),
@@ -245,54 +245,54 @@ module tb_retry;
   // Test state
   // ---------------------------------------------------------------------
 
-  longint      cycle;
-  longint      flush_at[$];
-  longint      quiet_until;
-  int unsigned drain_count;
-  longint      last_active_cycle;
-  bit          quiet;
-  bit          done;
+  longint       cycle;
+  longint       flush_at          [           $];
+  longint       quiet_until;
+  int unsigned  drain_count;
+  longint       last_active_cycle;
+  bit           quiet;
+  bit           done;
 
   // Packer
-  int unsigned pk_sent;
-  int unsigned pk_vector_of_seq[SeqCount];
-  bit          pk_assigned[SeqCount];
-  int unsigned prev_vector_of_seq[SeqCount];
-  bit          prev_assigned[SeqCount];
-  int unsigned pk_beat;
-  int unsigned pk_vector;
-  bit          pk_busy;
-  credit_cnt_t credit_prev;
+  int unsigned  pk_sent;
+  int unsigned  pk_vector_of_seq  [    SeqCount];
+  bit           pk_assigned       [    SeqCount];
+  int unsigned  prev_vector_of_seq[    SeqCount];
+  bit           prev_assigned     [    SeqCount];
+  int unsigned  pk_beat;
+  int unsigned  pk_vector;
+  bit           pk_busy;
+  credit_cnt_t  credit_prev;
 
   // Output of the DUT
-  line_t       sink_beats[BeatsPerFlit];
-  int unsigned sink_count;
-  bit          sink_aborted;
-  bit          sink_use_prev;
-  bit          sink_leftover;
-  seq_t        last_ack;
-  longint      last_data_cycle;
-  lane_flit_t  to_peer[$];
+  line_t        sink_beats        [BeatsPerFlit];
+  int unsigned  sink_count;
+  bit           sink_aborted;
+  bit           sink_use_prev;
+  bit           sink_leftover;
+  seq_t         last_ack;
+  longint       last_data_cycle;
+  lane_flit_t   to_peer           [           $];
 
   // Peer
-  seq_t        peer_expect;
-  bit          peer_episode;
-  bit          peer_nak_pending;
-  int unsigned peer_delivered;
-  seq_t        peer_tx_next;
-  seq_t        peer_acked;
-  seq_t        peer_replay;
-  int unsigned peer_timer;
-  int unsigned peer_sent;
-  int unsigned peer_vector_of_seq[SeqCount];
-  credit_cnt_t peer_credits;
-  lane_flit_t  to_dut[$];
-  fate_e       last_fate;
+  seq_t         peer_expect;
+  bit           peer_episode;
+  bit           peer_nak_pending;
+  int unsigned  peer_delivered;
+  seq_t         peer_tx_next;
+  seq_t         peer_acked;
+  seq_t         peer_replay;
+  int unsigned  peer_timer;
+  int unsigned  peer_sent;
+  int unsigned  peer_vector_of_seq[    SeqCount];
+  credit_cnt_t  peer_credits;
+  lane_flit_t   to_dut            [           $];
+  fate_e        last_fate;
 
   // Serializer onto pcs_rx
-  lane_flit_t  ser_flit;
-  bit          ser_busy;
-  int unsigned ser_beat;
+  lane_flit_t   ser_flit;
+  bit           ser_busy;
+  int unsigned  ser_beat;
 
   // What the DUT receiver must do, from the flits in the order it gets them
   seq_t         shadow_expect;
@@ -300,24 +300,24 @@ module tb_retry;
   int unsigned  exp_naks;
   int unsigned  exp_crc_errors;
   int unsigned  exp_naks_received;
-  flit_hdr_t    exp_hdrs[$];
-  expect_flit_t exp_deliver[$];
+  flit_hdr_t    exp_hdrs          [           $];
+  expect_flit_t exp_deliver       [           $];
 
   // Receiver outputs
-  line_t       out_beats[BeatsPerFlit];
-  int unsigned dut_delivered;
+  line_t        out_beats         [BeatsPerFlit];
+  int unsigned  dut_delivered;
 
   // Counts
-  int unsigned naks_seen;
-  int unsigned nak_sent_evts;
-  int unsigned nak_received_evts;
-  int unsigned crc_error_evts;
-  int unsigned replay_evts;
-  int unsigned timeout_evts;
-  int unsigned retrains;
-  int unsigned retrains_outside;
-  int unsigned flushes_done;
-  int unsigned data_flits_out;
+  int unsigned  naks_seen;
+  int unsigned  nak_sent_evts;
+  int unsigned  nak_received_evts;
+  int unsigned  crc_error_evts;
+  int unsigned  replay_evts;
+  int unsigned  timeout_evts;
+  int unsigned  retrains;
+  int unsigned  retrains_outside;
+  int unsigned  flushes_done;
+  int unsigned  data_flits_out;
 
   task automatic fail(string message);
     errors++;
@@ -401,10 +401,12 @@ module tb_retry;
     for (int beat = 0; beat < BeatsPerFlit; beat++) begin
       expect_beat = flit_beat(vector, hdr, beat);
       if (sink_beats[beat] != expect_beat) begin
-        if (beat == LastBeat &&
-            sink_beats[beat][CrcLow-1:0] == expect_beat[CrcLow-1:0])
-          fail($sformatf("CRC %08x, zlib gives %08x", sink_beats[beat][AxiDataWidth-1:CrcLow],
-                         expect_beat[AxiDataWidth-1:CrcLow]));
+        if (beat == LastBeat && sink_beats[beat][CrcLow-1:0] == expect_beat[CrcLow-1:0])
+          fail($sformatf(
+               "CRC %08x, zlib gives %08x",
+               sink_beats[beat][AxiDataWidth-1:CrcLow],
+               expect_beat[AxiDataWidth-1:CrcLow]
+               ));
         else fail($sformatf("beat %0d of a flit differs from what was sent", beat));
       end
     end
@@ -522,8 +524,8 @@ module tb_retry;
     outstanding = peer_tx_next - peer_acked;
     step = item.hdr.ack - peer_acked;
     if (step > outstanding) begin
-      fail($sformatf("DUT ack %0d outside the window %0d..%0d", item.hdr.ack, peer_acked,
-                     peer_tx_next));
+      fail($sformatf(
+           "DUT ack %0d outside the window %0d..%0d", item.hdr.ack, peer_acked, peer_tx_next));
     end else if (step != 0) begin
       peer_acked = item.hdr.ack;
       peer_timer = 0;
@@ -579,7 +581,7 @@ module tb_retry;
     if (outstanding != 0 && peer_replay == peer_tx_next) begin
       peer_timer++;
       if (peer_timer >= peer_timeout) begin
-        peer_timer = 0;
+        peer_timer  = 0;
         peer_replay = peer_acked;
       end
     end else begin
@@ -597,11 +599,12 @@ module tb_retry;
     peer_nak_pending = peer_nak_pending && in_quiet_gap;
     if (!in_quiet_gap && peer_replay != peer_tx_next) begin
       item.hdr.kind = FlitData;
-      item.hdr.seq = peer_replay;
-      item.vector = peer_vector_of_seq[peer_replay];
+      item.hdr.seq  = peer_replay;
+      item.vector   = peer_vector_of_seq[peer_replay];
       peer_replay++;
-    end else if (!in_quiet_gap && peer_sent < rx_target && outstanding < ReplayFlits &&
-                 chance(80)) begin
+    end else if (!in_quiet_gap && peer_sent < rx_target && outstanding < ReplayFlits && chance(
+            80
+        )) begin
       item.hdr.kind = FlitData;
       item.hdr.seq = peer_tx_next;
       item.vector = $urandom_range(NumVectors - 1);
@@ -717,7 +720,7 @@ module tb_retry;
       pcs_tx_ready <= chance(ready_pct);
       if (cycle % 64 == 0) begin
         credit_prev = credit_cnt;
-        credit_cnt.rsp_hdr <= credit_cnt.rsp_hdr + credit_t'($urandom_range(3));
+        credit_cnt.rsp_hdr  <= credit_cnt.rsp_hdr + credit_t'($urandom_range(3));
         credit_cnt.req_data <= credit_cnt.req_data + credit_t'($urandom_range(3));
       end else if (cycle % 64 == 32) begin
         credit_prev = credit_cnt;
@@ -734,15 +737,15 @@ module tb_retry;
       if (flush_at.size() != 0 && cycle >= flush_at[0] && !quiet) begin
         quiet = 1;
         quiet_until = 0;
-    drain_count = 0;
+        drain_count = 0;
       end
       drain_count = (quiet && to_dut.size() == 0 && !ser_busy) ? drain_count + 1 : 0;
       if (quiet && quiet_until == 0 && drain_count > 16) begin
         void'(flush_at.pop_front());
-        link_flush <= 1'b1;
+        link_flush  <= 1'b1;
         link_active <= 1'b0;
-        send_init <= 1'b1;
-        init.seen <= 1'b0;
+        send_init   <= 1'b1;
+        init.seen   <= 1'b0;
         flushes_done++;
         quiet_until = cycle + 3 * lane_delay + 50;
         new_session();
@@ -751,8 +754,8 @@ module tb_retry;
       if (quiet && quiet_until != 0 && cycle >= quiet_until) begin
         quiet = 0;
         link_active <= 1'b1;
-        init.seen <= 1'b1;
-        send_init <= 1'b0;
+        init.seen   <= 1'b1;
+        send_init   <= 1'b0;
         sink_aborted = 1;
       end
       if (link_flush) begin
@@ -845,8 +848,7 @@ module tb_retry;
     if (crc_error_evts != exp_crc_errors)
       fail($sformatf("%0d CRC error events for %0d bad flits", crc_error_evts, exp_crc_errors));
     if (nak_received_evts != exp_naks_received)
-      fail($sformatf("%0d NAK-received events for %0d NAKs", nak_received_evts,
-                     exp_naks_received));
+      fail($sformatf("%0d NAK-received events for %0d NAKs", nak_received_evts, exp_naks_received));
     if (exp_hdrs.size() != 0) fail($sformatf("%0d good headers never came out", exp_hdrs.size()));
     if (flushes_done != flush_count) fail("not every link down was run");
     if (test_name == "retrain" && retrains_outside != 0)
@@ -857,9 +859,10 @@ module tb_retry;
     if ((to_peer_corrupt_pct != 0 || burst_end != 0) && replay_evts == 0)
       fail("errors but no replay");
 
-    $display("retry %s: %0d and %0d flits, %0d DUT data flits sent, %0d NAKs, %0d CRC errors, %0d replays, %0d timeouts, %0d retrains, %0d link downs",
-             test_name, tx_target, rx_target, data_flits_out, naks_seen, crc_error_evts,
-             replay_evts, timeout_evts, retrains, flushes_done);
+    $display(
+        "retry %s: %0d and %0d flits, %0d DUT data flits sent, %0d NAKs, %0d CRC errors, %0d replays, %0d timeouts, %0d retrains, %0d link downs",
+        test_name, tx_target, rx_target, data_flits_out, naks_seen, crc_error_evts, replay_evts,
+        timeout_evts, retrains, flushes_done);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
