@@ -209,6 +209,7 @@ module tl_tracker
   logic flush_mark;
   logic flush_free_in_valid;
   logic flush_free_in_ready;
+  logic out_of_reset_q;
   int shared_total;
 
   // ---------------------------------------------------------------------
@@ -250,7 +251,16 @@ module tl_tracker
     end
   end
 
-  assign ready_o = flush_state_q == FlushIdle &&
+  // No grant is taken in reset or in the first cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign ready_o = out_of_reset_q && flush_state_q == FlushIdle &&
       (int'(req_count) + int'(grant1_valid_q) + int'(grant2_valid_q) < ReqMsgDepth);
 
   // ---------------------------------------------------------------------

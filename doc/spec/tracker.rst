@@ -113,7 +113,9 @@ status is a lookup and a few gates.
 
 ``ready_o`` is high when no flush is in progress and the message FIFO
 (``ReqMsgDepth`` = 6 entries) has room for the grants already in the pipeline
-and one more.
+and one more. It is low in reset and in the first cycle after it. A reset
+clears every tag, chain and counter, so requests outstanding at that moment
+are forgotten and their responses must not arrive afterwards.
 
 Responses
 ---------
@@ -355,6 +357,10 @@ latency, with poison and marks, and every ready is random.
      - the same on one port and one ID, so every grant collides
    * - ``tracker_many_ids``
      - 14 IDs per port at a low grant rate, so that most reads stream
+   * - ``tracker_reset``
+     - reset in mid-traffic: no transfer is offered or taken in reset, a grant
+       offered in the first cycle after it is refused, and random traffic with
+       flushes then runs from a clean state
    * - ``tracker_back_to_back``
      - three reads of one ID in consecutive cycles, answered youngest first
    * - ``tracker_retire_link``
@@ -375,7 +381,7 @@ retirement only of a chain head, consistent free count), the room counters
 Results
 ~~~~~~~
 
-All eleven runs of the table above pass in the simulator, with random start
+All thirteen runs of the table above pass in the simulator, with random start
 state and assertions on. Between them they grant about 46,000 requests,
 including about 720 atomics, and complete about 1,900 lines and 1,100 write
 pieces with SLVERR after link flushes. Before each flush the packer stalls for

@@ -1008,6 +1008,80 @@ module tb_tracker;
     drain(20000);
   endtask
 
+  // Reset in mid-traffic. Nothing may leave the tracker or be taken while it is in reset or
+  // in the first cycle after it, and traffic must then run again from a clean state.
+  task automatic model_reset();
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        read_queue[port][id].delete();
+        write_queue[port][id].delete();
+        atomic_queue[port][id].delete();
+      end
+      stream_committed[port] = 0;
+      shared_unarrived_port[port] = 0;
+      open_piece[port] = -1;
+    end
+    for (int unsigned tag = 0; tag < NumReadTags; tag++) read_tag_owner[tag] = -1;
+    for (int unsigned tag = 0; tag < NumWriteTags; tag++) write_tag_owner[tag] = -1;
+    for (int unsigned block = 0; block < RqBlocks; block++) blocks_waiting[block] = 0;
+    for (int unsigned stage = 0; stage < PopLatency; stage++) pop_pipe_valid[stage] = 1'b0;
+    granted.delete();
+    awaiting.delete();
+    marks_expected.delete();
+    sending = 1'b0;
+    reads_outstanding = 0;
+    writes_outstanding = 0;
+    shared_unarrived = 0;
+    headers_sent = 0;
+    credits_returned = 0;
+  endtask
+
+  task automatic reset_in_traffic();
+    running = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    grant = '0;
+    head = '0;
+    pop_valid = 1'b0;
+    rsp_hdr_valid = 1'b0;
+    rsp_line_valid = 1'b0;
+    rd_line_ready = '1;
+    wr_done_ready = '1;
+    req_msg_ready = 1'b1;
+    flush_free_ready = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      if (ready || rd_line_valid != '0 || wr_done_valid != '0 || req_msg_valid ||
+          flush_free_valid || rsp_credit || mark_valid) begin
+        fail("tracker offers or takes a transfer in reset");
+      end
+    end
+    model_reset();
+
+    // First cycle after reset: a grant is offered and must not be taken
+    @(negedge clk);
+    rst_n = 1'b1;
+    head[0][0] = random_head(0);
+    head[0][0].valid = 1'b1;
+    #1;
+    if (ready) begin
+      fail("tracker ready in the first cycle after reset");
+    end
+    @(posedge clk);
+    #1;
+    if (!ready) begin
+      fail("tracker not ready in the second cycle after reset");
+    end
+    running = 1'b1;
+  endtask
+
+  task automatic run_reset(int unsigned cycles, int unsigned flushes);
+    generate_random = 1'b1;
+    repeat (cycles / 2) step();
+    reset_in_traffic();
+    run_random(cycles / 2, flushes);
+  endtask
+
   // Three reads of one ID granted back to back, answered youngest first
   task automatic run_back_to_back();
     generate_random = 1'b0;
@@ -1273,6 +1347,7 @@ module tb_tracker;
         grant_percent = 15;
         run_random(cycles, flushes);
       end
+      "reset": run_reset(cycles, flushes);
       "back_to_back": run_back_to_back();
       "retire_link": run_retire_link();
       "full_buffer": run_full_buffer();
