@@ -407,10 +407,21 @@ module tl_csr
     end
   end
 
-  assign pready_o = 1'b1;
+  // PREADY is held low in reset, so no access completes while the registers are in reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign pready_o = out_of_reset_q;
   assign prdata_o = rdata_q;
   assign pslverr_o = error_q;
-  assign write_access = psel_i && penable_i && pwrite_i && !error_q;
+  assign write_access = psel_i && penable_i && pwrite_i && !error_q && out_of_reset_q;
 
   // ---------------------------------------------------------------------
   // Read-write words
@@ -622,7 +633,8 @@ module tl_csr
   // Assertions
   // ---------------------------------------------------------------------
 
-  `TL_ASSERT(ApbAccessFollowsSetup_A, psel_i && penable_i |-> $past(psel_i && !penable_i))
+  `TL_ASSERT(ApbAccessFollowsSetup_A, psel_i && penable_i |-> $past
+                                      (psel_i && (!penable_i || !pready_o)))
   `TL_ASSERT(ApbStableInAccess_A, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
                                   && $stable(pwdata_i))
   `TL_ASSERT(OneWordHit_A, $onehot0({rw_hit, counter_hit}))

@@ -317,13 +317,29 @@ module tl_target
   assign b_in.id   = m_bid_i;
   assign b_in.resp = m_bresp_i;
 
+  // B and R stay not ready until the first cycle after reset, so nothing is taken in reset
+  logic out_of_reset_q;
+  logic r_spill_ready;
+  logic b_spill_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign m_rready_o = r_spill_ready && out_of_reset_q;
+  assign m_bready_o = b_spill_ready && out_of_reset_q;
+
   tl_spill #(
       .T(tgt_r_t)
   ) u_r_spill (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (m_rvalid_i),
-      .in_ready_o (m_rready_o),
+      .in_valid_i (m_rvalid_i && out_of_reset_q),
+      .in_ready_o (r_spill_ready),
       .in_data_i  (r_in),
       .out_valid_o(r_valid),
       .out_ready_i(r_accept),
@@ -335,8 +351,8 @@ module tl_target
   ) u_b_spill (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (m_bvalid_i),
-      .in_ready_o (m_bready_o),
+      .in_valid_i (m_bvalid_i && out_of_reset_q),
+      .in_ready_o (b_spill_ready),
       .in_data_i  (b_in),
       .out_valid_o(b_valid),
       .out_ready_i(b_accept),
