@@ -118,7 +118,9 @@ timer expiries since the ack last advanced at which a retrain is requested.
 REPLAY_TIMEOUT and QUIET_TIME are in clock cycles. The reset replay timeout of
 512 cycles covers the 600 ns round trip (270 cycles at 450 MHz) with the time
 to send a flit and a margin. The quiet time after reset or link down must be
-longer than the largest round trip, and its reset value is 1024 cycles.
+longer than twice the largest round trip, because an active side that receives
+no good flit for half the quiet time takes the link down. Its reset value is
+1024 cycles.
 
 NODE_ID is used by the link (init flits), by the tracker and by the target,
 which answers a request for any other node with DECERR.
