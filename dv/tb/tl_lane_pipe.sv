@@ -53,7 +53,9 @@ module tl_lane_pipe
   endfunction
 
   assign width_o = width_q;
-  assign tx_ready_o = link_up_i && credit >= BeatCost;
+  // Ready is a register so that the design and this model see the same value at each edge
+  logic tx_ready_q = 1'b0;
+  assign tx_ready_o = tx_ready_q;
   assign rx_valid_o = rx_valid_q;
   assign rx_sof_o = rx_sof_q;
   assign rx_data_o = rx_data_q;
@@ -62,6 +64,7 @@ module tl_lane_pipe
     // Pacing
     if (tx_valid_i && tx_ready_o) credit -= BeatCost;
     if (credit < BeatCost + rate(width_q)) credit += rate(width_q);
+    tx_ready_q <= link_up_i && credit >= BeatCost;
 
     // Transmit side with error injection
     if (tx_valid_i && tx_ready_o) begin
