@@ -69,6 +69,9 @@ module tl_tracker
   localparam int unsigned ReleaseCountWidth = $clog2(ReleaseDepth + 1);
   localparam int unsigned ReqCountWidth = $clog2(ReqMsgDepth + 1);
   localparam int unsigned DrainCountWidth = $clog2(FlushDrainCycles + 1);
+  localparam int unsigned DebitWidth = $clog2(LinesPerBlock + 1);
+  // Every value of a debit is covered, so the selects never read past the end
+  localparam int unsigned DebitCases = 1 << DebitWidth;
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -87,6 +90,16 @@ module tl_tracker
   logic [NumPorts-1:0][LinesPerBlock-1:0] shared_fit_q;
 
   // Grant stage
+  logic [DebitWidth-1:0] grant_lines;
+  logic [DebitWidth-1:0] shared_debit;
+  logic [DebitWidth-1:0] stream_debit[NumPorts];
+  logic [DebitWidth-1:0] used_debit[NumPorts];
+  logic [SharedCountWidth-1:0] shared_base;
+  logic [StreamCountWidth-1:0] stream_base[NumPorts];
+  logic [SharedCountWidth-1:0] used_base[NumPorts];
+  logic [DebitCases-1:0][LinesPerBlock-1:0] shared_free_fit;
+  logic [DebitCases-1:0][LinesPerBlock-1:0] stream_fit_next[NumPorts];
+  logic [DebitCases-1:0][LinesPerBlock-1:0] used_fit_next[NumPorts];
   logic grant;
   logic grant_read;
   logic grant_stream;
@@ -271,27 +284,60 @@ module tl_tracker
   assign grant_read = grant_i.dir == DirRead;
   assign grant_port = grant_i.head.port;
   assign grant_index = index_of(grant_i.head.port, grant_i.head.id[AxiIdWidth-1:0]);
-  assign grant_stream = grant_read ? read_idle[grant_index] &&
-      stream_fit_q[grant_port][grant_i.head.lines_m1] : grant_i.head.atomic;
+  assign grant_lines = grant_read ? DebitWidth'(grant_i.head.lines_m1) + 1'b1 : DebitWidth'(1);
+
+  // The granted head's own status tells where it goes, which keeps the late grant off the
+  // table lookups
+  assign grant_stream = grant_read ? !head_status_o[grant_i.cls][DirRead].shared_room :
+      grant_i.head.atomic;
 
   always_comb begin
-    shared_free_d = shared_free_q + SharedCountWidth'(shared_credit);
+    shared_debit = '0;
     if (grant && grant_read && !grant_stream) begin
-      shared_free_d = shared_free_d - SharedCountWidth'(grant_i.head.lines_m1) - 1'b1;
+      shared_debit = grant_lines;
     end
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      stream_free_d[port] = stream_free_q[port] + StreamCountWidth'(port_stream_credit[port]) +
-          StreamCountWidth'(release_stream_credit[port]) + StreamCountWidth'(drop_credit[port]) +
-          StreamCountWidth'(write_atomic_credit[port]);
-      shared_used_d[port] = shared_used_q[port] -
-          SharedCountWidth'(shared_credit && shared_credit_port == port_t'(port));
+      stream_debit[port] = '0;
+      used_debit[port]   = '0;
       if (grant && grant_port == port_t'(port)) begin
         if (grant_stream) begin
-          stream_free_d[port] = stream_free_d[port] -
-              StreamCountWidth'(grant_read ? grant_i.head.lines_m1 : '0) - 1'b1;
+          stream_debit[port] = grant_lines;
         end else if (grant_read) begin
-          shared_used_d[port] = shared_used_d[port] +
-              SharedCountWidth'(grant_i.head.lines_m1) + 1'b1;
+          used_debit[port] = grant_lines;
+        end
+      end
+    end
+  end
+
+  // Room returned this cycle does not depend on the grant
+  always_comb begin
+    shared_base = shared_free_q + SharedCountWidth'(shared_credit);
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      stream_base[port] = stream_free_q[port] + StreamCountWidth'(port_stream_credit[port]) +
+          StreamCountWidth'(release_stream_credit[port]) + StreamCountWidth'(drop_credit[port]) +
+          StreamCountWidth'(write_atomic_credit[port]);
+      used_base[port] = shared_used_q[port] -
+          SharedCountWidth'(shared_credit && shared_credit_port == port_t'(port));
+    end
+  end
+
+  always_comb begin
+    shared_free_d = shared_base - SharedCountWidth'(shared_debit);
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      stream_free_d[port] = stream_base[port] - StreamCountWidth'(stream_debit[port]);
+      shared_used_d[port] = used_base[port] + SharedCountWidth'(used_debit[port]);
+    end
+  end
+
+  // Fit flags for every possible debit, so the grant only selects one set
+  always_comb begin
+    for (int unsigned debit = 0; debit < DebitCases; debit++) begin
+      for (int unsigned lines = 1; lines <= LinesPerBlock; lines++) begin
+        shared_free_fit[debit][lines-1] = int'(shared_base) >= int'(debit + lines);
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          stream_fit_next[port][debit][lines-1] = int'(stream_base[port]) >= int'(debit + lines);
+          used_fit_next[port][debit][lines-1] = int'(used_base[port]) + int'(debit + lines) <=
+              int'(cfg_i.port_cap[port]);
         end
       end
     end
@@ -312,11 +358,8 @@ module tl_tracker
       for (int unsigned port = 0; port < NumPorts; port++) begin
         stream_free_q[port] <= stream_free_d[port];
         shared_used_q[port] <= shared_used_d[port];
-        for (int unsigned lines = 1; lines <= LinesPerBlock; lines++) begin
-          stream_fit_q[port][lines-1] <= int'(stream_free_d[port]) >= lines;
-          shared_fit_q[port][lines-1] <= int'(shared_free_d) >= lines &&
-              int'(shared_used_d[port]) + lines <= int'(cfg_i.port_cap[port]);
-        end
+        stream_fit_q[port] <= stream_fit_next[port][stream_debit[port]];
+        shared_fit_q[port] <= shared_free_fit[shared_debit] & used_fit_next[port][used_debit[port]];
       end
     end
   end

@@ -93,7 +93,10 @@ Head status
 
 ``head_status_o[c][d]`` is computed for every head in the same cycle. The
 room flags are kept registered per port and per length (1 to 4 lines), so the
-status is a lookup and a few gates.
+status is a lookup and a few gates. The grant arrives late in the cycle, so
+the home of a granted read is taken from its own head status, and the room
+flags of the next cycle are computed beforehand for every debit from 0 to 4
+lines. The grant then only selects one set.
 
 .. list-table::
    :header-rows: 1
