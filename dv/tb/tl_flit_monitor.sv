@@ -300,10 +300,14 @@ module tl_flit_monitor
         synced = 0;
         credits_tracked[dir] = 0;
       end else if (tx_valid_i[dir] && tx_ready_i[dir]) begin
-        // A misplaced sof is reported, and the flit restarts at a beat with sof
+        // A flush at link down may cut the flit on the wire, which the
+        // receiver takes as lost beats. Anywhere else a misplaced sof is an
+        // error. Either way the flit restarts at a beat with sof.
         if (tx_sof_i[dir] != (tx_beat == 0)) begin
-          tb_error($sformatf("flits %0d->%0d: sof %0d on beat %0d of a flit", dir, Receiver,
-                             tx_sof_i[dir], tx_beat));
+          if (failure_window[dir]) cover_hit("flit_cut_by_link_down");
+          else
+            tb_error($sformatf("flits %0d->%0d: sof %0d on beat %0d of a flit", dir, Receiver,
+                               tx_sof_i[dir], tx_beat));
           tx_beat = tx_sof_i[dir] ? 0 : -1;
         end
         if (tx_beat >= 0) begin
