@@ -324,11 +324,13 @@ module tl_flit_monitor
 
       // Handshake on the transmit side
       if (rst_ni[dir] && link_up_i && tx_valid_q && !tx_ready_q &&
-          (!tx_valid_i[dir] || tx_data_i[dir] !== tx_data_q || tx_sof_i[dir] !== tx_sof_q) &&
-          tx_not_held[dir]++ == 0)
-        tb_error($sformatf("flits %0d->%0d: beat not held while the PCS was not ready (valid %b, sof %b to %b, data %s)",
+          (!tx_valid_i[dir] || tx_data_i[dir] !== tx_data_q || tx_sof_i[dir] !== tx_sof_q)) begin
+        tx_not_held[dir] = tx_not_held[dir] + 1;
+        if (tx_not_held[dir] == 1)
+          tb_error($sformatf("flits %0d->%0d: beat not held while the PCS was not ready (valid %b, sof %b to %b, data %s)",
                            dir, Receiver, tx_valid_i[dir], tx_sof_q, tx_sof_i[dir],
                            tx_data_i[dir] === tx_data_q ? "held" : "changed"));
+      end
       tx_valid_q = tx_valid_i[dir];
       tx_ready_q = tx_ready_i[dir];
       tx_data_q = tx_data_i[dir];
