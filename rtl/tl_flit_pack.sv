@@ -739,12 +739,15 @@ module tl_flit_pack
   // Assertions
   // ---------------------------------------------------------------------
 
-  `TL_ASSERT(ReqMsgHeld_A,
-             req_msg_valid_i && !req_msg_ready_o && !link_flush_i |=> req_msg_valid_i && $stable
-             (req_msg_i))
-  `TL_ASSERT(RspMsgHeld_A,
-             rsp_msg_valid_i && !rsp_msg_ready_o && !link_flush_i |=> rsp_msg_valid_i && $stable
-             (rsp_msg_i))
+  // The tracker and the target withdraw their offers in the flush cycle itself
+  `TL_ASSERT(
+      ReqMsgHeld_A,
+      req_msg_valid_i && !req_msg_ready_o && !link_flush_i |=> link_flush_i || (req_msg_valid_i && $stable
+      (req_msg_i)))
+  `TL_ASSERT(
+      RspMsgHeld_A,
+      rsp_msg_valid_i && !rsp_msg_ready_o && !link_flush_i |=> link_flush_i || (rsp_msg_valid_i && $stable
+      (rsp_msg_i)))
   `TL_ASSERT(TxBeatHeld_A,
              tx_beat_valid_o && !tx_beat_ready_i && !link_flush_i |=> tx_beat_valid_o && $stable
              (tx_beat_o) && $stable(tx_beat_index_o))
