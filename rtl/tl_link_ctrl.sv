@@ -10,7 +10,7 @@ module tl_link_ctrl
 (
     input logic      clk_i,
     input logic      rst_ni,
-    // The replay timeout and retrain count belong to the retry unit
+    // The replay timeout belongs to the retry unit
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_link_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,6 +45,8 @@ module tl_link_ctrl
   cycles_t     timer_q;
   cycles_t     timer_d;
   cycles_t     rx_timeout;
+  logic        rx_silent;
+  logic        retrain;
   logic        seen_q;
   logic        seen_d;
   logic        non_init_q;
@@ -73,6 +75,15 @@ module tl_link_ctrl
   // trip plus the receive timeout, so that a peer still in the old session has gone down and
   // its flits have drained before we take an init again.
   assign rx_timeout = cfg_i.quiet_time >> 1;
+
+  // A lane that corrupts every flit from the peer brings no good flit at all, and the peer's
+  // count of NAKs and replay expiries cannot reach the retrain count before our receive timeout
+  // takes the link down. We therefore ask for a retrain ourselves after half the receive
+  // timeout without a good flit. The link still goes down at the full timeout, so the quiet
+  // time rule is unchanged.
+  assign rx_silent = state_q == LinkActive && cfg_i.retrain_count != '0 && rx_timeout > 1 &&
+      timer_q == (rx_timeout >> 1);
+  assign retrain = retrain_req_i || rx_silent;
 
   assign drop = active &&
       (peer_reset || unpack_error_i || (rx_timeout != '0 && timer_q >= rx_timeout));
@@ -119,7 +130,7 @@ module tl_link_ctrl
             state_d = LinkActive;
           end
         end
-        if (retrain_req_i) begin
+        if (retrain) begin
           state_d = LinkRetrain;
         end
         if (drop) begin
@@ -157,7 +168,7 @@ module tl_link_ctrl
       flush_q         <= active && !(state_d inside {LinkActive, LinkRetrain});
       link_down_evt_q <= active && !(state_d inside {LinkActive, LinkRetrain});
       link_up_evt_q   <= !active && state_d == LinkActive;
-      retrain_q       <= active && !drop && link_up && retrain_req_i;
+      retrain_q       <= active && !drop && link_up && retrain;
       if (state_q == LinkInit && peer_init) begin
         peer_node_q  <= rx_hdr_i.init.node;
         peer_width_q <= rx_hdr_i.init.max_width;
@@ -217,10 +228,11 @@ module tl_link_ctrl
   `TL_ASSERT(QuietBeforeInit_A, state_q == LinkInit && $past(state_q) == LinkQuiet |-> $past
                                 (timer_q) >= $past(cfg_i.quiet_time))
   `TL_ASSERT(SeenClearWhileQuiet_A, state_q == LinkQuiet |-> send_init_o && !init_o.seen)
-  `TL_ASSERT(RetrainPulse_A, pcs_retrain_o |=> !pcs_retrain_o || $past(retrain_req_i))
+  `TL_ASSERT(RetrainPulse_A, pcs_retrain_o |=> !pcs_retrain_o || $past(retrain))
   `TL_ASSERT_KNOWN(ActiveKnown_A, link_active_o)
   `TL_ASSERT_KNOWN(FlushKnown_A, link_flush_o)
   `TL_COVER(PeerReset_C, active && peer_reset)
+  `TL_COVER(RxSilentRetrain_C, rx_silent && !drop && link_up)
   `TL_COVER(RxTimeout_C, active && rx_timeout != '0 && timer_q >= rx_timeout)
   `TL_COVER(StaleSeenSetIgnored_C, active && peer_init && rx_hdr_i.init.seen)
 

@@ -241,21 +241,37 @@ module tb_link_ctrl;
 
   task automatic test_rx_timeout();
     int unsigned flushes_before;
+    int unsigned retrains_before;
     pcs_link_up <= 1'b1;
     bring_up();
     header(FlitData);
 
-    // Headers a little less than the timeout apart keep the link up
+    // Gaps a little under half the timeout ask for nothing
+    retrains_before = retrains;
+    for (int i = 0; i < 10; i++) begin
+      tick(RxTimeout / 2 - 3);
+      header(FlitCtrl);
+    end
+    tick();
+    expect_state(LinkActive, "with headers inside half the receive timeout");
+    if (retrains != retrains_before) fail("retrain with headers inside half the receive timeout");
+
+    // Longer gaps ask for one retrain each, and the next header ends it
     for (int i = 0; i < 10; i++) begin
       tick(RxTimeout - 3);
       header(FlitCtrl);
     end
+    tick();
     expect_state(LinkActive, "with headers inside the receive timeout");
+    if (retrains != retrains_before + 10 || retrain_pulses != retrains)
+      fail($sformatf(
+           "%0d retrains for 10 gaps above half the receive timeout", retrains - retrains_before));
 
     // Silence takes it down after the timeout, and not before
     flushes_before = flushes;
     tick(RxTimeout - 4);
-    expect_state(LinkActive, "just before the receive timeout");
+    expect_state(LinkRetrain, "just before the receive timeout");
+    if (!link_active) fail("link not active just before the receive timeout");
     tick(6);
     expect_state(LinkQuiet, "after the receive timeout");
     if (flushes != flushes_before + 1) fail("no single flush at the receive timeout");
