@@ -91,6 +91,13 @@ first NAK. We therefore count NAKs received and timer expiries since the ack
 last advanced. When the count reaches ``RETRAIN_COUNT`` (0 turns it off),
 ``retrain_o`` pulses for one cycle and the count restarts.
 
+With the reset values this count cannot fire on a lane that corrupts every
+flit in one direction. The first NAK comes after a round trip and each timer
+replay after ``REPLAY_TIMEOUT`` (512 cycles), while the peer, which receives
+no good flit, reaches its receive timeout after 512 cycles and takes the link
+down. Link control on the receiving side therefore also asks for a retrain,
+after half the receive timeout without a good flit (see Link control).
+
 Receiver
 --------
 
@@ -178,6 +185,13 @@ Link control follows the states below, which ``LINK_STATUS.STATE`` shows.
      - retrain
      - active, with a retrain requested from the PCS. Back to active at the
        next good flit.
+
+A retrain is requested in the active state when ``retrain_o`` of the retry
+unit pulses, or when no good flit has arrived for half the receive timeout
+(256 cycles with the reset quiet time). Both are turned off by a
+``RETRAIN_COUNT`` of 0. The timer that measures the silence is not restarted
+by the retrain, so a lane that stays bad still takes the link down at the full
+receive timeout and the quiet time rule below holds unchanged.
 
 An init flit carries our node ID, ``MAX_WIDTH``, the seen bit and the
 packer's free-space sample (``init_credit_i``). The peer's node ID and
@@ -316,8 +330,9 @@ headers directly.
      - seen-set inits keep an active link up, a seen-clear init takes it down
        with one flush
    * - ``lc_rx_timeout``
-     - the link stays up with headers just inside the receive timeout and
-       goes down one timeout after the last one
+     - no retrain with headers just inside half the receive timeout, one
+       retrain per longer gap, and link down one timeout after the last
+       header
    * - ``lc_credit_sample``
      - one flush per link down and none at activation, and the sample in
        every init
