@@ -1,0 +1,5 @@
++define+TL_PROPS_HARNESS=retry_props
+-f rtl/macros.f
+-f rtl/tl_retry.f
+dv/formal/retry_props.sv
+dv/formal/tb_props.sv
