@@ -104,7 +104,7 @@ module tl_axi_mem_model
       if ((txn.strb[beat] & ~lanes) != '0)
         tb_error($sformatf("memory %0d: write id %0d at %h has strobes outside its lanes", Inst,
                            txn.id, address));
-      for (int lane = 0; lane < LaneBytes; lane++) begin
+      for (int lane = 0; lane < lane_count; lane++) begin
         if (txn.strb[beat][lane] && lanes[lane]) begin
           mem_actual[mem_key(Inst, line + lane)] = txn.data[beat][8*lane+:8];
           mem_bytes_written[Inst]++;
@@ -124,7 +124,7 @@ module tl_axi_mem_model
     byte_t result[32];
     line_t rdata = '0;
     atomic_lanes(txn.atop, txn.size, txn.addr, operand_lane, swap_lane, bytes);
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < operand_limit; i++) begin
       old_value[i] = '0;
       data[i] = '0;
       swap[i] = '0;
@@ -336,7 +336,7 @@ module tl_axi_mem_model
                                         read_active.burst, read_beat);
           automatic addr_t line = (address >> LineOffsetWidth) << LineOffsetWidth;
           resp = txn_resp(read_active);
-          for (int lane = 0; lane < LaneBytes; lane++)
+          for (int lane = 0; lane < lane_count; lane++)
             data[8*lane+:8] = resp == RespOkay ? actual_byte(Inst, line + lane) : 8'hde;
         end
         rvalid_o <= 1'b1;

@@ -7,6 +7,11 @@ package tl_tb_pkg;
   localparam int unsigned NumIds = 1 << TbIdWidth;
   localparam int unsigned LaneBytes = LineBytes;
 
+  // Byte-lane loops run to these variables rather than to constants, so
+  // that Verilator does not unroll them at every place they are inlined.
+  int unsigned lane_count = LineBytes;
+  int unsigned operand_limit = 32;
+
   typedef logic [TbIdWidth-1:0] tb_id_t;
   typedef logic [7:0] byte_t;
   typedef longint unsigned mem_key_t;
@@ -442,7 +447,7 @@ package tl_tb_pkg;
       addr_t line = (address >> LineOffsetWidth) << LineOffsetWidth;
       strb_t mask = lane_mask(address, txn.size) & txn.wstrb[beat];
       if (window_resp(peer, address, address) != RespOkay) continue;
-      for (int lane = 0; lane < LaneBytes; lane++) begin
+      for (int lane = 0; lane < lane_count; lane++) begin
         if (mask[lane]) begin
           mem_key_t key = mem_key(peer, line + lane);
           mem_expect[key] = txn.wdata[beat][8*lane+:8];
@@ -458,7 +463,7 @@ package tl_tb_pkg;
       addr_t address = beat_address(txn.addr, txn.len, txn.size, txn.burst, beat);
       addr_t line = (address >> LineOffsetWidth) << LineOffsetWidth;
       strb_t mask = lane_mask(address, txn.size) & txn.wstrb[beat];
-      for (int lane = 0; lane < LaneBytes; lane++)
+      for (int lane = 0; lane < lane_count; lane++)
         if (mask[lane]) mem_unknown[mem_key(peer, line + lane)] = 1;
     end
   endfunction
@@ -491,7 +496,7 @@ package tl_tb_pkg;
       if (!txn.local_error) begin
         atomic_lanes(txn.atop, txn.size, txn.addr, operand_lane, swap_lane, bytes);
         txn.exp_bresp = window_resp(peer, txn.addr, txn.addr + addr_t'(bytes) - 1);
-        for (int i = 0; i < 32; i++) begin
+        for (int i = 0; i < operand_limit; i++) begin
           old_value[i] = '0;
           data[i] = '0;
           swap[i] = '0;
@@ -535,7 +540,7 @@ package tl_tb_pkg;
         end else if (resp != RespOkay) begin
           mask = '0;
         end else begin
-          for (int lane = 0; lane < LaneBytes; lane++) begin
+          for (int lane = 0; lane < lane_count; lane++) begin
             if (mask[lane]) begin
               data[8*lane+:8] = expect_byte(peer, line + lane);
               if (!expect_known(peer, line + lane)) mask[lane] = 1'b0;
@@ -664,7 +669,7 @@ package tl_tb_pkg;
       if (resp != txn.exp_resp[beat])
         tb_error($sformatf("%s beat %0d: RRESP %0d, expected %0d", txn.describe(), beat, resp,
                            txn.exp_resp[beat]));
-      for (int lane = 0; lane < LaneBytes; lane++) begin
+      for (int lane = 0; lane < lane_count; lane++) begin
         if (txn.exp_mask[beat][lane] && data[8*lane+:8] !== txn.exp_data[beat][8*lane+:8]) begin
           tb_error($sformatf("%s beat %0d lane %0d: data %h, expected %h", txn.describe(), beat, lane,
                              data[8*lane+:8], txn.exp_data[beat][8*lane+:8]));

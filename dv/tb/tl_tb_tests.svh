@@ -40,7 +40,7 @@ endfunction
 
 function automatic line_t random_line();
   line_t data;
-  for (int word = 0; word < AxiDataWidth / 32; word++) data[32*word+:32] = $urandom();
+  for (int lane = 0; lane < lane_count; lane++) data[8*lane+:8] = 8'($urandom());
   return data;
 endfunction
 
