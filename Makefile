@@ -64,7 +64,8 @@ elab: tools-elab
 # Protocol models
 ifneq ($(wildcard dv/murphi/murphi.mk),)
 include dv/murphi/murphi.mk
-model: murphi-model
+include dv/murphi/pipeline.mk
+model: murphi-model murphi-pipeline
 else
 model:
 	@echo "model: dv/murphi/murphi.mk is missing, so no protocol model is defined"
