@@ -222,6 +222,32 @@ between consecutive requests of class 4 or 7 seen on the wire, so it includes th
 time from grant to wire, which makes the check stricter than the
 specification's.
 
+Results
+~~~~~~~
+
+These figures come from ``make test`` on the first revision in which every
+unit ran at the top level, with each test at its registered seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - write-data fraction at x4
+     - 0.824 over 2,171 flits
+     - at least 0.75
+   * - DRR shares, 8:4:2:1:1:1:1:1
+     - class 0 0.4209 (0.4211), class 1 0.2106 (0.2105), class 2 0.1053
+       (0.1053), classes 3 to 7 0.0527 (0.0526), at most 0.04% off
+     - within 3%
+   * - longest wait of a starved class
+     - 2,005 cycles over 60 waits
+     - 2,064 cycles (threshold 2,000 plus 64)
+   * - lane rate after the change to x2
+     - 0.434 beats per cycle
+     - at most 0.434
+
 Cover points
 ------------
 
@@ -273,8 +299,17 @@ Design review findings
      - interleaving check on every master port, the memory model never
        interleaves
 
-Not covered yet
----------------
+Open issues
+-----------
+
+With the reset values of the link registers, a lane that corrupts every flit
+takes the link down by the receive timeout (512 cycles) before eight replay
+timeouts (512 cycles each) can request a retrain. ``burst_corruption``
+therefore sees no retrain request, although all traffic completes after the
+link comes back. The test keeps the retrain check of the design review and is
+listed in ``dv/known_failures.txt`` until the specification settles which
+mechanism acts first.
+
 
 Line and branch coverage is collected by ``make coverage``, which builds every
 registered test in Verilator and merges the cover points of all tests. The
