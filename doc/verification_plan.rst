@@ -310,11 +310,14 @@ link comes back. The test keeps the retrain check of the design review and is
 listed in ``dv/known_failures.txt`` until the specification settles which
 mechanism acts first.
 
+The packer's assertions that a message on offer is held (``ReqMsgHeld_A`` and
+``RspMsgHeld_A``) fire when a link down flushes that message, so
+``link_down`` fails in the simulator although its own checks pass.
 
 Line and branch coverage is collected by ``make coverage``, which builds every
 registered test in Verilator and merges the cover points of all tests. The
-top-level testbench must be built there with loop unrolling limited
-(``--unroll-count 4``), because fully unrolled test loops make a model too
-large to compile. The corner cases of two watchdogs firing in the same
+byte-lane loops of the testbench run to variable bounds so that Verilator
+does not unroll them, and the coverage build of the top-level testbench is
+still the largest of the suite. The corner cases of two watchdogs firing in the same
 cycle, a min rate above the weight share and a non-oldest read blocked on a
 full response buffer are left to the scheduler and tracker unit tests.
