@@ -1,0 +1,25 @@
+# Recovery after a lost flit within the 48 cycles of retry.sby, so that bounded proof is not
+# vacuous. The replay RAM and other arrays without reset start at zero here, which lets
+# synthesis fold away the constant payload bits. The run stops after ten minutes and then
+# counts as undecided. Run from the repository root.
+
+[options]
+mode cover
+depth 48
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -f rtl/macros.f -f rtl/tl_retry.f dv/formal/retry_props.sv --top retry_props
+prep -top retry_props
+flatten
+memory_map
+setundef -init -zero
+opt -full
+opt_clean
+
+[files]
+rtl rtl
+dv/formal/retry_props.sv dv/formal/retry_props.sv
