@@ -1,8 +1,9 @@
 # Go-back-N delivery between two retry units over a lossy channel. The units have no size
 # parameters, so this is a bounded proof of 48 cycles, enough for a lost flit, its replay and
-# the two flits behind it (retry_cover.sby shows that recovery is reachable). The replay RAM and other arrays
-# without reset start at zero here, which lets synthesis fold away the constant payload bits.
-# The run stops after ten minutes and then counts as undecided. Run from the repository root.
+# the two flits behind it (retry_cover.sby shows that recovery is reachable). The replay RAM
+# and other arrays without reset start at zero here, which lets synthesis fold away the
+# constant payload bits. The run stops after ten minutes and then counts as undecided. Run
+# from the repository root.
 
 [options]
 mode bmc
