@@ -126,10 +126,13 @@ Tests
    * - ``basic_rw``
      - one write and one read of 64 and 256 bytes on every port of both
        endpoints
-   * - ``random`` (three seeds)
+   * - ``basic_rw_xstart``
+     - ``basic_rw`` started from unknown register values rather than random
+       ones, so logic that needs a value before its reset shows up
+   * - ``random`` (four seeds)
      - random reads, writes and atomics on all eight ports, every burst type,
        narrow sizes, sparse strobes, random BREADY and RREADY
-   * - ``random_errors`` (two seeds)
+   * - ``random_errors`` (three seeds)
      - random traffic with local errors of every kind and 256-byte memory
        error windows (SLVERR and DECERR) spread over every port's region, so
        error responses meet good ones on the same IDs
@@ -157,7 +160,7 @@ Tests
    * - ``memory_errors``
      - SLVERR and DECERR from memory for whole bursts, one piece of a burst,
        narrow reads and atomics
-   * - ``link_errors`` (two seeds)
+   * - ``link_errors`` (three seeds)
      - one flit in 25 corrupted and one in 40 dropped, with random traffic
    * - ``seq_wrap``
      - more than 3,000 new data flits per direction with occasional errors,
@@ -309,6 +312,10 @@ therefore sees no retrain request, although all traffic completes after the
 link comes back. The test keeps the retrain check of the design review and is
 listed in ``dv/known_failures.txt`` until the specification settles which
 mechanism acts first.
+
+Started from unknown register values, both endpoints send only init flits
+and the link never becomes active, so ``basic_rw_xstart`` fails. Every other
+test starts from random register values, where the link comes up.
 
 The packer's assertions that a message on offer is held (``ReqMsgHeld_A`` and
 ``RspMsgHeld_A``) fire when a link down flushes that message, so
