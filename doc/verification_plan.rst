@@ -155,7 +155,7 @@ Tests
      - AtomicStore and AtomicLoad with all eight operations and both
        endiannesses, AtomicSwap and AtomicCompare of every legal size, compares
        that match and that do not
-   * - ``atomic_race``
+   * - ``atomic_race`` (two seeds)
      - AtomicCompare racing a write to the same bytes from another port
    * - ``memory_errors``
      - SLVERR and DECERR from memory for whole bursts, one piece of a burst,
@@ -171,9 +171,9 @@ Tests
    * - ``link_bringup``
      - one init flit in three corrupted and one in four dropped until the
        link has come up
-   * - ``link_down``
+   * - ``link_down`` (two seeds)
      - link down for 500 and 50 cycles in mid-traffic
-   * - ``reset_0``, ``reset_1``
+   * - ``reset_0``, ``reset_1`` (two seeds each)
      - each endpoint reset alone in mid-traffic, with a request on every port
        presented in the first cycle after the reset ends
    * - ``rready_low``
