@@ -48,7 +48,7 @@ Link and interrupts
    * - 0x008
      - LINK_TIMERS
      - RW
-     - 0x40000200
+     - 0x04000200
      - REPLAY_TIMEOUT [15:0], QUIET_TIME [31:16]
    * - 0x00C
      - LINK_STATUS
@@ -119,11 +119,8 @@ REPLAY_TIMEOUT and QUIET_TIME are in clock cycles. The reset replay timeout of
 512 cycles covers the 600 ns round trip (270 cycles at 450 MHz) with the time
 to send a flit and a margin. The quiet time after reset or link down must be
 longer than twice the largest round trip, because an active side that receives
-no good flit for half the quiet time takes the link down. Half the quiet time
-must also outlast RETRAIN_COUNT replay timeouts plus the PCS retrain time, or a
-burst of corruption takes the link down before a retrain is requested. The
-reset value of 16384 cycles (36 us) leaves 8192 cycles against the 4096 of
-eight replay timeouts.
+no good flit for half the quiet time takes the link down, and one that receives
+none for a quarter of it requests a retrain. Its reset value is 1024 cycles.
 
 NODE_ID is used by the link (init flits), by the tracker and by the target,
 which answers a request for any other node with DECERR.

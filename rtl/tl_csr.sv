@@ -158,7 +158,7 @@ module tl_csr
 
   // Reset values chosen for a working link between two nodes numbered zero
   localparam int unsigned ResetReplayTimeout = 512;
-  localparam int unsigned ResetQuietTime = 16384;
+  localparam int unsigned ResetQuietTime = 1024;
   localparam int unsigned ResetRetrainCount = 8;
   localparam int unsigned ResetWdThreshold = 4096;
   localparam int unsigned ResetNodeLsb = AxiAddrWidth - NodeWidth;

@@ -21,7 +21,7 @@ REGISTERS = [
     ("NODE_ID", 0x004, 1, RW, False, [("NODE", 0, 10, 0)]),
     ("LINK_TIMERS", 0x008, 1, RW, False, [
         ("REPLAY_TIMEOUT", 0, 16, 512),
-        ("QUIET_TIME", 16, 16, 16384),
+        ("QUIET_TIME", 16, 16, 1024),
     ]),
     ("LINK_STATUS", 0x00C, 1, RO, True, [
         ("STATE", 0, 3, 0),
