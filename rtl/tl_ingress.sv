@@ -85,12 +85,6 @@ module tl_ingress
   typedef logic [AxiIdWidth-1:0] id_t;
   typedef logic [CountWidth-1:0] count_t;
 
-  typedef struct packed {
-    line_t data;
-    strb_t strb;
-    logic  last;
-  } w_beat_t;
-
   // No channel takes a transfer before the first clock edge after reset
   logic running_q;
 
@@ -116,10 +110,8 @@ module tl_ingress
   logic ar_ready;
   axi_ax_t ar_in;
   axi_ax_t ar;
-  logic w_spill_ready;
   logic w_valid;
   logic w_ready;
-  w_beat_t w_beat;
 
   assign aw_in = '{
           id: axi_id_t'(s_awid_i),
@@ -144,7 +136,9 @@ module tl_ingress
 
   assign s_awready_o = aw_spill_ready && running_q;
   assign s_arready_o = ar_spill_ready && running_q;
-  assign s_wready_o = w_spill_ready && running_q;
+  // W into the write data path
+  assign w_valid = s_wvalid_i && running_q;
+  assign s_wready_o = w_ready && running_q;
 
   tl_spill #(
       .T(axi_ax_t)
@@ -170,19 +164,6 @@ module tl_ingress
       .out_valid_o(ar_valid),
       .out_ready_i(ar_ready),
       .out_data_o (ar)
-  );
-
-  tl_spill #(
-      .T(w_beat_t)
-  ) u_w_spill (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_wvalid_i && running_q),
-      .in_ready_o (w_spill_ready),
-      .in_data_i  ('{data: s_wdata_i, strb: s_wstrb_i, last: s_wlast_i}),
-      .out_valid_o(w_valid),
-      .out_ready_i(w_ready),
-      .out_data_o (w_beat)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -534,9 +515,9 @@ module tl_ingress
       .desc_i         (wdesc),
       .w_valid_i      (w_valid),
       .w_ready_o      (w_ready),
-      .w_data_i       (w_beat.data),
-      .w_strb_i       (w_beat.strb),
-      .w_last_i       (w_beat.last),
+      .w_data_i       (s_wdata_i),
+      .w_strb_i       (s_wstrb_i),
+      .w_last_i       (s_wlast_i),
       .line_valid_o   (rq_wdata_valid_o),
       .line_ready_i   (rq_wdata_ready_i),
       .line_o         (rq_wdata_o),

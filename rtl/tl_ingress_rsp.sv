@@ -126,7 +126,6 @@ module tl_ingress_rsp
   end
 
   assign r_take = r_valid && r_ready;
-  assign line_ready = r_take && !select_local && line_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,30 +160,89 @@ module tl_ingress_rsp
   end
 
   assign local_read_busy_o = local_active_q;
-  assign read_end_o = r_take && r_beat.last;
-  assign read_end_local_o = select_local;
-  assign read_end_atomic_o = !select_local && line.atomic;
-  assign read_end_id_o = r_beat.id;
 
-  r_beat_t r_out;
+  // R output stage. A spill register would keep a second copy of the 512-bit line in its skid
+  // stage, so our skid stage keeps only the beat's control fields and leaves the data in the
+  // tracker, which holds a line until it is released. A skidded beat that ends its line
+  // releases it in the cycle after it moves on, and no beat is taken in that cycle.
+  logic out_valid_q;
+  r_beat_t out_q;
+  logic skid_valid_q;
+  axi_id_t skid_id_q;
+  axi_resp_e skid_resp_q;
+  logic skid_last_q;
+  logic skid_local_q;
+  logic skid_atomic_q;
+  logic skid_release_q;
+  logic release_q;
+  logic out_pop;
+  logic load_out;
+  logic load_skid;
+  logic move_skid;
+  logic line_end_taken;
 
-  tl_spill #(
-      .T(r_beat_t)
-  ) u_r_spill (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (r_valid),
-      .in_ready_o (r_ready),
-      .in_data_i  (r_beat),
-      .out_valid_o(s_rvalid_o),
-      .out_ready_i(s_rready_i),
-      .out_data_o (r_out)
-  );
+  assign r_ready = !skid_valid_q && !release_q;
+  assign out_pop = out_valid_q && s_rready_i;
+  assign load_out = r_take && (!out_valid_q || out_pop);
+  assign load_skid = r_take && out_valid_q && !out_pop;
+  assign move_skid = skid_valid_q && out_pop;
+  assign line_end_taken = r_take && !select_local && line_done;
 
-  assign s_rid_o   = r_out.id[AxiIdWidth-1:0];
-  assign s_rdata_o = r_out.data;
-  assign s_rresp_o = r_out.resp;
-  assign s_rlast_o = r_out.last;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+      release_q    <= 1'b0;
+    end else begin
+      if (load_out || move_skid) begin
+        out_valid_q <= 1'b1;
+      end else if (out_pop) begin
+        out_valid_q <= 1'b0;
+      end
+      if (move_skid) begin
+        skid_valid_q <= 1'b0;
+      end else if (load_skid) begin
+        skid_valid_q <= 1'b1;
+      end
+      release_q <= move_skid && skid_release_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (move_skid) begin
+      out_q <= '{
+          id: skid_id_q,
+          data: skid_local_q ? '0 : line.data,
+          resp: skid_resp_q,
+          last: skid_last_q
+      };
+    end else if (load_out) begin
+      out_q <= r_beat;
+    end
+    if (load_skid) begin
+      skid_id_q      <= r_beat.id;
+      skid_resp_q    <= r_beat.resp;
+      skid_last_q    <= r_beat.last;
+      skid_local_q   <= select_local;
+      skid_atomic_q  <= line.atomic;
+      skid_release_q <= line_end_taken;
+    end
+  end
+
+  assign line_ready = release_q || (line_end_taken && !load_skid);
+
+  // The end of a tracker burst is reported when its last line is released, so the port never
+  // starts a younger request of the ID while the tracker still offers that line
+  assign read_end_o = release_q ? skid_last_q : (r_take && r_beat.last && !(line_end_taken && load_skid));
+  assign read_end_local_o = !release_q && select_local;
+  assign read_end_atomic_o = release_q ? skid_atomic_q : (!select_local && line.atomic);
+  assign read_end_id_o = release_q ? skid_id_q : r_beat.id;
+  assign s_rvalid_o = out_valid_q;
+
+  assign s_rid_o = out_q.id[AxiIdWidth-1:0];
+  assign s_rdata_o = out_q.data;
+  assign s_rresp_o = out_q.resp;
+  assign s_rlast_o = out_q.last;
 
   // ---------------------------------------------------------------------------------------------
   // Write pieces to B
@@ -265,6 +323,11 @@ module tl_ingress_rsp
   // The tracker keeps the lines of one piece together
   `TL_ASSERT(PieceNotInterleaved_A, line_valid && beat_active_q |-> line.id == piece_id_q)
   `TL_ASSERT(LocalReadIdle_A, local_read_start_i |-> !local_active_q)
-  `TL_ASSERT(LineLastMatchesBeats_A, line_ready |-> line.line_last == beat_last_of_piece)
+  `TL_ASSERT(LineLastMatchesBeats_A, line_end_taken |-> line.line_last == beat_last_of_piece)
+  `TL_ASSERT(SkidLineHeld_A, skid_valid_q && !skid_local_q |-> line_valid)
+  `TL_ASSERT(ReleaseHeldLine_A, release_q |-> line_valid)
+  `TL_ASSERT(LineStable_A, line_valid && !line_ready |=> line_valid && $stable(line.data))
+  `TL_ASSERT(OutputHeld_A, s_rvalid_o && !s_rready_i |=> s_rvalid_o && $stable
+                           ({s_rid_o, s_rdata_o, s_rresp_o, s_rlast_o}))
 
 endmodule

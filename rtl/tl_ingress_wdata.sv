@@ -18,7 +18,7 @@ module tl_ingress_wdata
     output logic   desc_ready_o,
     input  wdesc_t desc_i,
 
-    // W channel after its spill register
+    // AXI W
     input  logic  w_valid_i,
     output logic  w_ready_o,
     input  line_t w_data_i,
@@ -44,6 +44,10 @@ module tl_ingress_wdata
 
   line_state_e line_state_q;
   rq_wdata_t line_q;
+  logic skid_valid_q;
+  line_t skid_data_q;
+  strb_t skid_strb_q;
+  logic skid_last_q;
   logic [LineOffsetWidth-1:0] line_span_low;
   logic [LineOffsetWidth-1:0] line_span_high;
   logic span_covered_q;
@@ -56,6 +60,10 @@ module tl_ingress_wdata
   block_offset_t beat_offset;
   axi_len_t beat_count;
   block_offset_t next_offset;
+  logic beat_valid;
+  line_t beat_data;
+  strb_t beat_in_strb;
+  logic beat_last;
   logic beat_is_last;
   logic line_ends;
   logic line_free;
@@ -70,6 +78,14 @@ module tl_ingress_wdata
   line_t merged_data;
   logic covered_before;
   logic covered;
+
+  // The line register stands in for the output stage of a spill register, so only a skid stage
+  // is kept here. The skid holds a beat that arrived while its line could not take it, and W
+  // ready is its registered empty flag.
+  assign beat_valid = skid_valid_q || w_valid_i;
+  assign beat_data = skid_valid_q ? skid_data_q : w_data_i;
+  assign beat_in_strb = skid_valid_q ? skid_strb_q : w_strb_i;
+  assign beat_last = skid_valid_q ? skid_last_q : w_last_i;
 
   // Beat position inside the piece
   assign beat_offset = beat_active_q ? beat_offset_q : desc_i.first_byte;
@@ -91,7 +107,7 @@ module tl_ingress_wdata
   end
 
   assign beat_lanes = lane_mask(lane_low, lane_high);
-  assign beat_strb = w_strb_i & beat_lanes;
+  assign beat_strb = beat_in_strb & beat_lanes;
 
   // Span of the piece inside this line, for the sparse flag
   assign line_span_low = (beat_line == desc_i.first_byte[BlockOffsetWidth-1-:LineIndexWidth]) ?
@@ -102,11 +118,11 @@ module tl_ingress_wdata
 
   always_comb begin
     merged_strb = beat_strb;
-    merged_data = w_data_i;
+    merged_data = beat_data;
     if (line_state_q == LinePartial) begin
       merged_strb = line_q.strb | beat_strb;
       for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
-        merged_data[8*b+:8] = beat_strb[b] ? w_data_i[8*b+:8] : line_q.data[8*b+:8];
+        merged_data[8*b+:8] = beat_strb[b] ? beat_data[8*b+:8] : line_q.data[8*b+:8];
       end
     end
   end
@@ -118,16 +134,22 @@ module tl_ingress_wdata
   // A beat is taken when its line has room: the line is being filled, or the full line leaves
   // in this cycle
   assign line_free = (line_state_q != LineFull) || line_ready_i;
-  assign take_beat = w_valid_i && desc_valid_i && (desc_i.drop ? !refused_valid_q : line_free);
-  assign w_ready_o = take_beat;
-  assign desc_ready_o = take_beat && (desc_i.drop ? w_last_i : beat_is_last);
+  assign take_beat = beat_valid && desc_valid_i && (desc_i.drop ? !refused_valid_q : line_free);
+  assign w_ready_o = !skid_valid_q;
+  assign desc_ready_o = take_beat && (desc_i.drop ? beat_last : beat_is_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_state_q    <= LineEmpty;
       beat_active_q   <= 1'b0;
       refused_valid_q <= 1'b0;
+      skid_valid_q    <= 1'b0;
     end else begin
+      if (skid_valid_q) begin
+        skid_valid_q <= !take_beat;
+      end else begin
+        skid_valid_q <= w_valid_i && !take_beat;
+      end
       if (line_state_q == LineFull && line_ready_i) begin
         line_state_q <= LineEmpty;
       end
@@ -137,13 +159,18 @@ module tl_ingress_wdata
       end
       if (refused_valid_q && refused_ready_i) begin
         refused_valid_q <= 1'b0;
-      end else if (take_beat && desc_i.drop && w_last_i) begin
+      end else if (take_beat && desc_i.drop && beat_last) begin
         refused_valid_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (!skid_valid_q && w_valid_i && !take_beat) begin
+      skid_data_q <= w_data_i;
+      skid_strb_q <= w_strb_i;
+      skid_last_q <= w_last_i;
+    end
     if (take_beat && !desc_i.drop) begin
       beat_offset_q <= next_offset;
       beat_count_q <= beat_count + 1'b1;
@@ -159,7 +186,7 @@ module tl_ingress_wdata
           cls: desc_i.cls
       };
     end
-    if (take_beat && desc_i.drop && w_last_i) begin
+    if (take_beat && desc_i.drop && beat_last) begin
       refused_q <= '{id: desc_i.id, resp: desc_i.error};
     end
   end
@@ -170,6 +197,7 @@ module tl_ingress_wdata
   assign refused_o = refused_q;
 
   `TL_ASSERT(LineHeld_A, line_valid_o && !line_ready_i |=> line_valid_o && $stable(line_o))
-  `TL_ASSERT(WlastOnPieceEnd_A, take_beat && !desc_i.drop && w_last_i |-> beat_is_last)
+  `TL_ASSERT(WlastOnPieceEnd_A, take_beat && !desc_i.drop && beat_last |-> beat_is_last)
+  `TL_ASSERT(SkidHeld_A, skid_valid_q && !take_beat |=> skid_valid_q && $stable(skid_data_q))
 
 endmodule

@@ -10,10 +10,11 @@ write completions into one B per burst, and it answers locally the bursts that
 must never reach the link. The parts are ``tl_ingress_split`` (one per address
 channel), ``tl_ingress_wdata`` and ``tl_ingress_rsp``.
 
-Every AXI channel passes a spill register (``tl_spill``), so no path runs
-combinationally from one side of the port to the other. AW and AR each go into
-a two-entry queue after their checks. No channel takes a transfer while the
-port is in reset or in the first cycle after it.
+No path runs combinationally from one side of the port to the other. AW, AR
+and B pass a spill register (``tl_spill``). W and R have their own two-stage
+buffers that keep only one 512-bit copy of the data, described below. AW and
+AR each go into a two-entry queue after their checks. No channel takes a
+transfer while the port is in reset or in the first cycle after it.
 
 Interfaces
 ----------
@@ -186,8 +187,10 @@ its pieces.
 
 Per ID and direction we keep the number of started bursts that are not yet
 answered (2 x 16 counters of 10 bits at ``AxiIdWidth`` = 4) and their class.
-A count goes up when a burst starts and down when its last R beat or its B is
-handed to the output register. Atomics and local errors are tracked by their
+A count goes up when a burst starts and down when its B is handed to the
+output register, or when its last R beat is handed over and its line is
+released to the tracker. The two differ only for a beat that waited in the R
+skid stage. Atomics and local errors are tracked by their
 own flags instead of these counts.
 
 Write data
@@ -202,6 +205,13 @@ which commits the write, and ``sparse``, which is set unless every byte from
 the same cycle as the next beat enters, so full-width beats flow at one per
 cycle.
 
+The line register takes the place of the output stage of a spill register.
+W beats enter it directly, and a beat that arrives while its line is still
+waiting for the queue, or before its piece is known, is parked in a skid stage.
+``s_wready_o`` is the registered empty flag of the skid stage. After a stall
+the skidded beat is used first, so W loses one cycle each time the queue
+holds a line back.
+
 Read data and B
 ---------------
 
@@ -213,6 +223,15 @@ current line. RLAST is set on the last beat of the last piece of the burst.
 R beats of different IDs may follow each other at piece boundaries, as AXI4
 read interleaving allows.
 
+R leaves through an output register with a skid stage behind it, and
+``rd_line_ready_o`` depends only on flip-flops. The skid stage keeps the beat's
+ID, response and RLAST but no data. Its data is still on ``rd_line_i``,
+because a line that ended in the skid stage is not released to the tracker
+yet. When the skidded beat moves to the output register it takes the data from
+the tracker's line, and the line is released in the next cycle. No beat is
+taken in that cycle, so R loses one cycle after a stall that ended a line in
+the skid stage. With ``s_rready_i`` high R moves one beat per cycle.
+
 Each write piece comes back as one completion. We keep the worst response so
 far per ID (DECERR above SLVERR above OKAY) and send one B with it when the
 completion with ``last`` arrives. An atomic's B and R come back the same way,
@@ -222,11 +241,31 @@ Size and timing
 ---------------
 
 Synthesized alone at the slow corner with the project's constraints (every
-port delayed by 30% of the 2.22 ns cycle), one port meets 450 MHz with 18,749
-cells, of which 5,096 are flip-flops. Most of them are the spill registers of
-the 512-bit W and R channels and the line being merged from W beats. The
-tracker's read lines are used in place, without a register of their own,
+port delayed by 30% of the 2.22 ns cycle), one port meets 450 MHz with 15,736
+cells, of which 4,010 are flip-flops. The generic synthesis used for the
+flip-flop target counts 4,007 per port. The largest groups are listed below.
+The tracker's read lines are used in place, without a register of their own,
 because the tracker holds a line stable until it is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Flip-flops
+   * - line being merged from W beats (``rq_wdata_o``)
+     - 599
+   * - W skid stage (data and strobes)
+     - 577
+   * - R output register
+     - 519
+   * - write piece queue (8 entries)
+     - 424
+   * - per-ID burst counts and classes
+     - 416
+   * - AW and AR queues after the checks
+     - 494
+   * - spill registers of AW, AR and the sub-request
+     - 516
 
 Verification
 ------------
@@ -259,7 +298,10 @@ beats and every atomic kind, well formed and malformed. Every test ends with
        first cycle after each reset, and no channel ready during reset
    * - ``ingress_rate``
      - 64 single-line reads, then 64 single-line writes, each reaching the
-       queue in 64 consecutive cycles
+       queue in 64 consecutive cycles, then four 16-beat reads and four
+       16-beat writes of full lines, whose 64 R beats leave in 64 consecutive
+       cycles and whose W beats after the first piece are taken in 60
+       consecutive cycles
 
 A second testbench, ``dv/unit/ingress/tb_ingress_queue.sv`` (test
 ``ingress_queue``), joins the four ports to the real request queue, with a

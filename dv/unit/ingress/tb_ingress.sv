@@ -134,6 +134,15 @@ module tb_ingress;
   int unsigned first_accept;
   int unsigned last_accept;
 
+  // R and W beats, for rate checks. W is timed from its fifth beat, because the first beats
+  // are offered before their burst has left as a sub-request.
+  int unsigned r_beats;
+  int unsigned first_r_beat;
+  int unsigned last_r_beat;
+  int unsigned w_beats;
+  int unsigned first_w_beat;
+  int unsigned last_w_beat;
+
   // Handshakes seen at the last edge
   bit aw_taken;
   bit ar_taken;
@@ -809,6 +818,16 @@ module tb_ingress;
     aw_taken = s_awvalid && s_awready;
     ar_taken = s_arvalid && s_arready;
     w_taken  = s_wvalid && s_wready;
+    if (s_rvalid && s_rready) begin
+      if (r_beats == 0) first_r_beat = cycle;
+      last_r_beat = cycle;
+      r_beats++;
+    end
+    if (w_taken) begin
+      if (w_beats == 4) first_w_beat = cycle;
+      last_w_beat = cycle;
+      w_beats++;
+    end
     rd_taken = rd_line_valid && rd_line_ready;
     wd_taken = wr_done_valid && wr_done_ready;
     if (w_taken) begin
@@ -1128,6 +1147,23 @@ module tb_ingress;
           fail($sformatf("%0d sub-requests in %0d cycles", accepts, last_accept - first_accept + 1
                ));
         end
+      end
+
+      // Full-line bursts move one R beat and one W beat per cycle
+      set_pace(100, 100);
+      r_beats = 0;
+      w_beats = 0;
+      for (int i = 0; i < 4; i++) begin
+        add_burst(0, i, Base + 'h9000 + addr_t'(1024 * i), 15, 6, BurstIncr, '0);
+        add_burst(1, i, Base + 'hA000 + addr_t'(1024 * i), 15, 6, BurstIncr, '0);
+      end
+      run_until_idle("beat rate");
+      if (r_beats != 64 || last_r_beat - first_r_beat + 1 != 64) begin
+        fail($sformatf("%0d R beats in %0d cycles", r_beats, last_r_beat - first_r_beat + 1));
+      end
+      if (w_beats != 64 || last_w_beat - first_w_beat + 1 != 60) begin
+        fail($sformatf(
+             "%0d W beats, the last 60 in %0d cycles", w_beats, last_w_beat - first_w_beat + 1));
       end
     end
 
