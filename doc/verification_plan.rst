@@ -305,21 +305,14 @@ Design review findings
 Open issues
 -----------
 
-With the reset values of the link registers, a lane that corrupts every flit
-takes the link down by the receive timeout (512 cycles) before eight replay
-timeouts (512 cycles each) can request a retrain. ``burst_corruption``
-therefore sees no retrain request, although all traffic completes after the
-link comes back. The test keeps the retrain check of the design review and is
-listed in ``dv/known_failures.txt`` until the specification settles which
-mechanism acts first.
-
 Started from unknown register values, both endpoints send only init flits
 and the link never becomes active, so ``basic_rw_xstart`` fails. Every other
 test starts from random register values, where the link comes up.
 
-The packer's assertions that a message on offer is held (``ReqMsgHeld_A`` and
-``RspMsgHeld_A``) fire when a link down flushes that message, so
-``link_down`` fails in the simulator although its own checks pass.
+In ``link_down`` with seed 2, endpoint 0 advertises 256 response header
+credits in its init flits after the link down and then returns one more, so
+its peer is given 257 credits for 256 entries. The credit check on the wire
+and the packer's own ``CreditsNeverNegative_A`` both fire.
 
 Line and branch coverage is collected by ``make coverage``, which builds every
 registered test in Verilator and merges the cover points of all tests. The
