@@ -316,8 +316,9 @@ and the packer's own ``CreditsNeverNegative_A`` both fire.
 
 Line and branch coverage is collected by ``make coverage``, which builds every
 registered test in Verilator and merges the cover points of all tests. The
-byte-lane loops of the testbench run to variable bounds so that Verilator
-does not unroll them, and the coverage build of the top-level testbench is
-still the largest of the suite. The corner cases of two watchdogs firing in the same
-cycle, a min rate above the weight share and a non-oldest read blocked on a
-full response buffer are left to the scheduler and tracker unit tests.
+byte-lane loops of the testbench run to variable bounds so that Verilator does
+not unroll them, and even so the coverage build of the top-level testbench is
+the largest of the suite (about ten minutes on a loaded machine). The corner
+cases of two watchdogs firing in the same cycle, a min rate above the weight
+share and a non-oldest read blocked on a full response buffer are left to the
+scheduler and tracker unit tests.
