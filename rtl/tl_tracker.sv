@@ -72,6 +72,9 @@ module tl_tracker
   localparam int unsigned DebitWidth = $clog2(LinesPerBlock + 1);
   // Every value of a debit is covered, so the selects never read past the end
   localparam int unsigned DebitCases = 1 << DebitWidth;
+  localparam int unsigned TableDepth = NumReadTags + NumWriteTags;
+  localparam int unsigned TableAddrWidth = $clog2(TableDepth);
+  localparam int unsigned AtomicInfoWidth = $bits(piece_t) + 1;
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -154,6 +157,13 @@ module tl_tracker
   logic write_table_rd_en;
   write_tag_t write_table_rd_addr;
   write_info_t write_table_rd_data;
+  logic [TableAddrWidth-1:0] write_table_wr_addr;
+  logic [TableAddrWidth-1:0] write_table_rd_slot;
+  logic table_a_wr_en;
+  logic [TableAddrWidth-1:0] table_a_wr_addr;
+  read_info_t table_a_wr_data;
+  logic table_a_rd_en;
+  logic [TableAddrWidth-1:0] table_a_rd_addr;
   logic map_wr_en;
   read_tag_t map_wr_addr;
   line_map_t map_wr_data;
@@ -187,7 +197,14 @@ module tl_tracker
   logic [NumPorts-1:0] release_stream_credit;
   logic [ReleaseCountWidth-1:0] release_count[NumPorts];
   logic [NumPorts-1:0] release_push;
-  port_line_t release_entry;
+  release_line_t release_entry;
+  logic [NumPorts-1:0] release_request;
+  release_line_t release_head[NumPorts];
+  logic [NumPorts-1:0] release_grant;
+  logic release_grant_valid;
+  port_t release_grant_port;
+  logic release_granted_flushed;
+  logic release_granted_stream;
 
   // Ports
   logic [NumPorts-1:0] port_stream_credit;
@@ -464,16 +481,30 @@ module tl_tracker
     write_table_wr_data.store = atop_kind_e'(pop_i.req.atop[5:4]) == AtopStore;
   end
 
+  // The write tag table shares the first copy's RAM above the read tags. The arrival reads
+  // only one of the two per cycle, and the send stage writes only one.
+  assign write_table_wr_addr = TableAddrWidth'(NumReadTags) +
+      TableAddrWidth'(write_tag_t'(grant2_tag_q));
+  assign write_table_rd_slot = TableAddrWidth'(NumReadTags) + TableAddrWidth'(write_table_rd_addr);
+
+  assign table_a_wr_en = read_table_wr_en || write_table_wr_en;
+  assign table_a_wr_addr = read_table_wr_en ? TableAddrWidth'(grant2_tag_q) : write_table_wr_addr;
+  assign table_a_wr_data = read_table_wr_en ? read_table_wr_data :
+      read_info_t'({write_table_wr_data.piece, write_table_wr_data.store});
+  assign table_a_rd_en = read_table_a_rd_en || write_table_rd_en;
+  assign table_a_rd_addr = read_table_a_rd_en ? TableAddrWidth'(read_table_a_rd_addr) :
+      write_table_rd_slot;
+
   tl_ram_1r1w #(
       .Width($bits(read_info_t)),
-      .Depth(NumReadTags)
+      .Depth(TableDepth)
   ) u_read_table_a (
       .clk_i    (clk_i),
-      .wr_en_i  (read_table_wr_en),
-      .wr_addr_i(grant2_tag_q),
-      .wr_data_i(read_table_wr_data),
-      .rd_en_i  (read_table_a_rd_en),
-      .rd_addr_i(read_table_a_rd_addr),
+      .wr_en_i  (table_a_wr_en),
+      .wr_addr_i(table_a_wr_addr),
+      .wr_data_i(table_a_wr_data),
+      .rd_en_i  (table_a_rd_en),
+      .rd_addr_i(table_a_rd_addr),
       .rd_data_o(read_table_a_rd_data)
   );
 
@@ -508,6 +539,7 @@ module tl_tracker
       .table_wr_atomic_i     (pop_i.req.atomic),
       .table_rd_en_i         (write_table_rd_en),
       .table_rd_addr_i       (write_table_rd_addr),
+      .table_rd_atomic_i     (read_table_a_rd_data[AtomicInfoWidth-1:0]),
       .table_rd_data_o       (write_table_rd_data),
       .done_valid_i          (write_done_valid),
       .done_tag_i            (write_done_tag),
@@ -705,28 +737,20 @@ module tl_tracker
   );
 
   tl_tracker_release u_release (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .releasable_i       (read_releasable),
-      .flushed_i          (read_flushed),
-      .info_i             (read_info),
-      .take_valid_o       (read_take_valid),
-      .take_tag_o         (read_take_tag),
-      .table_rd_en_o      (read_table_b_rd_en),
-      .table_rd_addr_o    (read_table_b_rd_addr),
-      .table_rd_data_i    (read_table_b_rd_data),
-      .map_rd_data_i      (map_rd_data),
-      .buf_rd_en_o        (buf_rd_en),
-      .buf_rd_addr_o      (buf_rd_addr),
-      .buf_rd_data_i      (buf_rd_data),
-      .line_return_valid_o(line_return_valid),
-      .line_return_o      (line_return),
-      .shared_credit_o    (shared_credit),
-      .credit_port_o      (shared_credit_port),
-      .stream_credit_o    (release_stream_credit),
-      .release_count_i    (release_count),
-      .push_o             (release_push),
-      .entry_o            (release_entry)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .releasable_i   (read_releasable),
+      .flushed_i      (read_flushed),
+      .info_i         (read_info),
+      .take_valid_o   (read_take_valid),
+      .take_tag_o     (read_take_tag),
+      .table_rd_en_o  (read_table_b_rd_en),
+      .table_rd_addr_o(read_table_b_rd_addr),
+      .table_rd_data_i(read_table_b_rd_data),
+      .map_rd_data_i  (map_rd_data),
+      .release_count_i(release_count),
+      .push_o         (release_push),
+      .entry_o        (release_entry)
   );
 
   // ---------------------------------------------------------------------
@@ -743,6 +767,10 @@ module tl_tracker
         .release_entry_i     (release_entry),
         .release_count_o     (release_count[port]),
         .stream_credit_o     (port_stream_credit[port]),
+        .release_request_o   (release_request[port]),
+        .release_head_o      (release_head[port]),
+        .release_grant_i     (release_grant[port]),
+        .buf_rd_data_i       (buf_rd_data),
         .rd_line_valid_o     (rd_line_valid_o[port]),
         .rd_line_ready_i     (rd_line_ready_i[port]),
         .rd_line_o           (rd_line_o[port]),
@@ -761,6 +789,35 @@ module tl_tracker
         .write_retire_id_o   (port_write_retire_id[port]),
         .write_retire_ack_i  (port_write_retire_ack[port])
     );
+  end
+
+  // Shared buffer reads of released lines, one port per cycle. Room comes back as the line
+  // leaves the buffer, and a flushed line reads nothing.
+  tl_rr_arb #(
+      .N(NumPorts)
+  ) u_release_read_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (release_request),
+      .advance_i  (1'b1),
+      .gnt_o      (release_grant),
+      .gnt_valid_o(release_grant_valid),
+      .gnt_idx_o  (release_grant_port)
+  );
+
+  assign release_granted_flushed = release_head[release_grant_port].flushed;
+  assign release_granted_stream = release_head[release_grant_port].stream;
+  assign buf_rd_en = release_grant_valid && !release_granted_flushed;
+  assign buf_rd_addr = release_head[release_grant_port].buf_line;
+  assign line_return_valid = buf_rd_en;
+  assign line_return = buf_rd_addr;
+  assign shared_credit = release_grant_valid && !release_granted_stream;
+  assign shared_credit_port = release_grant_port;
+  always_comb begin
+    release_stream_credit = '0;
+    if (release_grant_valid && release_granted_stream) begin
+      release_stream_credit[release_grant_port] = 1'b1;
+    end
   end
 
   // One read retirement per cycle, round robin over ports
@@ -800,6 +857,9 @@ module tl_tracker
   `TL_ASSERT(PopMatchesGrant_A, pop_valid_i |-> (pop_i.req.dir == DirRead) == grant2_read_q)
   `TL_ASSERT(ReqNeverFull_A, grant2_valid_q |-> req_in_ready)
   `TL_ASSERT(SharedRoomInRange_A, int'(shared_free_q) <= RspBufLines)
+  `TL_ASSERT(OneTableReadPerCycle_A, !(read_table_a_rd_en && write_table_rd_en))
+  `TL_ASSERT(OneTableWritePerCycle_A, !(read_table_wr_en && write_table_wr_en))
+  `TL_ASSERT(BufferReadOnlyReserved_A, buf_rd_en |-> !release_granted_stream)
   `TL_ASSERT(
       ReadLinkMatchesGrant_A,
       grant1_valid_q |-> read_link_valid == grant1_read_q && write_link_valid == !grant1_read_q)

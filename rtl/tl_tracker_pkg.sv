@@ -7,6 +7,7 @@ package tl_tracker_pkg;
   localparam int unsigned WriteTagWidth = $clog2(NumWriteTags);
   localparam int unsigned LineSlotsPerTag = LinesPerBlock;
   localparam int unsigned ReleaseDepth = 4;
+  localparam int unsigned OutputDepth = 3;
   localparam int unsigned ReqMsgDepth = 6;
   localparam int unsigned FlushFreeDepth = 2;
   localparam int unsigned FlushDrainCycles = 3;
@@ -21,6 +22,24 @@ package tl_tracker_pkg;
     read_tag_t tag;
     logic      retire;
   } port_line_t;
+
+  // A released line waiting in its port. The data is read from the shared buffer only when
+  // the port has room for it.
+  typedef struct packed {
+    axi_id_t   id;
+    axi_resp_e resp;
+    piece_t    piece;
+    logic      line_last;
+    read_tag_t tag;
+    buf_line_t buf_line;
+    logic      flushed;
+    logic      stream;
+  } release_line_t;
+
+  typedef struct packed {
+    port_line_t entry;
+    logic       from_stream;
+  } output_line_t;
 
   // Read tag table, both copies
   typedef struct packed {

@@ -1,6 +1,8 @@
-// Response side of one ingress port. Streamed lines and lines released from the shared
-// buffer meet here; a piece, once started, keeps the port until its last line. A retiring
-// line or write done waits while the previous one of this port is still being retired.
+// Response side of one ingress port. Streamed lines wait in the port's RAM, released lines
+// wait as a short list of shared buffer lines, and we read either source only when the small
+// output FIFO has room for the result. A piece, once started, keeps the port until its last
+// line. A retiring line or write done waits while the previous one of this port is still
+// being retired.
 
 `include "tl_assert.svh"
 
@@ -15,12 +17,18 @@ module tl_tracker_port
     input logic rst_ni,
 
     // Line sources
-    input  logic                               stream_push_i,
-    input  port_line_t                         stream_entry_i,
-    input  logic                               release_push_i,
-    input  port_line_t                         release_entry_i,
-    output logic       [ReleaseCountWidth-1:0] release_count_o,
-    output logic                               stream_credit_o,
+    input  logic                                  stream_push_i,
+    input  port_line_t                            stream_entry_i,
+    input  logic                                  release_push_i,
+    input  release_line_t                         release_entry_i,
+    output logic          [ReleaseCountWidth-1:0] release_count_o,
+    output logic                                  stream_credit_o,
+
+    // Shared buffer reads, granted to one port per cycle
+    output logic          release_request_o,
+    output release_line_t release_head_o,
+    input  logic          release_grant_i,
+    input  line_t         buf_rd_data_i,
 
     // Read lines to the ingress
     output logic     rd_line_valid_o,
@@ -48,56 +56,96 @@ module tl_tracker_port
     input  logic       write_retire_ack_i
 );
 
-  logic                              stream_valid;
-  logic                              stream_ready;
-  logic                              stream_in_ready;
-  port_line_t                        stream_head;
-  logic       [StreamCountWidth-1:0] stream_count;
-  logic                              release_valid;
-  logic                              release_ready;
-  logic                              release_in_ready;
-  port_line_t                        release_head;
+  localparam int unsigned StreamAddrWidth = $clog2(StreamBufLines);
+  localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
+  localparam logic [StreamAddrWidth-1:0] StreamLastAddr = StreamAddrWidth'(StreamBufLines - 1);
 
-  logic                              locked_q;
-  logic                              locked_d;
-  logic                              source_release_q;
-  logic                              source_release_d;
-  logic                              prefer_release_q;
-  logic                              prefer_release_d;
-  logic                              use_release;
-  logic                              head_valid;
-  port_line_t                        head;
-  logic                              hand;
+  // Streaming buffer
+  logic [StreamCountWidth-1:0] stream_count_q;
+  logic [StreamAddrWidth-1:0] stream_write_addr_q;
+  logic [StreamAddrWidth-1:0] stream_read_addr_q;
+  port_line_t stream_rd_data;
+  logic stream_read;
 
-  logic                              retire_valid_q;
-  read_tag_t                         retire_tag_q;
-  axi_id_t                           retire_id_q;
+  // Release list
+  logic release_valid;
+  logic release_in_ready;
 
-  logic                              done_valid_q;
-  port_done_t                        done_q;
-  logic                              write_retire_valid_q;
-  write_tag_t                        write_retire_tag_q;
-  axi_id_t                           write_retire_id_q;
+  // Read issue
+  logic room;
+  logic stream_available;
+  logic stream_pending;
+  logic use_release;
+  logic issue_valid_q;
+  logic issue_release_q;
+  axi_id_t issue_id_q;
+  axi_resp_e issue_resp_q;
+  piece_t issue_piece_q;
+  logic issue_last_q;
+  read_tag_t issue_tag_q;
+  logic issue_flushed_q;
+  logic locked_q;
+  logic locked_d;
+  logic source_release_q;
+  logic source_release_d;
+  logic prefer_release_q;
+  logic prefer_release_d;
 
-  // Line buffers
-  tl_fifo_ram #(
+  // Output
+  output_line_t output_in;
+  logic output_in_ready;
+  logic output_valid;
+  output_line_t output_head;
+  logic [OutputCountWidth-1:0] output_count;
+  logic head_valid;
+  logic hand;
+
+  logic retire_valid_q;
+  read_tag_t retire_tag_q;
+  axi_id_t retire_id_q;
+
+  logic done_valid_q;
+  port_done_t done_q;
+  logic write_retire_valid_q;
+  write_tag_t write_retire_tag_q;
+  axi_id_t write_retire_id_q;
+
+  // Streaming buffer
+  tl_ram_1r1w #(
       .Width($bits(port_line_t)),
       .Depth(StreamBufLines)
   ) u_stream (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (stream_push_i),
-      .in_ready_o (stream_in_ready),
-      .in_data_i  (stream_entry_i),
-      .out_valid_o(stream_valid),
-      .out_ready_i(stream_ready),
-      .out_data_o (stream_head),
-      .count_o    (stream_count)
+      .clk_i    (clk_i),
+      .wr_en_i  (stream_push_i),
+      .wr_addr_i(stream_write_addr_q),
+      .wr_data_i(stream_entry_i),
+      .rd_en_i  (stream_read),
+      .rd_addr_i(stream_read_addr_q),
+      .rd_data_o(stream_rd_data)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_count_q      <= '0;
+      stream_write_addr_q <= '0;
+      stream_read_addr_q  <= '0;
+    end else begin
+      stream_count_q <= stream_count_q + StreamCountWidth'(stream_push_i) -
+          StreamCountWidth'(stream_read);
+      if (stream_push_i) begin
+        stream_write_addr_q <= (stream_write_addr_q == StreamLastAddr) ? '0 :
+            stream_write_addr_q + 1'b1;
+      end
+      if (stream_read) begin
+        stream_read_addr_q <= (stream_read_addr_q == StreamLastAddr) ? '0 :
+            stream_read_addr_q + 1'b1;
+      end
+    end
+  end
+
+  // Release list
   tl_fifo #(
-      .T    (port_line_t),
+      .T    (release_line_t),
       .Depth(ReleaseDepth)
   ) u_release (
       .clk_i      (clk_i),
@@ -107,43 +155,50 @@ module tl_tracker_port
       .in_ready_o (release_in_ready),
       .in_data_i  (release_entry_i),
       .out_valid_o(release_valid),
-      .out_ready_i(release_ready),
-      .out_data_o (release_head),
+      .out_ready_i(release_grant_i),
+      .out_data_o (release_head_o),
       .count_o    (release_count_o)
   );
 
-  // Source choice, held for a whole piece
+  // Source choice. The end of a streamed piece is seen only when its last line comes out of
+  // the RAM, so while a stream read is in flight we may only read the stream again. We skip
+  // that when release is next in turn, to avoid starving it behind back-to-back pieces.
+  assign room = int'(output_count) + int'(issue_valid_q) < OutputDepth;
+  assign stream_available = stream_count_q != '0;
+  assign stream_pending = issue_valid_q && !issue_release_q;
+
   always_comb begin
-    if (locked_q) begin
+    if (stream_pending) begin
+      use_release = 1'b0;
+    end else if (locked_q) begin
       use_release = source_release_q;
-    end else if (stream_valid && release_valid) begin
+    end else if (stream_available && release_valid) begin
       use_release = prefer_release_q;
     end else begin
       use_release = release_valid;
     end
   end
 
-  assign head = use_release ? release_head : stream_head;
-  assign head_valid = (use_release ? release_valid : stream_valid) &&
-      !(head.retire && retire_valid_q);
-  assign hand = head_valid && rd_line_ready_i;
-  assign stream_ready = hand && !use_release;
-  assign release_ready = hand && use_release;
-  assign stream_credit_o = stream_ready;
-
-  assign rd_line_valid_o = head_valid;
-  assign rd_line_o = head.line;
+  assign release_request_o = room && use_release && release_valid;
+  assign stream_read = room && !use_release && stream_available &&
+      !(stream_pending && release_valid && prefer_release_q);
 
   always_comb begin
     locked_d = locked_q;
     source_release_d = source_release_q;
     prefer_release_d = prefer_release_q;
-    if (head_valid && !(hand && head.line.line_last)) begin
-      locked_d = 1'b1;
-      source_release_d = use_release;
-    end else if (hand) begin
-      locked_d = 1'b0;
-      prefer_release_d = !use_release;
+    if (release_grant_i) begin
+      locked_d = !release_head_o.line_last;
+      source_release_d = 1'b1;
+      if (release_head_o.line_last) begin
+        prefer_release_d = 1'b0;
+      end
+    end else if (stream_pending) begin
+      locked_d = !stream_rd_data.line.line_last;
+      source_release_d = 1'b0;
+      if (stream_rd_data.line.line_last) begin
+        prefer_release_d = 1'b1;
+      end
     end
   end
 
@@ -152,12 +207,69 @@ module tl_tracker_port
       locked_q         <= 1'b0;
       source_release_q <= 1'b0;
       prefer_release_q <= 1'b0;
+      issue_valid_q    <= 1'b0;
+      issue_release_q  <= 1'b0;
     end else begin
       locked_q         <= locked_d;
       source_release_q <= source_release_d;
       prefer_release_q <= prefer_release_d;
+      issue_valid_q    <= stream_read || release_grant_i;
+      issue_release_q  <= release_grant_i;
     end
   end
+
+  // Released line fields, except data, wait here for the buffer read
+  always_ff @(posedge clk_i) begin
+    if (release_grant_i) begin
+      issue_id_q      <= release_head_o.id;
+      issue_resp_q    <= release_head_o.resp;
+      issue_piece_q   <= release_head_o.piece;
+      issue_last_q    <= release_head_o.line_last;
+      issue_tag_q     <= release_head_o.tag;
+      issue_flushed_q <= release_head_o.flushed;
+    end
+  end
+
+  // Output FIFO, filled from the registered RAM outputs
+  always_comb begin
+    if (issue_release_q) begin
+      output_in.entry.line.id = issue_id_q;
+      output_in.entry.line.data = issue_flushed_q ? '0 : buf_rd_data_i;
+      output_in.entry.line.resp = issue_resp_q;
+      output_in.entry.line.piece = issue_piece_q;
+      output_in.entry.line.line_last = issue_last_q;
+      output_in.entry.line.atomic = 1'b0;
+      output_in.entry.tag = issue_tag_q;
+      output_in.entry.retire = issue_last_q;
+      output_in.from_stream = 1'b0;
+    end else begin
+      output_in.entry = stream_rd_data;
+      output_in.from_stream = 1'b1;
+    end
+  end
+
+  tl_fifo #(
+      .T    (output_line_t),
+      .Depth(OutputDepth)
+  ) u_output (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (issue_valid_q),
+      .in_ready_o (output_in_ready),
+      .in_data_i  (output_in),
+      .out_valid_o(output_valid),
+      .out_ready_i(hand),
+      .out_data_o (output_head),
+      .count_o    (output_count)
+  );
+
+  assign head_valid = output_valid && !(output_head.entry.retire && retire_valid_q);
+  assign hand = head_valid && rd_line_ready_i;
+  assign stream_credit_o = hand && output_head.from_stream;
+
+  assign rd_line_valid_o = head_valid;
+  assign rd_line_o = output_head.entry.line;
 
   // Read retirement
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,10 +277,10 @@ module tl_tracker_port
       retire_valid_q <= 1'b0;
       retire_tag_q   <= '0;
       retire_id_q    <= '0;
-    end else if (hand && head.retire) begin
+    end else if (hand && output_head.entry.retire) begin
       retire_valid_q <= 1'b1;
-      retire_tag_q   <= head.tag;
-      retire_id_q    <= head.line.id;
+      retire_tag_q   <= output_head.entry.tag;
+      retire_id_q    <= output_head.entry.line.id;
     end else if (retire_ack_i) begin
       retire_valid_q <= 1'b0;
     end
@@ -213,9 +325,15 @@ module tl_tracker_port
   assign write_retire_tag_o = write_retire_tag_q;
   assign write_retire_id_o = write_retire_id_q;
 
-  `TL_ASSERT(StreamNeverFull_A, stream_push_i |-> stream_in_ready)
+  `TL_ASSERT(StreamNeverFull_A,
+             stream_push_i |-> stream_count_q < StreamCountWidth'(StreamBufLines))
   `TL_ASSERT(ReleaseNeverFull_A, release_push_i |-> release_in_ready)
-  `TL_ASSERT(StreamCountInRange_A, stream_count <= StreamCountWidth'(StreamBufLines))
+  `TL_ASSERT(OutputNeverFull_A, issue_valid_q |-> output_in_ready)
+  `TL_ASSERT(GrantOnlyRequested_A, release_grant_i |-> release_request_o)
+  `TL_ASSERT(OneSourcePerCycle_A, !(release_grant_i && stream_read))
+  `TL_ASSERT(StreamPieceKept_A, stream_read |-> !(locked_q && source_release_q))
+  `TL_ASSERT(ReleasePieceKept_A,
+             release_grant_i |-> !stream_pending && !(locked_q && !source_release_q))
   `TL_ASSERT(LineHeld_A, rd_line_valid_o && !rd_line_ready_i |=> rd_line_valid_o && $stable
                          (rd_line_o))
   `TL_ASSERT(DoneHeld_A, wr_done_valid_o && !wr_done_ready_i |=> wr_done_valid_o && $stable
@@ -223,6 +341,7 @@ module tl_tracker_port
   `TL_ASSERT(LoadOnlyWhenFree_A, done_load_i |-> done_free_o)
   `TL_ASSERT(RetireAckPending_A, retire_ack_i |-> retire_valid_q)
   `TL_ASSERT(WriteRetireAckPending_A, write_retire_ack_i |-> write_retire_valid_q)
-  `TL_ASSERT(RetireLineIsLast_A, head_valid && head.retire |-> head.line.line_last)
+  `TL_ASSERT(RetireLineIsLast_A,
+             head_valid && output_head.entry.retire |-> output_head.entry.line.line_last)
 
 endmodule

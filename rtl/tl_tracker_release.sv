@@ -1,8 +1,8 @@
 // Release of reserved read responses that are next in ID order. One tag is picked per cycle
 // among those whose port has room for all of its lines, so a port with a slow R channel
 // never holds up the others. The pick reads the second copy of the read tag table and the
-// line map, then the lines are read from the shared buffer one per cycle. Flushed tags get
-// SLVERR lines without touching the buffer.
+// line map, then the tag's lines are handed to the port one per cycle as shared buffer line
+// numbers. The port reads the data itself when it has room for it.
 
 `include "tl_assert.svh"
 
@@ -29,22 +29,10 @@ module tl_tracker_release
     input  read_info_t table_rd_data_i,
     input  line_map_t  map_rd_data_i,
 
-    // Shared response buffer
-    output logic      buf_rd_en_o,
-    output buf_line_t buf_rd_addr_o,
-    input  line_t     buf_rd_data_i,
-    output logic      line_return_valid_o,
-    output buf_line_t line_return_o,
-
-    // Room returned
-    output logic                 shared_credit_o,
-    output port_t                credit_port_o,
-    output logic  [NumPorts-1:0] stream_credit_o,
-
     // Ports
-    input  logic       [ReleaseCountWidth-1:0] release_count_i[NumPorts],
-    output logic       [         NumPorts-1:0] push_o,
-    output port_line_t                         entry_o
+    input  logic          [ReleaseCountWidth-1:0] release_count_i[NumPorts],
+    output logic          [         NumPorts-1:0] push_o,
+    output release_line_t                         entry_o
 );
 
   logic        [ReleaseCountWidth-1:0]                    inflight_q    [NumPorts];
@@ -69,10 +57,6 @@ module tl_tracker_release
   line_map_t                                              s3_map_q;
   line_index_t                                            s3_count_q;
   logic                                                   s3_last;
-  logic                                                   s4_valid_q;
-  logic                                                   s4_flushed_q;
-  port_t                                                  s4_port_q;
-  port_line_t                                             s4_entry_q;
 
   logic                                                   s1_ready;
   logic                                                   s2_ready;
@@ -172,53 +156,21 @@ module tl_tracker_release
   end
 
   // Line issue
-  assign buf_rd_en_o = s3_valid_q && !s3_flushed_q;
-  assign buf_rd_addr_o = s3_map_q.lines[s3_count_q];
-  assign line_return_valid_o = buf_rd_en_o;
-  assign line_return_o = buf_rd_addr_o;
-
-  assign shared_credit_o = s3_valid_q && !s3_info_q.stream;
-  assign credit_port_o = s3_info_q.port;
   always_comb begin
-    stream_credit_o = '0;
-    if (s3_valid_q && s3_info_q.stream) begin
-      stream_credit_o[s3_info_q.port] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q   <= 1'b0;
-      s4_flushed_q <= 1'b0;
-      s4_port_q    <= '0;
-      s4_entry_q   <= '0;
-    end else begin
-      s4_valid_q <= s3_valid_q;
-      if (s3_valid_q) begin
-        s4_flushed_q              <= s3_flushed_q;
-        s4_port_q                 <= s3_info_q.port;
-        s4_entry_q.line.id        <= s3_info_q.id;
-        s4_entry_q.line.resp      <= s3_flushed_q ? RespSlverr : s3_map_q.resp;
-        s4_entry_q.line.piece     <= s3_info_q.piece;
-        s4_entry_q.line.line_last <= s3_last;
-        s4_entry_q.line.atomic    <= 1'b0;
-        s4_entry_q.tag            <= s3_tag_q;
-        s4_entry_q.retire         <= s3_last;
-        s4_entry_q.line.data      <= '0;
-      end
-    end
-  end
-
-  // The buffer output goes straight into the port FIFO
-  always_comb begin
-    entry_o = s4_entry_q;
-    entry_o.line.data = s4_flushed_q ? '0 : buf_rd_data_i;
+    entry_o.id = s3_info_q.id;
+    entry_o.resp = s3_flushed_q ? RespSlverr : s3_map_q.resp;
+    entry_o.piece = s3_info_q.piece;
+    entry_o.line_last = s3_last;
+    entry_o.tag = s3_tag_q;
+    entry_o.buf_line = s3_map_q.lines[s3_count_q];
+    entry_o.flushed = s3_flushed_q;
+    entry_o.stream = s3_info_q.stream;
   end
 
   always_comb begin
     push_o = '0;
-    if (s4_valid_q) begin
-      push_o[s4_port_q] = 1'b1;
+    if (s3_valid_q) begin
+      push_o[s3_info_q.port] = 1'b1;
     end
   end
 
@@ -244,6 +196,6 @@ module tl_tracker_release
   end
   `TL_ASSERT(TableCopyMatches_A,
              s3_valid_q |-> {s3_info_q.port, s3_info_q.lines_m1} == info_i[s3_tag_q])
-  `TL_ASSERT(BufferReadOnlyReserved_A, buf_rd_en_o |-> !s3_info_q.stream)
+  `TL_ASSERT(StreamOnlyFlushed_A, s3_valid_q && s3_info_q.stream |-> s3_flushed_q)
 
 endmodule

@@ -26,17 +26,21 @@ module tl_tracker_write
     // Send stage
     input logic        table_wr_en_i,
     input write_tag_t  table_wr_tag_i,
+    // The piece is written into the RAM shared with the read tag table, not here
+    /* verilator lint_off UNUSEDSIGNAL */
     input write_info_t table_wr_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        table_wr_last_i,
     input logic        table_wr_atomic_i,
 
     // Responses
-    input  logic        table_rd_en_i,
-    input  write_tag_t  table_rd_addr_i,
-    output write_info_t table_rd_data_o,
-    input  logic        done_valid_i,
-    input  write_tag_t  done_tag_i,
-    input  axi_resp_e   done_resp_i,
+    input  logic                           table_rd_en_i,
+    input  write_tag_t                     table_rd_addr_i,
+    input  logic        [$bits(piece_t):0] table_rd_atomic_i,
+    output write_info_t                    table_rd_data_o,
+    input  logic                           done_valid_i,
+    input  write_tag_t                     done_tag_i,
+    input  axi_resp_e                      done_resp_i,
 
     // Flush
     input  logic       mark_i,
@@ -112,20 +116,9 @@ module tl_tracker_write
       .info_o        (tag_port)
   );
 
-  // Write tag table, read when an atomic response arrives. Port and ID are already kept in
-  // flops per tag, so the RAM holds only the piece and is read alongside them.
-  tl_ram_1r1w #(
-      .Width($bits(piece_t) + 1),
-      .Depth(NumWriteTags)
-  ) u_table (
-      .clk_i    (clk_i),
-      .wr_en_i  (table_wr_en_i),
-      .wr_addr_i(table_wr_tag_i),
-      .wr_data_i({table_wr_data_i.piece, table_wr_data_i.store}),
-      .rd_en_i  (table_rd_en_i),
-      .rd_addr_i(table_rd_addr_i),
-      .rd_data_o({table_rd_data_o.piece, table_rd_data_o.store})
-  );
+  // The piece of an atomic comes from the RAM shared with the read tag table. Port and ID are
+  // already kept in flops per tag and are read alongside it.
+  assign {table_rd_data_o.piece, table_rd_data_o.store} = table_rd_atomic_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -32,9 +32,10 @@ The unit is split into these modules:
    * - ``tl_tracker_arrival``
      - response headers and lines, homes of the lines, header credits
    * - ``tl_tracker_release``
-     - release of reserved reads from the shared buffer
+     - release of reserved reads, as lists of shared buffer lines per port
    * - ``tl_tracker_port``
-     - per port: streaming buffer, release queue, R and B output, retirement
+     - per port: streaming buffer, release list, output FIFO, R and B output,
+       retirement
    * - ``tl_tracker_write``
      - write tag chains, write tag table, write completions
 
@@ -63,7 +64,8 @@ same cycle, so the status of the next cycle already accounts for it.
    * - S (send)
      - The popped request arrives from the queue (``PopLatency`` = 2 after the
        grant). The request message is written into the message FIFO, and both
-       copies of the read tag table, or the write tag table, are written.
+       copies of the read tag table, or the write tag table, are written. The
+       write tag table lives in the first copy's RAM, above the read tags.
 
 A tag retires in a cycle R when its last line (or its write completion) has
 been handed to the port. The retirement frees the tag, and if the tag has a
@@ -152,19 +154,40 @@ Release and ports
 
 A reserved read can be released when it is done and the head of its chain.
 Each cycle the release engine picks one such tag, round robin, among those
-whose port has room in its release queue for all of the tag's lines
-(``ReleaseDepth`` = 4 lines per port). The pick reads the second copy of the
-read tag table and the line map, then the lines are read from the shared
-buffer one per cycle and pushed into the port's release queue. A shared line
-and its reservation are returned when the line is read. Because the pick looks
-at the port's room, a port whose R channel is stalled holds only its own
-lines and never blocks the release of other ports.
+whose port has room in its release list for all of the tag's lines
+(``ReleaseDepth`` = 4 entries per port). The pick reads the second copy of the
+read tag table and the line map, and then pushes one entry per line into the
+port's release list. An entry holds the line number in the shared buffer and
+what the R beat needs (ID, response, piece, tag), but no data. Because the
+pick looks at the port's room, a port whose R channel is stalled holds only
+its own entries and never blocks the release of other ports.
 
-Each port hands out lines from its streaming buffer and its release queue, and
-keeps the lines of one piece together. A read tag retires when the port hands
-out its last line. Each port can have one retirement pending, and one read
-and one write retirement are processed per cycle, round robin over the
-ports.
+We keep no data in flip-flops until a port can take it. Each port has an
+output FIFO of ``OutputDepth`` = 3 lines, and it reads the next line from its
+streaming buffer RAM, or from the shared buffer for the entry at the head of
+its release list, only when the FIFO has room for the line and for the read
+already in flight. The RAM output goes into the FIFO in the next cycle. Three
+lines are enough for one line per cycle, because the room check does not look
+at ``rd_line_ready_i``. The shared buffer has one read port, so one port per
+cycle gets a release read, round robin. A shared line and its reservation are
+returned when the line is read, and an entry of a flushed tag reads nothing
+and gives SLVERR with zero data.
+
+A piece, once started, keeps the port until its last line. For a release entry
+we know at the read whether it is the last line of its piece. For the
+streaming buffer we only know it when the line comes out of the RAM, so while
+a stream read is in flight the port may only read the stream again. It does
+that unless the release list is waiting and has the next turn, in which case
+it waits one cycle for the answer. The turn alternates between the two
+sources at piece boundaries. As an example, a port with a four-line streamed
+piece in progress and a waiting release entry reads the four stream lines in
+alternate cycles, then reads the release entry.
+
+A read tag retires when the port hands out its last line. Each port can have
+one retirement pending, and one read and one write retirement are processed
+per cycle, round robin over the ports. Streaming room is returned when a
+streamed line leaves the output FIFO, so the 192 lines of the streaming buffer
+include the lines in the FIFO.
 
 Write completions work the same way without data. When a write response
 arrives, its tag is marked done. A done write tag that heads its chain is
@@ -213,8 +236,12 @@ Storage
    * - Array
      - Size
      - Kind
-   * - Read tag table, two copies
-     - 256 x 34 bits each
+   * - Read tag table, first copy, with the write tag table (piece of an
+       atomic) above the read tags
+     - 384 x 34 bits
+     - 1R1W macros
+   * - Read tag table, second copy
+     - 256 x 34 bits
      - 1R1W macros
    * - Line map
      - 256 x 34 bits
@@ -225,26 +252,32 @@ Storage
    * - Streaming buffers
      - 4 x 192 x 554 bits (12 KiB of data each)
      - 1R1W macros
-   * - Write tag table (piece of an atomic)
-     - 128 x 22 bits
-     - flip-flops
    * - Per-tag chain state (next pointer, flags, port, length)
      - 256 x 18 and 128 x 24 bits
      - flip-flops
    * - ID tables (busy, tail)
      - 64 x 9 and 64 x 8 bits
      - flip-flops
-   * - Release queues
-     - 4 x 4 lines
+   * - Release lists
+     - 4 x 4 x 50 bits
+     - flip-flops
+   * - Output FIFOs
+     - 4 x 3 x 555 bits
      - flip-flops
 
-Counted by Yosys after ``proc``, ``flatten`` and ``memory`` with the PDK macros
-as black boxes, the tracker has 30,401 flip-flops. The largest parts are the
-release queues (8,864), the prefetch stages of the four streaming buffers
-(6,648), the per-tag chain state (about 6,500) and the write tag table
-(2,816). This is more
-than half of the whole block's flip-flop budget, so the release queues are the
-first place to save.
+The tracker has 19,789 flip-flops, counted by Yosys (``synth -noabc``) with
+the PDK macros as black boxes. The largest parts are the output FIFOs (6,692),
+the per-tag chain state (about 6,500), the response arrival (1,476) and the
+write completions (1,158).
+
+Before, the tracker had 30,587 flip-flops by the same count. Each port held a
+release queue of four full lines (8,900 in all) and the streaming buffer had
+its own prefetch stage of three lines (6,680). The two are now one output
+FIFO per port, and the release queues keep line numbers in place of data. The
+write tag table (128 x 22 bits, 2,838 flip-flops) was too small for a macro on
+its own and now shares the RAM of the first read tag table copy, which the
+arrival reads for read responses only. The message FIFO (6 entries, 821
+flip-flops) is far below the macro size and stays in flip-flops.
 
 The streaming buffers are 12 KiB per port, so that with the shared buffer 256
 reads of 256 bytes can be in flight. This is an area trade, listed with the
