@@ -49,7 +49,11 @@ module tl_flit_unpack
   localparam int unsigned HeaderCountWidth = $clog2(HeaderDepth + 1);
   localparam int unsigned HeaderPushWidth = $clog2(SlotsPerBeat + 1);
   localparam int unsigned PushIndexWidth = $clog2(SlotsPerBeat);
-  localparam int unsigned LineDepth = 8;
+  // Eight lines would do, but a line queue must hold more than 4,096 bits to be placed in a
+  // macro, and the macro is 32 deep anyway
+  localparam int unsigned LineDepth = 16;
+  localparam int unsigned LineAddrWidth = $clog2(LineDepth);
+  localparam int unsigned LineCountWidthQ = $clog2(LineDepth + 1);
 
   typedef logic [BlockOffsetWidth-1:0] block_offset_t;
 
@@ -304,49 +308,57 @@ module tl_flit_unpack
       .count_o     (req_hdr_count)
   );
 
-  logic  req_line_valid;
-  logic  req_line_pop;
-  line_t req_line_data;
-  strb_t req_line_strb;
-  logic  req_line_ready;
-  logic  req_strb_ready;
-  logic  req_strb_valid;
+  // Lines and their strobes share a RAM row
+  typedef struct packed {
+    strb_t strb;
+    line_t data;
+  } req_row_t;
 
-  // The line queues' occupancy is not needed, so count_o stays open
-  /* verilator lint_off PINCONNECTEMPTY */
-  tl_fifo #(
-      .T    (line_t),
-      .Depth(LineDepth)
-  ) u_req_line_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (link_flush_i),
-      .in_valid_i (req_line_push),
-      .in_ready_o (req_line_ready),
-      .in_data_i  (line_data),
-      .out_valid_o(req_line_valid),
-      .out_ready_i(req_line_pop),
-      .out_data_o (req_line_data),
-      .count_o    ()
-  );
+  logic [LineAddrWidth-1:0] req_wr_addr_q;
+  logic [LineAddrWidth-1:0] req_rd_addr_q;
+  logic [LineCountWidthQ-1:0] req_lines_q;
+  logic req_line_valid;
+  logic req_line_pop;
+  req_row_t req_row;
 
-  // Strobes sit in a queue of their own beside the data, to keep each array within flops
-  tl_fifo #(
-      .T    (strb_t),
+  assign req_line_valid = req_lines_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_wr_addr_q <= '0;
+      req_rd_addr_q <= '0;
+      req_lines_q   <= '0;
+    end else if (link_flush_i) begin
+      req_wr_addr_q <= '0;
+      req_rd_addr_q <= '0;
+      req_lines_q   <= '0;
+    end else begin
+      if (req_line_push) begin
+        req_wr_addr_q <= req_wr_addr_q + 1'b1;
+      end
+      if (req_line_pop) begin
+        req_rd_addr_q <= req_rd_addr_q + 1'b1;
+      end
+      if (req_line_push && !req_line_pop) begin
+        req_lines_q <= req_lines_q + 1'b1;
+      end else if (req_line_pop && !req_line_push) begin
+        req_lines_q <= req_lines_q - 1'b1;
+      end
+    end
+  end
+
+  tl_ram_1r1w #(
+      .Width($bits(req_row_t)),
       .Depth(LineDepth)
-  ) u_req_strb_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (link_flush_i),
-      .in_valid_i (req_line_push),
-      .in_ready_o (req_strb_ready),
-      .in_data_i  (line_strb),
-      .out_valid_o(req_strb_valid),
-      .out_ready_i(req_line_pop),
-      .out_data_o (req_line_strb),
-      .count_o    ()
+  ) u_req_line_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (req_line_push),
+      .wr_addr_i(req_wr_addr_q),
+      .wr_data_i({line_strb, line_data}),
+      .rd_en_i  (req_line_pop),
+      .rd_addr_i(req_rd_addr_q),
+      .rd_data_o(req_row)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   req_hdr_t    req_head;
   line_count_t req_head_lines;
@@ -371,18 +383,31 @@ module tl_flit_unpack
   assign req_hdr_pop = req_hdr_send && !link_flush_i;
   assign req_line_pop = req_line_send && !link_flush_i;
 
+  // The header waits one cycle beside the RAM read, so a header still meets the last line of
+  // the message before it at the outputs
+  logic     req_hdr_valid_q;
+  req_hdr_t req_hdr_q;
+  logic     req_read_q;
+  logic     req_read_last_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_left_q       <= '0;
+      req_hdr_valid_q  <= 1'b0;
+      req_read_q       <= 1'b0;
       tgt_hdr_valid_o  <= 1'b0;
       tgt_line_valid_o <= 1'b0;
     end else if (link_flush_i) begin
       req_left_q       <= '0;
+      req_hdr_valid_q  <= 1'b0;
+      req_read_q       <= 1'b0;
       tgt_hdr_valid_o  <= 1'b0;
       tgt_line_valid_o <= 1'b0;
     end else begin
-      tgt_hdr_valid_o  <= req_hdr_pop;
-      tgt_line_valid_o <= req_line_pop;
+      req_hdr_valid_q  <= req_hdr_pop;
+      req_read_q       <= req_line_pop;
+      tgt_hdr_valid_o  <= req_hdr_valid_q;
+      tgt_line_valid_o <= req_read_q;
       if (req_hdr_pop) begin
         req_left_q <= req_head_lines;
       end else if (req_line_pop) begin
@@ -393,12 +418,18 @@ module tl_flit_unpack
 
   always_ff @(posedge clk_i) begin
     if (req_hdr_pop) begin
-      tgt_hdr_o <= req_head;
+      req_hdr_q <= req_head;
+    end
+    if (req_hdr_valid_q) begin
+      tgt_hdr_o <= req_hdr_q;
     end
     if (req_line_pop) begin
-      tgt_line_o.data <= req_line_data;
-      tgt_line_o.strb <= req_line_strb;
-      tgt_line_o.last <= (req_left_q == line_count_t'(1));
+      req_read_last_q <= (req_left_q == line_count_t'(1));
+    end
+    if (req_read_q) begin
+      tgt_line_o.data <= req_row.data;
+      tgt_line_o.strb <= req_row.strb;
+      tgt_line_o.last <= req_read_last_q;
     end
   end
 
@@ -422,28 +453,51 @@ module tl_flit_unpack
       .count_o     (rsp_hdr_count)
   );
 
-  logic  rsp_line_valid;
-  logic  rsp_line_pop;
-  line_t rsp_line_data;
-  logic  rsp_line_ready;
+  logic [LineAddrWidth-1:0] rsp_wr_addr_q;
+  logic [LineAddrWidth-1:0] rsp_rd_addr_q;
+  logic [LineCountWidthQ-1:0] rsp_lines_q;
+  logic rsp_line_valid;
+  logic rsp_line_pop;
+  line_t rsp_row;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  tl_fifo #(
-      .T    (line_t),
+  assign rsp_line_valid = rsp_lines_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_wr_addr_q <= '0;
+      rsp_rd_addr_q <= '0;
+      rsp_lines_q   <= '0;
+    end else if (link_flush_i) begin
+      rsp_wr_addr_q <= '0;
+      rsp_rd_addr_q <= '0;
+      rsp_lines_q   <= '0;
+    end else begin
+      if (rsp_line_push) begin
+        rsp_wr_addr_q <= rsp_wr_addr_q + 1'b1;
+      end
+      if (rsp_line_pop) begin
+        rsp_rd_addr_q <= rsp_rd_addr_q + 1'b1;
+      end
+      if (rsp_line_push && !rsp_line_pop) begin
+        rsp_lines_q <= rsp_lines_q + 1'b1;
+      end else if (rsp_line_pop && !rsp_line_push) begin
+        rsp_lines_q <= rsp_lines_q - 1'b1;
+      end
+    end
+  end
+
+  tl_ram_1r1w #(
+      .Width($bits(line_t)),
       .Depth(LineDepth)
-  ) u_rsp_line_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (link_flush_i),
-      .in_valid_i (rsp_line_push),
-      .in_ready_o (rsp_line_ready),
-      .in_data_i  (line_data),
-      .out_valid_o(rsp_line_valid),
-      .out_ready_i(rsp_line_pop),
-      .out_data_o (rsp_line_data),
-      .count_o    ()
+  ) u_rsp_line_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (rsp_line_push),
+      .wr_addr_i(rsp_wr_addr_q),
+      .wr_data_i(line_data),
+      .rd_en_i  (rsp_line_pop),
+      .rd_addr_i(rsp_rd_addr_q),
+      .rd_data_o(rsp_row)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   rsp_hdr_t    rsp_head;
   line_count_t rsp_head_lines;
@@ -467,18 +521,29 @@ module tl_flit_unpack
   assign rsp_hdr_pop = rsp_hdr_send && !link_flush_i;
   assign rsp_line_pop = rsp_line_send && !link_flush_i;
 
+  logic     rsp_hdr_valid_q;
+  rsp_hdr_t rsp_hdr_q;
+  logic     rsp_read_q;
+  logic     rsp_read_last_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_left_q       <= '0;
+      rsp_hdr_valid_q  <= 1'b0;
+      rsp_read_q       <= 1'b0;
       trk_hdr_valid_o  <= 1'b0;
       trk_line_valid_o <= 1'b0;
     end else if (link_flush_i) begin
       rsp_left_q       <= '0;
+      rsp_hdr_valid_q  <= 1'b0;
+      rsp_read_q       <= 1'b0;
       trk_hdr_valid_o  <= 1'b0;
       trk_line_valid_o <= 1'b0;
     end else begin
-      trk_hdr_valid_o  <= rsp_hdr_pop;
-      trk_line_valid_o <= rsp_line_pop;
+      rsp_hdr_valid_q  <= rsp_hdr_pop;
+      rsp_read_q       <= rsp_line_pop;
+      trk_hdr_valid_o  <= rsp_hdr_valid_q;
+      trk_line_valid_o <= rsp_read_q;
       if (rsp_hdr_pop) begin
         rsp_left_q <= rsp_head_lines;
       end else if (rsp_line_pop) begin
@@ -489,11 +554,17 @@ module tl_flit_unpack
 
   always_ff @(posedge clk_i) begin
     if (rsp_hdr_pop) begin
-      trk_hdr_o <= rsp_head;
+      rsp_hdr_q <= rsp_head;
+    end
+    if (rsp_hdr_valid_q) begin
+      trk_hdr_o <= rsp_hdr_q;
     end
     if (rsp_line_pop) begin
-      trk_line_o.data <= rsp_line_data;
-      trk_line_o.last <= (rsp_left_q == line_count_t'(1));
+      rsp_read_last_q <= (rsp_left_q == line_count_t'(1));
+    end
+    if (rsp_read_q) begin
+      trk_line_o.data <= rsp_row;
+      trk_line_o.last <= rsp_read_last_q;
     end
   end
 
@@ -518,9 +589,8 @@ module tl_flit_unpack
              !link_flush_i |-> 32'(req_hdr_count) + 32'(req_push_count) <= HeaderDepth)
   `TL_ASSERT(RspHeaderRoom_A,
              !link_flush_i |-> 32'(rsp_hdr_count) + 32'(rsp_push_count) <= HeaderDepth)
-  `TL_ASSERT(ReqLineRoom_A, req_line_push |-> req_line_ready && req_strb_ready)
-  `TL_ASSERT(StrobesBesideData_A, req_strb_valid == req_line_valid)
-  `TL_ASSERT(RspLineRoom_A, rsp_line_push |-> rsp_line_ready)
+  `TL_ASSERT(ReqLineRoom_A, req_line_push |-> req_lines_q < LineCountWidthQ'(LineDepth))
+  `TL_ASSERT(RspLineRoom_A, rsp_line_push |-> rsp_lines_q < LineCountWidthQ'(LineDepth))
   `TL_ASSERT(OneLinePerBeat_A, line_done |-> parse_q.phase == ParseLine)
   `TL_ASSERT(LineInsideMessage_A, req_line_pop |-> req_left_q != '0)
   `TL_ASSERT(RspLineInsideMessage_A, rsp_line_pop |-> rsp_left_q != '0)

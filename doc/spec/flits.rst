@@ -384,8 +384,11 @@ Unpacker outputs
 ----------------
 
 The unpacker registers each beat, walks its four slots in one cycle and keeps
-the message stream across flits. Headers enter a queue per VC and lines a
-queue per VC behind them. Each VC then presents its messages in stream order
+the message stream across flits. Headers enter a flip-flop queue per VC and
+lines a RAM queue per VC behind them. A request line shares its RAM row with
+its strobes. The RAM read data goes straight into the line output register,
+and the header waits one cycle in a register beside the read, so header and
+lines keep their order at the outputs. Each VC then presents its messages in stream order
 with these rules:
 
 - a message's lines come one per cycle at most, in order, in cycles after its
@@ -398,9 +401,9 @@ with these rules:
 Request lines carry their strobes, taken from the strobe slots of a sparse
 request or derived from the span otherwise.
 
-A lone read request reaches the target interface of the peer eight cycles
+A lone read request reaches the target interface of the peer nine cycles
 after the tracker hands it to the packer, without the link and retry delay:
-four cycles in the packer, one between the units and three in the unpacker.
+four cycles in the packer, one between the units and four in the unpacker.
 A flit is closed as soon as neither VC has anything ready, so a lone message
 never waits for others to fill its flit.
 
@@ -437,14 +440,17 @@ Buffers
      - 8 headers per VC
      - up to four headers arrive per beat
    * - unpacker line queues
-     - 8 lines per VC
-     - lines wait behind their headers
+     - 16 lines per VC
+     - lines wait behind their headers, in register-file macros (576 and 512
+       bits wide)
 
 The receiver budget bounds how far a VC can run ahead of the unpacker's
 output, at four tokens plus a debt of three. The unit tests drive the
 unpacker with the densest streams that the budget allows and saw at most four
 headers and four lines in any queue. An assertion on every queue flags an
-overflow.
+overflow. Eight lines per VC would be enough, but a RAM is placed in a macro
+only above 4,096 bits and the smallest macro is 32 entries deep, so the line
+queues are 16 deep at no extra cost.
 
 Verification
 ------------
@@ -522,12 +528,13 @@ clock.
    * - beats sent while the retry unit is always ready
      - 10,000 in 10,000 cycles
    * - lone read request, packer input to unpacker output
-     - 8 cycles
+     - 9 cycles
    * - highest queue fill in the unpacker
-     - 4 headers, 4 lines (of 8 each)
+     - 4 headers (of 8), 4 lines (of 16)
    * - line and branch coverage of both units
-     - 100%, 100%
+     - 100%, 100% (the unpacker was not measured again after its line
+       queues moved to RAM)
    * - registers, packer and unpacker
-     - 8,761 and 13,309
+     - 8,761 and 4,866
    * - timing at the slow corner
      - met in both units
