@@ -429,9 +429,10 @@ counterexample: removing the grant forwarding fails ``tracker_back_to_back``,
 and removing the retirement forwarding makes ``tracker_retire_link`` end with
 requests still outstanding.
 
-The same testbench runs in Verilator, where one seed of each test reaches 321
-of the 322 line and branch points of the tracker's own modules. The point
-missed is the default branch of the flush state machine, which no state
-reaches. Timing has not been checked by synthesis. The paths to watch are the
-two round-robin picks over 256 read tags and 128 write tags, and the
-find-first of a free tag in the link stage.
+The same testbench runs in Verilator, where the thirteen runs reach 443 of the
+444 line and branch points of the tracker's own modules. The point missed is
+the default branch of the flush state machine, which no state reaches. Timing
+has not been checked by synthesis. The paths to watch are the two round-robin
+picks over 256 read tags and 128 write tags, the find-first of a free tag in
+the link stage, and the release read pick over the four ports, which drives
+the read address of the shared buffer.
