@@ -241,8 +241,8 @@ unit ran at the top level, with each test at its registered seed.
      - 0.824 over 2,171 flits
      - at least 0.75
    * - DRR shares, 8:4:2:1:1:1:1:1
-     - class 0 0.4209 (0.4211), class 1 0.2106 (0.2105), class 2 0.1053
-       (0.1053), classes 3 to 7 0.0527 (0.0526), at most 0.04% off
+     - class 0 0.4209 against 0.4211, class 1 0.2105, class 2 0.1053,
+       classes 3 to 7 0.0527 against 0.0526, every class within 0.04%
      - within 3%
    * - longest wait of a starved class
      - 2,005 cycles over 60 waits
