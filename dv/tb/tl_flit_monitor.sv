@@ -90,7 +90,6 @@ module tl_flit_monitor
   longint unsigned tx_messages[NumInst];
   longint unsigned rx_accepted[NumInst];
   longint unsigned rx_bad_crc[NumInst];
-  longint unsigned tx_highest_seq_count[NumInst];
   int unsigned tx_restarts[NumInst];
   int unsigned tx_not_held[NumInst];
   longint unsigned class_messages[NumInst][NumClasses];
@@ -125,18 +124,6 @@ module tl_flit_monitor
       tb_error($sformatf("endpoint %0d was given more credits than its peer has room (room %0d %0d %0d, init %p, returned %p, used %p)",
                          sender, room_hdr, room_data, room_rsp, sent_init_credits[receiver],
                          sent_credits[receiver], used_credits[sender]));
-  endfunction
-
-  function automatic void clear_statistics();
-    for (int dir = 0; dir < NumInst; dir++) begin
-      tx_flits[dir] = 0;
-      tx_new_flits[dir] = 0;
-      tx_replayed_flits[dir] = 0;
-      tx_ctrl_flits[dir] = 0;
-      tx_init_flits[dir] = 0;
-      tx_write_data_slots[dir] = 0;
-      tx_messages[dir] = 0;
-    end
   endfunction
 
   for (genvar dir = 0; dir < NumInst; dir++) begin : g_dir
@@ -249,7 +236,6 @@ module tl_flit_monitor
           end
           if (distance == 0) begin
             tx_new_flits[dir]++;
-            tx_highest_seq_count[dir]++;
             sent[header.seq] = payload_of(flit);
             sent_valid[header.seq] = 1;
             decode_payload(payload_of(flit));

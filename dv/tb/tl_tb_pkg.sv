@@ -35,7 +35,6 @@ package tl_tb_pkg;
   localparam logic [ApbAddrWidth-1:0] RegApertureMaskLo = 12'h110;
   localparam logic [ApbAddrWidth-1:0] RegApertureMaskHi = 12'h114;
   localparam logic [ApbAddrWidth-1:0] RegSchedMode = 12'h200;
-  localparam logic [ApbAddrWidth-1:0] RegSchedStatus = 12'h204;
   localparam logic [ApbAddrWidth-1:0] RegQuantum0 = 12'h208;
   localparam logic [ApbAddrWidth-1:0] RegQuantum1 = 12'h20c;
 

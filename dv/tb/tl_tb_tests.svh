@@ -121,6 +121,13 @@ task automatic finish_test();
   check_memory();
   tb_info($sformatf("%0d requests issued, %0d completed, %0d dropped by reset", issued_count,
                     completed_count, dropped_count));
+  if (read_latency_count != 0)
+    tb_info($sformatf("mean read latency %0d cycles from submission", read_latency_sum /
+                      read_latency_count));
+  for (int inst = 0; inst < NumInst; inst++)
+    tb_info($sformatf("memory %0d: %0d reads, %0d writes, %0d atomics, %0d bytes written", inst,
+                      mem_reads[inst], mem_writes[inst], mem_atomics[inst],
+                      mem_bytes_written[inst]));
   for (int dir = 0; dir < NumInst; dir++)
     tb_info($sformatf("flits %0d->%0d: %0d sent, %0d new, %0d replayed, %0d control, %0d init, %0d corrupted, %0d dropped, %0d bad CRC seen",
                       dir, 1 - dir, u_flits.tx_flits[dir], u_flits.tx_new_flits[dir],
