@@ -1,3 +1,4 @@
+-f rtl/macros.f
 -f rtl/common.f
 rtl/tl_pkg.sv
 rtl/tl_flit_pack_wide_fifo.sv
