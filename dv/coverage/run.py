@@ -23,6 +23,8 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
+    # Large units otherwise end up in one C++ file that takes the compiler most of an hour
+    "--output-split", "20000", "--output-split-cfuncs", "2000", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions"
 COVER_POINTS = REPO / "dv" / "coverage" / "cover_points"
@@ -190,7 +192,7 @@ def main():
         models = sorted({(t.flist, t.top) for t in tests})
         failed_builds = 0
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(build, out, flist, top, 1) for flist, top in models]
+            futures = [pool.submit(build, out, flist, top, args.jobs) for flist, top in models]
             for future in concurrent.futures.as_completed(futures):
                 flist, top, ok, log = future.result()
                 print(f"{'built' if ok else 'BUILD FAILED':12} {top} from {flist} ({log})",
