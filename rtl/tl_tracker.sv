@@ -707,8 +707,11 @@ module tl_tracker
       .mark_cls_o           (mark_cls_o)
   );
 
-  // Headers never wait, so the header buffer is only the arrival pipeline
-  assign rsp_free_o = credit_t'(RspHdrEntries) - credit_t'(pending_headers);
+  // Headers never wait, so the header buffer is only the arrival pipeline. The header whose
+  // credit pulses in this cycle still counts as held, because the packer's free-space sample
+  // leaves that pulse to its return count.
+  assign rsp_free_o = credit_t'(RspHdrEntries) - credit_t'(pending_headers) -
+      credit_t'(rsp_credit_o);
 
   tl_ram_1r1w #(
       .Width($bits(line_map_t)),

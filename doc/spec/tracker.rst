@@ -133,7 +133,11 @@ directly behind the last line. Every header is processed at line rate and
 never waits, so the response header buffer of ``RspHdrEntries`` is reduced to
 this delay line. The tracker returns a header credit on ``rsp_credit_o`` one
 cycle after the header is processed, and ``rsp_free_o`` is 256 minus the
-headers in the delay.
+headers in the delay and minus the credit pulsed in the same cycle. A
+free-space sample plus the pulses from its own cycle on then counts every
+entry once, as the packer expects after a link down. For example, a header
+whose pulse falls in the sample cycle is left out of the sample and counted
+by the pulse.
 
 The lines of a response go to one of three places:
 
