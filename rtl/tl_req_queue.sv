@@ -318,7 +318,12 @@ module tl_req_queue
   assign wdata_take = wdata_fire && running;
   assign commit_now = wdata_take && wdata.last;
 
+  // Every entry starts dense at enqueue, so a read never shows the flag of an earlier write or
+  // an unwritten flop, which would reach the header slot and its CRC.
   always_ff @(posedge clk_i) begin
+    if (enq_fire) begin
+      sparse_q[alloc_entry_o] <= 1'b0;
+    end
     if (commit_now) begin
       sparse_q[wdata.entry] <= wdata.sparse;
     end
@@ -529,6 +534,7 @@ module tl_req_queue
   `TL_ASSERT(FlushFreeHeld_A, flush_free_valid_i && !flush_free_ready_o |=> flush_free_valid_i)
   `TL_ASSERT_KNOWN(HeadValidKnown_A, head_o[0][0].valid)
   `TL_ASSERT(PopHeadValid_A, pop_fire |-> head_o[pop_i.cls][pop_i.dir].valid)
+  `TL_ASSERT(ReadPopDense_A, pop_valid_o && pop_o.req.dir == DirRead |-> !pop_o.sparse)
 
 `endif
 

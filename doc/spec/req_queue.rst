@@ -83,7 +83,11 @@ All RAMs go through ``tl_ram_1r1w``. After reset the free lists are empty and
 entries and blocks are handed out from two counters in index order, so no RAM
 has to be filled. Once a counter has run through its range, everything comes
 from the free list. Per entry we also keep the ``sparse`` flag of a write in
-512 flip-flops and per block its class in 128 x 3 flip-flops.
+512 flip-flops and per block its class in 128 x 3 flip-flops. The flag is
+cleared when the entry is handed out and set by the commit of a sparse write,
+so a read always pops with ``sparse`` clear. Without the clear, a read would
+show whatever an earlier write or the power-up state left there, and that bit
+goes into the request header and its CRC.
 
 Enqueue
 -------
