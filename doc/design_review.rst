@@ -25,7 +25,8 @@ First review
      - Only an init with the seen bit clear means a peer reset. Init with the
        seen bit set is ignored while active, and init is repeated until the
        first non-init flit arrives.
-     - ``tb_link_bringup``, message model (``make model``)
+     - ``tb_link_bringup``, ``lc_seen_set_ignored``, message model
+       (``make model``, setting ``any_init_is_reset``)
    * - Link down while a write is half packed. The rest of the flit goes out as
        sequence 0 after reactivation and the peer reads write data as a
        header. A granted read still in the packer goes out with a tag that has
@@ -34,47 +35,48 @@ First review
      - Link down flushes everything between tracker and PCS. Flushed tags
        complete with SLVERR once, their blocks and headers are freed, and the
        packer restarts at a message boundary.
-     - ``tb_link_down``, ``tb_reset_0``, ``tb_reset_1``, message model
+     - ``tb_link_down``, ``tb_reset_0``, ``tb_reset_1``, ``retry_link_down``,
+       ``pack_loop_flush``, message model (setting ``no_flush``)
    * - A lane corrupts every flit. The receiver sends one NAK and then only
        timer replays follow, so a count of consecutive NAKs never reaches the
        retrain threshold.
      - critical
      - The sender counts NAKs and replay-timer expiries since the ack last
        advanced and requests retrain at the register count.
-     - ``tb_burst_corruption``
+     - ``tb_burst_corruption``, ``retry_retrain``, ``lc_rx_timeout``
    * - A class whose deficit covers its head but which is capped, congested or
        blocked by the tracker keeps the round from ending. Lowering a quantum
        while a capped class holds a large deficit breaks the deficit bound.
      - major
      - A class is ready only when it is also eligible and under its limits. A
        new quantum clamps the deficit to the quantum plus 256 bytes.
-     - scheduler unit tests (``sched_*``), deficit-bound assertion in
+     - ``sched_drr_cap``, ``sched_quantum_change``, deficit-bound assertion in
        ``tl_sched``
    * - An expired class whose head needs four response-buffer lines never sees
        four free, because other classes take each line as it frees.
      - major
      - While an expired class waits only for a tag or response-buffer room, no
        other class is granted a request that takes that resource.
-     - scheduler unit tests, ``tb_watchdog_bound``
+     - ``sched_watchdog_room``, ``tb_watchdog_bound``
    * - Each grant reads the header RAM twice and the pointer chase takes two
        cycles, so grants are capped at one every other cycle.
      - major
      - One header read per grant. The link RAM carries the summary of the next
        entry, and each class is kept as two lists used in turn.
-     - request queue unit test (single-list throughput)
+     - ``rq_throughput``, ``tb_write_fraction``
    * - The target waits on an outstanding write to the same 256-byte block, so
        sequential 64-byte writes run at one per memory latency.
      - major
      - Writes take an AXI ID from a hash of their block, so same-block writes
        share an ID and memory keeps their order. Only atomics and writes behind
        atomics wait.
-     - target unit tests (``target_*``), ``tb_random``
+     - ``target_same_block``, ``tb_random``
    * - A reserved response reads the tag table on arrival and again on
        release, so release runs at half rate.
      - major
      - Two copies of the tag table, with per-tag next pointers and done flags
        in flip-flops.
-     - tracker unit tests (``tracker_*``)
+     - ``tracker_one_id``, ``tracker_random``
    * - Two pieces of one burst granted in consecutive cycles both look like the
        oldest of their ID, so data returns out of order. A retirement in the
        same cycle as a new link loses a response.
@@ -82,25 +84,27 @@ First review
      - The grant pipeline forwards grants in flight and same-cycle retirements
        into the oldest-of-ID status and predecessor tag. Counts are debited in
        the grant cycle.
-     - pipeline model (``make model``), tracker unit tests, ``tb_bursts``
+     - pipeline model (``make model``), ``tracker_back_to_back``,
+       ``tracker_retire_link``, ``tb_bursts``
    * - Streaming responses of a port with a slow R channel fill the shared
        response channel buffer and block every other port, and a copy engine
        whose RREADY waits on its own writes deadlocks.
      - critical
      - Every read has a home before it is sent, so the response channel needs
        header credits only, with a per-port cap on the shared buffer.
-     - ``tb_rready_low``, ``tb_copy_engine``
+     - ``tb_rready_low``, ``tb_copy_engine``, ``tracker_slow_port``
    * - A min-rate grant charges a class already at zero deficit, so the
        deficit goes negative and can wrap.
      - major
      - Watchdog and min-rate grants charge the deficit only as far as zero.
-     - scheduler unit tests, deficit-bound assertion
+     - ``sched_min_rate``, deficit-bound assertion
    * - A memory that interleaves read data of two IDs mixes two responses or
        hangs the target.
      - critical
      - The AXI5 master declares Read_Interleaving_Disabled, and an assertion
        checks it. No per-slot read buffer is built.
-     - interleaving assertion in ``tl_target``, memory model never interleaves
+     - interleaving assertion in ``tl_target`` and the testbench's check on
+       every memory port
 
 Second review
 -------------
@@ -121,7 +125,8 @@ Second review
      - At link down, after the flush, the free space is sampled once and the
        return counter zeroed in the same cycle. The sample is sent in every
        init flit, and activation does not zero the counter again.
-     - message model, ``tb_link_down``
+     - message model (setting ``credit_sample_at_activation``),
+       ``lc_credit_sample``, ``tb_link_down``
    * - A short reset of one side while stale init flits with the seen bit set
        are still arriving completes the handshake before the reset side has
        sent a seen-clear init. The peer never goes down and its lost request
@@ -130,7 +135,8 @@ Second review
      - After reset or link down a side sends init with the seen bit clear and
        ignores every received flit for the quiet time, which is longer than
        the maximum round trip.
-     - message model, ``tb_reset_0``, ``tb_reset_1``
+     - message model (settings ``no_quiet_time`` and ``no_receive_timeout``),
+       ``lc_stale_init``, ``lc_rx_timeout``, ``tb_reset_0``, ``tb_reset_1``
    * - A copy engine takes R data only while its W channel moves. Its writes
        fill every block behind queued reads that wait for a tag, so R, W and
        the tags wait on each other.
@@ -144,16 +150,16 @@ Second review
      - major
      - A round ends only when no class is ready and at least one class is
        eligible, under its limits, and short only of deficit.
-     - scheduler unit tests, ``tb_drr_shares``
+     - ``sched_drr_room``, ``sched_drr_tags``, ``tb_drr_shares``
    * - A locally answered error is returned while an older request of the same
        ID is still outstanding, so the master pairs the responses wrongly.
      - critical
      - A local error waits until every older request of its port, ID and
        direction is answered, and younger ones wait for the error response.
-     - ``tb_local_errors``
+     - ``tb_local_errors``, ``ingress_split``
    * - Storage for read data admits only 128 reads of 256 bytes, against the
        required 256 in flight.
      - major
      - Streaming buffers are 12 KiB per port, which with the 16 KiB response
        buffer holds 256 reads of 256 bytes.
-     - tracker unit tests, ``tb_random``
+     - ``tb_reads_in_flight``
