@@ -133,8 +133,11 @@ Second review
        is never answered.
      - critical
      - After reset or link down a side sends init with the seen bit clear and
-       ignores every received flit for the quiet time, which is longer than
-       the maximum round trip.
+       ignores every received flit for the quiet time. The message model
+       showed this is not enough when every seen-clear init is lost, so an
+       active side that receives no good flit for half the quiet time also
+       takes the link down, and the quiet time must exceed twice the round
+       trip.
      - message model (settings ``no_quiet_time`` and ``no_receive_timeout``),
        ``lc_stale_init``, ``lc_rx_timeout``, ``tb_reset_0``, ``tb_reset_1``
    * - A copy engine takes R data only while its W channel moves. Its writes
