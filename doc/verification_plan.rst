@@ -192,6 +192,8 @@ Tests
    * - ``watchdog_bound``
      - strict priority with class 0 saturating the link, waits of classes 4
        and 7, which only their watchdogs serve
+   * - ``reads_in_flight``
+     - 384 reads of 256 bytes on every port and ID against a 4,000-cycle memory
 
 Measured targets
 ----------------

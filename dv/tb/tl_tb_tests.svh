@@ -1008,6 +1008,7 @@ int unsigned test_matches;
 `TL_TEST("width_change", test_width_change())
 `TL_TEST("drr_shares", test_drr_shares())
 `TL_TEST("watchdog_bound", test_watchdog_bound())
+`include "tl_tb_tests_inflight.svh"
 
 `undef TL_TEST
 
