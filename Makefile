@@ -104,9 +104,9 @@ flops:
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/flops/yosys.log -s syn/flop_count.ys >/dev/null 2>&1 \
 	  || { grep -E 'error|ERROR' $(BUILD)/flops/yosys.log | head -20; \
 	       echo "flops: synthesis FAILED ($(BUILD)/flops/yosys.log)"; exit 1; }
-	@count=$$(sed -n '/Printing statistics/,$$p' $(BUILD)/flops/yosys.log \
-	  | awk '$$2 ~ /^\$$_(DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|ALDFFE|DFFSR|DFFSRE|DLATCH|SR)_/ \
-	         { sum += $$1; found = 1 } END { if (found) print sum }'); \
+	@count=$$(awk '/Printing statistics/ { sum = 0; found = 0 } \
+	  $$2 ~ /^\$$_(DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|ALDFFE|DFFSR|DFFSRE|DLATCH|SR)_/ \
+	  { sum += $$1; found = 1 } END { if (found) print sum }' $(BUILD)/flops/yosys.log); \
 	  [ -n "$$count" ] || { echo "flops: no flip-flop count in $(BUILD)/flops/yosys.log"; exit 1; }; \
 	  echo "flops: $$count (target < $(FLOPS_TARGET))"; [ $$count -lt $(FLOPS_TARGET) ]
 
