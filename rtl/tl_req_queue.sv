@@ -152,11 +152,33 @@ module tl_req_queue
   // Block returns, packer first
   class_t block_class_q[RqBlocks];
   class_t blk_free_cls;
+  logic blk_return;
+  logic blk_return_q;
+  rq_block_t blk_return_block_q;
 
   assign flush_free_ready_o = !pack_free_valid_i && running;
-  assign blk_free_push = pack_free_valid_i || (flush_free_valid_i && flush_free_ready_o);
-  assign blk_free_block = pack_free_valid_i ? pack_free_block_i : flush_free_block_i;
-  assign blk_free_cls = block_class_q[blk_free_block];
+  assign blk_return = pack_free_valid_i || (flush_free_valid_i && flush_free_ready_o);
+
+  // A returned block is registered before the class lookup, the accounting and the free list,
+  // because the packer's return comes late in the cycle. The block stays counted as held for one
+  // more cycle, which only delays its reuse.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_return_q <= 1'b0;
+    end else begin
+      blk_return_q <= blk_return;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (blk_return) begin
+      blk_return_block_q <= pack_free_valid_i ? pack_free_block_i : flush_free_block_i;
+    end
+  end
+
+  assign blk_free_push  = blk_return_q;
+  assign blk_free_block = blk_return_block_q;
+  assign blk_free_cls   = block_class_q[blk_free_block];
 
   // ---------------------------------------------------------------------------------------------
   // Enqueue
@@ -217,8 +239,21 @@ module tl_req_queue
   // ---------------------------------------------------------------------------------------------
 
   logic pop_fire;
+  logic pop1_valid_q;
+  rq_entry_t pop1_entry_q;
+  class_t pop1_cls_q;
+  logic pop1_write_q;
 
   assign pop_fire = pop_i.valid;
+
+  // The grant comes late in the cycle, so the accounting and the header free list see a pop one
+  // cycle later. Until then the entry still counts as held, which keeps the reservations safe.
+  always_ff @(posedge clk_i) begin
+    if (pop_fire) begin
+      pop1_cls_q   <= pop_i.cls;
+      pop1_write_q <= pop_i.dir == DirWrite;
+    end
+  end
 
   // The grant's head copy serves the other listeners, we pop by class and direction
   /* verilator lint_off UNUSEDSIGNAL */
@@ -233,9 +268,9 @@ module tl_req_queue
       .enq_fire_i          (enq_fire),
       .enq_cls_i           (enq_req.cls),
       .enq_write_i         (enq_write),
-      .pop_fire_i          (pop_fire),
-      .pop_cls_i           (pop_i.cls),
-      .pop_write_i         (pop_i.dir == DirWrite),
+      .pop_fire_i          (pop1_valid_q),
+      .pop_cls_i           (pop1_cls_q),
+      .pop_write_i         (pop1_write_q),
       .free_fire_i         (blk_free_push),
       .free_cls_i          (blk_free_cls),
       .write_reserve_free_o(write_reserve_free),
@@ -448,13 +483,11 @@ module tl_req_queue
   // Popped entries
   // ---------------------------------------------------------------------------------------------
 
-  logic pop1_valid_q;
-  rq_entry_t pop1_entry_q;
   logic pop2_valid_q;
   rq_pop_t pop2_q;
 
-  assign hdr_free_push  = pop_fire;
-  assign hdr_free_entry = pop_entry;
+  assign hdr_free_push  = pop1_valid_q;
+  assign hdr_free_entry = pop1_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -501,8 +534,10 @@ module tl_req_queue
       block_held_q   <= '0;
     end else begin
       if (pop_fire) begin
-        entry_held_q[pop_entry]   <= 1'b0;
         entry_linked_q[pop_entry] <= 1'b0;
+      end
+      if (pop1_valid_q) begin
+        entry_held_q[pop1_entry_q] <= 1'b0;
       end
       if (enq_fire) begin
         entry_held_q[alloc_entry_o] <= 1'b1;
