@@ -97,6 +97,12 @@ module tl_tracker
   logic [DebitWidth-1:0] shared_debit;
   logic [DebitWidth-1:0] stream_debit[NumPorts];
   logic [DebitWidth-1:0] used_debit[NumPorts];
+  logic [DebitWidth-1:0] shared_debit_q;
+  logic [DebitWidth-1:0] stream_debit_q[NumPorts];
+  logic [DebitWidth-1:0] used_debit_q[NumPorts];
+  logic [SharedCountWidth-1:0] shared_free_now;
+  logic [StreamCountWidth-1:0] stream_free_now[NumPorts];
+  logic [SharedCountWidth-1:0] shared_used_now[NumPorts];
   logic [SharedCountWidth-1:0] shared_base;
   logic [StreamCountWidth-1:0] stream_base[NumPorts];
   logic [SharedCountWidth-1:0] used_base[NumPorts];
@@ -326,23 +332,34 @@ module tl_tracker
     end
   end
 
+  // The counts are kept without the last grant's debit, which is held beside them and taken off
+  // in the next cycle. That keeps the late grant out of the adders, while the fit flags below
+  // still account for it in the cycle after the grant.
+  always_comb begin
+    shared_free_now = shared_free_q - SharedCountWidth'(shared_debit_q);
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      stream_free_now[port] = stream_free_q[port] - StreamCountWidth'(stream_debit_q[port]);
+      shared_used_now[port] = shared_used_q[port] + SharedCountWidth'(used_debit_q[port]);
+    end
+  end
+
   // Room returned this cycle does not depend on the grant
   always_comb begin
-    shared_base = shared_free_q + SharedCountWidth'(shared_credit);
+    shared_base = shared_free_now + SharedCountWidth'(shared_credit);
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      stream_base[port] = stream_free_q[port] + StreamCountWidth'(port_stream_credit[port]) +
+      stream_base[port] = stream_free_now[port] + StreamCountWidth'(port_stream_credit[port]) +
           StreamCountWidth'(release_stream_credit[port]) + StreamCountWidth'(drop_credit[port]) +
           StreamCountWidth'(write_atomic_credit[port]);
-      used_base[port] = shared_used_q[port] -
+      used_base[port] = shared_used_now[port] -
           SharedCountWidth'(shared_credit && shared_credit_port == port_t'(port));
     end
   end
 
   always_comb begin
-    shared_free_d = shared_base - SharedCountWidth'(shared_debit);
+    shared_free_d = shared_base;
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      stream_free_d[port] = stream_base[port] - StreamCountWidth'(stream_debit[port]);
-      shared_used_d[port] = used_base[port] + SharedCountWidth'(used_debit[port]);
+      stream_free_d[port] = stream_base[port];
+      shared_used_d[port] = used_base[port];
     end
   end
 
@@ -363,18 +380,24 @@ module tl_tracker
   // Fit flags are kept per port and length so the head status is a lookup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shared_free_q <= SharedCountWidth'(RspBufLines);
-      stream_fit_q  <= '0;
-      shared_fit_q  <= '0;
+      shared_free_q  <= SharedCountWidth'(RspBufLines);
+      shared_debit_q <= '0;
+      stream_fit_q   <= '0;
+      shared_fit_q   <= '0;
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        stream_free_q[port] <= StreamCountWidth'(StreamBufLines);
-        shared_used_q[port] <= '0;
+        stream_free_q[port]  <= StreamCountWidth'(StreamBufLines);
+        stream_debit_q[port] <= '0;
+        shared_used_q[port]  <= '0;
+        used_debit_q[port]   <= '0;
       end
     end else begin
-      shared_free_q <= shared_free_d;
+      shared_free_q  <= shared_free_d;
+      shared_debit_q <= shared_debit;
       for (int unsigned port = 0; port < NumPorts; port++) begin
         stream_free_q[port] <= stream_free_d[port];
+        stream_debit_q[port] <= stream_debit[port];
         shared_used_q[port] <= shared_used_d[port];
+        used_debit_q[port] <= used_debit[port];
         stream_fit_q[port] <= stream_fit_next[port][stream_debit[port]];
         shared_fit_q[port] <= shared_free_fit[shared_debit] & used_fit_next[port][used_debit[port]];
       end
@@ -859,7 +882,7 @@ module tl_tracker
   `TL_ASSERT(PopWithGrant_A, pop_valid_i == grant2_valid_q)
   `TL_ASSERT(PopMatchesGrant_A, pop_valid_i |-> (pop_i.req.dir == DirRead) == grant2_read_q)
   `TL_ASSERT(ReqNeverFull_A, grant2_valid_q |-> req_in_ready)
-  `TL_ASSERT(SharedRoomInRange_A, int'(shared_free_q) <= RspBufLines)
+  `TL_ASSERT(SharedRoomInRange_A, int'(shared_free_now) <= RspBufLines)
   `TL_ASSERT(OneTableReadPerCycle_A, !(read_table_a_rd_en && write_table_rd_en))
   `TL_ASSERT(OneTableWritePerCycle_A, !(read_table_wr_en && write_table_wr_en))
   `TL_ASSERT(BufferReadOnlyReserved_A, buf_rd_en |-> !release_granted_stream)
@@ -867,15 +890,15 @@ module tl_tracker
       ReadLinkMatchesGrant_A,
       grant1_valid_q |-> read_link_valid == grant1_read_q && write_link_valid == !grant1_read_q)
   for (genvar port = 0; port < NumPorts; port++) begin : g_room_checks
-    `TL_ASSERT(StreamRoomInRange_A, int'(stream_free_q[port]) <= StreamBufLines)
-    `TL_ASSERT(SharedUsedInRange_A, int'(shared_used_q[port]) <= RspBufLines)
+    `TL_ASSERT(StreamRoomInRange_A, int'(stream_free_now[port]) <= StreamBufLines)
+    `TL_ASSERT(SharedUsedInRange_A, int'(shared_used_now[port]) <= RspBufLines)
   end
 
   // Room accounting
   always_comb begin
-    shared_total = int'(shared_free_q);
+    shared_total = int'(shared_free_now);
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      shared_total += int'(shared_used_q[port]);
+      shared_total += int'(shared_used_now[port]);
     end
   end
   `TL_ASSERT(SharedRoomConserved_A, shared_total == RspBufLines)
