@@ -49,6 +49,7 @@ module tl_tracker_chain #(
 );
 
   localparam logic [CountWidth-1:0] AllTags = CountWidth'(NumTags);
+  localparam int unsigned TreeLeaves = 1 << TagWidth;
 
   // Free tags
   logic [CountWidth-1:0] free_count_q;
@@ -75,16 +76,31 @@ module tl_tracker_chain #(
   logic [  TagWidth-1:0] next_q          [   NumTags];
   logic [ InfoWidth-1:0] info_q          [   NumTags];
 
-  // Lowest free tag
+  // Lowest free tag, searched as a binary tree because a linear scan over all tags is too slow
+  // for one cycle
   always_comb begin
-    free_found = 1'b0;
-    link_tag   = '0;
-    for (int tag = NumTags - 1; tag >= 0; tag--) begin
-      if (!alloc_q[tag]) begin
-        free_found = 1'b1;
-        link_tag   = TagWidth'(tag);
+    logic [TagWidth:0][TreeLeaves-1:0] tree_found;
+    logic [TreeLeaves-1:0][TagWidth-1:0] tree_index[TagWidth+1];
+    tree_found = '0;
+    for (int unsigned level = 0; level <= TagWidth; level++) begin
+      tree_index[level] = '0;
+    end
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      tree_found[0][tag] = !alloc_q[tag];
+    end
+    for (int unsigned level = 1; level <= TagWidth; level++) begin
+      for (int unsigned node = 0; node < (TreeLeaves >> level); node++) begin
+        tree_found[level][node] = tree_found[level-1][2*node] || tree_found[level-1][2*node+1];
+        if (tree_found[level-1][2*node]) begin
+          tree_index[level][node] = tree_index[level-1][2*node];
+        end else begin
+          tree_index[level][node] = tree_index[level-1][2*node+1];
+          tree_index[level][node][level-1] = 1'b1;
+        end
       end
     end
+    free_found = tree_found[TagWidth][0];
+    link_tag   = tree_index[TagWidth][0];
   end
 
   assign tag_ok_o = free_count_q != '0;
