@@ -72,11 +72,11 @@ Storage
      - packer reads
    * - Header free list
      - 512 x 9 bits, FIFO in a 1R1W RAM
-     - at grant
+     - one cycle after a grant
      - at enqueue
    * - Block free list
      - 128 x 7 bits, flip-flops
-     - at block return
+     - one cycle after a block return
      - at enqueue of a write
 
 All RAMs go through ``tl_ram_1r1w``. After reset the free lists are empty and
@@ -146,12 +146,11 @@ entry and its summary into the link RAM entry of the tail. A pop of the only
 entry of a half empties it without a link RAM read.
 
 The header RAM is read once per grant, at the head entry of the granted list,
-and the popped entry is pushed to the header free list in the same cycle. It
-can therefore be handed out to a new request one cycle after its grant, before
-it appears on ``pop_o``. The header read is already done by then, so the
-popped contents are those of the old request. The
-entry on ``pop_o`` carries the header, the port, the block and the ``sparse``
-flag.
+and the popped entry is pushed to the header free list in the next cycle. It
+can therefore be handed out to a new request two cycles after its grant at the
+earliest, as it appears on ``pop_o``. The header read is already done by
+then, so the popped contents are those of the old request. The entry on
+``pop_o`` carries the header, the port, the block and the ``sparse`` flag.
 
 Write data and blocks
 ---------------------
@@ -188,12 +187,16 @@ A sub-request of class c may be enqueued when, at the start of the cycle:
 * for a write also, blocks < ``min_blocks`` of c, or the shared blocks in use
   are below 128 minus the sum of every class's ``min_blocks``.
 
-A header entry counts from enqueue to grant, a block from enqueue to its
-return. As an example, with 8, 4 and 4 for every class and nothing granted,
-class 0 can take 424 reads (its own 8 and the 416 shared), after which class 1
-still takes 12 writes (4 for writes and 8 of its own) and class 2 takes 8
-reads and then 4 writes. A sum of minimums above the pool size leaves no
-shared space.
+A header entry counts from enqueue until the cycle after its grant, and a
+block from enqueue until the cycle after its return. The grant and the packer's
+return come late in the cycle, so we register both before they reach the
+counts and the free lists. The one cycle of delay only holds back an enqueue
+that needed exactly that entry or block.
+
+As an example, with 8, 4 and 4 for every class and nothing granted, class 0
+can take 424 reads (its own 8 and the 416 shared), after which class 1 still
+takes 12 writes (4 for writes and 8 of its own) and class 2 takes 8 reads and
+then 4 writes. A sum of minimums above the pool size leaves no shared space.
 
 The shared counts are kept up to date one event at a time, so they are only
 correct against the minimums they were counted with. New register values are
