@@ -98,7 +98,10 @@ room flags are kept registered per port and per length (1 to 4 lines), so the
 status is a lookup and a few gates. The grant arrives late in the cycle, so
 the home of a granted read is taken from its own head status, and the room
 flags of the next cycle are computed beforehand for every debit from 0 to 4
-lines. The grant then only selects one set.
+lines. The grant then only selects one set. The room counts themselves take
+a grant's debit one cycle later. The last debit is held in a register beside
+each count and subtracted at the start of the next cycle, so the grant reaches
+no adder.
 
 .. list-table::
    :header-rows: 1
