@@ -312,16 +312,29 @@ module tl_tracker_arrival
     end
   end
 
-  // Lowest free line. The reservation made at grant time guarantees one.
+  // Lowest free line. The reservation made at grant time guarantees one. We search it as a
+  // binary tree because a linear scan over all lines is too slow for one cycle.
   always_comb begin
-    free_found = 1'b0;
-    free_line  = '0;
-    for (int line = RspBufLines - 1; line >= 0; line--) begin
-      if (!line_busy_q[line]) begin
-        free_found = 1'b1;
-        free_line  = buf_line_t'(line);
+    logic [RspBufLineWidth:0][RspBufLines-1:0] tree_found;
+    buf_line_t [RspBufLines-1:0] tree_index[RspBufLineWidth+1];
+    tree_found = '0;
+    for (int unsigned level = 0; level <= RspBufLineWidth; level++) begin
+      tree_index[level] = '0;
+    end
+    tree_found[0] = ~line_busy_q;
+    for (int unsigned level = 1; level <= RspBufLineWidth; level++) begin
+      for (int unsigned node = 0; node < (RspBufLines >> level); node++) begin
+        tree_found[level][node] = tree_found[level-1][2*node] || tree_found[level-1][2*node+1];
+        if (tree_found[level-1][2*node]) begin
+          tree_index[level][node] = tree_index[level-1][2*node];
+        end else begin
+          tree_index[level][node] = tree_index[level-1][2*node+1];
+          tree_index[level][node][level-1] = 1'b1;
+        end
       end
     end
+    free_found = tree_found[RspBufLineWidth][0];
+    free_line  = tree_index[RspBufLineWidth][0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
