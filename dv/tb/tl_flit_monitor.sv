@@ -102,6 +102,18 @@ module tl_flit_monitor
   credit_cnt_t used_credits[NumInst];
   bit credits_tracked[NumInst];
 
+  // Session pairing. An endpoint sends data and control flits only while
+  // active, so its first one after a restart pairs it with the peer's session
+  // of that moment. Once the peer restarts again, the endpoint is left in a
+  // finished session until its own restart, and its credits and acks there
+  // belong to nothing the peer now holds.
+  bit paired[NumInst];
+  int unsigned paired_session[NumInst];
+
+  function automatic bit in_session(int sender);
+    return paired[sender] && paired_session[sender] == tx_restarts[1-sender];
+  endfunction
+
   function automatic int credit_room(credit_t advertised, credit_t returned, credit_t used);
     credit_t room = advertised + returned - used;
     return room >= credit_t'(1 << (CreditWidth - 1)) ? int'(room) - (1 << CreditWidth) : int'(room);
@@ -116,7 +128,7 @@ module tl_flit_monitor
                                 sent_credits[receiver].req_data, used_credits[sender].req_data);
     int room_rsp = credit_room(sent_init_credits[receiver].rsp_hdr, sent_credits[receiver].rsp_hdr,
                                used_credits[sender].rsp_hdr);
-    if (!credits_tracked[sender]) return;
+    if (!credits_tracked[sender] || !in_session(sender)) return;
     if (room_hdr < 0 || room_data < 0 || room_rsp < 0)
       tb_error($sformatf("endpoint %0d sent beyond its credits (room %0d %0d %0d)", sender, room_hdr,
                          room_data, room_rsp));
@@ -167,6 +179,7 @@ module tl_flit_monitor
       used_credits[dir] = '0;
       sent_credits[dir] = '0;
       credits_tracked[dir] = 1;
+      paired[dir] = 0;
     endfunction
 
     function automatic void decode_payload(payload_t payload);
@@ -285,6 +298,7 @@ module tl_flit_monitor
         tx_beat = 0;
         synced = 0;
         credits_tracked[dir] = 0;
+        paired[dir] = 0;
       end else if (tx_valid_i[dir] && tx_ready_i[dir]) begin
         // A flush at link down may cut the flit on the wire, which the
         // receiver takes as lost beats. Anywhere else a misplaced sof is an
@@ -344,10 +358,15 @@ module tl_flit_monitor
   for (genvar dir = 0; dir < NumInst; dir++) begin : g_ack
     localparam int Peer = 1 - dir;
     always @(posedge clk_i) begin
-      if (rst_ni[dir] && rst_ni[Peer] && tx_valid_i[dir] && tx_ready_i[dir] && tx_sof_i[dir]) begin
+      if (rst_ni[dir] && tx_valid_i[dir] && tx_ready_i[dir] && tx_sof_i[dir]) begin
         automatic flit_hdr_t header = flit_hdr_t'(tx_data_i[dir][SlotWidth-1:0]);
         automatic seq_t lag = g_dir[Peer].rx_expected - header.ack;
-        if ((header.kind == FlitData || header.kind == FlitCtrl) && g_dir[Peer].synced &&
+        automatic bit active_kind = header.kind inside {FlitData, FlitCtrl};
+        if (active_kind && !paired[dir]) begin
+          paired[dir] = 1;
+          paired_session[dir] = tx_restarts[Peer];
+        end
+        if (rst_ni[Peer] && active_kind && g_dir[Peer].synced && in_session(dir) &&
             cycle >= g_dir[Peer].ack_check_from && int'(lag) >= SeqSpace / 2)
           tb_error($sformatf("endpoint %0d expects flit %0d, but only flits up to %0d arrived intact",
                              dir, header.ack, seq_t'(g_dir[Peer].rx_expected - 1'b1)));
