@@ -27,6 +27,7 @@ package tl_tb_pkg;
   // ---------------------------------------------------------------------
 
   localparam logic [ApbAddrWidth-1:0] RegLinkCtrl = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] RegLinkTimers = 12'h008;
   localparam logic [ApbAddrWidth-1:0] RegLinkStatus = 12'h00c;
   localparam logic [ApbAddrWidth-1:0] RegUnmapped = 12'hffc;
   localparam logic [ApbAddrWidth-1:0] RegWdThreshold = 12'h018;
@@ -44,6 +45,12 @@ package tl_tb_pkg;
   localparam int unsigned LinkReqWidthShift = 8;
   localparam int unsigned LinkRetrainShift = 16;
   localparam int unsigned DefaultRetrainCount = 8;
+
+  // LINK_TIMERS and LINK_STATUS fields
+  localparam int unsigned QuietTimeShift = 16;
+  localparam int unsigned QuietTimeWidth = 16;
+  localparam int unsigned DefaultReplayTimeout = 512;
+  localparam int unsigned LinkStateWidth = 3;
 
   // ---------------------------------------------------------------------
   // Error reporting and cycle count

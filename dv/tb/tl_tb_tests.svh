@@ -11,6 +11,7 @@ bit sparse_strobes;
 bit whole_blocks;
 int unsigned read_percent;
 bit writers_running = 1;
+int unsigned quiet_time;
 
 localparam int unsigned PortRegionShift = 18;
 localparam int unsigned RegionBytes = 1 << PortRegionShift;
@@ -179,6 +180,42 @@ end
 localparam int unsigned HandshakeWaitCycles = 20000;
 localparam int unsigned HandshakeMarginCycles = 64;
 
+localparam int unsigned LinkPollCycles = 32;
+
+// Both endpoints active, as LINK_STATUS.STATE shows
+task automatic wait_link_up();
+  longint unsigned limit = cycle + HandshakeWaitCycles;
+  for (int inst = 0; inst < NumInst; inst++) begin
+    logic [ApbDataWidth-1:0] status;
+    link_state_e state = LinkDown;
+    while (!(state inside {LinkActive, LinkRetrain}) && cycle < limit) begin
+      if (rst_n[inst]) begin
+        csr_read(inst, RegLinkStatus, status);
+        state = link_state_e'(status[LinkStateWidth-1:0]);
+      end
+      if (!(state inside {LinkActive, LinkRetrain})) wait_cycles(LinkPollCycles);
+    end
+    if (!(state inside {LinkActive, LinkRetrain})) begin
+      tb_error($sformatf("endpoint %0d: link not active after %0d cycles (state %0d)", inst,
+                         HandshakeWaitCycles, state));
+      return;
+    end
+  end
+endtask
+
+// The quiet time of +QUIET is written with the link disabled, so the next
+// handshake already runs with it rather than with the reset value.
+task automatic program_quiet_time(int inst);
+  logic [ApbDataWidth-1:0] timers = (32'(quiet_time) << QuietTimeShift) | 32'(DefaultReplayTimeout);
+  logic [ApbDataWidth-1:0] data;
+  if (quiet_time == 0) return;
+  csr_write(inst, RegLinkCtrl, link_ctrl(WidthX4) & ~(32'(1) << LinkEnableBit));
+  csr_write(inst, RegLinkTimers, timers);
+  csr_read(inst, RegLinkTimers, data);
+  if (data != timers) tb_error($sformatf("apb %0d: LINK_TIMERS %h after writing %h", inst, data, timers));
+  csr_write(inst, RegLinkCtrl, link_ctrl(WidthX4));
+endtask
+
 task automatic open_failure_window(int inst);
   int unsigned restarts = u_flits.tx_restarts[inst];
   longint unsigned limit = cycle + HandshakeWaitCycles;
@@ -199,6 +236,7 @@ task automatic reset_endpoint(int inst, int cycles = ResetCycles);
   join_none
   repeat (cycles) @(negedge clk);
   rst_n[inst] = 1'b1;
+  program_quiet_time(inst);
 endtask
 
 task automatic link_down(int cycles);
@@ -599,17 +637,20 @@ endtask
 
 // A receiver that gets no good flit for its receive timeout takes the link
 // down, so requests may fail with SLVERR from the start of the burst until the
-// link has been up again for a while after it.
+// link is active again.
 task automatic test_burst_corruption();
   random_traffic(120);
-  wait_cycles(3000);
+  wait_link_up();
+  wait_cycles(1000);
   lane_burst_until[0] = cycle + 20000;
   tb_info("every flit from endpoint 0 corrupted for 20000 cycles");
   for (int inst = 0; inst < NumInst; inst++) begin
     failure_window[inst] = 1;
     allow_link_failure(inst);
   end
-  wait_cycles(20000 + HandshakeWaitCycles / 4);
+  wait_cycles(20000);
+  wait_link_up();
+  wait_cycles(HandshakeMarginCycles);
   for (int inst = 0; inst < NumInst; inst++) failure_window[inst] = 0;
   wait_traffic();
   wait_drain();
@@ -639,16 +680,23 @@ endtask
 task automatic test_link_down();
   allow_atomics = 1;
   random_traffic(200);
-  wait_cycles(4000);
+  wait_link_up();
+  wait_cycles(3000);
   link_down(500);
-  wait_cycles(6000);
+  wait_link_up();
+  wait_cycles(4500);
   link_down(50);
   wait_traffic();
 endtask
 
+// +RESET_AFTER sets the cycles from activation to the reset. A short one
+// catches the peer with many credits used in its old session.
 task automatic test_reset(int inst);
+  int unsigned reset_after;
+  if (!$value$plusargs("RESET_AFTER=%d", reset_after)) reset_after = 4000;
   random_traffic(150);
-  wait_cycles(5000);
+  wait_link_up();
+  wait_cycles(reset_after);
   // Requests queued while the endpoint is in reset are presented in the
   // first cycle after the reset ends.
   fork
@@ -759,7 +807,9 @@ task automatic test_write_fraction();
       join_none
     end
   join_none
-  wait_cycles(6000);
+  wait_link_up();
+  while (u_flits.tx_write_data_slots[0] == 0 && !hung()) @(posedge clk);
+  wait_cycles(4000);
   flits = u_flits.tx_flits[0];
   data_slots = u_flits.tx_write_data_slots[0];
   wait_cycles(10000);
@@ -831,7 +881,8 @@ task automatic test_width_change();
   allow_atomics = 1;
   port_outstanding_limit = 32;
   random_traffic(250);
-  wait_cycles(8000);
+  wait_link_up();
+  wait_cycles(7000);
   fork
     csr_write(0, RegLinkCtrl, link_ctrl(WidthX2));
     csr_write(1, RegLinkCtrl, link_ctrl(WidthX2));
@@ -891,7 +942,8 @@ task automatic test_drr_shares();
   end
 
   // The weights are written while every class is backlogged
-  wait_cycles(10000);
+  wait_link_up();
+  wait_cycles(9000);
   // Quanta of 4 x weight in 64-byte units
   csr_write(0, RegQuantum0, {8'(4 * weights[3]), 8'(4 * weights[2]), 8'(4 * weights[1]),
                              8'(4 * weights[0])});
@@ -942,7 +994,8 @@ task automatic test_watchdog_bound();
     class_writer(4, 8);
     class_writer(7, 8);
   join_none
-  wait_cycles(10000);
+  wait_link_up();
+  wait_cycles(9000);
   foreach (watched[i]) begin
     previous_sent[i] = u_flits.class_messages[0][watched[i]];
     previous_cycle[i] = cycle;
@@ -1038,6 +1091,8 @@ initial begin : main
   if (!$value$plusargs("SEED=%d", seed)) seed = 1;
   if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
   if (!$value$plusargs("HANG_CYCLES=%d", hang_cycles)) hang_cycles = 30000;
+  if (!$value$plusargs("QUIET=%d", quiet_time)) quiet_time = 0;
+  if (quiet_time >= (1 << QuietTimeWidth)) tb_error($sformatf("+QUIET=%0d does not fit QUIET_TIME", quiet_time));
   void'($urandom(seed));
   port_outstanding_limit = 24;
   read_percent = 50;
@@ -1046,10 +1101,12 @@ initial begin : main
   sparse_strobes = 0;
   whole_blocks = 0;
   tb_info($sformatf("test %s seed %0d", test_name, seed));
+  if (quiet_time != 0) tb_info($sformatf("quiet time %0d cycles", quiet_time));
 
   repeat (ResetCycles) @(negedge clk);
   rst_n = '1;
   last_progress = cycle;
+  for (int inst = 0; inst < NumInst; inst++) program_quiet_time(inst);
 
   test_started = 1;
   wait (test_done);
