@@ -108,6 +108,16 @@ peer's sample plus the peer's latest returns, and the difference must not
 exceed the peer's buffer size (256 headers and 256 lines in the request VC,
 256 response headers). So a credit used twice or returned twice is caught.
 
+A sender's credits are defined only within its own session, so the check
+follows the sessions of each pair. A session of an endpoint starts with its
+first seen-clear init flit. Its first data or control flit after that, which
+it can only send once active, pairs it with the peer's session of that
+moment. When the peer restarts, for example after its own reset, the sender
+stays in the finished session until its link goes down and it sends its own
+seen-clear init. Its messages in between are still decoded but not checked
+against the peer's new sample and returns. The ack check on the wire skips the
+same span.
+
 The master port checks include read data interleaving, IDs outside the read
 and write ranges, an ID reused while outstanding by a read or atomic, more
 than 64 outstanding transactions, a burst crossing 4 KiB and write strobes
@@ -117,6 +127,25 @@ while requests are outstanding, or when it reaches its cycle limit.
 
 Tests
 -----
+
+No test assumes how long a handshake takes. A test that needs traffic on the
+link first reads ``LINK_STATUS.STATE`` of both endpoints over APB until each
+shows active (3) or retrain (4), and counts its own cycles from there. The
+handshake takes about ``QUIET_TIME`` plus a round trip, so any legal quiet
+time works. Two plusargs change the link setup:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+QUIET=N``
+     - after every reset the endpoint's link is disabled, ``QUIET_TIME`` is
+       set to N and read back, and the link is enabled again, so every
+       handshake runs with N
+   * - ``+RESET_AFTER=N``
+     - ``reset_0`` and ``reset_1`` reset their endpoint N cycles after the link
+       is active (4,000 by default)
 
 .. list-table::
    :header-rows: 1
@@ -166,8 +195,12 @@ Tests
      - more than 3,000 new data flits per direction with occasional errors,
        so the sequence number wraps many times
    * - ``burst_corruption``
-     - every flit of one direction corrupted for 20,000 cycles, a retrain must
-       be requested and all traffic must complete
+     - every flit of one direction corrupted for 20,000 cycles, starting
+       1,000 cycles after activation, a retrain must be requested and all
+       traffic must complete. Requests may fail from the start of the burst
+       until 64 cycles after both sides are active again
+   * - ``burst_corruption_quiet``
+     - ``burst_corruption`` with a quiet time of 4,096 cycles
    * - ``link_bringup``
      - one init flit in three corrupted and one in four dropped until the
        link has come up
@@ -176,6 +209,13 @@ Tests
    * - ``reset_0``, ``reset_1`` (two seeds each)
      - each endpoint reset alone in mid-traffic, with a request on every port
        presented in the first cycle after the reset ends
+   * - ``link_down_quiet`` (two seeds)
+     - ``link_down`` with a quiet time of 4,096 cycles
+   * - ``reset_0_quiet``, ``reset_1_quiet`` (two seeds each)
+     - the reset tests with a quiet time of 4,096 cycles and the reset 700
+       cycles after activation, while the peer still works through the
+       backlog. The peer goes on sending messages of its old session for
+       about 150 cycles after the reset side's first seen-clear init
    * - ``rready_low``
      - RREADY held low on one port of each endpoint while the other ports
        finish their traffic
@@ -187,6 +227,8 @@ Tests
        the change
    * - ``write_fraction``
      - 256-byte writes backlogged in all classes at x4
+   * - ``write_fraction_quiet``
+     - ``write_fraction`` with a quiet time of 4,096 cycles
    * - ``drr_shares``
      - weights 8:4:2:1:1:1:1:1 for 100,000 cycles
    * - ``watchdog_bound``
@@ -209,10 +251,12 @@ the logs in ``build/dv``.
      - Target
    * - ``write_fraction``
      - ``MEASURE write_data_fraction F target 0.750 flits N``
-     - F at least 0.75, over 10,000 cycles after a 6,000-cycle start
+     - F at least 0.75, over 10,000 cycles from 4,000 cycles after the
+       first write data on the wire
    * - ``drr_shares``
      - ``MEASURE drr_share class C share S expected E deviation D%``
-     - every D within 3% of E, over 100,000 cycles after a 20,000-cycle start
+     - every D within 3% of E, over 100,000 cycles from 20,000 cycles after
+       the weights are written
    * - ``watchdog_bound``
      - ``MEASURE watchdog_max_wait W bound B threshold T waits N``
      - W at most T + 64 with T = 2,000
@@ -230,8 +274,9 @@ specification's.
 Results
 ~~~~~~~
 
-These figures come from ``make test`` on the first revision in which every
-unit ran at the top level, with each test at its registered seed.
+These figures come from the top-level list with each test at its registered
+seed and the reset quiet time. The ``write_fraction_quiet`` run gives the same
+write-data fraction.
 
 .. list-table::
    :header-rows: 1
@@ -240,11 +285,12 @@ unit ran at the top level, with each test at its registered seed.
      - Measured
      - Target
    * - write-data fraction at x4
-     - 0.824 over 2,171 flits
+     - 0.824 over 2,170 flits
      - at least 0.75
    * - DRR shares, 8:4:2:1:1:1:1:1
-     - class 0 0.4209 against 0.4211, class 1 0.2105, class 2 0.1053,
-       classes 3 to 7 0.0527 against 0.0526, every class within 0.04%
+     - class 0 0.4211 against 0.4211, class 1 0.2106, class 2 0.1053,
+       classes 3 to 7 0.0526 or 0.0527 against 0.0526, every class within
+       0.06%
      - within 3%
    * - longest wait of a starved class
      - 2,005 cycles over 60 waits
@@ -307,14 +353,10 @@ Design review findings
 Open issues
 -----------
 
-Started from unknown register values, both endpoints send only init flits
-and the link never becomes active, so ``basic_rw_xstart`` fails. Every other
-test starts from random register values, where the link comes up.
-
-In ``link_down`` with seed 2, endpoint 0 advertises 256 response header
-credits in its init flits after the link down and then returns one more, so
-its peer is given 257 credits for 256 entries. The credit check on the wire
-and the packer's own ``CreditsNeverNegative_A`` both fire.
+Every test of the top-level list passes, ``basic_rw_xstart`` and
+``link_down`` with seed 2 included. The quiet time variants cover 4,096
+cycles only. Other legal values are expected to behave the same, because
+no test counts cycles from reset to the first traffic.
 
 Line and branch coverage is collected by ``make coverage``, which builds every
 registered test in Verilator and merges the cover points of all tests. The
