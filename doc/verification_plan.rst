@@ -353,10 +353,11 @@ Design review findings
 Open issues
 -----------
 
-Every test of the top-level list passes, ``basic_rw_xstart`` and
-``link_down`` with seed 2 included. The quiet time variants cover 4,096
-cycles only. Other legal values are expected to behave the same, because
-no test counts cycles from reset to the first traffic.
+Every test of the top-level list passes except ``reads_in_flight``, which
+reaches 128 of the 256 reads of 256 bytes in flight and is listed as a known
+failure. The quiet time runs cover 4,096 cycles only. Other legal values
+should behave the same, because no test counts cycles from reset to the
+first traffic, but they are not run.
 
 Line and branch coverage is collected by ``make coverage``, which builds every
 registered test in Verilator and merges the cover points of all tests. The
