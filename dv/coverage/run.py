@@ -22,7 +22,8 @@ BUILD_TIMEOUT = 1800
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
+    # Verilator's -O2 crashed while building the top-level testbench with coverage
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
     # Large units otherwise end up in one C++ file that takes the compiler most of an hour
     "--output-split", "20000", "--output-split-cfuncs", "2000", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
