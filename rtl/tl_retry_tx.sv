@@ -52,7 +52,7 @@ module tl_retry_tx
 
   localparam int unsigned ReplayLines = ReplayFlits * BeatsPerFlit;
   localparam int unsigned ReplayAddrWidth = $clog2(ReplayLines);
-  localparam int unsigned PrefetchDepth = 3;
+  localparam int unsigned PrefetchDepth = 2;
   localparam int unsigned PrefetchCountWidth = $clog2(PrefetchDepth + 1);
   localparam int unsigned WindowWidth = ReplayIndexWidth + 1;
   localparam int unsigned CrcBits = 32;
@@ -393,8 +393,10 @@ module tl_retry_tx
   assign prefetch_flush = link_flush_i || apply_rewind;
   // The prefetch goes on while a rewind waits, because the flit in progress may still need
   // its last beats. Whatever it reads beyond that flit is dropped when the rewind applies.
+  // A beat popped in this cycle frees its entry for the read issued now, so two entries keep
+  // the replay at one beat per cycle.
   assign prefetch_issue = link_active_i && !prefetch_flush && prefetch_seq_q != tx_next_q &&
-      32'(prefetch_count) + 32'(prefetch_inflight_q) < PrefetchDepth;
+      32'(prefetch_count) + 32'(prefetch_inflight_q) < PrefetchDepth + 32'(prefetch_pop);
 
   always_comb begin
     ram_en   = 1'b0;

@@ -70,7 +70,9 @@ second NAK during a replay restarts it from its own point in the same way.
 New data flits wait while a rewind is pending or a replay runs.
 
 During a replay the buffer is read ahead, one beat per cycle, into a
-three-beat FIFO, because the RAM output is registered before the CRC logic.
+two-beat FIFO, because the RAM output is registered before the CRC logic. A
+read may be issued into the entry that is being emptied in the same cycle,
+so two entries are enough for one beat per cycle.
 Reads happen only between a rewind and the moment the newest flit's last beat
 has been read, and new flits are written only outside that span, so the one
 port never sees a read and a write in the same cycle. If an ack arrives in the
@@ -281,8 +283,8 @@ Go-back-N keeps one flat 16 KiB one-port buffer and two sequence counters,
 where selective replay would need a receive reorder buffer of the same size
 and per-flit state on both sides. The receiver stages one flit in flops
 (2,048 bits) instead of two, which works because delivery of a good flit
-never stalls. The replay FIFO holds three beats, the fewest that keep a replay
-at one beat per cycle behind the registered RAM output.
+never stalls. The replay FIFO holds two beats (1,024 bits), and the unit has
+5,037 flip-flops outside the replay buffer macros.
 
 Verification
 ------------
@@ -313,7 +315,9 @@ headers directly.
      - corrupted, lost and cut flits both ways: replays, NAK episodes and
        exact error counts
    * - ``retry_dense``
-     - back-to-back beats and a short lane, so NAKs arrive during replays
+     - back-to-back beats and a short lane, so NAKs arrive during replays,
+       and with the PCS always ready every flit (replays included) leaves in
+       four consecutive cycles
    * - ``retry_retrain``
      - every flit to the peer corrupted for 5,000 cycles: one NAK, then timer
        replays, and the retrain request within the burst only

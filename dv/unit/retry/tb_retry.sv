@@ -433,6 +433,11 @@ module tb_retry;
   endtask
 
   task automatic step_sink();
+    // With the PCS always ready, a flit must leave in four consecutive cycles, replays included
+    if (ready_pct == 100 && link_active && !link_flush && !pcs_tx_valid && sink_count != 0 &&
+        !sink_aborted) begin
+      fail("gap inside a flit with the PCS always ready");
+    end
     if (pcs_tx_valid && pcs_tx_ready) begin
       // The beat left in the output register at a flush still belongs to the old session
       if (sink_leftover) begin
