@@ -98,7 +98,7 @@ module tl_flit_pack
 
   // Queue and buffer sizes
   localparam int unsigned QueueDepth = 2;
-  localparam int unsigned PrefetchLines = 8;
+  localparam int unsigned PrefetchLines = 5;
   localparam int unsigned PrefetchCountWidth = $clog2(PrefetchLines + 1);
   localparam int unsigned StrobeDepth = 2;
   localparam int unsigned StrobeCountWidth = $clog2(StrobeDepth + 1);
@@ -296,6 +296,7 @@ module tl_flit_pack
   logic                                 asm_in_ready;
   logic                                 drain_pop;
   logic                                 header_strobes_taken;
+  logic                                 line_pop_req;
 
   always_comb begin
     inflight = '0;
@@ -304,7 +305,9 @@ module tl_flit_pack
     end
   end
 
-  assign line_space = (32'(line_count) + 32'(inflight)) < PrefetchLines;
+  // A line popped in this cycle leaves room for the read issued now, which saves one line of
+  // prefetch at the full write rate.
+  assign line_space = (32'(line_count) + 32'(inflight)) < PrefetchLines + 32'(line_pop_req);
   assign fetch_first = (fetch_offset_q == '0);
   assign fetch_last = (line_count_t'(fetch_offset_q) + 1'b1 == fetch_head.lines);
   assign strobe_ok = !fetch_head.strobes || !fetch_first || (32'(sparse_pending_q) < StrobeDepth);
@@ -375,9 +378,7 @@ module tl_flit_pack
 
   logic  read_land;
   logic  line_in_ready;
-  logic  strobe_in_ready;
   logic  line_valid_req;
-  logic  line_pop_req;
   line_t line_data_req;
 
   assign read_land = read_out.data && !link_flush_i;
@@ -398,40 +399,59 @@ module tl_flit_pack
       .count_o    (line_count)
   );
 
-  // Strobes of a sparse message, collected over its lines
-  block_strb_t strobe_acc_q;
-  block_strb_t strobe_acc_next;
-  logic        strobe_valid;
-  block_strb_t strobe_head;
+  // Strobes of a sparse message, written line by line into its own queue entry. The entry at
+  // the write pointer is always free while a message fills it, because sparse_pending_q counts
+  // that message and stops the next one at StrobeDepth.
+  localparam int unsigned StrobePtrWidth = (StrobeDepth > 1) ? $clog2(StrobeDepth) : 1;
+
+  block_strb_t                        strobe_store_q    [StrobeDepth];
+  logic        [  StrobePtrWidth-1:0] strobe_wr_ptr_q;
+  logic        [  StrobePtrWidth-1:0] strobe_rd_ptr_q;
+  logic        [StrobeCountWidth-1:0] strobe_count_q;
+  block_strb_t                        strobe_entry_next;
+  logic                               strobe_write;
+  logic                               strobe_push;
+  logic                               strobe_valid;
+  block_strb_t                        strobe_head;
+
+  assign strobe_write = read_land && read_out.strobes;
+  assign strobe_push  = strobe_write && read_out.last;
+  assign strobe_valid = (strobe_count_q != '0);
+  assign strobe_head  = strobe_store_q[strobe_rd_ptr_q];
 
   always_comb begin
-    strobe_acc_next = read_out.first ? '0 : strobe_acc_q;
-    strobe_acc_next[{read_out.line, LineOffsetWidth'(0)}+:LineBytes] = wdata_rd_strb_i;
+    strobe_entry_next = read_out.first ? '0 : strobe_store_q[strobe_wr_ptr_q];
+    strobe_entry_next[{read_out.line, LineOffsetWidth'(0)}+:LineBytes] = wdata_rd_strb_i;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_land) begin
-      strobe_acc_q <= strobe_acc_next;
+  for (genvar e = 0; e < StrobeDepth; e++) begin : g_strobe_entry
+    always_ff @(posedge clk_i) begin
+      if (strobe_write && strobe_wr_ptr_q == StrobePtrWidth'(e)) begin
+        strobe_store_q[e] <= strobe_entry_next;
+      end
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  tl_fifo #(
-      .T    (block_strb_t),
-      .Depth(StrobeDepth)
-  ) u_strobe_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (link_flush_i),
-      .in_valid_i (read_land && read_out.last && read_out.strobes),
-      .in_ready_o (strobe_in_ready),
-      .in_data_i  (strobe_acc_next),
-      .out_valid_o(strobe_valid),
-      .out_ready_i(header_strobes_taken),
-      .out_data_o (strobe_head),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_wr_ptr_q <= '0;
+      strobe_rd_ptr_q <= '0;
+      strobe_count_q  <= '0;
+    end else if (link_flush_i) begin
+      strobe_wr_ptr_q <= '0;
+      strobe_rd_ptr_q <= '0;
+      strobe_count_q  <= '0;
+    end else begin
+      if (strobe_push) begin
+        strobe_wr_ptr_q <= (32'(strobe_wr_ptr_q) == StrobeDepth - 1) ? '0 : strobe_wr_ptr_q + 1'b1;
+      end
+      if (header_strobes_taken) begin
+        strobe_rd_ptr_q <= (32'(strobe_rd_ptr_q) == StrobeDepth - 1) ? '0 : strobe_rd_ptr_q + 1'b1;
+      end
+      strobe_count_q <= strobe_count_q + StrobeCountWidth'(strobe_push)
+          - StrobeCountWidth'(header_strobes_taken);
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Block returns
@@ -760,7 +780,9 @@ module tl_flit_pack
       req_accept && req_lines != '0 |-> 32'(req_msg_i.hdr.addr[BlockOffsetWidth-1:LineOffsetWidth]) + 32'(req_lines) <= LinesPerBlock)
   `TL_ASSERT(PrefetchNoOverflow_A, 32'(line_count) + 32'(inflight) <= PrefetchLines)
   `TL_ASSERT(LineFifoReady_A, read_land |-> line_in_ready)
-  `TL_ASSERT(StrobeFifoReady_A, read_land && read_out.last && read_out.strobes |-> strobe_in_ready)
+  `TL_ASSERT(StrobeQueueRoom_A, strobe_push |-> 32'(strobe_count_q) < StrobeDepth)
+  `TL_ASSERT(StrobeQueuePop_A, header_strobes_taken |-> strobe_valid)
+  `TL_ASSERT(StrobeQueueBound_A, strobe_count_q <= sparse_pending_q)
   `TL_ASSERT(StrobePendingBound_A, 32'(sparse_pending_q) <= StrobeDepth)
   `TL_ASSERT(
       TokensBound_A,

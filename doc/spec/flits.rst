@@ -356,10 +356,13 @@ Write data
 
 A write's lines are read from the request queue's data SRAM, one line per
 cycle, with the fixed read latency ``WdataRdLatency`` (two cycles). The packer
-reads ahead into an eight-line buffer, so the lines of the next write are
-ready when the current one ends. The strobes of a sparse write are collected
-while its lines arrive, because the strobe slots go out before its first
-line. The block of a write is returned on ``block_free`` when the data of its
+reads ahead into a five-line buffer, so the lines of the next write are ready
+when the current one ends. Reads in flight count against the buffer, and a
+line leaving the buffer frees its place for a read issued in the same cycle.
+Five lines is the fewest that keep backlogged 256-byte writes at one beat per
+cycle (with four, 8,095 beats leave in 10,000 cycles). The strobes of a
+sparse write are written into its strobe queue entry while its lines arrive,
+because the strobe slots go out before its first line. The block of a write is returned on ``block_free`` when the data of its
 last line has arrived.
 
 Link down
@@ -424,11 +427,11 @@ Buffers
      - 2 messages
      - requests whose data reads are all issued
    * - packer prefetch buffer
-     - 8 lines
+     - 5 lines
      - write data read ahead, counted with reads in flight
    * - packer strobe queue
      - 2 x 256 bits
-     - strobes of sparse messages
+     - strobes of sparse messages, filled line by line
    * - packer slot buffer
      - 16 slots
      - takes a line and the next header (up to 7 slots) per cycle, gives a
@@ -535,6 +538,6 @@ clock.
      - 100%, 100% (the unpacker was not measured again after its line
        queues moved to RAM)
    * - registers, packer and unpacker
-     - 8,761 and 4,866
+     - 6,966 and 4,866
    * - timing at the slow corner
      - met in both units
