@@ -182,8 +182,8 @@ Requester
    * - 0x120 + 4i
      - PORT_CAP[i], i < 4
      - RW
-     - 0x00000080
-     - LINES [8:0]
+     - 0x000000C0
+     - LINES [10:0]
    * - 0x130 + 4i
      - LOCAL_ERRORS[i], i < 4
      - RO
@@ -201,10 +201,15 @@ class q mod 8. A request is inside the aperture when
 every address through. The destination node is the 10-bit address field that
 starts at bit NODE_FIELD.LSB (reset 38, address bits 47:38).
 
-PORT_CAP is the number of 64-byte lines of the shared response buffer that one
-port may hold. RQ_MIN gives per class the request queue headers and write
-blocks that only that class may use, and the headers kept for its writes.
-LOCAL_ERRORS counts the requests each port answered locally.
+PORT_CAP is the number of 64-byte lines of the shared response buffer (768
+lines) that one port may hold. The reset value of 192 lines gives each port a
+quarter, so four busy ports together can have 192 reserved reads of 256 bytes
+in flight, and a port with a stalled R channel fills only its own quarter. A
+cap of 768 or more leaves the port limited by the buffer alone.
+
+RQ_MIN gives per class the request queue headers and write blocks that only
+that class may use, and the headers kept for its writes. LOCAL_ERRORS counts
+the requests each port answered locally.
 
 Scheduler
 ---------

@@ -116,11 +116,13 @@ feature the product needs, or a feature for area.
      - one 16 KiB one-port replay buffer and no reorder buffer at the receiver
      - a lost flit costs a round trip of replayed flits
    * - a home for every read before it is sent
-     - 12 KiB of streaming buffer per port and a 16 KiB shared response buffer,
+     - 4 KiB of streaming buffer per port and a 48 KiB shared response buffer,
        64 KiB in all
      - responses never wait at the receiver, so the response channel needs only
-       header credits. With 4 KiB streaming buffers only 128 reads of 256 bytes
-       could be in flight, against the required 256
+       header credits. Only the oldest read of each port and ID streams, so
+       4 KiB holds the 16 streamed reads of a port and the shared buffer holds
+       the other 192 of the 256 reads of 256 bytes in flight. Larger streaming
+       buffers would sit mostly unused
    * - two copies of the read tag table
      - a second 256-entry RAM
      - a response can arrive and a reserved response be released in the same

@@ -162,7 +162,7 @@ module tl_csr
   localparam int unsigned ResetRetrainCount = 8;
   localparam int unsigned ResetWdThreshold = 4096;
   localparam int unsigned ResetNodeLsb = AxiAddrWidth - NodeWidth;
-  localparam int unsigned ResetPortCap = RspBufLines / 2;
+  localparam int unsigned ResetPortCap = RspBufLines / NumPorts;
   localparam int unsigned ResetMinHeaders = 16;
   localparam int unsigned ResetMinBlocks = 4;
   localparam int unsigned ResetMinWriteHeaders = 4;
@@ -225,7 +225,7 @@ module tl_csr
     end else if (index >= RwRqMin && index < RwRqMin + NumClasses) begin
       mask = 32'h1FF7_F1FF;
     end else if (index >= RwPortCap && index < RwPortCap + NumPorts) begin
-      mask = 32'h0000_01FF;
+      mask = data_t'((1 << (RspBufLineWidth + 1)) - 1);
     end else begin
       case (index)
         RwLinkCtrl:       mask = 32'h003F_0331;

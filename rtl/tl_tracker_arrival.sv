@@ -65,6 +65,10 @@ module tl_tracker_arrival
     output class_t mark_cls_o
 );
 
+  // The free line search runs over a power-of-two tree, and the leaves past the last line
+  // never read as free
+  localparam int unsigned TreeLeaves = 1 << RspBufLineWidth;
+
   // Delay stages
   logic                              hdr1_valid_q;
   rsp_hdr_t                          hdr1_q;
@@ -315,15 +319,13 @@ module tl_tracker_arrival
   // Lowest free line. The reservation made at grant time guarantees one. We search it as a
   // binary tree because a linear scan over all lines is too slow for one cycle.
   always_comb begin
-    logic [RspBufLineWidth:0][RspBufLines-1:0] tree_found;
-    buf_line_t [RspBufLines-1:0] tree_index[RspBufLineWidth+1];
-    tree_found = '0;
-    for (int unsigned level = 0; level <= RspBufLineWidth; level++) begin
-      tree_index[level] = '0;
-    end
-    tree_found[0] = ~line_busy_q;
+    logic [TreeLeaves-1:0] tree_found[RspBufLineWidth+1];
+    buf_line_t tree_index[RspBufLineWidth+1][TreeLeaves];
+    tree_found = '{default: '0};
+    tree_index = '{default: '0};
+    tree_found[0][RspBufLines-1:0] = ~line_busy_q;
     for (int unsigned level = 1; level <= RspBufLineWidth; level++) begin
-      for (int unsigned node = 0; node < (RspBufLines >> level); node++) begin
+      for (int unsigned node = 0; node < (TreeLeaves >> level); node++) begin
         tree_found[level][node] = tree_found[level-1][2*node] || tree_found[level-1][2*node+1];
         if (tree_found[level-1][2*node]) begin
           tree_index[level][node] = tree_index[level-1][2*node];

@@ -145,8 +145,8 @@ by the pulse.
 The lines of a response go to one of three places:
 
 * A streamed read and an atomic (other than AtomicStore) push their lines into
-  the port's streaming buffer, 192 lines of 64 bytes in a 1R1W RAM FIFO.
-* A reserved read writes each line into the shared buffer (256 lines) at the
+  the port's streaming buffer, 64 lines of 64 bytes in a 1R1W RAM FIFO.
+* A reserved read writes each line into the shared buffer (768 lines) at the
   lowest free line. The line numbers are collected for the response and
   written into the line map, indexed by tag, with the last line. The tag is
   then marked done.
@@ -193,7 +193,7 @@ alternate cycles, then reads the release entry.
 A read tag retires when the port hands out its last line. Each port can have
 one retirement pending, and one read and one write retirement are processed
 per cycle, round robin over the ports. Streaming room is returned when a
-streamed line leaves the output FIFO, so the 192 lines of the streaming buffer
+streamed line leaves the output FIFO, so the 64 lines of the streaming buffer
 include the lines in the FIFO.
 
 Write completions work the same way without data. When a write response
@@ -205,7 +205,9 @@ burst into one B.
 
 Atomics take a write tag and one line of the port's streaming buffer for their
 R data. The ingress keeps an atomic alone in its ID, so its R line is never
-out of order. AtomicStore returns no R line.
+out of order. AtomicStore returns no R line. The streaming buffer always has a
+line for an atomic, because its own ID has nothing outstanding and the other
+15 IDs of the port hold at most 60 of the 64 lines.
 
 Link flush
 ----------
@@ -251,13 +253,13 @@ Storage
      - 256 x 34 bits
      - 1R1W macros
    * - Line map
-     - 256 x 34 bits
+     - 256 x 42 bits
      - 1R1W macros
    * - Shared response buffer
-     - 256 x 512 bits (16 KiB)
+     - 768 x 512 bits (48 KiB)
      - 1R1W macros
    * - Streaming buffers
-     - 4 x 192 x 554 bits (12 KiB of data each)
+     - 4 x 64 x 554 bits (4 KiB of data each)
      - 1R1W macros
    * - Per-tag chain state (next pointer, flags, port, length)
      - 256 x 18 and 128 x 24 bits
@@ -266,16 +268,17 @@ Storage
      - 64 x 9 and 64 x 8 bits
      - flip-flops
    * - Release lists
-     - 4 x 4 x 50 bits
+     - 4 x 4 x 52 bits
      - flip-flops
    * - Output FIFOs
      - 4 x 3 x 555 bits
      - flip-flops
 
-The tracker has 19,789 flip-flops, counted by Yosys (``synth -noabc``) with
+The tracker has 20,132 flip-flops, counted by Yosys (``synth -noabc``) with
 the PDK macros as black boxes. The largest parts are the output FIFOs (6,692),
-the per-tag chain state (about 6,500), the response arrival (1,476) and the
-write completions (1,158).
+the per-tag chain state (about 6,500), the response arrival (about 2,000, of
+which 768 are the busy flags of the shared buffer lines) and the write
+completions (1,158).
 
 Before, the tracker had 30,587 flip-flops by the same count. Each port held a
 release queue of four full lines (8,900 in all) and the streaming buffer had
@@ -286,11 +289,24 @@ its own and now shares the RAM of the first read tag table copy, which the
 arrival reads for read responses only. The message FIFO (6 entries, 821
 flip-flops) is far below the macro size and stays in flip-flops.
 
-The streaming buffers are 12 KiB per port, so that with the shared buffer 256
-reads of 256 bytes can be in flight. This is an area trade, listed with the
-others in the specification's overview. The free tags and free shared lines
-are found with a find-first over the allocation flags that already exist, so
-there are no free-list RAMs.
+Only the oldest read of each port and ID can stream, so a port with 16 IDs
+never streams more than 16 reads. Each streaming buffer therefore holds 4 KiB,
+exactly one read of 256 bytes per ID, and the rest of the read storage is the
+48 KiB shared buffer. The 64 KiB in all keep 256 reads of 256 bytes in flight:
+64 streamed and 192 reserved. With the earlier split of 12 KiB per port and a
+16 KiB shared buffer, two thirds of every streaming buffer could never be used
+and only 128 reads fitted. This is an area trade, listed with the others in the
+specification's overview.
+
+PORT_CAP resets to 192 lines, a quarter of the shared buffer. Four busy ports
+then fill the shared buffer together, while a port whose R channel is stalled
+holds only its own quarter and the other ports keep their room. Software can
+raise the cap of a port up to 768 lines when fewer ports are in use.
+
+The free tags and free shared lines are found with a find-first over the
+allocation flags that already exist, so there are no free-list RAMs. The
+find-first is a binary tree, and the 768 lines of the shared buffer are padded
+to 1,024 leaves that never read as free.
 
 Grant pipeline model
 --------------------
@@ -324,10 +340,10 @@ turn them off.
      - 256
      - 3
    * - Streaming buffer
-     - 192 lines per port
+     - 64 lines per port
      - 2 lines
    * - Shared buffer
-     - 256 lines
+     - 768 lines
      - 2 lines
    * - Lines per read
      - 1 to 4
@@ -441,5 +457,6 @@ The same testbench runs in Verilator, where the thirteen runs reach 443 of the
 the default branch of the flush state machine, which no state reaches. Timing
 has not been checked by synthesis. The paths to watch are the two round-robin
 picks over 256 read tags and 128 write tags, the find-first of a free tag in
-the link stage, and the release read pick over the four ports, which drives
+the link stage, the find-first over the 768 busy flags of the shared buffer
+in the arrival, and the release read pick over the four ports, which drives
 the read address of the shared buffer.

@@ -1183,6 +1183,11 @@ module tb_tracker;
       end
     end
     forced_valid = 1'b0;
+
+    // A full buffer takes one cycle per line to arrive, longer than the idle time above
+    for (int unsigned count = 0; count < 2 * RspBufLines && shared_unarrived != 0; count++) begin
+      step();
+    end
     if (shared_unarrived != 0) begin
       fail("responses of the fill reads did not all arrive");
     end
