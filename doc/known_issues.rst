@@ -14,10 +14,11 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tb_basic_rw_xstart``
-     - Started from unknown register values instead of random ones, both
-       endpoints send only init flits and the link never becomes active. Some
-       state that decides the handshake still depends on unwritten storage.
+   * - ``tb_reads_in_flight``
+     - At most 128 reads of 256 bytes are in flight, against the required 256.
+       Only the oldest read of a port and ID may use the port's streaming
+       buffer, so with 16 IDs a port streams at most 16 reads (64 of its 192
+       lines), and the shared buffer holds 64 more at the reset port caps.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -28,15 +29,27 @@ Missed targets and unmeasured figures
    * - Figure
      - Status
    * - under 60,000 flip-flops outside SRAM macros (``make flops``)
-     - Missed. The unit syntheses count about 30,400 in the tracker, 20,400 in
-       the four ingress ports, 13,300 in the unpacker, 8,800 in the packer and
-       5,400 in the retry unit, well over the target in total.
+     - Missed after two reduction passes: 70,067. The passes moved the
+       unpacker's line queues, the tracker's release data and write tag table
+       into RAM and shrank the ingress, packer and retry buffers. The largest
+       remaining parts are the tracker (about 19,800) and the four ingress
+       ports (about 16,000).
    * - 450 MHz at the slow corner for the whole block (``make synth``)
-     - Each unit alone was synthesized and timed by its designer. The full
-       block has not been timed yet.
+     - Met by the synthesis estimate of the layout, with 22 ps to spare on the
+       grant path into the tracker's room flags. Nothing has been placed and
+       routed, so the margin may not hold after layout.
    * - routed layout, equivalence of the routed netlist and the gate-level run
        (``make pnr``)
      - Not run. ``make pnr`` fails with a message saying so.
+   * - proof of go-back-N delivery (``make formal``, ``retry`` and
+       ``retry_cover``)
+     - Undecided. The bounded proof of 48 cycles over two retry units at full
+       size reaches step 28 in its ten minutes, and its cover likewise stops
+       early. The retry unit has no size parameters to prove it smaller. The
+       same properties pass in simulation (``props_retry``).
+   * - CI time
+     - The sign-off checks bring a CI run to about 45 minutes, against the
+       half hour aimed at.
 
 Weaknesses
 ----------
@@ -72,3 +85,10 @@ Weaknesses
   reads, writes, the port cap and link flush.
 * The retrain count of NAKs and replay-timer expiries is covered by the retry
   unit test only, because the count cannot be expressed in the model.
+* The target takes about 0.80 response lines per cycle for a stream of
+  256-byte reads, because it holds R back one cycle per burst, which is below
+  what the packer can send (about 0.82). This was measured with a draft unit
+  test that is not in the suite.
+* The tracker unit testbench checks that response credits are never lost, with
+  a slack of two, but not that they are never over-counted, so an over-count
+  at a link down is caught only by the top-level credit check.
