@@ -274,7 +274,7 @@ Storage
      - 4 x 3 x 555 bits
      - flip-flops
 
-The tracker has 20,132 flip-flops, counted by Yosys (``synth -noabc``) with
+The tracker has 20,159 flip-flops, counted by Yosys (``synth -noabc``) with
 the PDK macros as black boxes. The largest parts are the output FIFOs (6,692),
 the per-tag chain state (about 6,500), the response arrival (about 2,000, of
 which 768 are the busy flags of the shared buffer lines) and the write
