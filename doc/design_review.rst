@@ -163,6 +163,9 @@ Second review
    * - Storage for read data admits only 128 reads of 256 bytes, against the
        required 256 in flight.
      - major
-     - Streaming buffers are 12 KiB per port, which with the 16 KiB response
-       buffer holds 256 reads of 256 bytes.
+     - The 64 KiB of read storage is split as 4 KiB of streaming buffer per
+       port, enough for the oldest read of each of 16 IDs, and a 48 KiB shared
+       response buffer with a per-port cap of 192 lines. Together they hold
+       256 reads of 256 bytes. A first fix with 12 KiB streaming buffers
+       reached only 128, because only the oldest read of an ID streams.
      - ``tb_reads_in_flight``

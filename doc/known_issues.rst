@@ -9,16 +9,8 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``tb_reads_in_flight``
-     - At most 128 reads of 256 bytes are in flight, against the required 256.
-       Only the oldest read of a port and ID may use the port's streaming
-       buffer, so with 16 IDs a port streams at most 16 reads (64 of its 192
-       lines), and the shared buffer holds 64 more at the reset port caps.
+No test of ``make test`` fails at present. ``dv/known_failures.txt`` lists a
+test here and in that file whenever one does.
 
 Missed targets and unmeasured figures
 -------------------------------------

@@ -353,9 +353,7 @@ Design review findings
 Open issues
 -----------
 
-Every test of the top-level list passes except ``reads_in_flight``, which
-reaches 128 of the 256 reads of 256 bytes in flight and is listed as a known
-failure. The quiet time runs cover 4,096 cycles only. Other legal values
+Every test of the top-level list passes. The quiet time runs cover 4,096 cycles only. Other legal values
 should behave the same, because no test counts cycles from reset to the
 first traffic, but they are not run.
 
