@@ -141,6 +141,8 @@ module tb_fifo;
   initial begin
     int unsigned total_errors;
     total_errors = 0;
+    // Harness outputs are random until reset, so wait for its release first
+    @(posedge rst_n);
     for (int unsigned i = 0; i < NumHarnesses; i++) begin
       wait (done[i] === 1'b1);
     end
