@@ -21,14 +21,16 @@ Missed targets and unmeasured figures
    * - Figure
      - Status
    * - under 60,000 flip-flops outside SRAM macros (``make flops``)
-     - Missed after two reduction passes: 70,067. The passes moved the
+     - Missed after two reduction passes: 70,620. The passes moved the
        unpacker's line queues, the tracker's release data and write tag table
        into RAM and shrank the ingress, packer and retry buffers. The largest
        remaining parts are the tracker (about 19,800) and the four ingress
-       ports (about 16,000).
+       ports (about 16,000). The split of the read storage that reaches 256 reads
+       in flight added about 500 busy flags to the tracker after the passes.
    * - 450 MHz at the slow corner for the whole block (``make synth``)
-     - Met by the synthesis estimate of the layout, with 22 ps to spare on the
-       grant path into the tracker's room flags. Nothing has been placed and
+     - Met by the synthesis estimate of the layout, with 52 ps to spare on the
+       grant path into the tracker's room flags (326,423 cells, 70,380
+       registers). Nothing has been placed and
        routed, so the margin may not hold after layout.
    * - routed layout, equivalence of the routed netlist and the gate-level run
        (``make pnr``)
