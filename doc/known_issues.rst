@@ -42,8 +42,8 @@ Missed targets and unmeasured figures
        early. The retry unit has no size parameters to prove it smaller. The
        same properties pass in simulation (``props_retry``).
    * - CI time
-     - The sign-off checks bring a CI run to about 45 minutes, against the
-       half hour aimed at.
+     - With the sign-off checks a CI run took 34 minutes on eight cores,
+       against the half hour aimed at. The two undecided proofs use 20 of them.
 
 Weaknesses
 ----------
