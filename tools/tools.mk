@@ -22,7 +22,14 @@ ELAB_TOP ?= tl_top
 ELAB_LIST ?= rtl/$(ELAB_TOP).f
 ELAB_DIR = $(TOOLS_BUILD)/elab
 
-.PHONY: tools-elab tools-versions
+.PHONY: tools-elab tools-versions tools-check
+
+# Tools that a CI run needs from this folder's set: the simulator for the tests and synthesis for
+# the elaboration check
+tools-check:
+	@missing=0; for tool in $(POPPY) $(GATESYN); do \
+	  command -v $$tool >/dev/null || { echo "tools: $$tool not found on PATH"; missing=1; }; done; \
+	  [ $$missing -eq 0 ]
 
 tools-elab:
 	@command -v $(GATESYN) >/dev/null || { echo "elab: $(GATESYN) not found on PATH"; exit 1; }
