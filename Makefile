@@ -72,43 +72,61 @@ model:
 	@exit 1
 endif
 
-# Proofs: every dv/formal/NAME.sby is run in $(BUILD)/formal/NAME
+# Proofs: every dv/formal/NAME.sby is run in $(BUILD)/formal/NAME. The proofs are independent,
+# so make -j runs them side by side; each writes its own result line and the summary reads them.
 FORMAL_JOBS := $(wildcard dv/formal/*.sby)
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_JOBS)))
+FORMAL_RESULTS := $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
 
-formal:
+.PHONY: formal-tools $(FORMAL_RESULTS)
+
+formal-tools:
 	@[ -n "$(FORMAL_JOBS)" ] || { echo "formal: no proofs in dv/formal"; exit 1; }
 	@command -v sby >/dev/null || { echo "formal: sby not found on PATH"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@failed=0; for job in $(FORMAL_JOBS); do name=$$(basename $$job .sby); \
-	  if sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; \
-	  then echo "formal: PASS $$name"; \
-	  else echo "formal: FAIL $$name ($(BUILD)/formal/$$name.log)"; failed=$$((failed + 1)); fi; \
-	done; echo "formal: $$failed of $(words $(FORMAL_JOBS)) proofs failed"; [ $$failed -eq 0 ]
+
+$(FORMAL_RESULTS): $(BUILD)/formal/%.result: formal-tools
+	@rm -f $@
+	@if sby -f -d $(abspath $(BUILD))/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; \
+	then echo "formal: PASS $*" > $@; \
+	else echo "formal: FAIL $* ($(BUILD)/formal/$*.log)" > $@; fi
+	@cat $@
+
+formal: $(FORMAL_RESULTS)
+	@failed=0; for name in $(FORMAL_NAMES); do \
+	  grep -q '^formal: PASS ' $(BUILD)/formal/$$name.result 2>/dev/null || failed=$$((failed + 1)); \
+	done; echo "formal: $$failed of $(words $(FORMAL_NAMES)) proofs failed"; [ $$failed -eq 0 ]
 
 # Line and branch coverage of the RTL over every registered test, built with Verilator
 coverage:
 	@command -v $(VERILATOR) >/dev/null || { echo "coverage: $(VERILATOR) not found on PATH"; exit 1; }
 	@rm -rf $(BUILD)/coverage
-	@$(PYTHON) dv/coverage/run.py --out $(CURDIR)/$(BUILD)/coverage --jobs $(JOBS)
+	@$(PYTHON) dv/coverage/run.py --out $(abspath $(BUILD))/coverage --jobs $(JOBS)
 
 # Mutants of the units in dv/mutants/units_in_ci.txt, each run against its test on a copy
 mutants:
-	@$(PYTHON) dv/mutants/run.py --out $(CURDIR)/$(BUILD)/mutants --jobs $(JOBS)
+	@$(PYTHON) dv/mutants/run.py --out $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
-# Flip-flops outside the SRAM macros, from a generic synthesis of rtl/tl_top.f
+# Flip-flops outside the SRAM macros, from a generic synthesis of rtl/tl_top.f with each unit
+# kept as its own module, so one run gives the total and every unit's share
 FLOPS_TARGET := 60000
+FLOPS_UNITS := tl_ingress tl_req_queue tl_sched tl_watchdog tl_cc tl_tracker tl_flit_pack \
+  tl_flit_unpack tl_retry tl_link_ctrl tl_target tl_csr
+FLOPS_MACROS := $(basename $(notdir $(shell sed -e 's/\#.*//' rtl/macros.f)))
+FLOPS_READ := read_slang -DSYNTHESIS --keep-hierarchy \
+  $(foreach macro,$(FLOPS_MACROS),--blackboxed-module $(macro)) \
+  -f rtl/macros.f -f rtl/tl_top.f --top tl_top; \
+  $(foreach unit,$(FLOPS_UNITS),setattr -mod -set keep_hierarchy 1 $(unit)$$*;)
 
 flops:
 	@command -v yosys >/dev/null || { echo "flops: yosys not found on PATH"; exit 1; }
 	@mkdir -p $(BUILD)/flops
-	@TMPDIR=/tmp yosys -q -l $(BUILD)/flops/yosys.log -s syn/flop_count.ys >/dev/null 2>&1 \
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/flops/yosys.log -p '$(FLOPS_READ) script syn/flop_count.ys' \
+	  >/dev/null 2>&1 \
 	  || { grep -E 'error|ERROR' $(BUILD)/flops/yosys.log | head -20; \
 	       echo "flops: synthesis FAILED ($(BUILD)/flops/yosys.log)"; exit 1; }
-	@count=$$(awk '/Printing statistics/ { sum = 0; found = 0 } \
-	  $$2 ~ /^\$$_(DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|ALDFFE|DFFSR|DFFSRE|DLATCH|SR)_/ \
-	  { sum += $$1; found = 1 } END { if (found) print sum }' $(BUILD)/flops/yosys.log); \
-	  [ -n "$$count" ] || { echo "flops: no flip-flop count in $(BUILD)/flops/yosys.log"; exit 1; }; \
-	  echo "flops: $$count (target < $(FLOPS_TARGET))"; [ $$count -lt $(FLOPS_TARGET) ]
+	@$(PYTHON) syn/flop_report.py --log $(BUILD)/flops/yosys.log --target $(FLOPS_TARGET) \
+	  --units "$(FLOPS_UNITS)"
 
 # Full-size synthesis and timing at the slow corner
 synth: tools-synth
