@@ -135,3 +135,56 @@ feature the product needs, or a feature for area.
      - the AXI5 master declares Read_Interleaving_Disabled
 
 Smaller buffer sizes are parameters of the package.
+
+Flip-flop budget
+----------------
+
+The block must stay under 60,000 flip-flops outside the SRAM macros. Each unit
+has a budget, and the budgets add up to 53,000, so about 7,000 are left for the
+pipeline registers that timing closure after layout may need. The count comes
+from a generic synthesis of the whole block in which every unit keeps its own
+boundary, and ``make flops`` prints each unit's share beside the total and
+fails at 60,000 or more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Budget
+   * - ``tl_tracker``
+     - 1
+     - 11,000
+   * - ``tl_ingress``
+     - 4
+     - 2,750 each, 11,000 in all
+   * - ``tl_target``
+     - 1
+     - 8,000
+   * - ``tl_req_queue``
+     - 1
+     - 5,500
+   * - ``tl_flit_pack``
+     - 1
+     - 5,000
+   * - ``tl_flit_unpack``
+     - 1
+     - 3,800
+   * - ``tl_retry``
+     - 1
+     - 3,800
+   * - ``tl_csr``
+     - 1
+     - 2,400
+   * - ``tl_sched``
+     - 1
+     - 1,800
+   * - ``tl_cc``
+     - 1
+     - 400
+   * - ``tl_watchdog``
+     - 1
+     - 200
+   * - ``tl_link_ctrl``
+     - 1
+     - 100
