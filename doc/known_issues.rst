@@ -73,10 +73,11 @@ Weaknesses
 * A flush in the middle of a flit cuts that flit on the wire. The receiver
   drops the partial flit when the next start of flit arrives, but the PCS beat
   stream is not flit-aligned across a link down.
-* The link protocol model checks data flowing one way only in its regular run.
-  With data both ways the safety checks pass but the liveness check does not
-  finish within five minutes. The grant pipeline model leaves out multi-line
-  reads, writes, the port cap and link flush.
+* The link protocol model checks liveness with data both ways only when no
+  link goes down, because with link downs its liveness pass runs past five
+  minutes. With data both ways and one link down it checks safety only. The
+  grant pipeline model leaves out multi-line reads, writes, the port cap and
+  link flush.
 * The retrain count of NAKs and replay-timer expiries is covered by the retry
   unit test only, because the count cannot be expressed in the model.
 * The target takes about 0.80 response lines per cycle for a stream of

@@ -132,6 +132,16 @@ wire, and the numbers would otherwise wrap and give false traces.
      - 138,645
      - 6 s
      - no error
+   * - ``both_ways``
+     - data both ways, no link down
+     - 517,122
+     - 52 s
+     - no error
+   * - ``both_ways_down``
+     - data both ways, one link down or reset in the run, no liveness pass
+     - 3,962,660
+     - 295 s
+     - no error
    * - ``no_quiet_time``
      - handshake restarts at once
      - 1,688
@@ -159,14 +169,20 @@ wire, and the numbers would otherwise wrap and give false traces.
      - <1 s
      - link taken down by an init of the live session
 
+The ``both_ways`` and ``both_ways_down`` times were taken on a machine whose
+eight cores were shared with other jobs, so they are upper figures. Data both
+ways with any number of link downs gave 13.7 million states with no safety
+error in 264 s, but its liveness pass did not finish in five minutes, so the
+regular runs split the work. Liveness is checked with data one way and any
+number of link downs (``link_down``) and with data both ways and no link down
+(``both_ways``). The safety checks and covers run with data both ways and one
+link down or reset (``both_ways_down``), whose liveness pass alone also ran
+past five minutes.
+
 Three larger settings were run once by hand. Four incarnation numbers instead
 of two gave 365,868 states and no error in 32 s, which supports the argument
 that two cannot alias. An inbound queue of two requests with credit counters
-modulo 8 gave 2,435,024 states and no error in 212 s. With data in both
-directions the safety checks passed over 13.7 million states in 264 s, but
-the liveness pass did not finish within five minutes, so the regular run
-carries data in one direction and relies on the two directions being
-independent except for the header fields.
+modulo 8 gave 2,435,024 states and no error in 212 s.
 
 What the model found
 --------------------
@@ -245,7 +261,10 @@ What the model leaves out
   liveness check cannot express "retrain is requested under total
   corruption", so this is covered by a directed test instead.
 * Width negotiation and node IDs, which carry no ordering.
-* Data in both directions at once in the regular run (see Results).
+* The liveness check with data both ways and a link down in the same run.
+  Liveness with data both ways is checked without link downs, and with link
+  downs only for data one way. With data both ways and link downs, only the
+  safety checks and covers run, and at most one link down or reset per run.
 
 Directed tests
 --------------

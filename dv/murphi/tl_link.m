@@ -19,6 +19,10 @@ const
   -- incarnation numbers would wrap.
   DOWN_LIMIT : 0;
 
+  -- The liveness pass is left out of the run with data both ways and a link
+  -- down, which does not finish in five minutes with it.
+  CHECK_LIVENESS : true;
+
   -- Design switches. The shipped design is QUIET_MODE 2 with every other
   -- switch true. The Makefile builds the other settings to show that each
   -- rule is needed.
@@ -586,7 +590,8 @@ invariant "credit view never exceeds the queue"
   end;
 
 liveness "link can always return to an idle active state"
-  forall s : side_t do
-    paired(s) & outstanding(s) = 0 & side[s].queue = 0
-    & credit_avail(s) = QUEUE_DEPTH
-  end;
+  !CHECK_LIVENESS
+  | forall s : side_t do
+      paired(s) & outstanding(s) = 0 & side[s].queue = 0
+      & credit_avail(s) = QUEUE_DEPTH
+    end;
