@@ -3,5 +3,7 @@
 # so the statistics below list every unit instance with its own count.
 
 hierarchy -check -top tl_top
-synth -top tl_top -flatten -noabc
+# The check passes took over a third of the run time. The last one, at the end of synth, only
+# reports, so it is left out
+synth -top tl_top -flatten -noabc -run begin:check
 stat
