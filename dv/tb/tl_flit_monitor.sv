@@ -56,6 +56,15 @@ module tl_flit_monitor
     return flit[SlotWidth+:PayloadBits];
   endfunction
 
+  // Bytes the scheduler charges: the piece's bytes, and for an atomic its
+  // outbound bytes plus the operand it returns
+  function automatic int request_cost(req_hdr_t request);
+    int outbound = 1 << request.size;
+    if (request.op != MsgAtomic) return int'(request.bytes_m1) + 1;
+    if (!atomic_returns_data(request.atop)) return outbound;
+    return outbound + atomic_operand_bytes(request.atop, request.size);
+  endfunction
+
   // Slots taken by the message whose header slot is given, 0 for a bad op
   function automatic int message_slots(slot_t slot, output bit is_write, output int data_slots);
     req_hdr_t request = req_hdr_t'(slot);
@@ -94,6 +103,15 @@ module tl_flit_monitor
   int unsigned tx_not_held[NumInst];
   longint unsigned class_messages[NumInst][NumClasses];
   longint unsigned class_last_cycle[NumInst][NumClasses];
+  longint unsigned class_cost[NumInst][NumClasses];
+  longint unsigned class_marks[NumInst][NumClasses];
+  longint unsigned rsp_poisoned[NumInst];
+  longint unsigned tx_naks[NumInst];
+  longint unsigned tx_rewinds[NumInst];
+  longint unsigned rx_naks[NumInst];
+  longint unsigned rx_breaks[NumInst];
+  int unsigned tx_misaligned[NumInst];
+  int unsigned tx_padded[NumInst];
 
   // Credits that each endpoint has advertised, and what its peer has used
   // of them since the peer's own handshake started
@@ -159,6 +177,10 @@ module tl_flit_monitor
     int msg_remaining;
     bit msg_is_write;
     int msg_data_slots;
+    bit last_replayed;
+    bit flit_in_failure;
+    seq_t last_seq;
+    bit rx_orphan;
 
     // Receiver's expected sequence number as seen from the wire
     seq_t rx_expected;
@@ -200,12 +222,16 @@ module tl_flit_monitor
             req_hdr_t request = req_hdr_t'(slot);
             class_messages[dir][request.cls]++;
             class_last_cycle[dir][request.cls] = cycle;
+            class_cost[dir][request.cls] += request_cost(request);
             used_credits[dir].req_hdr++;
             if (slot[3:0] == MsgWrite) used_credits[dir].req_data += credit_t'(request.lines_m1) + 1'b1;
             if (slot[3:0] == MsgAtomic) used_credits[dir].req_data++;
             check_credits(dir);
           end
           if (slot[3:0] inside {MsgReadRsp, MsgWriteRsp, MsgAtomicRsp}) begin
+            rsp_hdr_t response = rsp_hdr_t'(slot);
+            if (response.cmark) class_marks[dir][response.cls]++;
+            if (response.poison) rsp_poisoned[dir]++;
             used_credits[dir].rsp_hdr++;
             check_credits(dir);
           end
@@ -221,7 +247,16 @@ module tl_flit_monitor
 
     function automatic void transmitted(flit_t flit);
       flit_hdr_t header = header_of(flit);
+      longint unsigned replayed_before = tx_replayed_flits[dir];
       tx_flits[dir]++;
+      // A flush inside a flit ends that flit with padding and a wrong CRC, so
+      // that the peer drops it. Its header belongs to the old session.
+      if (!crc_good(flit) && flit_in_failure) begin
+        tx_padded[dir]++;
+        cover_hit("flit_padded_at_link_down");
+        return;
+      end
+      if (header.nak) tx_naks[dir]++;
       if (!crc_good(flit)) begin
         string unknown = "";
         for (int slot = 0; slot < SlotsPerFlit; slot++)
@@ -255,6 +290,7 @@ module tl_flit_monitor
             next_new = header.seq + 1'b1;
           end else if (int'(distance) <= ReplayFlits && sent_valid[header.seq]) begin
             tx_replayed_flits[dir]++;
+            if (!last_replayed || header.seq != seq_t'(last_seq + 1'b1)) tx_rewinds[dir]++;
             if (lane_flit_hit[dir]) cover_hit("replayed_flit_lost");
             if (sent[header.seq] != payload_of(flit))
               tb_error($sformatf("flits %0d->%0d: replay of sequence %0d differs from the original",
@@ -268,14 +304,19 @@ module tl_flit_monitor
         default: tb_error($sformatf("flits %0d->%0d: header kind 0", dir, Receiver));
       endcase
       sent_credits[dir] = header.credits;
+      if (header.kind == FlitData) begin
+        last_replayed = tx_replayed_flits[dir] != replayed_before;
+        last_seq = header.seq;
+      end
     endfunction
 
     function automatic void received(flit_t flit);
       flit_hdr_t header = header_of(flit);
-      if (!crc_good(flit)) begin
+      if (!crc_good(flit) || header.kind == FlitNone) begin
         rx_bad_crc[dir]++;
         return;
       end
+      if (header.nak && header.kind inside {FlitData, FlitCtrl}) rx_naks[dir]++;
       if (header.kind == FlitData && header.seq == rx_expected) begin
         rx_accepted[dir]++;
         rx_expected++;
@@ -286,6 +327,9 @@ module tl_flit_monitor
       tx_beat = 0;
       rx_beat = 0;
       rx_in_flit = 0;
+      rx_orphan = 0;
+      last_replayed = 0;
+      flit_in_failure = 0;
       rx_expected = '0;
       ack_check_from = 0;
       synced = 0;
@@ -293,23 +337,24 @@ module tl_flit_monitor
     end
 
     always @(posedge clk_i) begin
-      if (!link_up_i) tx_beat = 0;
+      // Beats are counted at the handshake, so every sof must follow exactly
+      // four beats after the last one, also across a flush or a PCS link down.
+      // Only the sender's own reset may cut a flit.
       if (!rst_ni[dir]) begin
         tx_beat = 0;
+        flit_in_failure = 0;
         synced = 0;
         credits_tracked[dir] = 0;
         paired[dir] = 0;
       end else if (tx_valid_i[dir] && tx_ready_i[dir]) begin
-        // A flush at link down may cut the flit on the wire, which the
-        // receiver takes as lost beats. Anywhere else a misplaced sof is an
-        // error. Either way the flit restarts at a beat with sof.
         if (tx_sof_i[dir] != (tx_beat == 0)) begin
-          if (failure_window[dir]) cover_hit("flit_cut_by_link_down");
-          else
-            tb_error($sformatf("flits %0d->%0d: sof %0d on beat %0d of a flit", dir, Receiver,
-                               tx_sof_i[dir], tx_beat));
+          tx_misaligned[dir]++;
+          tb_error($sformatf("flits %0d->%0d: sof %0d on beat %0d of a flit%s", dir, Receiver,
+                             tx_sof_i[dir], tx_beat,
+                             failure_window[dir] ? ", cut at a link down" : ""));
           tx_beat = tx_sof_i[dir] ? 0 : -1;
         end
+        if (failure_window[dir]) flit_in_failure = 1;
         if (tx_beat >= 0) begin
           tx_flit[AxiDataWidth*tx_beat+:AxiDataWidth] = tx_data_i[dir];
           tx_beat++;
@@ -319,6 +364,7 @@ module tl_flit_monitor
         if (tx_beat == BeatsPerFlit) begin
           tx_beat = 0;
           transmitted(tx_flit);
+          flit_in_failure = 0;
         end
       end
 
@@ -336,10 +382,20 @@ module tl_flit_monitor
       tx_data_q = tx_data_i[dir];
       tx_sof_q = tx_sof_i[dir];
 
-      if (rx_valid_i[Receiver]) begin
+      // Beats lost on the lanes show at the receiver as a sof inside a flit
+      // or as beats outside any flit, and each such break is one bad flit.
+      if (!rst_ni[Receiver]) begin
+        rx_in_flit = 0;
+        rx_orphan = 0;
+      end else if (rx_valid_i[Receiver]) begin
         if (rx_sof_i[Receiver]) begin
+          if (rx_in_flit) rx_breaks[dir]++;
           rx_beat = 0;
           rx_in_flit = 1;
+          rx_orphan = 0;
+        end else if (!rx_in_flit && !rx_orphan) begin
+          rx_breaks[dir]++;
+          rx_orphan = 1;
         end
         if (rx_in_flit) begin
           rx_flit[AxiDataWidth*rx_beat+:AxiDataWidth] = rx_data_i[Receiver];
