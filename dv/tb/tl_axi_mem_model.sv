@@ -79,6 +79,13 @@ module tl_axi_mem_model
   int outstanding;
   bit id_in_use[int];
 
+  // Test controls. A B-only window gives its code on B and leaves R and the
+  // memory update to the ordinary windows. While hold_b is set no B is picked.
+  error_window_t b_error_windows[$];
+  bit hold_b;
+  int unsigned error_transactions;
+  int unsigned b_only_errors;
+
   function automatic longint unsigned ready_time(int id);
     longint unsigned ready = cycle + mem_latency[Inst] + $urandom_range(mem_jitter[Inst]);
     if (id_ready.exists(id) && id_ready[id] >= ready) ready = id_ready[id] + 1;
@@ -94,6 +101,21 @@ module tl_axi_mem_model
       last = first + BlockBytes - 1;
     end
     return window_resp(Inst, first < last ? first : last, first < last ? last : first);
+  endfunction
+
+  function automatic axi_resp_e b_only_resp(mem_txn_t txn);
+    addr_t first = txn.addr;
+    addr_t last = beat_address(txn.addr, txn.len, txn.size, txn.burst, int'(txn.len));
+    axi_resp_e resp = RespOkay;
+    if (txn.burst == BurstWrap || last < first) begin
+      first = (txn.addr >> BlockOffsetWidth) << BlockOffsetWidth;
+      last = first + BlockBytes - 1;
+    end
+    foreach (b_error_windows[i])
+      if (first <= b_error_windows[i].last && last >= b_error_windows[i].base &&
+          b_error_windows[i].resp > resp)
+        resp = b_error_windows[i].resp;
+    return resp;
   endfunction
 
   function automatic void perform_write(mem_txn_t txn);
@@ -268,12 +290,15 @@ module tl_axi_mem_model
         bvalid_o <= 1'b0;
         outstanding--;
       end
-      if (!bvalid_o || bready_i) begin
+      if ((!bvalid_o || bready_i) && !hold_b) begin
         automatic int index = pick(write_pending);
         if (index >= 0) begin
           automatic mem_txn_t txn = write_pending[index];
           automatic axi_resp_e resp = txn_resp(txn);
+          automatic axi_resp_e b_resp = b_only_resp(txn);
           write_pending.delete(index);
+          if (resp != RespOkay || b_resp != RespOkay) error_transactions++;
+          if (b_resp > resp) b_only_errors++;
           if (txn.atop != '0) begin
             automatic line_t rdata = '0;
             mem_atomics[Inst]++;
@@ -293,7 +318,7 @@ module tl_axi_mem_model
           end
           bvalid_o <= 1'b1;
           bid_o <= txn.id;
-          bresp_o <= resp;
+          bresp_o <= b_resp > resp ? b_resp : resp;
         end
       end
 
@@ -322,6 +347,7 @@ module tl_axi_mem_model
             read_busy = 1;
             read_beat = 0;
             mem_reads[Inst]++;
+            if (txn_resp(read_active) != RespOkay) error_transactions++;
           end
         end
       end
