@@ -306,5 +306,6 @@ module tl_tb_top;
   always @(posedge clk) cycle <= cycle + 1;
 
   `include "tl_tb_tests.svh"
+  `include "tl_tb_tests_corner.svh"
 
 endmodule
