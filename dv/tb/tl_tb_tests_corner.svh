@@ -215,6 +215,8 @@ task automatic test_atomic_b_errors();
   axi_resp_e b_codes[3] = '{RespOkay, RespSlverr, RespDecerr};
   int block = 0;
   int errors_expected = 0;
+  logic [ApbDataWidth-1:0] poison;
+  logic [ApbDataWidth-1:0] poison_before = 0;
 
   for (int port = 0; port < NumPorts; port++) rready_percent[0][port] = 100;
   foreach (atops[a]) begin
@@ -246,6 +248,15 @@ task automatic test_atomic_b_errors();
         end
         aw_fifo[0][a].push_back(txn);
         block++;
+
+        // One count of TGT_POISON per transaction that memory answered with an error
+        wait_drain();
+        wait_cycles(20);
+        csr_read(1, RegTgtPoison, poison);
+        if (poison != poison_before + (expected != RespOkay))
+          tb_error($sformatf("%s with R %s and B %s: TGT_POISON went from %0d to %0d", txn.describe(),
+                             r_codes[r].name(), b_codes[b].name(), poison_before, poison));
+        poison_before = poison;
       end
     end
   end
