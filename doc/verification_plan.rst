@@ -25,11 +25,15 @@ Testbench
      - transactions, memory images, the reference model, knobs of the models
    * - ``dv/tb/tl_tb_tests.svh``
      - traffic generators and the tests, selected with ``+TEST=name``
+   * - ``dv/tb/tl_tb_tests_corner.svh``
+     - tests of congestion control, response room, link widths, interrupts,
+       counters and errors on B
    * - ``dv/tb/tl_axi_master_bfm.sv``
      - AXI4 master per ingress port, random BREADY and RREADY
    * - ``dv/tb/tl_axi_mem_model.sv``
      - AXI5 memory with latency, stalls, per-ID reordering, error windows and
-       the four atomic transactions
+       the four atomic transactions, errors on B alone, B responses held on
+       request
    * - ``dv/tb/tl_apb_bfm.sv``
      - APB4 read, write with strobes, expected error
    * - ``dv/tb/tl_lane_model.sv``, ``dv/tb/tl_lane_pipe.sv``
@@ -98,6 +102,20 @@ accepted, and an ack that runs ahead of it is an error, which catches a flit
 taken twice or skipped. The message stream of new data flits is decoded, so an
 unknown opcode is an error, and the write-data slots and the requests per
 class are counted.
+
+Beats are counted at the ``pcs_tx`` handshake, and a ``sof`` must come on
+every fourth beat, across flushes and PCS link downs as well. Only the
+sender's own reset may cut a flit. A flit that ends with a wrong CRC while a
+link down is being handled is taken as the padded end of a flushed flit and
+is not decoded. Every link down and reset test therefore checks that the
+stream stays flit-aligned.
+
+The monitor also counts what the link counters of the register map count:
+bad flits at each receiver (a CRC error, or a break in the beats, which the
+lanes cause when a retrain loses beats), headers sent and received intact with
+the NAK bit, rewinds (a replayed flit that does not follow the previous data
+flit), the cost of each request per class and the congestion marks and poison
+of each response.
 
 Credits are checked from the same decoding. Each endpoint advertises a free
 space sample in its init flits and cumulative returns in every header. When a
@@ -236,6 +254,48 @@ time works. Two plusargs change the link setup:
        and 7, which only their watchdogs serve
    * - ``reads_in_flight``
      - 384 reads of 256 bytes on every port and ID against a 4,000-cycle memory
+   * - ``atomic_b_errors``
+     - AtomicLoad, AtomicSwap, AtomicCompare and AtomicStore, each with OKAY,
+       SLVERR or DECERR on R and on B alone (nine pairs), and a write with SLVERR
+       on B alone. Both responses must carry the worse code, and TGT_POISON
+       must count each errored transaction once
+   * - ``intr_sources``
+     - LINK_UP at bring-up, POISON from a memory error, NODE_ERROR from a read
+       for node 1, WATCHDOG at a threshold of 32 cycles, RETRAIN from one NAK
+       with ``RETRAIN_COUNT`` at 1. For each source ``irq_o`` is checked with
+       its enable off and on, after a write of zero and after write one to
+       clear. Then POISON events are timed against a clear, so that the event
+       lands before, in and after the cycle of the clear
+   * - ``intr_link_down``
+     - LINK_DOWN and LINK_UP after a link down in mid-traffic and after a
+       reset of the peer, and ``LINK_DOWNS`` on both sides
+   * - ``counters_random`` (two seeds)
+     - 25,000 cycles of random traffic with local errors, node errors, memory
+       error windows, corrupted and dropped flits and low marking thresholds,
+       then every per-class, target and link counter against the flit
+       monitor, the memory models and the generators
+   * - ``blocked_read``
+     - ports 1 to 3 hold R low with their streaming buffers and the shared
+       response buffer full. On port 0 a second read of one ID is not sent
+       until the oldest has retired, and with port 0's R held it is sent only
+       when port 1 frees shared lines
+   * - ``congestion``
+     - 256-byte writes of class 2 with congestion control on (shift 1, window
+       256, period 1,024, step 32, min rate 64), peer memory slowed to 1,500
+       cycles for 12,000 cycles. CC_CLASS_RATE is read every few cycles, and
+       every change must be one decrease or one step up. The rate must fall to
+       a quarter or less and recover to full rate one step per period, and the
+       class's bytes in each 2,048-cycle window must stay within its rate
+   * - ``congestion_off``
+     - the same traffic with congestion control off. The rate must never
+       change, marks must be sent, and the class's bytes after the stall must
+       be at least 70% of those later on
+   * - ``width_steps``
+     - x4 to x2 to x1 by register write, every port of both endpoints at 48
+       outstanding requests in all classes, lane rate measured at each width
+   * - ``width_x1_bringup``
+     - endpoint 0 advertises x1 as ``MAX_WIDTH`` from reset, so both
+       directions come up at x1
 
 Measured targets
 ----------------
@@ -263,6 +323,14 @@ the logs in ``build/dv``.
    * - ``width_change``
      - ``MEASURE x2_beats_per_cycle R limit L``
      - R at most 125/288 per direction
+   * - ``width_steps``, ``width_x1_bringup``
+     - ``MEASURE x4_beats_per_cycle R limit L``, likewise ``x2``, ``x1`` and
+       ``x1_bringup``
+     - R at most L (125/144 at x4, half at x2, a quarter at x1) and at least
+       0.9 L under full load
+   * - ``congestion``
+     - ``MEASURE cc_recovery class C rate R bytes B cycles N``
+     - B at most R/1024 x 55.6 x N + 768 bytes
 
 The write fraction counts the write-data slots of new data flits against all
 flits sent, control and replayed flits included. The DRR shares are the bytes
@@ -298,6 +366,17 @@ write-data fraction.
    * - lane rate after the change to x2
      - 0.434 beats per cycle
      - at most 0.434
+   * - lane rate at x4, x2 and x1 (``width_steps``)
+     - 0.857, 0.434 and 0.217 beats per cycle
+     - at most 0.868, 0.434 and 0.217
+   * - lane rate at x1 from bring-up (``width_x1_bringup``)
+     - 0.217 beats per cycle
+     - at most 0.217
+   * - class bytes while the rate recovers (``congestion``)
+     - 8,448 bytes at rate 96 in the first window and 93,696 at full rate,
+       every window within its rate. The rate fell in 7 steps to 64 and rose
+       in 36 steps at least 1,023 cycles apart
+     - within the rate of each window
 
 Cover points
 ------------
@@ -313,7 +392,14 @@ at the end of each test.
 * each local error kind, SLVERR and DECERR from memory;
 * a corrupted flit, a dropped flit, a replay, a retrain, a link down, a reset
   of each endpoint, a width change;
-* a port with RREADY low while other ports complete.
+* a port with RREADY low while other ports complete;
+* each data-returning atomic and AtomicStore with an error on B alone;
+* each of the six interrupt sources, and an event in the cycle of its clear;
+* a read held back by a full response buffer while the oldest read of its ID
+  streams, and one sent when another port frees shared lines;
+* a congestion mark followed by recovery, and marks with congestion control
+  off;
+* each link width.
 
 Design review findings
 ----------------------
@@ -353,7 +439,8 @@ Design review findings
 Open issues
 -----------
 
-Every test of the top-level list passes. The quiet time runs cover 4,096 cycles only. Other legal values
+The top-level tests that fail are listed in the known issues with their
+reasons, and in ``dv/known_failures.txt``. The quiet time runs cover 4,096 cycles only. Other legal values
 should behave the same, because no test counts cycles from reset to the
 first traffic, but they are not run.
 
@@ -362,6 +449,11 @@ registered test in Verilator and merges the cover points of all tests. The
 byte-lane loops of the testbench run to variable bounds so that Verilator does
 not unroll them, and even so the coverage build of the top-level testbench is
 the largest of the suite (about ten minutes on a loaded machine). The corner
-cases of two watchdogs firing in the same cycle, a min rate above the weight
-share and a non-oldest read blocked on a full response buffer are left to the
-scheduler and tracker unit tests.
+cases of two watchdogs firing in the same cycle and a min rate above the weight
+share are left to the scheduler unit tests.
+
+Two counters cannot be predicted from the wire. TIMEOUTS is only checked to be
+at most REPLAYS and at least REPLAYS minus NAKS_RECEIVED, and WD_EXPIRIES only
+against the WATCHDOG interrupt. The rewind count would miss a rewind that
+restarts at exactly the next flit of a replay in progress, which needs the ack
+to reach that flit in the same cycle.
