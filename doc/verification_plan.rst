@@ -104,8 +104,9 @@ unknown opcode is an error, and the write-data slots and the requests per
 class are counted.
 
 Beats are counted at the ``pcs_tx`` handshake, and a ``sof`` must come on
-every fourth beat, across flushes and PCS link downs as well. Only the
-sender's own reset may cut a flit. A flit that ends with a wrong CRC while a
+every fourth beat, across flushes as well. A PCS link down and the sender's
+own reset end the flit in progress, and the next beat must then carry
+``sof``. A flit that ends with a wrong CRC while a
 link down is being handled is taken as the padded end of a flushed flit and
 is not decoded. Every link down and reset test therefore checks that the
 stream stays flit-aligned.

@@ -338,14 +338,18 @@ module tl_flit_monitor
 
     always @(posedge clk_i) begin
       // Beats are counted at the handshake, so every sof must follow exactly
-      // four beats after the last one, also across a flush or a PCS link down.
-      // Only the sender's own reset may cut a flit.
+      // four beats after the last one, also across a flush. The sender's own
+      // reset and a PCS link down end the flit in progress, and the next beat
+      // must start a flit.
       if (!rst_ni[dir]) begin
         tx_beat = 0;
         flit_in_failure = 0;
         synced = 0;
         credits_tracked[dir] = 0;
         paired[dir] = 0;
+      end else if (!link_up_i) begin
+        tx_beat = 0;
+        flit_in_failure = 0;
       end else if (tx_valid_i[dir] && tx_ready_i[dir]) begin
         if (tx_sof_i[dir] != (tx_beat == 0)) begin
           tx_misaligned[dir]++;
