@@ -800,6 +800,7 @@ task automatic cc_window(output longint unsigned bytes, output int unsigned rate
 endtask
 
 task automatic test_congestion(bit enabled);
+  longint unsigned before_bytes;
   longint unsigned first_bytes;
   longint unsigned last_bytes;
   longint unsigned bytes;
@@ -827,8 +828,12 @@ task automatic test_congestion(bit enabled);
     cc_writer(1);
   join_none
 
-  // Slow memory at the peer: the target crosses its outstanding threshold
-  wait_cycles(3000);
+  // Full rate first, then a slow memory at the peer, which takes the
+  // target over its outstanding threshold
+  wait_cycles(1000);
+  cc_window(before_bytes, rate);
+  $display("MEASURE cc_before class %0d rate %0d bytes %0d cycles %0d", CcClass, rate, before_bytes,
+           CcMeasureCycles);
   tb_info("peer memory slowed down");
   mem_latency[1] = CcStallLatency;
   wait_cycles(CcStallCycles);
@@ -868,9 +873,9 @@ task automatic test_congestion(bit enabled);
     if (cc_rate != RateOne) tb_error($sformatf("rate %0d after recovery, expected %0d", cc_rate, RateOne));
     if (cc_increases > 1 && cc_min_increase_gap + 8 < CcPeriod)
       tb_error($sformatf("rate rose twice within %0d cycles, period %0d", cc_min_increase_gap, CcPeriod));
-    if (first_bytes * 2 > last_bytes)
-      tb_error($sformatf("class sent %0d bytes after the stall and %0d at full rate", first_bytes,
-                         last_bytes));
+    if (first_bytes * 2 > last_bytes || first_bytes * 2 > before_bytes)
+      tb_error($sformatf("class sent %0d bytes after the stall, %0d before it and %0d after recovery",
+                         first_bytes, before_bytes, last_bytes));
     if (cc_decreases != 0 && cc_increases != 0) cover_hit("cc_mark_and_recovery");
     tb_info($sformatf("%0d decreases down to %0d, %0d increases at least %0d cycles apart",
                       cc_decreases, cc_lowest, cc_increases, cc_min_increase_gap));
