@@ -9,8 +9,30 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. ``dv/known_failures.txt`` lists a
-test here and in that file whenever one does.
+These runs of ``make test`` fail at present. Each of them is listed in
+``dv/known_failures.txt`` by its run name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Reason
+   * - ``link_down`` (seeds 1 and 2), ``link_down_quiet`` (1 and 2),
+       ``reset_0`` (1), ``reset_1`` (1), ``reset_0_quiet`` (1 and 2),
+       ``reset_1_quiet`` (1 and 2), ``burst_corruption``,
+       ``burst_corruption_quiet``, ``intr_link_down``
+     - A flush in the middle of a flit cuts that flit on ``pcs_tx`` (see
+       Weaknesses), which the flit monitor's alignment check reports. The
+       other seeds of the reset tests pass because no flush falls inside a
+       flit there.
+   * - ``atomic_b_errors``
+     - AtomicLoad, AtomicSwap and AtomicCompare return the R code, so an
+       error on B alone is lost and DECERR on B after SLVERR on R shows as
+       SLVERR. TGT_POISON also counts some of these atomics twice.
+   * - ``counters_random`` (seeds 1 and 2)
+     - TGT_POISON ends one (seed 2) or two (seed 1) above the number of
+       requests that memory answered with an error, as in ``atomic_b_errors``.
+       Every other counter matches.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -64,6 +86,9 @@ Weaknesses
 * For AtomicLoad, AtomicSwap and AtomicCompare the target returns the R
   response code. An error that the memory reports on B alone is not passed to
   the requester.
+* TGT_POISON counted some atomics with an error on both R and B twice and
+  others once (``atomic_b_errors``). The count seems to depend on whether the
+  two responses reach the target in one cycle.
 * New per-class reservations (``RQ_MIN``) take effect only when the request
   queue holds no entry and no block, which can take a long time under
   continuous traffic.
