@@ -79,7 +79,7 @@ end
 
 // First change of irq to value at or after a cycle, or -1
 function automatic longint irq_change_after(int inst, longint unsigned from, logic value);
-  foreach (irq_changes[inst][i])
+  for (int i = 0; i < irq_changes[inst].size(); i++)
     if (irq_changes[inst][i].at >= from && irq_changes[inst][i].value == value)
       return longint'(irq_changes[inst][i].at);
   return -1;
