@@ -285,8 +285,10 @@ time works. Two plusargs change the link setup:
        256, period 1,024, step 32, min rate 64), peer memory slowed to 1,500
        cycles for 12,000 cycles. CC_CLASS_RATE is read every few cycles, and
        every change must be one decrease or one step up. The rate must fall to
-       a quarter or less and recover to full rate one step per period, and the
-       class's bytes in each 2,048-cycle window must stay within its rate
+       a quarter or less and recover to full rate one step per period. The
+       class's bytes in each 2,048-cycle window must stay within its rate, and
+       the first window after the stall must carry at most half of the bytes
+       of the window before it and of the last one
    * - ``congestion_off``
      - the same traffic with congestion control off. The rate must never
        change, marks must be sent, and the class's bytes after the stall must
@@ -374,8 +376,8 @@ write-data fraction.
      - 0.217 beats per cycle
      - at most 0.217
    * - class bytes while the rate recovers (``congestion``)
-     - 8,448 bytes at rate 96 in the first window and 93,696 at full rate,
-       every window within its rate. The rate fell in 7 steps to 64 and rose
+     - 8,448 bytes at rate 96 in the first window after the stall, 93,696
+       before the stall and after recovery, every window within its rate. The rate fell in 7 steps to 64 and rose
        in 36 steps at least 1,023 cycles apart
      - within the rate of each window
 
