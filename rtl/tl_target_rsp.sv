@@ -79,8 +79,9 @@ module tl_target_rsp
       .count_o    (unused_line_count)
   );
 
-  // Header
-  assign rsp_msg_valid_o = hdr_valid && !sending_q && !link_flush_i;
+  // Header, offered already in the cycle that the last line of the message before it is
+  // taken, because the packer can start a message on that cycle
+  assign rsp_msg_valid_o = hdr_valid && !link_flush_i && (!sending_q || (data_taken && last_line));
   assign hdr_pop = rsp_msg_valid_o && rsp_msg_ready_i;
 
   always_comb begin

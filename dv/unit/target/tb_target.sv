@@ -655,7 +655,34 @@ module tb_target;
     rsp_data_ready <= ($urandom_range(0, 99) < rsp_ready_percent);
   end
 
+  // A header may be taken in the same cycle as the last line of the message before it
   always @(posedge clk) begin
+    if (rst_n && rsp_data_valid && rsp_data_ready) begin
+      int unsigned first_line;
+      check(rsp_expect_lines, "response line without a header");
+      first_line = rsp_current.addr[7:6];
+      for (int b = 0; b < LineBytes; b++) begin
+        int unsigned position;
+        position = (first_line + rsp_line_index) * LineBytes + b;
+        if (rsp_current.expect_valid[position] && rsp_current.resp == RespOkay) begin
+          check(rsp_data[8*b+:8] == rsp_current.expect_data[position],
+                $sformatf("tag %0d byte %0d read 0x%02x expected 0x%02x", rsp_current.tag,
+                          position, rsp_data[8*b+:8], rsp_current.expect_data[position]));
+        end
+      end
+      if (rsp_current.op == OpAtomic && rsp_current.atop[5:4] == AtopStore) begin
+        check(rsp_data == '0, "atomic store response line is not zero");
+      end
+      if (rsp_current.node_error) begin
+        check(rsp_data == '0, "node error response line is not zero");
+      end
+      rsp_line_index++;
+      rsp_lines_left--;
+      if (rsp_lines_left == 0) begin
+        rsp_expect_lines = 1'b0;
+        retire(rsp_current, rsp_current_read);
+      end
+    end
     if (rst_n && rsp_msg_valid && rsp_msg_ready) begin
       request_t request;
       bit is_read;
@@ -696,31 +723,6 @@ module tb_target;
         end else begin
           retire(request, is_read);
         end
-      end
-    end else if (rst_n && rsp_data_valid && rsp_data_ready) begin
-      int unsigned first_line;
-      check(rsp_expect_lines, "response line without a header");
-      first_line = rsp_current.addr[7:6];
-      for (int b = 0; b < LineBytes; b++) begin
-        int unsigned position;
-        position = (first_line + rsp_line_index) * LineBytes + b;
-        if (rsp_current.expect_valid[position] && rsp_current.resp == RespOkay) begin
-          check(rsp_data[8*b+:8] == rsp_current.expect_data[position],
-                $sformatf("tag %0d byte %0d read 0x%02x expected 0x%02x", rsp_current.tag,
-                          position, rsp_data[8*b+:8], rsp_current.expect_data[position]));
-        end
-      end
-      if (rsp_current.op == OpAtomic && rsp_current.atop[5:4] == AtopStore) begin
-        check(rsp_data == '0, "atomic store response line is not zero");
-      end
-      if (rsp_current.node_error) begin
-        check(rsp_data == '0, "node error response line is not zero");
-      end
-      rsp_line_index++;
-      rsp_lines_left--;
-      if (rsp_lines_left == 0) begin
-        rsp_expect_lines = 1'b0;
-        retire(rsp_current, rsp_current_read);
       end
     end
   end
@@ -1108,6 +1110,121 @@ module tb_target;
     cfg.cong_outstanding_threshold = '1;
   endtask
 
+  // Line rate at the master, from the first to the last beat of a stream
+  bit rate_measure;
+  int unsigned rate_r_lines;
+  int unsigned rate_r_first;
+  int unsigned rate_r_last;
+  int unsigned rate_w_lines;
+  int unsigned rate_w_first;
+  int unsigned rate_w_last;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_measure && rvalid && rready) begin
+      if (rate_r_lines == 0) rate_r_first = cycle;
+      rate_r_last = cycle;
+      rate_r_lines++;
+    end
+    if (rst_n && rate_measure && wvalid && wready) begin
+      if (rate_w_lines == 0) rate_w_first = cycle;
+      rate_w_last = cycle;
+      rate_w_lines++;
+    end
+  end
+
+  // Lines per cycle in hundredths, so 98 is 0.98
+  function automatic int unsigned rate_percent(int unsigned lines, int unsigned first,
+                                               int unsigned last);
+    if (lines == 0) return 0;
+    return (100 * lines) / (last - first + 1);
+  endfunction
+
+  // Whole-block reads and writes in a fixed pattern, reads on blocks 0 to 19 and writes on
+  // blocks 20 to 39 so that the two never meet
+  task automatic rate_stream(input string what, input int unsigned count,
+                             input int unsigned reads_per_group,
+                             input int unsigned writes_per_group, input bit check_r,
+                             input bit check_w);
+    int unsigned made;
+    int unsigned r_rate;
+    int unsigned w_rate;
+    rate_r_lines = 0;
+    rate_w_lines = 0;
+    rate_measure = 1'b1;
+    made = 0;
+    while (made < count) begin
+      @(negedge clk);
+      while (send_queue.size() < 16 && made < count) begin
+        int unsigned position;
+        position = made % (reads_per_group + writes_per_group);
+        if (position < reads_per_group ? free_read_tag() == NumReadTags :
+                                         free_write_tag() == NumWriteTags) begin
+          break;
+        end
+        if (position < reads_per_group) begin
+          make_request(OpRead, made % 20, 1'b0, 0, BlockBytes, '0, '0, 1'b0);
+        end else begin
+          make_request(OpWrite, 20 + made % 20, 1'b0, 0, BlockBytes, '0, '0, 1'b0);
+        end
+        made++;
+      end
+    end
+    wait_idle(50000, what);
+    rate_measure = 1'b0;
+    r_rate = rate_percent(rate_r_lines, rate_r_first, rate_r_last);
+    w_rate = rate_percent(rate_w_lines, rate_w_first, rate_w_last);
+    if (rate_r_lines > 0) begin
+      $display("%s: R %0d lines in %0d cycles, %0d.%02d per cycle", what, rate_r_lines,
+               rate_r_last - rate_r_first + 1, r_rate / 100, r_rate % 100);
+    end
+    if (rate_w_lines > 0) begin
+      $display("%s: W %0d lines in %0d cycles, %0d.%02d per cycle", what, rate_w_lines,
+               rate_w_last - rate_w_first + 1, w_rate / 100, w_rate % 100);
+    end
+    if (check_r && check_w) begin
+      int unsigned first;
+      int unsigned last;
+      int unsigned both_rate;
+      first = (rate_r_first < rate_w_first) ? rate_r_first : rate_w_first;
+      last = (rate_r_last > rate_w_last) ? rate_r_last : rate_w_last;
+      both_rate = rate_percent(rate_r_lines + rate_w_lines, first, last);
+      $display("%s: R and W %0d lines in %0d cycles, %0d.%02d per cycle", what,
+               rate_r_lines + rate_w_lines, last - first + 1, both_rate / 100, both_rate % 100);
+      check(both_rate >= 98, $sformatf("%s: R and W at %0d.%02d lines per cycle", what,
+                                       both_rate / 100, both_rate % 100));
+    end else if (check_r) begin
+      check(r_rate >= 98, $sformatf("%s: R at %0d.%02d lines per cycle", what, r_rate / 100,
+                                    r_rate % 100));
+    end else if (check_w) begin
+      check(w_rate >= 98, $sformatf("%s: W at %0d.%02d lines per cycle", what, w_rate / 100,
+                                    w_rate % 100));
+    end
+  endtask
+
+  // Memory that never stalls, a response side that is always ready and no gaps at the input
+  task automatic rate_test(input int unsigned count);
+    gap_percent = 0;
+    ready_percent = 100;
+    rsp_ready_percent = 100;
+    mem_latency_min = 8;
+    mem_latency_max = 8;
+    rate_stream("reads", count, 1, 0, 1'b1, 1'b0);
+    rate_stream("writes", count, 0, 1, 1'b0, 1'b1);
+    rate_stream("mix of three reads to one write", count, 3, 1, 1'b1, 1'b1);
+
+    // A slow memory keeps every slot busy
+    mem_latency_min = 400;
+    mem_latency_max = 400;
+    outstanding_peak = 0;
+    for (int i = 0; i < 80; i++) begin
+      make_request(OpRead, i % 20, 1'b0, 0, BlockBytes, '0, '0, 1'b0);
+    end
+    wait_idle(20000, "slow memory");
+    check(outstanding_peak == MstSlots, $sformatf(
+          "%0d transactions outstanding at most with a slow memory, expected %0d",
+          outstanding_peak, MstSlots));
+  endtask
+
   // Link down with traffic in every stage, then traffic again
   task automatic flush_test();
     int unsigned pulses_after;
@@ -1189,6 +1306,7 @@ module tb_target;
     link_flush = 1'b0;
     driver_lines_left = 0;
     mem_hold_r = 1'b0;
+    rate_measure = 1'b0;
     only_reads = 1'b0;
     check_marks_all = 1'b0;
     check_marks_none = 1'b0;
@@ -1265,6 +1383,10 @@ module tb_target;
         cfg.cong_data_threshold = '1;
         outstanding_test();
         check_credits("marks");
+      end
+      "rate": begin
+        rate_test(count);
+        check_credits("rate");
       end
       "flush": begin
         for (int round = 0; round < 3; round++) flush_test();
