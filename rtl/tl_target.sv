@@ -2,7 +2,8 @@
 // leave the inbound queue in arrival order, one per cycle, and each takes one of 64
 // outstanding slots. Reads and atomics use the slot as their AXI ID; writes use 64 plus a hash
 // of their 256-byte block, so same-block writes stay in order in memory, and their B responses
-// find the slot through a linked FIFO per write ID kept in flip-flops.
+// find the slot through a linked FIFO per write ID. An atomic that returns data parks its R
+// data in a small RAM and is answered once both R and B are in, with the worse response code.
 
 `include "tl_assert.svh"
 
@@ -79,11 +80,12 @@ module tl_target
   typedef logic [SlotCountWidth-1:0] slot_count_t;
 
   // Response arbitration requesters
-  localparam int unsigned NumSrc = 3;
+  localparam int unsigned NumSrc = 4;
   localparam int unsigned SrcWidth = $clog2(NumSrc);
   localparam logic [SrcWidth-1:0] SrcR = 0;
   localparam logic [SrcWidth-1:0] SrcB = 1;
   localparam logic [SrcWidth-1:0] SrcNode = 2;
+  localparam logic [SrcWidth-1:0] SrcAtomic = 3;
 
   // ---------------------------------------------------------------------
   // Inbound queue
@@ -140,6 +142,8 @@ module tl_target
   line_index_t [MstSlots-1:0] slot_lines_m1_q;
   logic        [MstSlots-1:0] slot_cmark_q;
   write_id_t   [MstSlots-1:0] slot_write_id_q;
+  atomic_chunk_index_t [MstSlots-1:0] slot_chunk_q;
+  logic [MstSlots-1:0][AxiRespWidth-1:0] slot_code_q;
   slot_count_t                outstanding_q;
 
   // Lowest free slot
@@ -367,6 +371,8 @@ module tl_target
   logic      [AxiRespWidth-1:0] r_resp;
   mst_slot_t                    r_slot;
   logic                         r_drop;
+  logic                         r_atomic;
+  logic                         r_mid_burst_q;
   logic                         r_needs_hdr;
   logic                         r_last_accept;
   logic                         r_frees;
@@ -375,6 +381,7 @@ module tl_target
   write_id_t                    b_write_id;
   logic                         b_drop;
   logic                         b_store;
+  logic                         b_load;
   logic                         b_needs_hdr;
   logic                         b_frees;
   logic                         line_ready;
@@ -385,23 +392,41 @@ module tl_target
   logic      [    SrcWidth-1:0] src_index;
   tgt_rsp_t                     push_rsp;
   logic                         push_valid;
+  logic      [    MstSlots-1:0] atomic_ready;
+  logic                         atomic_any_ready;
+  mst_slot_t                    atomic_pick;
+  logic                         atomic_read;
+  logic                         atomic_pending_q;
+  mst_slot_t                    atomic_slot_q;
+  logic                         atomic_drop;
+  logic                         atomic_wants_push;
+  logic                         atomic_push;
+  logic                         atomic_frees;
+  atomic_chunk_t                atomic_chunk;
+  atomic_chunk_t                atomic_data;
+  line_t                        atomic_line;
+  logic      [AxiRespWidth-1:0] r_code_merged;
+  logic      [AxiRespWidth-1:0] b_code_merged;
 
   // The first error code of a burst is kept
   assign r_slot = mst_slot_t'(r_beat.id);
   assign r_drop = slot_drop_q[r_slot];
+  assign r_atomic = (slot_kind_q[r_slot] == KindAtomic);
   assign r_resp = (r_error_q[1]) ? r_error_q : r_beat.resp;
-  assign r_needs_hdr = r_valid && r_beat.last && !r_drop && line_ready;
+  assign r_needs_hdr = r_valid && r_beat.last && !r_drop && !r_atomic && line_ready;
 
   assign b_is_write = b_resp.id[MstSlotWidth];
   assign b_write_id = write_id_t'(b_resp.id);
   assign b_slot = b_is_write ? list_head_q[b_write_id] : mst_slot_t'(b_resp.id);
   assign b_drop = slot_drop_q[b_slot];
   assign b_store = (slot_kind_q[b_slot] == KindAtomic) && !slot_load_q[b_slot];
+  assign b_load = !b_is_write && !b_store;
   assign b_needs_hdr = b_valid && !b_drop && (b_is_write || b_store);
 
   assign src_request[SrcR] = r_needs_hdr;
   assign src_request[SrcB] = b_needs_hdr;
   assign src_request[SrcNode] = head_valid && head.node_error && !link_flush_i;
+  assign src_request[SrcAtomic] = atomic_wants_push;
 
   tl_rr_arb #(
       .N(NumSrc)
@@ -418,15 +443,15 @@ module tl_target
   assign node_grant = src_grant[SrcNode] && push_ready;
   assign push_valid = src_valid && push_ready;
 
-  assign r_accept = r_valid &&
-      (r_drop || (line_ready && (!r_beat.last || (src_grant[SrcR] && push_ready))));
+  // A first R beat waits for a cycle in which an atomic response takes the line FIFO
+  assign r_accept = r_valid && (r_drop || r_atomic ||
+      (line_ready && !atomic_push && (!r_beat.last || (src_grant[SrcR] && push_ready))));
   assign b_accept = b_valid && (!b_needs_hdr || (src_grant[SrcB] && push_ready));
   assign r_last_accept = r_accept && r_beat.last;
 
-  // An atomic load ends with both R and B; whichever comes second frees the slot
-  assign r_frees = r_last_accept && (slot_kind_q[r_slot] == KindRead || slot_b_done_q[r_slot]);
-  assign b_frees = b_accept && (b_is_write || b_store || slot_r_done_q[b_slot] ||
-                                (r_last_accept && r_slot == b_slot));
+  // Atomics that return data are freed by the atomic response stage instead
+  assign r_frees = r_last_accept && (slot_kind_q[r_slot] == KindRead);
+  assign b_frees = b_accept && (b_is_write || b_store);
 
   always_comb begin
     push_rsp = '0;
@@ -451,6 +476,16 @@ module tl_target
         push_rsp.lines_m1 = '0;
         push_rsp.fill     = b_is_write ? FillNone : FillZero;
       end
+      SrcAtomic: begin
+        push_rsp.op       = MsgAtomicRsp;
+        push_rsp.tag      = slot_tag_q[atomic_slot_q];
+        push_rsp.cls      = slot_cls_q[atomic_slot_q];
+        push_rsp.resp     = axi_resp_e'(slot_code_q[atomic_slot_q]);
+        push_rsp.poison   = slot_code_q[atomic_slot_q][1];
+        push_rsp.cmark    = slot_cmark_q[atomic_slot_q];
+        push_rsp.lines_m1 = '0;
+        push_rsp.fill     = FillBuffer;
+      end
       default: begin
         unique case (head.kind)
           KindRead:  push_rsp.op = MsgReadRsp;
@@ -470,11 +505,73 @@ module tl_target
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_error_q <= '0;
+      r_error_q     <= '0;
+      r_mid_burst_q <= 1'b0;
     end else if (r_accept) begin
-      r_error_q <= r_beat.last ? '0 : r_resp;
+      r_error_q     <= r_beat.last ? '0 : r_resp;
+      r_mid_burst_q <= !r_beat.last;
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Atomic responses
+  // ---------------------------------------------------------------------
+
+  // R and B both in; a slot leaves this set when it is picked
+  assign atomic_ready = slot_r_done_q & slot_b_done_q;
+
+  always_comb begin
+    atomic_any_ready = 1'b0;
+    atomic_pick = '0;
+    for (int s = MstSlots - 1; s >= 0; s--) begin
+      if (atomic_ready[s]) begin
+        atomic_any_ready = 1'b1;
+        atomic_pick = mst_slot_t'(s);
+      end
+    end
+  end
+
+  assign atomic_read = atomic_any_ready && !atomic_pending_q;
+
+  // The atomic line must not fall between the lines of one read burst in the line FIFO
+  assign atomic_drop = atomic_pending_q && slot_drop_q[atomic_slot_q];
+  assign atomic_wants_push = atomic_pending_q && !atomic_drop && !r_mid_burst_q && line_ready;
+  assign atomic_push = src_grant[SrcAtomic] && push_ready;
+  assign atomic_frees = atomic_push || atomic_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_pending_q <= 1'b0;
+      atomic_slot_q    <= '0;
+    end else if (atomic_read) begin
+      atomic_pending_q <= 1'b1;
+      atomic_slot_q    <= atomic_pick;
+    end else if (atomic_frees) begin
+      atomic_pending_q <= 1'b0;
+    end
+  end
+
+  assign atomic_chunk = r_beat.data[slot_chunk_q[r_slot]*AtomicChunkWidth+:AtomicChunkWidth];
+
+  tl_ram_1r1w #(
+      .Width(AtomicChunkWidth),
+      .Depth(MstSlots)
+  ) u_atomic_data (
+      .clk_i    (clk_i),
+      .wr_en_i  (r_accept && r_atomic),
+      .wr_addr_i(r_slot),
+      .wr_data_i(atomic_chunk),
+      .rd_en_i  (atomic_read),
+      .rd_addr_i(atomic_pick),
+      .rd_data_o(atomic_data)
+  );
+
+  // The chunk goes to every chunk position, so the requester finds its bytes on its own lanes
+  assign atomic_line = {(AxiDataWidth / AtomicChunkWidth) {atomic_data}};
+
+  // R and B of one atomic can arrive in the same cycle
+  assign r_code_merged = worse_resp(slot_code_q[r_slot], r_beat.resp);
+  assign b_code_merged = worse_resp(slot_code_q[b_slot], b_resp.resp);
 
   tl_target_rsp u_rsp (
       .clk_i           (clk_i),
@@ -484,9 +581,9 @@ module tl_target
       .push_valid_i    (push_valid),
       .push_ready_o    (push_ready),
       .push_i          (push_rsp),
-      .line_valid_i    (r_accept && !r_drop),
+      .line_valid_i    ((r_accept && !r_drop && !r_atomic) || atomic_push),
       .line_ready_o    (line_ready),
-      .line_i          (r_beat.data),
+      .line_i          (atomic_push ? atomic_line : r_beat.data),
       .rsp_msg_valid_o (rsp_msg_valid_o),
       .rsp_msg_ready_i (rsp_msg_ready_i),
       .rsp_msg_o       (rsp_msg_o),
@@ -517,11 +614,15 @@ module tl_target
         slot_b_done_q[alloc_slot] <= 1'b0;
         slot_drop_q[alloc_slot]   <= 1'b0;
       end
-      if (r_last_accept && !r_frees) begin
+      if (r_accept && r_atomic) begin
         slot_r_done_q[r_slot] <= 1'b1;
       end
-      if (b_accept && !b_frees) begin
+      if (b_accept && b_load) begin
         slot_b_done_q[b_slot] <= 1'b1;
+      end
+      if (atomic_read) begin
+        slot_r_done_q[atomic_pick] <= 1'b0;
+        slot_b_done_q[atomic_pick] <= 1'b0;
       end
       if (r_frees) begin
         slot_free_q[r_slot] <= 1'b1;
@@ -529,8 +630,11 @@ module tl_target
       if (b_frees) begin
         slot_free_q[b_slot] <= 1'b1;
       end
+      if (atomic_frees) begin
+        slot_free_q[atomic_slot_q] <= 1'b1;
+      end
       outstanding_q <= outstanding_q + slot_count_t'(issue_slot) - slot_count_t'(r_frees)
-          - slot_count_t'(b_frees);
+          - slot_count_t'(b_frees) - slot_count_t'(atomic_frees);
     end
   end
 
@@ -543,6 +647,24 @@ module tl_target
       slot_lines_m1_q[alloc_slot] <= head.lines_m1;
       slot_cmark_q[alloc_slot]    <= mark;
       slot_write_id_q[alloc_slot] <= head.write_id;
+      slot_chunk_q[alloc_slot]    <= head.addr[LineOffsetWidth-1:AtomicChunkOffsetWidth];
+    end
+  end
+
+  // Response code of an atomic that returns data, merged from R and B
+  always_ff @(posedge clk_i) begin
+    if (issue_slot) begin
+      slot_code_q[alloc_slot] <= RespOkay;
+    end
+    if (r_accept && r_atomic && b_accept && b_load && r_slot == b_slot) begin
+      slot_code_q[r_slot] <= worse_resp(r_code_merged, b_resp.resp);
+    end else begin
+      if (r_accept && r_atomic) begin
+        slot_code_q[r_slot] <= r_code_merged;
+      end
+      if (b_accept && b_load) begin
+        slot_code_q[b_slot] <= b_code_merged;
+      end
     end
   end
 
@@ -550,13 +672,11 @@ module tl_target
   logic      list_push;
   logic      list_pop;
   write_id_t push_id;
-  logic      r_atomic_free;
   logic      b_atomic_free;
 
   assign list_push = issue_write;
   assign push_id = head.write_id;
   assign list_pop = b_accept && b_is_write;
-  assign r_atomic_free = r_frees && slot_kind_q[r_slot] == KindAtomic;
   assign b_atomic_free = b_frees && !b_is_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -578,7 +698,7 @@ module tl_target
         end
         atomic_count_q[h] <= atomic_count_q[h]
             + slot_count_t'(issue_atomic && head.write_id == write_id_t'(h))
-            - slot_count_t'(r_atomic_free && slot_write_id_q[r_slot] == write_id_t'(h))
+            - slot_count_t'(atomic_frees && slot_write_id_q[atomic_slot_q] == write_id_t'(h))
             - slot_count_t'(b_atomic_free && slot_write_id_q[b_slot] == write_id_t'(h));
       end
     end
@@ -612,7 +732,8 @@ module tl_target
 
   logic memory_error;
 
-  assign memory_error = (r_last_accept && r_resp[1]) || (b_accept && b_resp.resp[1]);
+  assign memory_error = (r_last_accept && !r_atomic && r_resp[1]) ||
+      (b_accept && !b_load && b_resp.resp[1]) || (atomic_frees && slot_code_q[atomic_slot_q][1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -660,6 +781,10 @@ module tl_target
   `TL_ASSERT(AtomicAlone_A,
              issue_atomic |-> !write_busy_q[head.write_id] && atomic_count_q[head.write_id] == '0)
   `TL_ASSERT(PushOnlyGranted_A, push_valid |-> |src_request)
+  `TL_ASSERT(AtomicReadySlotBusy_A, atomic_read |->
+             !slot_free_q[atomic_pick] && slot_kind_q[atomic_pick] == KindAtomic && slot_load_q[atomic_pick])
+  `TL_ASSERT(AtomicLineBetweenBursts_A, atomic_push |-> !r_mid_burst_q && !(r_accept && !r_drop && !r_atomic))
+  `TL_ASSERT(AtomicRBeatSingle_A, r_valid && r_atomic |-> r_beat.last)
   `TL_ASSERT(ArHeld_A, m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(ar_out))
   `TL_ASSERT(AwHeld_A, m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(aw_out))
   `TL_ASSERT(WHeld_A, m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable

@@ -79,6 +79,27 @@ package tl_target_pkg;
     rsp_fill_e   fill;
   } tgt_rsp_t;
 
+  // An atomic returns at most 16 bytes, aligned to their size, so they lie in one 16-byte
+  // chunk of the line
+  localparam int unsigned AtomicChunkWidth = 128;
+  localparam int unsigned AtomicChunkOffsetWidth = $clog2(AtomicChunkWidth / 8);
+  localparam int unsigned AtomicChunkIndexWidth = LineOffsetWidth - AtomicChunkOffsetWidth;
+
+  typedef logic [AtomicChunkWidth-1:0] atomic_chunk_t;
+  typedef logic [AtomicChunkIndexWidth-1:0] atomic_chunk_index_t;
+
+  // DECERR over SLVERR over OKAY, with EXOKAY taken as OKAY
+  function automatic logic [AxiRespWidth-1:0] worse_resp(logic [AxiRespWidth-1:0] a,
+                                                         logic [AxiRespWidth-1:0] b);
+    if (a == RespDecerr || b == RespDecerr) begin
+      return RespDecerr;
+    end
+    if (a[1] || b[1]) begin
+      return RespSlverr;
+    end
+    return RespOkay;
+  endfunction
+
   // Write ID of a 256-byte block: the XOR of the block address in write-ID-sized pieces
   function automatic write_id_t block_write_id(addr_t addr);
     write_id_t id;

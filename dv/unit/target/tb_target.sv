@@ -10,6 +10,9 @@ module tb_target;
   localparam logic [47:0] BaseAddr = 48'h0012_3400_0000;
   localparam int unsigned SlverrBlock = 40;
   localparam int unsigned DecerrBlock = 41;
+  // Writes and atomics here are performed, and B alone reports the error
+  localparam int unsigned BSlverrBlock = 42;
+  localparam int unsigned BDecerrBlock = 43;
   localparam int unsigned FirstPlainBlock = 0;
   localparam int unsigned LastPlainBlock = 39;
   localparam logic [47:0] NodeErrorAddr = 48'h0077_0000_0000;
@@ -156,6 +159,9 @@ module tb_target;
   int unsigned ready_percent;
   int unsigned rsp_ready_percent;
   int unsigned gap_percent;
+  int unsigned read_percent;
+  int unsigned write_percent;
+  int unsigned error_block_percent;
 
   // ---------------------------------------------------------------------
   // Reference model
@@ -292,6 +298,19 @@ module tb_target;
     return RespOkay;
   endfunction
 
+  function automatic axi_resp_e b_window_resp(logic [47:0] addr);
+    if (addr >= BaseAddr && block_of(addr) == BSlverrBlock) return RespSlverr;
+    if (addr >= BaseAddr && block_of(addr) == BDecerrBlock) return RespDecerr;
+    return window_resp(addr);
+  endfunction
+
+  // DECERR over SLVERR over OKAY
+  function automatic axi_resp_e worse_resp(axi_resp_e a, axi_resp_e b);
+    if (a == RespDecerr || b == RespDecerr) return RespDecerr;
+    if (a == RespSlverr || b == RespSlverr) return RespSlverr;
+    return RespOkay;
+  endfunction
+
   // ---------------------------------------------------------------------
   // Request driver
   // ---------------------------------------------------------------------
@@ -419,6 +438,7 @@ module tb_target;
     int unsigned tag;
     int unsigned first_line;
     int unsigned last_line;
+    bit performed;
 
     addr = node_error ? NodeErrorAddr + 48'(block * BlockBytes + start)
                       : BaseAddr + 48'(block * BlockBytes + start);
@@ -443,7 +463,9 @@ module tb_target;
     request.node_error = node_error;
     request.block = block;
     request.sent_cycle = 0;
-    request.resp = node_error ? RespDecerr : window_resp(addr);
+    performed = !node_error && window_resp(addr) == RespOkay;
+    request.resp = node_error ? RespDecerr :
+        (op == OpRead) ? window_resp(addr) : worse_resp(window_resp(addr), b_window_resp(addr));
 
     message.hdr = '0;
     message.hdr.op = (op == OpRead) ? MsgRead : (op == OpWrite) ? MsgWrite : MsgAtomic;
@@ -481,7 +503,7 @@ module tb_target;
         line.last = (l == int'(request.lines) - 1);
         message.lines[l] = line;
       end
-      if (!node_error && request.resp == RespOkay) begin
+      if (performed) begin
         for (int i = 0; i < BlockBytes; i++) begin
           if (block_strobe[i]) ref_mem[block * BlockBytes + i] = block_data[i];
         end
@@ -512,7 +534,7 @@ module tb_target;
       message.lines[0] = line;
       message.num_lines = 1;
       request.lines = 1;
-      if (!node_error && request.resp == RespOkay) begin
+      if (performed) begin
         atomic_apply(ref_mem, addr, atop, size, wbytes, old_bytes);
         if (atop[5:4] != AtopStore) begin
           int unsigned operand;
@@ -524,7 +546,7 @@ module tb_target;
           end
         end
       end
-    end else if (!node_error && request.resp == RespOkay) begin
+    end else if (performed) begin
       for (int i = int'(start); i < int'(start + bytes); i++) begin
         request.expect_data[i] = ref_mem[block*BlockBytes+i];
         request.expect_valid[i] = 1'b1;
@@ -578,14 +600,16 @@ module tb_target;
     choice = only_reads ? 0 : $urandom_range(0, 99);
     node_error = ($urandom_range(0, 99) < 4);
     block = $urandom_range(0, block_limit - 1);
-    if ($urandom_range(0, 99) < 6) block = $urandom_range(SlverrBlock, DecerrBlock);
+    if ($urandom_range(0, 99) < error_block_percent) begin
+      block = $urandom_range(SlverrBlock, BDecerrBlock);
+    end
 
     read_tags = 0;
     write_tags = 0;
     foreach (read_busy[t]) read_tags += read_busy[t];
     foreach (write_busy[t]) write_tags += write_busy[t];
 
-    if (choice < 45) begin
+    if (choice < read_percent) begin
       if (read_tags >= NumReadTags || (!node_error && writes_to_block[block] != 0)) return;
       start = $urandom_range(0, BlockBytes - 1);
       bytes = $urandom_range(1, BlockBytes - start);
@@ -594,7 +618,7 @@ module tb_target;
         bytes = BlockBytes;
       end
       make_request(OpRead, block, node_error, start, bytes, '0, '0, 1'b0);
-    end else if (choice < 88) begin
+    end else if (choice < read_percent + write_percent) begin
       if (write_tags >= NumWriteTags || (!node_error && reads_to_block[block] != 0)) return;
       start = $urandom_range(0, BlockBytes - 1);
       bytes = $urandom_range(1, BlockBytes - start);
@@ -638,6 +662,10 @@ module tb_target;
   int unsigned marks_expected_from;
   bit marks_by_index;
   bit only_reads;
+  // Data-returning atomics answered with an error that came on B alone: load, swap, compare
+  int unsigned b_error_atomics[3];
+  int unsigned atomic_r_first;
+  int unsigned atomic_b_first;
 
   task automatic retire(input request_t request, input bit is_read);
     if (is_read) begin
@@ -703,6 +731,10 @@ module tb_target;
                                                       rsp_msg.tag, rsp_msg.resp, request.resp));
         check(rsp_msg.poison == (request.resp != RespOkay), "poison flag");
         if (rsp_msg.cmark) marks_seen++;
+        if (request.op == OpAtomic && !request.node_error && request.atop[5:4] != AtopStore &&
+            request.block inside {BSlverrBlock, BDecerrBlock}) begin
+          b_error_atomics[(request.atop == AtopCompare) ? 2 : (request.atop == AtopSwap) ? 1 : 0]++;
+        end
         if (check_marks_all) check(rsp_msg.cmark, "response not marked at threshold zero");
         if (check_marks_none) check(!rsp_msg.cmark, "response marked under the thresholds");
         if (request.marked_known) begin
@@ -739,6 +771,7 @@ module tb_target;
     axi_atop_t atop;
     int unsigned ready_cycle;
     axi_resp_e resp;
+    axi_resp_e bresp;
     logic [7:0] rbytes[LineBytes];
     bit has_r;
     int unsigned seq;
@@ -780,6 +813,7 @@ module tb_target;
     txn.atop = '0;
     txn.ready_cycle = 0;
     txn.resp = RespOkay;
+    txn.bresp = RespOkay;
     for (int b = 0; b < LineBytes; b++) txn.rbytes[b] = 8'h00;
     txn.has_r = 1'b0;
     txn.seq = 0;
@@ -817,6 +851,7 @@ module tb_target;
       txn.size = awsize;
       txn.atop = awatop;
       txn.resp = window_resp(awaddr);
+      txn.bresp = b_window_resp(awaddr);
       txn.seq = mem_seq++;
       if (awatop != '0) begin
         check(awid < MstSlots && !slot_id_busy[awid], "atomic AXI ID not a free slot");
@@ -953,7 +988,7 @@ module tb_target;
       if (pick >= 0 && $urandom_range(0, 99) < ready_percent) begin
         bvalid <= 1'b1;
         bid <= b_pending[pick].id;
-        bresp <= b_pending[pick].resp;
+        bresp <= b_pending[pick].bresp;
         b_pending.delete(pick);
       end
     end
@@ -1016,12 +1051,14 @@ module tb_target;
         check(atomic_slot[bid[5:0]] && slot_id_busy[bid[5:0]] && !b_seen[bid[5:0]],
               "B for an atomic slot that is not waiting");
         b_seen[bid[5:0]] = 1'b1;
+        if (atomic_load[bid[5:0]] && r_seen[bid[5:0]]) atomic_r_first++;
         if (!atomic_load[bid[5:0]] || r_seen[bid[5:0]]) finish_atomic(bid[5:0]);
       end
     end
     if (rst_n && rvalid && rready && rlast) begin
       if (atomic_slot[rid[5:0]]) begin
         r_seen[rid[5:0]] = 1'b1;
+        if (b_seen[rid[5:0]]) atomic_b_first++;
         if (b_seen[rid[5:0]]) finish_atomic(rid[5:0]);
       end else begin
         slot_id_busy[rid[5:0]] = 1'b0;
@@ -1299,6 +1336,9 @@ module tb_target;
     ready_percent = 80;
     rsp_ready_percent = 80;
     gap_percent = 10;
+    read_percent = 45;
+    write_percent = 43;
+    error_block_percent = 8;
     hdr_credits = TgtHdrEntries;
     data_credits = TgtDataLines;
     driver_enable = 1'b1;
@@ -1387,6 +1427,23 @@ module tb_target;
       "rate": begin
         rate_test(count);
         check_credits("rate");
+      end
+      "atomic_b_errors": begin
+        // Mostly atomics, half of them on the blocks that fail on R or on B alone
+        read_percent = 20;
+        write_percent = 20;
+        error_block_percent = 50;
+        random_traffic(count, 8);
+        wait_idle(50000, "atomic errors on B");
+        check_credits("atomic errors on B");
+        $display("B-only errors on AtomicLoad %0d, AtomicSwap %0d, AtomicCompare %0d",
+                 b_error_atomics[0], b_error_atomics[1], b_error_atomics[2]);
+        $display("data atomics with R first %0d, with B first %0d", atomic_r_first,
+                 atomic_b_first);
+        foreach (b_error_atomics[k]) begin
+          check(b_error_atomics[k] > 0, $sformatf("no B-only error on atomic kind %0d", k));
+        end
+        check(atomic_r_first > 0 && atomic_b_first > 0, "R and B of atomics came in one order only");
       end
       "flush": begin
         for (int round = 0; round < 3; round++) flush_test();
