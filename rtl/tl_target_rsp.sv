@@ -1,6 +1,8 @@
 // Response assembly of the target. A response header is queued only once all its data lines
 // sit in the line FIFO, so the packer, which never waits inside a message, can take the
-// header and then every line back to back. Node errors and atomic stores get zero lines.
+// header and then every line back to back. The line FIFO is a RAM, and a line written into it
+// can take three cycles to reach its output, so headers pass a two-stage delay before they
+// join the header FIFO. Node errors and atomic stores get zero lines.
 
 `include "tl_assert.svh"
 
@@ -31,7 +33,9 @@ module tl_target_rsp
 );
 
   localparam int unsigned HdrDepth = 8;
-  localparam int unsigned LineDepth = 8;
+  localparam int unsigned LineDepth = 32;
+  localparam int unsigned HdrDelay = 2;
+  localparam int unsigned HdrCountWidth = $clog2(HdrDepth + 1);
 
   logic                                  hdr_valid;
   logic                                  hdr_pop;
@@ -44,8 +48,29 @@ module tl_target_rsp
   line_index_t                           lines_left_q;
   logic                                  data_taken;
   logic                                  last_line;
-  logic        [ $clog2(HdrDepth+1)-1:0] unused_hdr_count;
+  logic        [      HdrCountWidth-1:0] hdr_count;
   logic        [$clog2(LineDepth+1)-1:0] unused_line_count;
+  logic        [           HdrDelay-1:0] delay_valid_q;
+  tgt_rsp_t    [           HdrDelay-1:0] delay_q;
+  logic                                  hdr_in_ready;
+
+  // Header delay
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+    end else if (link_flush_i) begin
+      delay_valid_q <= '0;
+    end else begin
+      delay_valid_q <= {delay_valid_q[HdrDelay-2:0], push_valid_i && push_ready_o};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    delay_q <= {delay_q[HdrDelay-2:0], push_i};
+  end
+
+  // Room is counted with the headers still in the delay
+  assign push_ready_o = (32'(hdr_count) + 32'($countones(delay_valid_q))) < HdrDepth;
 
   tl_fifo #(
       .T    (tgt_rsp_t),
@@ -54,17 +79,17 @@ module tl_target_rsp
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (link_flush_i),
-      .in_valid_i (push_valid_i),
-      .in_ready_o (push_ready_o),
-      .in_data_i  (push_i),
+      .in_valid_i (delay_valid_q[HdrDelay-1]),
+      .in_ready_o (hdr_in_ready),
+      .in_data_i  (delay_q[HdrDelay-1]),
       .out_valid_o(hdr_valid),
       .out_ready_i(hdr_pop),
       .out_data_o (hdr),
-      .count_o    (unused_hdr_count)
+      .count_o    (hdr_count)
   );
 
-  tl_fifo #(
-      .T    (line_t),
+  tl_fifo_ram #(
+      .Width(AxiDataWidth),
       .Depth(LineDepth)
   ) u_line_fifo (
       .clk_i      (clk_i),
@@ -121,6 +146,7 @@ module tl_target_rsp
   end
 
   `TL_ASSERT(PushNeverRefused_A, push_valid_i |-> push_ready_o)
+  `TL_ASSERT(DelayedHeaderFits_A, delay_valid_q[HdrDelay-1] |-> hdr_in_ready)
   `TL_ASSERT(LineNeverRefused_A, line_valid_i |-> line_ready_o)
   `TL_ASSERT(BufferedLinesThere_A, sending_q && fill_q == FillBuffer |-> line_fifo_valid)
   `TL_ASSERT(MsgHeld_A,
