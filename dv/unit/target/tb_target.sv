@@ -339,6 +339,7 @@ module tb_target;
     bit is_atomic;
     int unsigned complete_cycle;
     int unsigned tag;
+    int unsigned order;
   } expect_ax_t;
 
   expect_ax_t expect_aw[$];
@@ -361,6 +362,7 @@ module tb_target;
     ax.is_atomic = (atop != '0);
     ax.complete_cycle = 0;
     ax.tag = 0;
+    ax.order = 0;
     return ax;
   endfunction
   int unsigned last_line_cycle[NumWriteTags];
@@ -572,6 +574,7 @@ module tb_target;
       ax.is_atomic = (op == OpAtomic);
       ax.complete_cycle = 0;
       ax.tag = tag;
+      ax.order = sent;
       if (op == OpRead) begin
         ax.len = axi_len_t'(message.hdr.lines_m1);
         expect_ar.push_back(ax);
@@ -778,6 +781,8 @@ module tb_target;
   } mem_txn_t;
 
   mem_txn_t aw_queue[$];
+  // Reads issued ahead of an older write or atomic
+  int unsigned reads_passed;
   mem_txn_t b_pending[$];
   mem_txn_t r_pending[$];
   int unsigned mem_seq;
@@ -888,6 +893,7 @@ module tb_target;
         check(expect_ar.size() > 0, "AR with no read expected");
         if (expect_ar.size() > 0) begin
           ax = expect_ar.pop_front();
+          if (expect_aw.size() > 0 && expect_aw[0].order < ax.order) reads_passed++;
           check(araddr == ax.addr && arlen == ax.len,
                 $sformatf("AR 0x%012x len %0d, expected 0x%012x %0d", araddr, arlen, ax.addr,
                           ax.len));
@@ -1262,6 +1268,45 @@ module tb_target;
           outstanding_peak, MstSlots));
   endtask
 
+  // Pairs of atomics on one block, so the second waits for the first, each followed by
+  // whole-block reads of other blocks. Requests leave the inbound queue in order, so the
+  // reads behind a waiting atomic wait too; the test measures what that costs on R.
+  task automatic hazard_stream(input int unsigned groups, input int unsigned reads_per_group);
+    int unsigned rate;
+    gap_percent = 0;
+    ready_percent = 100;
+    rsp_ready_percent = 100;
+    mem_latency_min = 40;
+    mem_latency_max = 40;
+    rate_r_lines = 0;
+    rate_w_lines = 0;
+    reads_passed = 0;
+    rate_measure = 1'b1;
+    for (int unsigned group = 0; group < groups; group++) begin
+      for (int unsigned item = 0; item < reads_per_group + 2; item++) begin
+        @(negedge clk);
+        while (send_queue.size() >= 16 || free_read_tag() == NumReadTags ||
+               free_write_tag() == NumWriteTags) begin
+          @(negedge clk);
+        end
+        if (item < 2) begin
+          make_request(OpAtomic, 20 + group % 20, 1'b0, 8 * item, 8, AtopSwap,
+                       axi_size_t'(3), 1'b0);
+        end else begin
+          make_request(OpRead, (group + item) % 20, 1'b0, 0, BlockBytes, '0, '0, 1'b0);
+        end
+      end
+    end
+    wait_idle(50000, "hazard");
+    rate_measure = 1'b0;
+    rate = rate_percent(rate_r_lines, rate_r_first, rate_r_last);
+    $display("hazard, %0d reads per atomic pair: R %0d lines in %0d cycles, %0d.%02d per cycle",
+             reads_per_group, rate_r_lines, rate_r_last - rate_r_first + 1, rate / 100,
+             rate % 100);
+    check(reads_passed == 0, $sformatf("%0d reads issued ahead of an older atomic",
+                                       reads_passed));
+  endtask
+
   // Link down with traffic in every stage, then traffic again
   task automatic flush_test();
     int unsigned pulses_after;
@@ -1427,6 +1472,11 @@ module tb_target;
       "rate": begin
         rate_test(count);
         check_credits("rate");
+      end
+      "hazard": begin
+        hazard_stream(count, 8);
+        hazard_stream(count, 24);
+        check_credits("hazard");
       end
       "atomic_b_errors": begin
         // Mostly atomics, half of them on the blocks that fail on R or on B alone
