@@ -443,9 +443,10 @@ module tl_target
   assign node_grant = src_grant[SrcNode] && push_ready;
   assign push_valid = src_valid && push_ready;
 
-  // A first R beat waits for a cycle in which an atomic response takes the line FIFO
-  assign r_accept = r_valid && (r_drop || r_atomic ||
-      (line_ready && !atomic_push && (!r_beat.last || (src_grant[SrcR] && push_ready))));
+  // No R burst starts while an atomic response waits for the line FIFO, so that the atomic
+  // goes in at the next burst boundary
+  assign r_accept = r_valid && (r_drop || r_atomic || (line_ready && !atomic_push &&
+      (r_beat.last ? (src_grant[SrcR] && push_ready) : !atomic_wants_push)));
   assign b_accept = b_valid && (!b_needs_hdr || (src_grant[SrcB] && push_ready));
   assign r_last_accept = r_accept && r_beat.last;
 
@@ -785,6 +786,21 @@ module tl_target
              !slot_free_q[atomic_pick] && slot_kind_q[atomic_pick] == KindAtomic && slot_load_q[atomic_pick])
   `TL_ASSERT(AtomicLineBetweenBursts_A, atomic_push |-> !r_mid_burst_q && !(r_accept && !r_drop && !r_atomic))
   `TL_ASSERT(AtomicRBeatSingle_A, r_valid && r_atomic |-> r_beat.last)
+
+  // An atomic response that may go is granted within one round of the arbiter
+  logic [SrcWidth:0] atomic_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_wait_q <= '0;
+    end else if (!atomic_pending_q || atomic_push) begin
+      atomic_wait_q <= '0;
+    end else if (atomic_wants_push && push_ready) begin
+      atomic_wait_q <= atomic_wait_q + 1'b1;
+    end
+  end
+
+  `TL_ASSERT(AtomicNotStarved_A, 32'(atomic_wait_q) < NumSrc)
   `TL_ASSERT(ArHeld_A, m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(ar_out))
   `TL_ASSERT(AwHeld_A, m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(aw_out))
   `TL_ASSERT(WHeld_A, m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable

@@ -735,6 +735,10 @@ module tb_target;
         check(rsp_msg.poison == (request.resp != RespOkay), "poison flag");
         if (rsp_msg.cmark) marks_seen++;
         if (request.op == OpAtomic && !request.node_error && request.atop[5:4] != AtopStore &&
+            cycle - atomic_done_cycle[request.tag] > atomic_wait_max) begin
+          atomic_wait_max = cycle - atomic_done_cycle[request.tag];
+        end
+        if (request.op == OpAtomic && !request.node_error && request.atop[5:4] != AtopStore &&
             request.block inside {BSlverrBlock, BDecerrBlock}) begin
           b_error_atomics[(request.atop == AtopCompare) ? 2 : (request.atop == AtopSwap) ? 1 : 0]++;
         end
@@ -783,6 +787,10 @@ module tb_target;
   mem_txn_t aw_queue[$];
   // Reads issued ahead of an older write or atomic
   int unsigned reads_passed;
+  // Cycles from the later of R and B of a data-returning atomic to its response
+  int unsigned atomic_tag[MstSlots];
+  int unsigned atomic_done_cycle[NumWriteTags];
+  int unsigned atomic_wait_max;
   mem_txn_t b_pending[$];
   mem_txn_t r_pending[$];
   int unsigned mem_seq;
@@ -847,6 +855,7 @@ module tb_target;
               $sformatf("AW 0x%012x len %0d size %0d atop 0x%02x, expected 0x%012x %0d %0d 0x%02x",
                         awaddr, awlen, awsize, awatop, ax.addr, ax.len, ax.size, ax.atop));
           check(last_line_cycle[ax.tag] < cycle, "AW issued before all its data arrived");
+          if (awatop != '0) atomic_tag[awid[5:0]] = ax.tag;
         end
       end
       txn = blank_txn();
@@ -1043,6 +1052,7 @@ module tb_target;
 
   // Completions; an atomic load ends with both R and B
   task automatic finish_atomic(input logic [5:0] slot);
+    if (atomic_load[slot]) atomic_done_cycle[atomic_tag[slot]] = cycle;
     slot_id_busy[slot] = 1'b0;
     atomic_hash_outstanding[atomic_hash[slot]]--;
     outstanding_now--;
@@ -1281,6 +1291,7 @@ module tb_target;
     rate_r_lines = 0;
     rate_w_lines = 0;
     reads_passed = 0;
+    atomic_wait_max = 0;
     rate_measure = 1'b1;
     for (int unsigned group = 0; group < groups; group++) begin
       for (int unsigned item = 0; item < reads_per_group + 2; item++) begin
@@ -1305,6 +1316,11 @@ module tb_target;
              rate % 100);
     check(reads_passed == 0, $sformatf("%0d reads issued ahead of an older atomic",
                                        reads_passed));
+    // With back-to-back read bursts, an atomic response still goes in at a burst boundary
+    $display("hazard: atomic responses at most %0d cycles after their later R or B",
+             atomic_wait_max);
+    check(atomic_wait_max <= 20, $sformatf("an atomic response waited %0d cycles",
+                                           atomic_wait_max));
   endtask
 
   // Link down with traffic in every stage, then traffic again
