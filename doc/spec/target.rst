@@ -62,14 +62,29 @@ The oldest request leaves the queue when it can be issued:
      - room in the response queue
 
 Up to 64 transactions are outstanding on the master, one per slot. The slot
-table keeps, per slot, what the response needs (tag, class, kind, line count
-and congestion mark) in flip-flops. The lowest free slot is taken.
+table keeps, per slot, what the response needs (tag, class, kind, line count,
+congestion mark, and for an atomic its chunk position and response code) in
+flip-flops. At about 22 bits per slot the table is well under the 4,096 bits
+that would take it into a RAM macro, so it stays in flip-flops. The lowest free
+slot is taken.
 
 Because requests leave in order, a write or atomic that waits for a hazard
 also holds the requests behind it. Reads never wait for a hazard of their
-own. We accept this because the waits are rare: an atomic waits while a write
-or atomic to its block hash is outstanding, and a write waits while an atomic
-to its block hash is outstanding. Same-block writes never wait (see below).
+own. An atomic waits while a write or atomic to its block hash is outstanding,
+and a write waits while an atomic to its block hash is outstanding. Same-block
+writes never wait (see below).
+
+We measured what this costs with ``target_hazard``: pairs of AtomicSwap to one
+block, so that the second waits for the first, each followed by whole-block
+reads of other blocks, with a memory of 40 cycles that never stalls. R moves
+0.51 lines per cycle with 8 reads per pair and 0.94 with 24, against 1.00 for
+reads alone. We also built a park register that takes a waiting write or
+atomic out of the queue and lets reads and node errors pass it. It was slower
+on the same stream (0.44 and 0.74) and was not kept: the reads that pass reach
+the memory first and delay the atomic's own R, and the atomic chain on the
+block is what limits the stream. Only requests without W data could pass a
+parked one, because W leaves the line buffer in AW order, so a deeper bypass
+would need a line buffer that can be read out of order.
 
 AXI IDs
 ~~~~~~~
@@ -117,21 +132,47 @@ read data is collected per transaction in one small FIFO, and a per-slot read
 buffer would cost far more area.
 
 AtomicStore, AtomicLoad (every operation, both endiannesses), AtomicSwap and
-AtomicCompare go to memory unchanged and the memory performs them. AtomicLoad,
-AtomicSwap and AtomicCompare return their data on R and also a B. Their
-response is sent when R completes, with the R response code, and the slot is
-freed when both have arrived. AtomicStore has no R, and its response is sent
-at B.
+AtomicCompare go to memory unchanged and the memory performs them. AtomicStore
+has no R, and its response is sent at B.
+
+AtomicLoad, AtomicSwap and AtomicCompare return their data on R and also a B,
+in either order, and their response waits for both. The returned operand is at
+most 16 bytes and aligned to its size, so it always lies in the 16-byte chunk
+of the line at address bits 5:4. When R arrives we keep only that chunk, in a
+64 x 128 RAM indexed by slot (``u_atomic_data``), and the R response code in the
+slot table. B merges its code into the same entry. Once both are in, the slot
+is picked (lowest first), the RAM is read, and in a following cycle the
+response header and one line go into the response FIFOs together, like the
+last beat of a read. The line carries the chunk in all four chunk positions,
+so the requester finds its bytes on the lanes it asked for. For example, an
+AtomicLoad of 4 bytes at address 0x1234 keeps bytes 48 to 63 of the R line (address
+bits 5:4 are 3) and returns them at bytes 0, 16, 32 and 48 of the response
+line, of which the requester reads bytes 52 to 55.
+
+The atomic line must not land between the lines of one read burst in the line
+FIFO, because the burst's header is queued only at RLAST. It is therefore
+pushed only between bursts, and while it waits no new burst is taken from R.
+The slot is freed and the block hash released at this push.
 
 Responses
 ---------
 
-A response header is queued only once all its data lines are in the
-eight-line response FIFO, so the packer can take the header and then every
-line without waiting. R beats are written into the FIFO as they arrive, and
-the header follows at RLAST. B responses of writes queue a header with no
-lines. Responses that come from R, from B and from a request for another node
-are merged round robin into an eight-entry header FIFO.
+A response header is queued only once all its data lines are in the response
+line FIFO, so the packer can take the header and then every line without
+waiting. R beats are written into the FIFO as they arrive, and the header
+follows at RLAST. B responses of writes queue a header with no lines.
+Responses that come from R, from B, from an atomic that returns data and from a
+request for another node are merged round robin into an eight-entry header
+FIFO.
+
+The line FIFO holds 32 lines in a RAM with a three-line prefetch in
+flip-flops. A line written into it can take three cycles to reach the output
+when the prefetch is busy, so every header passes a two-stage delay before it
+joins the header FIFO, and the room check counts the headers in the delay.
+This adds two cycles to every response. The next header is offered already in
+the cycle in which the packer takes the last line of the message before it,
+because the packer can start a message in that cycle. With a memory that never
+stalls, R and W then move one line per cycle (``target_rate``).
 
 .. list-table::
    :header-rows: 1
@@ -171,6 +212,8 @@ Errors and poison
 
 OKAY and EXOKAY from memory give resp = OKAY. SLVERR or DECERR gives a
 poisoned response with the same code (the first error code of a read burst).
+An atomic that returns data gets the worse of its R and B codes, DECERR over
+SLVERR over OKAY, so an error reported on B alone is not lost.
 A request whose destination node is not our node ID is answered with DECERR,
 poisoned, without a memory access. It is counted in TGT_NODE_ERRORS and sets
 the NODE_ERROR interrupt. Error responses from memory are counted in
@@ -216,7 +259,9 @@ lines as the unpacker does, including a header in the same cycle as the last
 line before it, and keeps the request VC credits itself. An AXI5 memory model
 with random latency and ready stalls performs the transactions on its own
 memory, reorders responses of different IDs, never interleaves read data,
-answers SLVERR and DECERR in two address windows and performs the atomics. A
+answers SLVERR and DECERR in two address windows and performs the atomics. In
+two further windows it performs writes and atomics and reports SLVERR or
+DECERR on B alone, with R at OKAY. A
 reference model applies writes and atomics in arrival order and predicts every
 response (op, class, code, poison, data and, where set, the mark). The
 testbench also checks the AW and AR order and fields, that no AW leaves before
@@ -231,7 +276,7 @@ reused while outstanding, credit conservation, and the final memory contents.
      - What it covers
    * - target_random
      - mixed reads, writes (dense and sparse), atomics of every kind, node
-       errors and memory errors on 40 blocks
+       errors, memory errors on R and B, and errors on B alone, on 44 blocks
    * - target_same_block
      - the same mix on three blocks with a fast memory, so writes and atomics
        meet on one block hash
@@ -246,6 +291,21 @@ reused while outstanding, credit conservation, and the final memory contents.
    * - target_flush
      - three link downs in mid-traffic, including inside a message, with
        credits checked after each and traffic resumed
+   * - target_rate
+     - a memory and packer that never stall: streams of 256-byte reads,
+       256-byte writes and three reads to one write. Lines per cycle at the
+       master from the first to the last beat must be at least 0.98 (R for
+       reads, W for writes, R and W together for the mix). Then 80 reads
+       against a memory of 400 cycles must reach exactly 64 outstanding
+   * - target_atomic_b_errors
+     - mostly atomics, half of them on the blocks that fail on R or on B
+       alone. Every data-returning atomic kind must see a B-only error, and
+       both orders of R and B must occur
+   * - target_hazard
+     - the hazard stream above, with 8 and 24 reads per atomic pair. Checks
+       that no read is issued ahead of an older write or atomic and that an
+       atomic response follows its later R or B within 20 cycles while read
+       bursts run back to back
 
 Every test runs on two or three seeds in the simulator with the design
 started from random register state, and the testbench also builds and passes
