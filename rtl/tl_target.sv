@@ -787,6 +787,7 @@ module tl_target
   `TL_ASSERT(AtomicLineBetweenBursts_A, atomic_push |-> !r_mid_burst_q && !(r_accept && !r_drop && !r_atomic))
   `TL_ASSERT(AtomicRBeatSingle_A, r_valid && r_atomic |-> r_beat.last)
 
+`ifndef SYNTHESIS
   // An atomic response that may go is granted within one round of the arbiter
   logic [SrcWidth:0] atomic_wait_q;
 
@@ -801,6 +802,7 @@ module tl_target
   end
 
   `TL_ASSERT(AtomicNotStarved_A, 32'(atomic_wait_q) < NumSrc)
+`endif
   `TL_ASSERT(ArHeld_A, m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(ar_out))
   `TL_ASSERT(AwHeld_A, m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(aw_out))
   `TL_ASSERT(WHeld_A, m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable
