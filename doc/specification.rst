@@ -133,6 +133,24 @@ feature the product needs, or a feature for area.
    * - read data collected per transaction at the target
      - no per-slot read buffer, the memory must not interleave read data
      - the AXI5 master declares Read_Interleaving_Disabled
+   * - target response lines in a 32-line RAM FIFO instead of 8 lines of
+       flip-flops
+     - twelve 32x46 register-file macros, about 2,500 flip-flops fewer
+       (``tl_target`` from 10,012 to 7,776 with the atomic change below, same
+       count as ``make flops``)
+     - every target response is two cycles later, because a header waits until
+       its lines have passed the RAM
+   * - only the 16-byte chunk of an atomic's R data kept per slot at the target
+     - a 64 x 128 RAM (two 64x64 register-file macros) instead of a full line
+       per slot
+     - a data-returning atomic is answered only once R and B are both in, and
+       new read bursts wait up to one arbiter round for its response
+   * - requests leave the target's inbound queue in arrival order
+     - no bypass register and a line buffer read only in order
+     - a write or atomic that waits on its block hash holds the reads behind it.
+       On the ``target_hazard`` stream R moves 0.51 lines per cycle with 8 reads
+       per waiting atomic pair and 0.94 with 24, against 1.00 for reads alone
+       (``make -f dv/dv.mk dv-test TESTS=target_hazard``)
 
 Smaller buffer sizes are parameters of the package.
 
