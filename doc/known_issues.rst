@@ -80,15 +80,10 @@ Weaknesses
   all heads in FIFO mode, are 16 bits wide. A head that has waited past 32,768
   younger enqueues is ordered as the younger one, which changes preference
   only, never correctness.
-* The target takes requests from its inbound queue in arrival order, so a
-  write or atomic that waits on a block-hash hazard also holds every request
-  behind it, reads included.
-* For AtomicLoad, AtomicSwap and AtomicCompare the target returns the R
-  response code. An error that the memory reports on B alone is not passed to
-  the requester.
-* TGT_POISON counted some atomics with an error on both R and B twice and
-  others once (``atomic_b_errors``). The count seems to depend on whether the
-  two responses reach the target in one cycle.
+* On a mix of three 256-byte reads to one 256-byte write, with a memory and a
+  packer that never stall, R at the target moves 0.93 lines per cycle
+  (``target_rate``, R and W together 1.24). Each write response takes a cycle
+  of its own on the response VC, and no line moves in that cycle.
 * New per-class reservations (``RQ_MIN``) take effect only when the request
   queue holds no entry and no block, which can take a long time under
   continuous traffic.
@@ -105,10 +100,6 @@ Weaknesses
   link flush.
 * The retrain count of NAKs and replay-timer expiries is covered by the retry
   unit test only, because the count cannot be expressed in the model.
-* The target takes about 0.80 response lines per cycle for a stream of
-  256-byte reads, because it holds R back one cycle per burst, which is below
-  what the packer can send (about 0.82). This was measured with a draft unit
-  test that is not in the suite.
 * The tracker unit testbench checks that response credits are never lost, with
   a slack of two, but not that they are never over-counted, so an over-count
   at a link down is caught only by the top-level credit check.
