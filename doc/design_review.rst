@@ -169,3 +169,48 @@ Second review
        256 reads of 256 bytes. A first fix with 12 KiB streaming buffers
        reached only 128, because only the oldest read of an ID streams.
      - ``tb_reads_in_flight``
+
+Target rate, atomic errors and storage
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The target offers its next response header in the cycle in which the
+       packer takes the last line, so the header valid depends on the packer's
+       data ready in the same cycle, a path through both units.
+     - minor
+     - No change. There is no loop, because the packer's data ready does not
+       depend on the header valid. The path is named for timing.
+     - ``target_rate``, ``make elab`` (no loop)
+   * - A line pushed into the RAM line FIFO can take three cycles to reach its
+       output, while the header pushed with it could be taken one cycle later,
+       so the packer took a header whose first line was still in the RAM.
+       Found by ``BufferedLinesThere_A`` in simulation.
+     - major
+     - Headers pass a two-stage delay before the header FIFO, and the room
+       check counts the delayed headers.
+     - ``BufferedLinesThere_A`` in every target unit test, ``target_rate``
+   * - A write parked on a hazard is passed by a read of the same block, which
+       returns the data from before the write.
+     - minor
+     - The park register was built and measured slower on the hazard stream,
+       so it was not kept. Requests leave the queue in order.
+     - ``target_hazard`` (no read issued ahead of an older write or atomic)
+   * - An atomic response waits for a gap in the R stream while the memory
+       returns read bursts back to back, and a burst could start in a cycle in
+       which the arbiter served another source.
+     - minor
+     - No R burst starts while an atomic response waits for the line FIFO, and
+       ``AtomicNotStarved_A`` bounds the wait to one arbiter round.
+     - ``target_hazard`` (response within 20 cycles), ``AtomicNotStarved_A``
+   * - The two-stage header delay makes every target response two cycles
+       later, which adds to the round trip that 256 reads in flight must cover.
+     - minor
+     - Stated in the area trades. The top-level rate tests were run again.
+     - ``tb_reads_in_flight``, ``tb_write_fraction``
