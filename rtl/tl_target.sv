@@ -131,24 +131,24 @@ module tl_target
   // Slot table
   // ---------------------------------------------------------------------
 
-  logic        [MstSlots-1:0] slot_free_q;
-  logic        [MstSlots-1:0] slot_r_done_q;
-  logic        [MstSlots-1:0] slot_b_done_q;
-  logic        [MstSlots-1:0] slot_drop_q;
-  req_kind_e   [MstSlots-1:0] slot_kind_q;
-  logic        [MstSlots-1:0] slot_load_q;
-  tag_t        [MstSlots-1:0] slot_tag_q;
-  class_t      [MstSlots-1:0] slot_cls_q;
-  line_index_t [MstSlots-1:0] slot_lines_m1_q;
-  logic        [MstSlots-1:0] slot_cmark_q;
-  write_id_t   [MstSlots-1:0] slot_write_id_q;
-  atomic_chunk_index_t [MstSlots-1:0] slot_chunk_q;
-  logic [MstSlots-1:0][AxiRespWidth-1:0] slot_code_q;
-  slot_count_t                outstanding_q;
+  logic                [MstSlots-1:0]                   slot_free_q;
+  logic                [MstSlots-1:0]                   slot_r_done_q;
+  logic                [MstSlots-1:0]                   slot_b_done_q;
+  logic                [MstSlots-1:0]                   slot_drop_q;
+  req_kind_e           [MstSlots-1:0]                   slot_kind_q;
+  logic                [MstSlots-1:0]                   slot_load_q;
+  tag_t                [MstSlots-1:0]                   slot_tag_q;
+  class_t              [MstSlots-1:0]                   slot_cls_q;
+  line_index_t         [MstSlots-1:0]                   slot_lines_m1_q;
+  logic                [MstSlots-1:0]                   slot_cmark_q;
+  write_id_t           [MstSlots-1:0]                   slot_write_id_q;
+  atomic_chunk_index_t [MstSlots-1:0]                   slot_chunk_q;
+  logic                [MstSlots-1:0][AxiRespWidth-1:0] slot_code_q;
+  slot_count_t                                          outstanding_q;
 
   // Lowest free slot
-  logic                       slot_available;
-  mst_slot_t                  alloc_slot;
+  logic                                                 slot_available;
+  mst_slot_t                                            alloc_slot;
 
   always_comb begin
     slot_available = 1'b0;
@@ -367,46 +367,46 @@ module tl_target
   // Completions
   // ---------------------------------------------------------------------
 
-  logic      [AxiRespWidth-1:0] r_error_q;
-  logic      [AxiRespWidth-1:0] r_resp;
-  mst_slot_t                    r_slot;
-  logic                         r_drop;
-  logic                         r_atomic;
-  logic                         r_mid_burst_q;
-  logic                         r_needs_hdr;
-  logic                         r_last_accept;
-  logic                         r_frees;
-  mst_slot_t                    b_slot;
-  logic                         b_is_write;
-  write_id_t                    b_write_id;
-  logic                         b_drop;
-  logic                         b_store;
-  logic                         b_load;
-  logic                         b_needs_hdr;
-  logic                         b_frees;
-  logic                         line_ready;
-  logic                         push_ready;
-  logic      [      NumSrc-1:0] src_request;
-  logic      [      NumSrc-1:0] src_grant;
-  logic                         src_valid;
-  logic      [    SrcWidth-1:0] src_index;
-  tgt_rsp_t                     push_rsp;
-  logic                         push_valid;
-  logic      [    MstSlots-1:0] atomic_ready;
-  logic                         atomic_any_ready;
-  mst_slot_t                    atomic_pick;
-  logic                         atomic_read;
-  logic                         atomic_pending_q;
-  mst_slot_t                    atomic_slot_q;
-  logic                         atomic_drop;
-  logic                         atomic_wants_push;
-  logic                         atomic_push;
-  logic                         atomic_frees;
-  atomic_chunk_t                atomic_chunk;
-  atomic_chunk_t                atomic_data;
-  line_t                        atomic_line;
-  logic      [AxiRespWidth-1:0] r_code_merged;
-  logic      [AxiRespWidth-1:0] b_code_merged;
+  logic          [AxiRespWidth-1:0] r_error_q;
+  logic          [AxiRespWidth-1:0] r_resp;
+  mst_slot_t                        r_slot;
+  logic                             r_drop;
+  logic                             r_atomic;
+  logic                             r_mid_burst_q;
+  logic                             r_needs_hdr;
+  logic                             r_last_accept;
+  logic                             r_frees;
+  mst_slot_t                        b_slot;
+  logic                             b_is_write;
+  write_id_t                        b_write_id;
+  logic                             b_drop;
+  logic                             b_store;
+  logic                             b_load;
+  logic                             b_needs_hdr;
+  logic                             b_frees;
+  logic                             line_ready;
+  logic                             push_ready;
+  logic          [      NumSrc-1:0] src_request;
+  logic          [      NumSrc-1:0] src_grant;
+  logic                             src_valid;
+  logic          [    SrcWidth-1:0] src_index;
+  tgt_rsp_t                         push_rsp;
+  logic                             push_valid;
+  logic          [    MstSlots-1:0] atomic_ready;
+  logic                             atomic_any_ready;
+  mst_slot_t                        atomic_pick;
+  logic                             atomic_read;
+  logic                             atomic_pending_q;
+  mst_slot_t                        atomic_slot_q;
+  logic                             atomic_drop;
+  logic                             atomic_wants_push;
+  logic                             atomic_push;
+  logic                             atomic_frees;
+  atomic_chunk_t                    atomic_chunk;
+  atomic_chunk_t                    atomic_data;
+  line_t                            atomic_line;
+  logic          [AxiRespWidth-1:0] r_code_merged;
+  logic          [AxiRespWidth-1:0] b_code_merged;
 
   // The first error code of a burst is kept
   assign r_slot = mst_slot_t'(r_beat.id);
@@ -568,7 +568,7 @@ module tl_target
   );
 
   // The chunk goes to every chunk position, so the requester finds its bytes on its own lanes
-  assign atomic_line = {(AxiDataWidth / AtomicChunkWidth) {atomic_data}};
+  assign atomic_line   = {(AxiDataWidth / AtomicChunkWidth) {atomic_data}};
 
   // R and B of one atomic can arrive in the same cycle
   assign r_code_merged = worse_resp(slot_code_q[r_slot], r_beat.resp);
@@ -782,9 +782,11 @@ module tl_target
   `TL_ASSERT(AtomicAlone_A,
              issue_atomic |-> !write_busy_q[head.write_id] && atomic_count_q[head.write_id] == '0)
   `TL_ASSERT(PushOnlyGranted_A, push_valid |-> |src_request)
-  `TL_ASSERT(AtomicReadySlotBusy_A, atomic_read |->
-             !slot_free_q[atomic_pick] && slot_kind_q[atomic_pick] == KindAtomic && slot_load_q[atomic_pick])
-  `TL_ASSERT(AtomicLineBetweenBursts_A, atomic_push |-> !r_mid_burst_q && !(r_accept && !r_drop && !r_atomic))
+  `TL_ASSERT(
+      AtomicReadySlotBusy_A,
+      atomic_read |-> !slot_free_q[atomic_pick] && slot_kind_q[atomic_pick] == KindAtomic && slot_load_q[atomic_pick])
+  `TL_ASSERT(AtomicLineBetweenBursts_A,
+             atomic_push |-> !r_mid_burst_q && !(r_accept && !r_drop && !r_atomic))
   `TL_ASSERT(AtomicRBeatSingle_A, r_valid && r_atomic |-> r_beat.last)
 
 `ifndef SYNTHESIS
