@@ -135,9 +135,9 @@ feature the product needs, or a feature for area.
      - the AXI5 master declares Read_Interleaving_Disabled
    * - target response lines in a 32-line RAM FIFO instead of 8 lines of
        flip-flops
-     - twelve 32x46 register-file macros, about 2,500 flip-flops fewer
-       (``tl_target`` from 10,012 to 7,776 with the atomic change below, same
-       count as ``make flops``)
+     - twelve 32x46 register-file macros, about 2,500 flip-flops fewer.
+       ``tl_target`` went from 10,012 to 7,779 registers with the atomic change
+       below (``make synth SYNTH_TOP=tl_target SYNTH_LIST=rtl/tl_target.f``)
      - every target response is two cycles later, because a header waits until
        its lines have passed the RAM
    * - only the 16-byte chunk of an atomic's R data kept per slot at the target
