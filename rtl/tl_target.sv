@@ -458,7 +458,7 @@ module tl_target
     push_rsp = '0;
     unique case (src_index)
       SrcR: begin
-        push_rsp.op       = (slot_kind_q[r_slot] == KindAtomic) ? MsgAtomicRsp : MsgReadRsp;
+        push_rsp.op       = MsgReadRsp;
         push_rsp.tag      = slot_tag_q[r_slot];
         push_rsp.cls      = slot_cls_q[r_slot];
         push_rsp.resp     = r_resp[1] ? axi_resp_e'(r_resp) : RespOkay;
