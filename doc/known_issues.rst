@@ -25,14 +25,6 @@ These runs of ``make test`` fail at present. Each of them is listed in
        Weaknesses), which the flit monitor's alignment check reports. The
        other seeds of the reset tests pass because no flush falls inside a
        flit there.
-   * - ``atomic_b_errors``
-     - AtomicLoad, AtomicSwap and AtomicCompare return the R code, so an
-       error on B alone is lost and DECERR on B after SLVERR on R shows as
-       SLVERR. TGT_POISON also counts some of these atomics twice.
-   * - ``counters_random`` (seeds 1 and 2)
-     - TGT_POISON ends one (seed 2) or two (seed 1) above the number of
-       requests that memory answered with an error, as in ``atomic_b_errors``.
-       Every other counter matches.
 
 Missed targets and unmeasured figures
 -------------------------------------
