@@ -1182,6 +1182,27 @@ module tb_ingress;
       end
     end
 
+    // Long stalls of R and B, of the queue's line input and of the tracker, one at a time,
+    // so that every buffer of the port fills up and drains while local errors are mixed in
+    if (test == "stall") begin
+      int phase;
+      phase = 0;
+      random_bursts(400);
+      while (outstanding() != 0 && phase < 4000) begin
+        set_pace(90, 90);
+        case (phase % 4)
+          0: ready_percent = 0;
+          1: wdata_ready_percent = 0;
+          2: tracker_percent = 0;
+          default: ;
+        endcase
+        step(20 + $urandom_range(40));
+        phase++;
+      end
+      set_pace(90, 90);
+      run_until_idle("stall");
+    end
+
     // Random bursts
     set_pace(60, 40);
     random_bursts(600);
