@@ -1,8 +1,8 @@
-// Write data path of one port. W beats are taken in the order of the write pieces that the
-// queue has accepted and merged into 64-byte lines, so narrow beats that fall into one line
-// leave as one line with its strobes. The last line of a piece commits it and says whether
-// every byte of its span was strobed. W data of a refused burst is taken up to WLAST and
-// dropped, and the refusal is then answered on B.
+// Write data path of one port. W beats wait in a RAM FIFO and are taken from it in the order
+// of the write pieces that the queue has accepted, merged into 64-byte lines, so narrow beats
+// that fall into one line leave as one line with its strobes. The last line of a piece commits
+// it and says whether every byte of its span was strobed. W data of a refused burst is taken
+// up to WLAST and dropped, and the refusal is then answered on B.
 
 `include "tl_assert.svh"
 
@@ -36,18 +36,24 @@ module tl_ingress_wdata
     output local_write_t refused_o
 );
 
+  localparam int unsigned BeatDepth = 8;
+
   typedef enum logic [1:0] {
     LineEmpty,
     LinePartial,
     LineFull
   } line_state_e;
 
+  typedef struct packed {
+    line_t data;
+    strb_t strb;
+    logic  last;
+  } w_beat_t;
+
   line_state_e line_state_q;
   rq_wdata_t line_q;
-  logic skid_valid_q;
-  line_t skid_data_q;
-  strb_t skid_strb_q;
-  logic skid_last_q;
+  w_beat_t w_beat;
+  w_beat_t head;
   logic [LineOffsetWidth-1:0] line_span_low;
   logic [LineOffsetWidth-1:0] line_span_high;
   logic span_covered_q;
@@ -79,13 +85,26 @@ module tl_ingress_wdata
   logic covered_before;
   logic covered;
 
-  // The line register stands in for the output stage of a spill register, so only a skid stage
-  // is kept here. The skid holds a beat that arrived while its line could not take it, and W
-  // ready is its registered empty flag.
-  assign beat_valid = skid_valid_q || w_valid_i;
-  assign beat_data = skid_valid_q ? skid_data_q : w_data_i;
-  assign beat_in_strb = skid_valid_q ? skid_strb_q : w_strb_i;
-  assign beat_last = skid_valid_q ? skid_last_q : w_last_i;
+  // Beats in RAM
+  assign w_beat = '{data: w_data_i, strb: w_strb_i, last: w_last_i};
+
+  tl_ingress_ram_fifo #(
+      .T    (w_beat_t),
+      .Depth(BeatDepth)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_valid_i),
+      .in_ready_o (w_ready_o),
+      .in_data_i  (w_beat),
+      .out_valid_o(beat_valid),
+      .out_ready_i(take_beat),
+      .out_data_o (head)
+  );
+
+  assign beat_data = head.data;
+  assign beat_in_strb = head.strb;
+  assign beat_last = head.last;
 
   // Beat position inside the piece
   assign beat_offset = beat_active_q ? beat_offset_q : desc_i.first_byte;
@@ -135,7 +154,6 @@ module tl_ingress_wdata
   // in this cycle
   assign line_free = (line_state_q != LineFull) || line_ready_i;
   assign take_beat = beat_valid && desc_valid_i && (desc_i.drop ? !refused_valid_q : line_free);
-  assign w_ready_o = !skid_valid_q;
   assign desc_ready_o = take_beat && (desc_i.drop ? beat_last : beat_is_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,13 +161,7 @@ module tl_ingress_wdata
       line_state_q    <= LineEmpty;
       beat_active_q   <= 1'b0;
       refused_valid_q <= 1'b0;
-      skid_valid_q    <= 1'b0;
     end else begin
-      if (skid_valid_q) begin
-        skid_valid_q <= !take_beat;
-      end else begin
-        skid_valid_q <= w_valid_i && !take_beat;
-      end
       if (line_state_q == LineFull && line_ready_i) begin
         line_state_q <= LineEmpty;
       end
@@ -166,11 +178,6 @@ module tl_ingress_wdata
   end
 
   always_ff @(posedge clk_i) begin
-    if (!skid_valid_q && w_valid_i && !take_beat) begin
-      skid_data_q <= w_data_i;
-      skid_strb_q <= w_strb_i;
-      skid_last_q <= w_last_i;
-    end
     if (take_beat && !desc_i.drop) begin
       beat_offset_q <= next_offset;
       beat_count_q <= beat_count + 1'b1;
@@ -198,6 +205,5 @@ module tl_ingress_wdata
 
   `TL_ASSERT(LineHeld_A, line_valid_o && !line_ready_i |=> line_valid_o && $stable(line_o))
   `TL_ASSERT(WlastOnPieceEnd_A, take_beat && !desc_i.drop && beat_last |-> beat_is_last)
-  `TL_ASSERT(SkidHeld_A, skid_valid_q && !take_beat |=> skid_valid_q && $stable(skid_data_q))
 
 endmodule

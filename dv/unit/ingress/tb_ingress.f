@@ -1,2 +1,3 @@
 -f rtl/tl_ingress.f
+-f rtl/macros.f
 dv/unit/ingress/tb_ingress.sv
