@@ -1,5 +1,6 @@
-// R and B of one port. Read lines from the tracker are turned back into AXI beats: a line is
-// repeated for every narrow beat inside it, so each beat finds its bytes on its own lanes.
+// R and B of one port. The tracker's line drives RDATA directly and is repeated for every
+// narrow beat inside it, so each beat finds its bytes on its own lanes, and it is taken back at
+// the R handshake of its last beat.
 // Locally refused bursts are answered between whole tracker bursts, never inside one. B
 // merges the pieces of a write burst per ID into one response with the worst code.
 
@@ -57,13 +58,6 @@ module tl_ingress_rsp
 
   typedef struct packed {
     axi_id_t   id;
-    line_t     data;
-    axi_resp_e resp;
-    logic      last;
-  } r_beat_t;
-
-  typedef struct packed {
-    axi_id_t   id;
     axi_resp_e resp;
   } b_beat_t;
 
@@ -72,7 +66,7 @@ module tl_ingress_rsp
   // ---------------------------------------------------------------------------------------------
 
   logic line_valid;
-  logic line_ready;
+  logic line_pop;
   rd_line_t line;
   logic beat_active_q;
   block_offset_t beat_offset_q;
@@ -82,23 +76,29 @@ module tl_ingress_rsp
   block_offset_t next_offset;
   logic beat_last_of_piece;
   logic line_done;
-  logic tracker_mid_burst_q;
+  logic line_rlast;
+  logic mid_burst_q;
+  logic mid_burst_d;
   axi_id_t piece_id_q;
   logic local_active_q;
+  logic local_active_d;
+  logic local_show_q;
   local_read_t local_q;
   axi_len_t local_count_q;
-  logic select_local;
-  logic r_valid;
-  logic r_ready;
+  logic local_last;
   logic r_take;
-  r_beat_t r_beat;
+  logic line_take;
+  logic local_take;
+  logic line_waiting;
 
-  // The tracker holds its line stable until taken, so we read it in place rather than spend a
-  // 512-bit spill register on it
+  // The tracker holds its line stable until taken, so the line is the R data register. This
+  // makes RREADY reach rd_line_ready_o through a few gates, and the tracker's output FIFO must
+  // take that as an input of the cycle.
   assign line_valid = rd_line_valid_i;
   assign line = rd_line_i;
-  assign rd_line_ready_o = line_ready;
+  assign rd_line_ready_o = line_pop;
 
+  // Beat position inside the piece
   assign beat_offset = beat_active_q ? beat_offset_q : line.piece.offset;
   assign beat_count = beat_active_q ? beat_count_q : '0;
   assign next_offset = next_beat(beat_offset, line.piece.size);
@@ -106,50 +106,61 @@ module tl_ingress_rsp
   assign line_done = beat_last_of_piece ||
       (next_offset[BlockOffsetWidth-1-:LineIndexWidth] !=
        beat_offset[BlockOffsetWidth-1-:LineIndexWidth]);
+  assign line_rlast = line.piece.last && beat_last_of_piece;
+  assign local_last = local_count_q == local_q.len;
 
-  // Local bursts wait for a tracker burst to finish
-  assign select_local = local_active_q && !tracker_mid_burst_q;
+  // R port
+  assign s_rvalid_o = local_show_q || line_valid;
+  assign s_rid_o = local_show_q ? local_q.id[AxiIdWidth-1:0] : line.id[AxiIdWidth-1:0];
+  assign s_rdata_o = local_show_q ? '0 : line.data;
+  assign s_rresp_o = local_show_q ? local_q.resp : line.resp;
+  assign s_rlast_o = local_show_q ? local_last : line_rlast;
 
+  assign r_take = s_rvalid_o && s_rready_i;
+  assign line_take = r_take && !local_show_q;
+  assign local_take = r_take && local_show_q;
+  assign line_pop = line_take && line_done;
+  assign line_waiting = line_valid && !local_show_q && !s_rready_i;
+
+  // A local burst is shown only between tracker bursts, and never replaces a beat that is
+  // already shown
   always_comb begin
-    if (select_local) begin
-      r_valid = 1'b1;
-      r_beat  = '{id: local_q.id, data: '0, resp: local_q.resp, last: local_count_q == local_q.len};
-    end else begin
-      r_valid = line_valid;
-      r_beat = '{
-          id: line.id,
-          data: line.data,
-          resp: line.resp,
-          last: line.piece.last && beat_last_of_piece
-      };
+    mid_burst_d = mid_burst_q;
+    if (line_take) begin
+      mid_burst_d = !line_rlast;
+    end
+    local_active_d = local_active_q;
+    if (local_read_start_i) begin
+      local_active_d = 1'b1;
+    end else if (local_take && local_last) begin
+      local_active_d = 1'b0;
     end
   end
 
-  assign r_take = r_valid && r_ready;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_active_q       <= 1'b0;
-      tracker_mid_burst_q <= 1'b0;
-      local_active_q      <= 1'b0;
-      local_count_q       <= '0;
+      beat_active_q  <= 1'b0;
+      mid_burst_q    <= 1'b0;
+      local_active_q <= 1'b0;
+      local_show_q   <= 1'b0;
+      local_count_q  <= '0;
     end else begin
-      if (r_take && !select_local) begin
-        beat_active_q       <= !beat_last_of_piece;
-        tracker_mid_burst_q <= !r_beat.last;
+      mid_burst_q    <= mid_burst_d;
+      local_active_q <= local_active_d;
+      local_show_q   <= local_active_d && !mid_burst_d && !line_waiting;
+      if (line_take) begin
+        beat_active_q <= !beat_last_of_piece;
       end
       if (local_read_start_i) begin
-        local_active_q <= 1'b1;
-        local_count_q  <= '0;
-      end else if (r_take && select_local) begin
-        local_active_q <= !r_beat.last;
-        local_count_q  <= local_count_q + 1'b1;
+        local_count_q <= '0;
+      end else if (local_take) begin
+        local_count_q <= local_count_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_take && !select_local) begin
+    if (line_take) begin
       piece_id_q    <= line.id;
       beat_offset_q <= next_offset;
       beat_count_q  <= beat_count + 1'b1;
@@ -161,88 +172,11 @@ module tl_ingress_rsp
 
   assign local_read_busy_o = local_active_q;
 
-  // R output stage. A spill register would keep a second copy of the 512-bit line in its skid
-  // stage, so our skid stage keeps only the beat's control fields and leaves the data in the
-  // tracker, which holds a line until it is released. A skidded beat that ends its line
-  // releases it in the cycle after it moves on, and no beat is taken in that cycle.
-  logic out_valid_q;
-  r_beat_t out_q;
-  logic skid_valid_q;
-  axi_id_t skid_id_q;
-  axi_resp_e skid_resp_q;
-  logic skid_last_q;
-  logic skid_local_q;
-  logic skid_atomic_q;
-  logic skid_release_q;
-  logic release_q;
-  logic out_pop;
-  logic load_out;
-  logic load_skid;
-  logic move_skid;
-  logic line_end_taken;
-
-  assign r_ready = !skid_valid_q && !release_q;
-  assign out_pop = out_valid_q && s_rready_i;
-  assign load_out = r_take && (!out_valid_q || out_pop);
-  assign load_skid = r_take && out_valid_q && !out_pop;
-  assign move_skid = skid_valid_q && out_pop;
-  assign line_end_taken = r_take && !select_local && line_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
-      release_q    <= 1'b0;
-    end else begin
-      if (load_out || move_skid) begin
-        out_valid_q <= 1'b1;
-      end else if (out_pop) begin
-        out_valid_q <= 1'b0;
-      end
-      if (move_skid) begin
-        skid_valid_q <= 1'b0;
-      end else if (load_skid) begin
-        skid_valid_q <= 1'b1;
-      end
-      release_q <= move_skid && skid_release_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (move_skid) begin
-      out_q <= '{
-          id: skid_id_q,
-          data: skid_local_q ? '0 : line.data,
-          resp: skid_resp_q,
-          last: skid_last_q
-      };
-    end else if (load_out) begin
-      out_q <= r_beat;
-    end
-    if (load_skid) begin
-      skid_id_q      <= r_beat.id;
-      skid_resp_q    <= r_beat.resp;
-      skid_last_q    <= r_beat.last;
-      skid_local_q   <= select_local;
-      skid_atomic_q  <= line.atomic;
-      skid_release_q <= line_end_taken;
-    end
-  end
-
-  assign line_ready = release_q || (line_end_taken && !load_skid);
-
-  // The end of a tracker burst is reported when its last line is released, so the port never
-  // starts a younger request of the ID while the tracker still offers that line
-  assign read_end_o = release_q ? skid_last_q : (r_take && r_beat.last && !(line_end_taken && load_skid));
-  assign read_end_local_o = !release_q && select_local;
-  assign read_end_atomic_o = release_q ? skid_atomic_q : (!select_local && line.atomic);
-  assign read_end_id_o = release_q ? skid_id_q : r_beat.id;
-  assign s_rvalid_o = out_valid_q;
-
-  assign s_rid_o = out_q.id[AxiIdWidth-1:0];
-  assign s_rdata_o = out_q.data;
-  assign s_rresp_o = out_q.resp;
-  assign s_rlast_o = out_q.last;
+  // Burst ends are reported when the beat with RLAST leaves through the port
+  assign read_end_o = r_take && s_rlast_o;
+  assign read_end_local_o = local_show_q;
+  assign read_end_atomic_o = !local_show_q && line.atomic;
+  assign read_end_id_o = local_show_q ? local_q.id : line.id;
 
   // ---------------------------------------------------------------------------------------------
   // Write pieces to B
@@ -323,10 +257,11 @@ module tl_ingress_rsp
   // The tracker keeps the lines of one piece together
   `TL_ASSERT(PieceNotInterleaved_A, line_valid && beat_active_q |-> line.id == piece_id_q)
   `TL_ASSERT(LocalReadIdle_A, local_read_start_i |-> !local_active_q)
-  `TL_ASSERT(LineLastMatchesBeats_A, line_end_taken |-> line.line_last == beat_last_of_piece)
-  `TL_ASSERT(SkidLineHeld_A, skid_valid_q && !skid_local_q |-> line_valid)
-  `TL_ASSERT(ReleaseHeldLine_A, release_q |-> line_valid)
-  `TL_ASSERT(LineStable_A, line_valid && !line_ready |=> line_valid && $stable(line.data))
+  `TL_ASSERT(LineLastMatchesBeats_A, line_pop |-> line.line_last == beat_last_of_piece)
+  `TL_ASSERT(LocalBetweenBursts_A, local_show_q |-> !mid_burst_q)
+  `TL_ASSERT(LineStable_A, rd_line_valid_i && !rd_line_ready_o |=> rd_line_valid_i && $stable
+                           (rd_line_i))
+  `TL_ASSERT(RdataHeld_A, s_rvalid_o && !s_rready_i |=> $stable(s_rdata_o))
   `TL_ASSERT(OutputHeld_A, s_rvalid_o && !s_rready_i |=> s_rvalid_o && $stable
                            ({s_rid_o, s_rdata_o, s_rresp_o, s_rlast_o}))
 
