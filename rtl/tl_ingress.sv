@@ -100,20 +100,14 @@ module tl_ingress
   // Address and write data channels
   // ---------------------------------------------------------------------------------------------
 
-  logic aw_spill_ready;
-  logic aw_valid;
   logic aw_ready;
-  axi_ax_t aw_in;
   axi_ax_t aw;
-  logic ar_spill_ready;
-  logic ar_valid;
   logic ar_ready;
-  axi_ax_t ar_in;
   axi_ax_t ar;
   logic w_valid;
   logic w_ready;
 
-  assign aw_in = '{
+  assign aw = '{
           id: axi_id_t'(s_awid_i),
           addr: s_awaddr_i,
           len: s_awlen_i,
@@ -123,7 +117,7 @@ module tl_ingress
           qos: s_awqos_i,
           atop: s_awatop_i
       };
-  assign ar_in = '{
+  assign ar = '{
           id: axi_id_t'(s_arid_i),
           addr: s_araddr_i,
           len: s_arlen_i,
@@ -134,37 +128,13 @@ module tl_ingress
           atop: '0
       };
 
-  assign s_awready_o = aw_spill_ready && running_q;
-  assign s_arready_o = ar_spill_ready && running_q;
+  // The burst queues behind the checks have registered ready flags, so AW and AR need no
+  // spill register of their own
+  assign s_awready_o = aw_ready && running_q;
+  assign s_arready_o = ar_ready && running_q;
   // W into the write data path
   assign w_valid = s_wvalid_i && running_q;
   assign s_wready_o = w_ready && running_q;
-
-  tl_spill #(
-      .T(axi_ax_t)
-  ) u_aw_spill (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_awvalid_i && running_q),
-      .in_ready_o (aw_spill_ready),
-      .in_data_i  (aw_in),
-      .out_valid_o(aw_valid),
-      .out_ready_i(aw_ready),
-      .out_data_o (aw)
-  );
-
-  tl_spill #(
-      .T(axi_ax_t)
-  ) u_ar_spill (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_arvalid_i && running_q),
-      .in_ready_o (ar_spill_ready),
-      .in_data_i  (ar_in),
-      .out_valid_o(ar_valid),
-      .out_ready_i(ar_ready),
-      .out_data_o (ar)
-  );
 
   // ---------------------------------------------------------------------------------------------
   // Splitters
@@ -198,7 +168,7 @@ module tl_ingress
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .ax_valid_i   (aw_valid),
+      .ax_valid_i   (s_awvalid_i && running_q),
       .ax_ready_o   (aw_ready),
       .ax_i         (aw),
       .head_valid_o (aw_head_valid),
@@ -218,7 +188,7 @@ module tl_ingress
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .ax_valid_i   (ar_valid),
+      .ax_valid_i   (s_arvalid_i && running_q),
       .ax_ready_o   (ar_ready),
       .ax_i         (ar),
       .head_valid_o (ar_head_valid),

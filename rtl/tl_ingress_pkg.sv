@@ -11,7 +11,7 @@ package tl_ingress_pkg;
   typedef logic [PageWidth-1:0] page_t;
   typedef logic [BlockOffsetWidth-1:0] block_offset_t;
 
-  // AXI address channel as it leaves its spill register
+  // AXI address channel as it arrives at the port
   typedef struct packed {
     axi_id_t                  id;
     addr_t                    addr;
