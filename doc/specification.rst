@@ -130,6 +130,16 @@ feature the product needs, or a feature for area.
    * - 16 KiB inbound data buffer at the target
      - 16 KiB with strobes
      - writes alone can run at line rate over a 600 ns round trip
+   * - W beats of each ingress port wait in an eight-entry RAM FIFO
+     - 13 fakeregfile_32x46 per port (52 in all, about 5,300 um2) for 566
+       flip-flops less per port (about 165 um2 of flip-flop cells)
+     - two more cycles from a W beat to its line at the request queue, and
+       much more area than it saves, which only the flip-flop target pays for
+   * - R of each ingress port driven from the tracker's line, with no output
+       register
+     - 531 flip-flops less per port, no macro
+     - RREADY reaches the tracker's output FIFO through a few gates in the
+       same cycle, and RDATA passes a multiplexer on its way to the port
    * - read data collected per transaction at the target
      - no per-slot read buffer, the memory must not interleave read data
      - the AXI5 master declares Read_Interleaving_Disabled
