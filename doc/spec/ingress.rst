@@ -10,11 +10,12 @@ write completions into one B per burst, and it answers locally the bursts that
 must never reach the link. The parts are ``tl_ingress_split`` (one per address
 channel), ``tl_ingress_wdata`` and ``tl_ingress_rsp``.
 
-No path runs combinationally from one side of the port to the other. AW, AR
-and B pass a spill register (``tl_spill``). W and R have their own two-stage
-buffers that keep only one 512-bit copy of the data, described below. AW and
-AR each go into a two-entry queue after their checks. No channel takes a
-transfer while the port is in reset or in the first cycle after it.
+AW and AR are checked as they arrive and go straight into a two-entry queue
+per channel, whose ready is the queue's registered not-full flag. W beats wait
+in a RAM FIFO and B leaves through a spill register (``tl_spill``). R is the
+one channel that runs combinationally through the port, because it is driven
+from the tracker's line (see below). No channel takes a transfer while the
+port is in reset or in the first cycle after it.
 
 Interfaces
 ----------
@@ -131,8 +132,9 @@ AtomicCompare, or one with an undefined ``AWATOP``, gets its B and one R beat.
 
 A refused burst is answered only once no older burst of its port, ID and
 direction is still queued or outstanding (for an atomic, of either
-direction), and until its answer has been handed to the output register no
-younger burst of that ID starts. The answer of a read waits for the tracker to
+direction), and no younger burst of that ID starts until the answer has been
+handed out (a B to the B spill register, an R burst to the master with its
+last beat). The answer of a read waits for the tracker to
 finish the burst it is sending, so it is never slipped into another burst.
 
 Atomics
@@ -188,10 +190,9 @@ its pieces.
 Per ID and direction we keep the number of started bursts that are not yet
 answered (2 x 16 counters of 10 bits at ``AxiIdWidth`` = 4) and their class.
 A count goes up when a burst starts and down when its B is handed to the
-output register, or when its last R beat is handed over and its line is
-released to the tracker. The two differ only for a beat that waited in the R
-skid stage. Atomics and local errors are tracked by their
-own flags instead of these counts.
+B spill register, or when the master takes its last R beat, which is also the
+cycle its last line is released to the tracker. Atomics and local errors are
+tracked by their own flags instead of these counts.
 
 Write data
 ----------
@@ -205,12 +206,20 @@ which commits the write, and ``sparse``, which is set unless every byte from
 the same cycle as the next beat enters, so full-width beats flow at one per
 cycle.
 
-The line register takes the place of the output stage of a spill register.
-W beats enter it directly, and a beat that arrives while its line is still
-waiting for the queue, or before its piece is known, is parked in a skid stage.
-``s_wready_o`` is the registered empty flag of the skid stage. After a stall
-the skidded beat is used first, so W loses one cycle each time the queue
-holds a line back.
+W beats first go into an eight-entry FIFO in a 1R1W RAM
+(``tl_ingress_ram_fifo``), and ``s_wready_o`` is its registered not-full flag.
+The head beat is the RAM read data itself, and only the line register holds
+data in flip-flops. A beat reaches the RAM output two cycles after its W
+handshake and is merged in that cycle, so its line is offered to the queue in
+the third cycle. Taking the head reads the next beat in the same cycle, which
+keeps one beat per cycle. Beats that arrive before their piece is known, or
+while the queue holds a line back, wait in the FIFO, and no cycle is lost when
+the queue takes the line again.
+
+The FIFO reads only entries that its registered count holds, which were all
+written in earlier cycles, so a read never meets the write of its own address.
+For example, a beat taken on W in cycle 0 is written in cycle 0, read in
+cycle 1, merged in cycle 2 and offered on ``rq_wdata_o`` in cycle 3.
 
 Read data and B
 ---------------
@@ -223,14 +232,18 @@ current line. RLAST is set on the last beat of the last piece of the burst.
 R beats of different IDs may follow each other at piece boundaries, as AXI4
 read interleaving allows.
 
-R leaves through an output register with a skid stage behind it, and
-``rd_line_ready_o`` depends only on flip-flops. The skid stage keeps the beat's
-ID, response and RLAST but no data. Its data is still on ``rd_line_i``,
-because a line that ended in the skid stage is not released to the tracker
-yet. When the skidded beat moves to the output register it takes the data from
-the tracker's line, and the line is released in the next cycle. No beat is
-taken in that cycle, so R loses one cycle after a stall that ended a line in
-the skid stage. With ``s_rready_i`` high R moves one beat per cycle.
+R has no register of its own. The tracker holds a line stable until it is
+taken, so RDATA, RID and RRESP come from ``rd_line_i`` through a multiplexer
+and RLAST from the beat counter. The line is taken at the R handshake of the
+last beat it serves. This makes ``rd_line_ready_o`` follow ``s_rready_i``
+through a few gates, and the tracker must take it as an input of the same
+cycle. With ``s_rready_i`` high R moves one beat per cycle, and a line
+reaches the port in the cycle the tracker offers it.
+
+A locally answered read shows zero data. It is multiplexed in only between
+tracker bursts and only by a registered flag that changes in a cycle where no
+tracker beat is shown and not taken, so a stalled beat is never swapped for
+another.
 
 Each write piece comes back as one completion. We keep the worst response so
 far per ID (DECERR above SLVERR above OKAY) and send one B with it when the
@@ -240,12 +253,14 @@ marked ``atomic``.
 Size and timing
 ---------------
 
-Synthesized alone at the slow corner with the project's constraints (every
-port delayed by 30% of the 2.22 ns cycle), one port meets 450 MHz with 15,736
-cells, of which 4,010 are flip-flops. The generic synthesis used for the
-flip-flop target counts 4,007 per port. The largest groups are listed below.
-The tracker's read lines are used in place, without a register of their own,
-because the tracker holds a line stable until it is taken.
+The generic synthesis that ``make flops`` runs, applied to ``rtl/tl_ingress.f``
+with ``tl_ingress`` as top, counts 2,606 flip-flops per port. The W beat FIFO
+adds 13 register-file macros (fakeregfile_32x46) per port, of which only 8 of
+32 rows are used. Synthesized alone at the slow corner with the project's
+constraints (``make synth SYNTH_TOP=tl_ingress SYNTH_LIST=rtl/tl_ingress.f``,
+every port delayed by 30% of the 2.22 ns cycle), one port meets 450 MHz with
+11,599 cells, of which 2,609 are registers. The largest groups are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -254,18 +269,16 @@ because the tracker holds a line stable until it is taken.
      - Flip-flops
    * - line being merged from W beats (``rq_wdata_o``)
      - 599
-   * - W skid stage (data and strobes)
-     - 577
-   * - R output register
-     - 519
+   * - AW and AR queues after the checks
+     - 494
    * - write piece queue (8 entries)
      - 424
    * - per-ID burst counts and classes
      - 416
-   * - AW and AR queues after the checks
-     - 494
-   * - spill registers of AW, AR and the sub-request
-     - 516
+   * - spill register of the sub-request
+     - 216
+   * - W beat FIFO (pointers and count, the beats are in RAM)
+     - 12
 
 Verification
 ------------
@@ -296,6 +309,10 @@ beats and every atomic kind, well formed and malformed. Every test ends with
    * - ``ingress_reset``
      - four resets with bursts in every stage, with valid already high in the
        first cycle after each reset, and no channel ready during reset
+   * - ``ingress_stall``
+     - 400 random bursts while R and B, the queue's W line input and the
+       tracker are stalled in turn for 20 to 60 cycles, so that the W FIFO
+       fills and local answers meet stalled tracker beats
    * - ``ingress_rate``
      - 64 single-line reads, then 64 single-line writes, each reaching the
        queue in 64 consecutive cycles, then four 16-beat reads and four
