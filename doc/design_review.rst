@@ -214,3 +214,42 @@ Target rate, atomic errors and storage
      - minor
      - Stated in the area trades. The top-level rate tests were run again.
      - ``tb_reads_in_flight``, ``tb_write_fraction``
+
+Ingress line storage
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The W skid and the R output register each move into an eight-entry
+       RAM FIFO of 32x46 register files, 25 macros per port using 8 of their
+       32 rows. That is about eight times the area of the flip-flops saved,
+       and the R FIFO holds again the lines that the tracker's output FIFO
+       already holds stable.
+     - medium
+     - R keeps no copy. RDATA, RID and RRESP come from the tracker's line and
+       the line is taken at the R handshake of its last beat. The W FIFO
+       stays, because the port is still over its flip-flop budget without
+       it, and its macro area is given in the area trades.
+     - ``ingress_rate``, ``ingress_stall``, ``tb_rready_low``
+   * - RDATA could change under a stalled beat once it comes from the
+       tracker's line and a local answer is multiplexed in.
+     - low
+     - The local answer is switched in only by a registered flag that
+       changes in a cycle where no tracker beat is shown and not taken.
+       An assertion checks RDATA while RVALID is high and RREADY low.
+     - ``RdataHeld_A`` and ``OutputHeld_A`` in ``ingress_stall`` and
+       ``ingress_split``
+   * - Without the AW and AR spill registers the burst checks run behind the
+       input delay into the burst queues.
+     - low
+     - The port was synthesized alone at the slow corner before the change
+       was kept. It meets 450 MHz, and its latest path is still the one from
+       the AW queue head to the per-ID counts, not a path from the address
+       inputs.
+     - ``make synth SYNTH_TOP=tl_ingress SYNTH_LIST=rtl/tl_ingress.f``
