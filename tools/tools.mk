@@ -64,9 +64,14 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_TOP ?= tl_top
 SYNTH_LIST ?= rtl/$(SYNTH_TOP).f
 SYNTH_SDC ?= syn/tl_top.sdc syn/tl_top_pre_layout.sdc
-SYNTH_FLAGS ?=
+SYNTH_PARAMS ?=
 SYNTH_THREADS ?= 8
 SYNTH_DIR = $(TOOLS_BUILD)/synth
+SYNTH_SCRIPT := $(TOOLS_DIR)/synth.tcl
+SYNTH_LOG = $(SYNTH_DIR)/$(SYNTH_TOP).log
+
+# Sections of the log that the script marks, each written to its own report
+SYNTH_REPORTS := cells:$(SYNTH_TOP)_stat.txt estimate:synth_estimate.txt results:synth_results.txt
 
 .PHONY: tools-synth
 
@@ -79,16 +84,22 @@ tools-synth:
 	  [ -f $$file ] || { echo "synth: $$file is missing"; exit 1; }; done
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@echo "synth: $(SYNTH_TOP) from $(SYNTH_LIST) at the slow corner ($(ASAP7_VT))"
-	@$(GATESYN) --top $(SYNTH_TOP) $(SYNTH_FLAGS) \
-	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
-	  $(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)') \
-	  $(foreach sdc,$(SYNTH_SDC),--sdc $(sdc)) \
-	  --reset rst_ni --same-polarity --threads $(SYNTH_THREADS) \
-	  --stages $(SYNTH_DIR)/stages --stat $(SYNTH_DIR)/$(SYNTH_TOP)_stat.txt \
-	  -o $(SYNTH_DIR)/$(SYNTH_TOP).v -f $(SYNTH_LIST) > $(SYNTH_DIR)/$(SYNTH_TOP).log 2>&1; \
+	@$(GATESYN) $(SYNTH_SCRIPT) $(SYNTH_TOP) $(SYNTH_LIST) $(SYNTH_DIR) $(SYNTH_THREADS) \
+	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),lib=$(lib)) \
+	  $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \
+	  $(foreach sdc,$(SYNTH_SDC),sdc=$(sdc)) \
+	  $(foreach param,$(SYNTH_PARAMS),param=$(param)) > $(SYNTH_LOG) 2>&1; \
 	status=$$?; \
-	grep -E '^(Warning|ERROR)|FLOW-04[02]' $(SYNTH_DIR)/$(SYNTH_TOP).log; \
-	if [ $$status -ne 0 ] || grep -qE '^(Warning|ERROR)|FLOW-042' $(SYNTH_DIR)/$(SYNTH_TOP).log \
-	   || ! grep -qE 'FLOW-040.* is met' $(SYNTH_DIR)/$(SYNTH_TOP).log; then \
-	  echo "synth: FAILED (exit $$status, full log in $(SYNTH_DIR)/$(SYNTH_TOP).log)"; exit 1; fi
-	@echo "synth: clock met; netlist and cell counts in $(SYNTH_DIR)"
+	grep -E '^(Warning|ERROR)|FLOW-04[02]' $(SYNTH_LOG); \
+	if [ $$status -ne 0 ] || grep -qE '^(Warning|ERROR)|FLOW-042' $(SYNTH_LOG) \
+	   || ! grep -qE 'FLOW-040.* is met' $(SYNTH_LOG); then \
+	  echo "synth: FAILED (exit $$status, full log in $(SYNTH_LOG))"; exit 1; fi
+	@for report in $(SYNTH_REPORTS); do \
+	  section=$${report%%:*}; file=$(SYNTH_DIR)/$${report#*:}; \
+	  sed -n "/^==== $$section\$$/,/^==== /{/^==== /d;p}" $(SYNTH_LOG) > $$file; \
+	  [ -s $$file ] || { echo "synth: no $$section section in $(SYNTH_LOG)"; exit 1; }; \
+	  grep -q '^==== end$$' $(SYNTH_LOG) || { echo "synth: $(SYNTH_LOG) ends early"; exit 1; }; \
+	done
+	@grep -q '^Path from' $(SYNTH_DIR)/synth_estimate.txt || \
+	  { echo "synth: no path in $(SYNTH_DIR)/synth_estimate.txt"; exit 1; }
+	@echo "synth: clock met; netlist, cell counts and synth_estimate.txt in $(SYNTH_DIR)"
