@@ -8,10 +8,11 @@ const
   RELEASE_DEPTH : 1;
   SEQ_COUNT : 4;
 
-  -- Design switches. The shipped design has both set. The make fragment also
+  -- Design switches. The shipped design has all set. The make fragment also
   -- builds each one cleared to show that the check then fails.
   FORWARD_GRANT : true;
   FORWARD_RETIRE : true;
+  FORWARD_DEBIT : true;
 
 type
   tag_t : 0..NUM_TAGS-1;
@@ -100,14 +101,31 @@ begin
   return true;
 end;
 
+-- Room is debited in the link stage, so the status takes off the debit still there
+function pending_stream() : stream_count_t;
+begin
+  if FORWARD_DEBIT & link_stage.valid & link_stage.stream then
+    return 1;
+  end;
+  return 0;
+end;
+
+function pending_shared() : shared_count_t;
+begin
+  if FORWARD_DEBIT & link_stage.valid & !link_stage.stream then
+    return 1;
+  end;
+  return 0;
+end;
+
 function stream_fit(id : id_t) : boolean;
 begin
-  return oldest(id) & stream_room > 0;
+  return oldest(id) & stream_room > pending_stream();
 end;
 
 function grant_ok(id : id_t) : boolean;
 begin
-  return free_count > 0 & (stream_fit(id) | shared_room > 0);
+  return free_count > 0 & (stream_fit(id) | shared_room > pending_shared());
 end;
 
 procedure clear_tag(t : tag_t);
@@ -270,6 +288,14 @@ begin
       tags[old_ids[old_link.id].tail].has_next := true;
     end;
 
+    if old_link.stream then
+      assert stream_room > 0 "streaming buffer room overdrawn";
+      stream_room := stream_room - 1;
+    else
+      assert shared_room > 0 "shared buffer room overdrawn";
+      shared_room := shared_room - 1;
+    end;
+
     tags[new_tag].alloc := true;
     tags[new_tag].head := !pred_valid;
     tags[new_tag].id := old_link.id;
@@ -318,7 +344,7 @@ begin
     shared_room := shared_room + 1;
   end;
 
-  -- Grant: counts are debited in this cycle
+  -- Grant: the tag count is debited in this cycle, room in the link stage
   undefine link_stage;
   link_stage.valid := false;
   if grant != NUM_IDS then
@@ -328,11 +354,6 @@ begin
     link_stage.seq := grant_seq[grant];
     grant_seq[grant] := (grant_seq[grant] + 1) % SEQ_COUNT;
     free_count := free_count - 1;
-    if grant_stream then
-      stream_room := stream_room - 1;
-    else
-      shared_room := shared_room - 1;
-    end;
   end;
 end;
 endruleset;
@@ -401,12 +422,10 @@ invariant "tag count conserved"
   free_fill + allocated_tags() = NUM_TAGS;
 
 invariant "stream room conserved"
-  stream_room + stream_fill + (link_stage.valid & link_stage.stream ? 1 : 0) +
-    waiting_stream() = STREAM_LINES;
+  stream_room + stream_fill + waiting_stream() = STREAM_LINES;
 
 invariant "shared room conserved"
-  shared_room + (link_stage.valid & !link_stage.stream ? 1 : 0) + holding_shared() =
-    SHARED_LINES;
+  shared_room + holding_shared() = SHARED_LINES;
 
 -- Every allocated tag is the head of its ID or the next of exactly one older tag
 invariant "one chain per ID"
