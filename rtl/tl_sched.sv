@@ -404,7 +404,8 @@ module tl_sched
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      logic [QuantumWidth-1:0] quantum;
+      deficit_t refill_active;
+      deficit_t refill_shadow;
       deficit_t limit;
       deficit_t charged_read;
       deficit_t charged_write;
@@ -412,7 +413,10 @@ module tl_sched
       logic short_read;
       logic short_write;
 
-      quantum = apply ? cfg_i.quantum[cls] : quantum_q[cls];
+      // Both refills are summed early and apply only selects, because apply waits for the
+      // whole grant decision
+      refill_active = deficit_q[cls] + quantum_bytes(quantum_q[cls]);
+      refill_shadow = deficit_q[cls] + quantum_bytes(cfg_i.quantum[cls]);
       limit = quantum_bytes(cfg_i.quantum[cls]) + deficit_t'(DeficitSlackBytes);
       short_read = !covers[cls][DirRead];
       short_write = !covers[cls][DirWrite];
@@ -426,7 +430,7 @@ module tl_sched
       end else if (grant_valid && grant_cls == class_t'(cls) && !fifo_mode) begin
         deficit_d[cls] = charged;
       end else if (round_end && drr_scope[cls] && !pick_covered[cls]) begin
-        deficit_d[cls] = deficit_q[cls] + quantum_bytes(quantum);
+        deficit_d[cls] = apply ? refill_shadow : refill_active;
       end else if (apply && deficit_q[cls] > limit) begin
         deficit_d[cls] = limit;
       end
