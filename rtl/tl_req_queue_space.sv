@@ -43,9 +43,10 @@ module tl_req_queue_space
   // ---------------------------------------------------------------------------------------------
 
   // New minimums are taken over only in a cycle in which the queue holds nothing, because the
-  // shared counts below are kept one event at a time against the minimums in force. The caps
-  // of the shared pools follow from the taken-over values in two more cycles, and enqueue waits
-  // for them.
+  // shared counts below are kept one event at a time against the minimums in force. A pending
+  // change therefore holds enqueue until grants and block returns have emptied the queue, which
+  // under traffic would otherwise never happen. The caps of the shared pools follow from the
+  // taken-over values in two more cycles, and enqueue waits for them.
   localparam int unsigned SettleCycles = 3;
 
   cfg_rq_t cfg_q;
@@ -96,9 +97,7 @@ module tl_req_queue_space
     end
   end
 
-  // A pending change holds enqueue off while the queue is empty, so it can be taken over
-  assign hold_enqueue_o = !cfg_valid_q || (settle_q != 2'(SettleCycles)) ||
-      (cfg_differs_q && queue_empty);
+  assign hold_enqueue_o = !cfg_valid_q || (settle_q != 2'(SettleCycles)) || cfg_differs_q;
   assign running_o = cfg_valid_q;
 
   // ---------------------------------------------------------------------------------------------

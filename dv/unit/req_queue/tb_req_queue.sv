@@ -109,6 +109,11 @@ module tb_req_queue;
   } pop_due_t;
   pop_due_t pops_due[$];
 
+  // A change of the minimums waits for the queue to drain. Under random_traffic the grant rate
+  // is 50%, so the 512 headers need about 1,024 cycles, and the last write needs its blocks back
+  // from the packer model.
+  localparam int unsigned MinChangeBound = 4 * RqEntries;
+
   // Stimulus knobs
   int grant_percent;
   int req_percent;
@@ -806,6 +811,60 @@ module tb_req_queue;
       check_count("class 3 writes", taken, 12 + RqBlocks - NumClasses * 12);
       fill_count(4, DirWrite, 0, taken);
       check_count("class 4 writes", taken, 12);
+      for (int p = 0; p < NumPorts; p++) begin
+        req_pending[p] = 1'b0;
+      end
+      drain();
+    end
+
+    // New minimums written under traffic: enqueue pauses until the queue has drained, the new
+    // values are taken over within the bound, and then they hold
+    if (test == "all" || test == "min_change") begin
+      int unsigned written;
+      int unsigned waited;
+      int unsigned bound;
+      int rest0;
+      set_reservations(4, 2, 2);
+      step(8);
+      random_traffic(3000);
+
+      // A request taken in the cycle of the write still counts under the old values, which
+      // the rule model here does not follow, so requests pause around the write
+      for (int p = 0; p < NumPorts; p++) begin
+        req_pending[p] = 1'b0;
+        req_valid[p] = 1'b0;
+      end
+      req_percent = 0;
+      step(1);
+      cfg.min_headers[0] = RqEntryWidth'(96);
+      cfg.min_write_headers[0] = RqEntryWidth'(16);
+      cfg.min_blocks[0] = RqBlockWidth'(24);
+      written = cycle;
+      step(1);
+      req_percent = 60;
+      bound = MinChangeBound;
+      while (u_dut.u_space.cfg_q != cfg || u_dut.u_space.settle_q != 2'd3) begin
+        step(1);
+        if (cycle - written > bound) break;
+      end
+      waited = cycle - written;
+      $display("min_change: new minimums in force %0d cycles after the write (bound %0d)",
+               waited, bound);
+      if (waited > bound) fail("new minimums not in force within the bound");
+
+      // Traffic goes on under the new values, then class 1 takes every header it may and
+      // class 0 must still find its own
+      random_traffic(3000);
+      for (int p = 0; p < NumPorts; p++) begin
+        req_pending[p] = 1'b0;
+        req_valid[p] = 1'b0;
+      end
+      fill_count(1, DirRead, 1, taken);
+      $display("min_change: class 1 took %0d, shared headers %0d of %0d", taken,
+               u_dut.u_space.shared_hdr_q, u_dut.u_space.hdr_cap_q);
+      rest0 = reads_held[0] + writes_held[0] - min_int(writes_held[0], 16);
+      fill_count(0, DirRead, 0, taken);
+      check_count("class 0 reads after the change", taken, max_int(0, 96 - rest0));
       for (int p = 0; p < NumPorts; p++) begin
         req_pending[p] = 1'b0;
       end
