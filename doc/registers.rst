@@ -208,8 +208,12 @@ in flight, and a port with a stalled R channel fills only its own quarter. A
 cap of 768 or more leaves the port limited by the buffer alone.
 
 RQ_MIN gives per class the request queue headers and write blocks that only
-that class may use, and the headers kept for its writes. LOCAL_ERRORS counts
-the requests each port answered locally.
+that class may use, and the headers kept for its writes. A new value takes
+effect once the request queue is empty, plus three cycles. From the write until
+then no new request is taken into the queue, so it empties as soon as the
+requests it held at the write have been granted and their write data sent (at
+most 512 requests and 32 KiB of write data). LOCAL_ERRORS counts the requests
+each port answered locally.
 
 Scheduler
 ---------

@@ -202,10 +202,17 @@ The shared counts are kept up to date one event at a time, so they are only
 correct against the minimums they were counted with. New register values are
 therefore taken over only in a cycle in which the queue holds no entry and no
 block, and enqueue then waits three cycles while the caps of the shared pools
-are formed from them. While a change is pending, enqueue is also held off in
-every cycle in which the queue is empty, so that the change can be taken. A
-change made while traffic runs takes effect when the queue is next empty. After
-reset the first enqueue can happen four cycles after the reset ends.
+are formed from them. To get there under traffic, a pending change holds every
+enqueue from the cycle after the register write until it is taken over. The
+scheduler keeps granting and the packer keeps returning blocks, so the queue
+empties once the requests it held at the write have been granted and their
+write data sent. In ``rq_min_change`` (grants in half of the cycles, queue
+busy from random traffic) the new values were in force 529 to 698 cycles after
+the write. A request taken in the cycle of the write itself still counts under
+the old values, which is harmless because the counts stay consistent with
+them until the queue is empty. Note that every register write starts its own
+drain, so software should write the eight ``RQ_MIN`` registers back to back.
+After reset the first enqueue can happen four cycles after the reset ends.
 
 Size and timing
 ---------------
@@ -266,3 +273,8 @@ above. The tests start from random register state.
        reads enqueued in consecutive cycles from the free list
    * - ``rq_reset``
      - reset in mid-traffic, then traffic again
+   * - ``rq_min_change``
+     - new minimums for class 0 written in mid-traffic: they are in force
+       within 2,048 cycles, the reservation rule holds on every enqueue
+       afterwards, and with the shared pool filled by class 1 class 0 still
+       gets exactly the headers left of its new minimum
