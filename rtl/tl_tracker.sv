@@ -1,8 +1,8 @@
 // Tag and reorder tracker. Every grant takes a read or write tag and is chained behind the
 // older requests of its port and ID, and every read gets a home for its response before it
 // is sent: the port's streaming buffer when it is the oldest of its ID, else lines of the
-// shared response buffer under the port's cap. Room and tag counts are debited in the
-// grant cycle, and the head status forwards the grant still in the link stage.
+// shared response buffer under the port's cap. Tags are debited in the grant cycle and room in
+// the link stage, and the head status forwards the grant still in the link stage.
 
 `include "tl_assert.svh"
 
@@ -70,8 +70,8 @@ module tl_tracker
   localparam int unsigned ReqCountWidth = $clog2(ReqMsgDepth + 1);
   localparam int unsigned DrainCountWidth = $clog2(FlushDrainCycles + 1);
   localparam int unsigned DebitWidth = $clog2(LinesPerBlock + 1);
-  // Every value of a debit is covered, so the selects never read past the end
-  localparam int unsigned DebitCases = 1 << DebitWidth;
+  // Room levels reach the largest debit plus the largest read
+  localparam int unsigned LevelCount = 2 * LinesPerBlock;
   localparam int unsigned TableDepth = NumReadTags + NumWriteTags;
   localparam int unsigned TableAddrWidth = $clog2(TableDepth);
   localparam int unsigned AtomicInfoWidth = $bits(piece_t) + 1;
@@ -89,8 +89,11 @@ module tl_tracker
   logic [SharedCountWidth-1:0] shared_free_d;
   logic [SharedCountWidth-1:0] shared_used_q[NumPorts];
   logic [SharedCountWidth-1:0] shared_used_d[NumPorts];
-  logic [NumPorts-1:0][LinesPerBlock-1:0] stream_fit_q;
-  logic [NumPorts-1:0][LinesPerBlock-1:0] shared_fit_q;
+  logic [NumPorts-1:0][LevelCount-1:0] stream_level_q;
+  logic [LevelCount-1:0] shared_level_q;
+  logic [NumPorts-1:0][LevelCount-1:0] headroom_q;
+  logic [NumPorts-1:0][LinesPerBlock-1:0] stream_fit;
+  logic [NumPorts-1:0][LinesPerBlock-1:0] shared_fit;
 
   // Grant stage
   logic [DebitWidth-1:0] grant_lines;
@@ -106,9 +109,6 @@ module tl_tracker
   logic [SharedCountWidth-1:0] shared_base;
   logic [StreamCountWidth-1:0] stream_base[NumPorts];
   logic [SharedCountWidth-1:0] used_base[NumPorts];
-  logic [DebitCases-1:0][LinesPerBlock-1:0] shared_free_fit;
-  logic [DebitCases-1:0][LinesPerBlock-1:0] stream_fit_next[NumPorts];
-  logic [DebitCases-1:0][LinesPerBlock-1:0] used_fit_next[NumPorts];
   logic grant;
   logic grant_read;
   logic grant_stream;
@@ -273,14 +273,14 @@ module tl_tracker
         logic stream_ok;
         head = head_i[cls][dir];
         stream_ok = read_idle[index_of(head.port, head.id[AxiIdWidth-1:0])] &&
-            stream_fit_q[head.port][head.lines_m1];
+            stream_fit[head.port][head.lines_m1];
         if (dir == int'(DirRead)) begin
           head_status_o[cls][dir].tag_ok = read_tag_ok;
-          head_status_o[cls][dir].room_ok = stream_ok || shared_fit_q[head.port][head.lines_m1];
+          head_status_o[cls][dir].room_ok = stream_ok || shared_fit[head.port][head.lines_m1];
           head_status_o[cls][dir].shared_room = !stream_ok;
         end else begin
           head_status_o[cls][dir].tag_ok = write_tag_ok;
-          head_status_o[cls][dir].room_ok = !head.atomic || stream_fit_q[head.port][0];
+          head_status_o[cls][dir].room_ok = !head.atomic || stream_fit[head.port][0];
           head_status_o[cls][dir].shared_room = 1'b0;
         end
       end
@@ -300,7 +300,7 @@ module tl_tracker
       (int'(req_count) + int'(grant1_valid_q) + int'(grant2_valid_q) < ReqMsgDepth);
 
   // ---------------------------------------------------------------------
-  // Grant stage: room is debited here
+  // Grant stage: the home is fixed and the room debit registered
   // ---------------------------------------------------------------------
 
   assign grant = grant_i.valid;
@@ -333,8 +333,7 @@ module tl_tracker
   end
 
   // The counts are kept without the last grant's debit, which is held beside them and taken off
-  // in the next cycle. That keeps the late grant out of the adders, while the fit flags below
-  // still account for it in the cycle after the grant.
+  // in the next cycle. That keeps the late grant out of the adders and the room levels.
   always_comb begin
     shared_free_now = shared_free_q - SharedCountWidth'(shared_debit_q);
     for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -363,27 +362,43 @@ module tl_tracker
     end
   end
 
-  // Fit flags for every possible debit, so the grant only selects one set
-  always_comb begin
-    for (int unsigned debit = 0; debit < DebitCases; debit++) begin
-      for (int unsigned lines = 1; lines <= LinesPerBlock; lines++) begin
-        shared_free_fit[debit][lines-1] = int'(shared_base) >= int'(debit + lines);
+  // Room levels: level k says k more lines fit. They leave out the grant of this cycle, whose
+  // debit is added in front of the lookup in the next cycle instead, so the late grant only
+  // loads the debit registers. The cap is compared without a subtraction, which would wrap
+  // once a lowered cap falls under what a port already holds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_level_q <= '0;
+      shared_level_q <= '0;
+      headroom_q     <= '0;
+    end else begin
+      for (int unsigned level = 1; level <= LevelCount; level++) begin
+        shared_level_q[level-1] <= int'(shared_base) >= int'(level);
         for (int unsigned port = 0; port < NumPorts; port++) begin
-          stream_fit_next[port][debit][lines-1] = int'(stream_base[port]) >= int'(debit + lines);
-          used_fit_next[port][debit][lines-1] = int'(used_base[port]) + int'(debit + lines) <=
+          stream_level_q[port][level-1] <= int'(stream_base[port]) >= int'(level);
+          headroom_q[port][level-1] <= int'(used_base[port]) + int'(level) <=
               int'(cfg_i.port_cap[port]);
         end
       end
     end
   end
 
-  // Fit flags are kept per port and length so the head status is a lookup
+  // Fit flags per port and length, with the debit of the grant in the link stage taken off
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned lines = 1; lines <= LinesPerBlock; lines++) begin
+        stream_fit[port][lines-1] =
+            stream_level_q[port][int'(stream_debit_q[port]) + int'(lines) - 1];
+        shared_fit[port][lines-1] = shared_level_q[int'(shared_debit_q) + int'(lines) - 1] &&
+            headroom_q[port][int'(used_debit_q[port]) + int'(lines) - 1];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared_free_q  <= SharedCountWidth'(RspBufLines);
       shared_debit_q <= '0;
-      stream_fit_q   <= '0;
-      shared_fit_q   <= '0;
       for (int unsigned port = 0; port < NumPorts; port++) begin
         stream_free_q[port]  <= StreamCountWidth'(StreamBufLines);
         stream_debit_q[port] <= '0;
@@ -398,8 +413,6 @@ module tl_tracker
         stream_debit_q[port] <= stream_debit[port];
         shared_used_q[port] <= shared_used_d[port];
         used_debit_q[port] <= used_debit[port];
-        stream_fit_q[port] <= stream_fit_next[port][stream_debit[port]];
-        shared_fit_q[port] <= shared_free_fit[shared_debit] & used_fit_next[port][used_debit[port]];
       end
     end
   end
@@ -875,9 +888,9 @@ module tl_tracker
   `TL_ASSERT(GrantTagFree_A, grant_i.valid |-> (grant_read ? read_tag_ok : write_tag_ok))
   `TL_ASSERT(
       GrantRoom_A,
-      grant_i.valid && grant_read |-> grant_stream || shared_fit_q[grant_port][grant_i.head.lines_m1])
+      grant_i.valid && grant_read |-> grant_stream || shared_fit[grant_port][grant_i.head.lines_m1])
   `TL_ASSERT(GrantAtomicRoom_A,
-             grant_i.valid && !grant_read && grant_i.head.atomic |-> stream_fit_q[grant_port][0])
+             grant_i.valid && !grant_read && grant_i.head.atomic |-> stream_fit[grant_port][0])
   `TL_ASSERT(GrantIdInRange_A, grant_i.valid |-> (grant_i.head.id >> AxiIdWidth) == '0)
   `TL_ASSERT(PopWithGrant_A, pop_valid_i == grant2_valid_q)
   `TL_ASSERT(PopMatchesGrant_A, pop_valid_i |-> (pop_i.req.dir == DirRead) == grant2_read_q)
@@ -889,6 +902,22 @@ module tl_tracker
   `TL_ASSERT(
       ReadLinkMatchesGrant_A,
       grant1_valid_q |-> read_link_valid == grant1_read_q && write_link_valid == !grant1_read_q)
+  // Room by the counts themselves, independent of the levels. The cap that the levels of this
+  // cycle were built against is the one of the cycle before.
+`ifndef SYNTHESIS
+  logic [NumPorts-1:0][$bits(cfg_i.port_cap[0])-1:0] port_cap_q;
+  always_ff @(posedge clk_i) begin
+    port_cap_q <= cfg_i.port_cap;
+  end
+`endif
+  `TL_ASSERT(GrantSharedFree_A,
+             grant_i.valid && grant_read && !grant_stream |-> int'(shared_free_now) >= int'(grant_lines))
+  `TL_ASSERT(
+      GrantWithinCap_A,
+      grant_i.valid && grant_read && !grant_stream |-> int'(shared_used_now[grant_port]) + int'(grant_lines) <= int'(port_cap_q[grant_port]))
+  `TL_ASSERT(GrantStreamFree_A,
+             grant_i.valid && grant_stream |-> int'(stream_free_now[grant_port]) >= int'(grant_lines))
+
   for (genvar port = 0; port < NumPorts; port++) begin : g_room_checks
     `TL_ASSERT(StreamRoomInRange_A, int'(stream_free_now[port]) <= StreamBufLines)
     `TL_ASSERT(SharedUsedInRange_A, int'(shared_used_now[port]) <= RspBufLines)
