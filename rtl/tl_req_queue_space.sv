@@ -42,11 +42,9 @@ module tl_req_queue_space
   // Settings
   // ---------------------------------------------------------------------------------------------
 
-  // New minimums are taken over only in a cycle in which the queue holds nothing, because the
-  // shared counts below are kept one event at a time against the minimums in force. A pending
-  // change therefore holds enqueue until grants and block returns have emptied the queue, which
-  // under traffic would otherwise never happen. The caps of the shared pools follow from the
-  // taken-over values in two more cycles, and enqueue waits for them.
+  // New minimums are taken over in the cycle after they change, also under traffic. The shared
+  // use below is summed again from the per-class counts, and the caps of the shared pools are
+  // formed from the minimums, each in two cycles, so enqueue waits three cycles after a change.
   localparam int unsigned SettleCycles = 3;
 
   cfg_rq_t cfg_q;
@@ -55,9 +53,7 @@ module tl_req_queue_space
   blk_count_t blk_cap_q;
   logic [1:0] settle_q;
   logic cfg_valid_q;
-  logic cfg_differs_q;
   logic cfg_apply;
-  logic queue_empty;
 
   // Caps of the shared pools
   always_ff @(posedge clk_i) begin
@@ -77,16 +73,14 @@ module tl_req_queue_space
         BlkCountWidth'(BlkSumWidth'(RqBlocks) - blk_sum);
   end
 
-  assign cfg_apply = queue_empty && (!cfg_valid_q || cfg_differs_q);
+  assign cfg_apply = !cfg_valid_q || (cfg_i != cfg_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_valid_q   <= 1'b0;
-      cfg_differs_q <= 1'b0;
-      settle_q      <= '0;
-      cfg_q         <= '0;
+      cfg_valid_q <= 1'b0;
+      settle_q    <= '0;
+      cfg_q       <= '0;
     end else begin
-      cfg_differs_q <= !cfg_apply && (cfg_i != cfg_q);
       if (cfg_apply) begin
         cfg_valid_q <= 1'b1;
         cfg_q       <= cfg_i;
@@ -97,124 +91,64 @@ module tl_req_queue_space
     end
   end
 
-  assign hold_enqueue_o = !cfg_valid_q || (settle_q != 2'(SettleCycles)) || cfg_differs_q;
+  assign hold_enqueue_o = !cfg_valid_q || (settle_q != 2'(SettleCycles));
   assign running_o = cfg_valid_q;
 
   // ---------------------------------------------------------------------------------------------
   // Occupancy
   // ---------------------------------------------------------------------------------------------
 
+  // Per class we count all headers, the writes among them and the blocks. Headers of writes up
+  // to min_write_headers are covered by the write reserve, the rest up to min_headers by the
+  // class reserve, and whatever lies above both comes from the shared pool.
+  hdr_count_t [NumClasses-1:0] headers_q;
   hdr_count_t [NumClasses-1:0] writes_q;
-  hdr_count_t [NumClasses-1:0] rest_q;
   blk_count_t [NumClasses-1:0] blocks_q;
-  hdr_count_t shared_hdr_q;
-  blk_count_t shared_blk_q;
-
-  // Per class we count writes and the "rest": every header not covered by the class's write
-  // reserve. Whatever of the rest lies above min_headers is drawn from the shared pool.
+  hdr_count_t [NumClasses-1:0] headers_d;
   hdr_count_t [NumClasses-1:0] writes_d;
-  hdr_count_t [NumClasses-1:0] rest_d;
   blk_count_t [NumClasses-1:0] blocks_d;
-  hdr_count_t shared_hdr_d;
-  blk_count_t shared_blk_d;
+  hdr_count_t [NumClasses-1:0] rest;
   hdr_count_t hdr_total_q;
   hdr_count_t hdr_total_d;
   blk_count_t blk_total_q;
   blk_count_t blk_total_d;
+
   always_comb begin
-    logic shared_hdr_up;
-    logic shared_hdr_down;
-    logic shared_blk_up;
-    logic shared_blk_down;
-    shared_hdr_up   = 1'b0;
-    shared_hdr_down = 1'b0;
-    shared_blk_up   = 1'b0;
-    shared_blk_down = 1'b0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      logic enq_c;
-      logic enq_w;
-      logic pop_c;
-      logic pop_w;
-      logic reserve_up;
-      logic reserve_down;
-      logic rest_up;
-      logic rest_down;
-      logic alloc_c;
-      logic free_c;
       hdr_count_t min_write;
-      hdr_count_t min_hdr;
-      blk_count_t min_blk;
-
+      logic enq_c;
+      logic pop_c;
+      logic free_c;
       min_write = hdr_count_t'(cfg_q.min_write_headers[c]);
-      min_hdr = hdr_count_t'(cfg_q.min_headers[c]);
-      min_blk = blk_count_t'(cfg_q.min_blocks[c]);
+      rest[c] = headers_q[c] - ((writes_q[c] < min_write) ? writes_q[c] : min_write);
 
-      // Headers
       enq_c = enq_fire_i && (enq_cls_i == class_t'(c));
-      enq_w = enq_c && enq_write_i;
       pop_c = pop_fire_i && (pop_cls_i == class_t'(c));
-      pop_w = pop_c && pop_write_i;
-      reserve_up = enq_w && !pop_w && (writes_q[c] < min_write);
-      reserve_down = pop_w && !enq_w && (writes_q[c] <= min_write);
-      rest_up = (enq_c && !pop_c && !reserve_up) || (enq_c && pop_c && reserve_down);
-      rest_down = (pop_c && !enq_c && !reserve_down) || (enq_c && pop_c && reserve_up);
-
-      writes_d[c] = writes_q[c];
-      if (enq_w && !pop_w) begin
-        writes_d[c] = writes_q[c] + 1'b1;
-      end else if (pop_w && !enq_w) begin
-        writes_d[c] = writes_q[c] - 1'b1;
-      end
-
-      rest_d[c] = rest_q[c];
-      if (rest_up) begin
-        rest_d[c] = rest_q[c] + 1'b1;
-        shared_hdr_up = shared_hdr_up || (rest_q[c] >= min_hdr);
-      end else if (rest_down) begin
-        rest_d[c] = rest_q[c] - 1'b1;
-        shared_hdr_down = shared_hdr_down || (rest_q[c] > min_hdr);
-      end
-
-      // Blocks
-      alloc_c = enq_w;
       free_c = free_fire_i && (free_cls_i == class_t'(c));
-      blocks_d[c] = blocks_q[c];
-      if (alloc_c && !free_c) begin
-        blocks_d[c]   = blocks_q[c] + 1'b1;
-        shared_blk_up = shared_blk_up || (blocks_q[c] >= min_blk);
-      end else if (free_c && !alloc_c) begin
-        blocks_d[c] = blocks_q[c] - 1'b1;
-        shared_blk_down = shared_blk_down || (blocks_q[c] > min_blk);
-      end
+      headers_d[c] = headers_q[c] + hdr_count_t'(enq_c) - hdr_count_t'(pop_c);
+      writes_d[c] = writes_q[c] + hdr_count_t'(enq_c && enq_write_i) -
+          hdr_count_t'(pop_c && pop_write_i);
+      blocks_d[c] = blocks_q[c] + blk_count_t'(enq_c && enq_write_i) - blk_count_t'(free_c);
     end
-
-    shared_hdr_d = shared_hdr_q + hdr_count_t'(shared_hdr_up) - hdr_count_t'(shared_hdr_down);
-    shared_blk_d = shared_blk_q + blk_count_t'(shared_blk_up) - blk_count_t'(shared_blk_down);
     hdr_total_d = hdr_total_q + hdr_count_t'(enq_fire_i) - hdr_count_t'(pop_fire_i);
     blk_total_d = blk_total_q + blk_count_t'(enq_fire_i && enq_write_i) - blk_count_t'(free_fire_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      writes_q     <= '0;
-      rest_q       <= '0;
-      blocks_q     <= '0;
-      shared_hdr_q <= '0;
-      shared_blk_q <= '0;
-      hdr_total_q  <= '0;
-      blk_total_q  <= '0;
+      headers_q   <= '0;
+      writes_q    <= '0;
+      blocks_q    <= '0;
+      hdr_total_q <= '0;
+      blk_total_q <= '0;
     end else begin
-      writes_q     <= writes_d;
-      rest_q       <= rest_d;
-      blocks_q     <= blocks_d;
-      shared_hdr_q <= shared_hdr_d;
-      shared_blk_q <= shared_blk_d;
-      hdr_total_q  <= hdr_total_d;
-      blk_total_q  <= blk_total_d;
+      headers_q   <= headers_d;
+      writes_q    <= writes_d;
+      blocks_q    <= blocks_d;
+      hdr_total_q <= hdr_total_d;
+      blk_total_q <= blk_total_d;
     end
   end
-
-  assign queue_empty = (hdr_total_q == '0) && (blk_total_q == '0);
 
   assign hdr_total_o = hdr_total_q;
   assign blk_total_o = blk_total_q;
@@ -222,33 +156,88 @@ module tl_req_queue_space
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       write_reserve_free_o[c] = writes_q[c] < hdr_count_t'(cfg_q.min_write_headers[c]);
-      class_reserve_free_o[c] = rest_q[c] < hdr_count_t'(cfg_q.min_headers[c]);
+      class_reserve_free_o[c] = rest[c] < hdr_count_t'(cfg_q.min_headers[c]);
       block_reserve_free_o[c] = blocks_q[c] < blk_count_t'(cfg_q.min_blocks[c]);
     end
   end
 
-  assign shared_hdr_free_o = shared_hdr_q < hdr_cap_q;
-  assign shared_blk_free_o = shared_blk_q < blk_cap_q;
+  // ---------------------------------------------------------------------------------------------
+  // Shared use
+  // ---------------------------------------------------------------------------------------------
+
+  // The shared use is summed over the classes in two register stages, so it lags the counts by
+  // two cycles. Pops and returns in those cycles only lower the true use, and the enqueues that
+  // drew on the shared pool in them are added back, so the check never lets the pool overflow.
+  // After a change of the minimums the use can lie above the new cap. The pool then takes
+  // nothing more until enough of it has been granted.
+  hdr_count_t [NumClasses-1:0] over_hdr_q;
+  blk_count_t [NumClasses-1:0] over_blk_q;
+  hdr_count_t shared_hdr_q;
+  blk_count_t shared_blk_q;
+  logic [1:0] hdr_draws_q;
+  logic [1:0] blk_draws_q;
+  logic hdr_draw;
+  logic blk_draw;
+  logic [HdrCountWidth:0] shared_hdr_bound;
+  logic [BlkCountWidth:0] shared_blk_bound;
+
+  assign hdr_draw = enq_fire_i && !class_reserve_free_o[enq_cls_i] &&
+      !(enq_write_i && write_reserve_free_o[enq_cls_i]);
+  assign blk_draw = enq_fire_i && enq_write_i && !block_reserve_free_o[enq_cls_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      over_hdr_q   <= '0;
+      over_blk_q   <= '0;
+      shared_hdr_q <= '0;
+      shared_blk_q <= '0;
+      hdr_draws_q  <= '0;
+      blk_draws_q  <= '0;
+    end else begin
+      hdr_count_t hdr_sum;
+      blk_count_t blk_sum;
+      hdr_sum = '0;
+      blk_sum = '0;
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        hdr_count_t min_hdr;
+        blk_count_t min_blk;
+        min_hdr = hdr_count_t'(cfg_q.min_headers[c]);
+        min_blk = blk_count_t'(cfg_q.min_blocks[c]);
+        over_hdr_q[c] <= (rest[c] > min_hdr) ? rest[c] - min_hdr : '0;
+        over_blk_q[c] <= (blocks_q[c] > min_blk) ? blocks_q[c] - min_blk : '0;
+        hdr_sum = hdr_sum + over_hdr_q[c];
+        blk_sum = blk_sum + over_blk_q[c];
+      end
+      shared_hdr_q <= hdr_sum;
+      shared_blk_q <= blk_sum;
+      hdr_draws_q  <= {hdr_draws_q[0], hdr_draw};
+      blk_draws_q  <= {blk_draws_q[0], blk_draw};
+    end
+  end
+
+  assign shared_hdr_bound = (HdrCountWidth + 1)'(shared_hdr_q) +
+      (HdrCountWidth + 1)'(hdr_draws_q[0]) + (HdrCountWidth + 1)'(hdr_draws_q[1]);
+  assign shared_blk_bound = (BlkCountWidth + 1)'(shared_blk_q) +
+      (BlkCountWidth + 1)'(blk_draws_q[0]) + (BlkCountWidth + 1)'(blk_draws_q[1]);
+  assign shared_hdr_free_o = shared_hdr_bound < (HdrCountWidth + 1)'(hdr_cap_q);
+  assign shared_blk_free_o = shared_blk_bound < (BlkCountWidth + 1)'(blk_cap_q);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic reserve_intact;
-  logic shared_hdr_consistent;
-  logic shared_blk_consistent;
+  int unsigned shared_hdr_now;
+  int unsigned shared_blk_now;
+  int unsigned unused_hdr;
+  int unsigned unused_blk;
 
-  // Free space must cover every class's unused reservation
+  // True shared use and unused minimums from the counts of this cycle
   always_comb begin
-    int unsigned unused_hdr;
-    int unsigned unused_blk;
-    int unsigned shared_hdr;
-    int unsigned shared_blk;
+    shared_hdr_now = 0;
+    shared_blk_now = 0;
     unused_hdr = 0;
     unused_blk = 0;
-    shared_hdr = 0;
-    shared_blk = 0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
       int unsigned min_write;
       int unsigned min_hdr;
@@ -257,22 +246,23 @@ module tl_req_queue_space
       min_hdr   = int'(cfg_q.min_headers[c]);
       min_blk   = int'(cfg_q.min_blocks[c]);
       if (int'(writes_q[c]) < min_write) unused_hdr += min_write - int'(writes_q[c]);
-      if (int'(rest_q[c]) < min_hdr) unused_hdr += min_hdr - int'(rest_q[c]);
-      else shared_hdr += int'(rest_q[c]) - min_hdr;
+      if (int'(rest[c]) < min_hdr) unused_hdr += min_hdr - int'(rest[c]);
+      else shared_hdr_now += int'(rest[c]) - min_hdr;
       if (int'(blocks_q[c]) < min_blk) unused_blk += min_blk - int'(blocks_q[c]);
-      else shared_blk += int'(blocks_q[c]) - min_blk;
+      else shared_blk_now += int'(blocks_q[c]) - min_blk;
     end
-    reserve_intact = (RqEntries - int'(hdr_total_q) >= unused_hdr) &&
-        (RqBlocks - int'(blk_total_q) >= unused_blk);
-    shared_hdr_consistent = shared_hdr == int'(shared_hdr_q);
-    shared_blk_consistent = shared_blk == int'(shared_blk_q);
   end
 
-  `TL_ASSERT(SharedHdrWithinCap_A, shared_hdr_q <= hdr_cap_q)
-  `TL_ASSERT(SharedBlkWithinCap_A, shared_blk_q <= blk_cap_q)
-  `TL_ASSERT(SharedHdrConsistent_A, shared_hdr_consistent)
-  `TL_ASSERT(SharedBlkConsistent_A, shared_blk_consistent)
-  `TL_ASSERT(ReservationsIntact_A, reserve_intact)
+  // The lagging sum with the recent draws is never below the true use, so a draw is only made
+  // while the pool has room. With the pool within its cap every unused minimum is free.
+  `TL_ASSERT(SharedHdrBound_A, !hold_enqueue_o |-> int'(shared_hdr_bound) >= shared_hdr_now)
+  `TL_ASSERT(SharedBlkBound_A, !hold_enqueue_o |-> int'(shared_blk_bound) >= shared_blk_now)
+  `TL_ASSERT(HdrDrawWithinCap_A, hdr_draw |-> shared_hdr_now < int'(hdr_cap_q))
+  `TL_ASSERT(BlkDrawWithinCap_A, blk_draw |-> shared_blk_now < int'(blk_cap_q))
+  `TL_ASSERT(HdrReserveIntact_A, !hold_enqueue_o && shared_hdr_now <= int'(hdr_cap_q) |->
+             RqEntries - int'(hdr_total_q) >= unused_hdr)
+  `TL_ASSERT(BlkReserveIntact_A, !hold_enqueue_o && shared_blk_now <= int'(blk_cap_q) |->
+             RqBlocks - int'(blk_total_q) >= unused_blk)
   `TL_ASSERT(NoEnqueueWhileHeld_A, hold_enqueue_o |-> !enq_fire_i)
   `TL_ASSERT(NoPopEmpty_A, pop_fire_i |-> hdr_total_q != '0)
 `endif

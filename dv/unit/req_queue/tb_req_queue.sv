@@ -109,10 +109,8 @@ module tb_req_queue;
   } pop_due_t;
   pop_due_t pops_due[$];
 
-  // A change of the minimums waits for the queue to drain. Under random_traffic the grant rate
-  // is 50%, so the 512 headers need about 1,024 cycles, and the last write needs its blocks back
-  // from the packer model.
-  localparam int unsigned MinChangeBound = 4 * RqEntries;
+  // New minimums are in force this many cycles after the register write
+  localparam int unsigned MinChangeCycles = 5;
 
   // Stimulus knobs
   int grant_percent;
@@ -171,6 +169,28 @@ module tb_req_queue;
     blk_ok = (dir == DirRead) || (blocks_held[cls] < int'(cfg.min_blocks[cls])) ||
         (shared_blk < cap_blk);
     return hdr_ok && blk_ok;
+  endfunction
+
+  // Headers and blocks of the shared pools in use above their caps
+  function automatic int shared_over();
+    int shared_hdr;
+    int shared_blk;
+    int sum_hdr;
+    int sum_blk;
+    shared_hdr = 0;
+    shared_blk = 0;
+    sum_hdr = 0;
+    sum_blk = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      int rest;
+      rest = reads_held[c] + writes_held[c] - min_int(writes_held[c], int'(cfg.min_write_headers[c]));
+      shared_hdr += max_int(0, rest - int'(cfg.min_headers[c]));
+      shared_blk += max_int(0, blocks_held[c] - int'(cfg.min_blocks[c]));
+      sum_hdr += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
+      sum_blk += int'(cfg.min_blocks[c]);
+    end
+    return max_int(0, shared_hdr - max_int(0, RqEntries - sum_hdr)) +
+        max_int(0, shared_blk - max_int(0, RqBlocks - sum_blk));
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -817,16 +837,18 @@ module tb_req_queue;
       drain();
     end
 
-    // New minimums written under traffic: enqueue pauses until the queue has drained, the new
-    // values are taken over within the bound, and then they hold
+    // New minimums written under traffic: they are in force within five cycles, the shared
+    // use that other classes hold above the new cap drains by grants, and then class 0 finds
+    // its whole new minimum
     if (test == "all" || test == "min_change") begin
       int unsigned written;
       int unsigned waited;
-      int unsigned bound;
       int rest0;
       set_reservations(4, 2, 2);
       step(8);
-      random_traffic(3000);
+      random_traffic(2000);
+      grant_percent = 4;
+      step(3000);
 
       // A request taken in the cycle of the write still counts under the old values, which
       // the rule model here does not follow, so requests pause around the write
@@ -840,28 +862,30 @@ module tb_req_queue;
       cfg.min_write_headers[0] = RqEntryWidth'(16);
       cfg.min_blocks[0] = RqBlockWidth'(24);
       written = cycle;
-      step(1);
-      req_percent = 60;
-      bound = MinChangeBound;
       while (u_dut.u_space.cfg_q != cfg || u_dut.u_space.settle_q != 2'd3) begin
         step(1);
-        if (cycle - written > bound) break;
+        if (cycle - written > MinChangeCycles) break;
       end
       waited = cycle - written;
-      $display("min_change: new minimums in force %0d cycles after the write (bound %0d)",
-               waited, bound);
-      if (waited > bound) fail("new minimums not in force within the bound");
+      $display("min_change: new minimums in force %0d cycles after the write, %0d over the cap",
+               waited, shared_over());
+      if (waited > MinChangeCycles) fail("new minimums not in force within the bound");
+      if (shared_over() == 0) fail("the change left no shared use above the new cap to drain");
 
-      // Traffic goes on under the new values, then class 1 takes every header it may and
-      // class 0 must still find its own
-      random_traffic(3000);
+      // Traffic goes on under the new values while the excess drains
+      random_traffic(1);
+      written = cycle;
+      while (shared_over() != 0 && cycle - written < 20000) step(1);
+      $display("min_change: shared use within the new cap %0d cycles later", cycle - written);
+      if (shared_over() != 0) fail("shared use never came back under the new cap");
+      random_traffic(2000);
+
+      // Class 1 takes every header it may, and class 0 must still find its own
       for (int p = 0; p < NumPorts; p++) begin
         req_pending[p] = 1'b0;
         req_valid[p] = 1'b0;
       end
       fill_count(1, DirRead, 1, taken);
-      $display("min_change: class 1 took %0d, shared headers %0d of %0d", taken,
-               u_dut.u_space.shared_hdr_q, u_dut.u_space.hdr_cap_q);
       rest0 = reads_held[0] + writes_held[0] - min_int(writes_held[0], 16);
       fill_count(0, DirRead, 0, taken);
       check_count("class 0 reads after the change", taken, max_int(0, 96 - rest0));
