@@ -28,6 +28,10 @@ module tl_sched
   localparam int unsigned NumDirs = 2;
   localparam int unsigned NumHeads = NumDirs * NumClasses;
   localparam int unsigned DeficitSlackBytes = BlockBytes;
+  // A DRR turn that waits for a tag or room passes on after this many cycles, so a head that
+  // can never fit stalls the others only for a while. It is well above a response round trip.
+  localparam int unsigned TurnWaitCycles = 1023;
+  localparam int unsigned TurnWaitWidth = $clog2(TurnWaitCycles + 1);
 
   // Reset values of the active configuration: one block per round, a group per class, no
   // rate limits
@@ -159,8 +163,27 @@ module tl_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Eligibility and the reservation for expired classes
+  // Eligibility and the reservation for expired classes and the DRR turn
   // ---------------------------------------------------------------------------
+
+  deficit_t [NumClasses-1:0] deficit_q;
+  logic turn_valid_q;
+  class_t turn_cls_q;
+  class_mask_t turn_mask;
+
+  // The turn is registered, so in the cycle after the grant that used up its deficit it is
+  // still set. It only holds resources while the deficit covers a valid head of the class.
+  logic turn_live;
+
+  always_comb begin
+    turn_live = 1'b0;
+    for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+      turn_live |= head_i[turn_cls_q][dir].valid &&
+          deficit_q[turn_cls_q] >= deficit_t'(head_i[turn_cls_q][dir].cost);
+    end
+  end
+
+  assign turn_mask = (turn_valid_q && turn_live) ? class_mask_t'(1) << turn_cls_q : '0;
 
   logic [NumClasses-1:0][NumDirs-1:0] head_ok;
   class_mask_t backlogged;
@@ -176,7 +199,8 @@ module tl_sched
             head_status_i[cls][dir].room_ok;
       end
       backlogged[cls] = head_i[cls][DirRead].valid || head_i[cls][DirWrite].valid;
-      waiting[cls] = wd_expired_i[cls] && backlogged[cls] && head_ok[cls] == '0;
+      waiting[cls] = (wd_expired_i[cls] || turn_mask[cls]) && backlogged[cls] &&
+          head_ok[cls] == '0;
       read_tag_hold[cls] = waiting[cls] && head_i[cls][DirRead].valid &&
           !head_status_i[cls][DirRead].tag_ok;
       write_tag_hold[cls] = waiting[cls] && head_i[cls][DirWrite].valid &&
@@ -187,7 +211,8 @@ module tl_sched
     end
   end
 
-  // A class may not take a tag or response buffer room that another expired class waits for
+  // A class may not take a tag or response buffer room that an expired class or the class
+  // whose DRR turn it is waits for
   logic [NumClasses-1:0][NumDirs-1:0] head_eligible;
 
   always_comb begin
@@ -236,7 +261,6 @@ module tl_sched
   end
 
   // Deficit against both heads, so the compare does not wait for the pick
-  deficit_t [NumClasses-1:0] deficit_q;
   deficit_t [NumClasses-1:0] deficit_d;
   logic [NumClasses-1:0][NumDirs-1:0] covers;
   class_mask_t pick_covered;
@@ -350,18 +374,28 @@ module tl_sched
       .gnt_idx_o  (min_rate_cls)
   );
 
+  // The class whose turn it is goes first among the ready classes
+  logic turn_ready;
+  logic drr_arb_found;
+  class_t drr_arb_cls;
+
+  assign turn_ready = turn_valid_q && drr_req[turn_cls_q];
+
   tl_rr_arb #(
       .N(NumClasses)
   ) u_drr_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (drr_req),
-      .advance_i  (can_grant && !watchdog_found && !min_rate_found),
+      .advance_i  (can_grant && !watchdog_found && !min_rate_found && !turn_ready),
       .gnt_o      (),
-      .gnt_valid_o(drr_found),
-      .gnt_idx_o  (drr_cls)
+      .gnt_valid_o(drr_arb_found),
+      .gnt_idx_o  (drr_arb_cls)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign drr_found = drr_arb_found;
+  assign drr_cls   = turn_ready ? turn_cls_q : drr_arb_cls;
 
   always_comb begin
     grant_valid = can_grant;
@@ -446,6 +480,64 @@ module tl_sched
   end
 
   // ---------------------------------------------------------------------------
+  // DRR turn
+  // ---------------------------------------------------------------------------
+
+  // A class that could go by its deficit and limits but waits for a tag or room takes the
+  // turn, so freed tags and room collect for it instead of going to classes whose smaller
+  // requests happen to fit. It keeps the turn while its deficit covers its head, and passes it
+  // on when it drops out of the round or has waited TurnWaitCycles without a grant. No
+  // quantum comes of it: a round still ends only on a class that is eligible and short of
+  // deficit.
+  class_mask_t turn_candidates;
+  logic turn_keep;
+  logic turn_take;
+  logic turn_found;
+  class_t turn_next_cls;
+  logic [TurnWaitWidth-1:0] turn_wait_q;
+
+  assign turn_candidates = fifo_mode ? '0 :
+      backlogged & under_max & under_cc & drr_scope & pick_covered & ~eligible;
+  assign turn_keep = turn_valid_q && !fifo_mode &&
+      (backlogged & under_max & under_cc & drr_scope & pick_covered & turn_mask) != '0 &&
+      int'(turn_wait_q) != TurnWaitCycles;
+  assign turn_take = !turn_keep && turn_found;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tl_rr_arb #(
+      .N(NumClasses)
+  ) u_turn_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (turn_candidates),
+      .advance_i  (turn_take),
+      .gnt_o      (),
+      .gnt_valid_o(turn_found),
+      .gnt_idx_o  (turn_next_cls)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_valid_q <= 1'b0;
+      turn_cls_q   <= '0;
+      turn_wait_q  <= '0;
+    end else begin
+      turn_valid_q <= turn_keep || turn_take;
+      if (turn_keep) begin
+        if (grant_valid && grant_cls == turn_cls_q) begin
+          turn_wait_q <= '0;
+        end else if (!eligible[turn_cls_q]) begin
+          turn_wait_q <= turn_wait_q + 1'b1;
+        end
+      end else if (turn_take) begin
+        turn_cls_q  <= turn_next_cls;
+        turn_wait_q <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
@@ -474,6 +566,9 @@ module tl_sched
              grant_o.valid && level == LevelDrr |-> covers[grant_o.cls][grant_o.dir])
   `TL_ASSERT(ApplyOnBoundary_A, cfg_applied_o |-> $past(boundary))
   `TL_ASSERT(RoundEndNoGrant_A, round_end |-> !grant_o.valid)
+  `TL_ASSERT(TurnReadyGranted_A, can_grant && turn_ready && level == LevelDrr |-> grant_o.valid &&
+             grant_o.cls == turn_cls_q)
+  `TL_ASSERT(TurnWaitBound_A, int'(turn_wait_q) <= TurnWaitCycles)
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
     `TL_ASSERT(HeadCostInBlock_A,

@@ -261,6 +261,8 @@ module tb_sched;
     bit min_rate_set[NumClasses];
     bit ready_set[NumClasses];
     bit any_watchdog, any_min_rate, any_ready, any_contender, any_backlog;
+    bit turn_valid;
+    int turn_cls;
     bit strict, fifo, can_grant, round_end, boundary, apply;
     int scope_group, watchdog_group;
     int cls_granted, dir_granted;
@@ -293,10 +295,22 @@ module tb_sched;
       any_backlog |= backlogged[cls];
     end
 
-    // Expired classes that wait for a resource keep it from everyone else
+    // Expired classes and the class whose DRR turn it is keep what they wait for from
+    // everyone else. The turn is read from the scheduler and checked below.
+    turn_valid = u_sched.turn_valid_q;
+    turn_cls = u_sched.turn_cls_q;
+    if (turn_valid) begin
+      bit covered = 0;
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        covered |= lists[turn_cls][dir].size() != 0 &&
+            model_deficit[turn_cls] >= lists[turn_cls][dir][0].head.cost;
+      end
+      turn_valid = covered;
+    end
     for (int cls = 0; cls < NumClasses; cls++) begin
       bit waits;
-      waits = expired[cls] && backlogged[cls] && !ok[cls][0] && !ok[cls][1];
+      waits = (expired[cls] || (turn_valid && cls == turn_cls)) && backlogged[cls] &&
+          !ok[cls][0] && !ok[cls][1];
       read_tag_wait[cls] = waits && valid[cls][DirRead] && !status[cls][DirRead].tag_ok;
       write_tag_wait[cls] = waits && valid[cls][DirWrite] && !status[cls][DirWrite].tag_ok;
       room_wait[cls] = waits && ((valid[cls][DirRead] && !status[cls][DirRead].room_ok) ||
@@ -412,6 +426,9 @@ module tb_sched;
              cls_granted,
              model_deficit[cls_granted]
              ));
+      end else if (turn_valid && ready_set[turn_cls] && cls_granted != turn_cls) begin
+        fail($sformatf("DRR grant of class %0d while class %0d has the turn and is ready",
+                       cls_granted, turn_cls));
       end
     end
 
@@ -906,7 +923,7 @@ module tb_sched;
       "drr_share": test_drr_share();
       "drr_tags": run_reads(24, RspBufLines, 1, 1);
       "drr_room": run_reads(NumReadTags, 40, BlockBytes, 1);
-      "drr_room_mixed": run_reads(NumReadTags, 40, 1, 0);
+      "drr_room_mixed": run_reads(NumReadTags, 40, 1, 1);
       "drr_cap": test_drr_cap();
       "quantum_change": test_quantum_change();
       "strict_watchdog": test_strict_watchdog();
