@@ -486,21 +486,26 @@ module tl_sched
   // A class that could go by its deficit and limits but waits for a tag or room takes the
   // turn, so freed tags and room collect for it instead of going to classes whose smaller
   // requests happen to fit. It keeps the turn while its deficit covers its head, and passes it
-  // on when it drops out of the round or has waited TurnWaitCycles without a grant. No
-  // quantum comes of it: a round still ends only on a class that is eligible and short of
-  // deficit.
+  // on when it drops out of the round or has waited TurnWaitCycles without a grant. A class
+  // whose wait ran out takes no turn again before its next grant, so a head that cannot fit
+  // (a cap below its size) stalls the others once and not in every round. No
+  // quantum comes of the turn: a round still ends only on a class that is eligible and short
+  // of deficit.
   class_mask_t turn_candidates;
   logic turn_keep;
   logic turn_take;
   logic turn_found;
   class_t turn_next_cls;
   logic [TurnWaitWidth-1:0] turn_wait_q;
+  class_mask_t turn_passed_q;
+  logic turn_timeout;
 
+  assign turn_timeout = turn_valid_q && int'(turn_wait_q) == TurnWaitCycles;
   assign turn_candidates = fifo_mode ? '0 :
-      backlogged & under_max & under_cc & drr_scope & pick_covered & ~eligible;
+      backlogged & under_max & under_cc & drr_scope & pick_covered & ~eligible & ~turn_passed_q;
   assign turn_keep = turn_valid_q && !fifo_mode &&
       (backlogged & under_max & under_cc & drr_scope & pick_covered & turn_mask) != '0 &&
-      int'(turn_wait_q) != TurnWaitCycles;
+      !turn_timeout;
   assign turn_take = !turn_keep && turn_found;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -519,10 +524,21 @@ module tl_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_valid_q <= 1'b0;
-      turn_cls_q   <= '0;
-      turn_wait_q  <= '0;
+      turn_valid_q  <= 1'b0;
+      turn_cls_q    <= '0;
+      turn_wait_q   <= '0;
+      turn_passed_q <= '0;
     end else begin
+      if (fifo_mode) begin
+        turn_passed_q <= '0;
+      end else begin
+        if (grant_valid) begin
+          turn_passed_q[grant_cls] <= 1'b0;
+        end
+        if (turn_timeout) begin
+          turn_passed_q[turn_cls_q] <= 1'b1;
+        end
+      end
       turn_valid_q <= turn_keep || turn_take;
       if (turn_keep) begin
         if (grant_valid && grant_cls == turn_cls_q) begin

@@ -10,6 +10,7 @@ module tb_sched;
   localparam int unsigned SeqHalfRange = 1 << (EnqSeqWidth - 1);
   localparam int unsigned WaitMargin = 64;
   localparam real ShareTolerance = 0.03;
+  localparam int unsigned TurnWaitCycles = 1023;
   localparam real LinkBytesX4 = 64.0 * 125.0 / 144.0;
 
   // ---------------------------------------------------------------------------
@@ -838,6 +839,44 @@ module tb_sched;
     if (grants_seen[7] < 40000 / (400 + WaitMargin)) fail("class 7 starved");
   endtask
 
+  // Class 0 sends reads that never fit the room there is. It takes the DRR turn and holds the
+  // freed room, but only for the scheduler's turn wait and only once before its next grant, so
+  // the other classes keep being served. The watchdog is set out of reach, because an expired
+  // class that can never fit holds the room for good.
+  task automatic test_turn_unfit();
+    longint unsigned turn_cycles;
+    longint unsigned longest;
+    wd_cfg.threshold = '1;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      read_percent[cls] = 100;
+      min_bytes[cls] = (cls == 0) ? BlockBytes : 1;
+      max_bytes[cls] = (cls == 0) ? BlockBytes : LineBytes / 2;
+      list_depth[cls] = 1;
+    end
+    free_lines  = 3;
+    latency_min = 10;
+    latency_max = 40;
+    program_cfg(weights_cfg(weights_8421, 4));
+    clear_counts();
+    measuring = 1;
+    turn_cycles = 0;
+    repeat (30000) begin
+      run_cycles(1);
+      turn_cycles += u_sched.turn_valid_q && u_sched.turn_cls_q == 0;
+    end
+    measuring = 0;
+    longest = 0;
+    for (int cls = 1; cls < NumClasses; cls++) begin
+      if (max_wait[cls] > longest) longest = max_wait[cls];
+      if (class_grants[cls] == 0) fail($sformatf("class %0d never granted", cls));
+    end
+    $display("TURN class 0 held the turn %0d cycles, longest wait of the others %0d", turn_cycles,
+             longest);
+    if (class_grants[0] != 0) fail("class 0 was granted a read that cannot fit");
+    if (turn_cycles < TurnWaitCycles) fail("class 0 never held the turn");
+    if (turn_cycles > TurnWaitCycles + 1) fail("class 0 took the turn again without a grant");
+  endtask
+
   // Oldest head first, with tags, room and tracker stalls in the way
   task automatic test_fifo();
     cfg_sched_t next;
@@ -930,6 +969,7 @@ module tb_sched;
       "watchdog_room": test_watchdog_room();
       "fifo": test_fifo();
       "min_rate": test_min_rate();
+      "turn_unfit": test_turn_unfit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
