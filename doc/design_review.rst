@@ -172,6 +172,12 @@ Second review
 
 Target rate, atomic errors and storage
 --------------------------------------
+Grant path, request queue minimums and the DRR turn
+---------------------------------------------------
+
+The plan for the grant path timing (room debit in the link stage), for taking
+new request queue minimums under traffic and for the DRR turn was reviewed
+before its RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -253,3 +259,36 @@ Ingress line storage
        the AW queue head to the per-ID counts, not a path from the address
        inputs.
      - ``make synth SYNTH_TOP=tl_ingress SYNTH_LIST=rtl/tl_ingress.f``
+   * - Port 0 holds 150 shared lines and PORT_CAP is lowered to 100. A headroom
+       level built as ``cap - used >= k`` wraps, every level reads true, and the
+       port keeps reserving shared lines past its cap.
+     - major
+     - The headroom levels compare ``used + k <= cap`` with no subtraction.
+     - ``GrantWithinCap_A`` in ``tl_tracker`` on every test that runs the
+       tracker. No test lowers PORT_CAP below what a port holds yet, because
+       the tracker testbench is outside this change.
+   * - PORT_CAP is written as 2 lines and the class whose DRR turn it is has a
+       4-line read that is not the oldest of its ID, so it can never fit. The
+       class holds all freed room, and every other class stops.
+     - medium
+     - The turn passes on after 1,023 cycles without a grant, and that class
+       takes no turn again before its next grant. The register description
+       asks for a PORT_CAP of at least 4 lines. An expired class with such a
+       head still holds the room for good, which is listed in the known issues.
+     - ``sched_turn_unfit``
+   * - New RQ_MIN values held enqueue until the queue drained. With a class
+       capped at 1% holding 200 entries, every port is refused for as long as
+       that class needs, and with the link down for ever.
+     - medium
+     - New minimums are taken over in the cycle after the write. The shared
+       use is summed again from the per-class counts (two register stages,
+       with the shared draws of those two cycles added back), so enqueue waits
+       only three cycles. Shared use above the new cap drains by grants, and
+       only the shared pool is refused meanwhile.
+     - ``rq_min_change``, ``HdrDrawWithinCap_A``, ``BlkDrawWithinCap_A``
+   * - The setup uncertainty of 222 ps in the synthesis-only constraints makes
+       the reported slack the margin beyond 222 ps, which can be misread.
+     - low
+     - The constraint file says so, and the timing section gives every slack
+       both as reported and with the 222 ps added.
+     - ``make synth``
