@@ -208,12 +208,20 @@ in flight, and a port with a stalled R channel fills only its own quarter. A
 cap of 768 or more leaves the port limited by the buffer alone.
 
 RQ_MIN gives per class the request queue headers and write blocks that only
-that class may use, and the headers kept for its writes. A new value takes
-effect once the request queue is empty, plus three cycles. From the write until
-then no new request is taken into the queue, so it empties as soon as the
-requests it held at the write have been granted and their write data sent (at
-most 512 requests and 32 KiB of write data). LOCAL_ERRORS counts the requests
-each port answered locally.
+that class may use, and the headers kept for its writes. A new value is in
+force five cycles after the write, also under traffic, and the queue takes no
+new request in the last three of them. If the other classes then hold more of
+the shared pool than the new minimums leave, a class below its new minimum
+gets its headers or blocks as soon as that many entries of the others have
+been granted (or their blocks returned). Until then the shared pool takes
+nothing, while every class can still fill its own minimum from free space.
+
+PORT_CAP must be at least 4 lines, the size of the largest read. A read of a
+port whose cap is smaller can never be given shared room, and its class then
+stalls, and holds the room it waits for once it has waited past its watchdog
+threshold.
+
+LOCAL_ERRORS counts the requests each port answered locally.
 
 Scheduler
 ---------

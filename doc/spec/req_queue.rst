@@ -198,20 +198,23 @@ can take 424 reads (its own 8 and the 416 shared), after which class 1 still
 takes 12 writes (4 for writes and 8 of its own) and class 2 takes 8 reads and
 then 4 writes. A sum of minimums above the pool size leaves no shared space.
 
-The shared counts are kept up to date one event at a time, so they are only
-correct against the minimums they were counted with. New register values are
-therefore taken over only in a cycle in which the queue holds no entry and no
-block, and enqueue then waits three cycles while the caps of the shared pools
-are formed from them. To get there under traffic, a pending change holds every
-enqueue from the cycle after the register write until it is taken over. The
-scheduler keeps granting and the packer keeps returning blocks, so the queue
-empties once the requests it held at the write have been granted and their
-write data sent. In ``rq_min_change`` (grants in half of the cycles, queue
-busy from random traffic) the new values were in force 529 to 698 cycles after
-the write. A request taken in the cycle of the write itself still counts under
-the old values, which is harmless because the counts stay consistent with
-them until the queue is empty. Note that every register write starts its own
-drain, so software should write the eight ``RQ_MIN`` registers back to back.
+New register values are taken over in the cycle after they change, also
+under traffic. The shared use is not counted event by event but summed again
+from the per-class counts in two register stages, so it always follows the
+minimums in force. Because the sum lags the counts by two cycles, the check
+adds the enqueues that drew on the shared pool in those two cycles, and pops
+and block returns in them only make it conservative. Enqueue waits three
+cycles after a change, while the sums and the caps are formed from the new
+values.
+
+A change can leave the other classes holding more of the shared pool than the
+new minimums allow. The pool then takes nothing until enough of it has been
+granted, while every class below its minimum still enqueues into free space.
+For example, raising class 0's minimum from 4 to 96 headers while the queue
+holds 300 entries of other classes leaves the pool over its new cap, and class
+0 is refused only for headers that are not free yet. In ``rq_min_change`` the
+new values were in force five cycles after the write, and the 3 to 11 entries
+over the cap drained within 18 to 92 cycles at a grant rate of one half.
 After reset the first enqueue can happen four cycles after the reset ends.
 
 Size and timing
@@ -242,9 +245,10 @@ The module carries assertions that the free lists never overflow and that the
 free list counts plus the held entries and blocks always match what the
 counters have handed out, that no entry or block is handed out while held,
 that no entry is linked twice or popped unlinked, that a grant only pops a
-valid head and never a half that is being refilled, and that the shared
-counts stay within their caps, equal the sums above and leave every class's
-unused minimum free.
+valid head and never a half that is being refilled, that the lagging shared
+sum with its recent draws never falls below the true shared use, that the
+shared pool is only drawn on below its cap, and that with the pool within its
+cap every class's unused minimum is free.
 
 Verification
 ------------
@@ -274,7 +278,8 @@ above. The tests start from random register state.
    * - ``rq_reset``
      - reset in mid-traffic, then traffic again
    * - ``rq_min_change``
-     - new minimums for class 0 written in mid-traffic: they are in force
-       within 2,048 cycles, the reservation rule holds on every enqueue
-       afterwards, and with the shared pool filled by class 1 class 0 still
-       gets exactly the headers left of its new minimum
+     - new minimums for class 0 written while the queue is nearly full: they
+       are in force within five cycles, the shared use above the new cap
+       drains, the reservation rule holds on every enqueue, and with the shared
+       pool filled by class 1, class 0 still gets exactly the headers left of
+       its new minimum
