@@ -210,9 +210,12 @@ values.
 A change can leave the other classes holding more of the shared pool than the
 new minimums allow. The pool then takes nothing until enough of it has been
 granted, while every class below its minimum still enqueues into free space.
-For example, raising class 0's minimum from 4 to 96 headers while the queue
-holds 300 entries of other classes leaves the pool over its new cap, and class
-0 is refused only for headers that are not free yet. In ``rq_min_change`` the
+For example, with 4, 2 and 2 for every class, classes 1 to 7 may hold 420
+reads, 392 of them from the shared pool. If class 0's minimums are then raised
+to 96 headers and 16 write headers, the shared cap falls from 464 to 358.
+Class 0 can take 92 reads at once, one for each free entry, and the other 4 as
+soon as 4 reads of the other classes have been granted. The shared pool takes
+nothing until 34 of them have been granted. In ``rq_min_change`` the
 new values were in force five cycles after the write, and the 3 to 11 entries
 over the cap drained within 18 to 92 cycles at a grant rate of one half.
 After reset the first enqueue can happen four cycles after the reset ends.
