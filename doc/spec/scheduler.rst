@@ -12,9 +12,11 @@ class.
 The grant is combinational. In the cycle of the decision the scheduler looks
 at the heads and at the tracker's status for each head, and drives
 ``grant_o``. The request queue pops the granted head at the end of that cycle,
-and the tracker debits its tag and room counts in the same cycle, so in the
-next cycle both the new head and its status already reflect the grant. One
-class can therefore be granted in every cycle.
+the tracker debits its tag count and loads the room debit, and the deficits,
+round-robin pointers and the watchdog move, so in the next cycle both the new
+head and its status already reflect the grant. One class can therefore be
+granted in every cycle. How the logic after the decision was kept short is
+described in the timing section of the specification.
 
 Candidates
 ----------
@@ -92,6 +94,36 @@ For example, with quanta 8, 4, 2 and 1 for four backlogged classes (512, 256,
 128 and 64 bytes per round) and 256-byte requests, the fourth class is short
 for three rounds and sends one request every fourth round, and over many
 rounds the byte shares come out as 8:4:2:1.
+
+The DRR turn
+~~~~~~~~~~~~
+
+A class whose deficit covers its head but which waits for a tag or for room
+would lose its share to classes whose smaller requests fit whatever frees
+first. The scheduler therefore gives the DRR turn to one such class (round
+robin among them, registered), and the class keeps the turn while its deficit
+covers a valid head and it is under its limits. While the turn holder has no
+eligible head, it holds what it waits for exactly as an expired class does
+(see the watchdog below): no other class gets a tag of that kind, or a request
+with ``shared_room`` set. When the turn holder is ready, it is granted ahead
+of the round robin. The turn gives no quantum, so a round still ends only on
+a class that is eligible and short of deficit.
+
+A turn holder that waits ``TurnWaitCycles`` (1,023) cycles without a grant
+passes the turn on and takes no turn again before its next grant. This bounds
+the stall that a head which can never fit (for example a read above the
+port's cap) imposes on the other classes to one wait, in ``sched_turn_unfit``
+1,023 cycles. The wait is well above a response round trip, so in normal
+operation the turn ends by a grant.
+
+For example, with weights 8:4:2:1:1:1:1:1, 40 lines of room and reads of 1 to
+256 bytes, class 0 (mostly 4-line reads) takes the turn while it waits for
+four lines. The classes with one-line reads may not take the lines that free
+meanwhile, and once four are free class 0 is granted. Without the turn, class
+0 got 24% of the bytes against a weight share of 42%; with it, every class is
+within 1.1% of its share. The held room is idle while it collects, which in
+that test costs 20% of the granted requests (9,658 against 12,069 in 100,000
+cycles).
 
 Watchdog and min-rate grants charge the deficit only as far as zero. A new
 quantum from the shadow registers clamps the deficit to the new quantum plus
@@ -181,6 +213,7 @@ the interrupt. The count saturates at its 16-bit maximum.
 
 While an expired class waits only for a tag or for response buffer room, no
 other class may take that resource, so freed tags and room collect for it.
+The class whose DRR turn it is gets the same hold.
 Concretely, when an expired class has no eligible head:
 
 * if a valid read head lacks a read tag, no other class gets a read;
@@ -267,6 +300,12 @@ checks ``tl_cc`` against a cycle model.
    * - ``sched_drr_room``
      - 256-byte reads, 40 response buffer lines
      - every share within 0.1%
+   * - ``sched_drr_room_mixed``
+     - reads of 1 to 256 bytes, 40 response buffer lines
+     - every share within 1.1%
+   * - ``sched_turn_unfit``
+     - class 0 sends 4-line reads with 3 lines of room, watchdog out of reach
+     - class 0 holds the turn once for 1,023 cycles, every other class served
    * - ``sched_drr_cap``
      - class 0 capped at 1/4, class 2 congestion limit 1/8, at x4 and x2
      - capped rates within 0.2% of the limit, other shares within 0.03%
@@ -290,14 +329,8 @@ checks ``tl_cc`` against a cycle model.
      - random marks, enable toggled
      - rates equal to the model every cycle
 
-The byte shares hold when the tracker limits every class alike, as tags do,
-or as room does when the heads need the same number of lines. When room is
-the bottleneck and the classes' heads differ in size, the classes whose heads
-fit take the freed room first and the shares drift. ``sched_drr_room_mixed``
-measures this (weights 8:4:2:1:1:1:1:1, 40 lines, reads of 1 to 256 bytes) and
-checks only the rules. Class 0 got 24% of the bytes against a weight share of
-42%, and the weight-1 classes about 8.7% against 5.3%. Only the watchdog bounds
-the wait in that case.
+The rule model reads the turn holder from the scheduler and applies its hold
+and its priority like those of an expired class.
 
 The testbench keeps the live sequence numbers within half their range, as the
 wrap-around compare needs, by holding back new requests. With starved classes

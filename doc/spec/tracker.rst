@@ -43,8 +43,10 @@ Grant pipeline
 --------------
 
 A grant goes through three cycles. The scheduler decides in the grant cycle
-from the head status, and every count the decision uses is debited in that
-same cycle, so the status of the next cycle already accounts for it.
+from the head status. The tag count is debited in that cycle and the response
+room in the next one, and the head status of the next cycle takes that room
+debit off before it looks at the room, so every status already accounts for
+every grant made before it.
 
 .. list-table::
    :header-rows: 1
@@ -54,13 +56,15 @@ same cycle, so the status of the next cycle already accounts for it.
      - What happens
    * - G (grant)
      - The head status of all 16 heads is evaluated. ``grant_i`` picks one. The
-       tag count of its kind is debited, and a read debits its lines from the
-       streaming buffer of its port or from the shared buffer and the port's
-       share. The home (stream or shared) is fixed here.
+       tag count of its kind is debited. The home (stream or shared) of a read
+       is fixed here, and its lines are loaded into the debit registers of the
+       streaming buffer of its port, or of the shared buffer and the port's
+       share.
    * - L (link)
      - The lowest free tag is taken and linked behind the tail of its port and
        ID. If the ID has no outstanding request, the tag becomes the head of a
-       new chain. The ID table's tail is set to the new tag.
+       new chain. The ID table's tail is set to the new tag. The room counts
+       take the debit.
    * - S (send)
      - The popped request arrives from the queue (``PopLatency`` = 2 after the
        grant). The request message is written into the message FIFO, and both
@@ -72,14 +76,18 @@ been handed to the port. The retirement frees the tag, and if the tag has a
 successor in its chain, the successor becomes the head. If it has none, the ID
 table entry is cleared.
 
-Two forwarding paths keep the pipeline correct. Both were found necessary by
-the pipeline model (see below).
+Three forwarding paths keep the pipeline correct. All three were found
+necessary by the pipeline model (see below).
 
 * The grant in the L stage is not yet in the ID table. The oldest-of-ID status
   of every head therefore also compares the head's port and ID with the L
   stage. Without this, the second of two reads of one ID granted back to back
   looks like the oldest, gets the streaming buffer, and its data can reach R
   before the first one's.
+* The room debit of the grant in the L stage is not yet in the room counts.
+  The fit lookup of every head therefore adds that debit to the lines it asks
+  for. Without this, two reads of one port granted back to back both see the
+  last free line, and the room is overdrawn.
 * When the tail of a chain retires in the cycle that a new tag is linked
   behind it, the new tag becomes the head of the chain and no link is written.
   Without this, the new tag would be linked behind a freed tag, would never
@@ -94,14 +102,21 @@ Head status
 -----------
 
 ``head_status_o[c][d]`` is computed for every head in the same cycle. The
-room flags are kept registered per port and per length (1 to 4 lines), so the
-status is a lookup and a few gates. The grant arrives late in the cycle, so
-the home of a granted read is taken from its own head status, and the room
-flags of the next cycle are computed beforehand for every debit from 0 to 4
-lines. The grant then only selects one set. The room counts themselves take
-a grant's debit one cycle later. The last debit is held in a register beside
-each count and subtracted at the start of the next cycle, so the grant reaches
-no adder.
+room is kept as registered levels: for every port, level k of the streaming
+buffer says that k more lines fit (k from 1 to 8, the largest debit plus the
+largest read), and likewise for the shared buffer and for the port's cap. The
+levels are built at the end of each cycle from the counts with the L-stage
+debit and the room returned in that cycle, but without the grant of that
+cycle. In the next cycle that grant is in L, and a head of n lines fits when
+level d + n is set, d being the debit of its port in L. For example, with 5
+free lines on port 0 and a 4-line read of port 0 in L, a 1-line read looks at
+level 5 and fits, and a 2-line read looks at level 6 and does not.
+
+The grant arrives late in the cycle, so the home of a granted read is taken
+from its own head status, and the grant only loads the debit registers (three
+bits per buffer and port). The cap is compared as ``used + k <= cap``, without
+a subtraction that would wrap when a lowered cap falls under what a port
+already holds. A new PORT_CAP reaches the levels one cycle after the register.
 
 .. list-table::
    :header-rows: 1
@@ -312,7 +327,8 @@ Grant pipeline model
 --------------------
 
 The grant pipeline was model-checked cycle by cycle with a Murphi model
-(``dv/murphi/pipeline.m``) before the RTL was written. The make fragment
+(``dv/murphi/pipeline.m``) before the RTL was written, and again when the room
+debit moved into the L stage. The make fragment
 ``dv/murphi/pipeline.mk`` builds and runs it (target ``murphi-pipeline``) in
 about two seconds. One rule is one
 clock cycle: it takes the scheduler's grant, a response arrival and the port's
@@ -320,9 +336,9 @@ ready as free choices, and computes the next state from the current one as
 the RTL does. The model holds the tag table (per tag: allocated, sent, arrived,
 done, released, head, next pointer, ID, home), the ID table (busy and tail),
 the free list and free count, the room counters, the streaming buffer, the
-release queue and the pending retirement. It has only the forwarding paths
-described above, and two switches (``FORWARD_GRANT``, ``FORWARD_RETIRE``)
-turn them off.
+release queue and the pending retirement. Room is debited in the L stage, as in the RTL. It has only the forwarding
+paths described above, and three switches (``FORWARD_GRANT``,
+``FORWARD_RETIRE``, ``FORWARD_DEBIT``) turn them off.
 
 .. list-table::
    :header-rows: 1
@@ -360,8 +376,9 @@ other tag, and that each ID has at most one head. A liveness property requires
 that from every state the pipeline can drain with no tag left allocated, which
 finds a lost response.
 
-With both forwarding paths the model passes (69,312 states). The make rule also
-builds each switch cleared and requires it to fail:
+With all three forwarding paths the model passes (69,312 states, the same
+count as with the room debited in the grant cycle). The make rule also builds
+each switch cleared and requires it to fail:
 
 .. list-table::
    :header-rows: 1
@@ -380,6 +397,15 @@ builds each switch cleared and requires it to fail:
        Its retirement and the link of the new tag fall in one cycle, the new
        tag is linked behind the freed one, and the chain breaks.
      - ``tracker_retire_link``
+   * - ``FORWARD_DEBIT``
+     - One shared line is left. A read is granted to the shared buffer, and in
+       the next cycle, while its debit is still in L, a second read sees the
+       line as free and is granted too. The second debit overdraws the room.
+     - ``grant_room_forward`` (``dv/unit/grant_stage``), with the room
+       assertions ``GrantSharedFree_A``, ``GrantWithinCap_A`` and
+       ``GrantStreamFree_A``. With the forwarding removed from a copy of the
+       RTL, this test fails and ``tracker_random`` and ``tracker_full_buffer``
+       still pass, because they never grant into the last line back to back.
 
 The model leaves out multi-line reads, writes and atomics, the cap per port,
 the link flush and the two-cycle response delay. None of these changes how a
