@@ -383,15 +383,13 @@ module tl_tracker
     end
   end
 
-  // Fit flags per port and length, with the debit of the grant in the link stage taken off
+  // Fit flags per port and length, with the debit of the grant in the link stage taken off.
+  // The shifts bring in zeros, so a debit code above the largest debit reads as no room.
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      for (int unsigned lines = 1; lines <= LinesPerBlock; lines++) begin
-        stream_fit[port][lines-1] =
-            stream_level_q[port][int'(stream_debit_q[port]) + int'(lines) - 1];
-        shared_fit[port][lines-1] = shared_level_q[int'(shared_debit_q) + int'(lines) - 1] &&
-            headroom_q[port][int'(used_debit_q[port]) + int'(lines) - 1];
-      end
+      stream_fit[port] = LinesPerBlock'(stream_level_q[port] >> stream_debit_q[port]);
+      shared_fit[port] = LinesPerBlock'(shared_level_q >> shared_debit_q) &
+          LinesPerBlock'(headroom_q[port] >> used_debit_q[port]);
     end
   end
 
