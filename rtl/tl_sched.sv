@@ -456,7 +456,10 @@ module tl_sched
       short_write = !covers[cls][DirWrite];
       charged_read = short_read ? '0 : deficit_q[cls] - deficit_t'(head_i[cls][DirRead].cost);
       charged_write = short_write ? '0 : deficit_q[cls] - deficit_t'(head_i[cls][DirWrite].cost);
-      charged = (grant_dir == DirWrite) ? charged_write : charged_read;
+      // The class's own pick is the granted direction whenever the deficit is charged, and it
+      // is known well before the grant, which keeps synthesis from sharing one subtractor
+      // behind the late select
+      charged = (pick_dir[cls] == DirWrite) ? charged_write : charged_read;
 
       deficit_d[cls] = deficit_q[cls];
       if (!backlogged[cls]) begin
