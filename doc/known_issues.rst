@@ -62,12 +62,18 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-* When reads are limited by response room and the classes use reads of
-  different sizes, the classes whose smaller reads fit take the freed room
-  first, so DRR byte shares drift from the weights (``sched_drr_room_mixed``
-  measured 24% for a class whose weight share is 42%). That test checks the
-  scheduling rules every cycle but not the shares. The round-end rule cannot
-  fix this without bringing back review case 4.
+* Holding freed room for the class whose DRR turn it is keeps the byte shares
+  when reads of different sizes are limited by response room, but the held
+  lines are idle while they collect. In ``sched_drr_room_mixed`` this costs
+  20% of the granted requests (9,658 against 12,069 in 100,000 cycles).
+* An expired class whose head can never fit (a read above a PORT_CAP of under
+  4 lines) holds the room it waits for until it is granted, which never
+  happens, so every class that needs shared room stalls. The register
+  description asks for a PORT_CAP of at least 4 lines, and the register block
+  does not enforce it.
+* No test lowers PORT_CAP below what a port already holds. The tracker's
+  ``GrantWithinCap_A`` checks every grant against the cap, but only the
+  tracker testbench could drive that case.
 * The enqueue sequence numbers that order a class's read and write heads, and
   all heads in FIFO mode, are 16 bits wide. A head that has waited past 32,768
   younger enqueues is ordered as the younger one, which changes preference
