@@ -216,3 +216,89 @@ fails at 60,000 or more.
    * - ``tl_link_ctrl``
      - 1
      - 100
+
+Timing
+------
+
+The block runs on one clock of 2,220 ps (450 MHz) at the slow corner of
+ASAP7. Synthesis aims at the period less a setup margin of 222 ps, the 10%
+that placement and routing are expected to use, which is set in the
+synthesis-only constraints. The slack that ``make synth`` reports is therefore
+the margin beyond those 222 ps, and the slack to the clock edge is 222 ps more.
+We need the margin in the constraints because synthesis sizes every long path
+down until it just meets the period it aims at. Without it, all long paths end
+within about 50 ps of the edge whatever their depth, so the report would say
+nothing about the margin the RTL leaves.
+
+The grant path
+~~~~~~~~~~~~~~
+
+The longest logic of the block runs from the list heads of the request queue
+and the tracker's L stage, through the head status and the scheduler's
+decision, into the state that the decision moves. Two changes keep the logic
+after the decision short:
+
+* The tracker's room debit moved into the L stage. The decision only loads
+  3-bit debit registers, and the head status of the next cycle takes that
+  debit off through the room levels (see the tracker chapter). Before, the
+  decision selected one of eight precomputed sets of fit flags per port.
+* The deficit refills (deficit plus active or shadow quantum) are summed from
+  registers, and the shadow apply, which waits for the round end and so for
+  the whole decision, only selects one. The charge of a granted class is
+  selected by the class's own pick, which is known before the grant.
+
+The request queue pop, the tag counts and the L stage of the tag chains, the
+DRR deficits and round-robin pointers, the rate buckets and the watchdog still
+take the decision in its own cycle. Their logic after the decision is a
+select, a step of a count or a register load. Moving any of them into a later
+stage would need forwarding in front of the decision that costs more than it
+saves. A delayed pop, for example, would have to pass the link RAM's read data
+(218 ps after the clock) into the head of a list that is granted for the third
+cycle in a row.
+
+Worst paths
+~~~~~~~~~~~
+
+The table gives the register-to-register paths that ``make synth`` reports in
+``synth_estimate.txt``. Synthesis lists at most four per kind, so there are
+four rows. Its other timing report (``report_checks``) times the wide nets
+that layout will buffer as they stand and puts thousands of picoseconds of
+negative slack on paths that the estimate meets, so it cannot give the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack reported
+     - Slack to the edge
+   * - request queue list side (``u_lists.deq_side_q[12]``)
+     - scheduler deficit (``deficit_q[63]``)
+     - 14 ps
+     - 236 ps
+   * - request queue list side (``u_lists.deq_side_q[12]``)
+     - scheduler deficit (``deficit_q[30]``)
+     - 16 ps
+     - 238 ps
+   * - request queue list side (``u_lists.deq_side_q[12]``)
+     - scheduler deficit (``deficit_q[62]``)
+     - 26 ps
+     - 248 ps
+   * - request queue list side (``u_lists.deq_side_q[12]``)
+     - scheduler deficit (``deficit_q[45]``)
+     - 28 ps
+     - 250 ps
+
+All four run from the head of a request queue list through the head status and
+the decision into a deficit. The last 450 ps of each are a ripple adder behind
+the direction select, which synthesis shares between the read and the write
+charge. The run had 327,027 cells and 70,577 registers. An earlier run of the
+same RTL without the DRR turn and the early charge select gave, as its four
+worst, the retry TX CRC (12 ps reported, 234 ps to the edge), the packer beat
+FIFO into the retry TX output (25 ps, 247 ps), the tracker's L stage into a
+deficit (27 ps, 249 ps) and the tracker's release count (28 ps, 250 ps).
+
+Before these changes the worst path was the grant path into the tracker's fit
+flags with 52 ps to the edge, synthesized without the margin. The same RTL
+synthesized with the margin met it with 10 ps to spare (232 ps to the edge),
+and its four worst paths also ended in the deficits.
