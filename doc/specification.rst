@@ -290,9 +290,10 @@ negative slack on paths that the estimate meets, so it cannot give the rest.
      - 250 ps
 
 All four run from the head of a request queue list through the head status and
-the decision into a deficit. The last 450 ps of each are a ripple adder behind
-the direction select, which synthesis shares between the read and the write
-charge. The run had 327,027 cells and 70,577 registers. An earlier run of the
+the decision into a deficit. The last 450 ps of each are a ripple adder (seven
+full-adder cells) behind a select that arrives about 1,400 ps into the cycle,
+so the next step for more margin is to find which operand synthesis selects
+there. The run had 327,027 cells and 70,577 registers. An earlier run of the
 same RTL without the DRR turn and the early charge select gave, as its four
 worst, the retry TX CRC (12 ps reported, 234 ps to the edge), the packer beat
 FIFO into the retry TX output (25 ps, 247 ps), the tracker's L stage into a
