@@ -487,13 +487,10 @@ module tl_sched
   // ---------------------------------------------------------------------------
 
   // A class that could go by its deficit and limits but waits for a tag or room takes the
-  // turn, so freed tags and room collect for it instead of going to classes whose smaller
-  // requests happen to fit. It keeps the turn while its deficit covers its head, and passes it
-  // on when it drops out of the round or has waited TurnWaitCycles without a grant. A class
-  // whose wait ran out takes no turn again before its next grant, so a head that cannot fit
-  // (a cap below its size) stalls the others once and not in every round. No
-  // quantum comes of the turn: a round still ends only on a class that is eligible and short
-  // of deficit.
+  // turn, so freed tags and room collect for it rather than going to classes whose smaller
+  // requests happen to fit. After TurnWaitCycles without a grant it passes the turn on and
+  // takes none again before its next grant, so a head that can never fit stalls the others
+  // only once. The turn gives no quantum.
   class_mask_t turn_candidates;
   logic turn_keep;
   logic turn_take;
