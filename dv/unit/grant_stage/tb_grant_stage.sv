@@ -1,4 +1,4 @@
-// Room debit of the grant in the link stage, seen by the head status of the next cycle
+// Room debit of the grant in the link stage and the port cap, as the head status sees them
 
 module tb_grant_stage;
   import tl_pkg::*;
@@ -122,10 +122,16 @@ module tb_grant_stage;
     pop.req.lines_m1 = pop_lines[PopLatency-1];
   end
 
+  string test_name;
+
   initial begin
     bit taken;
     int unsigned count;
     errors = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "room_forward";
+    if (test_name != "room_forward" && test_name != "cap_lowered") begin
+      $fatal(1, "unknown test %s", test_name);
+    end
     cfg = '0;
     for (int port = 0; port < NumPorts; port++) begin
       cfg.port_cap[port] = (RspBufLineWidth + 1)'(RspBufLines);
@@ -140,30 +146,68 @@ module tb_grant_stage;
     repeat (2) @(posedge clk);
     #1;
 
-    // The first read streams, then 4-line reads back to back until 4 shared lines are left
-    offer(4);
-    count = 0;
-    while (count < 1 + (RspBufLines - 4) / 4) begin
-      cycle_once(taken);
-      count += taken;
-    end
-    $display("tb_grant_stage: %0d reads granted, %0d shared lines left", count, shared_free);
-    if (shared_free != 4) fail("the shared buffer did not fill as planned");
+    if (test_name == "room_forward") begin
+      // The first read streams, then 4-line reads back to back until 4 shared lines are left
+      offer(4);
+      count = 0;
+      while (count < 1 + (RspBufLines - 4) / 4) begin
+        cycle_once(taken);
+        count += taken;
+      end
+      $display("tb_grant_stage: %0d reads granted, %0d shared lines left", count, shared_free);
+      if (shared_free != 4) fail("the shared buffer did not fill as planned");
 
-    // A 3-line read leaves one line, and of the 1-line reads offered in every cycle after it
-    // exactly one may go. Without the link-stage debit in the status the next one goes too.
-    offer(3);
-    do cycle_once(taken); while (!taken);
-    offer(1);
-    count = 0;
-    repeat (20) begin
-      cycle_once(taken);
-      count += taken;
+      // A 3-line read leaves one line, and of the 1-line reads offered in every cycle after it
+      // exactly one may go. Without the link-stage debit in the status the next one goes too.
+      offer(3);
+      do cycle_once(taken); while (!taken);
+      offer(1);
+      count = 0;
+      repeat (20) begin
+        cycle_once(taken);
+        count += taken;
+      end
+      $display("tb_grant_stage: %0d one-line reads granted with one shared line left", count);
+      if (count != 1) fail($sformatf("%0d one-line reads granted into one free line", count));
+      if (u_dut.shared_free_now != 0) begin
+        fail($sformatf("the tracker counts %0d shared lines free, expected 0", u_dut.shared_free_now));
+      end
     end
-    $display("tb_grant_stage: %0d one-line reads granted with one shared line left", count);
-    if (count != 1) fail($sformatf("%0d one-line reads granted into one free line", count));
-    if (u_dut.shared_free_now != 0) begin
-      fail($sformatf("the tracker counts %0d shared lines free, expected 0", u_dut.shared_free_now));
+
+    // PORT_CAP lowered under what port 0 holds: no shared read of port 0 may go, and when the
+    // cap is raised again exactly the lines above the use fit
+    if (test_name == "cap_lowered") begin
+      offer(4);
+      count = 0;
+      while (count < 25) begin
+        cycle_once(taken);
+        count += taken;
+      end
+      // A new cap reaches the room levels one cycle after the register
+      head = '0;
+      cfg.port_cap[0] = (RspBufLineWidth + 1)'(50);
+      @(posedge clk);
+      #1;
+      offer(1);
+      count = 0;
+      repeat (20) begin
+        cycle_once(taken);
+        count += taken;
+      end
+      if (count != 0) fail($sformatf("%0d reads of port 0 granted above a lowered cap", count));
+      head = '0;
+      cfg.port_cap[0] = (RspBufLineWidth + 1)'(RspBufLines - shared_free + 2);
+      @(posedge clk);
+      #1;
+      offer(1);
+      count = 0;
+      repeat (20) begin
+        cycle_once(taken);
+        count += taken;
+      end
+      $display("tb_grant_stage: %0d one-line reads granted with the cap 2 lines above the use",
+               count);
+      if (count != 2) fail($sformatf("%0d one-line reads granted, expected 2", count));
     end
 
     $display("tb_grant_stage: %0d errors", errors);
