@@ -71,9 +71,6 @@ Weaknesses
   happens, so every class that needs shared room stalls. The register
   description asks for a PORT_CAP of at least 4 lines, and the register block
   does not enforce it.
-* No test lowers PORT_CAP below what a port already holds. The tracker's
-  ``GrantWithinCap_A`` checks every grant against the cap, but only the
-  tracker testbench could drive that case.
 * The enqueue sequence numbers that order a class's read and write heads, and
   all heads in FIFO mode, are 16 bits wide. A head that has waited past 32,768
   younger enqueues is ordered as the younger one, which changes preference

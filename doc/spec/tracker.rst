@@ -117,6 +117,9 @@ from its own head status, and the grant only loads the debit registers (three
 bits per buffer and port). The cap is compared as ``used + k <= cap``, without
 a subtraction that would wrap when a lowered cap falls under what a port
 already holds. A new PORT_CAP reaches the levels one cycle after the register.
+The directed tests in ``dv/unit/grant_stage`` check both: ``grant_room_forward``
+grants into the last shared line back to back, and ``grant_cap_lowered``
+lowers port 0's cap to 50 lines while it holds 96 and then raises it to 98.
 
 .. list-table::
    :header-rows: 1
