@@ -272,32 +272,32 @@ negative slack on paths that the estimate meets, so it cannot give the rest.
      - End
      - Slack reported
      - Slack to the edge
+   * - retry TX next sequence (``u_tx.tx_next_q[1]``)
+     - retry TX CRC (``u_tx.crc_q[9]``)
+     - 13 ps
+     - 235 ps
    * - request queue list side (``u_lists.deq_side_q[12]``)
-     - scheduler deficit (``deficit_q[63]``)
-     - 14 ps
-     - 236 ps
+     - scheduler deficit (``deficit_q[15]``)
+     - 32 ps
+     - 254 ps
    * - request queue list side (``u_lists.deq_side_q[12]``)
-     - scheduler deficit (``deficit_q[30]``)
-     - 16 ps
-     - 238 ps
+     - scheduler deficit (``deficit_q[46]``)
+     - 37 ps
+     - 259 ps
    * - request queue list side (``u_lists.deq_side_q[12]``)
-     - scheduler deficit (``deficit_q[62]``)
-     - 26 ps
-     - 248 ps
-   * - request queue list side (``u_lists.deq_side_q[12]``)
-     - scheduler deficit (``deficit_q[45]``)
-     - 28 ps
-     - 250 ps
+     - scheduler deficit (``deficit_q[47]``)
+     - 40 ps
+     - 262 ps
 
-All four run from the head of a request queue list through the head status and
-the decision into a deficit. The last 450 ps of each are a ripple adder (seven
-full-adder cells) behind a select that arrives about 1,400 ps into the cycle,
-so the next step for more margin is to find which operand synthesis selects
-there. The run had 327,027 cells and 70,577 registers. An earlier run of the
-same RTL without the DRR turn and the early charge select gave, as its four
-worst, the retry TX CRC (12 ps reported, 234 ps to the edge), the packer beat
-FIFO into the retry TX output (25 ps, 247 ps), the tracker's L stage into a
-deficit (27 ps, 249 ps) and the tracker's release count (28 ps, 250 ps).
+The run had 325,225 cells and 68,344 registers. The grant path now ends in
+the deficits, running from the head of a request queue list through the head
+status and the decision. The last 400 to 450 ps of it are a ripple adder
+(full-adder and majority cells) behind a select that arrives 1,400 to 1,500 ps
+into the cycle, so the next step for more margin there is to find which
+operand synthesis selects. Between runs the order of these paths changes by a few tens of
+picoseconds: a run of the same grant RTL on an older state of the other units
+had four deficit paths worst, at 14 to 28 ps reported (236 to 250 ps to the
+edge).
 
 Before these changes the worst path was the grant path into the tracker's fit
 flags with 52 ps to the edge, synthesized without the margin. The same RTL
