@@ -42,10 +42,10 @@ Missed targets and unmeasured figures
        ports (about 16,000). The split of the read storage that reaches 256 reads
        in flight added about 500 busy flags to the tracker after the passes.
    * - 450 MHz at the slow corner for the whole block (``make synth``)
-     - Met by the synthesis estimate of the layout with 236 ps to spare, 14 ps
-       beyond the 222 ps margin that synthesis aims for, on the grant path into
-       the scheduler's deficits (327,027 cells, 70,577 registers). Nothing has
-       been placed and routed, so the margin may not hold after layout.
+     - Met by the synthesis estimate of the layout with 235 ps to spare, 13 ps
+       beyond the 222 ps margin that synthesis aims for, on the retry TX CRC
+       (325,225 cells, 68,344 registers). The grant path has 254 ps. Nothing
+       has been placed and routed, so the margin may not hold after layout.
    * - routed layout, equivalence of the routed netlist and the gate-level run
        (``make pnr``)
      - Not run. ``make pnr`` fails with a message saying so.
