@@ -7,3 +7,4 @@ rtl/common/tl_spill.sv
 rtl/common/tl_rr_arb.sv
 rtl/common/tl_ram_1r1w.sv
 rtl/common/tl_ram_1rw.sv
+rtl/common/tl_ring.sv
