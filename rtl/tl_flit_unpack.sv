@@ -52,7 +52,6 @@ module tl_flit_unpack
   // Eight lines would do, but a line queue must hold more than 4,096 bits to be placed in a
   // macro, and the macro is 32 deep anyway
   localparam int unsigned LineDepth = 16;
-  localparam int unsigned LineAddrWidth = $clog2(LineDepth);
   localparam int unsigned LineCountWidthQ = $clog2(LineDepth + 1);
 
   typedef logic [BlockOffsetWidth-1:0] block_offset_t;
@@ -314,50 +313,24 @@ module tl_flit_unpack
     line_t data;
   } req_row_t;
 
-  logic [LineAddrWidth-1:0] req_wr_addr_q;
-  logic [LineAddrWidth-1:0] req_rd_addr_q;
-  logic [LineCountWidthQ-1:0] req_lines_q;
   logic req_line_valid;
   logic req_line_pop;
+  logic [LineCountWidthQ-1:0] req_lines;
   req_row_t req_row;
 
-  assign req_line_valid = req_lines_q != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_wr_addr_q <= '0;
-      req_rd_addr_q <= '0;
-      req_lines_q   <= '0;
-    end else if (link_flush_i) begin
-      req_wr_addr_q <= '0;
-      req_rd_addr_q <= '0;
-      req_lines_q   <= '0;
-    end else begin
-      if (req_line_push) begin
-        req_wr_addr_q <= req_wr_addr_q + 1'b1;
-      end
-      if (req_line_pop) begin
-        req_rd_addr_q <= req_rd_addr_q + 1'b1;
-      end
-      if (req_line_push && !req_line_pop) begin
-        req_lines_q <= req_lines_q + 1'b1;
-      end else if (req_line_pop && !req_line_push) begin
-        req_lines_q <= req_lines_q - 1'b1;
-      end
-    end
-  end
-
-  tl_ram_1r1w #(
+  tl_ring #(
       .Width($bits(req_row_t)),
       .Depth(LineDepth)
-  ) u_req_line_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (req_line_push),
-      .wr_addr_i(req_wr_addr_q),
-      .wr_data_i({line_strb, line_data}),
-      .rd_en_i  (req_line_pop),
-      .rd_addr_i(req_rd_addr_q),
-      .rd_data_o(req_row)
+  ) u_req_line_ring (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (link_flush_i),
+      .push_i     (req_line_push),
+      .push_data_i({line_strb, line_data}),
+      .pop_i      (req_line_pop),
+      .pop_data_o (req_row),
+      .valid_o    (req_line_valid),
+      .count_o    (req_lines)
   );
 
   req_hdr_t    req_head;
@@ -453,50 +426,24 @@ module tl_flit_unpack
       .count_o     (rsp_hdr_count)
   );
 
-  logic [LineAddrWidth-1:0] rsp_wr_addr_q;
-  logic [LineAddrWidth-1:0] rsp_rd_addr_q;
-  logic [LineCountWidthQ-1:0] rsp_lines_q;
   logic rsp_line_valid;
   logic rsp_line_pop;
+  logic [LineCountWidthQ-1:0] rsp_lines;
   line_t rsp_row;
 
-  assign rsp_line_valid = rsp_lines_q != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_wr_addr_q <= '0;
-      rsp_rd_addr_q <= '0;
-      rsp_lines_q   <= '0;
-    end else if (link_flush_i) begin
-      rsp_wr_addr_q <= '0;
-      rsp_rd_addr_q <= '0;
-      rsp_lines_q   <= '0;
-    end else begin
-      if (rsp_line_push) begin
-        rsp_wr_addr_q <= rsp_wr_addr_q + 1'b1;
-      end
-      if (rsp_line_pop) begin
-        rsp_rd_addr_q <= rsp_rd_addr_q + 1'b1;
-      end
-      if (rsp_line_push && !rsp_line_pop) begin
-        rsp_lines_q <= rsp_lines_q + 1'b1;
-      end else if (rsp_line_pop && !rsp_line_push) begin
-        rsp_lines_q <= rsp_lines_q - 1'b1;
-      end
-    end
-  end
-
-  tl_ram_1r1w #(
+  tl_ring #(
       .Width($bits(line_t)),
       .Depth(LineDepth)
-  ) u_rsp_line_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (rsp_line_push),
-      .wr_addr_i(rsp_wr_addr_q),
-      .wr_data_i(line_data),
-      .rd_en_i  (rsp_line_pop),
-      .rd_addr_i(rsp_rd_addr_q),
-      .rd_data_o(rsp_row)
+  ) u_rsp_line_ring (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (link_flush_i),
+      .push_i     (rsp_line_push),
+      .push_data_i(line_data),
+      .pop_i      (rsp_line_pop),
+      .pop_data_o (rsp_row),
+      .valid_o    (rsp_line_valid),
+      .count_o    (rsp_lines)
   );
 
   rsp_hdr_t    rsp_head;
@@ -589,8 +536,8 @@ module tl_flit_unpack
              !link_flush_i |-> 32'(req_hdr_count) + 32'(req_push_count) <= HeaderDepth)
   `TL_ASSERT(RspHeaderRoom_A,
              !link_flush_i |-> 32'(rsp_hdr_count) + 32'(rsp_push_count) <= HeaderDepth)
-  `TL_ASSERT(ReqLineRoom_A, req_line_push |-> req_lines_q < LineCountWidthQ'(LineDepth))
-  `TL_ASSERT(RspLineRoom_A, rsp_line_push |-> rsp_lines_q < LineCountWidthQ'(LineDepth))
+  `TL_ASSERT(ReqLineRoom_A, req_line_push |-> req_lines < LineCountWidthQ'(LineDepth))
+  `TL_ASSERT(RspLineRoom_A, rsp_line_push |-> rsp_lines < LineCountWidthQ'(LineDepth))
   `TL_ASSERT(OneLinePerBeat_A, line_done |-> parse_q.phase == ParseLine)
   `TL_ASSERT(LineInsideMessage_A, req_line_pop |-> req_left_q != '0)
   `TL_ASSERT(RspLineInsideMessage_A, rsp_line_pop |-> rsp_left_q != '0)

@@ -431,11 +431,11 @@ module tb_flit_unpack;
     if (rst_n) begin
       if (u_dut.req_hdr_count > max_hdr_count) max_hdr_count <= u_dut.req_hdr_count;
       if (u_dut.rsp_hdr_count > max_hdr_count) max_hdr_count <= u_dut.rsp_hdr_count;
-      if (u_dut.req_lines_q > max_line_count) begin
-        max_line_count <= u_dut.req_lines_q;
+      if (u_dut.req_lines > max_line_count) begin
+        max_line_count <= u_dut.req_lines;
       end
-      if (u_dut.rsp_lines_q > max_line_count) begin
-        max_line_count <= u_dut.rsp_lines_q;
+      if (u_dut.rsp_lines > max_line_count) begin
+        max_line_count <= u_dut.rsp_lines;
       end
     end
   end
