@@ -60,8 +60,8 @@ module tl_ring #(
     end
   end
 
-  // With the ring full, a push and a pop in one cycle meet at the same address, and the RAM
-  // returns the old word, which is the one popped.
+  // A full ring refuses a push even in a cycle that pops. The push would write the address
+  // being read, and the macro views do not promise the old word for that case.
   tl_ram_1r1w #(
       .Width(Width),
       .Depth(Depth)
@@ -77,7 +77,8 @@ module tl_ring #(
 
   `TL_ASSERT_INIT(DepthPowerOfTwo_A, Depth > 1 && (1 << AddrWidth) == Depth)
   `TL_ASSERT(NoUnderflow_A, pop_i && !flush_i |-> count_q != '0)
-  `TL_ASSERT(NoOverflow_A, push_i && !pop_i && !flush_i |-> 32'(count_q) < Depth)
+  `TL_ASSERT(NoOverflow_A, push_i && !flush_i |-> 32'(count_q) < Depth)
+  `TL_ASSERT(NoSameAddress_A, write && read |-> write_addr_q != read_addr_q)
   `TL_ASSERT(CountBound_A, 32'(count_q) <= Depth)
   `TL_ASSERT_KNOWN(PushKnown_A, push_i)
   `TL_ASSERT_KNOWN(PopKnown_A, pop_i)

@@ -1,8 +1,8 @@
 // Random pushes, pops and flushes against a queue model of one tl_ring
 //
 // A popped word must be on pop_data_o in the cycle after the pop and stay there until the next
-// pop. The full phases push and pop in the same cycle with the ring full, where the write meets
-// the read address.
+// pop. A full ring takes no push, even in a cycle that pops, so the full phases alternate a pop
+// at the full mark with a push.
 
 module ring_harness #(
     parameter int unsigned Width  = 32,
@@ -73,19 +73,19 @@ module ring_harness #(
         0, 1: begin
           flush = ($urandom_range(0, 299) == 0);
           pop = (model.size() != 0) && ($urandom_range(0, 99) < (phase == 0 ? 70 : 30));
-          push = ((model.size() < Depth) || pop) && ($urandom_range(0, 99) < 60);
+          push = (model.size() < Depth) && ($urandom_range(0, 99) < 60);
         end
-        // Fill up, then push and pop every cycle while full
+        // Fill up and stay at the full mark
         2: begin
           flush = 1'b0;
           pop   = (model.size() == Depth);
-          push  = 1'b1;
+          push  = (model.size() < Depth);
         end
-        // Stream through a nearly empty ring
+        // Drain, then pop every word in the cycle after its push
         default: begin
           flush = 1'b0;
           pop   = (model.size() != 0);
-          push  = 1'b1;
+          push  = (model.size() < 2);
         end
       endcase
       push_data = random_word();
@@ -108,7 +108,7 @@ module ring_harness #(
         model.delete();
       end else begin
         if (pop) begin
-          if (model.size() == Depth && push) begin
+          if (model.size() == Depth) begin
             full_pops_o++;
           end
           last_word = model.pop_front();
