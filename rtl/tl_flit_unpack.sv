@@ -365,22 +365,16 @@ module tl_flit_unpack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_left_q       <= '0;
-      req_hdr_valid_q  <= 1'b0;
-      req_read_q       <= 1'b0;
-      tgt_hdr_valid_o  <= 1'b0;
-      tgt_line_valid_o <= 1'b0;
+      req_left_q      <= '0;
+      req_hdr_valid_q <= 1'b0;
+      req_read_q      <= 1'b0;
     end else if (link_flush_i) begin
-      req_left_q       <= '0;
-      req_hdr_valid_q  <= 1'b0;
-      req_read_q       <= 1'b0;
-      tgt_hdr_valid_o  <= 1'b0;
-      tgt_line_valid_o <= 1'b0;
+      req_left_q      <= '0;
+      req_hdr_valid_q <= 1'b0;
+      req_read_q      <= 1'b0;
     end else begin
-      req_hdr_valid_q  <= req_hdr_pop;
-      req_read_q       <= req_line_pop;
-      tgt_hdr_valid_o  <= req_hdr_valid_q;
-      tgt_line_valid_o <= req_read_q;
+      req_hdr_valid_q <= req_hdr_pop;
+      req_read_q      <= req_line_pop;
       if (req_hdr_pop) begin
         req_left_q <= req_head_lines;
       end else if (req_line_pop) begin
@@ -393,18 +387,18 @@ module tl_flit_unpack
     if (req_hdr_pop) begin
       req_hdr_q <= req_head;
     end
-    if (req_hdr_valid_q) begin
-      tgt_hdr_o <= req_hdr_q;
-    end
     if (req_line_pop) begin
       req_read_last_q <= (req_left_q == line_count_t'(1));
     end
-    if (req_read_q) begin
-      tgt_line_o.data <= req_row.data;
-      tgt_line_o.strb <= req_row.strb;
-      tgt_line_o.last <= req_read_last_q;
-    end
   end
+
+  // The read stage is the output, and the line comes straight from the RAM read data
+  assign tgt_hdr_valid_o  = req_hdr_valid_q;
+  assign tgt_hdr_o        = req_hdr_q;
+  assign tgt_line_valid_o = req_read_q;
+  assign tgt_line_o.data  = req_row.data;
+  assign tgt_line_o.strb  = req_row.strb;
+  assign tgt_line_o.last  = req_read_last_q;
 
   // ---------------------------------------------------------------------
   // Response VC queues and output
@@ -475,22 +469,16 @@ module tl_flit_unpack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_left_q       <= '0;
-      rsp_hdr_valid_q  <= 1'b0;
-      rsp_read_q       <= 1'b0;
-      trk_hdr_valid_o  <= 1'b0;
-      trk_line_valid_o <= 1'b0;
+      rsp_left_q      <= '0;
+      rsp_hdr_valid_q <= 1'b0;
+      rsp_read_q      <= 1'b0;
     end else if (link_flush_i) begin
-      rsp_left_q       <= '0;
-      rsp_hdr_valid_q  <= 1'b0;
-      rsp_read_q       <= 1'b0;
-      trk_hdr_valid_o  <= 1'b0;
-      trk_line_valid_o <= 1'b0;
+      rsp_left_q      <= '0;
+      rsp_hdr_valid_q <= 1'b0;
+      rsp_read_q      <= 1'b0;
     end else begin
-      rsp_hdr_valid_q  <= rsp_hdr_pop;
-      rsp_read_q       <= rsp_line_pop;
-      trk_hdr_valid_o  <= rsp_hdr_valid_q;
-      trk_line_valid_o <= rsp_read_q;
+      rsp_hdr_valid_q <= rsp_hdr_pop;
+      rsp_read_q      <= rsp_line_pop;
       if (rsp_hdr_pop) begin
         rsp_left_q <= rsp_head_lines;
       end else if (rsp_line_pop) begin
@@ -503,17 +491,16 @@ module tl_flit_unpack
     if (rsp_hdr_pop) begin
       rsp_hdr_q <= rsp_head;
     end
-    if (rsp_hdr_valid_q) begin
-      trk_hdr_o <= rsp_hdr_q;
-    end
     if (rsp_line_pop) begin
       rsp_read_last_q <= (rsp_left_q == line_count_t'(1));
     end
-    if (rsp_read_q) begin
-      trk_line_o.data <= rsp_row;
-      trk_line_o.last <= rsp_read_last_q;
-    end
   end
+
+  assign trk_hdr_valid_o  = rsp_hdr_valid_q;
+  assign trk_hdr_o        = rsp_hdr_q;
+  assign trk_line_valid_o = rsp_read_q;
+  assign trk_line_o.data  = rsp_row;
+  assign trk_line_o.last  = rsp_read_last_q;
 
   // ---------------------------------------------------------------------
   // Assertions
