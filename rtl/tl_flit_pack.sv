@@ -99,7 +99,9 @@ module tl_flit_pack
   // Queue and buffer sizes
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned PrefetchLines = 5;
-  localparam int unsigned PrefetchCountWidth = $clog2(PrefetchLines + 1);
+  // Sixteen lines is the shallowest ring that leaves flip-flops for a register-file macro
+  localparam int unsigned PrefetchRingDepth = 16;
+  localparam int unsigned PrefetchCountWidth = $clog2(PrefetchRingDepth + 1);
   localparam int unsigned StrobeDepth = 2;
   localparam int unsigned StrobeCountWidth = $clog2(StrobeDepth + 1);
   localparam int unsigned InflightWidth = $clog2(WdataRdLatency + 1);
@@ -376,28 +378,49 @@ module tl_flit_pack
 
   assign read_out = read_pipe_q[WdataRdLatency-1];
 
-  logic  read_land;
-  logic  line_in_ready;
-  logic  line_valid_req;
+  logic read_land;
+  logic line_valid_req;
   line_t line_data_req;
+  logic ring_valid;
+  logic ring_pop;
+  logic [PrefetchCountWidth-1:0] ring_count;
+  logic head_valid_q;
 
   assign read_land = read_out.data && !link_flush_i;
 
-  tl_fifo #(
-      .T    (line_t),
-      .Depth(PrefetchLines)
-  ) u_line_fifo (
+  // The ring's read data is the head line. A head taken in this cycle is replaced from the ring
+  // in the same cycle, so one line per cycle keeps flowing.
+  assign ring_pop  = ring_valid && (!head_valid_q || line_pop_req);
+
+  tl_ring #(
+      .Width($bits(line_t)),
+      .Depth(PrefetchRingDepth)
+  ) u_line_ring (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (link_flush_i),
-      .in_valid_i (read_land),
-      .in_ready_o (line_in_ready),
-      .in_data_i  (wdata_rd_data_i),
-      .out_valid_o(line_valid_req),
-      .out_ready_i(line_pop_req),
-      .out_data_o (line_data_req),
-      .count_o    (line_count)
+      .push_i     (read_land),
+      .push_data_i(wdata_rd_data_i),
+      .pop_i      (ring_pop),
+      .pop_data_o (line_data_req),
+      .valid_o    (ring_valid),
+      .count_o    (ring_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (link_flush_i) begin
+      head_valid_q <= 1'b0;
+    end else if (ring_pop) begin
+      head_valid_q <= 1'b1;
+    end else if (line_pop_req) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  assign line_valid_req = head_valid_q;
+  assign line_count = ring_count + PrefetchCountWidth'(head_valid_q);
 
   // Strobes of a sparse message, written line by line into its own queue entry. The entry at
   // the write pointer is always free while a message fills it, because sparse_pending_q counts
@@ -779,7 +802,7 @@ module tl_flit_pack
       ReqSpanInBlock_A,
       req_accept && req_lines != '0 |-> 32'(req_msg_i.hdr.addr[BlockOffsetWidth-1:LineOffsetWidth]) + 32'(req_lines) <= LinesPerBlock)
   `TL_ASSERT(PrefetchNoOverflow_A, 32'(line_count) + 32'(inflight) <= PrefetchLines)
-  `TL_ASSERT(LineFifoReady_A, read_land |-> line_in_ready)
+  `TL_ASSERT_INIT(PrefetchFitsRing_A, PrefetchLines <= PrefetchRingDepth)
   `TL_ASSERT(StrobeQueueRoom_A, strobe_push |-> 32'(strobe_count_q) < StrobeDepth)
   `TL_ASSERT(StrobeQueuePop_A, header_strobes_taken |-> strobe_valid)
   `TL_ASSERT(StrobeQueueBound_A, strobe_count_q <= sparse_pending_q)
