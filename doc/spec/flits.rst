@@ -356,14 +356,25 @@ Write data
 
 A write's lines are read from the request queue's data SRAM, one line per
 cycle, with the fixed read latency ``WdataRdLatency`` (two cycles). The packer
-reads ahead into a five-line buffer, so the lines of the next write are ready
-when the current one ends. Reads in flight count against the buffer, and a
-line leaving the buffer frees its place for a read issued in the same cycle.
-Five lines is the fewest that keep backlogged 256-byte writes at one beat per
-cycle (with four, 8,095 beats leave in 10,000 cycles). The strobes of a
-sparse write are written into its strobe queue entry while its lines arrive,
-because the strobe slots go out before its first line. The block of a write is returned on ``block_free`` when the data of its
-last line has arrived.
+reads up to five lines ahead, so the lines of the next write are ready when
+the current one ends. Reads in flight count against those five, and a line
+leaving the buffer frees its place for a read issued in the same cycle.
+
+The lines wait in a ring buffer of 16 lines in register-file macros, and the
+ring's read data is the head line that enters the slot stream. A line that
+lands in cycle t is written at the end of t, read from the ring in t+1 and can
+enter the slot stream in t+2, one cycle later than from a flip-flop buffer.
+When the head is taken, the next line is read in the same cycle, so lines
+still leave at one per cycle. The ring is deeper than the read-ahead because a
+RAM is placed in a macro only above 4,096 bits, and 16 lines cost no more
+macros than eight. Five lines is still the fewest that keep backlogged
+256-byte writes at one beat per cycle (with four, 9,714 beats leave in 10,000
+cycles in ``pack_loop_wstream``).
+
+The strobes of a sparse write are written into its strobe queue entry while
+its lines arrive, because the strobe slots go out before its first line. The
+block of a write is returned on ``block_free`` when the data of its last line
+has arrived.
 
 Link down
 ---------
@@ -389,10 +400,12 @@ Unpacker outputs
 The unpacker registers each beat, walks its four slots in one cycle and keeps
 the message stream across flits. Headers enter a flip-flop queue per VC and
 lines a RAM queue per VC behind them. A request line shares its RAM row with
-its strobes. The RAM read data goes straight into the line output register,
-and the header waits one cycle in a register beside the read, so header and
-lines keep their order at the outputs. Each VC then presents its messages in stream order
-with these rules:
+its strobes. The RAM read data is the line output, and the header waits one
+cycle in a register beside the read, so header and lines keep their order at
+the outputs. The target and the tracker have no ready signal and must take
+every header and line in the cycle it is valid. The read data stays until the
+next read of that queue, which is at least one cycle later. Each VC presents
+its messages in stream order with these rules:
 
 - a message's lines come one per cycle at most, in order, in cycles after its
   header, possibly with gaps;
@@ -404,9 +417,9 @@ with these rules:
 Request lines carry their strobes, taken from the strobe slots of a sparse
 request or derived from the span otherwise.
 
-A lone read request reaches the target interface of the peer nine cycles
+A lone read request reaches the target interface of the peer eight cycles
 after the tracker hands it to the packer, without the link and retry delay:
-four cycles in the packer, one between the units and four in the unpacker.
+four cycles in the packer, one between the units and three in the unpacker.
 A flit is closed as soon as neither VC has anything ready, so a lone message
 never waits for others to fill its flit.
 
@@ -427,8 +440,9 @@ Buffers
      - 2 messages
      - requests whose data reads are all issued
    * - packer prefetch buffer
-     - 5 lines
-     - write data read ahead, counted with reads in flight
+     - 5 lines in a ring of 16
+     - write data read ahead, counted with reads in flight, in register-file
+       macros (512 bits wide)
    * - packer strobe queue
      - 2 x 256 bits
      - strobes of sparse messages, filled line by line
@@ -446,6 +460,12 @@ Buffers
      - 16 lines per VC
      - lines wait behind their headers, in register-file macros (576 and 512
        bits wide)
+
+The line queues of both units are the common ring buffer ``tl_ring``. It
+refuses a push when full, even in a cycle that pops, because that push would
+write the address being read and the macro views do not say which word such a
+read returns. Neither unit comes near full, and an assertion in the ring
+checks that a read and a write never meet at one address.
 
 The receiver budget bounds how far a VC can run ahead of the unpacker's
 output, at four tokens plus a debt of three. The unit tests drive the
@@ -488,9 +508,12 @@ header and CRC slots and after padding.
    * - ``pack_loop_pad``
      - one message at a time: every flit is closed early and a read arrives
        within twelve cycles
-   * - ``pack_loop_wstream``, ``pack_loop_wstream_paced``
-     - backlogged 256-byte writes: at least 82% of flit bytes are write data,
-       and one beat per cycle when the retry unit is always ready
+   * - ``pack_loop_wstream``, ``pack_loop_wstream_paced``,
+       ``pack_loop_wstream_x1``
+     - backlogged 256-byte writes: at least 82% of flit bytes are write data
+       with the retry unit ready always, 87% or 25% of the time (the last is
+       about the pace of a x1 link), and one beat per cycle when it is always
+       ready
    * - ``pack_loop_rstream``
      - the same with backlogged 256-byte read responses
    * - ``pack_loop_headers``
@@ -516,9 +539,9 @@ header and CRC slots and after padding.
 Results
 ~~~~~~~
 
-The figures below come from the unit tests above, the coverage run over them
-and a synthesis of each unit alone at the slow corner against the 2.22 ns
-clock.
+The figures below come from the unit tests above (``make -f dv/dv.mk dv-test``)
+and from a generic synthesis of each unit alone with the script of
+``make flops`` (``syn/flop_count.ys``) pointed at the unit's file list.
 
 .. list-table::
    :header-rows: 1
@@ -527,17 +550,20 @@ clock.
    * - Figure
      - Result
    * - write data in flit bytes, backlogged 256-byte writes
-     - 82.35% (target at least 75%)
+     - 82.35% (target at least 75%), with the retry unit ready always, 87%
+       and 25% of the time
    * - beats sent while the retry unit is always ready
-     - 10,000 in 10,000 cycles
+     - 10,000 in 10,000 cycles, for writes and for read responses
    * - lone read request, packer input to unpacker output
-     - 9 cycles
+     - 8 cycles
    * - highest queue fill in the unpacker
      - 4 headers (of 8), 4 lines (of 16)
+   * - flip-flops outside the macros, packer and unpacker
+     - 4,410 and 3,674
+   * - register-file macros, packer and unpacker
+     - 12 and 25 (32 x 46)
    * - line and branch coverage of both units
-     - 100%, 100% (the unpacker was not measured again after its line
-       queues moved to RAM)
-   * - registers, packer and unpacker
-     - 6,966 and 4,866
+     - not measured again since the line storage moved to RAM (it was 100%
+       and 100% before)
    * - timing at the slow corner
-     - met in both units
+     - not measured again since the line storage moved to RAM
