@@ -73,12 +73,13 @@ module tl_flit_unpack
   parse_t                            parse_d;
   block_strb_t                       strobe_q;
   block_strb_t                       strobe_d;
-  slot_t                             line_acc_q     [SlotsPerLine];
-  slot_t                             line_acc_d     [SlotsPerLine];
+  // The last slot of a line is taken straight from the beat, so only the first three wait
+  slot_t                             line_acc_q     [SlotsPerLine-1];
+  slot_t                             line_acc_d     [SlotsPerLine-1];
 
-  slot_t                             req_push_slots [SlotsPerBeat];
+  slot_t                             req_push_slots [  SlotsPerBeat];
   logic        [HeaderPushWidth-1:0] req_push_count;
-  slot_t                             rsp_push_slots [SlotsPerBeat];
+  slot_t                             rsp_push_slots [  SlotsPerBeat];
   logic        [HeaderPushWidth-1:0] rsp_push_count;
   logic                              line_done;
   logic                              line_last;
@@ -205,12 +206,12 @@ module tl_flit_unpack
               end
             end
             default: begin
-              line_acc_d[parse_d.part] = slot;
               if (parse_d.part == PartWidth'(SlotsPerLine - 1)) begin
                 // Take the line now, since the next line may start later in this beat
-                for (int unsigned i = 0; i < SlotsPerLine; i++) begin
+                for (int unsigned i = 0; i < SlotsPerLine - 1; i++) begin
                   line_data[i*SlotWidth+:SlotWidth] = line_acc_d[i];
                 end
+                line_data[(SlotsPerLine-1)*SlotWidth+:SlotWidth] = slot;
                 line_done = 1'b1;
                 line_last = (parse_d.lines_left == line_count_t'(1));
                 parse_d.part = '0;
@@ -220,6 +221,7 @@ module tl_flit_unpack
                   parse_d.phase = ParseHeader;
                 end
               end else begin
+                line_acc_d[parse_d.part] = slot;
                 parse_d.part = parse_d.part + 1'b1;
               end
             end
