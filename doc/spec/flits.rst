@@ -559,7 +559,7 @@ and from a generic synthesis of each unit alone with the script of
    * - highest queue fill in the unpacker
      - 4 headers (of 8), 4 lines (of 16)
    * - flip-flops outside the macros, packer and unpacker
-     - 4,410 and 3,674
+     - 4,410 and 3,546
    * - register-file macros, packer and unpacker
      - 12 and 25 (32 x 46)
    * - line and branch coverage of both units
