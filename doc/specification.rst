@@ -161,6 +161,16 @@ feature the product needs, or a feature for area.
        On the ``target_hazard`` stream R moves 0.51 lines per cycle with 8 reads
        per waiting atomic pair and 0.94 with 24, against 1.00 for reads alone
        (``make -f dv/dv.mk dv-test TESTS=target_hazard``)
+   * - packer write-data prefetch in a 16-line RAM ring
+     - twelve 32x46 register-file macros, 2,557 fewer flip-flops in the packer
+     - the first line of a write that finds the buffer empty enters the flit
+       one cycle later
+   * - unpacker line outputs driven by the line queue RAM, without an output
+       register
+     - 1,350 fewer flip-flops in the unpacker
+     - the target and the tracker take each line straight from the macro read
+       data and must take it in the cycle it is valid. The unpacker is one
+       cycle shorter
 
 Smaller buffer sizes are parameters of the package.
 
