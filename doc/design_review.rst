@@ -178,6 +178,11 @@ Grant path, request queue minimums and the DRR turn
 The plan for the grant path timing (room debit in the link stage), for taking
 new request queue minimums under traffic and for the DRR turn was reviewed
 before its RTL was written.
+Flit line storage in RAM
+------------------------
+
+The packer's write-data prefetch moved from flip-flops into a RAM ring, and
+the unpacker's line outputs now come straight from its line queue RAM.
 
 .. list-table::
    :header-rows: 1
@@ -292,3 +297,30 @@ Ingress line storage
      - The constraint file says so, and the timing section gives every slack
        both as reported and with the 222 ps added.
      - ``make synth``
+   * - A full ring gets a push and a pop in the same cycle, so the write and
+       the read address are equal. The old word is returned only by the
+       wrapper's rule, and the macro views do not state it.
+     - low
+     - The ring refuses a push when full, even in a cycle that pops, and
+       asserts that a read and a write never meet at one address. Neither
+       flit unit comes near full.
+     - ``common_ring``, assertion ``NoSameAddress_A`` in every ring during the
+       pack and unpack unit tests
+   * - A consumer that is held up while an unpacker line is valid would lose
+       the line, because it sits in the RAM read data only until the next
+       read.
+     - low
+     - No change. The unpacker outputs have no ready, and the target and the
+       tracker take every header and line in the cycle it is valid. The flit
+       chapter states this rule.
+     - ``unpack_*``, ``pack_loop_*``, ``tb_basic_rw``, ``tb_random``,
+       ``tb_link_down``
+   * - A write that finds the prefetch buffer empty enters the flit one cycle
+       later, which could lower the write-data fraction.
+     - low
+     - No change. The fraction stays at 82.35% with the retry unit ready
+       always, 87% and 25% of the time, and at 0.824 at x4 in the top-level
+       test. The top-level test has no x1 setting, so x1 is measured only
+       through the unit loop.
+     - ``pack_loop_wstream``, ``pack_loop_wstream_paced``,
+       ``pack_loop_wstream_x1``, ``tb_write_fraction``
