@@ -539,9 +539,10 @@ header and CRC slots and after padding.
 Results
 ~~~~~~~
 
-The figures below come from the unit tests above (``make -f dv/dv.mk dv-test``)
-and from a generic synthesis of each unit alone with the script of
-``make flops`` (``syn/flop_count.ys``) pointed at the unit's file list.
+The figures below come from the unit tests above (``make -f dv/dv.mk dv-test``),
+from a generic synthesis of each unit alone with the script of ``make flops``
+(``syn/flop_count.ys``) pointed at the unit's file list, and from
+``make synth`` with ``SYNTH_TOP`` and ``SYNTH_LIST`` set to each unit.
 
 .. list-table::
    :header-rows: 1
@@ -565,5 +566,6 @@ and from a generic synthesis of each unit alone with the script of
    * - line and branch coverage of both units
      - not measured again since the line storage moved to RAM (it was 100%
        and 100% before)
-   * - timing at the slow corner
-     - not measured again since the line storage moved to RAM
+   * - timing at the slow corner, estimated before layout
+     - met in both units, with 5 ps to spare in the packer and 77 ps in the
+       unpacker
