@@ -1,7 +1,4 @@
-// Ring buffer in a 1R1W RAM. A pop reads the oldest word, which is on pop_data_o from the next
-// cycle until the next pop. A push is counted from the cycle after it, so a word can be popped
-// one cycle after its push at the earliest. There is no prefetch stage, so the ring costs only
-// its pointers and count in flip-flops.
+// Ring buffer in a 1R1W RAM, with the popped word on pop_data_o from the cycle after the pop
 
 `include "tl_assert.svh"
 

@@ -1,8 +1,4 @@
 // Random pushes, pops and flushes against a queue model of one tl_ring
-//
-// A popped word must be on pop_data_o in the cycle after the pop and stay there until the next
-// pop. A full ring takes no push, even in a cycle that pops, so the full phases alternate a pop
-// at the full mark with a push.
 
 module ring_harness #(
     parameter int unsigned Width  = 32,
@@ -20,18 +16,18 @@ module ring_harness #(
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned PhaseCycles = 500;
 
-  logic                  flush;
-  logic                  push;
-  logic [     Width-1:0] push_data;
-  logic                  pop;
-  logic [     Width-1:0] pop_data;
-  logic                  valid;
-  logic [CountWidth-1:0] count;
+  logic                         flush;
+  logic                         push;
+  logic        [     Width-1:0] push_data;
+  logic                         pop;
+  logic        [     Width-1:0] pop_data;
+  logic                         valid;
+  logic        [CountWidth-1:0] count;
 
-  logic [     Width-1:0] model          [$];
-  logic [     Width-1:0] last_word;
-  bit                    have_word;
-  int unsigned           errors;
+  logic        [     Width-1:0] model     [$];
+  logic        [     Width-1:0] last_word;
+  bit                           have_word;
+  int unsigned                  errors;
 
   tl_ring #(
       .Width(Width),
@@ -72,10 +68,10 @@ module ring_harness #(
         // Light and heavy random traffic with flushes
         0, 1: begin
           flush = ($urandom_range(0, 299) == 0);
-          pop = (model.size() != 0) && ($urandom_range(0, 99) < (phase == 0 ? 70 : 30));
-          push = (model.size() < Depth) && ($urandom_range(0, 99) < 60);
+          pop   = (model.size() != 0) && ($urandom_range(0, 99) < (phase == 0 ? 70 : 30));
+          push  = (model.size() < Depth) && ($urandom_range(0, 99) < 60);
         end
-        // Fill up and stay at the full mark
+        // Fill up and stay at the full mark. A full ring takes no push even while it pops.
         2: begin
           flush = 1'b0;
           pop   = (model.size() == Depth);
