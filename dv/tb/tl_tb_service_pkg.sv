@@ -10,6 +10,7 @@ package tl_tb_service_pkg;
   localparam real BeatsPerCycleX4 = 125.0 / 144.0;
 
   localparam real Unlimited = 1.0e9;
+  localparam real Negligible = 1.0e-6;
 
   // Cost of one piece in bytes: a read its response, a write its data and an
   // atomic both
@@ -163,7 +164,7 @@ package tl_tb_service_pkg;
             group_floor += lower_limit(cls);
           end
         end
-        if (!any || left <= 0.0) continue;
+        if (!any || left <= Negligible) continue;
         left -= share_out(member, left + group_floor) - group_floor;
         foreach (member[cls]) if (member[cls]) reached[cls] = 1;
       end
