@@ -42,6 +42,10 @@ Testbench
    * - ``dv/tb/tl_flit_monitor.sv``
      - CRC, sequence and replay checks on the wire, message decoding,
        flit statistics
+   * - ``dv/tb/tl_tb_service_pkg.sv``
+     - per-class service model of the scheduler
+   * - ``dv/tb/tl_tb_tests_sched.svh``
+     - scheduler tests, per-class traffic, bytes per class at the peer memory
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
 quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
@@ -89,6 +93,51 @@ accepts the two orders listed in the specification and nothing else. After a
 link down or a reset, a request that was outstanding may complete with SLVERR,
 and a write that fails this way leaves its bytes unknown until they are
 written again.
+
+Per-class service
+~~~~~~~~~~~~~~~~~
+
+The scheduler tests use a second model, ``tl_service_model``, which is written
+from the scheduler chapter and predicts how the link is split among the
+classes over a long window. It takes the mode, quanta, groups, min and max
+rates, congestion rates, watchdog threshold, link width, which classes are
+backlogged and the mean cost of their requests. It then shares out a total of
+memory bytes per cycle. A class whose weighted share is above its cap is held
+at the cap, a class whose weighted share is below its min rate is raised to
+it, and the other classes split the rest by quantum. In strict priority the
+groups take what is left in turn from the lowest number, and a class of a
+group that is never reached gets one request per watchdog threshold. In FIFO
+mode the shares follow the enqueued bytes. A cap or min rate is the bucket
+fill at the current width, for example 1/4 at x4 is 256 x 14222 / 1024 / 256
+= 13.887 bytes per cycle.
+
+The total depends on the message sizes and on which direction of the link
+carries the data, so the tests measure it and hand it to the model. The model
+also estimates it from the flit format (a header slot and four data slots per
+line, 14 payload slots per flit), and the tests print that estimate next to
+the measurement. For 256-byte messages at x4 it is 45.75 bytes per cycle.
+
+Each class has its own port (class mod 4), its own ID (the class number) and
+its own 1 MiB of the peer memory, so the peer's master port tells the classes
+apart by address. Every test compares two rates per class with the model: the
+bytes that the peer memory accepts on AR and AW, and the growth of
+GRANT_BYTES. After the traffic drains, GRANTS and GRANT_BYTES must equal the
+number and cost of the requests submitted for each class.
+
+The model holds only while every class really is backlogged at the
+scheduler, and getting there took some care. The generator keeps a number of
+requests of each class between its AXI handshake and the wire (6 plus 56
+times the class's weight share) and up to four more in the master model. We
+bound what waits rather than what is outstanding for two reasons. With a
+fixed outstanding limit, the shares follow the limits whenever the bottleneck
+lies past the scheduler, as it does for reads. And many waiting writes use up
+the request queue's write blocks, so a blocked AW holds the other class of
+its port. With reads and writes together each kind is bounded on its own,
+counted to the peer memory. Every window prints the cycles in which a class
+had nothing waiting. The read tests also set PORT_CAP to 768 on every port,
+because with a quarter of the response buffer per port the port of class 0
+(42% of the reads) runs out of room first, and then the port caps rather than
+the scheduler set the shares.
 
 Checks on the wire
 ------------------
@@ -299,6 +348,36 @@ time works. Two plusargs change the link setup:
    * - ``width_x1_bringup``
      - endpoint 0 advertises x1 as ``MAX_WIDTH`` from reset, so both
        directions come up at x1
+   * - ``sched_drr_reads``
+     - 256-byte reads in every class at quanta 32:16:8:4:4:4:4:4 lines
+       (weights 8:4:2:1:1:1:1:1) for 100,000 cycles
+   * - ``sched_drr_writes``
+     - the same with 256-byte writes
+   * - ``sched_drr_mixed``
+     - reads and writes of 64 and 256 bytes at quanta 8:4:2:1:1:1:1:1 lines,
+       so the weight-1 classes wait out rounds for a 256-byte head
+   * - ``sched_strict``
+     - strict priority, classes 1, 2 and 5 in group 2 at 4:2:1 keep the link
+       busy, and classes 0, 3, 4, 6 and 7 in groups 3 to 7 get only watchdog
+       grants at a threshold of 2,000 cycles. Each of those has as many
+       grants as watchdog expiries, 47 to 50 in 100,000 cycles
+   * - ``sched_fifo``
+     - FIFO mode, 1,600 reads of 64 bytes of random classes on one port
+       against a 1,000-cycle memory, with uneven quanta, a cap and a min rate
+       that FIFO ignores. The peer memory must see the reads in AR order,
+       and at least 512 must have waited at once
+   * - ``sched_rates``
+     - class 0 capped at 1/8 with the largest quantum, class 7 with a min
+       rate of 1/4, at x4, x2 and x1 in turn
+   * - ``sched_watchdog_pair``
+     - strict priority with class 0 filling the link. Six times the
+       threshold drops from 65,535 to 2,000 below the counts of classes 5 and
+       6, which sit in groups 2 and 4, swapped each time. The class of the
+       lower group must reach the peer first and each must expire once. Then
+       40,000 cycles of waits at a threshold of 2,000
+   * - ``sched_quantum_change``
+     - writes of 64 and 256 bytes at 8:4:2:1:1:1:1:1, then the quanta
+       reversed while every class is backlogged, 50,000 cycles each
 
 Measured targets
 ----------------
@@ -334,6 +413,19 @@ the logs in ``build/dv``.
    * - ``congestion``
      - ``MEASURE cc_recovery class C rate R bytes B cycles N``
      - B at most R/1024 x 55.6 x N + 768 bytes
+   * - ``sched_*``
+     - ``MEASURE sched_rate W S class C R predicted P deviation D% (how)``
+     - every D within 3%, except classes served only by the watchdog, for
+       window W and source S (``memory`` or ``granted``)
+   * - ``sched_rates``
+     - ``MEASURE sched_cap W class 0 R cap L, class 7 R min L``
+     - class 0 at most 3% over its cap, class 7 at most 3% under its min
+   * - ``sched_watchdog_pair``
+     - ``MEASURE sched_watchdog_pair_max_wait W bound B threshold T waits N``
+     - W at most T + 64 with T = 2,000
+   * - ``sched_fifo``
+     - ``MEASURE sched_fifo reads N out of order M backlog peak B``
+     - M = 0 and B at least 512
 
 The write fraction counts the write-data slots of new data flits against all
 flits sent, control and replayed flits included. The DRR shares are the bytes
@@ -380,6 +472,33 @@ write-data fraction.
        before the stall and after recovery, every window within its rate. The rate fell in 7 steps to 64 and rose
        in 36 steps at least 1,023 cycles apart
      - within the rate of each window
+   * - largest deviation from the service model, ``sched_drr_reads``,
+       ``sched_drr_writes``
+     - 0.04% and 0.07%, with 45.7 bytes per cycle in all
+     - within 3%
+   * - the same, ``sched_drr_mixed``
+     - 3.8% (class 0 at 25.07 against 26.06 bytes per cycle), a known
+       failure
+     - within 3%
+   * - the same, ``sched_strict`` (group 2), ``sched_quantum_change`` (both
+       windows), ``sched_rates`` (every width)
+     - 0.02%, 0.18%, 0.18%
+     - within 3%
+   * - watchdog grants of the classes held back in ``sched_strict``
+     - 50 grants and 50 expiries for each of the five classes
+     - 47 to 50, grants equal to expiries
+   * - capped class 0 and min-rate class 7 in ``sched_rates``
+     - 6.938, 3.469 and 1.734 bytes per cycle against caps of 6.941, 3.469
+       and 1.734, and 13.888, 6.938 and 3.469 against min rates of 13.887,
+       6.941 and 3.469, at x4, x2 and x1
+     - within 3%
+   * - ``sched_watchdog_pair``
+     - lower group first in all six events, each class expired once, longest
+       wait 2,005 cycles over 40 waits
+     - 2,064 cycles
+   * - ``sched_fifo``
+     - 1,600 reads, none out of order, up to 679 waiting
+     - none out of order, at least 512 waiting
 
 Cover points
 ------------
@@ -402,7 +521,10 @@ at the end of each test.
   streams, and one sent when another port frees shared lines;
 * a congestion mark followed by recovery, and marks with congestion control
   off;
-* each link width.
+* each link width;
+* each scheduler mode taken by the scheduler, a min rate that lifts its class
+  above its weight share, a cap that holds its class below it, at x2 and x1,
+  and two watchdogs that fire in the same cycle.
 
 Design review findings
 ----------------------
@@ -419,7 +541,9 @@ Design review findings
    * - 3, a lane corrupting every flit
      - ``burst_corruption``
    * - 4, capped or blocked class holding up the round, quantum change
-     - ``drr_shares`` (quanta written while backlogged), scheduler unit test
+     - ``drr_shares`` (quanta written while backlogged),
+       ``sched_quantum_change``, ``sched_rates`` (a capped class), scheduler
+       unit test
    * - 5, expired class starved of response room
      - ``watchdog_bound``, scheduler unit test
    * - 6, one grant per cycle from one class
@@ -434,7 +558,7 @@ Design review findings
    * - 10, slow R channel
      - ``rready_low``, ``copy_engine``
    * - 11, min-rate grants and the deficit
-     - scheduler unit test
+     - ``sched_rates`` (shares around a min-rate class), scheduler unit test
    * - 12, read data interleaving at the memory
      - interleaving check on every master port, the memory model never
        interleaves
@@ -451,12 +575,13 @@ Line and branch coverage is collected by ``make coverage``, which builds every
 registered test in Verilator and merges the cover points of all tests. The
 byte-lane loops of the testbench run to variable bounds so that Verilator does
 not unroll them, and even so the coverage build of the top-level testbench is
-the largest of the suite (about ten minutes on a loaded machine). The corner
-cases of two watchdogs firing in the same cycle and a min rate above the weight
-share are left to the scheduler unit tests.
+the largest of the suite (about ten minutes on a loaded machine). Two
+watchdogs firing in the same cycle and a min rate above the weight share are
+run at the top level by ``sched_watchdog_pair`` and ``sched_rates``.
 
 Two counters cannot be predicted from the wire. TIMEOUTS is only checked to be
 at most REPLAYS and at least REPLAYS minus NAKS_RECEIVED, and WD_EXPIRIES only
-against the WATCHDOG interrupt. The rewind count would miss a rewind that
-restarts at exactly the next flit of a replay in progress, which needs the ack
-to reach that flit in the same cycle.
+against the WATCHDOG interrupt, except in the scheduler tests, which check
+it against the grants of classes that only the watchdog serves. The rewind
+count would miss a rewind that restarts at exactly the next flit of a replay
+in progress, which needs the ack to reach that flit in the same cycle.
