@@ -25,6 +25,16 @@ These runs of ``make test`` fail at present. Each of them is listed in
        Weaknesses), which the flit monitor's alignment check reports. The
        other seeds of the reset tests pass because no flush falls inside a
        flit there.
+   * - ``sched_drr_mixed``
+     - With reads and writes of 64 and 256 bytes in every class at
+       8:4:2:1:1:1:1:1, class 0 gets 25.07 bytes per cycle against 26.06
+       (3.8% short) and every other class 2.7% to 2.8% more than its share.
+       The same weights give shares within 0.1% with reads alone and with
+       writes alone. The testbench keeps each kind of each class queued by
+       counting to the peer memory, which also counts requests waiting in
+       the target's inbound queue, so a class may at times have no head of
+       one kind at the scheduler. Until the heads are seen in the scheduler,
+       the cause is open.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -71,6 +81,16 @@ Weaknesses
   happens, so every class that needs shared room stalls. The register
   description asks for a PORT_CAP of at least 4 lines, and the register block
   does not enforce it.
+* A capped class whose cap lies close to its weight share gets far less than
+  the cap. With quanta 32:16:8:4:4:4:4:4 lines, class 0 capped at 1/4 of the
+  link and class 7 given a min rate of 1/4, class 0 sent 9.1 bytes per cycle
+  at x4 against a cap of 13.9 and a weight share of 14.2, the same as class 1
+  with half its quantum. At 1/8 with a quantum of 32 lines it fell 3.4% short
+  of its cap. The round end gives no quantum to a capped class that still
+  holds deficit, so it can run out later in the next round while the others
+  go on. ``sched_rates`` therefore caps a class with the largest quantum,
+  where the cap holds within 0.2%. Both figures come from earlier settings of
+  that test.
 * The enqueue sequence numbers that order a class's read and write heads, and
   all heads in FIFO mode, are 16 bits wide. A head that has waited past 32,768
   younger enqueues is ordered as the younger one, which changes preference
