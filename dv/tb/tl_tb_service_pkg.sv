@@ -218,8 +218,8 @@ package tl_tb_service_pkg;
       endcase
     endfunction
 
-    // Rate of a class if it had no min rate and no cap, for telling whether
-    // a bucket changed its service
+    // Rate of a class without min rates, caps and congestion limits, for
+    // telling whether a bucket changed its service
     function automatic real unlimited_rate(int cls, real capacity);
       tl_service_model plain = new();
       plain.mode = mode;
@@ -229,7 +229,6 @@ package tl_tb_service_pkg;
       plain.group = group;
       plain.backlogged = backlogged;
       plain.mean_cost = mean_cost;
-      plain.cc_rate = cc_rate;
       plain.predict(capacity);
       return plain.rate[cls];
     endfunction

@@ -716,6 +716,55 @@ task automatic test_sched_quantum_change();
   sched_stop();
 endtask
 
+// Congestion limit: the peer's target marks every response, so each class's
+// issue rate falls to the congestion controller's floor of 1/4, which then
+// limits class 0 (weight 8) and none of the others. Class 0 has the largest
+// quantum and the others one line per weight, so a round is shorter than
+// what the bucket of class 0 carries over while it waits for its quantum.
+// With four lines per weight the rounds were four times longer and class 0
+// fell 3.0% short of its limit.
+localparam int unsigned SchedCcFloor = RateOne / 4;
+localparam int unsigned SchedCcStep = 16;
+localparam int unsigned SchedCcSettleCycles = 10000;
+
+task automatic read_cc_rates(tl_service_model model);
+  for (int cls = 0; cls < NumClasses; cls++) begin
+    logic [ApbDataWidth-1:0] data;
+    csr_read(0, RegCcClassRate + 12'(4 * cls), data);
+    model.cc_rate[cls] = data[RateWidth:0];
+  end
+endtask
+
+task automatic test_sched_cc();
+  tl_service_model model = sched_weighted_model(1);
+  int unsigned queued[NumClasses];
+  sched_window_t window;
+
+  model.quantum[0] = 255;
+  weighted_depths(SchedWeights, queued);
+  sched_start(0, 1, 0, queued);
+  wait_link_up();
+  sched_program(model);
+  csr_write(1, RegTgtCong, 32'h0);
+  csr_write(0, RegCcStep, (32'(SchedCcFloor) << 16) | 32'(SchedCcStep));
+  csr_write(0, RegCcCtrl, 32'h11);
+  wait_cycles(SchedCcSettleCycles);
+
+  read_cc_rates(model);
+  foreach (model.cc_rate[cls])
+    if (model.cc_rate[cls] != SchedCcFloor)
+      tb_error($sformatf("cc: CC_CLASS_RATE of class %0d is %0d with every response marked, floor %0d", cls,
+                         model.cc_rate[cls], SchedCcFloor));
+  sched_measure(50000, window);
+  sched_check_window("cc", model, window);
+  if (window.memory[0] < 0.8 * model.unlimited_rate(0, rate_sum(window.memory))) cover_hit("sched_cc_limit");
+  read_cc_rates(model);
+  foreach (model.cc_rate[cls])
+    if (model.cc_rate[cls] != SchedCcFloor)
+      tb_error($sformatf("cc: CC_CLASS_RATE of class %0d moved to %0d during the window", cls, model.cc_rate[cls]));
+  sched_stop();
+endtask
+
 initial begin
   wait (test_started);
   if (test_name.len() > 6 && test_name.substr(0, 5) == "sched_") begin
@@ -729,6 +778,7 @@ initial begin
       "sched_rates": test_sched_rates();
       "sched_watchdog_pair": test_sched_watchdog_pair();
       "sched_quantum_change": test_sched_quantum_change();
+      "sched_cc": test_sched_cc();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     test_done = 1;
