@@ -369,6 +369,11 @@ time works. Two plusargs change the link setup:
    * - ``sched_rates``
      - class 0 capped at 1/8 with the largest quantum, class 7 with a min
        rate of 1/4, at x4, x2 and x1 in turn
+   * - ``sched_cc``
+     - the peer's target marks every response (TGT_CONG = 0), so every
+       class's congestion rate falls to a floor of 1/4 and limits class 0,
+       at quanta 255:4:2:1:1:1:1:1 lines. CC_CLASS_RATE is read before and
+       after the window
    * - ``sched_watchdog_pair``
      - strict priority with class 0 filling the link. Six times the
        threshold drops from 65,535 to 2,000 below the counts of classes 5 and
@@ -481,8 +486,8 @@ write-data fraction.
        failure
      - within 3%
    * - the same, ``sched_strict`` (group 2), ``sched_quantum_change`` (both
-       windows), ``sched_rates`` (every width)
-     - 0.02%, 0.18%, 0.18%
+       windows), ``sched_rates`` (every width), ``sched_cc``
+     - 0.02%, 0.18%, 0.18%, 0.05%
      - within 3%
    * - watchdog grants of the classes held back in ``sched_strict``
      - 50 grants and 50 expiries for each of the five classes
@@ -491,6 +496,9 @@ write-data fraction.
      - 6.938, 3.469 and 1.734 bytes per cycle against caps of 6.941, 3.469
        and 1.734, and 13.888, 6.938 and 3.469 against min rates of 13.887,
        6.941 and 3.469, at x4, x2 and x1
+     - within 3%
+   * - class 0 under the congestion floor in ``sched_cc``
+     - 13.885 bytes per cycle against 13.887, the others within 0.05%
      - within 3%
    * - ``sched_watchdog_pair``
      - lower group first in all six events, each class expired once, longest
@@ -523,8 +531,9 @@ at the end of each test.
   off;
 * each link width;
 * each scheduler mode taken by the scheduler, a min rate that lifts its class
-  above its weight share, a cap that holds its class below it, at x2 and x1,
-  and two watchdogs that fire in the same cycle.
+  above its weight share, a cap and a congestion limit that hold their class
+  below it, x2 and x1 with classes capped, and two watchdogs that fire in the
+  same cycle.
 
 Design review findings
 ----------------------
