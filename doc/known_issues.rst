@@ -81,16 +81,35 @@ Weaknesses
   happens, so every class that needs shared room stalls. The register
   description asks for a PORT_CAP of at least 4 lines, and the register block
   does not enforce it.
-* A capped class whose cap lies close to its weight share gets far less than
-  the cap. With quanta 32:16:8:4:4:4:4:4 lines, class 0 capped at 1/4 of the
-  link and class 7 given a min rate of 1/4, class 0 sent 9.1 bytes per cycle
-  at x4 against a cap of 13.9 and a weight share of 14.2, the same as class 1
-  with half its quantum. At 1/8 with a quantum of 32 lines it fell 3.4% short
-  of its cap. The round end gives no quantum to a capped class that still
-  holds deficit, so it can run out later in the next round while the others
-  go on. ``sched_rates`` therefore caps a class with the largest quantum,
-  where the cap holds within 0.2%. Both figures come from earlier settings of
-  that test.
+* A class held back by its cap or its congestion limit gets less than that
+  limit when the other classes' rounds are long. Once its deficit runs out
+  it waits for the round end, and its bucket carries over at most 512 bytes
+  of the time it waited. At a round end it gets no quantum while it still
+  holds deficit, so with a quantum close to what it may send in a round it
+  runs short every other round. We saw this in earlier settings of
+  ``sched_rates`` and ``sched_cc``:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Limit of class 0
+       - Quanta in lines
+       - Class 0, bytes per cycle at x4
+     * - cap 1/4, class 7 min rate 1/4
+       - 32:16:8:4:4:4:4:4
+       - 9.1 against 13.9 (-34%)
+     * - cap 1/8, class 7 min rate 1/4
+       - 32:16:8:4:4:4:4:4
+       - 6.71 against 6.94 (-3.4%)
+     * - congestion floor 1/4
+       - 255:16:8:4:4:4:4:4
+       - 13.48 against 13.89 (-3.0%)
+     * - congestion floor 1/4
+       - 255:4:2:1:1:1:1:1
+       - 13.885 against 13.887
+
+  The tests now run the last kind of setting, in which the limited class
+  has the largest quantum and the rounds of the others are short.
 * The enqueue sequence numbers that order a class's read and write heads, and
   all heads in FIFO mode, are 16 bits wide. A head that has waited past 32,768
   younger enqueues is ordered as the younger one, which changes preference
