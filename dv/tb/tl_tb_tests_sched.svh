@@ -311,7 +311,7 @@ function automatic real rate_sum(class_rate_t rates);
   return sum;
 endfunction
 
-function automatic real deviation(real measured, real predicted);
+function automatic real rate_deviation(real measured, real predicted);
   if (predicted <= 0.0) return measured > 0.0 ? 100.0 : 0.0;
   return 100.0 * (measured / predicted - 1.0);
 endfunction
@@ -328,7 +328,7 @@ function automatic void sched_compare(string label, tl_service_model model, clas
   for (int cls = 0; cls < NumClasses; cls++) begin
     real off;
     if (!model.backlogged[cls]) continue;
-    off = deviation(measured[cls], model.rate[cls]);
+    off = rate_deviation(measured[cls], model.rate[cls]);
     $display("MEASURE sched_rate %s %s class %0d %.3f predicted %.3f deviation %.2f%% (%s)", label,
              source, cls, measured[cls], model.rate[cls], off, model.served_by[cls]);
     if (model.served_by[cls] == "watchdog") continue;
@@ -404,7 +404,6 @@ endtask
 // Tests
 // ---------------------------------------------------------------------
 
-
 function automatic tl_service_model sched_weighted_model(int scale);
   tl_service_model model = new();
   foreach (SchedWeights[cls]) begin
@@ -413,7 +412,6 @@ function automatic tl_service_model sched_weighted_model(int scale);
   end
   return model;
 endfunction
-
 
 // DRR 8:4:2:1:1:1:1:1 over 100,000 cycles. Mixed traffic uses quanta of one
 // to eight lines, so the weight-1 classes are short of deficit for 256-byte
