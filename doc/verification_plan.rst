@@ -106,10 +106,11 @@ memory bytes per cycle. A class whose weighted share is above its cap is held
 at the cap, a class whose weighted share is below its min rate is raised to
 it, and the other classes split the rest by quantum. In strict priority the
 groups take what is left in turn from the lowest number, and a class of a
-group that is never reached gets one request per watchdog threshold. In FIFO
-mode the shares follow the enqueued bytes. A cap or min rate is the bucket
-fill at the current width, for example 1/4 at x4 is 256 x 14222 / 1024 / 256
-= 13.887 bytes per cycle.
+group that is never reached gets one request per watchdog threshold. For
+FIFO mode the model predicts the order of grants instead, which is the order
+of enqueue when every head waits for the same resource. A cap or min rate is
+the bucket fill at the current width, for example 1/4 at x4 is
+256 x 14222 / 1024 / 256 = 13.887 bytes per cycle.
 
 The total depends on the message sizes and on which direction of the link
 carries the data, so the tests measure it and hand it to the model. The model

@@ -14,16 +14,11 @@ package tl_tb_service_pkg;
 
   // Cost of one piece in bytes: a read its response, a write its data and an
   // atomic both
-  function automatic int unsigned piece_cost(bit is_write, bit is_atomic, axi_atop_t atop,
-                                             int unsigned bytes);
+  function automatic int unsigned piece_cost(bit is_atomic, axi_atop_t atop, int unsigned bytes);
     if (!is_atomic) return bytes;
     if (atop == AtopCompare) return bytes + bytes / 2;
     if (atop[5:4] == AtopStore) return bytes;
     return 2 * bytes;
-  endfunction
-
-  function automatic real link_bytes_per_cycle(link_width_e width);
-    return real'(LinkBytesFixed[int'(width)]) / real'(1 << FractionBits);
   endfunction
 
   // A bucket's fill per cycle for a rate in units of 1/RateOne
@@ -57,7 +52,6 @@ package tl_tb_service_pkg;
     // requests
     bit backlogged[NumClasses];
     real mean_cost[NumClasses];
-    real offered[NumClasses];
 
     // Predicted memory bytes per cycle, and how each class is served
     real rate[NumClasses];
@@ -72,7 +66,6 @@ package tl_tb_service_pkg;
         cc_rate[cls] = RateOne;
         backlogged[cls] = 0;
         mean_cost[cls] = 256.0;
-        offered[cls] = 0.0;
       end
     endfunction
 
@@ -184,11 +177,10 @@ package tl_tb_service_pkg;
     endfunction
 
     // Splits capacity, the memory bytes per cycle that the link and the
-    // peer deliver, over the backlogged classes. In FIFO mode the shares
-    // follow offered[], each class's share of the enqueued bytes.
+    // peer deliver, over the backlogged classes. FIFO mode has no shares of
+    // its own and is predicted by order below.
     function automatic void predict(real capacity);
       bit member[NumClasses];
-      real offered_sum = 0.0;
       real watchdog_total;
 
       foreach (rate[cls]) begin
@@ -197,14 +189,6 @@ package tl_tb_service_pkg;
       end
 
       case (mode)
-        SchedFifo: begin
-          foreach (offered[cls]) if (backlogged[cls]) offered_sum += offered[cls];
-          foreach (rate[cls]) begin
-            if (!backlogged[cls] || offered_sum == 0.0) continue;
-            rate[cls] = capacity * offered[cls] / offered_sum;
-            served_by[cls] = "FIFO";
-          end
-        end
         SchedStrict: begin
           // The watchdog bytes are known only once the groups are, so the
           // split is made again without them
@@ -216,6 +200,22 @@ package tl_tb_service_pkg;
           void'(share_out(member, capacity));
         end
       endcase
+    endfunction
+
+    // FIFO mode grants the oldest eligible head over all classes, whatever
+    // the quanta, buckets and limits. When every head waits for the same
+    // resource, that is the order of enqueue.
+    addr_t fifo_queue[$];
+
+    function automatic void fifo_enqueue(addr_t request);
+      fifo_queue.push_back(request);
+    endfunction
+
+    // The request the model expects next, or none when nothing is queued
+    function automatic bit fifo_next(output addr_t request);
+      if (fifo_queue.size() == 0) return 0;
+      request = fifo_queue.pop_front();
+      return 1;
     endfunction
 
     // Rate of a class without min rates, caps and congestion limits, for

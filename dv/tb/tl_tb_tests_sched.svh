@@ -46,7 +46,7 @@ task automatic sched_submit(tl_txn txn);
   int cls = int'(txn.qos[ClassWidth-1:0]);
   int unsigned bytes = txn.beats() << txn.size;
   sched_pieces[cls]++;
-  sched_cost[cls] += piece_cost(txn.kind != KindRead, txn.kind == KindAtomic, txn.atop, bytes);
+  sched_cost[cls] += piece_cost(txn.kind == KindAtomic, txn.atop, bytes);
   submit(txn);
 endtask
 
@@ -479,8 +479,7 @@ localparam int unsigned FifoMemLatency = 1000;
 
 task automatic test_sched_fifo();
   tl_service_model model = new();
-  addr_t accepted[$];
-  int class_of_read[$];
+  int accepted = 0;
   int backlog_peak = 0;
   int mismatches = 0;
   int block[NumClasses];
@@ -511,28 +510,33 @@ task automatic test_sched_fifo();
   fork
     while (sampling) begin
       @(posedge clk);
-      if (s_arvalid[0][0] && s_arready[0][0]) accepted.push_back(s_araddr[0][0]);
-      if (accepted.size() - sched_mem_reads.size() > backlog_peak)
-        backlog_peak = accepted.size() - sched_mem_reads.size();
+      if (s_arvalid[0][0] && s_arready[0][0]) begin
+        model.fifo_enqueue(s_araddr[0][0]);
+        accepted++;
+      end
+      if (accepted - sched_mem_reads.size() > backlog_peak)
+        backlog_peak = accepted - sched_mem_reads.size();
     end
   join_none
   wait_drain();
   sampling = 0;
 
-  if (accepted.size() != FifoReads || sched_mem_reads.size() != FifoReads)
-    tb_error($sformatf("fifo: %0d reads accepted and %0d seen at the peer memory, %0d sent",
-                       accepted.size(), sched_mem_reads.size(), FifoReads));
-  for (int i = 0; i < accepted.size() && i < sched_mem_reads.size(); i++) begin
-    if (accepted[i] != sched_mem_reads[i]) begin
+  if (accepted != FifoReads || sched_mem_reads.size() != FifoReads)
+    tb_error($sformatf("fifo: %0d reads accepted and %0d seen at the peer memory, %0d sent", accepted,
+                       sched_mem_reads.size(), FifoReads));
+  foreach (sched_mem_reads[i]) begin
+    addr_t expected;
+    if (!model.fifo_next(expected)) break;
+    if (sched_mem_reads[i] != expected) begin
       if (mismatches < 8)
-        tb_error($sformatf("fifo: read %0d at the peer is %h (class %0d), enqueued as %h (class %0d)", i,
-                           sched_mem_reads[i], sched_class_of(sched_mem_reads[i]), accepted[i],
-                           sched_class_of(accepted[i])));
+        tb_error($sformatf("fifo: read %0d at the peer is %h (class %0d), the model expects %h (class %0d)", i,
+                           sched_mem_reads[i], sched_class_of(sched_mem_reads[i]), expected,
+                           sched_class_of(expected)));
       mismatches++;
     end
   end
-  $display("MEASURE sched_fifo reads %0d out of order %0d backlog peak %0d", accepted.size(),
-           mismatches, backlog_peak);
+  $display("MEASURE sched_fifo reads %0d out of order %0d backlog peak %0d", accepted, mismatches,
+           backlog_peak);
   // Without a queue in front of the scheduler any mode keeps the order
   if (backlog_peak < 2 * NumReadTags)
     tb_error($sformatf("fifo: at most %0d reads waited, too few to test the order", backlog_peak));
