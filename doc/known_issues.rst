@@ -25,16 +25,6 @@ These runs of ``make test`` fail at present. Each of them is listed in
        Weaknesses), which the flit monitor's alignment check reports. The
        other seeds of the reset tests pass because no flush falls inside a
        flit there.
-   * - ``sched_drr_mixed``
-     - With reads and writes of 64 and 256 bytes in every class at
-       8:4:2:1:1:1:1:1, class 0 gets 25.07 bytes per cycle against 26.06
-       (3.8% short) and every other class 2.7% to 2.8% more than its share.
-       The same weights give shares within 0.1% with reads alone and with
-       writes alone. The testbench keeps each kind of each class queued by
-       counting to the peer memory, which also counts requests waiting in
-       the target's inbound queue, so a class may at times have no head of
-       one kind at the scheduler. Until the heads are seen in the scheduler,
-       the cause is open.
 
 Missed targets and unmeasured figures
 -------------------------------------
