@@ -479,16 +479,13 @@ write-data fraction.
        in 36 steps at least 1,023 cycles apart
      - within the rate of each window
    * - largest deviation from the service model, ``sched_drr_reads``,
-       ``sched_drr_writes``
-     - 0.04% and 0.07%, with 45.7 bytes per cycle in all
-     - within 3%
-   * - the same, ``sched_drr_mixed``
-     - 3.8% (class 0 at 25.07 against 26.06 bytes per cycle), a known
-       failure
+       ``sched_drr_writes``, ``sched_drr_mixed``
+     - 0.07%, 0.07% and 0.06%, with 45.7, 45.8 and 63.0 bytes per cycle in
+       all
      - within 3%
    * - the same, ``sched_strict`` (group 2), ``sched_quantum_change`` (both
        windows), ``sched_rates`` (every width), ``sched_cc``
-     - 0.02%, 0.18%, 0.18%, 0.05%
+     - 0.02%, 0.15%, 0.18%, 0.05%
      - within 3%
    * - watchdog grants of the classes held back in ``sched_strict``
      - 50 grants and 50 expiries for each of the five classes
@@ -506,7 +503,7 @@ write-data fraction.
        wait 2,005 cycles over 40 waits
      - 2,064 cycles
    * - ``sched_fifo``
-     - 1,600 reads, none out of order, up to 679 waiting
+     - 1,600 reads, none out of order, up to 677 waiting
      - none out of order, at least 512 waiting
 
 Cover points
