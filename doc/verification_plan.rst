@@ -480,7 +480,7 @@ write-data fraction.
      - within the rate of each window
    * - largest deviation from the service model, ``sched_drr_reads``,
        ``sched_drr_writes``, ``sched_drr_mixed``
-     - 0.07%, 0.07% and 0.06%, with 45.7, 45.8 and 63.0 bytes per cycle in
+     - 0.06%, 0.07% and 0.03%, with 45.7, 45.8 and 63.6 bytes per cycle in
        all
      - within 3%
    * - the same, ``sched_strict`` (group 2), ``sched_quantum_change`` (both
