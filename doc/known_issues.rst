@@ -76,8 +76,9 @@ Weaknesses
   it waits for the round end, and its bucket carries over at most 512 bytes
   of the time it waited. At a round end it gets no quantum while it still
   holds deficit, so with a quantum close to what it may send in a round it
-  runs short every other round. We saw this in earlier settings of
-  ``sched_rates`` and ``sched_cc``:
+  runs short every other round. We measured it on the current design with
+  other settings of ``sched_rates`` and ``sched_cc`` in a copy of the
+  testbench:
 
   .. list-table::
      :header-rows: 1
@@ -87,7 +88,7 @@ Weaknesses
        - Class 0, bytes per cycle at x4
      * - cap 1/4, class 7 min rate 1/4
        - 32:16:8:4:4:4:4:4
-       - 9.1 against 13.9 (-34%)
+       - 9.1 against 13.9 (-34%, the same at x2 and x1)
      * - cap 1/8, class 7 min rate 1/4
        - 32:16:8:4:4:4:4:4
        - 6.71 against 6.94 (-3.4%)
