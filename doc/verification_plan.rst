@@ -480,12 +480,12 @@ write-data fraction.
      - within the rate of each window
    * - largest deviation from the service model, ``sched_drr_reads``,
        ``sched_drr_writes``, ``sched_drr_mixed``
-     - 0.06%, 0.07% and 0.03%, with 45.7, 45.8 and 63.6 bytes per cycle in
+     - 0.11%, 0.07% and 0.05%, with 45.8, 45.8 and 62.3 bytes per cycle in
        all
      - within 3%
    * - the same, ``sched_strict`` (group 2), ``sched_quantum_change`` (both
        windows), ``sched_rates`` (every width), ``sched_cc``
-     - 0.02%, 0.15%, 0.18%, 0.05%
+     - 0.02%, 0.17%, 0.18%, 0.05%
      - within 3%
    * - watchdog grants of the classes held back in ``sched_strict``
      - 50 grants and 50 expiries for each of the five classes
