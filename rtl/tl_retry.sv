@@ -5,7 +5,13 @@
 
 module tl_retry
   import tl_pkg::*;
-(
+#(
+    parameter int unsigned SequenceWidth = tl_pkg::SeqWidth,
+    parameter int unsigned ReplayDepth = tl_pkg::ReplayFlits,
+    parameter int unsigned FlitBeats = tl_pkg::BeatsPerFlit,
+    parameter int unsigned TimerWidth = tl_pkg::CycleCountWidth,
+    localparam int unsigned IndexWidth = (FlitBeats > 1) ? $clog2(FlitBeats) : 1
+) (
     input logic         clk_i,
     input logic         rst_ni,
     input cfg_link_t    cfg_i,
@@ -15,11 +21,11 @@ module tl_retry
     input init_fields_t init_i,
 
     // Flit beats from the packer
-    input  logic                             tx_beat_valid_i,
-    output logic                             tx_beat_ready_o,
-    input  line_t                            tx_beat_i,
-    input  logic        [BeatIndexWidth-1:0] tx_beat_index_i,
-    input  credit_cnt_t                      credit_cnt_i,
+    input  logic                         tx_beat_valid_i,
+    output logic                         tx_beat_ready_o,
+    input  line_t                        tx_beat_i,
+    input  logic        [IndexWidth-1:0] tx_beat_index_i,
+    input  credit_cnt_t                  credit_cnt_i,
 
     // PCS
     output logic  pcs_tx_valid_o,
@@ -31,23 +37,28 @@ module tl_retry
     input  logic  pcs_rx_sof_i,
 
     // Receive side
-    output logic                           rx_hdr_valid_o,
-    output flit_hdr_t                      rx_hdr_o,
-    output logic                           rx_beat_valid_o,
-    output line_t                          rx_beat_o,
-    output logic      [BeatIndexWidth-1:0] rx_beat_index_o,
+    output logic                       rx_hdr_valid_o,
+    output flit_hdr_t                  rx_hdr_o,
+    output logic                       rx_beat_valid_o,
+    output line_t                      rx_beat_o,
+    output logic      [IndexWidth-1:0] rx_beat_index_o,
 
     output logic          retrain_o,
     output retry_status_t status_o
 );
 
-  seq_t rx_ack;
-  logic nak_req;
-  logic peer_hdr_valid;
-  seq_t peer_ack;
-  logic peer_nak;
+  logic [SequenceWidth-1:0] rx_ack;
+  logic                     nak_req;
+  logic                     peer_hdr_valid;
+  logic [SequenceWidth-1:0] peer_ack;
+  logic                     peer_nak;
 
-  tl_retry_tx u_tx (
+  tl_retry_tx #(
+      .SequenceWidth(SequenceWidth),
+      .ReplayDepth  (ReplayDepth),
+      .FlitBeats    (FlitBeats),
+      .TimerWidth   (TimerWidth)
+  ) u_tx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
@@ -76,7 +87,10 @@ module tl_retry
       .timeout_evt_o     (status_o.timeout_evt)
   );
 
-  tl_retry_rx u_rx (
+  tl_retry_rx #(
+      .SequenceWidth(SequenceWidth),
+      .FlitBeats    (FlitBeats)
+  ) u_rx (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .link_active_i   (link_active_i),

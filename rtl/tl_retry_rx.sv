@@ -9,7 +9,11 @@
 
 module tl_retry_rx
   import tl_pkg::*;
-(
+#(
+    parameter int unsigned SequenceWidth = tl_pkg::SeqWidth,
+    parameter int unsigned FlitBeats = tl_pkg::BeatsPerFlit,
+    localparam int unsigned IndexWidth = (FlitBeats > 1) ? $clog2(FlitBeats) : 1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic link_active_i,
@@ -21,18 +25,18 @@ module tl_retry_rx
     input logic  pcs_rx_sof_i,
 
     // Unpacker, packer and link control
-    output logic                           rx_hdr_valid_o,
-    output flit_hdr_t                      rx_hdr_o,
-    output logic                           rx_beat_valid_o,
-    output line_t                          rx_beat_o,
-    output logic      [BeatIndexWidth-1:0] rx_beat_index_o,
+    output logic                       rx_hdr_valid_o,
+    output flit_hdr_t                  rx_hdr_o,
+    output logic                       rx_beat_valid_o,
+    output line_t                      rx_beat_o,
+    output logic      [IndexWidth-1:0] rx_beat_index_o,
 
     // Transmitter
-    output seq_t rx_ack_o,
-    output logic nak_req_o,
-    output logic peer_hdr_valid_o,
-    output seq_t peer_ack_o,
-    output logic peer_nak_o,
+    output logic [SequenceWidth-1:0] rx_ack_o,
+    output logic                     nak_req_o,
+    output logic                     peer_hdr_valid_o,
+    output logic [SequenceWidth-1:0] peer_ack_o,
+    output logic                     peer_nak_o,
 
     output logic crc_error_evt_o
 );
@@ -41,7 +45,15 @@ module tl_retry_rx
 
   localparam int unsigned CrcBits = 32;
   localparam int unsigned CrcBeatBytes = LineBytes - 4;
-  localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(BeatsPerFlit - 1);
+  localparam logic [IndexWidth-1:0] LastBeat = IndexWidth'(FlitBeats - 1);
+  localparam bit OneBeat = FlitBeats == 1;
+
+  typedef logic [SequenceWidth-1:0] seq_num_t;
+  typedef logic [IndexWidth-1:0] beat_index_t;
+
+  function automatic beat_index_t next_beat(beat_index_t beat);
+    return (beat == LastBeat) ? '0 : beat + 1'b1;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Input register and framing
@@ -67,12 +79,12 @@ module tl_retry_rx
     end
   end
 
-  logic                      framed_q;
-  logic                      hunting_q;
-  logic [BeatIndexWidth-1:0] beat_q;
-  logic                      take;
-  logic                      broken;
-  logic [BeatIndexWidth-1:0] take_index;
+  logic                  framed_q;
+  logic                  hunting_q;
+  logic [IndexWidth-1:0] beat_q;
+  logic                  take;
+  logic                  broken;
+  logic [IndexWidth-1:0] take_index;
 
   // A beat belongs to a flit when it carries sof or follows one without a gap in the count.
   // A new sof in the middle of a flit, or beats outside any flit, mean lost beats, and each
@@ -103,7 +115,7 @@ module tl_retry_rx
       if (take) begin
         framed_q  <= take_index != LastBeat;
         hunting_q <= 1'b0;
-        beat_q    <= take_index + 1'b1;
+        beat_q    <= next_beat(take_index);
       end else begin
         hunting_q <= 1'b1;
       end
@@ -114,14 +126,14 @@ module tl_retry_rx
   // CRC and staging
   // ---------------------------------------------------------------------
 
-  line_t     [BeatsPerFlit-1:0] stage_q;
-  flit_hdr_t                    hdr_q;
-  logic      [     CrcBits-1:0] crc_q;
-  logic      [     CrcBits-1:0] crc_beat;
-  logic      [     CrcBits-1:0] crc_last;
-  logic                         check_valid_q;
-  logic                         check_good_q;
-  logic                         crc_match;
+  line_t     [FlitBeats-1:0] stage_q;
+  flit_hdr_t                 hdr_q;
+  logic      [  CrcBits-1:0] crc_q;
+  logic      [  CrcBits-1:0] crc_beat;
+  logic      [  CrcBits-1:0] crc_last;
+  logic                      check_valid_q;
+  logic                      check_good_q;
+  logic                      crc_match;
 
   tl_crc32 #(
       .NumBytes(LineBytes)
@@ -134,19 +146,26 @@ module tl_retry_rx
   tl_crc32 #(
       .NumBytes(CrcBeatBytes)
   ) u_crc_last (
-      .crc_i (crc_q),
+      .crc_i (OneBeat ? Crc32Init : crc_q),
       .data_i(in_data_q[8*CrcBeatBytes-1:0]),
       .crc_o (crc_last)
   );
 
   assign crc_match = ~crc_last == in_data_q[AxiDataWidth-1-:CrcBits];
 
+  // With one beat per flit the header is still in the input register at the check
+  flit_hdr_t  in_hdr;
+  flit_kind_e check_kind;
+
+  assign in_hdr = flit_hdr_t'(in_data_q[SlotWidth-1:0]);
+  assign check_kind = OneBeat ? in_hdr.kind : hdr_q.kind;
+
   always_ff @(posedge clk_i) begin
     if (take) begin
       stage_q[take_index] <= in_data_q;
       crc_q <= crc_beat;
       if (take_index == '0) begin
-        hdr_q <= flit_hdr_t'(in_data_q[SlotWidth-1:0]);
+        hdr_q <= in_hdr;
       end
     end
   end
@@ -158,7 +177,7 @@ module tl_retry_rx
       check_good_q  <= 1'b0;
     end else begin
       check_valid_q <= broken || (take && take_index == LastBeat);
-      check_good_q  <= !broken && crc_match && hdr_q.kind != FlitNone;
+      check_good_q  <= !broken && crc_match && check_kind != FlitNone;
     end
   end
 
@@ -166,35 +185,37 @@ module tl_retry_rx
   // Acceptance, NAK episodes and delivery
   // ---------------------------------------------------------------------
 
-  seq_t                           expect_q;
-  logic                           episode_q;
-  logic      [      SeqWidth-1:0] seq_ahead;
-  logic                           good;
-  logic                           bad;
-  logic                           in_order;
-  logic                           gap;
-  logic                           open_nak;
-  logic                           deliver;
-  logic                           delivering_q;
-  logic      [BeatIndexWidth-1:0] out_index_q;
-  logic                           out_valid_q;
-  line_t                          out_beat_q;
-  logic      [BeatIndexWidth-1:0] out_beat_index_q;
+  seq_num_t                   expect_q;
+  logic                       episode_q;
+  seq_num_t                   seq_ahead;
+  seq_num_t                   hdr_seq;
+  logic                       good;
+  logic                       bad;
+  logic                       in_order;
+  logic                       gap;
+  logic                       open_nak;
+  logic                       deliver;
+  logic                       delivering_q;
+  logic      [IndexWidth-1:0] out_index_q;
+  logic                       out_valid_q;
+  line_t                      out_beat_q;
+  logic      [IndexWidth-1:0] out_beat_index_q;
 
-  logic                           hdr_valid_q;
-  flit_hdr_t                      hdr_out_q;
-  logic                           peer_hdr_valid_q;
-  logic                           nak_req_q;
-  logic                           crc_error_q;
+  logic                       hdr_valid_q;
+  flit_hdr_t                  hdr_out_q;
+  logic                       peer_hdr_valid_q;
+  logic                       nak_req_q;
+  logic                       crc_error_q;
 
   assign good = check_valid_q && check_good_q;
   assign bad = check_valid_q && !check_good_q;
-  assign seq_ahead = hdr_q.seq - expect_q;
+  assign hdr_seq = hdr_q.seq[SequenceWidth-1:0];
+  assign seq_ahead = hdr_seq - expect_q;
   assign in_order = good && hdr_q.kind == FlitData && seq_ahead == '0;
 
   // Ahead means within half the sequence space past the expected number. Anything else is a
   // replayed duplicate and is dropped without a NAK.
-  assign gap = good && hdr_q.kind == FlitData && seq_ahead != '0 && !seq_ahead[SeqWidth-1];
+  assign gap = good && hdr_q.kind == FlitData && seq_ahead != '0 && !seq_ahead[SequenceWidth-1];
   assign deliver = link_active_i && !link_flush_i && in_order;
   assign open_nak = link_active_i && !link_flush_i && !episode_q && (bad || gap);
 
@@ -225,12 +246,12 @@ module tl_retry_rx
       // the beat with the same index of the next flit, so delivery never stalls.
       out_valid_q <= deliver || delivering_q;
       if (deliver) begin
-        delivering_q     <= 1'b1;
-        out_index_q      <= BeatIndexWidth'(1);
+        delivering_q     <= !OneBeat;
+        out_index_q      <= next_beat('0);
         out_beat_index_q <= '0;
       end else if (delivering_q) begin
         delivering_q     <= out_index_q != LastBeat;
-        out_index_q      <= out_index_q + 1'b1;
+        out_index_q      <= next_beat(out_index_q);
         out_beat_index_q <= out_index_q;
       end
     end
@@ -270,7 +291,7 @@ module tl_retry_rx
   assign rx_ack_o         = expect_q;
   assign nak_req_o        = nak_req_q;
   assign peer_hdr_valid_o = peer_hdr_valid_q;
-  assign peer_ack_o       = hdr_out_q.ack;
+  assign peer_ack_o       = hdr_out_q.ack[SequenceWidth-1:0];
   assign peer_nak_o       = hdr_out_q.nak;
   assign crc_error_evt_o  = crc_error_q;
 
@@ -280,7 +301,7 @@ module tl_retry_rx
 
 `ifndef SYNTHESIS
   // Ring slots written but not yet handed out
-  logic [BeatsPerFlit-1:0] unread_q;
+  logic [FlitBeats-1:0] unread_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,7 +309,7 @@ module tl_retry_rx
     end else if (link_flush_i) begin
       unread_q <= '0;
     end else if (deliver) begin
-      unread_q <= {{(BeatsPerFlit - 1) {1'b1}}, 1'b0};
+      unread_q <= ~FlitBeats'(1);
     end else if (delivering_q) begin
       unread_q[out_index_q] <= 1'b0;
     end
@@ -306,6 +327,6 @@ module tl_retry_rx
   `TL_ASSERT_KNOWN(BeatValidKnown_A, rx_beat_valid_o)
   `TL_COVER(GapNak_C, gap && open_nak)
   `TL_COVER(BrokenFlit_C, broken)
-  `TL_COVER(Duplicate_C, good && hdr_q.kind == FlitData && seq_ahead[SeqWidth-1])
+  `TL_COVER(Duplicate_C, good && hdr_q.kind == FlitData && seq_ahead[SequenceWidth-1])
 
 endmodule

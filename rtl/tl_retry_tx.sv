@@ -9,7 +9,13 @@
 
 module tl_retry_tx
   import tl_pkg::*;
-(
+#(
+    parameter int unsigned SequenceWidth = tl_pkg::SeqWidth,
+    parameter int unsigned ReplayDepth = tl_pkg::ReplayFlits,
+    parameter int unsigned FlitBeats = tl_pkg::BeatsPerFlit,
+    parameter int unsigned TimerWidth = tl_pkg::CycleCountWidth,
+    localparam int unsigned IndexWidth = (FlitBeats > 1) ? $clog2(FlitBeats) : 1
+) (
     input logic         clk_i,
     input logic         rst_ni,
     // Only the replay timeout and the retrain count are used here
@@ -22,18 +28,18 @@ module tl_retry_tx
     input init_fields_t init_i,
 
     // Packer
-    input  logic                             tx_beat_valid_i,
-    output logic                             tx_beat_ready_o,
-    input  line_t                            tx_beat_i,
-    input  logic        [BeatIndexWidth-1:0] tx_beat_index_i,
-    input  credit_cnt_t                      credit_cnt_i,
+    input  logic                         tx_beat_valid_i,
+    output logic                         tx_beat_ready_o,
+    input  line_t                        tx_beat_i,
+    input  logic        [IndexWidth-1:0] tx_beat_index_i,
+    input  credit_cnt_t                  credit_cnt_i,
 
     // Receiver
-    input seq_t rx_ack_i,
-    input logic nak_req_i,
-    input logic peer_hdr_valid_i,
-    input seq_t peer_ack_i,
-    input logic peer_nak_i,
+    input logic [SequenceWidth-1:0] rx_ack_i,
+    input logic                     nak_req_i,
+    input logic                     peer_hdr_valid_i,
+    input logic [SequenceWidth-1:0] peer_ack_i,
+    input logic                     peer_nak_i,
 
     // PCS
     output logic  pcs_tx_valid_o,
@@ -50,15 +56,18 @@ module tl_retry_tx
 
   import tl_crc_pkg::Crc32Init;
 
-  localparam int unsigned ReplayLines = ReplayFlits * BeatsPerFlit;
+  localparam int unsigned ReplaySlotWidth = $clog2(ReplayDepth);
+  localparam int unsigned ReplayLines = ReplayDepth * FlitBeats;
   localparam int unsigned ReplayAddrWidth = $clog2(ReplayLines);
+  localparam int unsigned BeatAddrWidth = $clog2(FlitBeats);
   localparam int unsigned PrefetchDepth = 2;
   localparam int unsigned PrefetchCountWidth = $clog2(PrefetchDepth + 1);
-  localparam int unsigned WindowWidth = ReplayIndexWidth + 1;
+  localparam int unsigned WindowWidth = ReplaySlotWidth + 1;
   localparam int unsigned CrcBits = 32;
   localparam int unsigned CrcBeatBytes = LineBytes - 4;
-  localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(BeatsPerFlit - 1);
-  localparam logic [WindowWidth-1:0] FullWindow = WindowWidth'(ReplayFlits);
+  localparam logic [IndexWidth-1:0] LastBeat = IndexWidth'(FlitBeats - 1);
+  localparam bit OneBeat = FlitBeats == 1;
+  localparam logic [WindowWidth-1:0] FullWindow = WindowWidth'(ReplayDepth);
 
   typedef enum logic [1:0] {
     SrcData,
@@ -67,20 +76,30 @@ module tl_retry_tx
   } source_e;
 
   typedef logic [ReplayAddrWidth-1:0] replay_addr_t;
+  typedef logic [SequenceWidth-1:0] seq_num_t;
+  typedef logic [IndexWidth-1:0] beat_index_t;
+
+  function automatic beat_index_t next_beat(beat_index_t beat);
+    return (beat == LastBeat) ? '0 : beat + 1'b1;
+  endfunction
+
+  function automatic replay_addr_t replay_line(logic [ReplaySlotWidth-1:0] slot, beat_index_t beat);
+    return (replay_addr_t'(slot) << BeatAddrWidth) | replay_addr_t'(beat);
+  endfunction
 
   // ---------------------------------------------------------------------
   // Sequence state
   // ---------------------------------------------------------------------
 
-  seq_t tx_next_q;
-  seq_t acked_q;
-  seq_t replay_seq_q;
-  logic [ReplayIndexWidth-1:0] flit_slot_q;
+  seq_num_t tx_next_q;
+  seq_num_t acked_q;
+  seq_num_t replay_seq_q;
+  logic [ReplaySlotWidth-1:0] flit_slot_q;
   logic rewind_q;
   logic nak_pending_q;
 
-  logic [SeqWidth-1:0] outstanding;
-  logic [SeqWidth-1:0] ack_step;
+  logic [SequenceWidth-1:0] outstanding;
+  logic [SequenceWidth-1:0] ack_step;
   logic replaying;
   logic window_full;
   logic ack_in_window;
@@ -90,7 +109,7 @@ module tl_retry_tx
   assign outstanding = tx_next_q - acked_q;
   assign ack_step = peer_ack_i - acked_q;
   assign replaying = replay_seq_q != tx_next_q;
-  assign window_full = outstanding[SeqWidth-1:ReplayIndexWidth] != '0;
+  assign window_full = outstanding[SequenceWidth-1:ReplaySlotWidth] != '0;
   assign ack_in_window = ack_step <= outstanding;
   assign ack_advance = link_active_i && peer_hdr_valid_i && ack_in_window && ack_step != '0;
   assign nak_received = link_active_i && peer_hdr_valid_i && peer_nak_i;
@@ -99,8 +118,8 @@ module tl_retry_tx
   // Replay prefetch
   // ---------------------------------------------------------------------
 
-  seq_t                                  prefetch_seq_q;
-  logic         [    BeatIndexWidth-1:0] prefetch_beat_q;
+  seq_num_t                              prefetch_seq_q;
+  logic         [        IndexWidth-1:0] prefetch_beat_q;
   logic                                  prefetch_inflight_q;
   logic                                  prefetch_issue;
   logic                                  prefetch_flush;
@@ -121,7 +140,7 @@ module tl_retry_tx
   logic                                  out_valid_q;
   line_t                                 out_data_q;
   logic                                  out_sof_q;
-  logic         [    BeatIndexWidth-1:0] beat_q;
+  logic         [        IndexWidth-1:0] beat_q;
   source_e                               source_q;
   logic         [           CrcBits-1:0] crc_q;
 
@@ -176,17 +195,17 @@ module tl_retry_tx
   // Header of the next flit
   always_comb begin
     header = '0;
-    header.ack = rx_ack_i;
+    header.ack = seq_t'(rx_ack_i);
     header.credits = credit_cnt_i;
     header.nak = link_active_i && nak_pending_q;
     unique case (load_source)
       SrcData: begin
         header.kind = FlitData;
-        header.seq  = tx_next_q;
+        header.seq  = seq_t'(tx_next_q);
       end
       SrcReplay: begin
         header.kind = FlitData;
-        header.seq  = replay_seq_q;
+        header.seq  = seq_t'(replay_seq_q);
       end
       default: begin
         header.kind = send_init_i ? FlitInit : FlitCtrl;
@@ -222,7 +241,7 @@ module tl_retry_tx
   tl_crc32 #(
       .NumBytes(CrcBeatBytes)
   ) u_crc_last (
-      .crc_i (crc_q),
+      .crc_i (OneBeat ? Crc32Init : crc_q),
       .data_i(load_data[8*CrcBeatBytes-1:0]),
       .crc_o (crc_last)
   );
@@ -250,7 +269,7 @@ module tl_retry_tx
         out_valid_q <= 1'b1;
         out_data_q  <= beat_data;
         out_sof_q   <= flit_start;
-        beat_q      <= beat_q + 1'b1;
+        beat_q      <= next_beat(beat_q);
         source_q    <= load_source;
         crc_q       <= crc_beat;
       end
@@ -272,16 +291,16 @@ module tl_retry_tx
 
   localparam int unsigned RetrainCountWidth = $bits(cfg_i.retrain_count);
 
-  cycles_t                         timer_q;
-  logic    [RetrainCountWidth-1:0] fail_count_q;
-  logic    [  RetrainCountWidth:0] fail_count_sum;
-  logic                            timer_expired;
-  logic                            timer_hold;
-  logic                            retrain_q;
-  logic                            nak_sent_q;
-  logic                            nak_received_q;
-  logic                            replay_evt_q;
-  logic                            timeout_evt_q;
+  logic [       TimerWidth-1:0] timer_q;
+  logic [RetrainCountWidth-1:0] fail_count_q;
+  logic [  RetrainCountWidth:0] fail_count_sum;
+  logic                         timer_expired;
+  logic                         timer_hold;
+  logic                         retrain_q;
+  logic                         nak_sent_q;
+  logic                         nak_received_q;
+  logic                         replay_evt_q;
+  logic                         timeout_evt_q;
 
   assign timer_hold = !link_active_i || outstanding == '0 || replaying || rewind_q || ack_advance;
   assign timer_expired = !timer_hold && cfg_i.replay_timeout != '0 &&
@@ -323,7 +342,7 @@ module tl_retry_tx
       if (load && flit_start && load_source == SrcData) begin
         tx_next_q    <= tx_next_q + 1'b1;
         replay_seq_q <= replay_seq_q + 1'b1;
-        flit_slot_q  <= tx_next_q[ReplayIndexWidth-1:0];
+        flit_slot_q  <= tx_next_q[ReplaySlotWidth-1:0];
       end
       if (start_replay && load_ok) begin
         replay_seq_q <= replay_seq_q + 1'b1;
@@ -401,11 +420,11 @@ module tl_retry_tx
   always_comb begin
     ram_en   = 1'b0;
     ram_we   = 1'b0;
-    ram_addr = {prefetch_seq_q[ReplayIndexWidth-1:0], prefetch_beat_q};
+    ram_addr = replay_line(prefetch_seq_q[ReplaySlotWidth-1:0], prefetch_beat_q);
     if (tx_beat_ready_o) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = flit_start ? {tx_next_q[ReplayIndexWidth-1:0], beat_q} : {flit_slot_q, beat_q};
+      ram_addr = replay_line(flit_start ? tx_next_q[ReplaySlotWidth-1:0] : flit_slot_q, beat_q);
     end else if (prefetch_issue) begin
       ram_en = 1'b1;
     end
@@ -437,7 +456,7 @@ module tl_retry_tx
         prefetch_seq_q  <= acked_q;
         prefetch_beat_q <= '0;
       end else if (prefetch_issue) begin
-        prefetch_beat_q <= prefetch_beat_q + 1'b1;
+        prefetch_beat_q <= next_beat(prefetch_beat_q);
         if (prefetch_beat_q == LastBeat) begin
           prefetch_seq_q <= prefetch_seq_q + 1'b1;
         end
@@ -471,6 +490,9 @@ module tl_retry_tx
   // Assertions
   // ---------------------------------------------------------------------
 
+  `TL_ASSERT_INIT(ReplayWithinHalfSeq_A, ReplayDepth <= (1 << (SequenceWidth - 1)))
+  `TL_ASSERT_INIT(SizesPowerOfTwo_A,
+                  (1 << ReplaySlotWidth) == ReplayDepth && (1 << BeatAddrWidth) == FlitBeats)
   `TL_ASSERT(PcsBeatHeld_A, pcs_tx_valid_o && !pcs_tx_ready_i |=> pcs_tx_valid_o && $stable
                             (pcs_tx_data_o) && $stable(pcs_tx_sof_o))
   `TL_ASSERT(PackerBeatInOrder_A, tx_beat_valid_i && tx_beat_ready_o |-> tx_beat_index_i == beat_q)
@@ -479,13 +501,13 @@ module tl_retry_tx
       tx_beat_valid_i && tx_beat_ready_o && beat_q == LastBeat |-> tx_beat_i[AxiDataWidth-1-:8*SlotBytes] == '0)
   `TL_ASSERT(PackerHeaderZero_A,
              tx_beat_valid_i && tx_beat_ready_o && flit_start |-> tx_beat_i[SlotWidth-1:0] == '0)
-  `TL_ASSERT(WindowBound_A, outstanding <= SeqWidth'(FullWindow))
+  `TL_ASSERT(WindowBound_A, outstanding <= SequenceWidth'(FullWindow))
   `TL_ASSERT(NoWriteDuringReplay_A, ram_we |-> !replaying)
   `TL_ASSERT(PrefetchDoneForData_A,
              load && flit_start && load_source == SrcData |-> prefetch_seq_q == tx_next_q)
   `TL_ASSERT(NoReadAndWrite_A, !(tx_beat_ready_o && prefetch_issue))
   `TL_ASSERT(PrefetchNoOverflow_A, prefetch_inflight_q |-> 32'(prefetch_count) < PrefetchDepth)
-  `TL_ASSERT(ReplayInBuffer_A, tx_next_q - replay_seq_q <= SeqWidth'(FullWindow))
+  `TL_ASSERT(ReplayInBuffer_A, tx_next_q - replay_seq_q <= SequenceWidth'(FullWindow))
   `TL_ASSERT(DataOnlyWhileActive_A, tx_beat_ready_o |-> link_active_i)
   `TL_ASSERT_KNOWN(PcsValidKnown_A, pcs_tx_valid_o)
   `TL_COVER(NakDuringReplay_C, nak_received && replaying)
