@@ -5,7 +5,13 @@
 module retry_props
   import tl_pkg::*;
 #(
-    parameter int unsigned StimWidth = 64
+    parameter int unsigned StimWidth = 64,
+    parameter int unsigned SequenceWidth = 3,
+    parameter int unsigned ReplayDepth = 4,
+    parameter int unsigned FlitBeats = 1,
+    parameter int unsigned TimerWidth = 5,
+    // Short enough that a lost acknowledgment is replayed within the proof depth
+    parameter int unsigned ReplayTimeout = 12
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -13,18 +19,30 @@ module retry_props
     output logic                 progress_o
 );
 
-  localparam int unsigned FlitNumberWidth = 16;
+  // Flit numbers wrap, and every comparison of them is modular. Three bits more than the
+  // sequence number leave room for the replay window on either side.
+  localparam int unsigned FlitNumberWidth = SequenceWidth + 3;
+  localparam int unsigned IndexWidth = (FlitBeats > 1) ? $clog2(FlitBeats) : 1;
   localparam int unsigned TagOffset = SlotWidth;
-  localparam int unsigned TagWidth = FlitNumberWidth + BeatIndexWidth;
-  // Short enough that a lost acknowledgment is replayed within the proof depth
-  localparam cycles_t ReplayTimeout = cycles_t'(24);
+  localparam int unsigned TagWidth = FlitNumberWidth + IndexWidth;
   localparam int unsigned CorruptBit = TagOffset + TagWidth + 7;
   localparam int unsigned NumSides = 2;
   localparam int unsigned SenderSide = 0;
   localparam int unsigned ReceiverSide = 1;
 
   typedef logic [FlitNumberWidth-1:0] flit_number_t;
-  typedef logic [BeatIndexWidth-1:0] beat_index_t;
+  typedef logic [IndexWidth-1:0] beat_index_t;
+  typedef logic [TagWidth-1:0] tag_t;
+
+  localparam beat_index_t LastBeat = beat_index_t'(FlitBeats - 1);
+  localparam flit_number_t SequenceCount = flit_number_t'(1 << SequenceWidth);
+
+  function automatic tag_t next_tag(tag_t tag);
+    if (tag[IndexWidth-1:0] == LastBeat) begin
+      return {tag[TagWidth-1-:FlitNumberWidth] + 1'b1, beat_index_t'(0)};
+    end
+    return tag + 1'b1;
+  endfunction
 
   // Reset in the first cycle
   logic initialized_q = 1'b0;
@@ -46,7 +64,7 @@ module retry_props
     cfg                = '0;
     cfg.max_width      = WidthX4;
     cfg.req_width      = WidthX4;
-    cfg.replay_timeout = ReplayTimeout;
+    cfg.replay_timeout = cycles_t'(ReplayTimeout);
     cfg.retrain_count  = '1;
     cfg.enable         = 1'b1;
   end
@@ -77,10 +95,7 @@ module retry_props
         src_valid_q <= stim_i[0];
       end
       if (src_take) begin
-        src_index_q <= src_index_q + 1'b1;
-        if (src_index_q == beat_index_t'(BeatsPerFlit - 1)) begin
-          src_flit_q <= src_flit_q + 1'b1;
-        end
+        {src_flit_q, src_index_q} <= next_tag({src_flit_q, src_index_q});
       end
     end
   end
@@ -117,7 +132,12 @@ module retry_props
     end
 
     // verilator lint_off PINCONNECTEMPTY
-    tl_retry u_retry (
+    tl_retry #(
+        .SequenceWidth(SequenceWidth),
+        .ReplayDepth  (ReplayDepth),
+        .FlitBeats    (FlitBeats),
+        .TimerWidth   (TimerWidth)
+    ) u_retry (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .cfg_i          (cfg),
@@ -194,10 +214,10 @@ module retry_props
   end
 
   // Receiver output: every beat of every flit exactly once and in order
-  flit_number_t expected_flit_q;
-  beat_index_t expected_index_q;
-  logic [TagWidth-1:0] offered_q;
-  logic [TagWidth-1:0] delivered_tag;
+  tag_t expected_q;
+  tag_t offered_q;
+  tag_t delivered_tag;
+  flit_number_t expected_flit;
   logic deliver;
   logic in_order;
   logic not_ahead;
@@ -205,25 +225,62 @@ module retry_props
 
   assign deliver = beat_valid[ReceiverSide];
   assign delivered_tag = beat[ReceiverSide][TagOffset+:TagWidth];
-  assign in_order = !deliver || ((beat_index[ReceiverSide] == expected_index_q) &&
-      (delivered_tag == {expected_flit_q, expected_index_q}));
+  assign expected_flit = expected_q[TagWidth-1-:FlitNumberWidth];
+  assign in_order = !deliver || ((beat_index[ReceiverSide] == expected_q[IndexWidth-1:0]) &&
+      (delivered_tag == expected_q));
   // Nothing comes out that the packer has not handed over yet
-  assign not_ahead = !deliver || ({expected_flit_q, expected_index_q} < offered_q);
+  assign not_ahead = !deliver || (offered_q - expected_q - 1'b1 < tag_t'(1 << (TagWidth - 1)));
   // The receiver sends no data flits, so the sender delivers none
   assign sender_quiet = !beat_valid[SenderSide];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expected_flit_q  <= '0;
-      expected_index_q <= '0;
-      offered_q        <= '0;
+      expected_q <= '0;
+      offered_q  <= '0;
     end else begin
       if (deliver) begin
-        {expected_flit_q, expected_index_q} <= {expected_flit_q, expected_index_q} + 1'b1;
+        expected_q <= next_tag(expected_q);
       end
       if (src_take) begin
-        offered_q <= offered_q + 1'b1;
+        offered_q <= next_tag(offered_q);
       end
+    end
+  end
+
+  // Sender side of the wire: a data flit carries the sequence number of its flit and lies within
+  // the replay window behind the packer. It follows the last data flit sent, goes back by at
+  // most the replay depth, or jumps forward only past flits that the receiver has delivered.
+  flit_hdr_t wire_hdr;
+  flit_number_t wire_flit;
+  flit_number_t last_wire_flit_q;
+  logic wire_data;
+  logic sent_any_q;
+  logic wire_seq_ok;
+  logic wire_window_ok;
+  logic wire_no_skip;
+  flit_number_t wire_step;
+
+  // A rewind goes back by at most the replay depth
+  localparam flit_number_t RewindLimit = flit_number_t'(0) - flit_number_t'(ReplayDepth);
+
+  assign wire_hdr = flit_hdr_t'(tx_data[SenderSide][SlotWidth-1:0]);
+  assign wire_flit = tx_data[SenderSide][TagOffset+IndexWidth+:FlitNumberWidth];
+  assign wire_data = tx_valid[SenderSide] && tx_ready[SenderSide] && tx_sof[SenderSide] &&
+      wire_hdr.kind == FlitData;
+  assign wire_seq_ok = !wire_data ||
+      wire_hdr.seq == seq_t'(wire_flit[SequenceWidth-1:0]);
+  assign wire_window_ok = !wire_data || (src_flit_q - wire_flit <= flit_number_t'(ReplayDepth));
+  assign wire_step = wire_flit - last_wire_flit_q - 1'b1;
+  assign wire_no_skip = !wire_data || (sent_any_q ? (wire_step == '0 || wire_step >= RewindLimit ||
+      expected_flit - wire_flit <= flit_number_t'(ReplayDepth)) : wire_flit == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_any_q       <= 1'b0;
+      last_wire_flit_q <= '0;
+    end else if (wire_data) begin
+      sent_any_q       <= 1'b1;
+      last_wire_flit_q <= wire_flit;
     end
   end
 
@@ -232,30 +289,63 @@ module retry_props
       `TL_ASSERT_IMM(DeliveredInOrder_A, in_order)
       `TL_ASSERT_IMM(DeliveredNotAhead_A, not_ahead)
       `TL_ASSERT_IMM(SenderQuiet_A, sender_quiet)
+      `TL_ASSERT_IMM(WireSeqMatches_A, wire_seq_ok)
+      `TL_ASSERT_IMM(WireInWindow_A, wire_window_ok)
+      `TL_ASSERT_IMM(WireNoSkip_A, wire_no_skip)
     end
   end
 
   `TL_ASSERT(DeliveredInOrder_C, in_order)
   `TL_ASSERT(DeliveredNotAhead_C, not_ahead)
   `TL_ASSERT(SenderQuiet_C, sender_quiet)
+  `TL_ASSERT(WireSeqMatches_C, wire_seq_ok)
+  `TL_ASSERT(WireInWindow_C, wire_window_ok)
+  `TL_ASSERT(WireNoSkip_C, wire_no_skip)
 
-  // Reachability: the last beat of a third flit delivered after a loss and a replay, so the
-  // bounded proof is not vacuous
+  // Events that the bounded proof must reach within its depth, so that it is not vacuous. The
+  // NAK is taken from inside the sender, because a running replay shows on no port.
+  logic nak_in_replay;
+  logic nak_in_replay_q;
+  logic last_beat;
   logic recovered;
+  logic wrapped;
+  logic wrapped_after_loss;
+  logic delivered_after_nak;
 
-  assign recovered = deliver && lost_seen[SenderSide] && replay_seen[SenderSide] &&
-      (expected_flit_q >= flit_number_t'(2)) &&
-      (expected_index_q == beat_index_t'(BeatsPerFlit - 1));
+  assign nak_in_replay = g_side[SenderSide].u_retry.u_tx.nak_received &&
+      g_side[SenderSide].u_retry.u_tx.replaying;
+  assign last_beat = deliver && expected_q[IndexWidth-1:0] == LastBeat;
+  assign recovered = last_beat && lost_seen[SenderSide] && replay_seen[SenderSide] &&
+      expected_flit >= flit_number_t'(2);
+  assign wrapped = last_beat && expected_flit == SequenceCount;
+  assign wrapped_after_loss = wrapped && lost_seen[SenderSide] && replay_seen[SenderSide];
+  assign delivered_after_nak = last_beat && nak_in_replay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nak_in_replay_q <= 1'b0;
+    end else if (nak_in_replay) begin
+      nak_in_replay_q <= 1'b1;
+    end
+  end
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       RecoveredAfterLoss_V : cover (recovered);
+      SequenceWrap_V : cover (wrapped);
+      WrapAfterLoss_V : cover (wrapped_after_loss);
+      NakDuringReplay_V : cover (nak_in_replay);
+      DeliveredAfterNak_V : cover (delivered_after_nak);
     end
   end
 `endif
 
   `TL_COVER(RecoveredAfterLoss_C, recovered)
+  `TL_COVER(SequenceWrap_C, wrapped)
+  `TL_COVER(WrapAfterLoss_C, wrapped_after_loss)
+  `TL_COVER(NakDuringReplay_C, nak_in_replay)
+  `TL_COVER(DeliveredAfterNak_C, delivered_after_nak)
 
   assign progress_o = deliver;
 
