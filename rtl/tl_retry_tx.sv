@@ -46,6 +46,7 @@ module tl_retry_tx
     input  logic  pcs_tx_ready_i,
     output line_t pcs_tx_data_o,
     output logic  pcs_tx_sof_o,
+    input  logic  pcs_link_up_i,
 
     output logic retrain_o,
     output logic nak_sent_evt_o,
@@ -72,7 +73,8 @@ module tl_retry_tx
   typedef enum logic [1:0] {
     SrcData,
     SrcReplay,
-    SrcCtrl
+    SrcCtrl,
+    SrcPad
   } source_e;
 
   typedef logic [ReplayAddrWidth-1:0] replay_addr_t;
@@ -159,7 +161,7 @@ module tl_retry_tx
   logic         [           CrcBits-1:0] crc_beat;
   logic         [           CrcBits-1:0] crc_last;
 
-  assign load_ok = !out_valid_q || pcs_tx_ready_i;
+  assign load_ok = pcs_link_up_i && (!out_valid_q || pcs_tx_ready_i);
   assign flit_start = beat_q == '0;
 
   // Flit choice at a flit boundary. A pending rewind takes effect only between flits, because
@@ -188,6 +190,17 @@ module tl_retry_tx
       end
     end
   end
+
+  // A flush in the middle of a flit leaves its sources empty, so the rest of the flit goes out
+  // as zero beats with the inverted CRC. The PCS stream stays flit-aligned, and a peer that is
+  // still in the old session drops the flit instead of delivering a data flit of zeros.
+  // Without PCS link-up the beats of a flit in progress are lost anyway, so we drop the flit
+  // and the waiting beat, and start the next flit with sof.
+  logic padding;
+  logic cut;
+
+  assign padding = load_source == SrcPad;
+  assign cut = !pcs_link_up_i && !link_active_i;
 
   assign tx_beat_ready_o = load && load_source == SrcData;
   assign prefetch_pop = load && load_source == SrcReplay;
@@ -249,7 +262,7 @@ module tl_retry_tx
   always_comb begin
     beat_data = load_data;
     if (beat_q == LastBeat) begin
-      beat_data[AxiDataWidth-1-:CrcBits] = ~crc_last;
+      beat_data[AxiDataWidth-1-:CrcBits] = padding ? crc_last : ~crc_last;
     end
   end
 
@@ -273,10 +286,12 @@ module tl_retry_tx
         source_q    <= load_source;
         crc_q       <= crc_beat;
       end
-      // A flush drops the rest of the flit in progress. The beat already in the output register
-      // still goes out, and the next flit starts with sof.
-      if (link_flush_i) begin
-        beat_q <= '0;
+      if (link_flush_i && !flit_start) begin
+        source_q <= SrcPad;
+      end
+      if (cut) begin
+        out_valid_q <= 1'b0;
+        beat_q      <= '0;
       end
     end
   end
@@ -493,8 +508,9 @@ module tl_retry_tx
   `TL_ASSERT_INIT(ReplayWithinHalfSeq_A, ReplayDepth <= (1 << (SequenceWidth - 1)))
   `TL_ASSERT_INIT(SizesPowerOfTwo_A,
                   (1 << ReplaySlotWidth) == ReplayDepth && (1 << BeatAddrWidth) == FlitBeats)
-  `TL_ASSERT(PcsBeatHeld_A, pcs_tx_valid_o && !pcs_tx_ready_i |=> pcs_tx_valid_o && $stable
+  `TL_ASSERT(PcsBeatHeld_A, pcs_tx_valid_o && !pcs_tx_ready_i && !cut |=> pcs_tx_valid_o && $stable
                             (pcs_tx_data_o) && $stable(pcs_tx_sof_o))
+  `TL_ASSERT(NothingWithoutLinkUp_A, !pcs_link_up_i |-> !load)
   `TL_ASSERT(PackerBeatInOrder_A, tx_beat_valid_i && tx_beat_ready_o |-> tx_beat_index_i == beat_q)
   `TL_ASSERT(
       PackerCrcSlotZero_A,
@@ -509,6 +525,9 @@ module tl_retry_tx
   `TL_ASSERT(PrefetchNoOverflow_A, prefetch_inflight_q |-> 32'(prefetch_count) < PrefetchDepth)
   `TL_ASSERT(ReplayInBuffer_A, tx_next_q - replay_seq_q <= SequenceWidth'(FullWindow))
   `TL_ASSERT(DataOnlyWhileActive_A, tx_beat_ready_o |-> link_active_i)
+  `TL_ASSERT(PadEndsFlit_A,
+             link_flush_i && !flit_start && !cut |=> source_q == SrcPad && !flit_start)
+  `TL_ASSERT(PadOnlyAfterFlush_A, load && padding |-> !link_active_i)
   `TL_ASSERT_KNOWN(PcsValidKnown_A, pcs_tx_valid_o)
   `TL_COVER(NakDuringReplay_C, nak_received && replaying)
   `TL_COVER(SeqWrap_C, load && flit_start && load_source == SrcData && tx_next_q == '1)

@@ -154,6 +154,7 @@ module retry_props
         .pcs_tx_ready_i (tx_ready[side]),
         .pcs_tx_data_o  (tx_data[side]),
         .pcs_tx_sof_o   (tx_sof[side]),
+        .pcs_link_up_i  (1'b1),
         .pcs_rx_valid_i (rx_valid_q[side]),
         .pcs_rx_data_i  (rx_data_q[side]),
         .pcs_rx_sof_i   (rx_sof_q[side]),

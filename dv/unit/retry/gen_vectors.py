@@ -4,7 +4,8 @@
 CRC-32 is affine over messages of one length, so for a flit body P with the header slot
 zero and a header H, crc(P ^ H) = crc(P) ^ (xor of crc(e_i) ^ crc(0) over the set bits i
 of H), where e_i is the body with only bit i set. The testbench builds every expected CRC
-from these zlib values and has no CRC code of its own.
+from these zlib values and has no CRC code of its own. The terms of all 2,016 body bits let it
+also check the CRC of a flit padded after a link down.
 """
 
 import argparse
@@ -50,11 +51,15 @@ def main() -> None:
     with open(args.out / "zero_crc.hex", "w", encoding="ascii") as out:
         out.write(f"{zero:08x}\n")
 
+    deltas = []
+    for bit in range(8 * BODY_BYTES):
+        body = bytearray(BODY_BYTES)
+        body[bit // 8] = 1 << (bit % 8)
+        deltas.append(f"{zlib.crc32(bytes(body)) ^ zero:08x}\n")
     with open(args.out / "hdr_delta.hex", "w", encoding="ascii") as out:
-        for bit in range(HEADER_BITS):
-            body = bytearray(BODY_BYTES)
-            body[bit // 8] = 1 << (bit % 8)
-            out.write(f"{zlib.crc32(bytes(body)) ^ zero:08x}\n")
+        out.writelines(deltas[:HEADER_BITS])
+    with open(args.out / "body_delta.hex", "w", encoding="ascii") as out:
+        out.writelines(deltas)
 
 
 if __name__ == "__main__":

@@ -11,6 +11,7 @@ module tb_retry;
   localparam int unsigned ZeroLow = AxiDataWidth - 8 * SlotBytes;
   localparam int unsigned LastBeat = BeatsPerFlit - 1;
   localparam int unsigned NoVector = NumVectors;
+  localparam int unsigned BodyBits = 8 * CrcByteOffset;
 
   typedef enum int {
     FateGood,
@@ -61,6 +62,8 @@ module tb_retry;
   int unsigned to_dut_cut_pct;
   int unsigned peer_timeout;
   int unsigned flush_count;
+  bit          flush_in_data;
+  bit          pcs_drop;
   longint      burst_start;
   longint      burst_end;
   longint      max_cycles;
@@ -85,6 +88,8 @@ module tb_retry;
     to_dut_cut_pct = 0;
     peer_timeout = 400;
     flush_count = 0;
+    flush_in_data = 0;
+    pcs_drop = 0;
     burst_start = 0;
     burst_end = 0;
     max_cycles = 200000;
@@ -131,6 +136,25 @@ module tb_retry;
         tx_target = 300;
         rx_target = 300;
       end
+      "link_down_data": begin
+        // The packer keeps going until the flush, which lands inside a data flit
+        to_peer_corrupt_pct = 2;
+        to_dut_corrupt_pct = 2;
+        flush_count = 4;
+        flush_in_data = 1;
+        tx_target = 300;
+        rx_target = 300;
+      end
+      "link_down_pcs": begin
+        // PCS link-up falls at every flush or just after it, inside the pad
+        to_peer_corrupt_pct = 2;
+        to_dut_corrupt_pct = 2;
+        flush_count = 4;
+        flush_in_data = 1;
+        pcs_drop = 1;
+        tx_target = 300;
+        rx_target = 300;
+      end
       default: begin
         $error("unknown test %s", test_name);
       end
@@ -144,6 +168,7 @@ module tb_retry;
   line_t        payload_beats[NumVectors*BeatsPerFlit];
   logic  [31:0] payload_crc  [             NumVectors];
   logic  [31:0] header_delta [              SlotWidth];
+  logic  [31:0] body_delta   [               BodyBits];
   logic  [31:0] zero_crc     [                      1];
 
   initial begin
@@ -151,6 +176,7 @@ module tb_retry;
     $readmemh({vector_dir, "/payload_crc.hex"}, payload_crc);
     $readmemh({vector_dir, "/hdr_delta.hex"}, header_delta);
     $readmemh({vector_dir, "/zero_crc.hex"}, zero_crc);
+    $readmemh({vector_dir, "/body_delta.hex"}, body_delta);
     for (int i = 0; i < NumVectors * BeatsPerFlit; i++) begin
       if ($isunknown(payload_beats[i])) $fatal(1, "payload vectors missing");
     end
@@ -161,6 +187,9 @@ module tb_retry;
       if ($isunknown(header_delta[i])) $fatal(1, "header CRC terms missing");
     end
     if ($isunknown(zero_crc[0])) $fatal(1, "zero CRC missing");
+    for (int i = 0; i < BodyBits; i++) begin
+      if ($isunknown(body_delta[i])) $fatal(1, "body CRC terms missing");
+    end
   end
 
   function automatic logic [31:0] expected_crc(int unsigned vector, flit_hdr_t hdr);
@@ -178,6 +207,16 @@ module tb_retry;
     if (beat == 0) data[SlotWidth-1:0] = hdr;
     if (beat == LastBeat) data[AxiDataWidth-1:CrcLow] = expected_crc(vector, hdr);
     return data;
+  endfunction
+
+  // zlib CRC of bytes 0 to 251 of any flit
+  function automatic logic [31:0] body_crc(line_t beats[BeatsPerFlit]);
+    logic [31:0] crc;
+    crc = zero_crc[0];
+    for (int i = 0; i < BodyBits; i++) begin
+      if (beats[i/AxiDataWidth][i%AxiDataWidth]) crc ^= body_delta[i];
+    end
+    return crc;
   endfunction
 
   function automatic bit chance(int unsigned pct);
@@ -201,6 +240,7 @@ module tb_retry;
   logic                               pcs_tx_ready;
   line_t                              pcs_tx_data;
   logic                               pcs_tx_sof;
+  logic                               pcs_link_up;
   logic                               pcs_rx_valid;
   line_t                              pcs_rx_data;
   logic                               pcs_rx_sof;
@@ -229,6 +269,7 @@ module tb_retry;
       .pcs_tx_ready_i (pcs_tx_ready),
       .pcs_tx_data_o  (pcs_tx_data),
       .pcs_tx_sof_o   (pcs_tx_sof),
+      .pcs_link_up_i  (pcs_link_up),
       .pcs_rx_valid_i (pcs_rx_valid),
       .pcs_rx_data_i  (pcs_rx_data),
       .pcs_rx_sof_i   (pcs_rx_sof),
@@ -269,7 +310,14 @@ module tb_retry;
   int unsigned  sink_count;
   bit           sink_aborted;
   bit           sink_use_prev;
-  bit           sink_leftover;
+  bit           sink_pad;
+  int unsigned  pads_expected;
+  int unsigned  pads_seen;
+  int unsigned  data_pads_seen;
+  int unsigned  pcs_cuts;
+  int unsigned  pad_cuts;
+  longint       pcs_down_from;
+  longint       pcs_down_until;
   seq_t         last_ack;
   longint       last_data_cycle;
   lane_flit_t   to_peer           [           $];
@@ -438,13 +486,10 @@ module tb_retry;
         !sink_aborted) begin
       fail("gap inside a flit with the PCS always ready");
     end
+    // Flits stay whole across a link down, so a sof comes exactly every four beats
     if (pcs_tx_valid && pcs_tx_ready) begin
-      // The beat left in the output register at a flush still belongs to the old session
-      if (sink_leftover) begin
-        sink_leftover = 0;
-        if (pcs_tx_sof) sink_count = 0;
-      end else if (pcs_tx_sof) begin
-        if (sink_count != 0 && !sink_aborted) fail("sof in the middle of a flit");
+      if (pcs_tx_sof) begin
+        if (sink_count != 0) fail("sof in the middle of a flit");
         sink_count = 0;
         sink_aborted = 0;
         sink_use_prev = 0;
@@ -455,9 +500,27 @@ module tb_retry;
       sink_count++;
       if (sink_count == BeatsPerFlit) begin
         sink_count = 0;
-        check_tx_flit();
+        if (sink_pad) check_pad_flit();
+        else check_tx_flit();
       end
     end
+  endtask
+
+  // The flit cut by a flush is padded to its end and carries the inverted CRC of what was
+  // sent, so the peer drops it even when it has not gone down yet
+  task automatic check_pad_flit();
+    logic [31:0] good_crc;
+
+    sink_pad = 0;
+    pads_seen++;
+    if (flit_hdr_t'(sink_beats[0][SlotWidth-1:0]).kind == FlitData) data_pads_seen++;
+    good_crc = body_crc(sink_beats);
+    if (sink_beats[LastBeat][AxiDataWidth-1:CrcLow] != ~good_crc)
+      fail($sformatf(
+           "padded flit carries CRC %08x, expected the inverse of %08x",
+           sink_beats[LastBeat][AxiDataWidth-1:CrcLow],
+           good_crc
+           ));
   endtask
 
   task automatic step_packer();
@@ -475,7 +538,7 @@ module tb_retry;
     end
     if (tx_beat_valid && !tx_beat_ready) return;
     tx_beat_valid <= 1'b0;
-    if (!link_active || link_flush || quiet) return;
+    if (!link_active || link_flush || (quiet && !flush_in_data)) return;
     if (!pk_busy && pk_sent < tx_target) begin
       pk_busy = 1;
       pk_beat = 0;
@@ -745,7 +808,11 @@ module tb_retry;
         drain_count = 0;
       end
       drain_count = (quiet && to_dut.size() == 0 && !ser_busy) ? drain_count + 1 : 0;
-      if (quiet && quiet_until == 0 && drain_count > 16) begin
+      // Half of the flushes wait for a flit in progress on pcs_tx, and with flush_in_data all
+      // of them wait for a packer flit in progress
+      if (quiet && quiet_until == 0 && drain_count > 16 && (drain_count > 400 ||
+          (flush_in_data ? pk_busy && pk_beat != 0 && !(pk_beat == LastBeat && tx_beat_valid) :
+           flushes_done % 2 == 1 || sink_count == 1))) begin
         void'(flush_at.pop_front());
         link_flush  <= 1'b1;
         link_active <= 1'b0;
@@ -755,6 +822,10 @@ module tb_retry;
         quiet_until = cycle + 3 * lane_delay + 50;
         new_session();
         sink_use_prev = 1;
+        if (pcs_drop) begin
+          pcs_down_from  = cycle + ((flushes_done % 2 == 1) ? 1 : 3);
+          pcs_down_until = pcs_down_from + 30;
+        end
       end
       if (quiet && quiet_until != 0 && cycle >= quiet_until) begin
         quiet = 0;
@@ -763,9 +834,34 @@ module tb_retry;
         send_init   <= 1'b0;
         sink_aborted = 1;
       end
+      // Without PCS link-up and with the link down the flit in progress is dropped, and the
+      // next beat must start a flit
+      if (!pcs_link_up && !link_active) begin
+        if (sink_count != 0 || sink_pad) pcs_cuts++;
+        sink_count = 0;
+        if (sink_pad) begin
+          sink_pad = 0;
+          pads_expected--;
+          pad_cuts++;
+        end
+      end
+
+      // Beats loaded before the flush, sent or still in the output register
       if (link_flush) begin
-        sink_aborted  = 1;
-        sink_leftover = pcs_tx_valid && !pcs_tx_ready;
+        sink_aborted = 1;
+        if (pcs_link_up &&
+            (sink_count + int'(pcs_tx_valid && !pcs_tx_ready)) % BeatsPerFlit != 0) begin
+          sink_pad = 1;
+          pads_expected++;
+        end
+      end
+
+      // The PCS takes nothing while link-up is low
+      if (cycle + 1 >= pcs_down_from && cycle + 1 < pcs_down_until) begin
+        pcs_link_up  <= 1'b0;
+        pcs_tx_ready <= 1'b0;
+      end else begin
+        pcs_link_up <= 1'b1;
       end
     end
   end
@@ -783,7 +879,14 @@ module tb_retry;
     sink_count = 0;
     sink_aborted = 0;
     sink_use_prev = 0;
-    sink_leftover = 0;
+    sink_pad = 0;
+    pads_expected = 0;
+    pads_seen = 0;
+    data_pads_seen = 0;
+    pcs_cuts = 0;
+    pad_cuts = 0;
+    pcs_down_from = 0;
+    pcs_down_until = 0;
     ser_busy = 0;
     last_fate = FateGood;
     quiet_until = 0;
@@ -815,6 +918,7 @@ module tb_retry;
     tx_beat_index = '0;
     credit_cnt = '0;
     pcs_tx_ready = 1'b0;
+    pcs_link_up = 1'b1;
     pcs_rx_valid = 1'b0;
     pcs_rx_data = '0;
     pcs_rx_sof = 1'b0;
@@ -856,6 +960,14 @@ module tb_retry;
       fail($sformatf("%0d NAK-received events for %0d NAKs", nak_received_evts, exp_naks_received));
     if (exp_hdrs.size() != 0) fail($sformatf("%0d good headers never came out", exp_hdrs.size()));
     if (flushes_done != flush_count) fail("not every link down was run");
+    if (pads_seen != pads_expected)
+      fail($sformatf("%0d flits cut by a flush, %0d padded", pads_expected, pads_seen));
+    if (flush_count != 0 && !pcs_drop && pads_seen == 0)
+      fail("no link down in the middle of a flit");
+    if (flush_in_data && !pcs_drop && data_pads_seen == 0)
+      fail("no link down in the middle of a data flit");
+    if (pcs_drop && pcs_cuts == 0) fail("no flit dropped at a PCS link down");
+    if (pcs_drop && pad_cuts == 0) fail("no padded flit dropped at a PCS link down");
     if (test_name == "retrain" && retrains_outside != 0)
       fail("retrain requested outside the error burst");
     if (test_name == "retrain" && retrains == 0) fail("no retrain during total corruption");
@@ -868,6 +980,9 @@ module tb_retry;
         "retry %s: %0d and %0d flits, %0d DUT data flits sent, %0d NAKs, %0d CRC errors, %0d replays, %0d timeouts, %0d retrains, %0d link downs",
         test_name, tx_target, rx_target, data_flits_out, naks_seen, crc_error_evts, replay_evts,
         timeout_evts, retrains, flushes_done);
+    $display("%0d link downs in the middle of a flit, %0d of them in a data flit", pads_seen,
+             data_pads_seen);
+    $display("%0d flits dropped at a PCS link down, %0d of them padded", pcs_cuts, pad_cuts);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
