@@ -446,6 +446,7 @@ module tl_top
       .pcs_tx_ready_i (pcs_tx_ready_i),
       .pcs_tx_data_o  (pcs_tx_data_o),
       .pcs_tx_sof_o   (pcs_tx_sof_o),
+      .pcs_link_up_i  (pcs_link_up_i),
       .pcs_rx_valid_i (pcs_rx_valid_i),
       .pcs_rx_data_i  (pcs_rx_data_i),
       .pcs_rx_sof_i   (pcs_rx_sof_i),
