@@ -1,6 +1,6 @@
 // Retry receiver. Beats from the PCS are framed by sof, checked by a running CRC and held in a
-// four-beat staging ring until the flit's CRC is known. A good data flit with the expected
-// sequence number is then handed to the unpacker one beat per cycle. The header of every good
+// staging RAM until the flit's CRC is known. A good data flit with the expected sequence number
+// is then read out of the RAM to the unpacker one beat per cycle. The header of every good
 // flit goes to the packer and link control, and while the link is active its ack and NAK go to
 // the transmitter. A bad flit or a gap in the sequence opens a NAK episode, which sends one NAK
 // and ends when the expected flit arrives.
@@ -47,12 +47,27 @@ module tl_retry_rx
   localparam int unsigned CrcBeatBytes = LineBytes - 4;
   localparam logic [IndexWidth-1:0] LastBeat = IndexWidth'(FlitBeats - 1);
   localparam bit OneBeat = FlitBeats == 1;
+  // Four flit slots where one would do, because the RAM wrapper keeps arrays of up to 4,096 bits
+  // in flops. The register-file macro is 32 lines deep anyway, and with four slots a slot is
+  // never written while it is read out.
+  localparam int unsigned StageFlits = 4;
+  localparam int unsigned StageSlotWidth = $clog2(StageFlits);
+  localparam int unsigned StageLines = StageFlits * FlitBeats;
+  localparam int unsigned StageAddrWidth = $clog2(StageLines);
+  localparam int unsigned BeatAddrWidth = $clog2(FlitBeats);
 
   typedef logic [SequenceWidth-1:0] seq_num_t;
   typedef logic [IndexWidth-1:0] beat_index_t;
 
+  typedef logic [StageSlotWidth-1:0] stage_slot_t;
+  typedef logic [StageAddrWidth-1:0] stage_addr_t;
+
   function automatic beat_index_t next_beat(beat_index_t beat);
     return (beat == LastBeat) ? '0 : beat + 1'b1;
+  endfunction
+
+  function automatic stage_addr_t stage_line(stage_slot_t slot, beat_index_t beat);
+    return (stage_addr_t'(slot) << BeatAddrWidth) | stage_addr_t'(beat);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -126,14 +141,13 @@ module tl_retry_rx
   // CRC and staging
   // ---------------------------------------------------------------------
 
-  line_t     [FlitBeats-1:0] stage_q;
-  flit_hdr_t                 hdr_q;
-  logic      [  CrcBits-1:0] crc_q;
-  logic      [  CrcBits-1:0] crc_beat;
-  logic      [  CrcBits-1:0] crc_last;
-  logic                      check_valid_q;
-  logic                      check_good_q;
-  logic                      crc_match;
+  flit_hdr_t               hdr_q;
+  logic      [CrcBits-1:0] crc_q;
+  logic      [CrcBits-1:0] crc_beat;
+  logic      [CrcBits-1:0] crc_last;
+  logic                    check_valid_q;
+  logic                    check_good_q;
+  logic                    crc_match;
 
   tl_crc32 #(
       .NumBytes(LineBytes)
@@ -162,7 +176,6 @@ module tl_retry_rx
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      stage_q[take_index] <= in_data_q;
       crc_q <= crc_beat;
       if (take_index == '0) begin
         hdr_q <= in_hdr;
@@ -198,7 +211,6 @@ module tl_retry_rx
   logic                       delivering_q;
   logic      [IndexWidth-1:0] out_index_q;
   logic                       out_valid_q;
-  line_t                      out_beat_q;
   logic      [IndexWidth-1:0] out_beat_index_q;
 
   logic                       hdr_valid_q;
@@ -242,8 +254,6 @@ module tl_retry_rx
         episode_q <= 1'b1;
       end
 
-      // The ring slot read here is overwritten at the end of this cycle at the earliest, by
-      // the beat with the same index of the next flit, so delivery never stalls.
       out_valid_q <= deliver || delivering_q;
       if (deliver) begin
         delivering_q     <= !OneBeat;
@@ -257,13 +267,51 @@ module tl_retry_rx
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (deliver) begin
-      out_beat_q <= stage_q[0];
-    end else if (delivering_q) begin
-      out_beat_q <= stage_q[out_index_q];
+  // ---------------------------------------------------------------------
+  // Staging RAM
+  // ---------------------------------------------------------------------
+
+  // The receive slot moves on after the last beat of a flit, so a flit that breaks off is
+  // overwritten by the next one. A flit is checked in the cycle after its last beat, when it
+  // sits in the slot just behind the receive slot.
+  stage_slot_t wr_slot_q;
+  stage_slot_t rd_slot_q;
+  stage_slot_t check_slot;
+  logic        rd_en;
+  stage_addr_t rd_addr;
+  line_t       rd_data;
+
+  assign check_slot = wr_slot_q - 1'b1;
+  assign rd_en = deliver || delivering_q;
+  assign rd_addr = deliver ? stage_line(check_slot, '0) : stage_line(rd_slot_q, out_index_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_slot_q <= '0;
+      rd_slot_q <= '0;
+    end else begin
+      if (take && take_index == LastBeat) begin
+        wr_slot_q <= wr_slot_q + 1'b1;
+      end
+      if (deliver) begin
+        rd_slot_q <= check_slot;
+      end
     end
   end
+
+  // The read data holds between reads and is looked at only with rx_beat_valid_o
+  tl_ram_1r1w #(
+      .Width(AxiDataWidth),
+      .Depth(StageLines)
+  ) u_stage_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (take),
+      .wr_addr_i(stage_line(wr_slot_q, take_index)),
+      .wr_data_i(in_data_q),
+      .rd_en_i  (rd_en),
+      .rd_addr_i(rd_addr),
+      .rd_data_o(rd_data)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,7 +334,7 @@ module tl_retry_rx
   assign rx_hdr_valid_o   = hdr_valid_q;
   assign rx_hdr_o         = hdr_out_q;
   assign rx_beat_valid_o  = out_valid_q;
-  assign rx_beat_o        = out_beat_q;
+  assign rx_beat_o        = rd_data;
   assign rx_beat_index_o  = out_beat_index_q;
   assign rx_ack_o         = expect_q;
   assign nak_req_o        = nak_req_q;
@@ -299,25 +347,8 @@ module tl_retry_rx
   // Assertions
   // ---------------------------------------------------------------------
 
-`ifndef SYNTHESIS
-  // Ring slots written but not yet handed out
-  logic [FlitBeats-1:0] unread_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unread_q <= '0;
-    end else if (link_flush_i) begin
-      unread_q <= '0;
-    end else if (deliver) begin
-      unread_q <= ~FlitBeats'(1);
-    end else if (delivering_q) begin
-      unread_q[out_index_q] <= 1'b0;
-    end
-  end
-
-  `TL_ASSERT(RingNoOverwrite_A,
-             take |-> !unread_q[take_index] || (delivering_q && out_index_q == take_index))
-`endif
+  `TL_ASSERT(NoWriteWhileRead_A, take && delivering_q |-> wr_slot_q != rd_slot_q)
+  `TL_ASSERT(CheckedFlitComplete_A, good |-> $past(take && take_index == LastBeat))
 
   `TL_ASSERT(OneFlitAtATime_A, deliver |-> !delivering_q)
   `TL_ASSERT(BeatsInOrder_A, rx_beat_valid_o && rx_beat_index_o != '0 |-> $past(rx_beat_valid_o)
