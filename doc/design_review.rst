@@ -183,6 +183,12 @@ Flit line storage in RAM
 
 The packer's write-data prefetch moved from flip-flops into a RAM ring, and
 the unpacker's line outputs now come straight from its line queue RAM.
+Retry staging and link down
+---------------------------
+
+This review covered moving the receive staging of the retry unit into a RAM
+and finishing a flit that a link flush cuts. The staging move held in every
+case the reviewer tried, so all three rows concern the link down.
 
 .. list-table::
    :header-rows: 1
@@ -324,3 +330,27 @@ Ingress line storage
        through the unit loop.
      - ``pack_loop_wstream``, ``pack_loop_wstream_paced``,
        ``pack_loop_wstream_x1``, ``tb_write_fraction``
+   * - PCS link-up falls while a flit is half sent. The pad beats wait in the
+       output register, and when link-up returns they go out first without
+       ``sof``, so the stream starts in the middle of a flit.
+     - medium
+     - Nothing is loaded while link-up is low. With link-up low and the link
+       down, the waiting beat and the flit in progress are dropped, so the
+       first beat after link-up returns starts a flit.
+     - ``retry_link_down_pcs``
+   * - A reset of the transmitting side cuts its flit in progress, and an
+       alignment check across reset tests fails on it.
+     - low
+     - None in the logic, which cannot run in reset. The link retry chapter
+       states that a reset of the transmitter cuts the flit and that the
+       stream restarts with ``sof``.
+     - not covered by a retry unit test, which has no reset in mid-flit
+   * - A peer still active in the old session takes the padded flit as a bad
+       flit and opens a NAK episode, which with a retrain count of 1 asks for
+       a retrain.
+     - low
+     - None, because the cut flit had the same effect before. The chapter
+       states that the pad counts as one bad flit and why its CRC is
+       inverted.
+     - ``retry_link_down``, ``retry_link_down_data`` (CRC of every padded
+       flit)
