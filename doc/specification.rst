@@ -115,6 +115,12 @@ feature the product needs, or a feature for area.
    * - go-back-N retry instead of selective replay
      - one 16 KiB one-port replay buffer and no reorder buffer at the receiver
      - a lost flit costs a round trip of replayed flits
+   * - retry receive staging in a register-file RAM
+     - twelve 32x46 register-file macros, 2,560 flip-flops saved (the unit
+       goes from 5,038 to 2,485)
+     - four flit slots where one would do, because the wrapper keeps arrays
+       of 4,096 bits or less in flops. No added latency, since the RAM's read
+       port replaces the beat register in front of the unpacker
    * - a home for every read before it is sent
      - 4 KiB of streaming buffer per port and a 48 KiB shared response buffer,
        64 KiB in all
