@@ -1,17 +1,15 @@
-# Go-back-N delivery between two retry units over a lossy channel. The units have no size
-# parameters, so this is a bounded proof of 48 cycles, enough for a lost flit, its replay and
-# the two flits behind it (retry_cover.sby shows that recovery is reachable). The replay RAM
-# and other arrays without reset start at zero here, which lets synthesis fold away the
-# constant payload bits. The run stops after ten minutes and then counts as undecided. Run
-# from the repository root.
+# Go-back-N delivery between two retry units over a lossy channel, at a 3-bit sequence, a
+# replay buffer of 4 flits and one beat per flit. Bounded at 26 cycles, which retry_cover.sby
+# shows is deep enough for a NAK during a replay and for a sequence wrap after a loss. The
+# replay RAM and other arrays without reset start at zero here, which lets synthesis fold away
+# the constant payload bits. Run from the repository root.
 
 [options]
 mode bmc
-depth 48
-timeout 600
+depth 26
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -DFORMAL -f rtl/macros.f -f rtl/tl_retry.f dv/formal/retry_props.sv --top retry_props

@@ -1,15 +1,14 @@
-# Recovery after a lost flit within the 48 cycles of retry.sby, so that bounded proof is not
-# vacuous. The replay RAM and other arrays without reset start at zero here, which lets
-# synthesis fold away the constant payload bits. The run stops after ten minutes and then
-# counts as undecided. Run from the repository root.
+# Reachability for retry.sby within its 26 cycles: a NAK during a replay and a delivery after
+# it, recovery after a loss, and a sequence wrap with and without a loss before it. The
+# replay RAM and other arrays without reset start at zero here, as in retry.sby. Run from the
+# repository root.
 
 [options]
 mode cover
-depth 48
-timeout 600
+depth 26
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -f rtl/macros.f -f rtl/tl_retry.f dv/formal/retry_props.sv --top retry_props

@@ -105,9 +105,9 @@ module retry_props
   logic [NumSides-1:0] tx_ready;
   line_t [NumSides-1:0] tx_data;
   logic [NumSides-1:0] tx_sof;
-  logic [NumSides-1:0] rx_valid_q;
-  line_t [NumSides-1:0] rx_data_q;
-  logic [NumSides-1:0] rx_sof_q;
+  logic [NumSides-1:0] rx_valid;
+  line_t [NumSides-1:0] rx_data;
+  logic [NumSides-1:0] rx_sof;
   logic [NumSides-1:0] beat_valid;
   line_t [NumSides-1:0] beat;
   beat_index_t [NumSides-1:0] beat_index;
@@ -155,9 +155,9 @@ module retry_props
         .pcs_tx_data_o  (tx_data[side]),
         .pcs_tx_sof_o   (tx_sof[side]),
         .pcs_link_up_i  (1'b1),
-        .pcs_rx_valid_i (rx_valid_q[side]),
-        .pcs_rx_data_i  (rx_data_q[side]),
-        .pcs_rx_sof_i   (rx_sof_q[side]),
+        .pcs_rx_valid_i (rx_valid[side]),
+        .pcs_rx_data_i  (rx_data[side]),
+        .pcs_rx_sof_i   (rx_sof[side]),
         .rx_hdr_valid_o (rx_hdr_valid),
         .rx_hdr_o       (rx_hdr),
         .rx_beat_valid_o(beat_valid[side]),
@@ -170,8 +170,9 @@ module retry_props
 
     assign tx_ready[side] = stim_i[StimBase] || stim_i[StimBase+4];
 
-    // Channel towards the peer: one register stage that can lose a whole flit or flip a bit
-    // of any beat, so the peer sees a bad CRC
+    // Channel towards the peer, which can lose a whole flit or flip a bit of any beat, so the
+    // peer sees a bad CRC. It has no register stage of its own, which keeps the round trip and
+    // with it the proof depth short, because the receiver registers its input anyway.
     logic drop_q;
     logic drop;
     logic corrupt;
@@ -182,20 +183,18 @@ module retry_props
     assign corrupt = stim_i[StimBase+2] && stim_i[StimBase+3] && stim_i[StimBase+7] && stim_i[0];
     assign send = tx_valid[side] && tx_ready[side];
 
+    assign rx_valid[Peer] = send && !drop;
+    assign rx_data[Peer]  = tx_data[side] ^ (line_t'(corrupt) << CorruptBit);
+    assign rx_sof[Peer]   = tx_sof[side];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        drop_q           <= 1'b0;
-        rx_valid_q[Peer] <= 1'b0;
-        rx_data_q[Peer]  <= '0;
-        rx_sof_q[Peer]   <= 1'b0;
-        lost_seen[side]  <= 1'b0;
+        drop_q          <= 1'b0;
+        lost_seen[side] <= 1'b0;
       end else begin
         if (send) begin
           drop_q <= drop;
         end
-        rx_valid_q[Peer] <= send && !drop;
-        rx_data_q[Peer]  <= tx_data[side] ^ (line_t'(corrupt) << CorruptBit);
-        rx_sof_q[Peer]   <= tx_sof[side];
         if (send && (drop || corrupt)) begin
           lost_seen[side] <= 1'b1;
         end
