@@ -533,6 +533,47 @@ at the end of each test.
   below it, x2 and x1 with classes capped, and two watchdogs that fire in the
   same cycle.
 
+Proofs
+------
+
+``make formal`` runs the proof jobs in ``dv/formal``. Each harness also runs
+in the simulator as a ``props_*`` unit test with the same properties written
+as concurrent assertions. A bounded proof counts only together with its cover
+job, which shows that the events the proof is meant to include happen within
+its depth. The cover steps and run times are given in the Proofs document
+of ``dv/formal``, section Depths and times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Unit and size
+     - Kind
+   * - ``fifo``
+     - FIFOs and spill register, 3 to 5 words of 4 bits
+     - unbounded (PDR)
+   * - ``arb``
+     - round-robin arbiter, 3 and 4 requesters
+     - unbounded (PDR)
+   * - ``chain``
+     - tracker tag chain, 2 tags and 2 IDs
+     - unbounded (PDR)
+   * - ``credit``
+     - packer against an abstract peer, buffers of up to 5 entries, both
+       virtual channels and our own free-space sample
+     - unbounded (k-induction)
+   * - ``credit_link``, ``credit_link_cover``
+     - packer into the peer's unpacker, peer buffers of 2 request headers,
+       1 data line and 2 response headers, link downs with entries held at
+       the peer and its free-space sample
+     - bounded, 16 cycles, in which every buffer fills again after such a
+       link down
+   * - ``retry``, ``retry_cover``
+     - two retry units, 3-bit sequence, 4-flit replay buffer, one beat per
+       flit, lossy channel both ways
+     - bounded, 26 cycles, in which a NAK arrives during a replay and the
+       sequence wraps after a loss
+
 Design review findings
 ----------------------
 
