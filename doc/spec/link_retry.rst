@@ -10,6 +10,33 @@ control (``tl_link_ctrl``) runs the initialization handshake and decides when
 the link is up. The rules below were checked with a message model first (see
 Link protocol model).
 
+The sizes of the unit are parameters of ``tl_retry``, with the package values
+as defaults. Only the proof uses other values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SequenceWidth``
+     - 8
+     - width of the sequence numbers, which wrap at ``2**SequenceWidth``
+   * - ``ReplayDepth``
+     - 64
+     - flits in the replay buffer, at most ``2**(SequenceWidth-1)``
+   * - ``FlitBeats``
+     - 4
+     - beats per flit
+   * - ``TimerWidth``
+     - 16
+     - width of the replay timer
+
+The bound on ``ReplayDepth`` is what lets the receiver tell a flit that is
+ahead from a replayed duplicate (see Receiver). Header fields keep their full
+width, and the unit uses their low ``SequenceWidth`` bits.
+
 Transmitter
 -----------
 
@@ -21,10 +48,11 @@ At every flit boundary the transmitter picks what to send next:
 3. otherwise a control flit, or an init flit while link control asks for
    them.
 
-A flit goes out as four beats through one output register in front of the
-PCS. In that register we write the header slot over slot 0 and the CRC over
-bytes 252 to 255, so a replayed flit carries the ack, NAK and credits of the
-moment it is sent, exactly like a new one. The packer leaves both slots zero.
+A flit goes out as four beats through one output register in front of the PCS,
+one beat per cycle while the PCS is ready. In that register we write the
+header slot over slot 0 and the CRC over bytes 252 to 255, so a replayed flit
+carries the ack, NAK and credits of the moment it is sent, exactly like a new
+one. The packer leaves both slots zero.
 
 A new data flit takes the next sequence number, starting from 0 at each
 activation and wrapping at 256. Its beats are written into the replay buffer
@@ -109,10 +137,12 @@ beats were lost. Each such break counts once as a bad flit, and the receiver
 waits for the next ``sof``.
 
 Each beat is registered at the input and added to a running CRC-32, and the
-flit is held in a four-beat staging ring. When the last beat is in, the CRC of
-bytes 0 to 251 is compared with bytes 252 to 255, least significant byte
-first, which is zlib's ``crc32`` of the same bytes. A flit is good when the
-CRC matches and its kind is not zero.
+flit is written into a staging RAM (``tl_ram_1r1w``, 16 lines of 512 bits) at
+line ``{slot, beat}``. The RAM has four flit slots. The receive slot moves on
+after the last beat of a flit, so a flit that breaks off is overwritten by the
+next one. When the last beat is in, the CRC of bytes 0 to 251 is compared with
+bytes 252 to 255, least significant byte first, which is zlib's ``crc32`` of
+the same bytes. A flit is good when the CRC matches and its kind is not zero.
 
 The header of every good flit goes out on ``rx_hdr_valid_o``/``rx_hdr_o``,
 whatever the link state, for the packer's credits and for link control. While
@@ -135,10 +165,13 @@ the link is active the receiver also acts on it:
    * - good, control or init
      - ack, NAK and credits used, nothing delivered
 
-Opening an episode asks the transmitter for one NAK. A delivered flit leaves
-on ``rx_beat_valid_o`` as four consecutive beats with their index. The ring
-slot of beat k is overwritten by beat k of the next flit at the earliest in
-the cycle in which beat k is read out, so delivery never waits.
+Opening an episode asks the transmitter for one NAK. A delivered flit is read
+out of its slot one beat per cycle, and ``rx_beat_o`` is the RAM read data.
+It leaves on ``rx_beat_valid_o`` as four consecutive beats with their index.
+The flit is checked in the cycle after its last beat, so its first read
+follows the write of its last beat by a cycle. While it is read out, the next
+flit is written into the following slot, so delivery never waits and a slot
+is never read and written in the same cycle.
 
 Latency
 ~~~~~~~
@@ -215,13 +248,31 @@ up to a round trip of them can still be on the wire after activation. A link
 that goes down before it was active does not flush.
 
 On the flush the retry unit drops its replay buffer contents, the pending NAK
-and the rewind, and restarts both sequence numbers at 0. The flit in progress
-on ``pcs_tx`` is cut after the beat already in the output register, and the
-next flit starts with ``sof``. The packer takes its free-space sample in the
-cycle after the flush and advertises that fixed sample in every init until
-the next flush (see Flits and messages, Credits). Link control never flushes
-at activation, which would take a second sample and lose the returns counted
-since the first.
+and the rewind, and restarts both sequence numbers at 0. A flit in progress on
+``pcs_tx`` is finished so that the PCS stream stays flit-aligned, but its
+packer beats and replay beats are gone with the flush. We therefore send the
+rest of the flit as zero beats and write the inverted CRC into its last beat.
+The peer may still be active in the old session when this flit arrives, and a
+correct CRC over the old header would make it deliver a data flit of zeros.
+With the inverted CRC it counts one bad flit and opens a NAK episode if none
+is open. Example: a flush comes after beat 1 of a data flit has gone out.
+Beats 2 and 3 follow as zeros, beat 3 with the CRC inverted, and the first
+init flit starts with ``sof`` after them.
+
+While ``pcs_link_up_i`` is low the transmitter loads no beat. If the link is
+also down, it empties its output register and drops the flit in progress,
+padded or not, because the PCS has lost its earlier beats anyway. The first
+beat after link-up returns starts a flit. Link control takes the link down in
+the cycle after link-up falls, so the one cycle in which the link still reads
+active while link-up is low loads nothing. A reset of the transmitting side
+cuts its flit in progress too, since no logic runs in reset, and the beats
+after the reset start with ``sof``. The peer counts the cut flit as one bad
+flit.
+
+The packer takes its free-space sample in the cycle after the flush and
+advertises that fixed sample in every init until the next flush (see Flits and
+messages, Credits). Link control never flushes at activation, which would take
+a second sample and lose the returns counted since the first.
 
 Quiet time and receive timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -281,10 +332,14 @@ Area
 
 Go-back-N keeps one flat 16 KiB one-port buffer and two sequence counters,
 where selective replay would need a receive reorder buffer of the same size
-and per-flit state on both sides. The receiver stages one flit in flops
-(2,048 bits) instead of two, which works because delivery of a good flit
-never stalls. The replay FIFO holds two beats (1,024 bits), and the unit has
-5,037 flip-flops outside the replay buffer macros.
+and per-flit state on both sides. The receive staging sits in twelve 32x46
+register-file macros rather than 2,560 flops (a 2,048-bit ring and the
+512-bit beat register in front of the unpacker). The RAM wrapper keeps arrays
+of 4,096 bits or less in flops, so the staging RAM has four flit slots where
+one would do, and the macros are 32 lines deep whatever the depth. The replay
+FIFO holds two beats (1,024 bits). The unit has 2,485 flip-flops outside the
+macros, against 5,038 with the staging in flops (Yosys generic synthesis of
+``tl_retry``, as ``make flops`` counts them).
 
 Verification
 ------------
@@ -323,7 +378,20 @@ headers directly.
        replays, and the retrain request within the burst only
    * - ``retry_link_down``
      - three link downs with flits unacknowledged: the next session starts
-       at sequence 0 and no flit of the old session is sent again
+       at sequence 0 and no flit of the old session is sent again. Half of
+       the flushes land inside a flit. Every ``sof`` on ``pcs_tx`` comes
+       exactly four beats after the previous one, and a flit cut by a flush
+       carries the inverse of the CRC of what was sent
+   * - ``retry_link_down_data``
+     - the same with the packer busy until the flush, so most flushes cut a
+       data flit
+   * - ``retry_link_down_pcs``
+     - PCS link-up falls at each flush or two cycles after it, inside the
+       pad: the flit in progress is dropped and the first beat after link-up
+       returns carries ``sof``
+   * - ``props_retry``, ``props_retry_full``
+     - the go-back-N proof harness (see Proofs) in the simulator, at the
+       proof size and at full size
    * - ``lc_handshake``
      - quiet time, inits ignored during it, activation, width, inits until
        the first non-init flit
@@ -346,10 +414,12 @@ headers directly.
 Results
 ~~~~~~~
 
-All tests above pass in the simulator and in Verilator. Coverage is from
-Verilator over the same tests with seed 1, and timing from a synthesis of each
-unit alone at the slow corner against the 2.22 ns clock, with 30% of the cycle
-taken at every port.
+All tests above pass in the simulator. Coverage is from Verilator over the
+same tests with seed 1, and timing from a synthesis of each unit alone at the
+slow corner against the 2.22 ns clock, with 30% of the cycle taken at every
+port. The coverage, register and timing figures below are from the unit with
+its staging in flops and without the pad at a flush, and have not been
+measured again. The flip-flop count of the current unit is given under Area.
 
 .. list-table::
    :header-rows: 1
@@ -369,3 +439,17 @@ taken at every port.
 The two branches not covered are the saturation of the replay timer and of
 the link control timer at 65,535 cycles, which no test runs long enough to
 reach.
+
+Proofs
+~~~~~~
+
+Two retry units at a 3-bit sequence, a replay buffer of 4 flits and one beat
+per flit are joined by a channel that can lose or corrupt any flit in either
+direction (``dv/formal/retry_props.sv``). The proof shows that the receiver
+delivers every beat exactly once and in order and nothing that the packer has
+not handed over, and that every data flit on the wire carries the sequence
+number of its flit, lies in the replay window, and either follows the last
+data flit, goes back by at most the replay depth, or skips only flits already
+delivered. It is a bounded proof. Its depth, and the cover run that shows that
+the depth reaches a sequence wrap after a loss and a NAK during a replay, are
+given in the Tartu-LSL verification plan, Proofs.
