@@ -9,22 +9,8 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-These runs of ``make test`` fail at present. Each of them is listed in
-``dv/known_failures.txt`` by its run name.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Runs
-     - Reason
-   * - ``link_down`` (seeds 1 and 2), ``link_down_quiet`` (1 and 2),
-       ``reset_0`` (1), ``reset_1`` (1), ``reset_0_quiet`` (1 and 2),
-       ``reset_1_quiet`` (1 and 2), ``burst_corruption``,
-       ``burst_corruption_quiet``, ``intr_link_down``
-     - A flush in the middle of a flit cuts that flit on ``pcs_tx`` (see
-       Weaknesses), which the flit monitor's alignment check reports. The
-       other seeds of the reset tests pass because no flush falls inside a
-       flit there.
+No test of ``make test`` fails at present. ``dv/known_failures.txt`` lists a
+test here and in that file whenever one does.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -49,15 +35,23 @@ Missed targets and unmeasured figures
    * - routed layout, equivalence of the routed netlist and the gate-level run
        (``make pnr``)
      - Not run. ``make pnr`` fails with a message saying so.
-   * - proof of go-back-N delivery (``make formal``, ``retry`` and
-       ``retry_cover``)
-     - Undecided. The bounded proof of 48 cycles over two retry units at full
-       size reaches step 28 in its ten minutes, and its cover likewise stops
-       early. The retry unit has no size parameters to prove it smaller. The
-       same properties pass in simulation (``props_retry``).
+   * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
+     - Not reached. The proof runs at a reduced size and is bounded at 26
+       cycles, the depth at which the sequence first wraps after a loss. An
+       unbounded run proved two of its six properties in 15 minutes. The
+       same properties pass at full size in simulation
+       (``props_retry_full``).
+   * - credit conservation through the packer and unpacker (``make formal``,
+       ``credit_link``)
+     - Bounded at 16 cycles, because the packer and unpacker have no size
+       parameters and run at full size. The packer alone is proved unbounded
+       (``credit``).
    * - CI time
      - With the sign-off checks a CI run took 34 minutes on eight cores,
-       against the half hour aimed at. The two undecided proofs use 20 of them.
+       against the half hour aimed at, of which two undecided proofs used 20.
+       Those proofs now pass at a reduced size, and ``make formal`` takes
+       about five and a half minutes for all its jobs. A whole CI run has not
+       been timed since.
 
 Weaknesses
 ----------
@@ -115,9 +109,10 @@ Weaknesses
 * A locally refused burst holds back both directions of its port and ID until
   its response has been delivered, which is stricter than the specification
   requires.
-* A flush in the middle of a flit cuts that flit on the wire. The receiver
-  drops the partial flit when the next start of flit arrives, but the PCS beat
-  stream is not flit-aligned across a link down.
+* A reset of the transmitting side, or PCS link-up falling, cuts the flit in
+  progress on the wire, so the PCS beat stream is flit-aligned across a link
+  flush but not across those two events. The stream restarts with a start of
+  flit, and the peer counts one bad flit.
 * The link protocol model checks liveness with data both ways only when no
   link goes down, because with link downs its liveness pass runs past five
   minutes. With data both ways and one link down it checks safety only. The
