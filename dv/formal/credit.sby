@@ -9,8 +9,11 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -f rtl/tl_flit_pack.f dv/formal/credit_props.sv --top credit_props
+read_slang -DFORMAL -f rtl/macros.f -f rtl/tl_flit_pack.f dv/formal/credit_props.sv --top credit_props
 prep -top credit_props
+flatten
+memory_map
+setundef -init -zero
 
 [files]
 rtl rtl
