@@ -50,7 +50,7 @@ Missed targets and unmeasured figures
      - With the sign-off checks a CI run took 34 minutes on eight cores,
        against the half hour aimed at, of which two undecided proofs used 20.
        Those proofs now pass at a reduced size, and ``make formal`` takes
-       about five and a half minutes for all its jobs. A whole CI run has not
+       5.5 to 8.5 minutes for all its jobs. A whole CI run has not
        been timed since.
 
 Weaknesses
