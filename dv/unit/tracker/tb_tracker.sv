@@ -200,6 +200,11 @@ module tb_tracker;
   logic force_ready_valid;
   logic [NumPorts-1:0] force_ready;
 
+  // Line rate check on port 0
+  logic rate_check;
+  int unsigned rate_lines_left;
+  int unsigned rate_bubbles;
+
   task automatic fail(string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
@@ -911,6 +916,17 @@ module tb_tracker;
     end
   end
 
+  // Every cycle in which port 0 is ready and lines are still waiting must hand one
+  always @(posedge clk) begin
+    if (running && rate_check && rate_lines_left != 0 && rd_line_ready[0]) begin
+      if (rd_line_valid[0]) begin
+        rate_lines_left--;
+      end else begin
+        rate_bubbles++;
+      end
+    end
+  end
+
   task automatic step();
     @(posedge clk);
     #1;
@@ -1229,6 +1245,51 @@ module tb_tracker;
     cfg.port_cap[1] = (RspBufLineWidth + 1)'(RspBufLines / 2);
   endtask
 
+  // Port 0 collects 16 streamed reads of four lines with RREADY low, then must hand one line
+  // per ready cycle, with RREADY high throughout and then on alternate cycles
+  task automatic run_line_rate();
+    int unsigned first;
+    generate_random = 1'b0;
+    for (int unsigned round = 0; round < 4; round++) begin
+      force_ready_valid = 1'b1;
+      force_ready = '0;
+      first = request_count;
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        grant_forced(DirRead, 0, id, line_index_t'(LinesPerBlock - 1));
+        if (!requests[request_count-1].stream) begin
+          fail($sformatf("read of ID %0d did not stream", id));
+        end
+      end
+      for (int unsigned count = 0; count < 4000; count++) begin
+        logic arrived;
+        arrived = !sending && granted.size() == 0;
+        for (int unsigned index = first; index < request_count; index++) begin
+          arrived &= requests[index].rsp_state == RspFull;
+        end
+        if (arrived) break;
+        step();
+      end
+      repeat (8) step();
+
+      rate_lines_left = NumIds * LinesPerBlock;
+      rate_bubbles = 0;
+      rate_check = 1'b1;
+      for (int unsigned count = 0; count < 1000 && rate_lines_left != 0; count++) begin
+        force_ready = (round % 2 == 0 || count % 2 == 0) ? 4'b0001 : 4'b0000;
+        step();
+      end
+      rate_check = 1'b0;
+      if (rate_lines_left != 0) begin
+        fail($sformatf("%0d lines not handed", rate_lines_left));
+      end
+      if (rate_bubbles != 0) begin
+        fail($sformatf("port 0 ready with lines waiting but no line in %0d cycles", rate_bubbles));
+      end
+      force_ready_valid = 1'b0;
+      drain(2000);
+    end
+  endtask
+
   // One port with RREADY held low while the others run
   task automatic run_slow_port(int unsigned cycles);
     int unsigned handed_before[NumPorts];
@@ -1308,6 +1369,9 @@ module tb_tracker;
     forced_expect_blocked = 1'b0;
     force_ready_valid = 1'b0;
     force_ready = '0;
+    rate_check = 1'b0;
+    rate_lines_left = 0;
+    rate_bubbles = 0;
 
     cfg = '0;
     cfg.node_id = node_t'(10'h2a5);
@@ -1357,6 +1421,7 @@ module tb_tracker;
       "retire_link": run_retire_link();
       "full_buffer": run_full_buffer();
       "slow_port": run_slow_port(cycles);
+      "line_rate": run_line_rate();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
