@@ -7,7 +7,7 @@ package tl_tracker_pkg;
   localparam int unsigned WriteTagWidth = $clog2(NumWriteTags);
   localparam int unsigned LineSlotsPerTag = LinesPerBlock;
   localparam int unsigned ReleaseDepth = 4;
-  localparam int unsigned OutputDepth = 3;
+  localparam int unsigned OutputDepth = 2;
   localparam int unsigned ReqMsgDepth = 6;
   localparam int unsigned FlushFreeDepth = 2;
   localparam int unsigned FlushDrainCycles = 3;

@@ -160,10 +160,14 @@ module tl_tracker_port
       .count_o    (release_count_o)
   );
 
+  // A read made now is pushed at the end of the next cycle, when the FIFO holds the lines of
+  // this cycle plus the read in flight minus the line handed now. Counting the hand lets two
+  // entries carry one line per cycle, at the price of rd_line_ready_i reaching the RAM reads.
+  assign room = int'(output_count) + int'(issue_valid_q) < OutputDepth + int'(hand);
+
   // Source choice. The end of a streamed piece is seen only when its last line comes out of
   // the RAM, so while a stream read is in flight we may only read the stream again. We skip
   // that when release is next in turn, to avoid starving it behind back-to-back pieces.
-  assign room = int'(output_count) + int'(issue_valid_q) < OutputDepth;
   assign stream_available = stream_count_q != '0;
   assign stream_pending = issue_valid_q && !issue_release_q;
 
