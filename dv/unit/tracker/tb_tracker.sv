@@ -174,6 +174,7 @@ module tb_tracker;
   logic generate_random;
   logic respond_random;
   logic hold_responses;
+  logic lines_back_to_back;
   int unsigned lines_handed_port[NumPorts];
   int open_piece[NumPorts];
 
@@ -736,7 +737,7 @@ module tb_tracker;
     end
 
     if (sending) begin
-      if ($urandom_range(3) != 0) begin
+      if (lines_back_to_back || $urandom_range(3) != 0) begin
         int unsigned index;
         index = sending_request;
         rsp_line_valid = 1'b1;
@@ -759,7 +760,8 @@ module tb_tracker;
       return;
     end
 
-    if (hold_responses || awaiting.size() == 0 || $urandom_range(3) == 0) begin
+    if (hold_responses || awaiting.size() == 0 || (!lines_back_to_back && $urandom_range(3) == 0))
+    begin
       return;
     end
     begin
@@ -1290,6 +1292,24 @@ module tb_tracker;
     end
   endtask
 
+  // Random traffic is cut by a link flush, and the first read after it is answered at once,
+  // with its lines directly behind the header
+  task automatic run_after_flush(int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      generate_random = 1'b1;
+      repeat (50 + $urandom_range(50)) step();
+      generate_random = 1'b0;
+      flush_link(round % 4);
+      max_latency = 0;
+      lines_back_to_back = 1'b1;
+      grant_forced(DirRead, port_t'(round % NumPorts), (round / NumPorts) % id_range,
+                   line_index_t'(round % LinesPerBlock));
+      drain(20000);
+      lines_back_to_back = 1'b0;
+      max_latency = 60;
+    end
+  endtask
+
   // One port with RREADY held low while the others run
   task automatic run_slow_port(int unsigned cycles);
     int unsigned handed_before[NumPorts];
@@ -1361,6 +1381,7 @@ module tb_tracker;
     generate_random = 1'b0;
     respond_random = 1'b1;
     hold_responses = 1'b0;
+    lines_back_to_back = 1'b0;
     running = 1'b0;
     flush_request = 1'b0;
     flush_free_hold = 0;
@@ -1422,6 +1443,11 @@ module tb_tracker;
       "full_buffer": run_full_buffer();
       "slow_port": run_slow_port(cycles);
       "line_rate": run_line_rate();
+      "after_flush": begin
+        int unsigned rounds;
+        if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+        run_after_flush(rounds);
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
