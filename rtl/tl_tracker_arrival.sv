@@ -1,6 +1,6 @@
 // Response arrival. Headers look up their tag in the first copy of the read tag table (or
-// the write tag table) while header and lines move down a two-cycle delay, so each line
-// meets the context of its own response. Streamed and atomic lines go to their port, and
+// the write tag table) while header and lines move down a one-cycle delay, and the context is
+// loaded straight from the RAM output, so each line meets the context of its own response. Streamed and atomic lines go to their port, and
 // reserved lines go to the shared response buffer at lines taken from the line free list.
 // After a link flush, the response cut off mid-way is completed with SLVERR lines.
 
@@ -69,21 +69,15 @@ module tl_tracker_arrival
   // never read as free
   localparam int unsigned TreeLeaves = 1 << RspBufLineWidth;
 
-  // Delay stages
+  // Delay stage
   logic                              hdr1_valid_q;
-  rsp_hdr_t                          hdr1_q;
-  logic                              hdr2_valid_q;
   // The source node and reserved bits of a response are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  rsp_hdr_t                          hdr2_q;
+  rsp_hdr_t                          hdr1_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  read_info_t                        read_info2_q;
-  write_info_t                       write_info2_q;
   logic                              line1_valid_q;
   rsp_line_t                         line1_q;
-  logic                              line2_valid_q;
-  rsp_line_t                         line2_q;
-  axi_resp_e                         hdr2_resp;
+  axi_resp_e                         hdr1_resp;
 
   // Response in progress
   logic                              ctx_active_q;
@@ -112,8 +106,6 @@ module tl_tracker_arrival
 
   // Atomics with no response after a flush
   logic                              atomic_error1_q;
-  logic                              atomic_error2_q;
-  logic                              atomic_error_push;
 
   // Header lookup. After a flush the write table port also serves the atomics that still
   // owe an R line, which is safe because no response arrives then.
@@ -124,69 +116,53 @@ module tl_tracker_arrival
   assign write_table_rd_addr_o = atomic_error_valid_i ? atomic_error_tag_i :
       write_tag_t'(rsp_hdr_i.tag);
 
+  // The table read of an atomic that owes its R line gives its data in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       atomic_error1_q <= 1'b0;
-      atomic_error2_q <= 1'b0;
     end else begin
       atomic_error1_q <= atomic_error_valid_i;
-      atomic_error2_q <= atomic_error1_q;
     end
   end
 
-  assign atomic_error_push   = atomic_error2_q;
-  assign atomic_error_busy_o = atomic_error1_q || atomic_error2_q;
+  assign atomic_error_busy_o = atomic_error1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr1_valid_q  <= 1'b0;
-      hdr2_valid_q  <= 1'b0;
       line1_valid_q <= 1'b0;
-      line2_valid_q <= 1'b0;
     end else begin
       hdr1_valid_q  <= rsp_hdr_valid_i;
-      hdr2_valid_q  <= hdr1_valid_q;
       line1_valid_q <= rsp_line_valid_i;
-      line2_valid_q <= line1_valid_q;
     end
   end
 
-  // Payload stages carry no reset
+  // Payload stage carries no reset
   always_ff @(posedge clk_i) begin
     if (rsp_hdr_valid_i) begin
       hdr1_q <= rsp_hdr_i;
     end
-    if (hdr1_valid_q) begin
-      hdr2_q       <= hdr1_q;
-      read_info2_q <= read_table_rd_data_i;
-    end
-    if (hdr1_valid_q || atomic_error1_q) begin
-      write_info2_q <= write_table_rd_data_i;
-    end
     if (rsp_line_valid_i) begin
       line1_q <= rsp_line_i;
     end
-    if (line1_valid_q) begin
-      line2_q <= line1_q;
-    end
   end
 
-  assign pending_headers_o = {1'b0, hdr1_valid_q} + {1'b0, hdr2_valid_q};
+  assign pending_headers_o = {1'b0, hdr1_valid_q};
 
   // Poisoned responses report SLVERR unless the target saw DECERR
   always_comb begin
-    hdr2_resp = RespOkay;
-    if (hdr2_q.poison) begin
-      hdr2_resp = (hdr2_q.resp == RespDecerr) ? RespDecerr : RespSlverr;
+    hdr1_resp = RespOkay;
+    if (hdr1_q.poison) begin
+      hdr1_resp = (hdr1_q.resp == RespDecerr) ? RespDecerr : RespSlverr;
     end
   end
 
   // Header events
-  assign read_arrive_valid_o = hdr2_valid_q && hdr2_q.op == MsgReadRsp;
-  assign read_arrive_tag_o = read_tag_t'(hdr2_q.tag);
-  assign write_done_valid_o = hdr2_valid_q && hdr2_q.op != MsgReadRsp;
-  assign write_done_tag_o = write_tag_t'(hdr2_q.tag);
-  assign write_done_resp_o = hdr2_resp;
+  assign read_arrive_valid_o = hdr1_valid_q && hdr1_q.op == MsgReadRsp;
+  assign read_arrive_tag_o = read_tag_t'(hdr1_q.tag);
+  assign write_done_valid_o = hdr1_valid_q && hdr1_q.op != MsgReadRsp;
+  assign write_done_tag_o = write_tag_t'(hdr1_q.tag);
+  assign write_done_resp_o = hdr1_resp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,28 +170,28 @@ module tl_tracker_arrival
       mark_valid_o <= 1'b0;
       mark_cls_o   <= '0;
     end else begin
-      rsp_credit_o <= hdr2_valid_q;
-      mark_valid_o <= hdr2_valid_q && hdr2_q.cmark;
-      if (hdr2_valid_q) begin
-        mark_cls_o <= hdr2_q.cls;
+      rsp_credit_o <= hdr1_valid_q;
+      mark_valid_o <= hdr1_valid_q && hdr1_q.cmark;
+      if (hdr1_valid_q) begin
+        mark_cls_o <= hdr1_q.cls;
       end
     end
   end
 
   // Lines: real ones, or after a flush the missing rest of a cut-off response
-  assign line_valid = line2_valid_q || (fill_i && ctx_active_q);
-  assign line_data = line2_valid_q ? line2_q.data : '0;
+  assign line_valid = line1_valid_q || (fill_i && ctx_active_q);
+  assign line_data = line1_valid_q ? line1_q.data : '0;
   assign line_last = ctx_count_q == ctx_lines_m1_q;
-  assign line_resp = line2_valid_q ? ctx_resp_q : RespSlverr;
+  assign line_resp = line1_valid_q ? ctx_resp_q : RespSlverr;
   assign line_to_buffer = line_valid && !ctx_atomic_q && !ctx_stream_q;
   assign context_active_o = ctx_active_q;
 
   always_comb begin
     stream_entry_o = '0;
-    if (atomic_error_push) begin
-      stream_entry_o.line.id = write_info2_q.id;
+    if (atomic_error1_q) begin
+      stream_entry_o.line.id = write_table_rd_data_i.id;
       stream_entry_o.line.resp = RespSlverr;
-      stream_entry_o.line.piece = write_info2_q.piece;
+      stream_entry_o.line.piece = write_table_rd_data_i.piece;
       stream_entry_o.line.line_last = 1'b1;
       stream_entry_o.line.atomic = 1'b1;
     end else begin
@@ -233,8 +209,8 @@ module tl_tracker_arrival
   always_comb begin
     stream_push_o = '0;
     drop_credit_o = '0;
-    if (atomic_error_push) begin
-      stream_push_o[write_info2_q.port] = 1'b1;
+    if (atomic_error1_q) begin
+      stream_push_o[write_table_rd_data_i.port] = 1'b1;
     end else if (line_valid && (ctx_stream_q || ctx_atomic_q)) begin
       if (ctx_atomic_q && ctx_store_q) begin
         drop_credit_o[ctx_port_q] = 1'b1;
@@ -281,7 +257,7 @@ module tl_tracker_arrival
         if (line_to_buffer) begin
           ctx_map_q[ctx_count_q] <= free_line;
         end
-        if (!line2_valid_q) begin
+        if (!line1_valid_q) begin
           ctx_resp_q <= RespSlverr;
         end
         if (line_last) begin
@@ -289,28 +265,29 @@ module tl_tracker_arrival
         end
       end
 
-      // A header is processed after any line of the response before it
-      if (hdr2_valid_q && hdr2_q.op != MsgWriteRsp) begin
+      // A header is processed after any line of the response before it, and takes its
+      // context from the table RAM output
+      if (hdr1_valid_q && hdr1_q.op != MsgWriteRsp) begin
         ctx_active_q <= 1'b1;
         ctx_count_q  <= '0;
-        ctx_resp_q   <= hdr2_resp;
-        ctx_tag_q    <= read_tag_t'(hdr2_q.tag);
-        if (hdr2_q.op == MsgAtomicRsp) begin
+        ctx_resp_q   <= hdr1_resp;
+        ctx_tag_q    <= read_tag_t'(hdr1_q.tag);
+        if (hdr1_q.op == MsgAtomicRsp) begin
           ctx_atomic_q   <= 1'b1;
           ctx_stream_q   <= 1'b0;
-          ctx_store_q    <= write_info2_q.store;
-          ctx_port_q     <= write_info2_q.port;
-          ctx_id_q       <= write_info2_q.id;
-          ctx_piece_q    <= write_info2_q.piece;
+          ctx_store_q    <= write_table_rd_data_i.store;
+          ctx_port_q     <= write_table_rd_data_i.port;
+          ctx_id_q       <= write_table_rd_data_i.id;
+          ctx_piece_q    <= write_table_rd_data_i.piece;
           ctx_lines_m1_q <= '0;
         end else begin
           ctx_atomic_q   <= 1'b0;
-          ctx_stream_q   <= read_info2_q.stream;
+          ctx_stream_q   <= read_table_rd_data_i.stream;
           ctx_store_q    <= 1'b0;
-          ctx_port_q     <= read_info2_q.port;
-          ctx_id_q       <= read_info2_q.id;
-          ctx_piece_q    <= read_info2_q.piece;
-          ctx_lines_m1_q <= read_info2_q.lines_m1;
+          ctx_port_q     <= read_table_rd_data_i.port;
+          ctx_id_q       <= read_table_rd_data_i.id;
+          ctx_piece_q    <= read_table_rd_data_i.piece;
+          ctx_lines_m1_q <= read_table_rd_data_i.lines_m1;
         end
       end
     end
@@ -353,19 +330,29 @@ module tl_tracker_arrival
   end
 
   `TL_ASSERT(KnownOpcode_A,
-             hdr2_valid_q |-> hdr2_q.op inside {MsgReadRsp, MsgWriteRsp, MsgAtomicRsp})
-  `TL_ASSERT(LineHasContext_A, line2_valid_q |-> ctx_active_q)
-  `TL_ASSERT(LastLineMatches_A, line2_valid_q |-> line2_q.last == line_last)
+             hdr1_valid_q |-> hdr1_q.op inside {MsgReadRsp, MsgWriteRsp, MsgAtomicRsp})
+  `TL_ASSERT(LineHasContext_A, line1_valid_q |-> ctx_active_q)
+  `TL_ASSERT(LastLineMatches_A, line1_valid_q |-> line1_q.last == line_last)
   `TL_ASSERT(
       NoHeaderMidResponse_A,
-      hdr2_valid_q && hdr2_q.op != MsgWriteRsp |-> !ctx_active_q || (line_valid && line_last))
-  `TL_ASSERT(LinesMatchRequest_A, read_arrive_valid_o |-> hdr2_q.lines_m1 == read_info2_q.lines_m1)
+      hdr1_valid_q && hdr1_q.op != MsgWriteRsp |-> !ctx_active_q || (line_valid && line_last))
+  `TL_ASSERT(LinesMatchRequest_A,
+             read_arrive_valid_o |-> hdr1_q.lines_m1 == read_table_rd_data_i.lines_m1)
   `TL_ASSERT(FreeLineAvailable_A, line_to_buffer |-> free_found)
   `TL_ASSERT(ReturnBusyLine_A, line_return_valid_i |-> line_busy_q[line_return_i])
-  `TL_ASSERT(NoFillWithLines_A, fill_i |-> !line2_valid_q)
-  `TL_ASSERT(
-      AtomicErrorAlone_A,
-      atomic_error_valid_i |-> !rsp_hdr_valid_i && !hdr1_valid_q && !hdr2_valid_q && !line_valid)
-  `TL_ASSERT(AtomicErrorNotStore_A, atomic_error_push |-> !write_info2_q.store)
+  `TL_ASSERT(NoFillWithLines_A, fill_i |-> !line1_valid_q)
+  `TL_ASSERT(AtomicErrorAlone_A,
+             atomic_error_valid_i |-> !rsp_hdr_valid_i && !hdr1_valid_q && !line_valid)
+  `TL_ASSERT(AtomicErrorNotStore_A, atomic_error1_q |-> !write_table_rd_data_i.store)
+
+  // The table outputs used in stage 1 come from the read of the cycle before, for this tag
+  `TL_ASSERT(ReadContextFresh_A,
+             hdr1_valid_q && hdr1_q.op == MsgReadRsp |->
+             $past(read_table_rd_en_o) && $past(read_table_rd_addr_o) == read_tag_t'(hdr1_q.tag))
+  `TL_ASSERT(AtomicContextFresh_A,
+             hdr1_valid_q && hdr1_q.op == MsgAtomicRsp |->
+             $past(write_table_rd_en_o) && $past(write_table_rd_addr_o) == write_tag_t'(hdr1_q.tag))
+  `TL_ASSERT(AtomicErrorFresh_A,
+             atomic_error1_q |-> $past(write_table_rd_en_o) && !$past(rsp_hdr_valid_i))
 
 endmodule
