@@ -1,6 +1,7 @@
 // Response arrival. Headers look up their tag in the first copy of the read tag table (or
-// the write tag table) while header and lines move down a one-cycle delay, and the context is
-// loaded straight from the RAM output, so each line meets the context of its own response. Streamed and atomic lines go to their port, and
+// the write tag table), and a cycle later the RAM output becomes the context of the response.
+// Lines are not delayed: the first line of a response may meet its context on the RAM output,
+// and later lines meet it in the context registers. Streamed and atomic lines go to their port, and
 // reserved lines go to the shared response buffer at lines taken from the line free list.
 // After a link flush, the response cut off mid-way is completed with SLVERR lines.
 
@@ -69,29 +70,38 @@ module tl_tracker_arrival
   // never read as free
   localparam int unsigned TreeLeaves = 1 << RspBufLineWidth;
 
-  // Delay stage
+  typedef struct packed {
+    logic        atomic;
+    logic        stream;
+    logic        store;
+    read_tag_t   tag;
+    port_t       port;
+    axi_id_t     id;
+    piece_t      piece;
+    line_index_t lines_m1;
+    axi_resp_e   resp;
+  } context_t;
+
+  // Header stage
   logic                              hdr1_valid_q;
   // The source node and reserved bits of a response are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   rsp_hdr_t                          hdr1_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              line1_valid_q;
-  rsp_line_t                         line1_q;
   axi_resp_e                         hdr1_resp;
+  logic                              ctx_load;
+  context_t                          hdr1_ctx;
 
   // Response in progress
   logic                              ctx_active_q;
-  logic                              ctx_atomic_q;
-  logic                              ctx_stream_q;
-  logic                              ctx_store_q;
-  read_tag_t                         ctx_tag_q;
-  port_t                             ctx_port_q;
-  axi_id_t                           ctx_id_q;
-  piece_t                            ctx_piece_q;
-  line_index_t                       ctx_lines_m1_q;
+  context_t                          ctx_q;
   line_index_t                       ctx_count_q;
-  axi_resp_e                         ctx_resp_q;
   buf_line_t   [LineSlotsPerTag-1:0] ctx_map_q;
+
+  // Context of a line in this cycle
+  context_t                          line_ctx;
+  line_index_t                       line_count;
+  buf_line_t   [LineSlotsPerTag-1:0] line_map;
 
   logic                              line_valid;
   line_t                             line_data;
@@ -129,21 +139,16 @@ module tl_tracker_arrival
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hdr1_valid_q  <= 1'b0;
-      line1_valid_q <= 1'b0;
+      hdr1_valid_q <= 1'b0;
     end else begin
-      hdr1_valid_q  <= rsp_hdr_valid_i;
-      line1_valid_q <= rsp_line_valid_i;
+      hdr1_valid_q <= rsp_hdr_valid_i;
     end
   end
 
-  // Payload stage carries no reset
+  // Header payload carries no reset
   always_ff @(posedge clk_i) begin
     if (rsp_hdr_valid_i) begin
       hdr1_q <= rsp_hdr_i;
-    end
-    if (rsp_line_valid_i) begin
-      line1_q <= rsp_line_i;
     end
   end
 
@@ -178,12 +183,43 @@ module tl_tracker_arrival
     end
   end
 
+  // Context of the header in stage 1, from the table RAM outputs
+  assign ctx_load = hdr1_valid_q && hdr1_q.op != MsgWriteRsp;
+
+  always_comb begin
+    hdr1_ctx.tag  = read_tag_t'(hdr1_q.tag);
+    hdr1_ctx.resp = hdr1_resp;
+    if (hdr1_q.op == MsgAtomicRsp) begin
+      hdr1_ctx.atomic   = 1'b1;
+      hdr1_ctx.stream   = 1'b0;
+      hdr1_ctx.store    = write_table_rd_data_i.store;
+      hdr1_ctx.port     = write_table_rd_data_i.port;
+      hdr1_ctx.id       = write_table_rd_data_i.id;
+      hdr1_ctx.piece    = write_table_rd_data_i.piece;
+      hdr1_ctx.lines_m1 = '0;
+    end else begin
+      hdr1_ctx.atomic   = 1'b0;
+      hdr1_ctx.stream   = read_table_rd_data_i.stream;
+      hdr1_ctx.store    = 1'b0;
+      hdr1_ctx.port     = read_table_rd_data_i.port;
+      hdr1_ctx.id       = read_table_rd_data_i.id;
+      hdr1_ctx.piece    = read_table_rd_data_i.piece;
+      hdr1_ctx.lines_m1 = read_table_rd_data_i.lines_m1;
+    end
+  end
+
+  // Lines of the response before have all passed when a header reaches stage 1, so a line in
+  // that cycle is the first one of the new response
+  assign line_ctx   = ctx_load ? hdr1_ctx : ctx_q;
+  assign line_count = ctx_load ? '0 : ctx_count_q;
+  assign line_map   = ctx_load ? '0 : ctx_map_q;
+
   // Lines: real ones, or after a flush the missing rest of a cut-off response
-  assign line_valid = line1_valid_q || (fill_i && ctx_active_q);
-  assign line_data = line1_valid_q ? line1_q.data : '0;
-  assign line_last = ctx_count_q == ctx_lines_m1_q;
-  assign line_resp = line1_valid_q ? ctx_resp_q : RespSlverr;
-  assign line_to_buffer = line_valid && !ctx_atomic_q && !ctx_stream_q;
+  assign line_valid = rsp_line_valid_i || (fill_i && ctx_active_q);
+  assign line_data = rsp_line_valid_i ? rsp_line_i.data : '0;
+  assign line_last = line_count == line_ctx.lines_m1;
+  assign line_resp = rsp_line_valid_i ? line_ctx.resp : RespSlverr;
+  assign line_to_buffer = line_valid && !line_ctx.atomic && !line_ctx.stream;
   assign context_active_o = ctx_active_q;
 
   always_comb begin
@@ -195,14 +231,14 @@ module tl_tracker_arrival
       stream_entry_o.line.line_last = 1'b1;
       stream_entry_o.line.atomic = 1'b1;
     end else begin
-      stream_entry_o.line.id = ctx_id_q;
+      stream_entry_o.line.id = line_ctx.id;
       stream_entry_o.line.data = line_data;
       stream_entry_o.line.resp = line_resp;
-      stream_entry_o.line.piece = ctx_piece_q;
+      stream_entry_o.line.piece = line_ctx.piece;
       stream_entry_o.line.line_last = line_last;
-      stream_entry_o.line.atomic = ctx_atomic_q;
-      stream_entry_o.tag = ctx_tag_q;
-      stream_entry_o.retire = line_last && !ctx_atomic_q;
+      stream_entry_o.line.atomic = line_ctx.atomic;
+      stream_entry_o.tag = line_ctx.tag;
+      stream_entry_o.retire = line_last && !line_ctx.atomic;
     end
   end
 
@@ -211,11 +247,11 @@ module tl_tracker_arrival
     drop_credit_o = '0;
     if (atomic_error1_q) begin
       stream_push_o[write_table_rd_data_i.port] = 1'b1;
-    end else if (line_valid && (ctx_stream_q || ctx_atomic_q)) begin
-      if (ctx_atomic_q && ctx_store_q) begin
-        drop_credit_o[ctx_port_q] = 1'b1;
+    end else if (line_valid && (line_ctx.stream || line_ctx.atomic)) begin
+      if (line_ctx.atomic && line_ctx.store) begin
+        drop_credit_o[line_ctx.port] = 1'b1;
       end else begin
-        stream_push_o[ctx_port_q] = 1'b1;
+        stream_push_o[line_ctx.port] = 1'b1;
       end
     end
   end
@@ -226,68 +262,40 @@ module tl_tracker_arrival
 
   always_comb begin
     map_wr_data_o = '0;
-    map_wr_data_o.lines = ctx_map_q;
-    map_wr_data_o.lines[ctx_count_q] = free_line;
+    map_wr_data_o.lines = line_map;
+    map_wr_data_o.lines[line_count] = free_line;
     map_wr_data_o.resp = line_resp;
   end
 
   assign map_wr_en_o = line_to_buffer && line_last;
-  assign map_wr_addr_o = ctx_tag_q;
+  assign map_wr_addr_o = line_ctx.tag;
   assign read_done_valid_o = map_wr_en_o;
-  assign read_done_tag_o = ctx_tag_q;
+  assign read_done_tag_o = line_ctx.tag;
 
   // Context
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_active_q   <= 1'b0;
-      ctx_atomic_q   <= 1'b0;
-      ctx_stream_q   <= 1'b0;
-      ctx_store_q    <= 1'b0;
-      ctx_tag_q      <= '0;
-      ctx_port_q     <= '0;
-      ctx_id_q       <= '0;
-      ctx_piece_q    <= '0;
-      ctx_lines_m1_q <= '0;
-      ctx_count_q    <= '0;
-      ctx_resp_q     <= RespOkay;
-      ctx_map_q      <= '0;
+      ctx_active_q <= 1'b0;
+      ctx_q        <= '{resp: RespOkay, default: '0};
+      ctx_count_q  <= '0;
+      ctx_map_q    <= '0;
     end else begin
+      if (ctx_load) begin
+        ctx_active_q <= 1'b1;
+        ctx_q        <= hdr1_ctx;
+        ctx_count_q  <= '0;
+      end
+
       if (line_valid) begin
-        ctx_count_q <= ctx_count_q + 1'b1;
+        ctx_count_q <= line_count + 1'b1;
         if (line_to_buffer) begin
-          ctx_map_q[ctx_count_q] <= free_line;
+          ctx_map_q[line_count] <= free_line;
         end
-        if (!line1_valid_q) begin
-          ctx_resp_q <= RespSlverr;
+        if (!rsp_line_valid_i) begin
+          ctx_q.resp <= RespSlverr;
         end
         if (line_last) begin
           ctx_active_q <= 1'b0;
-        end
-      end
-
-      // A header is processed after any line of the response before it, and takes its
-      // context from the table RAM output
-      if (hdr1_valid_q && hdr1_q.op != MsgWriteRsp) begin
-        ctx_active_q <= 1'b1;
-        ctx_count_q  <= '0;
-        ctx_resp_q   <= hdr1_resp;
-        ctx_tag_q    <= read_tag_t'(hdr1_q.tag);
-        if (hdr1_q.op == MsgAtomicRsp) begin
-          ctx_atomic_q   <= 1'b1;
-          ctx_stream_q   <= 1'b0;
-          ctx_store_q    <= write_table_rd_data_i.store;
-          ctx_port_q     <= write_table_rd_data_i.port;
-          ctx_id_q       <= write_table_rd_data_i.id;
-          ctx_piece_q    <= write_table_rd_data_i.piece;
-          ctx_lines_m1_q <= '0;
-        end else begin
-          ctx_atomic_q   <= 1'b0;
-          ctx_stream_q   <= read_table_rd_data_i.stream;
-          ctx_store_q    <= 1'b0;
-          ctx_port_q     <= read_table_rd_data_i.port;
-          ctx_id_q       <= read_table_rd_data_i.id;
-          ctx_piece_q    <= read_table_rd_data_i.piece;
-          ctx_lines_m1_q <= read_table_rd_data_i.lines_m1;
         end
       end
     end
@@ -331,16 +339,14 @@ module tl_tracker_arrival
 
   `TL_ASSERT(KnownOpcode_A,
              hdr1_valid_q |-> hdr1_q.op inside {MsgReadRsp, MsgWriteRsp, MsgAtomicRsp})
-  `TL_ASSERT(LineHasContext_A, line1_valid_q |-> ctx_active_q)
-  `TL_ASSERT(LastLineMatches_A, line1_valid_q |-> line1_q.last == line_last)
-  `TL_ASSERT(
-      NoHeaderMidResponse_A,
-      hdr1_valid_q && hdr1_q.op != MsgWriteRsp |-> !ctx_active_q || (line_valid && line_last))
+  `TL_ASSERT(LineHasContext_A, rsp_line_valid_i |-> ctx_active_q || ctx_load)
+  `TL_ASSERT(LastLineMatches_A, rsp_line_valid_i |-> rsp_line_i.last == line_last)
+  `TL_ASSERT(NoHeaderMidResponse_A, ctx_load |-> !ctx_active_q)
   `TL_ASSERT(LinesMatchRequest_A,
              read_arrive_valid_o |-> hdr1_q.lines_m1 == read_table_rd_data_i.lines_m1)
   `TL_ASSERT(FreeLineAvailable_A, line_to_buffer |-> free_found)
   `TL_ASSERT(ReturnBusyLine_A, line_return_valid_i |-> line_busy_q[line_return_i])
-  `TL_ASSERT(NoFillWithLines_A, fill_i |-> !line1_valid_q)
+  `TL_ASSERT(NoFillWithLines_A, fill_i |-> !rsp_line_valid_i && !ctx_load)
   `TL_ASSERT(AtomicErrorAlone_A,
              atomic_error_valid_i |-> !rsp_hdr_valid_i && !hdr1_valid_q && !line_valid)
   `TL_ASSERT(AtomicErrorNotStore_A, atomic_error1_q |-> !write_table_rd_data_i.store)
