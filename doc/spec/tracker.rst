@@ -146,19 +146,22 @@ are forgotten and their responses must not arrive afterwards.
 Responses
 ---------
 
-Response headers and lines pass a two-cycle delay. In the first cycle the
-header reads the first copy of the read tag table (or, for an atomic, the
-write tag table), and in the second the result is registered. Each line then
-meets the context of its own response, even when the next header follows
-directly behind the last line. Every header is processed at line rate and
-never waits, so the response header buffer of ``RspHdrEntries`` is reduced to
-this delay line. The tracker returns a header credit on ``rsp_credit_o`` one
-cycle after the header is processed, and ``rsp_free_o`` is 256 minus the
-headers in the delay and minus the credit pulsed in the same cycle. A
-free-space sample plus the pulses from its own cycle on then counts every
-entry once, as the packer expects after a link down. For example, a header
-whose pulse falls in the sample cycle is left out of the sample and counted
-by the pulse.
+A response header reads the first copy of the read tag table (or, for an
+atomic, the write tag table) in the cycle it arrives. In the next cycle the
+header is processed, and the RAM output is loaded into the context registers
+of the response. Lines are not delayed. A line always arrives at least one
+cycle after its header, so the first line may meet its context on the RAM
+output in the cycle the header is processed, and later lines meet it in the
+context registers. The last line of one response and the next header may
+arrive in the same cycle, and the line then still uses the old context. Every
+header is processed at line rate and never waits, so the response header
+buffer of ``RspHdrEntries`` is reduced to this one-cycle delay. The tracker
+returns a header credit on ``rsp_credit_o`` one cycle after the header is
+processed, and ``rsp_free_o`` is 256 minus the header in the delay and minus
+the credit pulsed in the same cycle. A free-space sample plus the pulses from
+its own cycle on then counts every entry once, as the packer expects after a
+link down. For example, a header whose pulse falls in the sample cycle is left
+out of the sample and counted by the pulse.
 
 The lines of a response go to one of three places:
 
@@ -188,15 +191,18 @@ pick looks at the port's room, a port whose R channel is stalled holds only
 its own entries and never blocks the release of other ports.
 
 We keep no data in flip-flops until a port can take it. Each port has an
-output FIFO of ``OutputDepth`` = 3 lines, and it reads the next line from its
+output FIFO of ``OutputDepth`` = 2 lines, and it reads the next line from its
 streaming buffer RAM, or from the shared buffer for the entry at the head of
-its release list, only when the FIFO has room for the line and for the read
-already in flight. The RAM output goes into the FIFO in the next cycle. Three
-lines are enough for one line per cycle, because the room check does not look
-at ``rd_line_ready_i``. The shared buffer has one read port, so one port per
-cycle gets a release read, round robin. A shared line and its reservation are
-returned when the line is read, and an entry of a flushed tag reads nothing
-and gives SLVERR with zero data.
+its release list, only when the FIFO will have room for it. The RAM output
+goes into the FIFO in the next cycle, when the FIFO holds its lines of this
+cycle plus the read already in flight minus the line handed out now. Because
+the check counts the line handed out in the same cycle, two lines are enough
+for one line per cycle. The price is a path from ``rd_line_ready_i`` to the
+read enables of the streaming RAM and to the release read of the shared
+buffer. The shared buffer has one read port, so one port per cycle gets a
+release read, round robin. A shared line and its reservation are returned when
+the line is read, and an entry of a flushed tag reads nothing and gives SLVERR
+with zero data.
 
 A piece, once started, keeps the port until its last line. For a release entry
 we know at the read whether it is the last line of its piece. For the
@@ -234,7 +240,7 @@ Link flush
 message FIFO is drained without sending: each dropped write or atomic returns
 its block on ``flush_free_*``. The steps are:
 
-1. Drain. For three cycles, the responses already in the delay line are
+1. Drain. For three cycles, the responses already in the header delay are
    processed normally.
 2. Fill. A response cut off by the flush is completed with SLVERR lines of
    zero data, and a reserved read cut off in this way reports SLVERR on all of
@@ -289,23 +295,42 @@ Storage
      - 4 x 4 x 52 bits
      - flip-flops
    * - Output FIFOs
-     - 4 x 3 x 555 bits
+     - 4 x 2 x 555 bits
      - flip-flops
 
-The tracker has 20,159 flip-flops, counted by Yosys (``synth -noabc``) with
-the PDK macros as black boxes. The largest parts are the output FIFOs (6,692),
-the per-tag chain state (about 6,500), the response arrival (about 2,000, of
-which 768 are the busy flags of the shared buffer lines) and the write
-completions (1,158).
+The tracker has 16,822 flip-flops, counted by Yosys (``synth -noabc``) with
+the PDK macros as black boxes, and synthesis of the tracker alone
+(``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) reports the
+same number of registers. The largest parts are the per-tag chain state and ID
+tables of reads (about 5,200) and of writes with their completion fields
+(3,728), the output FIFOs (4,456) and the response arrival (866, of which 768
+are the busy flags of the shared buffer lines).
 
-Before, the tracker had 30,587 flip-flops by the same count. Each port held a
-release queue of four full lines (8,900 in all) and the streaming buffer had
-its own prefetch stage of three lines (6,680). The two are now one output
-FIFO per port, and the release queues keep line numbers in place of data. The
-write tag table (128 x 22 bits, 2,838 flip-flops) was too small for a macro on
-its own and now shares the RAM of the first read tag table copy, which the
-arrival reads for read responses only. The message FIFO (6 entries, 821
-flip-flops) is far below the macro size and stays in flip-flops.
+The output FIFOs used to hold three lines per port, and the arrival delayed
+every header and line by two cycles, which made 20,159 flip-flops. Two lines
+per port are enough once the room check counts the line handed out in the
+same cycle, which saved 2,228 flip-flops. Loading the response context
+straight from the tag table RAM removed the second header stage, and writing
+lines straight from the unpacker removed both line stages, 1,103 flip-flops in
+all. Neither change adds latency, and responses are processed a cycle earlier.
+
+We are still well above the tracker's share of the flip-flop target. What
+remains is in arrays of 4,096 bits or less (the largest is the next pointers
+of the read tags, 256 x 8 bits) that are read for all tags at once, such as
+the releasable and eligible flags and the port and length of each tag, or at a
+tag that is known only in the same cycle, such as the next pointer at
+retirement. Such arrays stay in flip-flops. The output FIFOs could go entirely
+if the ingress took lines against credits, because the tracker could then
+drive its RAM outputs to the ingress without holding them.
+
+Before that, the tracker had 30,587 flip-flops by the same count. Each port
+held a release queue of four full lines (8,900 in all) and the streaming
+buffer had its own prefetch stage of three lines (6,680). The two are now one
+output FIFO per port, and the release queues keep line numbers in place of
+data. The write tag table (128 x 22 bits, 2,838 flip-flops) was too small for
+a macro on its own and now shares the RAM of the first read tag table copy,
+which the arrival reads for read responses only. The message FIFO (6 entries,
+821 flip-flops) is far below the macro size and stays in flip-flops.
 
 Only the oldest read of each port and ID can stream, so a port with 16 IDs
 never streams more than 16 reads. Each streaming buffer therefore holds 4 KiB,
@@ -460,6 +485,13 @@ latency, with poison and marks, and every ready is random.
        to R, and gets room once port 1 drains
    * - ``tracker_slow_port``
      - port 0 with RREADY held low while the other ports keep completing
+   * - ``tracker_line_rate``
+     - port 0 collects 16 streamed reads of four lines with RREADY low, then
+       must hand out a line in every cycle in which RREADY is high, first with
+       RREADY high throughout and then on alternate cycles
+   * - ``tracker_after_flush``
+     - random traffic cut by a link flush, then a read answered at once with
+       its lines directly behind the header, 40 rounds, seeds 1 and 2
 
 Every test starts the tracker from random register values and runs with
 assertions on. The assertions cover the tag tables (no double allocation,
@@ -469,23 +501,44 @@ retirement only of a chain head, consistent free count), the room counters
 Results
 ~~~~~~~
 
-All thirteen runs of the table above pass in the simulator, with random start
-state and assertions on. Between them they grant about 46,000 requests,
-including about 720 atomics, and complete about 1,900 lines and 1,100 write
+All sixteen runs of the table above pass in the simulator, with random start
+state and assertions on. Between them they grant about 49,000 requests,
+including about 760 atomics, and complete about 10,500 lines and 2,350 write
 pieces with SLVERR after link flushes. Before each flush the packer stalls for
 a few cycles and the returned blocks are held back, so the flush finds
 messages queued. Lint with Verilator ``-Wall`` and slang is clean, and the
-elaboration check finds no latch, loop, undriven or multiply driven net. Two
-deliberate faults were each caught by the test made from their model
-counterexample: removing the grant forwarding fails ``tracker_back_to_back``,
-and removing the retirement forwarding makes ``tracker_retire_link`` end with
-requests still outstanding.
+elaboration check finds no latch, loop, undriven or multiply driven net.
+Deliberate faults, each applied to a copy of the RTL, were caught as follows:
 
-The same testbench runs in Verilator, where the thirteen runs reach 443 of the
-444 line and branch points of the tracker's own modules. The point missed is
-the default branch of the flush state machine, which no state reaches. Timing
-has not been checked by synthesis. The paths to watch are the two round-robin
-picks over 256 read tags and 128 write tags, the find-first of a free tag in
-the link stage, the find-first over the 768 busy flags of the shared buffer
-in the arrival, and the release read pick over the four ports, which drives
-the read address of the shared buffer.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Caught by
+   * - grant forwarding removed from the oldest-of-ID status
+     - ``tracker_back_to_back`` (a read streams behind an older one)
+   * - retirement forwarding removed from the link stage
+     - ``tracker_retire_link`` (requests still outstanding at the end)
+   * - output FIFO of two lines with the old room check, which ignores the
+       line handed out
+     - ``tracker_line_rate`` (31 cycles without a line while RREADY was high)
+   * - the first line of a response counted from the old context's count
+     - ``tracker_after_flush`` (``LastLineMatches_A`` and wrong ``line_last``)
+
+The same testbench runs in Verilator for line and branch coverage
+(``dv/coverage/run.py``, which ``make coverage`` runs over every test, here
+limited to the sixteen runs). They reach 469 of the 470 line and branch points
+of the tracker's own modules. The point missed is the default branch of the
+flush state machine, which no state reaches.
+
+Synthesis of the tracker alone
+(``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) meets
+450 MHz at the slow corner by its layout estimate, with 8 ps to spare, which
+is far short of the margin we aim for. The latest path runs from the count of
+a port's release list through the release pick over 256 read tags into the
+in-flight count of the release engine. Other paths to watch are the round
+robin over 128 write tags, the find-first of a free tag in the link stage, the
+find-first over the 768 busy flags of the shared buffer in the arrival, and the
+path from ``rd_line_ready_i`` through the room check and the release read pick
+over the four ports to the read address of the shared buffer.
