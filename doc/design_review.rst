@@ -354,3 +354,49 @@ Ingress line storage
        inverted.
      - ``retry_link_down``, ``retry_link_down_data`` (CRC of every padded
        flit)
+
+Tracker storage review
+----------------------
+
+The plan to shorten the port output FIFOs and the response arrival delay of
+the tracker was reviewed before the RTL change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Once the room check of a port counts the line handed out in the same
+       cycle, ``rd_line_ready_i`` reaches the read enable of the streaming RAM,
+       the release request, the round robin over the ports and the shared
+       buffer read address. If the ingress drives R straight from the FIFO
+       head, the path starts at the port's RREADY input.
+     - minor
+     - Kept. The FIFO head holds until it is handed out (``LineHeld_A``).
+       Synthesis of the tracker alone, with the input delay of the block's
+       ports on ``rd_line_ready_i``, meets the clock and its margin. Its latest
+       path is in the release pick, as before the change, and its latest path
+       from an input starts at ``rsp_line_valid_i`` with 395 ps beyond the
+       margin, so the paths from ``rd_line_ready_i`` have more.
+     - ``tracker_line_rate``, ``tb_rready_low``,
+       ``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``
+   * - A read is answered right after a link flush, with its first line in
+       the cycle after the header. That line meets its context on the table
+       RAM output and never passes a line register.
+     - minor
+     - A line uses the RAM output only in the cycle its header is processed.
+       Assertions check that this RAM output was read for the same tag in the
+       cycle before and that no header is processed in the middle of a
+       response.
+     - ``tracker_after_flush``, ``ReadContextFresh_A``,
+       ``AtomicContextFresh_A``, ``NoHeaderMidResponse_A``
+   * - The tracker stays far above its flip-flop budget of 11,000, because its
+       per-tag arrays are 4,096 bits or less each and are read for all tags
+       at once.
+     - note
+     - None in the tracker. The Storage section of the Tracker chapter gives
+       the measured count and what is left.
+     - ``make flops``
