@@ -133,6 +133,12 @@ feature the product needs, or a feature for area.
      - a second 256-entry RAM
      - a response can arrive and a reserved response be released in the same
        cycle
+   * - an output FIFO of two lines per tracker port, whose room check counts
+       the line handed out in the same cycle
+     - one 555-bit line less per port than a room check that ignores the
+       ingress (2,228 flip-flops in all)
+     - the port's ``rd_line_ready_i`` reaches the read of its streaming RAM
+       and the release read of the shared response buffer in the same cycle
    * - 16 KiB inbound data buffer at the target
      - 16 KiB with strobes
      - writes alone can run at line rate over a 600 ns round trip
