@@ -1,9 +1,8 @@
-// Response arrival. Headers look up their tag in the first copy of the read tag table (or
-// the write tag table), and a cycle later the RAM output becomes the context of the response.
-// Lines are not delayed: the first line of a response may meet its context on the RAM output,
-// and later lines meet it in the context registers. Streamed and atomic lines go to their port, and
-// reserved lines go to the shared response buffer at lines taken from the line free list.
-// After a link flush, the response cut off mid-way is completed with SLVERR lines.
+// Response arrival. A header looks up its tag in the first copy of the read tag table (or the
+// write tag table), and in the next cycle the RAM output becomes the context of its response.
+// Lines are not delayed, so the first line of a response may meet its context on the RAM output.
+// Streamed and atomic lines go to their port, reserved lines go to free lines of the shared
+// response buffer, and after a link flush a response cut off mid-way is completed with SLVERR.
 
 `include "tl_assert.svh"
 
@@ -210,9 +209,9 @@ module tl_tracker_arrival
 
   // Lines of the response before have all passed when a header reaches stage 1, so a line in
   // that cycle is the first one of the new response
-  assign line_ctx   = ctx_load ? hdr1_ctx : ctx_q;
+  assign line_ctx = ctx_load ? hdr1_ctx : ctx_q;
   assign line_count = ctx_load ? '0 : ctx_count_q;
-  assign line_map   = ctx_load ? '0 : ctx_map_q;
+  assign line_map = ctx_load ? '0 : ctx_map_q;
 
   // Lines: real ones, or after a flush the missing rest of a cut-off response
   assign line_valid = rsp_line_valid_i || (fill_i && ctx_active_q);
@@ -352,13 +351,13 @@ module tl_tracker_arrival
   `TL_ASSERT(AtomicErrorNotStore_A, atomic_error1_q |-> !write_table_rd_data_i.store)
 
   // The table outputs used in stage 1 come from the read of the cycle before, for this tag
-  `TL_ASSERT(ReadContextFresh_A,
-             hdr1_valid_q && hdr1_q.op == MsgReadRsp |->
-             $past(read_table_rd_en_o) && $past(read_table_rd_addr_o) == read_tag_t'(hdr1_q.tag))
-  `TL_ASSERT(AtomicContextFresh_A,
-             hdr1_valid_q && hdr1_q.op == MsgAtomicRsp |->
-             $past(write_table_rd_en_o) && $past(write_table_rd_addr_o) == write_tag_t'(hdr1_q.tag))
-  `TL_ASSERT(AtomicErrorFresh_A,
-             atomic_error1_q |-> $past(write_table_rd_en_o) && !$past(rsp_hdr_valid_i))
+  `TL_ASSERT(ReadContextFresh_A, hdr1_valid_q && hdr1_q.op == MsgReadRsp |-> $past
+                                 (read_table_rd_en_o) && $past(read_table_rd_addr_o)
+                                 == read_tag_t'(hdr1_q.tag))
+  `TL_ASSERT(AtomicContextFresh_A, hdr1_valid_q && hdr1_q.op == MsgAtomicRsp |-> $past
+                                   (write_table_rd_en_o) && $past(write_table_rd_addr_o)
+                                   == write_tag_t'(hdr1_q.tag))
+  `TL_ASSERT(AtomicErrorFresh_A, atomic_error1_q |-> $past(write_table_rd_en_o) && !$past
+                                 (rsp_hdr_valid_i))
 
 endmodule

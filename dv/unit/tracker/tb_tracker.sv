@@ -760,8 +760,10 @@ module tb_tracker;
       return;
     end
 
-    if (hold_responses || awaiting.size() == 0 || (!lines_back_to_back && $urandom_range(3) == 0))
-    begin
+    if (hold_responses || awaiting.size() == 0) begin
+      return;
+    end
+    if (!lines_back_to_back && $urandom_range(3) == 0) begin
       return;
     end
     begin
