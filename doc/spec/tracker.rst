@@ -298,13 +298,14 @@ Storage
      - 4 x 2 x 555 bits
      - flip-flops
 
-The tracker has 16,822 flip-flops, counted by Yosys (``synth -noabc``) with
-the PDK macros as black boxes, and synthesis of the tracker alone
+The tracker has 16,822 flip-flops by ``make flops``, which gives each unit's
+share of a generic synthesis of the whole block with the PDK macros as black
+boxes. Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) reports the
-same number of registers. The largest parts are the per-tag chain state and ID
-tables of reads (about 5,200) and of writes with their completion fields
-(3,728), the output FIFOs (4,456) and the response arrival (866, of which 768
-are the busy flags of the shared buffer lines).
+same number of registers. Grouped by register name, the largest parts are the
+per-tag chain state and ID tables of reads (about 5,200) and of writes with
+their completion fields (3,728), the output FIFOs (4,456) and the response
+arrival (866, of which 768 are the busy flags of the shared buffer lines).
 
 The output FIFOs used to hold three lines per port, and the arrival delayed
 every header and line by two cycles, which made 20,159 flip-flops. Two lines
