@@ -535,11 +535,16 @@ flush state machine, which no state reaches.
 
 Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) meets
-450 MHz at the slow corner by its layout estimate, with 8 ps to spare, which
-is far short of the margin we aim for. The latest path runs from the count of
-a port's release list through the release pick over 256 read tags into the
-in-flight count of the release engine. Other paths to watch are the round
-robin over 128 write tags, the find-first of a free tag in the link stage, the
-find-first over the 768 busy flags of the shared buffer in the arrival, and the
-path from ``rd_line_ready_i`` through the room check and the release read pick
-over the four ports to the read address of the shared buffer.
+450 MHz at the slow corner by its layout estimate, with 3 ps to spare beyond
+the margin that synthesis aims for. The latest path runs from the count of a
+port's release list through the release pick over 256 read tags into the
+in-flight count of the release engine. In synthesis of the whole block
+(``make synth``) the latest path of the block, 8 ps beyond the margin, is in
+the write completions. It runs from the allocation flags of the write tags
+through the pick of an atomic that still owes its R line after a flush to the
+registered port and ID of the write tag table read. Other paths to watch are
+the round robin over 128 write tags, the find-first of a free tag in the link
+stage, the find-first over the 768 busy flags of the shared buffer in the
+arrival, and the path from ``rd_line_ready_i`` through the room check and the
+release read pick over the four ports to the read address of the shared
+buffer.
