@@ -298,7 +298,7 @@ Storage
      - 4 x 2 x 555 bits
      - flip-flops
 
-The tracker has 16,822 flip-flops by ``make flops``, which gives each unit's
+The tracker has 16,862 flip-flops by ``make flops``, which gives each unit's
 share of a generic synthesis of the whole block with the PDK macros as black
 boxes. Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) reports the
@@ -308,12 +308,13 @@ their completion fields (3,728), the output FIFOs (4,456) and the response
 arrival (866, of which 768 are the busy flags of the shared buffer lines).
 
 The output FIFOs used to hold three lines per port, and the arrival delayed
-every header and line by two cycles, which made 20,159 flip-flops. Two lines
-per port are enough once the room check counts the line handed out in the
-same cycle, which saved 2,228 flip-flops. Loading the response context
+every header and line by two cycles, which cost 3,337 flip-flops more. Two
+lines per port are enough once the room check counts the line handed out in
+the same cycle, which saved 2,228 flip-flops. Loading the response context
 straight from the tag table RAM removed the second header stage, and writing
-lines straight from the unpacker removed both line stages, 1,103 flip-flops in
-all. Neither change adds latency, and responses are processed a cycle earlier.
+lines straight from the unpacker removed both line stages, about 1,100
+flip-flops in all. Neither change adds latency, and responses are processed a
+cycle earlier.
 
 We are still well above the tracker's share of the flip-flop target. What
 remains is in arrays of 4,096 bits or less (the largest is the next pointers
