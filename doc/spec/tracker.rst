@@ -540,12 +540,12 @@ Synthesis of the tracker alone
 the margin that synthesis aims for. The latest path runs from the count of a
 port's release list through the release pick over 256 read tags into the
 in-flight count of the release engine. In synthesis of the whole block
-(``make synth``) the latest path of the block, 8 ps beyond the margin, is in
-the write completions. It runs from the allocation flags of the write tags
-through the pick of an atomic that still owes its R line after a flush to the
-registered port and ID of the write tag table read. Other paths to watch are
-the round robin over 128 write tags, the find-first of a free tag in the link
-stage, the find-first over the 768 busy flags of the shared buffer in the
+(``make synth``) that path has 5 ps beyond the margin, and the latest path of
+the block, with 1 ps, runs from the link stage of the read chain through the
+head status into the request queue. Other paths to watch are the round robin
+over 128 write tags, the pick of an atomic that owes its R line after a flush,
+which drives the write tag table read, the find-first of a free tag in the
+link stage, the find-first over the 768 busy flags of the shared buffer in the
 arrival, and the path from ``rd_line_ready_i`` through the room check and the
 release read pick over the four ports to the read address of the shared
 buffer.
