@@ -124,9 +124,8 @@ Weaknesses
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving
   R from the tracker's line, the path starts at RREADY. Synthesis of the whole
-  block (``make synth``) leaves 8 ps beyond its margin on a path inside the
-  tracker's write completions and 20 ps on the latest path from an input
-  (``pcs_tx_ready_i``), so the paths from RREADY have more than that.
+  block (``make synth``) leaves 64 ps beyond its margin on the latest path from
+  an input (``pcs_link_up_i``), so the paths from RREADY have more than that.
 * The tracker unit testbench checks that response credits are never lost, with
   a slack of two, but not that they are never over-counted, so an over-count
   at a link down is caught only by the top-level credit check.
