@@ -170,25 +170,67 @@ Second review
        reached only 128, because only the oldest read of an ID streams.
      - ``tb_reads_in_flight``
 
-Target rate, atomic errors and storage
---------------------------------------
+Storage and grant path review
+-----------------------------
+
+The moves of storage out of flip-flops and the new stage of the grant path
+were reviewed before their RTL was written. Each unit wrote its plan, and the
+plans were read against the requirements and worked through with the cases
+below by a reviewer who had not written them but knew the existing design.
+Each section lists the cases that broke a plan.
+
 Grant path, request queue minimums and the DRR turn
----------------------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The plan for the grant path timing (room debit in the link stage), for taking
-new request queue minimums under traffic and for the DRR turn was reviewed
-before its RTL was written.
-Flit line storage in RAM
-------------------------
+The room debit moved into the link stage of the grant pipeline, new request
+queue minimums are taken over under traffic, and the class whose DRR turn it
+is holds freed room.
 
-The packer's write-data prefetch moved from flip-flops into a RAM ring, and
-the unpacker's line outputs now come straight from its line queue RAM.
-Retry staging and link down
----------------------------
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
 
-This review covered moving the receive staging of the retry unit into a RAM
-and finishing a flit that a link flush cuts. The staging move held in every
-case the reviewer tried, so all three rows concern the link down.
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Port 0 holds 150 shared lines and PORT_CAP is lowered to 100. A headroom
+       level built as ``cap - used >= k`` wraps, every level reads true, and the
+       port keeps reserving shared lines past its cap.
+     - major
+     - The headroom levels compare ``used + k <= cap`` with no subtraction.
+     - ``grant_cap_lowered`` (a copy of the RTL with the wrapping form grants
+       20 reads above the lowered cap there), and ``GrantWithinCap_A`` in
+       ``tl_tracker`` on every test that runs the tracker
+   * - PORT_CAP is written as 2 lines and the class whose DRR turn it is has a
+       4-line read that is not the oldest of its ID, so it can never fit. The
+       class holds all freed room, and every other class stops.
+     - medium
+     - The turn passes on after 1,023 cycles without a grant, and that class
+       takes no turn again before its next grant. The register description
+       asks for a PORT_CAP of at least 4 lines. An expired class with such a
+       head still holds the room for good, which is listed in the known issues.
+     - ``sched_turn_unfit``
+   * - New RQ_MIN values held enqueue until the queue drained. With a class
+       capped at 1% holding 200 entries, every port is refused for as long as
+       that class needs, and with the link down for ever.
+     - medium
+     - New minimums are taken over in the cycle after the write. The shared
+       use is summed again from the per-class counts (two register stages,
+       with the shared draws of those two cycles added back), so enqueue waits
+       only three cycles. Shared use above the new cap drains by grants, and
+       only the shared pool is refused meanwhile.
+     - ``rq_min_change``, ``HdrDrawWithinCap_A``, ``BlkDrawWithinCap_A``
+   * - The setup uncertainty of 222 ps in the synthesis-only constraints makes
+       the reported slack the margin beyond 222 ps, which can be misread.
+     - low
+     - The constraint file says so, and the timing section gives every slack
+       both as reported and with the 222 ps added.
+     - ``make synth``
+
+
+Target rate, atomic errors and storage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -232,8 +274,9 @@ case the reviewer tried, so all three rows concern the link down.
      - Stated in the area trades. The top-level rate tests were run again.
      - ``tb_reads_in_flight``, ``tb_write_fraction``
 
+
 Ingress line storage
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -270,39 +313,22 @@ Ingress line storage
        the AW queue head to the per-ID counts, not a path from the address
        inputs.
      - ``make synth SYNTH_TOP=tl_ingress SYNTH_LIST=rtl/tl_ingress.f``
-   * - Port 0 holds 150 shared lines and PORT_CAP is lowered to 100. A headroom
-       level built as ``cap - used >= k`` wraps, every level reads true, and the
-       port keeps reserving shared lines past its cap.
-     - major
-     - The headroom levels compare ``used + k <= cap`` with no subtraction.
-     - ``grant_cap_lowered`` (a copy of the RTL with the wrapping form grants
-       20 reads above the lowered cap there), and ``GrantWithinCap_A`` in
-       ``tl_tracker`` on every test that runs the tracker
-   * - PORT_CAP is written as 2 lines and the class whose DRR turn it is has a
-       4-line read that is not the oldest of its ID, so it can never fit. The
-       class holds all freed room, and every other class stops.
-     - medium
-     - The turn passes on after 1,023 cycles without a grant, and that class
-       takes no turn again before its next grant. The register description
-       asks for a PORT_CAP of at least 4 lines. An expired class with such a
-       head still holds the room for good, which is listed in the known issues.
-     - ``sched_turn_unfit``
-   * - New RQ_MIN values held enqueue until the queue drained. With a class
-       capped at 1% holding 200 entries, every port is refused for as long as
-       that class needs, and with the link down for ever.
-     - medium
-     - New minimums are taken over in the cycle after the write. The shared
-       use is summed again from the per-class counts (two register stages,
-       with the shared draws of those two cycles added back), so enqueue waits
-       only three cycles. Shared use above the new cap drains by grants, and
-       only the shared pool is refused meanwhile.
-     - ``rq_min_change``, ``HdrDrawWithinCap_A``, ``BlkDrawWithinCap_A``
-   * - The setup uncertainty of 222 ps in the synthesis-only constraints makes
-       the reported slack the margin beyond 222 ps, which can be misread.
-     - low
-     - The constraint file says so, and the timing section gives every slack
-       both as reported and with the 222 ps added.
-     - ``make synth``
+
+
+Flit line storage
+~~~~~~~~~~~~~~~~~
+
+The packer's write-data prefetch moved from flip-flops into a RAM ring, and
+the unpacker's line outputs now come straight from its line queue RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - A full ring gets a push and a pop in the same cycle, so the write and
        the read address are equal. The old word is returned only by the
        wrapper's rule, and the macro views do not state it.
@@ -330,6 +356,23 @@ Ingress line storage
        through the unit loop.
      - ``pack_loop_wstream``, ``pack_loop_wstream_paced``,
        ``pack_loop_wstream_x1``, ``tb_write_fraction``
+
+
+Retry staging and link down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receive staging of the retry unit moved into a RAM, and a flit that a
+link flush cuts is finished. The staging move held in every case tried, so
+all three rows concern the link down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - PCS link-up falls while a flit is half sent. The pad beats wait in the
        output register, and when link-up returns they go out first without
        ``sof``, so the stream starts in the middle of a flit.
@@ -355,8 +398,9 @@ Ingress line storage
      - ``retry_link_down``, ``retry_link_down_data`` (CRC of every padded
        flit)
 
-Tracker storage review
-----------------------
+
+Tracker storage
+~~~~~~~~~~~~~~~
 
 The plan to shorten the port output FIFOs and the response arrival delay of
 the tracker was reviewed before the RTL change.
