@@ -103,9 +103,6 @@ Weaknesses
   packer that never stall, R at the target moves 0.93 lines per cycle
   (``target_rate``, R and W together 1.24). Each write response takes a cycle
   of its own on the response VC, and no line moves in that cycle.
-* New per-class reservations (``RQ_MIN``) take effect only when the request
-  queue holds no entry and no block, which can take a long time under
-  continuous traffic.
 * A locally refused burst holds back both directions of its port and ID until
   its response has been delivered, which is stricter than the specification
   requires.
@@ -126,6 +123,11 @@ Weaknesses
   R from the tracker's line, the path starts at RREADY. Synthesis of the whole
   block (``make synth``) leaves 64 ps beyond its margin on the latest path from
   an input (``pcs_link_up_i``), so the paths from RREADY have more than that.
+* Three RAM FIFOs of similar shape stand side by side: the common ring
+  (``tl_ring``) used by the unpacker and the packer's prefetch, the ingress W
+  FIFO (``tl_ingress_ram_fifo``), whose RAM read data is the FIFO head, and the
+  packer's own head logic around its ring, which does the same as the ingress
+  FIFO. One common FIFO whose read data is the head would serve all three.
 * The tracker unit testbench checks that response credits are never lost, with
   a slack of two, but not that they are never over-counted, so an over-count
   at a link down is caught only by the top-level credit check.
