@@ -1,0 +1,28 @@
+# Layout of one unit of the endpoint, chosen by PNR_UNIT, on ASAP7
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_UNIT ?= tl_watchdog
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/unit.sdc
+
+# Slow and fast corner
+export CORNER = WC
+export CORNERS = WC BC
+
+# SRAM macros of rtl/macros.f, as LEF and single-corner Liberty
+PNR_MACROS := $(basename $(notdir $(shell sed -e 's/\#.*//' $(PNR_ROOT)/rtl/macros.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

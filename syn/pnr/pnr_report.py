@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Per-unit layout figures from the flow's reports, with a pass or fail for each unit."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
+AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization")
+DRC_COUNT = re.compile(r"Number of violations = (\d+)\.")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text(errors="replace")
+
+
+def worst_slack(path):
+    slacks = [float(m.group(1)) for line in read(path).splitlines() if (m := SLACK.match(line))]
+    if not slacks:
+        raise ReportError(f"no slack line in {path}")
+    return min(slacks)
+
+
+def summary_fields(path):
+    fields = {}
+    for line in read(path).splitlines():
+        words = line.split()
+        if len(words) != 2 or not words[1].isdigit():
+            raise ReportError(f"unparsed line '{line}' in {path}")
+        fields[words[0]] = int(words[1])
+    for key in ("cells", "unrouted_nets", "wiring_faults"):
+        if key not in fields:
+            raise ReportError(f"no {key} in {path}")
+    return fields
+
+
+def router_drc(log_path, drc_path):
+    counts = DRC_COUNT.findall(read(log_path))
+    if not counts:
+        raise ReportError(f"no violation count in {log_path}")
+    listed = sum(1 for line in read(drc_path).splitlines() if line.startswith("violation type"))
+    return max(int(counts[-1]), listed)
+
+
+def unit_figures(build, unit):
+    base = build / unit / "flow"
+    reports = base / "reports" / "asap7" / unit / "base"
+    logs = base / "logs" / "asap7" / unit / "base"
+    figures = {}
+    for corner in CORNERS:
+        figures[f"setup_{corner}"] = worst_slack(reports / "unit_report" / f"setup_{corner}.rpt")
+        figures[f"hold_{corner}"] = worst_slack(reports / "unit_report" / f"hold_{corner}.rpt")
+    area = [m for line in read(reports / "unit_report" / "area.rpt").splitlines()
+            if (m := AREA.match(line))]
+    if not area:
+        raise ReportError(f"no design area in {reports / 'unit_report' / 'area.rpt'}")
+    figures["area"] = float(area[0].group(1))
+    figures["utilization"] = float(area[0].group(2))
+    fields = summary_fields(reports / "unit_report" / "summary.txt")
+    figures["cells"] = fields["cells"]
+    figures["unrouted"] = fields["unrouted_nets"] + fields["wiring_faults"]
+    figures["drc"] = router_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
+    return figures
+
+
+def faults(figures):
+    found = [f"{key} slack {value:.2f} ps" for key, value in figures.items()
+             if key.startswith(("setup_", "hold_")) and value < 0]
+    if figures["unrouted"]:
+        found.append(f"{figures['unrouted']} unrouted nets or wiring faults")
+    if figures["drc"]:
+        found.append(f"{figures['drc']} router DRC violations")
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True, type=Path, help="the layout build folder")
+    parser.add_argument("--units", required=True, help="units, separated by spaces")
+    args = parser.parse_args()
+
+    units = args.units.split()
+    if not units:
+        print("pnr: no units given")
+        return 1
+
+    header = ("unit", "setup WC", "hold WC", "setup BC", "hold BC", "area um2", "util %",
+              "cells", "unrouted", "DRC", "result")
+    rows = []
+    failed = 0
+    for unit in units:
+        try:
+            figures = unit_figures(args.build, unit)
+        except ReportError as error:
+            rows.append((unit,) + ("-",) * 9 + (f"FAIL: {error}",))
+            failed += 1
+            continue
+        found = faults(figures)
+        failed += bool(found)
+        rows.append((
+            unit,
+            f"{figures['setup_WC']:.2f}", f"{figures['hold_WC']:.2f}",
+            f"{figures['setup_BC']:.2f}", f"{figures['hold_BC']:.2f}",
+            f"{figures['area']:.1f}", f"{figures['utilization']:.0f}",
+            str(figures["cells"]), str(figures["unrouted"]), str(figures["drc"]),
+            "FAIL: " + ", ".join(found) if found else "pass",
+        ))
+
+    widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print(f"pnr: {failed} of {len(units)} units failed (slack in ps, clock period 2220 ps)")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,24 @@
+# Timing constraints of every unit laid out on its own (ASAP7 time unit: ps)
+
+# 450 MHz, rounded down to whole picoseconds as in the top-level constraints
+set clock_period 2220
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# A unit's ports face its neighbours inside the endpoint, on the same clock. We give the far side
+# 30 % of the cycle (666 ps) for its clock-to-q, logic and wire before an input arrives, and
+# likewise for its logic and setup after an output leaves. That keeps the sum over any two
+# neighbours well inside the cycle with room for the wire between them.
+set port_delay_max [expr {$clock_period * 0.30}]
+
+# For hold we assume the quickest far side: a flip-flop with a buffer and a short wire, about
+# 110 ps at the fast corner. An input then changes no earlier than 110 ps after the edge, and an
+# output still has 110 ps of the far side's path in front of the far flip-flop.
+set port_delay_min [expr {$clock_period * 0.05}]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+
+set_input_delay -max $port_delay_max -clock clk $data_inputs
+set_input_delay -min $port_delay_min -clock clk $data_inputs
+set_output_delay -max $port_delay_max -clock clk [all_outputs]
+set_output_delay -min $port_delay_min -clock clk [all_outputs]

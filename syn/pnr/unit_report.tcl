@@ -1,0 +1,53 @@
+# Sign-off figures of one routed unit, written to unit_report/ among the flow's reports
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set out_dir $::env(REPORTS_DIR)/unit_report
+file delete -force $out_dir
+file mkdir $out_dir
+
+# Worst paths at each corner
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 1 -digits 2 \
+    > $out_dir/setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 1 -digits 2 \
+    > $out_dir/hold_$corner.rpt
+}
+
+report_design_area > $out_dir/area.rpt
+
+# Cells, with fillers, taps and decaps counted apart
+set block [ord::get_db_block]
+set logic_cells 0
+set physical_cells 0
+foreach inst [$block getInsts] {
+  if { [regexp {^(FILLER|TAPCELL|DECAP)} [[$inst getMaster] getName]] } {
+    incr physical_cells
+  } else {
+    incr logic_cells
+  }
+}
+
+# A signal net with two or more pins and no wire at all is unrouted
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if { $pins >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+
+set wiring_faults [check_wiring]
+
+set summary [open $out_dir/summary.txt w]
+puts $summary "cells $logic_cells"
+puts $summary "physical_cells $physical_cells"
+puts $summary "unrouted_nets $unrouted"
+puts $summary "wiring_faults $wiring_faults"
+close $summary
