@@ -9,6 +9,7 @@ POPPY ?= poppy
 EQCHECK ?= eqcheck
 
 include $(TOOLS_DIR)/sim.mk
+include $(TOOLS_DIR)/pnr.mk
 
 TOOLS_BUILD ?= build
 

@@ -1,0 +1,161 @@
+# Layout of single units: synthesis with gatesyn, then laypnr under OpenROAD-flow-scripts, then
+# eqcheck of the routed netlist against the RTL
+
+PNR_UNITS ?= tl_watchdog tl_cc tl_link_ctrl tl_csr
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_SDC := syn/pnr/unit.sdc
+PNR_SYNTH_SDC := $(PNR_SDC) syn/pnr/unit_pre_layout.sdc
+PNR_DIR = $(abspath $(TOOLS_BUILD))/pnr
+PNR_CORES ?= 4
+PNR_FLOW_TARGET ?= finish
+
+comma := ,
+
+# The flow's files for a unit
+pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+  PNR_UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1)/flow FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
+  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
+
+.PHONY: tools-pnr tools-pnr-check $(addprefix tools-pnr-,$(PNR_UNITS)) \
+  $(addprefix tools-pnr-synth-,$(PNR_UNITS)) $(addprefix tools-pnr-flow-,$(PNR_UNITS)) \
+  $(addprefix tools-pnr-report-,$(PNR_UNITS)) tools-eqcheck $(addprefix tools-eqcheck-,$(PNR_UNITS))
+
+tools-pnr-check:
+	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK); do \
+	  command -v $$tool >/dev/null || { echo "pnr: $$tool not found on PATH"; exit 1; }; done
+	@[ -n "$(FLOW_HOME)" ] && [ -f $(FLOW_HOME)/Makefile ] \
+	  || { echo "pnr: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
+
+# Synthesis of one unit, as in tools-synth but with the unit constraints
+$(addprefix tools-pnr-synth-,$(PNR_UNITS)): tools-pnr-synth-%: tools-pnr-check
+	@for file in $(SYNTH_MACRO_LIBS) $(PNR_SYNTH_SDC) rtl/$*.f; do \
+	  [ -f $$file ] || { echo "pnr: $$file is missing"; exit 1; }; done
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
+	@echo "pnr: synthesis of $*"
+	@$(GATESYN) --top $* \
+	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+	  $(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)') \
+	  $(foreach sdc,$(PNR_SYNTH_SDC),--sdc $(sdc)) \
+	  --reset rst_ni --same-polarity --threads $(PNR_CORES) \
+	  --stages $(PNR_DIR)/$*/synth/stages --stat $(PNR_DIR)/$*/synth/$*_stat.txt \
+	  -o $(PNR_DIR)/$*/synth/$*.v -f rtl/$*.f > $(PNR_DIR)/$*/synth/$*.log 2>&1; \
+	status=$$?; \
+	if [ $$status -ne 0 ] || grep -qE '^(Warning|ERROR)|FLOW-042' $(PNR_DIR)/$*/synth/$*.log \
+	   || ! grep -qE 'FLOW-040.* is met' $(PNR_DIR)/$*/synth/$*.log; then \
+	  grep -E '^(Warning|ERROR)|FLOW-04[02]' $(PNR_DIR)/$*/synth/$*.log; \
+	  echo "pnr: synthesis of $* FAILED (exit $$status, $(PNR_DIR)/$*/synth/$*.log)"; exit 1; fi
+
+# Layout of one unit. The netlist and constraints are put where the flow's own synthesis would
+# leave them, and make is told they are up to date, so that no later call redoes the stages.
+$(addprefix tools-pnr-flow-,$(PNR_UNITS)): tools-pnr-flow-%: tools-pnr-synth-%
+	@mkdir -p $(call pnr_results,$*)
+	@cp -p $(PNR_DIR)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
+	@cp -p $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@echo "pnr: layout of $* (log in $(PNR_DIR)/$*/flow.log)"
+	@$(call pnr_flow,$*) $(PNR_FLOW_TARGET) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "pnr: layout of $* FAILED"; exit 1; }
+
+# Figures of the routed unit, taken by the router's timer from the final database
+$(addprefix tools-pnr-report-,$(PNR_UNITS)): tools-pnr-report-%:
+	@$(call pnr_flow,$*) run RUN_SCRIPT=$(abspath syn/pnr/unit_report.tcl) \
+	  RUN_LOG_NAME_STEM=unit_report > $(PNR_DIR)/$*/report.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/report.log; echo "pnr: report of $* FAILED"; exit 1; }
+
+# Equivalence of the routed netlist and the RTL. eqcheck wants its inputs one folder below the
+# folder it runs in, so everything is copied into in/ first.
+PNR_EQ_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+PNR_EQ_WALL ?= 1800
+
+$(addprefix tools-eqcheck-,$(PNR_UNITS)): tools-eqcheck-%:
+	@test -f $(call pnr_results,$*)/6_final.v || { echo "eqcheck: no routed netlist of $*"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*/eqcheck && mkdir -p $(PNR_DIR)/$*/eqcheck/in
+	@cp $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/eqcheck/in/net.v
+	@cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eqcheck/in/stages
+	@$(GATESYN) ref --top $* $(foreach model,$(MACRO_MODELS),--blackbox $(basename $(notdir $(model)))) \
+	  -o $(PNR_DIR)/$*/eqcheck/in/ref.v --findings $(PNR_DIR)/$*/eqcheck/in/findings.txt \
+	  -f rtl/$*.f > $(PNR_DIR)/$*/eqcheck/ref.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/eqcheck/ref.log; echo "eqcheck: reference of $* FAILED"; exit 1; }
+	@if grep -vE '^(wire|memory|module|file|box) ' $(PNR_DIR)/$*/eqcheck/in/findings.txt; then \
+	  echo "eqcheck: the reference of $* has findings that the job does not cover"; exit 1; fi
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$*'"; \
+	  echo "verilog_design2_top: '$*'"; \
+	  echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; } > $(PNR_DIR)/$*/eqcheck/job.yaml
+	@cd $(PNR_DIR)/$*/eqcheck && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	grep -h 'Verdict:' $(PNR_DIR)/$*/eqcheck/run.log | tail -n 1; \
+	if [ $$status -ne 0 ]; then \
+	  echo "eqcheck: $* FAILED (exit $$status, $(PNR_DIR)/$*/eqcheck/run.log)"; exit 1; fi
+	@echo "eqcheck: $* routed netlist equals its RTL"
+
+tools-eqcheck: $(addprefix tools-eqcheck-,$(PNR_UNITS))
+
+$(addprefix tools-pnr-,$(PNR_UNITS)): tools-pnr-%: tools-pnr-flow-%
+	@$(MAKE) --no-print-directory tools-pnr-report-$*
+
+tools-pnr: $(addprefix tools-pnr-,$(PNR_UNITS))
+
+# Gate-level runs of the full-size netlist of tools-synth: the reset check from unknown state and
+# one top-level test. The testbench sets AxiIdWidth, which a netlist has no longer, so a copy of
+# its top without the override is compiled; it holds only because the width is the default.
+GATESIM_NETLIST = $(SYNTH_DIR)/tl_top.v
+GATESIM_DIR = $(abspath $(TOOLS_BUILD))/gatesim
+GATESIM_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+GATESIM_TEST ?= basic_rw
+GATESIM_SEED ?= 1
+GATESIM_FLAGS = -nospecify --timescale 1ns/1ps
+GATESIM_TIMEOUT ?= 7200
+
+.PHONY: tools-gatesim tools-gatesim-setup tools-gatesim-reset tools-gatesim-test
+
+tools-gatesim-setup:
+	@command -v $(POPPY) >/dev/null || { echo "gatesim: $(POPPY) not found on PATH"; exit 1; }
+	@test -f $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST) (run make synth)"; exit 1; }
+	@[ -n "$(GATESIM_CELLS)" ] || { echo "gatesim: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@grep -qE 'TbIdWidth = 4;' dv/tb/tl_tb_pkg.sv && grep -qE 'AxiIdWidth = 4$$' rtl/tl_top.sv \
+	  || { echo "gatesim: the testbench ID width is not the netlist's"; exit 1; }
+	@mkdir -p $(GATESIM_DIR)
+	@sed -e '/^ *tl_top #($$/,/^ *) u_dut ($$/c\    tl_top u_dut (' dv/tb/tl_tb_top.sv \
+	  > $(GATESIM_DIR)/tl_tb_top.sv
+	@! grep -q 'AxiIdWidth' $(GATESIM_DIR)/tl_tb_top.sv \
+	  || { echo "gatesim: the testbench top did not take the netlist"; exit 1; }
+	@{ echo "+incdir+rtl/common"; echo "rtl/common/tl_crc_pkg.sv"; echo "rtl/tl_pkg.sv"; \
+	  for file in $(GATESIM_CELLS) $(MACRO_MODELS) $(GATESIM_NETLIST); do echo $$file; done; \
+	  } > $(GATESIM_DIR)/gates.f
+	@{ echo "-f $(GATESIM_DIR)/gates.f"; \
+	  sed -e '/^-f rtl/d' -e 's|^dv/tb/tl_tb_top.sv|$(GATESIM_DIR)/tl_tb_top.sv|' dv/tb/tl_tb.f; \
+	  } > $(GATESIM_DIR)/test.f
+	@{ echo "-f $(GATESIM_DIR)/gates.f"; echo "dv/gate/tl_gate_reset_tb.sv"; } > $(GATESIM_DIR)/reset.f
+
+# Both runs start from unknown state: no random start values are given
+tools-gatesim-reset: tools-gatesim-setup
+	@echo "gatesim: reset from unknown state"
+	@timeout $(GATESIM_TIMEOUT) $(POPPY) sim $(GATESIM_FLAGS) -f $(GATESIM_DIR)/reset.f \
+	  --top tl_gate_reset_tb --seed $(GATESIM_SEED) > $(GATESIM_DIR)/reset.log 2>&1; status=$$?; \
+	grep -E '^ERROR|TEST (PASSED|FAILED)' $(GATESIM_DIR)/reset.log | head -n 20; \
+	if [ $$status -ne 0 ] || ! grep -q 'TEST PASSED' $(GATESIM_DIR)/reset.log; then \
+	  echo "gatesim: reset check FAILED (exit $$status, $(GATESIM_DIR)/reset.log)"; exit 1; fi
+
+tools-gatesim-test: tools-gatesim-setup
+	@echo "gatesim: test $(GATESIM_TEST), seed $(GATESIM_SEED)"
+	@timeout $(GATESIM_TIMEOUT) $(POPPY) sim $(GATESIM_FLAGS) -f $(GATESIM_DIR)/test.f \
+	  --top tl_tb_top --seed $(GATESIM_SEED) +TEST=$(GATESIM_TEST) > $(GATESIM_DIR)/test.log 2>&1; \
+	status=$$?; \
+	grep -E '^ERROR|TEST (PASSED|FAILED)' $(GATESIM_DIR)/test.log | head -n 20; \
+	if [ $$status -ne 0 ] || ! grep -q 'TEST PASSED' $(GATESIM_DIR)/test.log; then \
+	  echo "gatesim: $(GATESIM_TEST) FAILED (exit $$status, $(GATESIM_DIR)/test.log)"; exit 1; fi
+
+tools-gatesim:
+	@$(MAKE) --no-print-directory tools-gatesim-reset
+	@$(MAKE) --no-print-directory tools-gatesim-test
