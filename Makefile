@@ -131,9 +131,16 @@ flops:
 # Full-size synthesis and timing at the slow corner
 synth: tools-synth
 
+# Layout of each unit in PNR_UNITS from syn/pnr/config.mk, its figures, the equivalence of every
+# routed netlist, and gate-level runs of the full-size netlist of make synth. Every part runs,
+# and the target fails if any of them fails.
 pnr:
-	@echo "pnr: not set up yet (no layout configuration)"
-	@exit 1
+	@status=0; \
+	$(MAKE) --no-print-directory -k tools-pnr || status=1; \
+	$(PYTHON) syn/pnr/pnr_report.py --build $(abspath $(BUILD))/pnr --units "$(PNR_UNITS)" || status=1; \
+	$(MAKE) --no-print-directory -k tools-eqcheck || status=1; \
+	$(MAKE) --no-print-directory tools-gatesim || status=1; \
+	[ $$status -eq 0 ] && echo "pnr: passed" || { echo "pnr: FAILED"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
