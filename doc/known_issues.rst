@@ -32,9 +32,14 @@ Missed targets and unmeasured figures
        beyond the 222 ps margin that synthesis aims for, on the retry TX CRC
        (325,225 cells, 68,344 registers). The grant path has 254 ps. Nothing
        has been placed and routed, so the margin may not hold after layout.
-   * - routed layout, equivalence of the routed netlist and the gate-level run
-       (``make pnr``)
-     - Not run. ``make pnr`` fails with a message saying so.
+   * - routed layout of every unit with no negative slack at either corner,
+       and equivalence of each routed netlist (``make pnr``)
+     - Done for ``tl_watchdog``, ``tl_cc``, ``tl_link_ctrl`` and ``tl_csr``,
+       which all pass. The other eight units are not in ``PNR_UNITS`` yet,
+       because their RTL was being changed when the layout flow was set up.
+       The whole block has not been assembled from its routed units, so the
+       paths between units are timed only against the port budget of the
+       unit constraints.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 26
        cycles, the depth at which the sequence first wraps after a loss. An
@@ -128,6 +133,20 @@ Weaknesses
   FIFO (``tl_ingress_ram_fifo``), whose RAM read data is the FIFO head, and the
   packer's own head logic around its ring, which does the same as the ingress
   FIFO. One common FIFO whose read data is the head would serve all three.
+* The unit constraints give every input and output port of a unit 30% of the
+  clock period on the far side and 5% for hold. These shares are a budget
+  and have not been checked against the neighbouring units' real paths.
+* The SRAM macros have one Liberty file each, which the layout reads at both
+  the slow and the fast corner. The timer warns that the library was read
+  before, so a unit with macros may be timed without them at the fast corner.
+  None of the four units laid out so far holds a macro.
+* Only the router's own DRC check runs on the routed units. There is no
+  sign-off DRC deck for ASAP7 beyond the flow's, and no LVS.
+* The gate-level runs use the cell models without timing (``-nospecify``),
+  so they check function and reset from unknown state, not delays. They
+  compile a copy of the testbench top without its ``AxiIdWidth`` override,
+  because a netlist has no parameters. This is only valid while the
+  testbench width equals the RTL default of 4, which the run checks first.
 * The tracker unit testbench checks that response credits are never lost, with
   a slack of two, but not that they are never over-counted, so an over-count
   at a link down is caught only by the top-level credit check.
