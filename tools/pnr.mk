@@ -1,5 +1,4 @@
-# Layout of single units: synthesis with gatesyn, then laypnr under OpenROAD-flow-scripts, then
-# eqcheck of the routed netlist against the RTL
+# Unit layout, equivalence of the routed units and gate-level runs
 
 PNR_UNITS ?= tl_watchdog tl_cc tl_link_ctrl tl_csr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
