@@ -5,6 +5,12 @@ set clock_period 2220
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# Ports are timed against a virtual copy of the clock. The layout gives it the insertion delay of
+# the unit's own tree, because the neighbours' flip-flops hang on the same tree at the top level.
+# Against the ideal clock a unit with a deep tree (several hundred ps) would pad every input for
+# hold that is not needed there.
+create_clock -name clk_ports -period $clock_period
+
 # A unit's ports face its neighbours inside the endpoint, on the same clock. We give the far side
 # 30 % of the cycle (666 ps) for its clock-to-q, logic and wire before an input arrives, and
 # likewise for its logic and setup after an output leaves. That keeps the sum over any two
@@ -18,7 +24,7 @@ set port_delay_min [expr {$clock_period * 0.05}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
-set_input_delay -max $port_delay_max -clock clk $data_inputs
-set_input_delay -min $port_delay_min -clock clk $data_inputs
-set_output_delay -max $port_delay_max -clock clk [all_outputs]
-set_output_delay -min $port_delay_min -clock clk [all_outputs]
+set_input_delay -max $port_delay_max -clock clk_ports $data_inputs
+set_input_delay -min $port_delay_min -clock clk_ports $data_inputs
+set_output_delay -max $port_delay_max -clock clk_ports [all_outputs]
+set_output_delay -min $port_delay_min -clock clk_ports [all_outputs]
