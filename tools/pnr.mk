@@ -10,10 +10,17 @@ PNR_FLOW_TARGET ?= finish
 
 comma := ,
 
+# The unit constraints time the ports against a virtual clock, which is given the insertion delay
+# of the unit's tree before every step that times the design.
+PNR_ALIGN_TCL := $(abspath $(TOOLS_DIR)/pnr_align_ports.tcl)
+PNR_ALIGN_STEPS := FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE DETAIL_PLACE CTS \
+  GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
+
 # The flow's files for a unit
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   PNR_UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1)/flow FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
+  $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_TCL)) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
 
