@@ -136,6 +136,9 @@ Weaknesses
 * The unit constraints give every input and output port of a unit 30% of the
   clock period on the far side and 5% for hold. These shares are a budget
   and have not been checked against the neighbouring units' real paths.
+* The virtual clock of the unit ports takes one insertion delay for both
+  corners, although the clock tree differs between them. The router warns
+  that the ports then read worse than they are.
 * The SRAM macros have one Liberty file each, which the layout reads at both
   the slow and the fast corner. The timer warns that the library was read
   before, so a unit with macros may be timed without them at the fast corner.
