@@ -39,7 +39,10 @@ Missed targets and unmeasured figures
        because their RTL was being changed when the layout flow was set up.
        The whole block has not been assembled from its routed units, so the
        paths between units are timed only against the port budget of the
-       unit constraints.
+       unit constraints. ``tl_cc`` keeps 159 ps and ``tl_csr`` 220 ps of
+       setup slack at the slow corner, less than the 222 ps that synthesis
+       aims for. Both paths start at an input port (``cfg_i`` into the rate
+       registers, ``sched_status_i`` into the counters).
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 26
        cycles, the depth at which the sequence first wraps after a loss. An
