@@ -26,7 +26,7 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 
 .PHONY: tools-pnr tools-pnr-check $(addprefix tools-pnr-,$(PNR_UNITS)) \
   $(addprefix tools-pnr-synth-,$(PNR_UNITS)) $(addprefix tools-pnr-flow-,$(PNR_UNITS)) \
-  $(addprefix tools-pnr-report-,$(PNR_UNITS)) tools-eqcheck $(addprefix tools-eqcheck-,$(PNR_UNITS))
+  $(addprefix tools-pnr-report-,$(PNR_UNITS)) tools-equivalence $(addprefix tools-equivalence-,$(PNR_UNITS))
 
 tools-pnr-check:
 	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK); do \
@@ -74,7 +74,7 @@ $(addprefix tools-pnr-report-,$(PNR_UNITS)): tools-pnr-report-%:
 PNR_EQ_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 PNR_EQ_WALL ?= 1800
 
-$(addprefix tools-eqcheck-,$(PNR_UNITS)): tools-eqcheck-%:
+$(addprefix tools-equivalence-,$(PNR_UNITS)): tools-equivalence-%:
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "eqcheck: no routed netlist of $*"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/eqcheck && mkdir -p $(PNR_DIR)/$*/eqcheck/in
 	@cp $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/eqcheck/in/net.v
@@ -105,7 +105,7 @@ $(addprefix tools-eqcheck-,$(PNR_UNITS)): tools-eqcheck-%:
 	  echo "eqcheck: $* FAILED (exit $$status, $(PNR_DIR)/$*/eqcheck/run.log)"; exit 1; fi
 	@echo "eqcheck: $* routed netlist equals its RTL"
 
-tools-eqcheck: $(addprefix tools-eqcheck-,$(PNR_UNITS))
+tools-equivalence: $(addprefix tools-equivalence-,$(PNR_UNITS))
 
 $(addprefix tools-pnr-,$(PNR_UNITS)): tools-pnr-%: tools-pnr-flow-%
 	@$(MAKE) --no-print-directory tools-pnr-report-$*
