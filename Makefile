@@ -138,7 +138,7 @@ pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory -k tools-pnr || status=1; \
 	$(PYTHON) syn/pnr/pnr_report.py --build $(abspath $(BUILD))/pnr --units "$(PNR_UNITS)" || status=1; \
-	$(MAKE) --no-print-directory -k tools-eqcheck || status=1; \
+	$(MAKE) --no-print-directory -k tools-equivalence || status=1; \
 	$(MAKE) --no-print-directory tools-gatesim || status=1; \
 	[ $$status -eq 0 ] && echo "pnr: passed" || { echo "pnr: FAILED"; exit 1; }
 
