@@ -235,16 +235,21 @@ task automatic test_atomic_b_errors();
           int operand_lane;
           int swap_lane;
           int bytes;
+          string kind;
           atomic_lanes(txn.atop, txn.size, txn.addr, operand_lane, swap_lane, bytes);
           txn.exp_bresp = expected;
           txn.exp_resp[0] = expected;
           txn.exp_mask[0] = '0;
           for (int i = 0; i < bytes; i++) mem_unknown[mem_key(1, txn.addr + addr_t'(i))] = 1;
           errors_expected++;
-          cover_hit($sformatf("atomic_b_error_%s_%s_%s", atomic_returns_data(txn.atop) ?
-                              (txn.atop[5:4] == AtopLoad ? "load" :
-                               txn.atop == AtopSwap ? "swap" : "compare") : "store",
-                              r_codes[r].name(), b_codes[b].name()));
+          // A string variable, because a conditional of string literals is padded to the
+          // widest literal with NUL characters, which some simulators print as spaces
+          if (!atomic_returns_data(txn.atop)) kind = "store";
+          else if (txn.atop[5:4] == AtopLoad) kind = "load";
+          else if (txn.atop == AtopSwap) kind = "swap";
+          else kind = "compare";
+          cover_hit($sformatf("atomic_b_error_%s_%s_%s", kind, r_codes[r].name(),
+                              b_codes[b].name()));
         end
         aw_fifo[0][a].push_back(txn);
         block++;
