@@ -27,11 +27,13 @@ Missed targets and unmeasured figures
        remaining parts are the tracker (about 19,800) and the four ingress
        ports (about 16,000). The split of the read storage that reaches 256 reads
        in flight added about 500 busy flags to the tracker after the passes.
-   * - 450 MHz at the slow corner for the whole block (``make synth``)
-     - Met by the synthesis estimate of the layout with 235 ps to spare, 13 ps
-       beyond the 222 ps margin that synthesis aims for, on the retry TX CRC
-       (325,225 cells, 68,344 registers). The grant path has 254 ps. Nothing
-       has been placed and routed, so the margin may not hold after layout.
+   * - 450 MHz at the slow corner for the whole block after layout
+     - Not measured. The synthesis estimate (``make synth``) meets the clock
+       with 223 ps to spare, 1 ps beyond the 222 ps margin that synthesis aims
+       for, on the grant path from the tracker's read chain through the
+       scheduler into the request queue's list heads (275,237 cells, 53,211
+       registers). Only four small units have been placed and routed, so the
+       margin of the others after layout is unknown.
    * - routed layout of every unit with no negative slack at either corner,
        and equivalence of each routed netlist (``make pnr``)
      - Done for ``tl_watchdog``, ``tl_cc``, ``tl_link_ctrl`` and ``tl_csr``,
