@@ -20,13 +20,6 @@ Missed targets and unmeasured figures
 
    * - Figure
      - Status
-   * - under 60,000 flip-flops outside SRAM macros (``make flops``)
-     - Missed after two reduction passes: 70,620. The passes moved the
-       unpacker's line queues, the tracker's release data and write tag table
-       into RAM and shrank the ingress, packer and retry buffers. The largest
-       remaining parts are the tracker (about 19,800) and the four ingress
-       ports (about 16,000). The split of the read storage that reaches 256 reads
-       in flight added about 500 busy flags to the tracker after the passes.
    * - 450 MHz at the slow corner for the whole block after layout
      - Not measured. The synthesis estimate (``make synth``) meets the clock
        with 223 ps to spare, 1 ps beyond the 222 ps margin that synthesis aims
@@ -133,6 +126,16 @@ Weaknesses
   R from the tracker's line, the path starts at RREADY. Synthesis of the whole
   block (``make synth``) leaves 64 ps beyond its margin on the latest path from
   an input (``pcs_link_up_i``), so the paths from RREADY have more than that.
+* The tracker holds 16,862 flip-flops against its unit budget of 11,000
+  (``make flops``). Its per-tag arrays are 4,096 bits or less each and are
+  read for all tags at once, so the RAM wrappers keep them in flip-flops. The
+  block as a whole is under 60,000 because the other units are under their
+  budgets. Dropping the tracker's port output FIFOs would save about 4,450
+  more, but needs the ingress to take R lines against credits.
+* The ingress W FIFO uses 13 register-file macros per port (52 in all, about
+  5,300 um2) to save about 565 flip-flops per port (about 165 um2 each), which
+  costs far more area than it saves. It is kept because the ports are over
+  their flip-flop budget without it.
 * Three RAM FIFOs of similar shape stand side by side: the common ring
   (``tl_ring``) used by the unpacker and the packer's prefetch, the ingress W
   FIFO (``tl_ingress_ram_fifo``), whose RAM read data is the FIFO head, and the

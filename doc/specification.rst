@@ -194,7 +194,10 @@ has a budget, and the budgets add up to 53,000, so about 7,000 are left for the
 pipeline registers that timing closure after layout may need. The count comes
 from a generic synthesis of the whole block in which every unit keeps its own
 boundary, and ``make flops`` prints each unit's share beside the total and
-fails at 60,000 or more.
+fails at 60,000 or more. The measured column is from ``make flops``, which
+gives 55,069 for the whole block. The tracker is over its budget, because its
+per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
+and they are read for all tags at once.
 
 .. list-table::
    :header-rows: 1
@@ -202,42 +205,55 @@ fails at 60,000 or more.
    * - Unit
      - Instances
      - Budget
+     - Measured
    * - ``tl_tracker``
      - 1
      - 11,000
+     - 16,862
    * - ``tl_ingress``
      - 4
      - 2,750 each, 11,000 in all
+     - 10,424 (2,606 each)
    * - ``tl_target``
      - 1
      - 8,000
+     - 7,779
    * - ``tl_req_queue``
      - 1
      - 5,500
+     - 5,380
    * - ``tl_flit_pack``
      - 1
      - 5,000
+     - 4,410
    * - ``tl_flit_unpack``
      - 1
      - 3,800
+     - 3,546
    * - ``tl_retry``
      - 1
      - 3,800
+     - 2,485
    * - ``tl_csr``
      - 1
      - 2,400
+     - 2,324
    * - ``tl_sched``
      - 1
      - 1,800
+     - 1,327
    * - ``tl_cc``
      - 1
      - 400
+     - 348
    * - ``tl_watchdog``
      - 1
      - 200
+     - 144
    * - ``tl_link_ctrl``
      - 1
      - 100
+     - 40
 
 Timing
 ------
