@@ -131,6 +131,21 @@ def candidates(path):
     return found
 
 
+def taken_lines(rows):
+    """Where each row's line stands now, found by its text nearest its number as run.py does."""
+    taken = set()
+    for row in rows:
+        try:
+            lines = committed(REPO / row["file"]).splitlines()
+        except subprocess.CalledProcessError:
+            continue
+        matches = [index + 1 for index, line in enumerate(lines)
+                   if line.split("//", 1)[0].strip() == row["old"]]
+        number = min(matches, key=lambda index: abs(index - int(row["line"])), default=None)
+        taken.add((row["file"], str(number or row["line"])))
+    return taken
+
+
 def random_source(path):
     """A fixed stream of bytes for shuf, so every draw can be repeated."""
     with open(path, "wb") as stream:
@@ -162,7 +177,7 @@ def main():
     args = parser.parse_args()
 
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = taken_lines(rows)
     Path(args.source).parent.mkdir(parents=True, exist_ok=True)
     random_source(args.source)
 
