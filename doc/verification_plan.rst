@@ -574,6 +574,89 @@ of ``dv/formal``, section Depths and times.
      - bounded, 26 cycles, in which a NAK arrives during a replay and the
        sequence wraps after a loss
 
+Planted faults
+--------------
+
+We check that the unit tests notice real faults by planting one-line faults
+(mutants) in the RTL. They are deliberate test bugs and are kept in the table
+``dv/mutants/mutants.csv``, one row each with the line's old and new text,
+its unit, whether the line is control or datapath logic, and the unit test
+that should catch it. ``make mutants`` applies every row to its own copy of
+the committed tree in the build folder and runs the row's test there, so the
+product is never changed.
+
+The lines are drawn by ``dv/mutants/draw.py``, one unit at a time. It lists
+every line of the unit that one of its fault operators can change, shuffles
+the list with ``shuf`` from a fixed random source and takes lines so that
+about half the table is control logic. The operators swap a comparison, a
+logical or bitwise operator or an add and a subtract, move a constant by one,
+invert an ``if`` condition or drop the last term of a condition. Each new row
+is committed before it is first run. A row leaves the table only when its
+line is gone or it no longer builds, and a later draw only adds rows with new
+numbers, so the numbers have gaps.
+
+Before the rows, every named test is run on the unchanged tree, and the rows
+of a test that fails there count as failures. A row is then found by its text
+(the match nearest its recorded line), elaborated with its unit and run. A row
+is killed when its test fails, which includes an assertion in the RTL and the
+testbench's own cycle limit. A row that does not build or runs into the
+runner's wall-clock limit is not killed. A row whose test passes must either
+be proved equivalent to the design with eqy (its job is listed in
+``dv/mutants/equivalent``) or be waived with a written reason in
+``dv/mutants/waivers``. At most two rows may be waived.
+
+Results
+~~~~~~~
+
+The table holds 30 rows, 16 in control logic and 14 in datapath logic, over
+all twelve units. ``make mutants`` gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - killed by the row's test
+     - 27
+   * - proved equivalent
+     - 1 (M06)
+   * - waived
+     - 2 (M13, M32)
+
+M06 narrows a zero-extending cast of a scheduler fill level to a width that
+still holds every bit of it. The waived rows are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Reason
+   * - M13 (``tl_csr``)
+     - The mutant samples read data and the error flag again in the access
+       phase. No APB requester can see this, because the address, direction
+       and select are held from setup through access.
+   * - M32 (``tl_link_ctrl``)
+     - The mutant differs only when half the quiet time is one cycle
+       (``QUIET_TIME`` of 2 or 3). The register rules require a quiet time
+       longer than twice the round trip, so no legal setting tells it apart.
+
+These rows left the table because their lines are gone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+   * - M10, M11
+     - line counter of the unpacker's request queue
+   * - M16
+     - target line valid of the unpacker, now driven by its read stage
+   * - M22
+     - shared header use in the request queue's space accounting
+
+A full run takes about 7 minutes with ``JOBS=2``, most of it in the
+equivalence proof of M06. Each test runs for a few seconds.
+
 Design review findings
 ----------------------
 
