@@ -632,9 +632,10 @@ still holds every bit of it. The waived rows are:
    * - Row
      - Reason
    * - M13 (``tl_csr``)
-     - The mutant samples read data and the error flag again in the access
-       phase. No APB requester can see this, because the address, direction
-       and select are held from setup through access.
+     - The mutant loads the read data and the error flag again at the end of
+       the access phase, after the requester has taken them. The next
+       transfer loads them afresh in its own setup phase, so no APB requester
+       can tell.
    * - M32 (``tl_link_ctrl``)
      - The mutant differs only when half the quiet time is one cycle
        (``QUIET_TIME`` of 2 or 3). The register rules require a quiet time
