@@ -654,6 +654,8 @@ These rows left the table because their lines are gone:
      - target line valid of the unpacker, now driven by its read stage
    * - M22
      - shared header use in the request queue's space accounting
+   * - M28
+     - sequence offset of a received flit in the retry receiver
 
 A full run takes about 7 minutes with ``JOBS=2``, most of it in the
 equivalence proof of M06. Each test runs for a few seconds.
