@@ -605,8 +605,8 @@ be proved equivalent to the design with eqy (its job is listed in
 ``dv/mutants/equivalent``) or be waived with a written reason in
 ``dv/mutants/waivers``. At most two rows may be waived.
 
-Results
-~~~~~~~
+Outcomes
+~~~~~~~~
 
 The table holds 30 rows, 16 in control logic and 14 in datapath logic, over
 all twelve units. ``make mutants`` gives:
@@ -657,8 +657,9 @@ These rows left the table because their lines are gone:
    * - M28
      - sequence offset of a received flit in the retry receiver
 
-A full run takes about 7 minutes with ``JOBS=2``, most of it in the
-equivalence proof of M06. Each test runs for a few seconds.
+A full run took between 4 and 7 minutes with ``JOBS=2`` on a shared machine,
+and most of that is the equivalence proof of M06. A row's test takes from one
+to about thirty seconds.
 
 Design review findings
 ----------------------
