@@ -297,11 +297,13 @@ cycle in a row.
 Worst paths
 ~~~~~~~~~~~
 
-The table gives the register-to-register paths that ``make synth`` reports in
-``synth_estimate.txt``. Synthesis lists at most four per kind, so there are
-four rows. Its other timing report (``report_checks``) times the wide nets
-that layout will buffer as they stand and puts thousands of picoseconds of
-negative slack on paths that the estimate meets, so it cannot give the rest.
+The table gives the worst paths that ``make synth`` reports in
+``synth_estimate.txt`` for the current design (275,237 cells, 53,211
+registers). Synthesis lists four paths of each kind, register to register,
+input to register and register to output, so the table has twelve rows. Its
+other timing report (``report_checks``) times the wide nets that layout will
+buffer as they stand and puts thousands of picoseconds of negative slack on
+paths that the estimate meets, so it cannot give more.
 
 .. list-table::
    :header-rows: 1
@@ -310,32 +312,61 @@ negative slack on paths that the estimate meets, so it cannot give the rest.
      - End
      - Slack reported
      - Slack to the edge
-   * - retry TX next sequence (``u_tx.tx_next_q[1]``)
-     - retry TX CRC (``u_tx.crc_q[9]``)
-     - 13 ps
-     - 235 ps
-   * - request queue list side (``u_lists.deq_side_q[12]``)
-     - scheduler deficit (``deficit_q[15]``)
-     - 32 ps
-     - 254 ps
-   * - request queue list side (``u_lists.deq_side_q[12]``)
-     - scheduler deficit (``deficit_q[46]``)
-     - 37 ps
-     - 259 ps
-   * - request queue list side (``u_lists.deq_side_q[12]``)
-     - scheduler deficit (``deficit_q[47]``)
-     - 40 ps
-     - 262 ps
+   * - tracker read chain, link stage (``u_read_chain.link_info_q[3]``)
+     - request queue list head (``u_lists.half_head_q[145]``)
+     - 1 ps
+     - 223 ps
+   * - tracker port 1 release count (``u_release.count_q[0]``)
+     - tracker release in flight (``inflight_q[0][2]``)
+     - 5 ps
+     - 227 ps
+   * - tracker port 1 release count (``u_release.count_q[0]``)
+     - tracker release in flight (``inflight_q[1][1]``)
+     - 6 ps
+     - 228 ps
+   * - tracker port 1 release count (``u_release.count_q[0]``)
+     - tracker release in flight (``inflight_q[3][2]``)
+     - 7 ps
+     - 229 ps
+   * - input ``pcs_link_up_i``
+     - retry TX output beat (``u_tx.out_data_q[494]``)
+     - 64 ps
+     - 286 ps
+   * - input ``pcs_link_up_i``
+     - retry TX output beat (``u_tx.out_data_q[504]``)
+     - 120 ps
+     - 342 ps
+   * - input ``pcs_link_up_i``
+     - retry TX CRC (``u_tx.crc_q[6]``)
+     - 128 ps
+     - 350 ps
+   * - input ``pcs_link_up_i``
+     - retry TX output beat (``u_tx.out_data_q[495]``)
+     - 134 ps
+     - 356 ps
+   * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
+     - output ``m_axi_wdata_o[166]``
+     - 122 ps
+     - 344 ps
+   * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
+     - output ``m_axi_wdata_o[179]``
+     - 123 ps
+     - 345 ps
+   * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
+     - output ``m_axi_wdata_o[169]``
+     - 131 ps
+     - 353 ps
+   * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
+     - output ``m_axi_wstrb_o[7]``
+     - 137 ps
+     - 359 ps
 
-The run had 325,225 cells and 68,344 registers. The grant path now ends in
-the deficits, running from the head of a request queue list through the head
-status and the decision. The last 400 to 450 ps of it are a ripple adder
-(full-adder and majority cells) behind a select that arrives 1,400 to 1,500 ps
-into the cycle, so the next step for more margin there is to find which
-operand synthesis selects. Between runs the order of these paths changes by a few tens of
-picoseconds: a run of the same grant RTL on an older state of the other units
-had four deficit paths worst, at 14 to 28 ps reported (236 to 250 ps to the
-edge).
+The worst path is the grant path. It runs from the tracker's link stage (the
+oldest-of-ID forwarding) through the head status and the scheduler's decision
+into the list heads that the pop moves. Its margin to the edge, 223 ps, is
+just above the 10% of the period that the requirement asks to keep. The paths
+from the tracker's release counts into its in-flight counts are next. Between
+runs the order of these paths changes by a few tens of picoseconds.
 
 Before these changes the worst path was the grant path into the tracker's fit
 flags with 52 ps to the edge, synthesized without the margin. The same RTL
