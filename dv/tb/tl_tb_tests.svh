@@ -862,6 +862,13 @@ task automatic test_aperture();
     submit(make_txn(0, port, KindWrite, 2, region_base(port), 1, 6, BurstIncr));
     submit(make_txn(0, port, KindWrite, 2, outside, 3, 6, BurstIncr));
     submit(make_txn(0, port, KindWrite, 2, region_base(port) + 512, 0, 6, BurstIncr));
+  end
+
+  // A read is not ordered against a write of another ID, so the reads of the
+  // written lines wait for every B
+  wait_drain();
+  for (int port = 0; port < NumPorts; port++) begin
+    addr_t outside = addr_t'(4 * 1024 * 1024) + region_base(port);
     submit(make_txn(0, port, KindRead, 3, outside + 1024, 7, 5, BurstIncr));
     submit(make_txn(0, port, KindRead, 3, region_base(port), 1, 6, BurstIncr));
     submit(make_txn(1, port, KindRead, 3, outside, 3, 6, BurstIncr));
