@@ -215,9 +215,10 @@ reads, 392 of them from the shared pool. If class 0's minimums are then raised
 to 96 headers and 16 write headers, the shared cap falls from 464 to 358.
 Class 0 can take 92 reads at once, one for each free entry, and the other 4 as
 soon as 4 reads of the other classes have been granted. The shared pool takes
-nothing until 34 of them have been granted. In ``rq_min_change`` the
-new values were in force five cycles after the write, and the 3 to 11 entries
-over the cap drained within 18 to 92 cycles at a grant rate of one half.
+nothing until 34 of them have been granted. In ``rq_min_change`` (``make
+test``, seeds 1 to 3) the new values were in force five cycles after the write,
+and the 22 blocks over the new cap drained within 75 to 104 cycles at a grant
+rate of one half.
 After reset the first enqueue can happen four cycles after the reset ends.
 
 Size and timing
@@ -260,7 +261,9 @@ The unit testbench ``dv/unit/req_queue/tb_req_queue.sv`` drives four ports,
 a random scheduler, a packer that reads back every line of every granted
 write and returns blocks on both paths, and checks everything against a
 reference model of the lists, the headers, the data and the reservation rule
-above. The tests start from random register state.
+above. The tests start from random register state. Every input of the queue,
+the settings included, changes at the falling clock edge, because a change at
+the rising edge would race with the queue's own registers.
 
 .. list-table::
    :header-rows: 1
@@ -281,7 +284,9 @@ above. The tests start from random register state.
    * - ``rq_reset``
      - reset in mid-traffic, then traffic again
    * - ``rq_min_change``
-     - new minimums for class 0 written while the queue is nearly full: they
+     - new minimums for class 0 written while classes 1 to 7 hold a nearly
+       full queue and nearly every block, so the change always leaves shared use
+       above the new cap: they
        are in force within five cycles, the shared use above the new cap
        drains, the reservation rule holds on every enqueue, and with the shared
        pool filled by class 1, class 0 still gets exactly the headers left of

@@ -9,6 +9,7 @@ module tb_req_queue;
   logic clk;
   logic rst_n;
   cfg_rq_t cfg;
+  cfg_rq_t cfg_in;
 
   logic [NumPorts-1:0] req_valid;
   logic [NumPorts-1:0] req_ready;
@@ -36,7 +37,7 @@ module tb_req_queue;
   tl_req_queue u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .cfg_i             (cfg),
+      .cfg_i             (cfg_in),
       .req_valid_i       (req_valid),
       .req_ready_o       (req_ready),
       .req_i             (req),
@@ -209,6 +210,7 @@ module tb_req_queue;
 
   wjob_t wjobs[NumPorts][$];
   bit req_pending[NumPorts];
+  bit withdraw_requests;
   line_t wline_data[NumPorts];
   strb_t wline_strb[NumPorts];
 
@@ -262,6 +264,13 @@ module tb_req_queue;
   // ---------------------------------------------------------------------------------------------
 
   task automatic drive();
+    if (withdraw_requests) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        req_pending[p] = 1'b0;
+      end
+      withdraw_requests = 1'b0;
+    end
+
     // Enqueue requests stay stable until taken
     for (int p = 0; p < NumPorts; p++) begin
       if (!req_pending[p] && ($urandom_range(99) < req_percent)) begin
@@ -528,11 +537,15 @@ module tb_req_queue;
 
   // One process drives and samples every cycle, and the phases below only set its knobs and
   // count cycles. This keeps the model code in one place in the compiled testbench.
+  // The phases run at the rising edge, so anything they change that reaches the queue (the
+  // settings and withdrawn requests) is passed on here at the falling edge. Otherwise a
+  // simulator may clock the queue with the new value in the same edge the model sampled.
   bit   loop_on;
   event sampled;
 
   always begin
     @(negedge clk);
+    cfg_in = cfg;
     if (loop_on) begin
       drive();
       fill_drive();
@@ -584,6 +597,7 @@ module tb_req_queue;
     pack_free_valid = 1'b0;
     flush_free_valid = 1'b0;
     flush_pending = 1'b0;
+    withdraw_requests = 1'b0;
   endtask
 
   // Valid is held high on every input during reset, and nothing may be taken once the first
@@ -742,8 +756,7 @@ module tb_req_queue;
     int unsigned first_grant;
     int unsigned start_grants;
     fill_count(cls, dir, 0, taken);
-    req_pending[0] = 1'b0;
-    req_valid[0]   = 1'b0;
+    withdraw_requests = 1'b1;
     if (taken < count) begin
       fail($sformatf("throughput fill got %0d entries", taken));
     end
@@ -819,9 +832,7 @@ module tb_req_queue;
       check_count("class 2 reads", taken, 8);
       fill_count(2, DirWrite, 3, taken);
       check_count("class 2 writes", taken, 4);
-      for (int p = 0; p < NumPorts; p++) begin
-        req_pending[p] = 1'b0;
-      end
+      withdraw_requests = 1'b1;
       drain();
 
       // Block reservations bind before headers
@@ -831,9 +842,7 @@ module tb_req_queue;
       check_count("class 3 writes", taken, 12 + RqBlocks - NumClasses * 12);
       fill_count(4, DirWrite, 0, taken);
       check_count("class 4 writes", taken, 12);
-      for (int p = 0; p < NumPorts; p++) begin
-        req_pending[p] = 1'b0;
-      end
+      withdraw_requests = 1'b1;
       drain();
     end
 
@@ -846,16 +855,18 @@ module tb_req_queue;
       int rest0;
       set_reservations(4, 2, 2);
       step(8);
-      random_traffic(2000);
+
+      // Class 0 stays idle while the others fill the queue, so its new minimums always land on
+      // blocks that the others hold in the shared pool, whatever the random mix
+      random_traffic(0);
+      class_lo = 1;
+      step(2000);
       grant_percent = 4;
       step(3000);
 
       // A request taken in the cycle of the write still counts under the old values, which
       // the rule model here does not follow, so requests pause around the write
-      for (int p = 0; p < NumPorts; p++) begin
-        req_pending[p] = 1'b0;
-        req_valid[p] = 1'b0;
-      end
+      withdraw_requests = 1'b1;
       req_percent = 0;
       step(1);
       cfg.min_headers[0] = RqEntryWidth'(96);
@@ -881,17 +892,12 @@ module tb_req_queue;
       random_traffic(2000);
 
       // Class 1 takes every header it may, and class 0 must still find its own
-      for (int p = 0; p < NumPorts; p++) begin
-        req_pending[p] = 1'b0;
-        req_valid[p] = 1'b0;
-      end
+      withdraw_requests = 1'b1;
       fill_count(1, DirRead, 1, taken);
       rest0 = reads_held[0] + writes_held[0] - min_int(writes_held[0], 16);
       fill_count(0, DirRead, 0, taken);
       check_count("class 0 reads after the change", taken, max_int(0, 96 - rest0));
-      for (int p = 0; p < NumPorts; p++) begin
-        req_pending[p] = 1'b0;
-      end
+      withdraw_requests = 1'b1;
       drain();
     end
 
