@@ -167,6 +167,8 @@ module tl_sched
   // ---------------------------------------------------------------------------
 
   deficit_t [NumClasses-1:0] deficit_q;
+  class_mask_t turn_passed_q;
+  class_mask_t deficit_left;
   logic turn_valid_q;
   class_t turn_cls_q;
   class_mask_t turn_mask;
@@ -431,8 +433,16 @@ module tl_sched
 
   // A round ends only when some class could go but for its deficit. Cycles in which every
   // backlogged class waits for a tag or room give no quantum.
+  //
+  // The round also waits for every class that still has deficit for its head and only waits
+  // for a tag or room. Ending it earlier skips that class's quantum, and under a room limit
+  // such skips cost a class several percent of its share. A class that passed its turn on
+  // no longer holds the round.
+  assign deficit_left = backlogged & under_max & under_cc & drr_scope & pick_covered &
+      ~turn_passed_q;
+
   assign round_end = can_grant && !fifo_mode && !watchdog_found && !min_rate_found &&
-      !drr_found && (contender & drr_scope) != '0;
+      !drr_found && (contender & drr_scope) != '0 && deficit_left == '0;
 
   assign boundary = round_end || backlogged == '0 || !link_active_i || fifo_mode;
 
@@ -497,7 +507,6 @@ module tl_sched
   logic turn_found;
   class_t turn_next_cls;
   logic [TurnWaitWidth-1:0] turn_wait_q;
-  class_mask_t turn_passed_q;
   logic turn_timeout;
 
   assign turn_timeout = turn_valid_q && int'(turn_wait_q) == TurnWaitCycles;

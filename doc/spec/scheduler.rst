@@ -77,8 +77,9 @@ its max-rate cap and congestion limit, and its deficit covers the cost of its
 candidate. A DRR grant subtracts the cost from the deficit.
 
 A round ends in a cycle in which no class is ready, no watchdog or min-rate
-grant is made, and at least one class is eligible and under its limits, so
-that it is short only of deficit. In that cycle every backlogged class whose
+grant is made, at least one class is eligible and under its limits, so that it
+is short only of deficit, and no class under its limits still has deficit for
+its candidate. In that cycle every backlogged class whose
 deficit is below the cost of its head gets its quantum (the quantum register
 times 64 bytes). No grant is made in a round-end cycle. A class whose heads
 are both empty drops its deficit to zero.
@@ -86,9 +87,11 @@ are both empty drops its deficit to zero.
 Cycles in which every backlogged class waits for a tag or for room give no
 quantum, because no class is eligible then. Without that rule a class with
 some deficit left that is blocked by the tracker would lose its share to
-classes that keep collecting quanta. A class that is capped or blocked does
-not keep the round from ending either, so the other classes never idle
-behind it.
+classes that keep collecting quanta. For the same reason the round waits for a
+class that has deficit left but waits for a tag or room, until it is granted
+or passes its DRR turn on (see below). A class that is capped, or that passed
+its turn on, does not keep the round from ending, so the other classes never
+idle behind it for longer than one turn.
 
 For example, with quanta 8, 4, 2 and 1 for four backlogged classes (512, 256,
 128 and 64 bytes per round) and 256-byte requests, the fourth class is short
@@ -120,10 +123,13 @@ For example, with weights 8:4:2:1:1:1:1:1, 40 lines of room and reads of 1 to
 256 bytes, class 0 (mostly 4-line reads) takes the turn while it waits for
 four lines. The classes with one-line reads may not take the lines that free
 meanwhile, and once four are free class 0 is granted. Without the turn, class
-0 got 24% of the bytes against a weight share of 42%; with it, every class is
-within 1.1% of its share. The held room is idle while it collects, which in
-that test costs 20% of the granted requests (9,658 against 12,069 in 100,000
-cycles).
+0 got 24% of the bytes against a weight share of 42%. With the turn alone,
+rounds still ended while a class with deficit left waited for room, and the
+shares were off by up to 3.7% (``make coverage``, seed 1). With the round
+also waiting for that class, every class is within 0.7% of its share
+(``make test``, seeds 1 to 3). The held room is idle while it collects, which
+in that test costs 19% of the granted requests (9,725 against 12,069 in
+100,000 cycles, seed 1).
 
 Watchdog and min-rate grants charge the deficit only as far as zero. A new
 quantum from the shadow registers clamps the deficit to the new quantum plus
@@ -302,7 +308,7 @@ checks ``tl_cc`` against a cycle model.
      - every share within 0.1%
    * - ``sched_drr_room_mixed``
      - reads of 1 to 256 bytes, 40 response buffer lines
-     - every share within 1.1%
+     - every share within 0.5%
    * - ``sched_turn_unfit``
      - class 0 sends 4-line reads with 3 lines of room, watchdog out of reach
      - class 0 holds the turn once for 1,023 cycles, every other class served

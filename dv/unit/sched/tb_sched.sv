@@ -261,7 +261,7 @@ module tb_sched;
     bit watchdog_set[NumClasses];
     bit min_rate_set[NumClasses];
     bit ready_set[NumClasses];
-    bit any_watchdog, any_min_rate, any_ready, any_contender, any_backlog;
+    bit any_watchdog, any_min_rate, any_ready, any_contender, any_backlog, any_deficit_left;
     bit turn_valid;
     int turn_cls;
     bit strict, fifo, can_grant, round_end, boundary, apply;
@@ -441,8 +441,15 @@ module tb_sched;
         fail("no grant, but a class can go");
     end
 
-    // Round end and shadow apply
-    round_end = can_grant && !fifo && !any_watchdog && !any_min_rate && !any_ready && any_contender;
+    // Round end and shadow apply, the round waiting for classes with deficit left
+    any_deficit_left = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      any_deficit_left |= backlogged[cls] && in_scope[cls] && u_sched.under_max[cls] &&
+          u_sched.under_cc[cls] && !u_sched.turn_passed_q[cls] &&
+          model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
+    end
+    round_end = can_grant && !fifo && !any_watchdog && !any_min_rate && !any_ready &&
+        any_contender && !any_deficit_left;
     boundary = round_end || !any_backlog || !link_active || fifo;
     apply = cfg.update && boundary && !model_applied;
     model_applied = apply;
