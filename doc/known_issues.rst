@@ -61,8 +61,9 @@ Weaknesses
 
 * Holding freed room for the class whose DRR turn it is keeps the byte shares
   when reads of different sizes are limited by response room, but the held
-  lines are idle while they collect. In ``sched_drr_room_mixed`` this costs
-  20% of the granted requests (9,658 against 12,069 in 100,000 cycles).
+  lines are idle while they collect. In ``sched_drr_room_mixed`` (seed 1)
+  this costs about 19% of the granted requests, 9,725 against the 12,069 of
+  the design before the hold, in 100,000 cycles.
 * An expired class whose head can never fit (a read above a PORT_CAP of under
   4 lines) holds the room it waits for until it is granted, which never
   happens, so every class that needs shared room stalls. The register
