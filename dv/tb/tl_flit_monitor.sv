@@ -184,6 +184,12 @@ module tl_flit_monitor
 
     // Receiver's expected sequence number as seen from the wire
     seq_t rx_expected;
+
+    // Receiver's link state as its own good inits set it. A seen-set init
+    // makes it active and a seen-clear one takes it down. Its quiet time and
+    // the downs that it decides alone (receive timeout, ENABLE, unpacker) do
+    // not show here, so a test that counts NAKs must see no link down.
+    bit rx_active;
     longint unsigned ack_check_from;
 
     // A new handshake restarts both ends of this direction at sequence 0.
@@ -316,7 +322,17 @@ module tl_flit_monitor
         rx_bad_crc[dir]++;
         return;
       end
-      if (header.nak && header.kind inside {FlitData, FlitCtrl}) rx_naks[dir]++;
+      // A NAK counts in any kind of flit, inits included, but only once the
+      // receiver is active. The init that activates it does not count.
+      if (header.nak && rx_active) begin
+        rx_naks[dir]++;
+        if (header.kind == FlitInit) begin
+          cover_hit("nak_in_init_flit");
+          tb_info($sformatf("flits %0d->%0d: NAK in an init flit (ack %0d)", dir, Receiver,
+                            header.ack));
+        end
+      end
+      if (header.kind == FlitInit) rx_active = header.init.seen;
       if (header.kind == FlitData && header.seq == rx_expected) begin
         rx_accepted[dir]++;
         rx_expected++;
@@ -328,6 +344,7 @@ module tl_flit_monitor
       rx_beat = 0;
       rx_in_flit = 0;
       rx_orphan = 0;
+      rx_active = 0;
       last_replayed = 0;
       flit_in_failure = 0;
       rx_expected = '0;
@@ -388,6 +405,7 @@ module tl_flit_monitor
 
       // Beats lost on the lanes show at the receiver as a sof inside a flit
       // or as beats outside any flit, and each such break is one bad flit.
+      if (!rst_ni[Receiver] || !link_up_i) rx_active = 0;
       if (!rst_ni[Receiver]) begin
         rx_in_flit = 0;
         rx_orphan = 0;
