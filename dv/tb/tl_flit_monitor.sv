@@ -109,6 +109,8 @@ module tl_flit_monitor
   longint unsigned tx_naks[NumInst];
   longint unsigned tx_rewinds[NumInst];
   longint unsigned rx_naks[NumInst];
+  longint unsigned rx_init_naks[NumInst];
+  longint unsigned tx_seen_inits[NumInst];
   longint unsigned rx_breaks[NumInst];
   int unsigned tx_misaligned[NumInst];
   int unsigned tx_padded[NumInst];
@@ -276,6 +278,7 @@ module tl_flit_monitor
       case (header.kind)
         FlitInit: begin
           tx_init_flits[dir]++;
+          if (header.init.seen) tx_seen_inits[dir]++;
           if (!header.init.seen) restart();
           sent_init_credits[dir] = header.init.credits;
         end
@@ -327,6 +330,7 @@ module tl_flit_monitor
       if (header.nak && rx_active) begin
         rx_naks[dir]++;
         if (header.kind == FlitInit) begin
+          rx_init_naks[dir]++;
           cover_hit("nak_in_init_flit");
           tb_info($sformatf("flits %0d->%0d: NAK in an init flit (ack %0d)", dir, Receiver,
                             header.ack));

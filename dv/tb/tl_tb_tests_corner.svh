@@ -622,6 +622,22 @@ task automatic check_counters(int inst);
   if (replays != 0) cover_hit("counter_replays");
 endtask
 
+// Endpoint 0 turns active on the first seen-set init from endpoint 1 and
+// keeps sending inits until a non-init flit of endpoint 1 arrives, about a
+// round trip later. We corrupt the flits that follow that init on the lane,
+// so endpoint 0 opens a NAK episode while active and sends its NAK in an
+// init. By the time it arrives endpoint 1 is active, and it must count it.
+task automatic nak_in_init_flit();
+  longint unsigned limit = cycle + HandshakeWaitCycles;
+
+  while (u_flits.tx_seen_inits[1] == 0 && cycle < limit) @(posedge clk);
+  lane_burst_until[1] = cycle + 12;
+  wait_link_up();
+  wait_cycles(2 * lane_delay[0]);
+  if (u_flits.rx_init_naks[0] == 0)
+    tb_error("endpoint 1 received no NAK in an init flit during the handshake");
+endtask
+
 task automatic test_counters_random();
   allow_atomics = 1;
   allow_local_errors = 1;
@@ -632,12 +648,17 @@ task automatic test_counters_random();
       for (int block = 0; block < 16; block++)
         add_window(inst, region_base(port) + addr_t'(block) * addr_t'(RegionBytes / 16),
                    BlockBytes, block % 2 ? RespDecerr : RespSlverr);
+  end
+
+  // NAK in an init flit
+  nak_in_init_flit();
+
+  for (int inst = 0; inst < NumInst; inst++) begin
     lane_error_flits[inst] = 30;
     lane_drop_flits[inst] = 60;
   end
 
   // Marks at low thresholds, with the rate limit off
-  wait_link_up();
   for (int inst = 0; inst < NumInst; inst++) csr_write(inst, RegTgtCong, {16'd4, 16'd24});
   corner_traffic_start();
   wait_cycles(25000);
