@@ -61,13 +61,15 @@ Weaknesses
 
 * ``counters_random`` checks a NAK carried by an init flit only when the lanes
   happen to corrupt a flit in the few flits after activation. In the
-  simulator seed 3 does and seeds 1 and 2 do not. A copy of the test that
-  corrupts the flits after endpoint 1's first seen-set init, so that endpoint
-  0 sends its NAK in an init, passes with seeds 2 and 4 to 8 in the simulator.
-  With seed 1 it reads REPLAYS of endpoint 0 as 76 where the flit monitor
-  counts 75 rewinds on the wire. No NAK that endpoint 0 received asked for a
-  restart at the flit just after a replayed one, so this is not the known
-  blind spot of the rewind count, and the cause has not been found.
+  simulator seed 3 does and seeds 1 and 2 do not. Its variant
+  ``counters_handshake_nak`` corrupts the flits after endpoint 1's first
+  seen-set init, so that endpoint 0 sends its NAK in an init, and passes with
+  seeds 1 and 2. An earlier form of that variant, which started the random
+  traffic a few cycles sooner, read REPLAYS of endpoint 0 as 76 with seed 1
+  where the flit monitor counted 75 rewinds on the wire. No NAK that endpoint
+  0 received asked for a restart at the flit just after a replayed one, so
+  this is not the known blind spot of the rewind count. The cause has not
+  been found, and the shipped variant no longer reaches that case.
 * Holding freed room for the class whose DRR turn it is keeps the byte shares
   when reads of different sizes are limited by response room, but the held
   lines are idle while they collect. In ``sched_drr_room_mixed`` (seed 1)

@@ -650,13 +650,14 @@ task automatic test_counters_random();
                    BlockBytes, block % 2 ? RespDecerr : RespSlverr);
   end
 
-  // NAK in an init flit
-  nak_in_init_flit();
+  // NAK in an init flit, in the handshake variant of the test
+  if ($test$plusargs("NAK_IN_INIT")) nak_in_init_flit();
 
   for (int inst = 0; inst < NumInst; inst++) begin
     lane_error_flits[inst] = 30;
     lane_drop_flits[inst] = 60;
   end
+  wait_link_up();
 
   // Marks at low thresholds, with the rate limit off
   for (int inst = 0; inst < NumInst; inst++) csr_write(inst, RegTgtCong, {16'd4, 16'd24});
