@@ -321,12 +321,13 @@ time works. Two plusargs change the link setup:
      - LINK_DOWN and LINK_UP after a link down in mid-traffic and after a
        reset of the peer, and ``LINK_DOWNS`` on both sides
    * - ``counters_random`` (two seeds)
-     - a NAK that endpoint 0 sends in an init flit during the handshake,
-       which endpoint 1 counts in NAKS_RECEIVED. Then 25,000 cycles of random
-       traffic with local errors, node errors, memory error windows, corrupted
-       and dropped flits and low marking thresholds, then every per-class,
-       target and link counter against the flit monitor, the memory models
-       and the generators
+     - 25,000 cycles of random traffic with local errors, node errors, memory
+       error windows, corrupted and dropped flits and low marking thresholds,
+       then every per-class, target and link counter against the flit
+       monitor, the memory models and the generators. The variant
+       ``counters_handshake_nak`` first forces a NAK that endpoint 0 sends in
+       an init flit during the handshake, which endpoint 1 counts in
+       NAKS_RECEIVED
    * - ``blocked_read``
      - ports 1 to 3 hold R low with their streaming buffers and the shared
        response buffer full. On port 0 a second read of one ID is not sent
