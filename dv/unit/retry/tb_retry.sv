@@ -510,10 +510,12 @@ module tb_retry;
   // sent, so the peer drops it even when it has not gone down yet
   task automatic check_pad_flit();
     logic [31:0] good_crc;
+    flit_hdr_t header;
 
     sink_pad = 0;
     pads_seen++;
-    if (flit_hdr_t'(sink_beats[0][SlotWidth-1:0]).kind == FlitData) data_pads_seen++;
+    header = flit_hdr_t'(sink_beats[0][SlotWidth-1:0]);
+    if (header.kind == FlitData) data_pads_seen++;
     good_crc = body_crc(sink_beats);
     if (sink_beats[LastBeat][AxiDataWidth-1:CrcLow] != ~good_crc)
       fail($sformatf(
