@@ -49,12 +49,6 @@ Missed targets and unmeasured figures
      - Bounded at 16 cycles, because the packer and unpacker have no size
        parameters and run at full size. The packer alone is proved unbounded
        (``credit``).
-   * - CI time
-     - With the sign-off checks a CI run took 34 minutes on eight cores,
-       against the half hour aimed at, of which two undecided proofs used 20.
-       Those proofs now pass at a reduced size, and ``make formal`` takes
-       5.5 to 8.5 minutes for all its jobs. A whole CI run has not
-       been timed since.
 
 Weaknesses
 ----------
