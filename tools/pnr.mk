@@ -16,10 +16,28 @@ PNR_ALIGN_TCL := $(abspath $(TOOLS_DIR)/pnr_align_ports.tcl)
 PNR_ALIGN_STEPS := FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE DETAIL_PLACE CTS \
   GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
 
+# The timer keeps one library per name, and a macro has one Liberty file for all corners. Given
+# to both corners as it is, the file is read for the first corner only and skipped with a warning
+# for the second. Each corner therefore reads its own copy, with the corner added to the library
+# name. The copies keep the date of their source, so make sees nothing new. The corners are
+# those of CORNERS in the layout configuration.
+PNR_CORNERS := WC BC
+pnr_macro_libs = $(PNR_DIR)/$(1)/flow/macro_libs
+define pnr_copy_macro_libs
+mkdir -p $(call pnr_macro_libs,$(1)) && \
+for corner in $(PNR_CORNERS); do for lib in $(SYNTH_MACRO_LIBS); do \
+  name=$$(basename $$lib .lib); copy=$(call pnr_macro_libs,$(1))/$${name}_$$corner.lib; \
+  sed -e "1s/^library($$name)/library($${name}_$$corner)/" $$lib > $$copy && \
+  head -n 1 $$copy | grep -q "^library($${name}_$$corner)" && touch -r $$lib $$copy \
+  || { echo "pnr: could not rename the library in a copy of $$lib"; exit 1; }; \
+done; done
+endef
+
 # The flow's files for a unit
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   PNR_UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1)/flow FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
+  PNR_MACRO_LIB_DIR=$(call pnr_macro_libs,$(1)) \
   $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_TCL)) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
@@ -59,15 +77,23 @@ $(addprefix tools-pnr-flow-,$(PNR_UNITS)): tools-pnr-flow-%: tools-pnr-synth-%
 	@mkdir -p $(call pnr_results,$*)
 	@cp -p $(PNR_DIR)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
 	@cp -p $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@$(call pnr_copy_macro_libs,$*)
 	@echo "pnr: layout of $* (log in $(PNR_DIR)/$*/flow.log)"
 	@$(call pnr_flow,$*) $(PNR_FLOW_TARGET) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "pnr: layout of $* FAILED"; exit 1; }
+	@! grep -h 'STA-1140' $(PNR_DIR)/$*/flow/logs/asap7/$*/base/*.log \
+	  || { echo "pnr: a corner of $* was timed without one of its libraries"; exit 1; }
 
 # Figures of the routed unit, taken by the router's timer from the final database
 $(addprefix tools-pnr-report-,$(PNR_UNITS)): tools-pnr-report-%:
+	@$(call pnr_copy_macro_libs,$*)
 	@$(call pnr_flow,$*) run RUN_SCRIPT=$(abspath syn/pnr/unit_report.tcl) \
 	  RUN_LOG_NAME_STEM=unit_report > $(PNR_DIR)/$*/report.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/report.log; echo "pnr: report of $* FAILED"; exit 1; }
+	@! grep -E '^(\[ERROR|Error)' $(PNR_DIR)/$*/report.log \
+	  || { echo "pnr: report of $* FAILED ($(PNR_DIR)/$*/report.log)"; exit 1; }
+	@! grep -h 'STA-1140' $(PNR_DIR)/$*/report.log \
+	  || { echo "pnr: a corner of $* was timed without one of its libraries"; exit 1; }
 
 # Equivalence of the routed netlist and the RTL. eqcheck wants its inputs one folder below the
 # folder it runs in, so everything is copied into in/ first.
