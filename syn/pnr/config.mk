@@ -16,8 +16,15 @@ export CORNERS = WC BC
 PNR_MACROS := $(basename $(notdir $(shell sed -e 's/\#.*//' $(PNR_ROOT)/rtl/macros.f)))
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Timing reads a copy of each macro library per corner, named NAME_CORNER.lib in
+# PNR_MACRO_LIB_DIR, because a library whose name was read before is skipped
+ifeq ($(strip $(PNR_MACRO_LIB_DIR)),)
+$(error PNR_MACRO_LIB_DIR must name the folder of the per-corner macro libraries)
+endif
+pnr_corner_libs = $(foreach macro,$(PNR_MACROS),$(PNR_MACRO_LIB_DIR)/$(macro)_$(1).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(call pnr_corner_libs,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(call pnr_corner_libs,BC)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan

@@ -36,10 +36,20 @@ def summary_fields(path):
         if len(words) != 2 or not words[1].isdigit():
             raise ReportError(f"unparsed line '{line}' in {path}")
         fields[words[0]] = int(words[1])
-    for key in ("cells", "unrouted_nets", "wiring_faults"):
+    for key in ("cells", "macros", "unrouted_nets", "wiring_faults"):
         if key not in fields:
             raise ReportError(f"no {key} in {path}")
     return fields
+
+
+def check_macro_timing(report_dir):
+    """Each corner must time a macro path with a macro library of its own."""
+    for corner in CORNERS:
+        path = report_dir / f"macro_{corner}.rpt"
+        text = read(path)
+        if not re.search(rf"^library \S+_{corner}$", text, re.MULTILINE):
+            raise ReportError(f"no macro library of corner {corner} in {path}")
+        worst_slack(path)
 
 
 def router_drc(log_path, drc_path):
@@ -66,6 +76,9 @@ def unit_figures(build, unit):
     figures["utilization"] = float(area[0].group(2))
     fields = summary_fields(reports / "unit_report" / "summary.txt")
     figures["cells"] = fields["cells"]
+    figures["macros"] = fields["macros"]
+    if fields["macros"]:
+        check_macro_timing(reports / "unit_report")
     figures["unrouted"] = fields["unrouted_nets"] + fields["wiring_faults"]
     figures["drc"] = router_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
     return figures
@@ -93,14 +106,14 @@ def main():
         return 1
 
     header = ("unit", "setup WC", "hold WC", "setup BC", "hold BC", "area um2", "util %",
-              "cells", "unrouted", "DRC", "result")
+              "cells", "macros", "unrouted", "DRC", "result")
     rows = []
     failed = 0
     for unit in units:
         try:
             figures = unit_figures(args.build, unit)
         except ReportError as error:
-            rows.append((unit,) + ("-",) * 9 + (f"FAIL: {error}",))
+            rows.append((unit,) + ("-",) * (len(header) - 2) + (f"FAIL: {error}",))
             failed += 1
             continue
         found = faults(figures)
@@ -110,7 +123,8 @@ def main():
             f"{figures['setup_WC']:.2f}", f"{figures['hold_WC']:.2f}",
             f"{figures['setup_BC']:.2f}", f"{figures['hold_BC']:.2f}",
             f"{figures['area']:.1f}", f"{figures['utilization']:.0f}",
-            str(figures["cells"]), str(figures["unrouted"]), str(figures["drc"]),
+            str(figures["cells"]), str(figures["macros"]), str(figures["unrouted"]),
+            str(figures["drc"]),
             "FAIL: " + ", ".join(found) if found else "pass",
         ))
 

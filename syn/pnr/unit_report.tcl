@@ -44,11 +44,33 @@ foreach net [$block getNets] {
   }
 }
 
+# One path through a macro's outputs at each corner, so the report shows that every corner
+# times the macros with its own library
+set macros {}
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    lappend macros [$inst getName]
+  }
+}
+if { [llength $macros] > 0 } {
+  set macro_outputs [get_pins -of_objects [get_cells [lindex $macros 0]] -filter "direction == output"]
+  foreach corner $::env(CORNERS) {
+    set report [open $out_dir/macro_$corner.rpt w]
+    foreach lib [get_libs *] {
+      puts $report "library [get_full_name $lib]"
+    }
+    close $report
+    report_checks -through $macro_outputs -path_delay max -corner $corner -digits 2 \
+      >> $out_dir/macro_$corner.rpt
+  }
+}
+
 set wiring_faults [check_wiring]
 
 set summary [open $out_dir/summary.txt w]
 puts $summary "cells $logic_cells"
 puts $summary "physical_cells $physical_cells"
+puts $summary "macros [llength $macros]"
 puts $summary "unrouted_nets $unrouted"
 puts $summary "wiring_faults $wiring_faults"
 close $summary
