@@ -96,8 +96,10 @@ $(addprefix tools-pnr-report-,$(PNR_UNITS)): tools-pnr-report-%:
 	  || { echo "pnr: a corner of $* was timed without one of its libraries"; exit 1; }
 
 # Equivalence of the routed netlist and the RTL. eqcheck wants its inputs one folder below the
-# folder it runs in, so everything is copied into in/ first.
-PNR_EQ_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+# folder it runs in, so everything is copied into in/ first. The macros are boxes of the reference,
+# compared at their pins. Their Liberty files stay out of the job, because eqcheck refuses a box
+# that a library also defines.
+PNR_EQ_LIBS = $(SYNTH_CELL_LIBS)
 PNR_EQ_WALL ?= 1800
 
 $(addprefix tools-equivalence-,$(PNR_UNITS)): tools-equivalence-%:
@@ -107,9 +109,10 @@ $(addprefix tools-equivalence-,$(PNR_UNITS)): tools-equivalence-%:
 	@cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eqcheck/in/stages
 	@$(GATESYN) ref --top $* $(foreach model,$(MACRO_MODELS),--blackbox $(basename $(notdir $(model)))) \
 	  -o $(PNR_DIR)/$*/eqcheck/in/ref.v --findings $(PNR_DIR)/$*/eqcheck/in/findings.txt \
-	  -f rtl/$*.f > $(PNR_DIR)/$*/eqcheck/ref.log 2>&1 \
+	  $(MACRO_MODELS) -f rtl/$*.f > $(PNR_DIR)/$*/eqcheck/ref.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/eqcheck/ref.log; echo "eqcheck: reference of $* FAILED"; exit 1; }
-	@if grep -vE '^(wire|memory|module|file|box) ' $(PNR_DIR)/$*/eqcheck/in/findings.txt; then \
+	@# An x of the reference is allowed: under golden_x free the netlist must agree for every value of it
+	@if grep -vE '^(wire|memory|module|file|box|x) ' $(PNR_DIR)/$*/eqcheck/in/findings.txt; then \
 	  echo "eqcheck: the reference of $* has findings that the job does not cover"; exit 1; fi
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
