@@ -427,12 +427,30 @@ module tl_csr
   // Read-write words
   // ---------------------------------------------------------------------
 
+  localparam int unsigned MinPortCap = LinesPerBlock;
+
+  data_t [NumRw-1:0] rw_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumRw; i++) begin
+      rw_d[i] = apply_strobes(rw_q[i], pwdata_i, pstrb_i) & rw_mask(i);
+    end
+
+    // A PORT_CAP under the largest read is raised to that read's size, because such a read of
+    // the port could never be given shared room, and its class would stall the others.
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (rw_d[RwPortCap+p] < data_t'(MinPortCap)) begin
+        rw_d[RwPortCap+p] = data_t'(MinPortCap);
+      end
+    end
+  end
+
   for (genvar i = 0; i < NumRw; i++) begin : g_rw
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rw_q[i] <= rw_reset(i);
       end else if (write_access && rw_hit[i]) begin
-        rw_q[i] <= apply_strobes(rw_q[i], pwdata_i, pstrb_i) & rw_mask(i);
+        rw_q[i] <= rw_d[i];
       end
     end
   end
@@ -638,6 +656,9 @@ module tl_csr
   `TL_ASSERT(ApbStableInAccess_A, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
                                   && $stable(pwdata_i))
   `TL_ASSERT(OneWordHit_A, $onehot0({rw_hit, counter_hit}))
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_cap_assert
+    `TL_ASSERT(PortCapFloor_A, int'(cfg_trk_o.port_cap[p]) >= int'(MinPortCap))
+  end
   `TL_ASSERT_KNOWN(IrqKnown_A, irq_o)
 
 endmodule

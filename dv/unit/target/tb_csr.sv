@@ -10,6 +10,7 @@ module tb_csr;
   localparam int unsigned AccessRo = 1;
   localparam int unsigned AccessW1c = 2;
   localparam int unsigned NumIntr = 6;
+  localparam int unsigned MinPortCap = 4;
 
   // Offsets from the register description, for the directed checks
   localparam logic [11:0] OffNodeId = 12'h004;
@@ -18,6 +19,7 @@ module tb_csr;
   localparam logic [11:0] OffIntrEnable = 12'h014;
   localparam logic [11:0] OffWdExpired = 12'h01C;
   localparam logic [11:0] OffCrcErrors = 12'h020;
+  localparam logic [11:0] OffPortCap = 12'h120;
   localparam logic [11:0] OffLocalErrors = 12'h130;
   localparam logic [11:0] OffSchedStatus = 12'h204;
   localparam logic [11:0] OffQuantum0 = 12'h208;
@@ -179,6 +181,14 @@ module tb_csr;
     return value;
   endfunction
 
+  // PORT_CAP takes a value under the largest read as that read's size
+  function automatic logic [31:0] stored_value(logic [11:0] offset, logic [31:0] value);
+    if (offset >= OffPortCap && offset < OffPortCap + 12'(4 * NumPorts) && value < MinPortCap) begin
+      return MinPortCap;
+    end
+    return value;
+  endfunction
+
   function automatic int find_reg(logic [11:0] offset);
     for (int i = 0; i < int'(num_regs); i++) begin
       if (reg_offset[i] == offset) return i;
@@ -238,7 +248,7 @@ module tb_csr;
         strobes = (round == 0) ? 4'hF : 4'($urandom());
         apb_write(reg_offset[i], value, strobes, error);
         check(!error, $sformatf("write to %s gave PSLVERR", reg_name[i]));
-        mirror[i] = merge(mirror[i], value, strobes) & reg_mask[i];
+        mirror[i] = stored_value(reg_offset[i], merge(mirror[i], value, strobes) & reg_mask[i]);
       end
       for (int i = 0; i < int'(num_regs); i++) begin
         if (reg_access[i] == AccessRw) begin
@@ -508,6 +518,46 @@ module tb_csr;
     apb_write(OffNodeId, 32'h0, 4'hF, error);
   endtask
 
+  task automatic expect_port_cap(input int port, input logic [31:0] expected, input string what);
+    expect_read(OffPortCap + 12'(4 * port), expected, what);
+    check(32'(cfg_trk.port_cap[port]) == expected, $sformatf("%s: port %0d cap output %0d", what,
+                                                             port, cfg_trk.port_cap[port]));
+  endtask
+
+  task automatic test_port_cap_floor();
+    logic [11:0] offset;
+    logic error;
+    for (int port = 0; port < NumPorts; port++) begin
+      offset = OffPortCap + 12'(4 * port);
+      for (int value = 0; value < int'(MinPortCap); value++) begin
+        apb_write(offset, 32'(value), 4'hF, error);
+        check(!error, "write of a small PORT_CAP gave PSLVERR");
+        expect_port_cap(port, MinPortCap, $sformatf("PORT_CAP written as %0d", value));
+      end
+      apb_write(offset, 32'(MinPortCap + 1), 4'hF, error);
+      expect_port_cap(port, MinPortCap + 1, "PORT_CAP just above the floor");
+      apb_write(offset, 32'(MinPortCap), 4'hF, error);
+      expect_port_cap(port, MinPortCap, "PORT_CAP at the floor");
+
+      // Bits outside the field do not lift a small value over the floor
+      apb_write(offset, 32'hFFFF_F802, 4'hF, error);
+      expect_port_cap(port, MinPortCap, "PORT_CAP of 2 with unimplemented bits set");
+
+      // The floor applies to the merged word, not to the written byte
+      apb_write(offset, 32'h0000_0100, 4'hF, error);
+      apb_write(offset, 32'h0000_0000, 4'h2, error);
+      expect_port_cap(port, MinPortCap, "PORT_CAP whose high byte was cleared");
+      apb_write(offset, 32'h0000_0300, 4'hF, error);
+      apb_write(offset, 32'h0000_0001, 4'h1, error);
+      expect_port_cap(port, 32'h301, "PORT_CAP with a small low byte only");
+      apb_write(offset, 32'h0000_0000, 4'h0, error);
+      expect_port_cap(port, 32'h301, "PORT_CAP after a write without strobes");
+
+      apb_write(offset, reg_reset[find_reg(offset)], 4'hF, error);
+      expect_port_cap(port, reg_reset[find_reg(offset)], "PORT_CAP back at its reset value");
+    end
+  endtask
+
   // Configuration outputs against the mirror, field positions as documented
   function automatic logic [31:0] mirror_at(logic [11:0] offset);
     int index;
@@ -616,6 +666,7 @@ module tb_csr;
     check_config_outputs();
     test_sched_shadow();
     test_read_write();
+    test_port_cap_floor();
     test_read_only();
     test_unmapped();
     test_interrupts();
