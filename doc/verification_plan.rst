@@ -246,6 +246,12 @@ time works. Two plusargs change the link setup:
      - register reset values, a write with half of its strobes, PSLVERR for an
        unmapped address and a write to a read-only register, then traffic
        with the changed quanta
+   * - ``port_cap_floor``
+     - PORT_CAP of port 0 written as 1 (as 0 in ``port_cap_floor_zero``) must
+       read back 4. With the watchdog threshold at 256 cycles and the peer
+       memory at 1,000, every port then sends 64 reads of 256 bytes, four per
+       ID, each port in a class of its own. Every read must complete, port 0's
+       class must expire at least once, and PORT_CAP must still read 4
    * - ``aperture``
      - DECERR for addresses outside a programmed aperture, mixed with good
        requests of the same ID

@@ -308,5 +308,6 @@ module tl_tb_top;
   `include "tl_tb_tests.svh"
   `include "tl_tb_tests_corner.svh"
   `include "tl_tb_tests_sched.svh"
+  `include "tl_tb_tests_port_cap.svh"
 
 endmodule
