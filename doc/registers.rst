@@ -207,6 +207,12 @@ quarter, so four busy ports together can have 192 reserved reads of 256 bytes
 in flight, and a port with a stalled R channel fills only its own quarter. A
 cap of 768 or more leaves the port limited by the buffer alone.
 
+The smallest cap is 4 lines, the size of a 256-byte read. A write that would
+leave LINES under 4 stores 4 instead, so a write of 0 or 1 reads back as 4,
+and a write of 5 reads back as 5. With a smaller cap a large read of the port
+could never be given shared room, and its class would hold back the shared
+room of every other class once past its watchdog threshold.
+
 RQ_MIN gives per class the request queue headers and write blocks that only
 that class may use, and the headers kept for its writes. A new value is in
 force five cycles after the write, also under traffic, and the queue takes no
@@ -215,11 +221,6 @@ the shared pool than the new minimums leave, a class below its new minimum
 gets its headers or blocks as soon as that many entries of the others have
 been granted (or their blocks returned). Until then the shared pool takes
 nothing, while every class can still fill its own minimum from free space.
-
-PORT_CAP must be at least 4 lines, the size of the largest read. A read of a
-port whose cap is smaller can never be given shared room, and its class then
-stalls, and holds the room it waits for once it has waited past its watchdog
-threshold.
 
 LOCAL_ERRORS counts the requests each port answered locally.
 

@@ -10,7 +10,8 @@ Bus timing
 
 The block decodes the address in the setup phase of every transfer and
 registers the read data and the error flag there, so the access phase always
-completes in its first cycle (PREADY is tied high). A write takes effect at the
+completes in its first cycle (PREADY is high from the first clock edge after
+reset). A write takes effect at the
 end of the access phase. PSLVERR is set for an unaligned or unmapped address
 and for a write to a read-only register. Such a write changes nothing. PSTRB
 selects the bytes a write changes, and PPROT is ignored.
@@ -22,6 +23,12 @@ The read-write registers are kept as masked 32-bit words, and the
 configuration structures of the units are wired from their fields. Bits
 outside the fields are constant zero. The node ID goes to the link, the
 tracker and the target from one register.
+
+PORT_CAP is the one field with a floor. After PSTRB has merged the written
+bytes into the old value, a cap under 4 lines is stored as 4, because the
+tracker could never give a 256-byte read of that port shared room. For
+example, clearing only the second byte of a cap of 256 leaves 4, not 0. No
+PSLVERR is given, and the register reads back what the tracker uses.
 
 .. list-table::
    :header-rows: 1
@@ -101,6 +108,9 @@ and the RTL are checked against each other. It checks over APB:
   cycle after reset;
 - every read-write register with random data and random strobes, all ones
   (which shows the implemented bits) and zero strobes;
+- PORT_CAP of every port written as 0 to 3, with unimplemented bits set and
+  with only its second byte cleared, reading back 4 at the register and at
+  ``cfg_trk_o``, and 5 and small low bytes kept as written;
 - every configuration output field against the data written;
 - that every read-only register gives PSLVERR on a write and keeps its value;
 - PSLVERR on 64 random unmapped addresses and on unaligned accesses;
