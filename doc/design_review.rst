@@ -207,10 +207,11 @@ is holds freed room.
        class holds all freed room, and every other class stops.
      - medium
      - The turn passes on after 1,023 cycles without a grant, and that class
-       takes no turn again before its next grant. The register description
-       asks for a PORT_CAP of at least 4 lines. An expired class with such a
-       head still holds the room for good, which is listed in the known issues.
-     - ``sched_turn_unfit``
+       takes no turn again before its next grant. The register block now
+       stores a PORT_CAP written under 4 lines as 4, so every read fits its
+       port's cap and an expired class can no longer hold the room for good.
+     - ``sched_turn_unfit``, ``csr_regs``, ``tb_port_cap_floor`` and
+       ``tb_port_cap_floor_zero``
    * - New RQ_MIN values held enqueue until the queue drained. With a class
        capped at 1% holding 200 entries, every port is refused for as long as
        that class needs, and with the link down for ever.

@@ -69,11 +69,6 @@ Weaknesses
   lines are idle while they collect. In ``sched_drr_room_mixed`` (seed 1)
   this costs about 19% of the granted requests, 9,725 against the 12,069 of
   the design before the hold, in 100,000 cycles.
-* An expired class whose head can never fit (a read above a PORT_CAP of under
-  4 lines) holds the room it waits for until it is granted, which never
-  happens, so every class that needs shared room stalls. The register
-  description asks for a PORT_CAP of at least 4 lines, and the register block
-  does not enforce it.
 * A class held back by its cap or its congestion limit gets less than that
   limit when the other classes' rounds are long. Once its deficit runs out
   it waits for the round end, and its bucket carries over at most 512 bytes
