@@ -309,6 +309,8 @@ module tl_retry_tx
   logic [       TimerWidth-1:0] timer_q;
   logic [RetrainCountWidth-1:0] fail_count_q;
   logic [  RetrainCountWidth:0] fail_count_sum;
+  logic [  RetrainCountWidth:0] fail_events;
+  logic                         grace_q;
   logic                         timer_expired;
   logic                         timer_hold;
   logic                         retrain_q;
@@ -320,8 +322,14 @@ module tl_retry_tx
   assign timer_hold = !link_active_i || outstanding == '0 || replaying || rewind_q || ack_advance;
   assign timer_expired = !timer_hold && cfg_i.replay_timeout != '0 &&
       timer_q >= cfg_i.replay_timeout;
-  assign fail_count_sum = {1'b0, fail_count_q} + (RetrainCountWidth + 1)'(nak_received) +
+  assign fail_events = (RetrainCountWidth + 1)'(nak_received) +
       (RetrainCountWidth + 1)'(timer_expired);
+
+  // We leave the first NAK or expiry after our own retrain request out of the count. The replay
+  // that goes out with the request is lost in the retrain, and at a count of 1 its expiry would
+  // ask for the next retrain and lose the replay again, forever. The event still rewinds, and on
+  // a lane that stays bad the count goes on from the next one.
+  assign fail_count_sum = {1'b0, fail_count_q} + (grace_q ? '0 : fail_events);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,6 +341,7 @@ module tl_retry_tx
       nak_pending_q  <= 1'b0;
       timer_q        <= '0;
       fail_count_q   <= '0;
+      grace_q        <= 1'b0;
       retrain_q      <= 1'b0;
       nak_sent_q     <= 1'b0;
       nak_received_q <= 1'b0;
@@ -347,6 +356,7 @@ module tl_retry_tx
       nak_pending_q  <= 1'b0;
       timer_q        <= '0;
       fail_count_q   <= '0;
+      grace_q        <= 1'b0;
       retrain_q      <= 1'b0;
       nak_sent_q     <= 1'b0;
       nak_received_q <= 1'b0;
@@ -396,11 +406,16 @@ module tl_retry_tx
       retrain_q <= 1'b0;
       if (ack_advance) begin
         fail_count_q <= '0;
+        grace_q      <= 1'b0;
       end else if (cfg_i.retrain_count != '0 && fail_count_sum >= {1'b0, cfg_i.retrain_count}) begin
         fail_count_q <= '0;
+        grace_q      <= 1'b1;
         retrain_q    <= 1'b1;
       end else begin
         fail_count_q <= fail_count_sum[RetrainCountWidth-1:0];
+        if (fail_events != '0) begin
+          grace_q <= 1'b0;
+        end
       end
 
       nak_sent_q     <= load && flit_start && header.nak;
@@ -529,7 +544,10 @@ module tl_retry_tx
              link_flush_i && !flit_start && !cut |=> source_q == SrcPad && !flit_start)
   `TL_ASSERT(PadOnlyAfterFlush_A, load && padding |-> !link_active_i)
   `TL_ASSERT_KNOWN(PcsValidKnown_A, pcs_tx_valid_o)
+  `TL_ASSERT(GraceAfterRetrain_A, retrain_o |-> grace_q)
+  `TL_ASSERT(NoRetrainInGrace_A, grace_q && !ack_advance |=> !retrain_o)
   `TL_COVER(NakDuringReplay_C, nak_received && replaying)
+  `TL_COVER(EventInGrace_C, grace_q && fail_events != '0 && !ack_advance)
   `TL_COVER(SeqWrap_C, load && flit_start && load_source == SrcData && tx_next_q == '1)
   `TL_COVER(WindowFull_C, window_full && tx_beat_valid_i)
 
