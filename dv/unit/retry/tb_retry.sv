@@ -61,6 +61,7 @@ module tb_retry;
   int unsigned to_dut_drop_pct;
   int unsigned to_dut_cut_pct;
   int unsigned peer_timeout;
+  int unsigned retrain_loss;
   int unsigned flush_count;
   bit          flush_in_data;
   bit          pcs_drop;
@@ -87,6 +88,7 @@ module tb_retry;
     to_dut_drop_pct = 0;
     to_dut_cut_pct = 0;
     peer_timeout = 400;
+    retrain_loss = 0;
     flush_count = 0;
     flush_in_data = 0;
     pcs_drop = 0;
@@ -128,6 +130,15 @@ module tb_retry;
         cfg.retrain_count = 6'd4;
         burst_start = 4000;
         burst_end = 9000;
+      end
+      "retrain_loss": begin
+        // A retrain loses every flit both ways for a while. At a count of 1 every NAK asks for
+        // one, and the total corruption in the middle must still give more than one.
+        cfg.retrain_count = 6'd1;
+        retrain_loss = 200;
+        to_peer_corrupt_pct = 1;
+        burst_start = 4000;
+        burst_end = 7000;
       end
       "link_down": begin
         to_peer_corrupt_pct = 2;
@@ -366,6 +377,8 @@ module tb_retry;
   int unsigned  retrains_outside;
   int unsigned  flushes_done;
   int unsigned  data_flits_out;
+  int unsigned  single_corruptions;
+  longint       lose_until;
 
   task automatic fail(string message);
     errors++;
@@ -471,10 +484,12 @@ module tb_retry;
 
     // Onto the lane
     in_burst = cycle >= burst_start && cycle < burst_end;
+    if (cycle < lose_until) return;
     if (!in_burst && chance(to_peer_drop_pct)) return;
     item.hdr = hdr;
     item.vector = vector;
     item.fate = (in_burst || chance(to_peer_corrupt_pct)) ? FateCorrupt : FateGood;
+    if (!in_burst && item.fate == FateCorrupt) single_corruptions++;
     item.bit_index = 0;
     item.due = cycle + lane_delay;
     to_peer.push_back(item);
@@ -696,6 +711,7 @@ module tb_retry;
     // Errors only while the link is up, where the shadow knows what the receiver does with
     // them. A cut flit is never followed by another, so two cuts cannot merge into one.
     item.fate = FateGood;
+    if (cycle < lose_until) return;
     if (!in_quiet_gap) begin
       if (chance(to_dut_drop_pct)) return;
       if (chance(to_dut_corrupt_pct)) item.fate = FateCorrupt;
@@ -768,6 +784,7 @@ module tb_retry;
     if (retrain) begin
       retrains++;
       if (cycle < burst_start || cycle > burst_end + 4 * cfg.replay_timeout) retrains_outside++;
+      if (retrain_loss != 0 && cycle >= lose_until) lose_until = cycle + longint'(retrain_loss);
     end
   endtask
 
@@ -905,6 +922,8 @@ module tb_retry;
     retrains_outside = 0;
     flushes_done = 0;
     data_flits_out = 0;
+    single_corruptions = 0;
+    lose_until = 0;
     last_data_cycle = 0;
     peer_credits = '0;
     credit_prev = '0;
@@ -975,6 +994,12 @@ module tb_retry;
     if (test_name == "retrain" && retrains == 0) fail("no retrain during total corruption");
     if (test_name == "retrain" && timeout_evts < int'(cfg.retrain_count) - 1)
       fail("too few replay timeouts during total corruption");
+    if (test_name == "retrain_loss" && retrains - retrains_outside < 2)
+      fail($sformatf("%0d retrains during total corruption at a count of 1",
+                     retrains - retrains_outside));
+    if (test_name == "retrain_loss" && retrains_outside > single_corruptions)
+      fail($sformatf("%0d retrains outside the burst for %0d corrupted flits", retrains_outside,
+                     single_corruptions));
     if ((to_peer_corrupt_pct != 0 || burst_end != 0) && replay_evts == 0)
       fail("errors but no replay");
 
@@ -982,6 +1007,9 @@ module tb_retry;
         "retry %s: %0d and %0d flits, %0d DUT data flits sent, %0d NAKs, %0d CRC errors, %0d replays, %0d timeouts, %0d retrains, %0d link downs",
         test_name, tx_target, rx_target, data_flits_out, naks_seen, crc_error_evts, replay_evts,
         timeout_evts, retrains, flushes_done);
+    if (retrain_loss != 0)
+      $display("%0d flits corrupted outside the burst, %0d retrains outside it", single_corruptions,
+               retrains_outside);
     $display("%0d link downs in the middle of a flit, %0d of them in a data flit", pads_seen,
              data_pads_seen);
     $display("%0d flits dropped at a PCS link down, %0d of them padded", pcs_cuts, pad_cuts);
