@@ -128,6 +128,27 @@ no good flit, reaches its receive timeout after 512 cycles and takes the link
 down. Link control on the receiving side therefore also asks for a retrain,
 after half the receive timeout without a good flit (see Link control).
 
+The retrain loses every flit on the lanes while it runs, and that includes the
+replay that the same NAK or expiry started. We therefore leave the first NAK or
+expiry after our own retrain request out of the count. It still rewinds, and
+the replay it starts goes out after the retrain. Without this rule a count of 1
+never recovers: the lost replay times out, the expiry asks for the next
+retrain, and that retrain loses the next replay while both sides stay active.
+On a lane that stays bad the count goes on from the following event, so a
+retrain is still requested after every ``RETRAIN_COUNT + 1`` events. An ack
+that advances ends the exception along with the count.
+
+The replay after the uncounted expiry reaches the peer only if the retrain is
+over by then, so a retrain must take less than ``REPLAY_TIMEOUT`` cycles. At
+the reset values the receive timeout asks for the same (see Quiet time and
+receive timeout). A retrain that link control requests for silence is not one
+of ours, and the NAK or expiry after it is counted.
+
+Note that link control goes back to active at the first good header after the
+request, which is often a flit that was already in the receive path. The
+retrain state therefore shows for a few cycles only, and the transmitter does
+not use it to tell when the retrain is over.
+
 Receiver
 --------
 
@@ -376,6 +397,11 @@ headers directly.
    * - ``retry_retrain``
      - every flit to the peer corrupted for 5,000 cycles: one NAK, then timer
        replays, and the retrain request within the burst only
+   * - ``retry_retrain_loss``
+     - a retrain count of 1 and lanes that lose every flit both ways for 200
+       cycles after each retrain request: all flits arrive, no more retrains
+       than corrupted flits outside a burst of total corruption, and at least
+       two retrains within it
    * - ``retry_link_down``
      - three link downs with flits unacknowledged: the next session starts
        at sequence 0 and no flit of the old session is sent again. Half of
