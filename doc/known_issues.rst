@@ -121,6 +121,12 @@ Weaknesses
   link flush.
 * The retrain count of NAKs and replay-timer expiries is covered by the retry
   unit test only, because the count cannot be expressed in the model.
+* The retry transmitter clears its count of NAKs and replay-timer expiries
+  only when the ack advances, and the ack cannot advance while nothing is
+  outstanding. NAKs that the peer sends for our corrupted control flits then
+  add up over any length of time and can ask for a retrain long after the
+  first of them. We found this by reading ``tl_retry_tx`` and have not seen it
+  in a test.
 * The room check of each tracker port counts the line handed out in the same
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving
