@@ -1,0 +1,109 @@
+# Macro floorplan of the request queue
+
+# Every RAM of the unit is tiled four rows deep, so each tile column becomes a group of four
+# macros: two turned with their pins to the right (MY) and two with their pins to the left (R0),
+# with one channel between them that holds all their pins. The groups stand side by side in a band
+# at the top of the core (data RAM) and one at the bottom (all other RAMs), and the channels open
+# towards the logic in the middle. The rows nearer the logic take tile rows 0 and 2.
+#
+# The pins are on M4 and the macros block M1 to M4, so every wire leaves a channel upwards on M5
+# or M7. We keep the macros unflipped in y (R0 and MY only), because the pins sit on the M4 tracks
+# only in that case.
+
+set top_band {
+  u_data_ram 0 u_data_ram 1 u_data_ram 2 u_data_ram 3
+  u_data_ram 4 u_data_ram 5 u_data_ram 6 u_data_ram 7
+}
+set bottom_band {
+  u_strb_ram 0 u_header_ram 0 u_header_ram 1 u_header_ram 2
+  u_hdr_free.u_ram 0 u_summary_ram 0 u_lists.u_link_ram 0
+}
+
+# Space between the backs of two groups and between the two macros of a side
+set group_gap 2.16
+set stack_gap 0.96
+
+# Corners snap to 2.16 um in y and 0.432 um in x, a common multiple of the site and the tracks
+set snap_x 0.432
+set snap_y 2.16
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_lx [expr {double([$core xMin]) / $dbu}]
+set core_ly [expr {double([$core yMin]) / $dbu}]
+set core_ux [expr {double([$core xMax]) / $dbu}]
+set core_uy [expr {double([$core yMax]) / $dbu}]
+
+proc snap_up {value step} {
+  return [expr {ceil($value / $step - 1e-6) * $step}]
+}
+
+proc snap_down {value step} {
+  return [expr {floor($value / $step + 1e-6) * $step}]
+}
+
+# Macros by RAM, tile row and tile column
+set macros [dict create]
+set macro_width 0
+set macro_height 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { ![$master isBlock] } {
+    continue
+  }
+  set name [$inst getName]
+  if { ![regexp {^(.*)\.g_macros\.g_row\\?\[(\d+)\\?\]\.g_column\\?\[(\d+)\\?\]} $name -> ram row column] } {
+    error "tl_req_queue_macros: macro $name is no RAM tile"
+  }
+  dict set macros $ram,$column,$row $name
+  set macro_width [expr {max($macro_width, double([$master getWidth]) / $dbu)}]
+  set macro_height [expr {max($macro_height, double([$master getHeight]) / $dbu)}]
+}
+
+set placed 0
+
+proc place_group {name orientation x y} {
+  place_macro -macro_name $name -location [list $x $y] -orientation $orientation -exact
+}
+
+# One band of groups. The groups share the core width evenly, and what is left over after the
+# macros and gaps widens the channels.
+proc place_band {groups band_y_near band_y_far} {
+  upvar macros macros placed placed
+  upvar macro_width macro_width group_gap group_gap snap_x snap_x
+  upvar core_lx core_lx core_ux core_ux
+  set count [expr {[llength $groups] / 2}]
+  set slot [expr {($core_ux - $core_lx) / $count}]
+  set index 0
+  foreach {ram column} $groups {
+    set slot_lx [expr {$core_lx + $index * $slot}]
+    set slot_ux [expr {$slot_lx + $slot}]
+    set left_x [snap_up [expr {$slot_lx + $group_gap / 2}] $snap_x]
+    set right_x [snap_down [expr {$slot_ux - $group_gap / 2 - $macro_width}] $snap_x]
+    foreach {row x y orientation} [list \
+        0 $left_x $band_y_near MY 1 $left_x $band_y_far MY \
+        2 $right_x $band_y_near R0 3 $right_x $band_y_far R0] {
+      if { ![dict exists $macros $ram,$column,$row] } {
+        error "tl_req_queue_macros: no tile $ram row $row column $column"
+      }
+      place_group [dict get $macros $ram,$column,$row] $orientation $x $y
+      incr placed
+    }
+    incr index
+  }
+}
+
+set top_far [snap_down [expr {$core_uy - $macro_height}] $snap_y]
+set top_near [snap_down [expr {$top_far - $stack_gap - $macro_height}] $snap_y]
+set bottom_far [snap_up $core_ly $snap_y]
+set bottom_near [snap_up [expr {$bottom_far + $macro_height + $stack_gap}] $snap_y]
+
+place_band $top_band $top_near $top_far
+place_band $bottom_band $bottom_near $bottom_far
+
+# Every macro must have a place here, the automatic placer is not meant to add any
+if { $placed != [dict size $macros] } {
+  error "tl_req_queue_macros: placed $placed of [dict size $macros] macros"
+}
+puts "tl_req_queue_macros: placed $placed macros, channels open towards the core centre"
