@@ -27,6 +27,11 @@ set stack_gap 0.96
 set snap_x 0.432
 set snap_y 2.16
 
+# The R0 macros are then moved right by 0.128 um, so that their pins fall between the M3 and M5
+# tracks as those of the MY macros do. A pin right on a track is entered by a via, whose M4
+# enclosure comes too close to the M4 power rails of the macro.
+set r0_shift 0.128
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -71,7 +76,7 @@ proc place_group {name orientation x y} {
 # macros and gaps widens the channels.
 proc place_band {groups band_y_near band_y_far} {
   upvar macros macros placed placed
-  upvar macro_width macro_width group_gap group_gap snap_x snap_x
+  upvar macro_width macro_width group_gap group_gap snap_x snap_x r0_shift r0_shift
   upvar core_lx core_lx core_ux core_ux
   set count [expr {[llength $groups] / 2}]
   set slot [expr {($core_ux - $core_lx) / $count}]
@@ -80,7 +85,8 @@ proc place_band {groups band_y_near band_y_far} {
     set slot_lx [expr {$core_lx + $index * $slot}]
     set slot_ux [expr {$slot_lx + $slot}]
     set left_x [snap_up [expr {$slot_lx + $group_gap / 2}] $snap_x]
-    set right_x [snap_down [expr {$slot_ux - $group_gap / 2 - $macro_width}] $snap_x]
+    set right_x [expr {[snap_down [expr {$slot_ux - $group_gap / 2 - $macro_width - $r0_shift}] \
+        $snap_x] + $r0_shift}]
     foreach {row x y orientation} [list \
         0 $left_x $band_y_near MY 1 $left_x $band_y_far MY \
         2 $right_x $band_y_near R0 3 $right_x $band_y_far R0] {
