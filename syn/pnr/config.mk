@@ -36,13 +36,15 @@ export MACRO_PLACE_HALO = 2 2
 
 # Request queue: 60 register files in two bands, logic between them
 ifeq ($(PNR_UNIT),tl_req_queue)
-# A fixed die, on the 2.16 um grid of the macro script, leaves 83 um of rows between the bands
+# The die is given by its corners below, and the flow refuses a utilization beside them
 export CORE_UTILIZATION =
+# A fixed die on the 2.16 um grid of the macro script, with 83 um of rows between the bands
 export DIE_AREA = 0 0 224.64 224.64
+# The core edge sits on the same grid, so the outer macros line up with it
 export CORE_AREA = 2.16 2.16 222.48 222.48
 # Macros in columns of four around a pin channel, by hand rather than by the macro placer
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_req_queue_macros.tcl
-# No rows in the channels and gaps between macros, where taps could not be placed
+# No rows in the channels and gaps between macros, which are left to the pin wiring
 export MACRO_ROWS_HALO_X = 6.48
 # Cells spread further than the default to leave room for the 512-bit buses
 export PLACE_DENSITY = 0.50

@@ -1,15 +1,14 @@
 # Macro floorplan of the request queue
 
-# Every RAM of the unit is tiled four rows deep, so each tile column becomes a group of four
-# macros: two turned with their pins to the right (MY) and two with their pins to the left (R0),
-# with one channel between them that holds all their pins. The groups stand side by side in a band
-# at the top of the core (data RAM) and one at the bottom (all other RAMs), and the channels open
-# towards the logic in the middle. The rows nearer the logic take tile rows 0 and 2.
+# Every RAM here is four tiles deep, so each tile column becomes a group of four macros around one
+# pin channel, two turned to face it (MY) and two as they are (R0). The data RAM fills a band at
+# the top of the core and the other RAMs one at the bottom, with the channels open towards the
+# logic between the bands. Tile rows 0 and 2 take the places next to the logic.
 #
-# The pins are on M4 and the macros block M1 to M4, so every wire leaves a channel upwards on M5
-# or M7. We keep the macros unflipped in y (R0 and MY only), because the pins sit on the M4 tracks
-# only in that case.
+# The pins are on M4 and the macros block M1 to M4, so wires leave a channel on M5 or M7. We use
+# R0 and MY only, because the pins sit on the M4 tracks only when the macro is not flipped in y.
 
+# Band contents as RAM and tile column, left to right
 set top_band {
   u_data_ram 0 u_data_ram 1 u_data_ram 2 u_data_ram 3
   u_data_ram 4 u_data_ram 5 u_data_ram 6 u_data_ram 7
