@@ -49,3 +49,9 @@ export MACRO_ROWS_HALO_X = 6.48
 # Cells spread further than the default to leave room for the 512-bit buses
 export PLACE_DENSITY = 0.50
 endif
+
+# Target: 36 register files in six columns, with the logic in the channels between them
+ifeq ($(PNR_UNIT),tl_target)
+# By hand, because the macro placer left 3 to 5 um pin channels and vias dropped on the pins
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_target_macros.tcl
+endif
