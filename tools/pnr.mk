@@ -52,13 +52,14 @@ tools-pnr-check:
 	@[ -n "$(FLOW_HOME)" ] && [ -f $(FLOW_HOME)/Makefile ] \
 	  || { echo "pnr: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
 
-# Synthesis of one unit, as in tools-synth but with the unit constraints
+# Synthesis of one unit, as in tools-synth but with the unit constraints. DESIGN_NAME tells the
+# constraints which unit they time, as it does in the layout flow.
 $(addprefix tools-pnr-synth-,$(PNR_UNITS)): tools-pnr-synth-%: tools-pnr-check
 	@for file in $(SYNTH_MACRO_LIBS) $(PNR_SYNTH_SDC) rtl/$*.f; do \
 	  [ -f $$file ] || { echo "pnr: $$file is missing"; exit 1; }; done
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
 	@echo "pnr: synthesis of $*"
-	@$(GATESYN) --top $* \
+	@DESIGN_NAME=$* $(GATESYN) --top $* \
 	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
 	  $(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)') \
 	  $(foreach sdc,$(PNR_SYNTH_SDC),--sdc $(sdc)) \
