@@ -57,14 +57,13 @@ module tl_sched
     quantum_bytes = deficit_t'(quantum) << QuantumUnitShift;
   endfunction
 
-  // Classes of the lowest group that holds a candidate
+  // Classes of the lowest group that holds a candidate. The group compares come from
+  // registers, so only two reductions per class sit behind the candidates.
   function automatic class_mask_t lowest_group(class_mask_t candidates,
-                                               class_mask_t [NumGroups-1:0] members);
-    lowest_group = '0;
-    for (int group = NumGroups - 1; group >= 0; group--) begin
-      if ((candidates & members[group]) != '0) begin
-        lowest_group = members[group];
-      end
+                                               class_mask_t [NumClasses-1:0] lower,
+                                               class_mask_t [NumClasses-1:0] same);
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      lowest_group[cls] = (candidates & lower[cls]) == '0 && (candidates & same[cls]) != '0;
     end
   endfunction
 
@@ -110,12 +109,15 @@ module tl_sched
 
   assign cfg_applied_o = applied_q;
 
-  class_mask_t [NumGroups-1:0] group_members;
+  // Per class, the classes of a lower group and of its own group
+  class_mask_t [NumClasses-1:0] lower_groups;
+  class_mask_t [NumClasses-1:0] same_group;
 
   always_comb begin
-    for (int unsigned group = 0; group < NumGroups; group++) begin
-      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        group_members[group][cls] = group_q[cls] == group_t'(group);
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned other = 0; other < NumClasses; other++) begin
+        lower_groups[cls][other] = group_q[other] < group_q[cls];
+        same_group[cls][other]   = group_q[other] == group_q[cls];
       end
     end
   end
@@ -295,12 +297,12 @@ module tl_sched
   always_comb begin
     watchdog_req = wd_expired_i & eligible;
     if (strict_mode) begin
-      watchdog_req = watchdog_req & lowest_group(watchdog_req, group_members);
+      watchdog_req = watchdog_req & lowest_group(watchdog_req, lower_groups, same_group);
     end
 
     min_rate_req = fifo_mode ? '0 : min_tokens & contender;
 
-    drr_scope = strict_mode ? lowest_group(contender, group_members) : '1;
+    drr_scope = strict_mode ? lowest_group(contender, lower_groups, same_group) : '1;
     drr_req = fifo_mode ? '0 : contender & pick_covered & drr_scope;
   end
 
@@ -346,12 +348,13 @@ module tl_sched
   grant_level_e level;
   logic grant_valid;
   class_t grant_cls;
-  dir_e grant_dir;
+
+  class_mask_t watchdog_onehot;
+  class_mask_t min_rate_onehot;
+  class_mask_t drr_arb_onehot;
 
   assign can_grant = link_active_i && trk_ready_i;
 
-  // Only the index of each arbiter is used
-  /* verilator lint_off PINCONNECTEMPTY */
   tl_rr_arb #(
       .N(NumClasses)
   ) u_watchdog_arb (
@@ -359,7 +362,7 @@ module tl_sched
       .rst_ni     (rst_ni),
       .req_i      (watchdog_req),
       .advance_i  (can_grant),
-      .gnt_o      (),
+      .gnt_o      (watchdog_onehot),
       .gnt_valid_o(watchdog_found),
       .gnt_idx_o  (watchdog_cls)
   );
@@ -371,17 +374,18 @@ module tl_sched
       .rst_ni     (rst_ni),
       .req_i      (min_rate_req),
       .advance_i  (can_grant && !watchdog_found),
-      .gnt_o      (),
+      .gnt_o      (min_rate_onehot),
       .gnt_valid_o(min_rate_found),
       .gnt_idx_o  (min_rate_cls)
   );
 
   // The class whose turn it is goes first among the ready classes
   logic turn_ready;
-  logic drr_arb_found;
   class_t drr_arb_cls;
+  class_mask_t turn_onehot;
 
-  assign turn_ready = turn_valid_q && drr_req[turn_cls_q];
+  assign turn_onehot = class_mask_t'(1) << turn_cls_q;
+  assign turn_ready  = turn_valid_q && (drr_req & turn_onehot) != '0;
 
   tl_rr_arb #(
       .N(NumClasses)
@@ -390,42 +394,94 @@ module tl_sched
       .rst_ni     (rst_ni),
       .req_i      (drr_req),
       .advance_i  (can_grant && !watchdog_found && !min_rate_found && !turn_ready),
-      .gnt_o      (),
-      .gnt_valid_o(drr_arb_found),
+      .gnt_o      (drr_arb_onehot),
+      .gnt_valid_o(drr_found),
       .gnt_idx_o  (drr_arb_cls)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign drr_found = drr_arb_found;
-  assign drr_cls   = turn_ready ? turn_cls_q : drr_arb_cls;
+  assign drr_cls = turn_ready ? turn_cls_q : drr_arb_cls;
 
   always_comb begin
     grant_valid = can_grant;
     level = LevelDrr;
     grant_cls = drr_cls;
-    grant_dir = pick_dir[drr_cls];
     if (watchdog_found) begin
       level = LevelWatchdog;
       grant_cls = watchdog_cls;
-      grant_dir = pick_dir[watchdog_cls];
     end else if (fifo_mode) begin
       level = LevelFifo;
       grant_cls = fifo_cls;
-      grant_dir = fifo_dir;
       grant_valid = can_grant && fifo_found;
     end else if (min_rate_found) begin
       level = LevelMinRate;
       grant_cls = min_rate_cls;
-      grant_dir = pick_dir[min_rate_cls];
     end else begin
       grant_valid = can_grant && drr_found;
     end
   end
 
+  // The head and direction go through an AND-OR select on the one-hot class, and each class
+  // has its head picked ahead of the grant. That keeps the index decode and the direction
+  // lookup off the path from the head status to the granted head. Where nothing is found, the
+  // select names the class that the index arbiters default to, so the head matches the index
+  // form in every cycle.
+  localparam class_t IdleArbClass = class_t'(NumClasses - 1);
+
+  class_mask_t drr_onehot;
+  class_mask_t fifo_onehot;
+  class_mask_t grant_onehot;
+  rq_head_t [NumClasses-1:0] class_head;
+  rq_head_t grant_head;
+  logic select_dir;
+
+  always_comb begin
+    drr_onehot = drr_found ? drr_arb_onehot : class_mask_t'(1) << IdleArbClass;
+    if (turn_ready) begin
+      drr_onehot = turn_onehot;
+    end
+
+    fifo_onehot = fifo_found ? '0 : class_mask_t'(1);
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      fifo_onehot[cls] |= fifo_win[NumDirs*cls] || fifo_win[NumDirs*cls+1];
+    end
+
+    if (watchdog_found) begin
+      grant_onehot = watchdog_onehot;
+    end else if (fifo_mode) begin
+      grant_onehot = fifo_onehot;
+    end else if (min_rate_found) begin
+      grant_onehot = min_rate_onehot;
+    end else begin
+      grant_onehot = drr_onehot;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_head[cls] = head_i[cls][pick_dir[cls]];
+    end
+
+    grant_head = '0;
+    select_dir = 1'b0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      grant_head |= grant_onehot[cls] ? class_head[cls] : '0;
+      select_dir |= grant_onehot[cls] && pick_dir[cls] == DirWrite;
+    end
+
+    // The oldest head in FIFO mode may be the one its class would not pick
+    if (fifo_mode && !watchdog_found) begin
+      grant_head = fifo_found ? '0 : head_i[0][DirRead];
+      for (int unsigned head = 0; head < NumHeads; head++) begin
+        grant_head |= fifo_win[head] ? head_i[head/NumDirs][head%NumDirs] : '0;
+      end
+      select_dir = fifo_dir == DirWrite;
+    end
+  end
+
   assign grant_o.valid = grant_valid;
   assign grant_o.cls = grant_cls;
-  assign grant_o.dir = grant_dir;
-  assign grant_o.head = head_i[grant_cls][grant_dir];
+  assign grant_o.dir = select_dir ? DirWrite : DirRead;
+  assign grant_o.head = grant_head;
 
   // ---------------------------------------------------------------------------
   // Round end and deficits
@@ -474,7 +530,7 @@ module tl_sched
       deficit_d[cls] = deficit_q[cls];
       if (!backlogged[cls]) begin
         deficit_d[cls] = '0;
-      end else if (grant_valid && grant_cls == class_t'(cls) && !fifo_mode) begin
+      end else if (grant_valid && grant_onehot[cls] && !fifo_mode) begin
         deficit_d[cls] = charged;
       end else if (round_end && drr_scope[cls] && !pick_covered[cls]) begin
         deficit_d[cls] = apply ? refill_shadow : refill_active;
@@ -542,7 +598,7 @@ module tl_sched
         turn_passed_q <= '0;
       end else begin
         if (grant_valid) begin
-          turn_passed_q[grant_cls] <= 1'b0;
+          turn_passed_q <= turn_passed_q & ~grant_onehot;
         end
         if (turn_timeout) begin
           turn_passed_q[turn_cls_q] <= 1'b1;
@@ -550,7 +606,7 @@ module tl_sched
       end
       turn_valid_q <= turn_keep || turn_take;
       if (turn_keep) begin
-        if (grant_valid && grant_cls == turn_cls_q) begin
+        if (grant_valid && (grant_onehot & turn_onehot) != '0) begin
           turn_wait_q <= '0;
         end else if (!eligible[turn_cls_q]) begin
           turn_wait_q <= turn_wait_q + 1'b1;
