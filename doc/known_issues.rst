@@ -38,6 +38,22 @@ Missed targets and unmeasured figures
        setup slack at the slow corner, less than the 222 ps that synthesis
        aims for. Both paths start at an input port (``cfg_i`` into the rate
        registers, ``sched_status_i`` into the counters).
+   * - ``tl_sched`` laid out on its own with no negative setup slack at the
+       slow corner (``make pnr``)
+     - Missed after two changes to the scheduler's RTL. The grant path runs
+       in one cycle from the request queue's registers through the tracker
+       and the scheduler back into the request queue. The unit constraints
+       give its ports budgets that add up to one period along that path, and
+       the scheduler's share is the 570 ps between the tracker's tag and room
+       state (810 ps) and the granted class and direction (1380 ps). Best
+       figure after layout: -191.38 ps at WC from ``head_status_i`` to
+       ``grant_o[40]`` (the direction), with hold, the BC corner, routing,
+       router DRC and equivalence passing (``syn/pnr/pnr_report.py`` and
+       ``make tools-equivalence-tl_sched``). Unit synthesis misses by 181 ps,
+       so ``make pnr`` stops at synthesis for this unit, and it is not in the
+       default ``PNR_UNITS``. The whole block meets the path in ``make synth``,
+       where the units are optimized together and no buffers sit at their
+       ports.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 26
        cycles, the depth at which the sequence first wraps after a loss. An
