@@ -234,7 +234,7 @@ always @(posedge clk) begin
   if (prot_watch) begin
     for (int inst = 0; inst < NumInst; inst++) begin
       if (m_awvalid[inst] && m_awready[inst]) begin
-        mem_key_t key = mem_key(inst, m_awaddr[inst]);
+        automatic mem_key_t key = mem_key(inst, m_awaddr[inst]);
         if (!prot_expected.exists(key))
           tb_error($sformatf("memory %0d: AW at %h matches no request", inst, m_awaddr[inst]));
         else if (m_awprot[inst] != prot_expected[key])
@@ -243,7 +243,7 @@ always @(posedge clk) begin
         prot_checked++;
       end
       if (m_arvalid[inst] && m_arready[inst]) begin
-        mem_key_t key = mem_key(inst, m_araddr[inst]);
+        automatic mem_key_t key = mem_key(inst, m_araddr[inst]);
         if (!prot_expected.exists(key))
           tb_error($sformatf("memory %0d: AR at %h matches no request", inst, m_araddr[inst]));
         else if (m_arprot[inst] != prot_expected[key])
@@ -490,6 +490,7 @@ task automatic retrain_episode(int retrain_count, int burst_cycles, output int u
   int unsigned naks_start = u_flits.rx_naks[1];
   int unsigned retrains_start = retrain_pulses[0];
   int unsigned corrupted = lane_corrupted[0];
+  longint unsigned data_slots = u_flits.tx_write_data_slots[0];
   int unsigned naks;
   logic [ApbDataWidth-1:0] timeouts_start;
   logic [ApbDataWidth-1:0] timeouts;
@@ -500,7 +501,7 @@ task automatic retrain_episode(int retrain_count, int burst_cycles, output int u
     for (int n = 0; n < 4; n++)
       submit(make_txn(0, port, KindWrite, n, region_base(port) + addr_t'(BlockBytes) * addr_t'(n), 3, 6,
                       BurstIncr));
-  while (u_flits.tx_write_data_slots[0] == 0 && !hung()) @(posedge clk);
+  while (u_flits.tx_write_data_slots[0] == data_slots && !hung()) @(posedge clk);
   if (burst_cycles == 0) begin
     lane_error_flits[0] = 1;
     while (lane_corrupted[0] == corrupted && !hung()) @(posedge clk);
