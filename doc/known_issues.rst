@@ -9,8 +9,20 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. ``dv/known_failures.txt`` lists a
-test here and in that file whenever one does.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``retrain_count``
+     - With RETRAIN_COUNT at 1, one corrupted flit during 256-byte writes
+       hangs the link. Endpoint 0 asks for a retrain on the NAK and replays,
+       the lane retrain loses the replay, and the replay timer expires, which
+       at a count of 1 asks for the next retrain. Both sides stay active,
+       TIMEOUTS and RETRAINS grow by one about every 510 cycles, and no new
+       data flit is sent until the test's hang check ends it. The same
+       stimulus recovers at a count of 2. The cause has not been traced in
+       the design.
 
 Missed targets and unmeasured figures
 -------------------------------------

@@ -46,6 +46,9 @@ Testbench
      - per-class service model of the scheduler
    * - ``dv/tb/tl_tb_tests_sched.svh``
      - scheduler tests, per-class traffic, bytes per class at the peer memory
+   * - ``dv/tb/tl_tb_tests_release.svh``
+     - tests of the class map, node IDs, AxPROT, request queue room, writes
+       in flight, the watchdog over a cap and the retrain count
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
 quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
@@ -393,6 +396,158 @@ time works. Two plusargs change the link setup:
    * - ``sched_quantum_change``
      - writes of 64 and 256 bytes at 8:4:2:1:1:1:1:1, then the quanta
        reversed while every class is backlogged, 50,000 cycles each
+   * - ``class_map``
+     - CLASS_MAP0 and CLASS_MAP1 programmed with a table that differs from
+       the reset one and between QoS q and q + 8. Each of the 16 QoS values
+       sends a read and a write, and only its mapped class may count them on
+       the wire. Then a read on an ID with a read outstanding keeps the older
+       read's class, a write on that ID takes its own, and once the ID has
+       drained a read takes its own class again. GRANTS must match
+   * - ``node_map``
+     - NODE_ID 0x11a and 0x2a5, NODE_FIELD of endpoint 0 at bit 30. Both
+       sides must show the other in LINK_STATUS.PEER_NODE, and requests for
+       the peer's node are performed. Reads and writes for node 0, and for
+       the peer's node at the old field position, get DECERR without a memory
+       access and are counted in TGT_NODE_ERRORS
+   * - ``prot``
+     - a write, a read and an AtomicSwap with each AxPROT value on every
+       port of both endpoints. Every AW and AR at the peer's memory must carry
+       the AxPROT of its request
+   * - ``rq_reserve``
+     - RQ_MIN of class 1 at 12 blocks and 12 write headers, then 288 writes
+       of 256 bytes in class 0 on ports 0 to 2 while the peer's memory holds
+       every B. Once class 0 fills the queue and has writes refused, 12
+       writes of class 1 on port 3 must all be accepted
+   * - ``rq_headers``
+     - 896 reads of 64 bytes in all classes against an 8,000-cycle peer
+       memory, with no headers kept for writes. After the 256 reads that the
+       tracker holds, at least 520 must be accepted and held (512 in the
+       queue and the two-entry AR queue of each port)
+   * - ``writes_in_flight``
+     - 192 writes of 64 bytes on every port and ID against a 4,000-cycle
+       peer memory. At least 128 writes on the link at once, and the peer's
+       memory master must reach 64 open transactions
+   * - ``watchdog_cap``
+     - DRR with every class backlogged and class 3 capped at MAX_RATE 1
+       (1/1024 of the link), threshold 2,000. Class 3 must be served by its
+       watchdog, with no wait over 2,064 cycles and WD_EXPIRIES above zero
+   * - ``retrain_count``
+     - one corrupted flit with RETRAIN_COUNT at 2 gives one NAK and no
+       retrain, the same with RETRAIN_COUNT at 1 gives a retrain, and 600
+       cycles of corrupted flits at 2 give a retrain. Every write must
+       complete, and RETRAINS must match the requests seen at the PCS port
+
+Features and their tests
+------------------------
+
+Every feature and figure that the block must have is listed below with the
+top-level tests that would fail if it were broken. Checks that run in every
+test (the reference model, the flit monitor and the idle outputs in reset)
+are named as such. Where no top-level test can see a feature, the row says
+so and names where it is checked instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Top-level tests
+   * - both directions at once, requests performed at the peer's memory
+     - ``basic_rw``, ``random``
+   * - four AXI4 ports, 512-bit data, 48-bit addresses, every burst type,
+       size and length
+     - ``bursts``, ``random``
+   * - bursts cut at 256-byte boundaries, each piece answered on its own
+     - ``bursts``, ``memory_errors``, ``random_errors``
+   * - class from AxQOS through CLASS_MAP0 and CLASS_MAP1, a busy ID keeping
+       its class
+     - ``class_map``
+   * - destination node from the address, NODE_ID, NODE_FIELD, PEER_NODE,
+       DECERR for another node
+     - ``node_map``, ``intr_sources``, ``counters_random``
+   * - aperture
+     - ``aperture``
+   * - local errors, in per-ID order
+     - ``local_errors``, ``random_errors``, ``counters_random``
+   * - AxPROT carried to the peer's memory
+     - ``prot``
+   * - request queue of 512 headers
+     - ``rq_headers``
+   * - per-class minimums, so that one class cannot fill the write blocks
+     - ``rq_reserve``
+   * - DRR over eight classes, charged in memory bytes, quanta in 64-byte
+       units
+     - ``drr_shares``, ``sched_drr_reads``, ``sched_drr_writes``,
+       ``sched_drr_mixed``
+   * - min rates and caps as fractions of the link, rescaled by the width
+     - ``sched_rates``
+   * - strict priority over DRR groups
+     - ``sched_strict``, ``watchdog_bound``
+   * - FIFO mode
+     - ``sched_fifo``
+   * - scheduler registers taken from the shadow copy at a round boundary
+     - every ``sched_*`` test waits for SCHED_STATUS.PENDING to clear,
+       ``sched_quantum_change``, ``drr_shares``. The cycle of the copy is
+       checked by the scheduler unit test only
+   * - one grant per cycle
+     - none. The link carries less than one message per cycle, so the grant
+       rate cannot be seen at the ports. Scheduler and request queue unit
+       tests
+   * - watchdog, ahead of deficit and cap, counted and raising its interrupt
+     - ``watchdog_bound``, ``watchdog_cap``, ``sched_strict``,
+       ``sched_watchdog_pair``, ``intr_sources``
+   * - congestion marks at the target, by queued lines or open transactions
+     - ``congestion``, ``counters_random``, ``sched_cc``
+   * - rate lowered by a shift and raised by a step, control on and off
+     - ``congestion``, ``congestion_off``, ``sched_cc``
+   * - 256 reads in flight
+     - ``reads_in_flight``
+   * - 128 writes in flight, 64 transactions on the memory master
+     - ``writes_in_flight``
+   * - exactly one response per request, in per-ID order
+     - the reference model, in every test
+   * - the oldest read of an ID streams, others wait for shared response room
+     - ``blocked_read``, ``rready_low``, ``copy_engine``
+   * - flit format, CRC-32, slots and sequence numbers
+     - the flit monitor, in every test, and ``seq_wrap``
+   * - separate credits per virtual channel, credits conserved
+     - the flit monitor's credit check, in every test
+   * - go-back-N with ack and NAK, no flit taken twice or skipped
+     - ``link_errors``, ``seq_wrap``, ``burst_corruption``,
+       ``counters_random``
+   * - retrain request after RETRAIN_COUNT NAKs and timeouts
+     - ``intr_sources``, ``burst_corruption``, ``retrain_count`` (fails, see
+       the known issues)
+   * - the four atomics on the AXI5 master
+     - ``atomics``, ``atomic_race``, ``random``
+   * - poison on SLVERR and DECERR
+     - ``memory_errors``, ``atomic_b_errors``, ``counters_random``
+   * - APB4 register port, strobes and PSLVERR
+     - ``csr_access``. Every reset value against the register header is
+       checked by the register unit test only
+   * - initialization handshake with credits and width
+     - ``link_bringup``, ``width_x1_bringup``, ``counters_handshake_nak``
+   * - per-class, target and link counters
+     - ``counters_random``, ``counters_handshake_nak``, the ``sched_*`` tests
+   * - interrupts
+     - ``intr_sources``, ``intr_link_down``
+   * - widths x4, x2 and x1 and their lane rates
+     - ``width_change``, ``width_steps``, ``width_x1_bringup``
+   * - reset of each endpoint alone in mid-traffic, an access in the first
+       cycle after it, no transfer taken in reset
+     - ``reset_0``, ``reset_1`` and their quiet variants, the idle check on
+       the outputs in every test, ``basic_rw_xstart``
+   * - link down
+     - ``link_down``, ``link_down_quiet``, ``intr_link_down``
+   * - write-data fraction, DRR shares and watchdog bound
+     - ``write_fraction``, ``drr_shares``, ``watchdog_bound``
+   * - the five corner cases of the requirements
+     - ``width_change``, ``sched_quantum_change``, ``sched_watchdog_pair``,
+       ``blocked_read``, ``atomic_race``
+   * - every DRR deficit between zero and its quantum plus 256 bytes
+     - none. The deficit cannot be seen at the ports, and the bound is
+       checked by the scheduler's own assertion and its unit test
+   * - flip-flops outside the SRAM macros
+     - not a test, measured by ``make flops``
 
 Measured targets
 ----------------
@@ -441,6 +596,16 @@ the logs in ``build/dv``.
    * - ``sched_fifo``
      - ``MEASURE sched_fifo reads N out of order M backlog peak B``
      - M = 0 and B at least 512
+   * - ``writes_in_flight``
+     - ``MEASURE writes_in_flight W target 128`` and
+       ``MEASURE master_outstanding M target 64``
+     - W at least 128, M equal to 64
+   * - ``rq_headers``
+     - ``MEASURE rq_headers_held H target 520``
+     - H at least 520
+   * - ``watchdog_cap``
+     - ``MEASURE watchdog_cap_max_wait W bound B threshold T waits N expiries E``
+     - W at most T + 64 with T = 2,000
 
 The write fraction counts the write-data slots of new data flits against all
 flits sent, control and replayed flits included. The DRR shares are the bytes
@@ -514,6 +679,15 @@ write-data fraction.
    * - ``sched_fifo``
      - 1,600 reads, none out of order, up to 677 waiting
      - none out of order, at least 512 waiting
+   * - writes in flight (``writes_in_flight``)
+     - 128 on the link, 64 open on the peer's master
+     - at least 128, and 64
+   * - reads held by the request queue (``rq_headers``)
+     - 532
+     - at least 520
+   * - longest wait of the capped class (``watchdog_cap``)
+     - 2,005 cycles over 20 waits, 24 expiries
+     - 2,064 cycles
 
 Cover points
 ------------
