@@ -81,6 +81,12 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+* Space in the request queue is taken after the AXI handshake, not at it. With
+  the queue full, a port still accepts about five write bursts into its AW
+  queue and sub-request registers before AWREADY falls, and their W beats
+  then wait in the W FIFO. We saw it in a copy of ``rq_reserve`` with every
+  RQ_MIN at zero, where port 3 accepted five writes of class 1 and refused
+  the rest while class 0 held the queue.
 * ``counters_random`` checks a NAK carried by an init flit only when the lanes
   happen to corrupt a flit in the few flits after activation. In the
   simulator seed 3 does and seeds 1 and 2 do not. Its variant

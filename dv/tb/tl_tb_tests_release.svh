@@ -428,7 +428,7 @@ localparam int unsigned CapThreshold = 2000;
 localparam int unsigned CapMaxRate = 1;
 
 // In DRR mode class 3 is capped at 1/1024 of the link, one 256-byte write
-// in about 4,600 cycles at x4. The watchdog serves an expired class ahead of
+// in about 4,700 cycles at x4. The watchdog serves an expired class ahead of
 // its cap, so no wait may exceed the threshold plus 64 cycles.
 task automatic test_watchdog_cap();
   int bound = CapThreshold + 64;
