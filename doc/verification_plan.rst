@@ -47,8 +47,9 @@ Testbench
    * - ``dv/tb/tl_tb_tests_sched.svh``
      - scheduler tests, per-class traffic, bytes per class at the peer memory
    * - ``dv/tb/tl_tb_tests_release.svh``
-     - tests of the class map, node IDs, AxPROT, request queue room, writes
-       in flight, the watchdog over a cap and the retrain count
+     - tests of the register reset values, the class map, node IDs, AxPROT,
+       request queue room, writes in flight, the watchdog over a cap and the
+       retrain count
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
 quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
@@ -431,6 +432,11 @@ time works. Two plusargs change the link setup:
      - DRR with every class backlogged and class 3 capped at MAX_RATE 1
        (1/1024 of the link), threshold 2,000. Class 3 must be served by its
        watchdog, with no wait over 2,064 cycles and WD_EXPIRIES above zero
+   * - ``csr_reset``
+     - every register of both endpoints read against its reset value before
+       the link comes up, with counters at zero, WD_EXPIRED clear and every
+       CC_CLASS_RATE at full rate. Then a write to each read-only register
+       and a read of an unaligned address must end with PSLVERR
    * - ``retrain_count``
      - one corrupted flit with RETRAIN_COUNT at 2 gives one NAK and no
        retrain, the same with RETRAIN_COUNT at 1 gives a retrain, and 600
@@ -522,8 +528,7 @@ so and names where it is checked instead.
    * - poison on SLVERR and DECERR
      - ``memory_errors``, ``atomic_b_errors``, ``counters_random``
    * - APB4 register port, strobes and PSLVERR
-     - ``csr_access``. Every reset value against the register header is
-       checked by the register unit test only
+     - ``csr_access``, ``csr_reset``
    * - initialization handshake with credits and width
      - ``link_bringup``, ``width_x1_bringup``, ``counters_handshake_nak``
    * - per-class, target and link counters

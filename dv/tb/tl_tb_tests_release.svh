@@ -608,6 +608,109 @@ task automatic test_rq_headers();
   wait_drain();
 endtask
 
+// ---------------------------------------------------------------------
+// Register reset values
+// ---------------------------------------------------------------------
+
+typedef struct {
+  logic [ApbAddrWidth-1:0] addr;
+  logic [ApbDataWidth-1:0] value;
+  bit read_only;
+} reset_value_t;
+
+// The register map's reset values, with a live register where its value
+// right after reset is defined (no backlog, congestion control off)
+function automatic void reset_table(ref reset_value_t registers[$]);
+  reset_value_t entry;
+  registers.delete();
+  entry.read_only = 0;
+  entry.addr = 12'h000; entry.value = 32'h0008_0221; registers.push_back(entry);
+  entry.addr = 12'h004; entry.value = 32'h0; registers.push_back(entry);
+  entry.addr = 12'h008; entry.value = 32'h0400_0200; registers.push_back(entry);
+  entry.addr = 12'h010; entry.value = 32'h0; registers.push_back(entry);
+  entry.addr = 12'h014; entry.value = 32'h0; registers.push_back(entry);
+  entry.addr = 12'h018; entry.value = 32'h0000_1000; registers.push_back(entry);
+  entry.addr = 12'h100; entry.value = 32'h7654_3210; registers.push_back(entry);
+  entry.addr = 12'h104; entry.value = 32'h7654_3210; registers.push_back(entry);
+  for (int i = 0; i < 4; i++) begin
+    entry.addr = 12'h108 + 12'(4 * i); entry.value = 32'h0; registers.push_back(entry);
+  end
+  entry.addr = 12'h118; entry.value = 32'h0000_0026; registers.push_back(entry);
+  for (int i = 0; i < NumPorts; i++) begin
+    entry.addr = 12'h120 + 12'(4 * i); entry.value = 32'h0000_00c0; registers.push_back(entry);
+  end
+  for (int i = 0; i < NumClasses; i++) begin
+    entry.addr = 12'h140 + 12'(4 * i); entry.value = 32'h0040_4010; registers.push_back(entry);
+  end
+  entry.addr = 12'h200; entry.value = 32'h0; registers.push_back(entry);
+  entry.addr = 12'h208; entry.value = 32'h0404_0404; registers.push_back(entry);
+  entry.addr = 12'h20c; entry.value = 32'h0404_0404; registers.push_back(entry);
+  entry.addr = 12'h210; entry.value = 32'h7654_3210; registers.push_back(entry);
+  for (int i = 0; i < NumClasses; i++) begin
+    entry.addr = 12'h220 + 12'(4 * i); entry.value = 32'h0400_0000; registers.push_back(entry);
+  end
+  entry.addr = 12'h300; entry.value = 32'h0000_0010; registers.push_back(entry);
+  entry.addr = 12'h304; entry.value = 32'h0400_0100; registers.push_back(entry);
+  entry.addr = 12'h308; entry.value = 32'h0040_0010; registers.push_back(entry);
+  entry.addr = 12'h30c; entry.value = 32'h0030_00c0; registers.push_back(entry);
+
+  // Read-only: counters from zero, no class expired, rates at full
+  entry.read_only = 1;
+  entry.value = 32'h0;
+  entry.addr = 12'h01c; registers.push_back(entry);
+  for (int i = 0; i < 7; i++) begin
+    entry.addr = 12'h020 + 12'(4 * i); registers.push_back(entry);
+  end
+  for (int i = 0; i < NumPorts; i++) begin
+    entry.addr = 12'h130 + 12'(4 * i); registers.push_back(entry);
+  end
+  for (int i = 0; i < 4 * NumClasses + 3; i++) begin
+    entry.addr = 12'h400 + 12'(4 * i); registers.push_back(entry);
+  end
+  entry.value = 32'(RateOne);
+  for (int i = 0; i < NumClasses; i++) begin
+    entry.addr = 12'h320 + 12'(4 * i); registers.push_back(entry);
+  end
+endfunction
+
+task automatic check_reset_values(int inst, ref reset_value_t registers[$]);
+  foreach (registers[i]) begin
+    logic [ApbDataWidth-1:0] data;
+    csr_read(inst, registers[i].addr, data);
+    if (data !== registers[i].value)
+      tb_error($sformatf("apb %0d: register %h reads %h after reset, expected %h", inst, registers[i].addr,
+                         data, registers[i].value));
+  end
+endtask
+
+// Every register of both endpoints is read before the link comes up, which
+// takes at least the reset quiet time of 1,024 cycles. Then every read-only
+// register must refuse a write, as must an unaligned address, and traffic
+// must still run.
+task automatic test_csr_reset();
+  reset_value_t registers[$];
+  logic [ApbAddrWidth-1:0] read_only[$] = '{12'h00c, 12'h204};
+  reset_table(registers);
+  fork
+    check_reset_values(0, registers);
+    check_reset_values(1, registers);
+  join
+  tb_info($sformatf("%0d registers read on each endpoint by cycle %0d", registers.size(), cycle));
+  foreach (registers[i]) if (registers[i].read_only) read_only.push_back(registers[i].addr);
+  for (int inst = 0; inst < NumInst; inst++) begin
+    foreach (read_only[i]) begin
+      if (inst == 0) g_inst[0].u_apb.expect_error(1, read_only[i]);
+      else g_inst[1].u_apb.expect_error(1, read_only[i]);
+    end
+    if (inst == 0) g_inst[0].u_apb.expect_error(0, RegQuantum0 + 12'd2);
+    else g_inst[1].u_apb.expect_error(0, RegQuantum0 + 12'd2);
+  end
+  cover_hit("csr_reset_values");
+  wait_link_up();
+  random_traffic(20);
+  wait_traffic();
+endtask
+
 `define TL_RELEASE_TEST(NAME, CALL) \
   initial begin \
     wait (test_started); \
@@ -626,5 +729,6 @@ endtask
 `TL_RELEASE_TEST("watchdog_cap", test_watchdog_cap())
 `TL_RELEASE_TEST("retrain_count", test_retrain_count())
 `TL_RELEASE_TEST("rq_headers", test_rq_headers())
+`TL_RELEASE_TEST("csr_reset", test_csr_reset())
 
 `undef TL_RELEASE_TEST
