@@ -9,20 +9,8 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``retrain_count``
-     - With RETRAIN_COUNT at 1, one corrupted flit during 256-byte writes
-       hangs the link. Endpoint 0 asks for a retrain on the NAK and replays,
-       the lane retrain loses the replay, and the replay timer expires, which
-       at a count of 1 asks for the next retrain. Both sides stay active,
-       TIMEOUTS and RETRAINS grow by one about every 510 cycles, and no new
-       data flit is sent until the test's hang check ends it. The same
-       stimulus recovers at a count of 2. The cause has not been traced in
-       the design.
+No test of ``make test`` fails at present. ``dv/known_failures.txt`` lists a
+test here and in that file whenever one does.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -153,8 +141,9 @@ Weaknesses
   minutes. With data both ways and one link down it checks safety only. The
   grant pipeline model leaves out multi-line reads, writes, the port cap and
   link flush.
-* The retrain count of NAKs and replay-timer expiries is covered by the retry
-  unit test only, because the count cannot be expressed in the model.
+* The retrain count of NAKs and replay-timer expiries is left out of the
+  protocol model, because the count cannot be expressed there. The retry
+  unit test and the top-level ``retrain_count`` test cover it.
 * The retry transmitter clears its count of NAKs and replay-timer expiries
   only when the ack advances, and the ack cannot advance while nothing is
   outstanding. NAKs that the peer sends for our corrupted control flits then

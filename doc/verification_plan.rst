@@ -437,7 +437,7 @@ time works. Two plusargs change the link setup:
        the link comes up, with counters at zero, WD_EXPIRED clear and every
        CC_CLASS_RATE at full rate. Then a write to each read-only register
        and a read of an unaligned address must end with PSLVERR
-   * - ``retrain_count``
+   * - ``retrain_count`` (three seeds)
      - one corrupted flit with RETRAIN_COUNT at 2 gives one NAK and no
        retrain, the same with RETRAIN_COUNT at 1 gives a retrain, and 600
        cycles of corrupted flits at 2 give a retrain. Every write must
@@ -521,8 +521,7 @@ so and names where it is checked instead.
      - ``link_errors``, ``seq_wrap``, ``burst_corruption``,
        ``counters_random``
    * - retrain request after RETRAIN_COUNT NAKs and timeouts
-     - ``intr_sources``, ``burst_corruption``, ``retrain_count`` (fails, see
-       the known issues)
+     - ``intr_sources``, ``burst_corruption``, ``retrain_count``
    * - the four atomics on the AXI5 master
      - ``atomics``, ``atomic_race``, ``random``
    * - poison on SLVERR and DECERR
