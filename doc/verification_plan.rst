@@ -513,6 +513,9 @@ so and names where it is checked instead.
      - the reference model, in every test
    * - the oldest read of an ID streams, others wait for shared response room
      - ``blocked_read``, ``rready_low``, ``copy_engine``
+   * - PORT_CAP, each port's share of the response buffer, and its floor of
+       four lines
+     - ``blocked_read``, ``port_cap_floor``, ``port_cap_floor_zero``
    * - flit format, CRC-32, slots and sequence numbers
      - the flit monitor, in every test, and ``seq_wrap``
    * - separate credits per virtual channel, credits conserved
