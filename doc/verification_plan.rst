@@ -547,9 +547,12 @@ so and names where it is checked instead.
      - ``link_down``, ``link_down_quiet``, ``intr_link_down``
    * - write-data fraction, DRR shares and watchdog bound
      - ``write_fraction``, ``drr_shares``, ``watchdog_bound``
-   * - the five corner cases of the requirements
+   * - corner cases: x4 to x2 under full traffic, a quantum changed while
+       its class is backlogged, two watchdogs firing in one cycle in strict
+       priority, a non-oldest read held by a full response buffer, and
+       AtomicCompare racing a write
      - ``width_change``, ``sched_quantum_change``, ``sched_watchdog_pair``,
-       ``blocked_read``, ``atomic_race``
+       ``blocked_read``, ``atomic_race`` in that order
    * - every DRR deficit between zero and its quantum plus 256 bytes
      - none. The deficit cannot be seen at the ports, and the bound is
        checked by the scheduler's own assertion and its unit test
