@@ -152,7 +152,13 @@ def main():
 
     tests = registered_tests()
     if args.only:
-        wanted = args.only.split(",")
+        wanted = [name for name in args.only.split(",") if name]
+        unknown = [w for w in wanted
+                   if not any(t.name == w or t.name.startswith(w + ".") for t in tests)]
+        if unknown:
+            print(f"no registered test matches {', '.join(unknown)}")
+            print("0 passed, 1 failed")
+            return 1
         tests = [t for t in tests if any(t.name == w or t.name.startswith(w + ".") for w in wanted)]
     if args.seed is not None:
         for test in tests:
