@@ -11,7 +11,8 @@ PNR_FLOW_TARGET ?= finish
 comma := ,
 
 # The unit constraints time the ports against a virtual clock, which is given the insertion delay
-# of the unit's tree before every step that times the design.
+# of the unit's tree before every step that times the design. Each corner has its own delay, so
+# the hook makes a timing mode per corner itself, and the flow is given no CORNERS to load.
 PNR_ALIGN_TCL := $(abspath $(TOOLS_DIR)/pnr_align_ports.tcl)
 PNR_ALIGN_STEPS := FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE DETAIL_PLACE CTS \
   GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
@@ -37,7 +38,7 @@ endef
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   PNR_UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1)/flow FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
-  PNR_MACRO_LIB_DIR=$(call pnr_macro_libs,$(1)) \
+  PNR_MACRO_LIB_DIR=$(call pnr_macro_libs,$(1)) CORNERS= PNR_CORNERS="$(PNR_CORNERS)" \
   $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_TCL)) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
