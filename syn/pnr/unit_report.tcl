@@ -2,9 +2,9 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+source_env_var_if_exists PRE_FINAL_REPORT_TCL
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
-source_env_var_if_exists PRE_FINAL_REPORT_TCL
 
 set out_dir $::env(REPORTS_DIR)/unit_report
 file delete -force $out_dir
