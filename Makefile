@@ -133,12 +133,14 @@ synth: tools-synth
 
 # Layout of each unit in PNR_UNITS from syn/pnr/config.mk, its figures, the equivalence of every
 # routed netlist, and gate-level runs of the full-size netlist of make synth. Every part runs,
-# and the target fails if any of them fails.
+# and the target fails if any of them fails. PNR_JOBS units are laid out and checked side by side.
+PNR_JOBS ?= 3
+
 pnr:
 	@status=0; \
-	$(MAKE) --no-print-directory -k tools-pnr || status=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) tools-pnr || status=1; \
 	$(PYTHON) syn/pnr/pnr_report.py --build $(abspath $(BUILD))/pnr --units "$(PNR_UNITS)" || status=1; \
-	$(MAKE) --no-print-directory -k tools-equivalence || status=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) tools-equivalence || status=1; \
 	$(MAKE) --no-print-directory tools-gatesim || status=1; \
 	[ $$status -eq 0 ] && echo "pnr: passed" || { echo "pnr: FAILED"; exit 1; }
 
