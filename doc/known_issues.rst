@@ -46,14 +46,14 @@ Missed targets and unmeasured figures
        give its ports budgets that add up to one period along that path, and
        the scheduler's share is the 570 ps between the tracker's tag and room
        state (810 ps) and the granted class and direction (1380 ps). Best
-       figure after layout: -191.38 ps at WC from ``head_status_i`` to
-       ``grant_o[40]`` (the direction), with hold, the BC corner, routing,
-       router DRC and equivalence passing (``syn/pnr/pnr_report.py`` and
-       ``make tools-equivalence-tl_sched``). Unit synthesis misses by 181 ps,
-       so ``make pnr`` stops at synthesis for this unit, and it is not in the
-       default ``PNR_UNITS``. The whole block meets the path in ``make synth``,
-       where the units are optimized together and no buffers sit at their
-       ports.
+       figure after layout, with the port clock at the tree delay of each
+       corner: -126.45 ps at WC from ``head_status_i`` to ``grant_o[40]``
+       (the direction), with hold, the BC corner, routing, router DRC and
+       equivalence passing (``make pnr``, through ``syn/pnr/pnr_report.py``
+       and ``make tools-equivalence-tl_sched``). Unit synthesis misses by
+       181 ps. ``make pnr`` lays the unit out all the same and fails on this
+       slack. The whole block meets the path in ``make synth``, where the
+       units are optimized together and no buffers sit at their ports.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 26
        cycles, the depth at which the sequence first wraps after a loss. An
