@@ -35,9 +35,10 @@ for corner in $(PNR_CORNERS); do for lib in $(SYNTH_MACRO_LIBS); do \
 done; done
 endef
 
-# The flow's files for a unit
+# The flow's files for a unit. The flow runs one step at a time even under make -j, because
+# several of its files come out of another target's recipe and have no rule of their own.
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+pnr_flow = $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   PNR_UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1)/flow FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
   PNR_MACRO_LIB_DIR=$(call pnr_macro_libs,$(1)) CORNERS= PNR_CORNERS="$(PNR_CORNERS)" \
   $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_TCL)) \
