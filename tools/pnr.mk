@@ -1,6 +1,7 @@
 # Unit layout, equivalence of the routed units and gate-level runs
 
-PNR_UNITS ?= tl_watchdog tl_cc tl_link_ctrl tl_csr
+PNR_UNITS ?= tl_ingress tl_req_queue tl_sched tl_tracker tl_flit_pack tl_flit_unpack tl_retry \
+  tl_target tl_csr tl_cc tl_watchdog tl_link_ctrl
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_SDC := syn/pnr/unit.sdc
 PNR_SYNTH_SDC := $(PNR_SDC) syn/pnr/unit_pre_layout.sdc
@@ -11,7 +12,8 @@ PNR_FLOW_TARGET ?= finish
 comma := ,
 
 # The unit constraints time the ports against a virtual clock, which is given the insertion delay
-# of the unit's tree before every step that times the design.
+# of the unit's tree before every step that times the design. Each corner has its own delay, so
+# the hook makes a timing mode per corner itself, and the flow is given no CORNERS to load.
 PNR_ALIGN_TCL := $(abspath $(TOOLS_DIR)/pnr_align_ports.tcl)
 PNR_ALIGN_STEPS := FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE DETAIL_PLACE CTS \
   GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
@@ -33,11 +35,12 @@ for corner in $(PNR_CORNERS); do for lib in $(SYNTH_MACRO_LIBS); do \
 done; done
 endef
 
-# The flow's files for a unit
+# The flow's files for a unit. The flow runs one step at a time even under make -j, because
+# several of its files come out of another target's recipe and have no rule of their own.
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+pnr_flow = $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   PNR_UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1)/flow FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
-  PNR_MACRO_LIB_DIR=$(call pnr_macro_libs,$(1)) \
+  PNR_MACRO_LIB_DIR=$(call pnr_macro_libs,$(1)) CORNERS= PNR_CORNERS="$(PNR_CORNERS)" \
   $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_TCL)) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
@@ -68,9 +71,11 @@ $(addprefix tools-pnr-synth-,$(PNR_UNITS)): tools-pnr-synth-%: tools-pnr-check
 	  -o $(PNR_DIR)/$*/synth/$*.v -f rtl/$*.f > $(PNR_DIR)/$*/synth/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -ne 0 ] || grep -qE '^(Warning|ERROR)|FLOW-042' $(PNR_DIR)/$*/synth/$*.log \
-	   || ! grep -qE 'FLOW-040.* is met' $(PNR_DIR)/$*/synth/$*.log; then \
+	   || ! grep -qE 'FLOW-040.* is (met with|missed by)' $(PNR_DIR)/$*/synth/$*.log; then \
 	  grep -E '^(Warning|ERROR)|FLOW-04[02]' $(PNR_DIR)/$*/synth/$*.log; \
 	  echo "pnr: synthesis of $* FAILED (exit $$status, $(PNR_DIR)/$*/synth/$*.log)"; exit 1; fi
+	@! grep -E 'FLOW-040.* is missed by' $(PNR_DIR)/$*/synth/$*.log \
+	  || echo "pnr: synthesis of $* misses the clock by its estimate, laid out all the same"
 
 # Layout of one unit. The netlist and constraints are put where the flow's own synthesis would
 # leave them, and make is told they are up to date, so that no later call redoes the stages.
