@@ -55,3 +55,11 @@ ifeq ($(PNR_UNIT),tl_target)
 # By hand, because the macro placer left 3 to 5 um pin channels and vias dropped on the pins
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_target_macros.tcl
 endif
+
+# Tracker: 91 register-file macros, each with all its pins on one long edge
+ifeq ($(PNR_UNIT),tl_tracker)
+# The macros take two thirds of the cell area, so we leave room for the wires out of their pins
+export CORE_UTILIZATION = 30
+# Wider channel in x, where the pins are, than along the macros' ends
+export MACRO_PLACE_HALO = 4 2
+endif
