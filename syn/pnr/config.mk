@@ -62,4 +62,6 @@ ifeq ($(PNR_UNIT),tl_tracker)
 export CORE_UTILIZATION = 30
 # Wider channel in x, where the pins are, than along the macros' ends
 export MACRO_PLACE_HALO = 4 2
+# Columns of macros back to back around pin channels, by hand rather than by the macro placer
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_tracker_macros.tcl
 endif

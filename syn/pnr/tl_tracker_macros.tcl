@@ -1,0 +1,138 @@
+# Macro floorplan of the tracker
+
+# The 91 register files stand in ten columns. Every pin of a macro is on one long edge, so the
+# columns go back to back in pairs (R0 with its pins to the left, then MY with its pins to the
+# right) and every pin edge looks into a channel of standard cells. The macro placer stood pin
+# edges 5 um from the back of the next column, which the router could not clear.
+#
+# The macros are never flipped in y, and their corners sit on the M4 grid, because only then
+# are the pins on the M4 tracks.
+
+set column_count 10
+set pair_gap 0.864
+set stack_gap 0.576
+
+# Corners snap to 0.432 um in x (sites and M5 tracks) and 0.048 um in y (M4 tracks)
+set snap_x 0.432
+set snap_y 0.048
+
+# Channel widths follow the pin edges that face them: one at the core edges, two inside
+set channel_shares {1 2 2 2 2 1}
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_lx [expr {double([$core xMin]) / $dbu}]
+set core_ly [expr {double([$core yMin]) / $dbu}]
+set core_ux [expr {double([$core xMax]) / $dbu}]
+set core_uy [expr {double([$core yMax]) / $dbu}]
+
+proc snap_up {value step} {
+  return [expr {ceil($value / $step - 1e-6) * $step}]
+}
+
+proc snap_down {value step} {
+  return [expr {floor($value / $step + 1e-6) * $step}]
+}
+
+# Macros by memory, tile column and tile row
+set order {u_rsp_buf g_port.0 g_port.1 g_port.2 g_port.3 u_read_table_a u_read_table_b u_line_map}
+set tiles [dict create]
+foreach inst [$block getInsts] {
+  if { ![[$inst getMaster] isBlock] } {
+    continue
+  }
+  set name [$inst getName]
+  set pattern {^(.*)\.g_macros\.g_row\\?\[(\d+)\\?\]\.g_column\\?\[(\d+)\\?\]}
+  if { ![regexp $pattern $name -> memory row column] } {
+    error "tl_tracker_macros: macro $name is no memory tile"
+  }
+  if { [regexp {^g_port\\?\[(\d+)\\?\]} $memory -> port] } {
+    set memory g_port.$port
+  }
+  if { [lsearch -exact $order $memory] < 0 } {
+    error "tl_tracker_macros: macro $name belongs to no known memory"
+  }
+  dict lappend tiles $memory [list $column $row $inst]
+}
+
+# One list, memory by memory, and within a memory column by column, so that the rows that share
+# a data slice stand one above the other
+set macros {}
+set total_height 0.0
+foreach memory $order {
+  if { ![dict exists $tiles $memory] } {
+    error "tl_tracker_macros: no macros of $memory"
+  }
+  foreach tile [lsort -integer -index 0 [lsort -integer -index 1 [dict get $tiles $memory]]] {
+    set inst [lindex $tile 2]
+    lappend macros $inst
+    set height [expr {double([[$inst getMaster] getHeight]) / $dbu + $stack_gap}]
+    set total_height [expr {$total_height + $height}]
+  }
+}
+
+# Columns filled in turn to about the same height
+set target [expr {$total_height / $column_count}]
+set columns {}
+set current {}
+set current_height 0.0
+foreach inst $macros {
+  set height [expr {double([[$inst getMaster] getHeight]) / $dbu + $stack_gap}]
+  if { [llength $current] > 0 && [llength $columns] < $column_count - 1
+       && $current_height + $height / 2 > $target } {
+    lappend columns [list $current_height $current]
+    set current {}
+    set current_height 0.0
+  }
+  lappend current $inst
+  set current_height [expr {$current_height + $height}]
+}
+lappend columns [list $current_height $current]
+if { [llength $columns] != $column_count } {
+  error "tl_tracker_macros: the macros fill [llength $columns] columns, not $column_count"
+}
+
+set column_width 0.0
+foreach inst $macros {
+  set column_width [expr {max($column_width, double([[$inst getMaster] getWidth]) / $dbu)}]
+}
+
+set core_height [expr {$core_uy - $core_ly}]
+foreach column $columns {
+  if { [lindex $column 0] > $core_height - 4.0 } {
+    error "tl_tracker_macros: a column of [lindex $column 0] um does not fit the core height"
+  }
+}
+
+set pair_count [expr {$column_count / 2}]
+set macro_width [expr {$column_count * $column_width + $pair_count * $pair_gap}]
+set free_width [expr {$core_ux - $core_lx - $macro_width}]
+set share_sum [::tcl::mathop::+ {*}$channel_shares]
+set channel_unit [expr {$free_width / $share_sum}]
+if { $channel_unit < 10.0 } {
+  error "tl_tracker_macros: the core leaves channels of only $channel_unit um"
+}
+
+# Place pair by pair, each column centred in the core height
+set x [expr {$core_lx + [lindex $channel_shares 0] * $channel_unit}]
+for {set index 0} {$index < $column_count} {incr index} {
+  lassign [lindex $columns $index] stack_height insts
+  set orientation [expr {$index % 2 == 0 ? "R0" : "MY"}]
+  set left [snap_down $x $snap_x]
+  set y [expr {$core_ly + ($core_height - $stack_height) / 2.0}]
+  foreach inst $insts {
+    set bottom [snap_up $y $snap_y]
+    place_macro -macro_name [$inst getName] -location [list $left $bottom] \
+      -orientation $orientation -exact
+    $inst setPlacementStatus FIRM
+    set y [expr {$bottom + double([[$inst getMaster] getHeight]) / $dbu + $stack_gap}]
+  }
+
+  set x [expr {$x + $column_width}]
+  if { $index % 2 == 0 } {
+    set x [expr {$x + $pair_gap}]
+  } else {
+    set x [expr {$x + [lindex $channel_shares [expr {$index / 2 + 1}]] * $channel_unit}]
+  }
+}
