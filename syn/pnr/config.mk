@@ -60,8 +60,7 @@ endif
 ifeq ($(PNR_UNIT),tl_tracker)
 # The macros take two thirds of the cell area, so we leave room for the wires out of their pins
 export CORE_UTILIZATION = 30
-# Wider channel in x, where the pins are, than along the macros' ends
-export MACRO_PLACE_HALO = 4 2
-# Columns of macros back to back around pin channels, by hand rather than by the macro placer
+# Column pairs around pin channels and a corridor across the middle, by hand rather than by the
+# macro placer
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_tracker_macros.tcl
 endif
