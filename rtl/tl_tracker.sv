@@ -264,20 +264,27 @@ module tl_tracker
     end
   end
 
+  // The room of a read head is worked out for each of the four ports, and the head's port only
+  // picks one at the end. Its bits fan out furthest, so we keep them to the last level of the
+  // grant path.
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < 2; dir++) begin
         /* verilator lint_off UNUSEDSIGNAL */
         rq_head_t head;
         /* verilator lint_on UNUSEDSIGNAL */
-        logic stream_ok;
+        logic [NumPorts-1:0] port_stream_ok;
+        logic [NumPorts-1:0] port_room_ok;
         head = head_i[cls][dir];
-        stream_ok = read_idle[index_of(head.port, head.id[AxiIdWidth-1:0])] &&
-            stream_fit[head.port][head.lines_m1];
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          port_stream_ok[port] = read_idle[index_of(port_t'(port), head.id[AxiIdWidth-1:0])] &&
+              stream_fit[port][head.lines_m1];
+          port_room_ok[port] = port_stream_ok[port] || shared_fit[port][head.lines_m1];
+        end
         if (dir == int'(DirRead)) begin
           head_status_o[cls][dir].tag_ok = read_tag_ok;
-          head_status_o[cls][dir].room_ok = stream_ok || shared_fit[head.port][head.lines_m1];
-          head_status_o[cls][dir].shared_room = !stream_ok;
+          head_status_o[cls][dir].room_ok = port_room_ok[head.port];
+          head_status_o[cls][dir].shared_room = !port_stream_ok[head.port];
         end else begin
           head_status_o[cls][dir].tag_ok = write_tag_ok;
           head_status_o[cls][dir].room_ok = !head.atomic || stream_fit[head.port][0];
