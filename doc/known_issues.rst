@@ -191,7 +191,3 @@ Weaknesses
 * The tracker unit testbench checks that response credits are never lost, with
   a slack of two, but not that they are never over-counted, so an over-count
   at a link down is caught only by the top-level credit check.
-* The test runner drops a name in ``TESTS`` that matches no test as long as
-  another name in the list does match, and then reports only the tests it
-  ran. A list with a misspelt name passes without that test (``basic_rw``
-  for ``tb_basic_rw``, for example).
