@@ -43,12 +43,16 @@ def summary_fields(path):
 
 
 def check_macro_timing(report_dir):
-    """Each corner must time a macro path with a macro library of its own."""
+    """Each corner's copies of the macro libraries must have been read, and a macro path timed.
+
+    The report lists every library in the run, so this shows that the copies were read, not which
+    copy the timer bound at that corner. A skipped copy is caught by the layout's own log check.
+    """
     for corner in CORNERS:
         path = report_dir / f"macro_{corner}.rpt"
         text = read(path)
         if not re.search(rf"^library \S+_{corner}$", text, re.MULTILINE):
-            raise ReportError(f"no macro library of corner {corner} in {path}")
+            raise ReportError(f"the macro libraries of corner {corner} were not read ({path})")
         worst_slack(path)
 
 

@@ -44,8 +44,9 @@ foreach net [$block getNets] {
   }
 }
 
-# One path through a macro's outputs at each corner, so the report shows that every corner
-# times the macros with its own library
+# One path through a macro's outputs at each corner, after the list of libraries read. The list
+# names every library of the run, so it shows that each corner's copies were read, not which copy
+# a corner bound.
 set macros {}
 foreach inst [$block getInsts] {
   if { [[$inst getMaster] isBlock] } {
