@@ -195,7 +195,7 @@ pipeline registers that timing closure after layout may need. The count comes
 from a generic synthesis of the whole block in which every unit keeps its own
 boundary, and ``make flops`` prints each unit's share beside the total and
 fails at 60,000 or more. The measured column is from ``make flops``, which
-gives 55,069 for the whole block. The tracker is over its budget, because its
+gives 55,070 for the whole block. The tracker is over its budget, because its
 per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
@@ -233,7 +233,7 @@ and they are read for all tags at once.
    * - ``tl_retry``
      - 1
      - 3,800
-     - 2,485
+     - 2,486
    * - ``tl_csr``
      - 1
      - 2,400
@@ -298,7 +298,7 @@ Worst paths
 ~~~~~~~~~~~
 
 The table gives the worst paths that ``make synth`` reports in
-``synth_estimate.txt`` for the current design (275,237 cells, 53,211
+``synth_estimate.txt`` for the current design (273,299 cells, 53,212
 registers). Synthesis lists four paths of each kind, register to register,
 input to register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will
@@ -312,61 +312,60 @@ paths that the estimate meets, so it cannot give more.
      - End
      - Slack reported
      - Slack to the edge
-   * - tracker read chain, link stage (``u_read_chain.link_info_q[3]``)
-     - request queue list head (``u_lists.half_head_q[145]``)
-     - 1 ps
-     - 223 ps
-   * - tracker port 1 release count (``u_release.count_q[0]``)
+   * - tracker port 2 release count (``u_release.count_q[1]``)
+     - tracker release, flushed flag (``u_release.s1_flushed_q``)
+     - 59 ps
+     - 281 ps
+   * - tracker port 2 release count (``u_release.count_q[1]``)
+     - tracker release in flight (``inflight_q[2][2]``)
+     - 63 ps
+     - 285 ps
+   * - tracker port 3 output FIFO read pointer (``u_output.read_ptr_q``)
+     - tracker headroom (``headroom_q[14]``)
+     - 77 ps
+     - 299 ps
+   * - tracker port 2 release count (``u_release.count_q[1]``)
      - tracker release in flight (``inflight_q[0][2]``)
-     - 5 ps
-     - 227 ps
-   * - tracker port 1 release count (``u_release.count_q[0]``)
-     - tracker release in flight (``inflight_q[1][1]``)
-     - 6 ps
-     - 228 ps
-   * - tracker port 1 release count (``u_release.count_q[0]``)
-     - tracker release in flight (``inflight_q[3][2]``)
-     - 7 ps
-     - 229 ps
+     - 77 ps
+     - 299 ps
    * - input ``pcs_link_up_i``
-     - retry TX output beat (``u_tx.out_data_q[494]``)
-     - 64 ps
-     - 286 ps
-   * - input ``pcs_link_up_i``
-     - retry TX output beat (``u_tx.out_data_q[504]``)
-     - 120 ps
-     - 342 ps
-   * - input ``pcs_link_up_i``
-     - retry TX CRC (``u_tx.crc_q[6]``)
-     - 128 ps
-     - 350 ps
-   * - input ``pcs_link_up_i``
-     - retry TX output beat (``u_tx.out_data_q[495]``)
-     - 134 ps
-     - 356 ps
+     - retry TX CRC (``u_tx.crc_q[1]``)
+     - 117 ps
+     - 339 ps
+   * - input ``s_axi_awsize_i[5]``
+     - port 1 AW queue (``u_aw_split.u_queue.storage_q[1][1]``)
+     - 156 ps
+     - 378 ps
+   * - input ``s_axi_awsize_i[1]``
+     - port 0 AW queue (``u_aw_split.u_queue.storage_q[0][1]``)
+     - 183 ps
+     - 405 ps
+   * - input ``s_axi_awsize_i[5]``
+     - port 1 AW queue (``u_aw_split.u_queue.storage_q[0][1]``)
+     - 186 ps
+     - 408 ps
+   * - port 2 local response flag (``u_rsp.local_show_q``)
+     - output ``s_axi_rresp_o[5]``
+     - 194 ps
+     - 416 ps
    * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wdata_o[166]``
-     - 122 ps
-     - 344 ps
+     - output ``m_axi_wdata_o[324]``
+     - 199 ps
+     - 421 ps
    * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wdata_o[179]``
-     - 123 ps
-     - 345 ps
+     - output ``m_axi_wdata_o[375]``
+     - 199 ps
+     - 421 ps
    * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wdata_o[169]``
-     - 131 ps
-     - 353 ps
-   * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wstrb_o[7]``
-     - 137 ps
-     - 359 ps
+     - output ``m_axi_wdata_o[370]``
+     - 199 ps
+     - 421 ps
 
-The worst path is the grant path. It runs from the tracker's link stage (the
-oldest-of-ID forwarding) through the head status and the scheduler's decision
-into the list heads that the pop moves. Its margin to the edge, 223 ps, is
-just above the 10% of the period that the requirement asks to keep. The paths
-from the tracker's release counts into its in-flight counts are next. Between
-runs the order of these paths changes by a few tens of picoseconds.
+The worst paths now run from the tracker's per-port release counts into its
+release stage, with 281 ps to the edge. The grant path, which led the list
+before the scheduler's select was reworked for the unit layout, is no longer
+among the four worst register-to-register paths. Between runs the order of
+these paths changes by a few tens of picoseconds.
 
 Before these changes the worst path was the grant path into the tracker's fit
 flags with 52 ps to the edge, synthesized without the margin. The same RTL

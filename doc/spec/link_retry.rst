@@ -358,7 +358,7 @@ register-file macros rather than 2,560 flops (a 2,048-bit ring and the
 512-bit beat register in front of the unpacker). The RAM wrapper keeps arrays
 of 4,096 bits or less in flops, so the staging RAM has four flit slots where
 one would do, and the macros are 32 lines deep whatever the depth. The replay
-FIFO holds two beats (1,024 bits). The unit has 2,485 flip-flops outside the
+FIFO holds two beats (1,024 bits). The unit has 2,486 flip-flops outside the
 macros, against 5,038 with the staging in flops (Yosys generic synthesis of
 ``tl_retry``, as ``make flops`` counts them).
 
