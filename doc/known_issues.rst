@@ -21,28 +21,25 @@ Missed targets and unmeasured figures
    * - Figure
      - Status
    * - 450 MHz at the slow corner for the whole block after layout
-     - Not measured. The synthesis estimate (``make synth``) meets the clock
-       with 223 ps to spare, 1 ps beyond the 222 ps margin that synthesis aims
-       for, on the grant path from the tracker's read chain through the
-       scheduler into the request queue's list heads (275,237 cells, 53,211
-       registers). The units have been placed and routed one by one, but not
-       assembled into the whole block.
+     - Not measured. The block is laid out unit by unit and has not been
+       assembled from its routed units, so the paths between units are timed
+       only against the port budgets of the unit constraints. The synthesis
+       estimate of the whole block (``make synth``) meets the clock with
+       281 ps to spare, 59 ps beyond the 222 ps margin that synthesis aims
+       for (273,299 cells, 53,212 registers).
    * - routed layout of every unit with no negative slack at either corner,
        and equivalence of each routed netlist (``make pnr``)
-     - Ten of the twelve units pass, with equivalence proved for each:
-       ``tl_ingress``, ``tl_req_queue``, ``tl_flit_pack``, ``tl_flit_unpack``,
-       ``tl_retry``, ``tl_target``, ``tl_csr``, ``tl_cc``, ``tl_watchdog``
-       and ``tl_link_ctrl``. ``tl_sched`` misses setup at WC (next row).
-       ``tl_tracker`` has no routed figures. With the macro placer's
-       placement the detailed router left unrouted nets after 15 minutes
-       (5,988 violations in its last pass), and its placement by hand has not
-       been through ``make pnr`` yet. The whole block has not been assembled from its routed units,
-       so the paths between units are timed only against the port budgets of
-       the unit constraints. Several units keep less setup slack at WC than
-       the 222 ps that synthesis aims for, all on paths to an output port:
-       ``tl_req_queue`` 42 ps (``head_o``), ``tl_link_ctrl`` 61 ps
-       (``link_active_o``), ``tl_cc`` 94 ps (``rate_o``), ``tl_csr`` 116 ps
-       (``cfg_sched_o``) and ``tl_watchdog`` 138 ps (``expired_o``).
+     - Every unit is routed with no unrouted net and no router DRC violation,
+       and every routed netlist is proved equal to its RTL. Eleven of the
+       twelve units have no negative slack at either corner, and
+       ``tl_sched`` misses setup at WC (next row). Several units keep less
+       setup slack at WC than the 222 ps that synthesis aims for, all on
+       paths to an output port: ``tl_req_queue`` 42 ps (``head_o``),
+       ``tl_link_ctrl`` 61 ps (``link_active_o``), ``tl_tracker`` 76 ps
+       (``head_status_o``),
+       ``tl_cc`` 94 ps (``rate_o``), ``tl_csr`` 116 ps (``cfg_sched_o``) and
+       ``tl_watchdog`` 138 ps (``expired_o``). The hold slack at BC is
+       thin in ``tl_target`` (6 ps) and ``tl_flit_pack`` (10 ps).
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
      - Missed after two changes to the scheduler's RTL. The grant path runs
