@@ -173,16 +173,24 @@ Weaknesses
   FIFO (``tl_ingress_ram_fifo``), whose RAM read data is the FIFO head, and the
   packer's own head logic around its ring, which does the same as the ingress
   FIFO. One common FIFO whose read data is the head would serve all three.
+* The three macro placement scripts of ``syn/pnr`` (request queue, tracker,
+  target) each read the core area, snap corners to the site and track grids
+  and shift the unflipped macros by 0.128 um off the M3 and M5 tracks, so the
+  pin rule of the ``fakeregfile_128x64`` macro is written three times. One
+  shared script with a band or column description per unit would hold it
+  once.
 * The unit constraints give every input and output port of a unit 30% of the
-  clock period on the far side and 5% for hold. These shares are a budget
-  and have not been checked against the neighbouring units' real paths.
-* The virtual clock of the unit ports takes one insertion delay for both
-  corners, although the clock tree differs between them. The router warns
-  that the ports then read worse than they are.
-* The SRAM macros have one Liberty file each, which the layout reads at both
-  the slow and the fast corner. The timer warns that the library was read
-  before, so a unit with macros may be timed without them at the fast corner.
-  None of the four units laid out so far holds a macro.
+  clock period on the far side and 5% for hold, except on the grant path,
+  where each net has a crossing time measured by unit synthesis of both
+  sides. The default shares have not been checked against the neighbouring
+  units' real paths.
+* The SRAM macros come with one Liberty file each, with the same figures for
+  every corner. The layout reads a renamed copy per corner, so both corners
+  time the macros, but at the fast corner with the figures of that one file.
+  The report check shows that each corner's copies were read, not which copy
+  the timer bound at that corner.
+* The layout steps without a timing hook (macro placement, taps, power grid,
+  pin placement and fill) run in the slow corner's mode only.
 * Only the router's own DRC check runs on the routed units. There is no
   sign-off DRC deck for ASAP7 beyond the flow's, and no LVS.
 * The gate-level runs use the cell models without timing (``-nospecify``),
