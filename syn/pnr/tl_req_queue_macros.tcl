@@ -22,30 +22,10 @@ set bottom_band {
 set group_gap 2.16
 set stack_gap 0.96
 
-# Corners snap to 2.16 um in y and 0.432 um in x, a common multiple of the site and the tracks
-set snap_x 0.432
+# Corners snap to 2.16 um in y, a multiple of the site height and the M4 tracks
 set snap_y 2.16
 
-# The R0 macros are then moved right by 0.128 um, so that their pins fall between the M3 and M5
-# tracks as those of the MY macros do. A pin right on a track is entered by a via, whose M4
-# enclosure comes too close to the M4 power rails of the macro.
-set r0_shift 0.128
-
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_ux [expr {double([$core xMax]) / $dbu}]
-set core_uy [expr {double([$core yMax]) / $dbu}]
-
-proc snap_up {value step} {
-  return [expr {ceil($value / $step - 1e-6) * $step}]
-}
-
-proc snap_down {value step} {
-  return [expr {floor($value / $step + 1e-6) * $step}]
-}
+source [file join [file dirname $::env(MACRO_PLACEMENT_TCL)] macro_grid.tcl]
 
 # Macros by RAM, tile row and tile column
 set macros [dict create]

@@ -17,33 +17,11 @@ set stack_gap 0.576
 set edge_gap 4.32
 set corridor 40.0
 
-# Corners snap to 0.432 um in x (sites and M5 tracks) and 0.048 um in y (M4 tracks)
-set snap_x 0.432
-set snap_y 0.048
-
-# The R0 columns are moved right by 0.128 um, so that their pins fall between the M3 and M5
-# tracks like those of the MY columns. A pin right on a track is entered by a via, whose M4
-# enclosure comes too close to the M4 power rails inside the macro.
-set r0_shift 0.128
-
 # Channel widths follow the pin edges that face them: one at the core edges, two inside
 set channel_shares {1 2 2 2 2 2 1}
 
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_ux [expr {double([$core xMax]) / $dbu}]
-set core_uy [expr {double([$core yMax]) / $dbu}]
-
-proc snap_up {value step} {
-  return [expr {ceil($value / $step - 1e-6) * $step}]
-}
-
-proc snap_down {value step} {
-  return [expr {floor($value / $step + 1e-6) * $step}]
-}
+source [file join [file dirname $::env(MACRO_PLACEMENT_TCL)] macro_grid.tcl]
+set snap_y $m4_pitch
 
 proc macro_height {inst dbu} {
   return [expr {double([[$inst getMaster] getHeight]) / $dbu}]
