@@ -173,12 +173,6 @@ Weaknesses
   FIFO (``tl_ingress_ram_fifo``), whose RAM read data is the FIFO head, and the
   packer's own head logic around its ring, which does the same as the ingress
   FIFO. One common FIFO whose read data is the head would serve all three.
-* The three macro placement scripts of ``syn/pnr`` (request queue, tracker,
-  target) each read the core area, snap corners to the site and track grids
-  and shift the unflipped macros by 0.128 um off the M3 and M5 tracks, so the
-  pin rule of the ``fakeregfile_128x64`` macro is written three times. One
-  shared script with a band or column description per unit would hold it
-  once.
 * The unit constraints give every input and output port of a unit 30% of the
   clock period on the far side and 5% for hold, except on the grant path,
   where each net has a crossing time measured by unit synthesis of both
