@@ -158,6 +158,8 @@ module tb_tracker;
   int unsigned sending_line;
   int unsigned headers_sent;
   int unsigned credits_returned;
+  logic sample_seen;
+  int sample_peak;
   class_t marks_expected[$];
 
   // Knobs
@@ -871,6 +873,23 @@ module tb_tracker;
     if (int'(rsp_free) + (headers_sent - credits_returned) < RspHdrEntries - 2) begin
       fail("response header credits lost");
     end
+
+    // Credits never over-counted
+    // Any cycle can be the one of the packer's free-space sample, so we keep the largest sample
+    // rebased to the counts before its cycle. No slack is allowed here.
+    begin
+      int rebased;
+      rebased = int'(rsp_free) - int'(credits_returned - rsp_credit) +
+          int'(headers_sent - rsp_hdr_valid);
+      if (!sample_seen || rebased > sample_peak) begin
+        sample_peak = rebased;
+      end
+      sample_seen = 1'b1;
+      if (sample_peak + int'(credits_returned) - int'(headers_sent) > RspHdrEntries) begin
+        fail($sformatf("response header credits over-counted by %0d",
+                       sample_peak + int'(credits_returned) - int'(headers_sent) - RspHdrEntries));
+      end
+    end
     if (mark_valid) begin
       if (marks_expected.size() == 0) begin
         fail("congestion mark with no marked response");
@@ -1054,6 +1073,7 @@ module tb_tracker;
     shared_unarrived = 0;
     headers_sent = 0;
     credits_returned = 0;
+    sample_seen = 1'b0;
   endtask
 
   task automatic reset_in_traffic();
@@ -1350,6 +1370,8 @@ module tb_tracker;
     next_block = 0;
     headers_sent = 0;
     credits_returned = 0;
+    sample_seen = 1'b0;
+    sample_peak = 0;
     reads_outstanding = 0;
     writes_outstanding = 0;
     shared_unarrived = 0;
