@@ -1,0 +1,188 @@
+// The request queue, scheduler, watchdog, congestion controller and tracker, wired as in the block
+
+module grant_path_units
+  import tl_pkg::*;
+#(
+    parameter int unsigned AxiIdWidth = 4
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input cfg_rq_t     cfg_rq_i,
+    input cfg_sched_t  cfg_sched_i,
+    input cfg_wd_t     cfg_wd_i,
+    input cfg_cc_t     cfg_cc_i,
+    input cfg_trk_t    cfg_trk_i,
+    input logic        link_active_i,
+    input logic        link_flush_i,
+    input link_width_e link_width_i,
+
+    output logic cfg_applied_o,
+
+    // Ingress side of the request queue
+    input  logic      [NumPorts-1:0] req_valid_i,
+    output logic      [NumPorts-1:0] req_ready_o,
+    input  rq_req_t   [NumPorts-1:0] req_i,
+    output rq_entry_t                alloc_entry_o,
+    output rq_block_t                alloc_block_o,
+    input  logic      [NumPorts-1:0] wdata_valid_i,
+    output logic      [NumPorts-1:0] wdata_ready_o,
+    input  rq_wdata_t [NumPorts-1:0] wdata_i,
+
+    // Packer side
+    input  logic        data_rd_en_i,
+    input  rq_block_t   data_rd_block_i,
+    input  line_index_t data_rd_line_i,
+    output line_t       data_rd_data_o,
+    output strb_t       data_rd_strb_o,
+    input  logic        pack_free_valid_i,
+    input  rq_block_t   pack_free_block_i,
+    output logic        req_msg_valid_o,
+    input  logic        req_msg_ready_i,
+    output req_msg_t    req_msg_o,
+
+    // Response VC
+    input  logic      rsp_hdr_valid_i,
+    input  rsp_hdr_t  rsp_hdr_i,
+    input  logic      rsp_line_valid_i,
+    input  rsp_line_t rsp_line_i,
+    output logic      rsp_credit_o,
+    output credit_t   rsp_free_o,
+
+    // Ingress side of the tracker
+    output logic     [NumPorts-1:0] rd_line_valid_o,
+    input  logic     [NumPorts-1:0] rd_line_ready_i,
+    output rd_line_t [NumPorts-1:0] rd_line_o,
+    output logic     [NumPorts-1:0] wr_done_valid_o,
+    input  logic     [NumPorts-1:0] wr_done_ready_i,
+    output wr_done_t [NumPorts-1:0] wr_done_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Grant path wiring
+  // ---------------------------------------------------------------------------------------------
+
+  // The nets between the request queue, the scheduler and the tracker exist only in this module,
+  // and the testbench checks none of them, so a new grant stage is rewired here alone.
+
+  rq_head_t [NumClasses-1:0][1:0] head;
+  head_status_t [NumClasses-1:0][1:0] head_status;
+  logic trk_ready;
+  grant_t grant;
+  logic pop_valid;
+  rq_pop_t pop;
+  logic [NumClasses-1:0] wd_expired;
+  rate_t [NumClasses-1:0] cc_rate;
+  logic flush_free_valid;
+  logic flush_free_ready;
+  rq_block_t flush_free_block;
+  logic mark_valid;
+  class_t mark_cls;
+
+  // Status outputs go to the register block, which is not part of this harness
+  /* verilator lint_off UNUSEDSIGNAL */
+  sched_status_t sched_status;
+  wd_status_t wd_status;
+  cc_status_t cc_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tl_req_queue u_req_queue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_rq_i),
+      .req_valid_i       (req_valid_i),
+      .req_ready_o       (req_ready_o),
+      .req_i             (req_i),
+      .alloc_entry_o     (alloc_entry_o),
+      .alloc_block_o     (alloc_block_o),
+      .wdata_valid_i     (wdata_valid_i),
+      .wdata_ready_o     (wdata_ready_o),
+      .wdata_i           (wdata_i),
+      .head_o            (head),
+      .pop_i             (grant),
+      .pop_valid_o       (pop_valid),
+      .pop_o             (pop),
+      .data_rd_en_i      (data_rd_en_i),
+      .data_rd_block_i   (data_rd_block_i),
+      .data_rd_line_i    (data_rd_line_i),
+      .data_rd_data_o    (data_rd_data_o),
+      .data_rd_strb_o    (data_rd_strb_o),
+      .pack_free_valid_i (pack_free_valid_i),
+      .pack_free_block_i (pack_free_block_i),
+      .flush_free_valid_i(flush_free_valid),
+      .flush_free_ready_o(flush_free_ready),
+      .flush_free_block_i(flush_free_block)
+  );
+
+  tl_sched u_sched (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_sched_i),
+      .cfg_applied_o(cfg_applied_o),
+      .link_active_i(link_active_i),
+      .link_width_i (link_width_i),
+      .head_i       (head),
+      .head_status_i(head_status),
+      .trk_ready_i  (trk_ready),
+      .wd_expired_i (wd_expired),
+      .cc_rate_i    (cc_rate),
+      .grant_o      (grant),
+      .status_o     (sched_status)
+  );
+
+  tl_watchdog u_watchdog (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (cfg_wd_i),
+      .head_i   (head),
+      .grant_i  (grant),
+      .expired_o(wd_expired),
+      .status_o (wd_status)
+  );
+
+  tl_cc u_cc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_cc_i),
+      .mark_valid_i(mark_valid),
+      .mark_cls_i  (mark_cls),
+      .rate_o      (cc_rate),
+      .status_o    (cc_status)
+  );
+
+  tl_tracker #(
+      .AxiIdWidth(AxiIdWidth)
+  ) u_tracker (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_trk_i),
+      .link_active_i     (link_active_i),
+      .link_flush_i      (link_flush_i),
+      .head_i            (head),
+      .head_status_o     (head_status),
+      .ready_o           (trk_ready),
+      .grant_i           (grant),
+      .pop_valid_i       (pop_valid),
+      .pop_i             (pop),
+      .flush_free_valid_o(flush_free_valid),
+      .flush_free_ready_i(flush_free_ready),
+      .flush_free_block_o(flush_free_block),
+      .req_msg_valid_o   (req_msg_valid_o),
+      .req_msg_ready_i   (req_msg_ready_i),
+      .req_msg_o         (req_msg_o),
+      .rsp_hdr_valid_i   (rsp_hdr_valid_i),
+      .rsp_hdr_i         (rsp_hdr_i),
+      .rsp_line_valid_i  (rsp_line_valid_i),
+      .rsp_line_i        (rsp_line_i),
+      .rsp_credit_o      (rsp_credit_o),
+      .rsp_free_o        (rsp_free_o),
+      .mark_valid_o      (mark_valid),
+      .mark_cls_o        (mark_cls),
+      .rd_line_valid_o   (rd_line_valid_o),
+      .rd_line_ready_i   (rd_line_ready_i),
+      .rd_line_o         (rd_line_o),
+      .wr_done_valid_o   (wr_done_valid_o),
+      .wr_done_ready_i   (wr_done_ready_i),
+      .wr_done_o         (wr_done_o)
+  );
+
+endmodule
