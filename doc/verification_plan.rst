@@ -443,6 +443,89 @@ time works. Two plusargs change the link setup:
        cycles of corrupted flits at 2 give a retrain. Every write must
        complete, and RETRAINS must match the requests seen at the PCS port
 
+Grant path unit test
+--------------------
+
+The grant rate cannot be seen at the ports of the block, so the unit test in
+``dv/unit/grant_path`` runs the request queue, the scheduler, the watchdog,
+the congestion controller and the tracker together, wired as in the block.
+The nets between the queue, the scheduler and the tracker are declared and
+connected only in ``grant_path_units.sv``. The testbench drives and checks
+the outer ports of the five units alone, so a change of the grant stage is
+rewired in that file and the checks stay as they are.
+
+A driver plays the ingress ports, a packer model reads every write's line
+back from the queue and returns its block, and a responder answers each
+request message after 8 to 40 cycles, oldest due answer first, with a read's
+line in the cycle after its header. The R and B ports are always ready. All
+requests are of 64 bytes. The queue is filled with the link down and the
+link is then brought up, and the window is the 1,000 cycles from the first
+request message.
+
+While the packer is always ready, a message leaves in exactly the cycles of
+the grants, so every cycle of the window is compared with a model of the DRR
+rules. A class with deficit for its head must be granted, a round end gives
+no grant and adds a quantum to every class, and two classes with deficit
+alternate. In FIFO mode every cycle must carry a grant, and the grants must
+follow the enqueue order. In every test each request must leave the tracker
+exactly once, request messages must keep the enqueue order of their port, ID
+and direction, and R lines and write completions must come back in that
+order with the responder's data. With backpressure each round end may leave
+one cycle in which the packer is ready and no message waits, and no other
+such cycle is allowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Grants in the window (seed 1)
+   * - ``gp_reads``
+     - reads of class 0 at quantum 255 from four ports, 16 IDs each, two
+       requests per ID in a row
+     - 997 of 997 predicted (three round ends)
+   * - ``gp_writes``
+     - the same with writes
+     - 997 of 997
+   * - ``gp_alternate``
+     - reads of class 0 and writes of class 1
+     - 999 of 999, alternating
+   * - ``gp_alternate_fifo``
+     - the same in FIFO mode
+     - 1,000 of 1,000, in enqueue order
+   * - ``gp_reads_reset_quanta``
+     - ``gp_reads`` at the reset quantum of 4
+     - 800 of 800
+   * - ``gp_backpressure`` (three seeds)
+     - ``gp_alternate`` with the packer ready in 70% of the cycles
+     - a message in every cycle with the packer ready
+   * - ``gp_backpressure_one_id`` (two seeds)
+     - reads and writes of port 0 and ID 0 with the same backpressure, so
+       that grants of one port and ID follow each other
+     - a message in every cycle with the packer ready
+   * - ``gp_reads_one_id``
+     - reads of port 0 and ID 0
+     - 314 of 999 (fails)
+   * - ``gp_writes_one_id``
+     - writes of port 0 and ID 0
+     - 449 of 999 (fails)
+   * - ``gp_alternate_one_id``
+     - reads and writes of port 0 and ID 0
+     - 760 of 999 (fails)
+   * - ``gp_reads_one_port``
+     - reads of port 0 on 16 IDs
+     - 678 of 998 (fails)
+
+The rates come from ``make test``. Note that a DRR round end costs a grant
+cycle even with a single class, so one class of 64-byte requests at the reset
+quantum gets four grants in five cycles. The four failing tests are limited
+by the tracker's return of responses, not by the grant. A port hands out a
+reserved one-line read only every other cycle (486 R lines in the window of
+``gp_reads_one_port``) and one ID only every eighth cycle (123 in
+``gp_reads_one_id``), and a port completes a write every third cycle (323 in
+``gp_writes_one_id``). The response room or the write tags then run out, and
+the grants follow the returns. These tests are listed in the known failures.
+
 Features and their tests
 ------------------------
 
@@ -496,8 +579,9 @@ so and names where it is checked instead.
        checked by the scheduler unit test only
    * - one grant per cycle
      - none. The link carries less than one message per cycle, so the grant
-       rate cannot be seen at the ports. Scheduler and request queue unit
-       tests
+       rate cannot be seen at the ports. Grant path unit tests (``gp_reads``,
+       ``gp_writes``, ``gp_alternate``, ``gp_alternate_fifo``), scheduler and
+       request queue unit tests
    * - watchdog, ahead of deficit and cap, counted and raising its interrupt
      - ``watchdog_bound``, ``watchdog_cap``, ``sched_strict``,
        ``sched_watchdog_pair``, ``intr_sources``
@@ -519,7 +603,10 @@ so and names where it is checked instead.
    * - flit format, CRC-32, slots and sequence numbers
      - the flit monitor, in every test, and ``seq_wrap``
    * - separate credits per virtual channel, credits conserved
-     - the flit monitor's credit check, in every test
+     - the flit monitor's credit check, in every test. The tracker unit test
+       also checks in every cycle that the response header credits are
+       neither lost nor returned beyond the headers taken, across link
+       flushes
    * - go-back-N with ack and NAK, no flit taken twice or skipped
      - ``link_errors``, ``seq_wrap``, ``burst_corruption``,
        ``counters_random``
@@ -875,7 +962,8 @@ Design review findings
    * - 5, expired class starved of response room
      - ``watchdog_bound``, scheduler unit test
    * - 6, one grant per cycle from one class
-     - ``write_fraction``, request queue unit test
+     - ``write_fraction``, request queue unit test, ``gp_reads``,
+       ``gp_writes``
    * - 7, same-block writes at full rate
      - ``write_fraction``, ``random`` (same-block write order is checked by
        the memory image)
