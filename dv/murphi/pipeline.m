@@ -1,31 +1,64 @@
--- Tartu-LSL tracker grant pipeline, cycle by cycle, for reads of one port
+-- Tartu-LSL grant pipeline, cycle by cycle: two read lists of one port, the scheduler's grant
+-- from registered head status, and the tracker's tag chains and response homes
 
 const
-  NUM_TAGS : 3;
+  NUM_LISTS : 2;
+  NUM_TAGS : 2;
   NUM_IDS : 2;
-  STREAM_LINES : 2;
-  SHARED_LINES : 2;
+  STREAM_LINES : 1;
+  SHARED_LINES : 1;
   RELEASE_DEPTH : 1;
   SEQ_COUNT : 4;
+  -- Fit flags for a debit in flight of 0 or 1 line, because every read here has one line
+  WINDOW : 2;
+  -- Start orders: an ID for the head and for the entry behind it, in each list
+  START_ORDERS : NUM_IDS * NUM_IDS * NUM_IDS * NUM_IDS;
 
-  -- Design switches. The shipped design has all set. The make fragment also
-  -- builds each one cleared to show that the check then fails.
+  -- Forwarding switches. The design has all of them set. The make rule also builds each one
+  -- cleared and requires the named check to fail.
+  -- Tracker: the link stage forwarded into the status it registers
   FORWARD_GRANT : true;
   FORWARD_RETIRE : true;
   FORWARD_DEBIT : true;
+  -- Scheduler: its own grant of the previous cycle taken off the registered status
+  INFLIGHT_TAGS : true;
+  INFLIGHT_STREAM : true;
+  INFLIGHT_SHARED : true;
+  INFLIGHT_ID : true;
 
 type
+  list_t : 0..NUM_LISTS-1;
   tag_t : 0..NUM_TAGS-1;
   id_t : 0..NUM_IDS-1;
   seq_t : 0..SEQ_COUNT-1;
+  extra_t : 0..WINDOW-1;
   tag_count_t : 0..NUM_TAGS;
   stream_count_t : 0..STREAM_LINES;
   shared_count_t : 0..SHARED_LINES;
   release_count_t : 0..RELEASE_DEPTH;
 
-  -- Grant choice NUM_IDS and arrival choice NUM_TAGS mean none
-  grant_choice_t : 0..NUM_IDS;
+  -- Grant choice NUM_LISTS and arrival choice NUM_TAGS mean none
+  grant_choice_t : 0..NUM_LISTS;
   arrival_choice_t : 0..NUM_TAGS;
+
+  -- Lists never run dry. The entry behind the head is fixed a cycle before it can show.
+  list_entry_t : record
+    head : id_t;
+    next : id_t;
+  end;
+
+  -- Head status as the tracker registers it
+  status_t : record
+    idle : boolean;
+    stream_fit : array [extra_t] of boolean;
+    shared_fit : array [extra_t] of boolean;
+  end;
+
+  inflight_t : record
+    valid : boolean;
+    id : id_t;
+    stream : boolean;
+  end;
 
   link_stage_t : record
     valid : boolean;
@@ -64,6 +97,13 @@ type
   end;
 
 var
+  -- Request queue and scheduler
+  lists : array [list_t] of list_entry_t;
+  status : array [list_t] of status_t;
+  tags_one : boolean;
+  tags_two : boolean;
+  inflight : inflight_t;
+
   -- Grant pipeline
   link_stage : link_stage_t;
   send_stage : send_stage_t;
@@ -90,18 +130,8 @@ var
   deliver_seq : array [id_t] of seq_t;
   delivered : array [tag_t] of boolean;
 
-function oldest(id : id_t) : boolean;
-begin
-  if ids[id].busy then
-    return false;
-  end;
-  if FORWARD_GRANT & link_stage.valid & link_stage.id = id then
-    return false;
-  end;
-  return true;
-end;
-
--- Room is debited in the link stage, so the status takes off the debit still there
+-- Tracker: status of a head of ID i for the next cycle, from the state at the clock edge. Room
+-- is debited in the link stage, so the debit still there is taken off first.
 function pending_stream() : stream_count_t;
 begin
   if FORWARD_DEBIT & link_stage.valid & link_stage.stream then
@@ -118,14 +148,52 @@ begin
   return 0;
 end;
 
-function stream_fit(id : id_t) : boolean;
+function head_status(i : id_t) : status_t;
+var s : status_t;
 begin
-  return oldest(id) & stream_room > pending_stream();
+  s.idle := !ids[i].busy & !(FORWARD_GRANT & link_stage.valid & link_stage.id = i);
+  for e : extra_t do
+    s.stream_fit[e] := stream_room >= pending_stream() + 1 + e;
+    s.shared_fit[e] := shared_room >= pending_shared() + 1 + e;
+  end;
+  return s;
 end;
 
-function grant_ok(id : id_t) : boolean;
+-- Scheduler: registered status less its own grant of the previous cycle
+function tag_ok() : boolean;
 begin
-  return free_count > 0 & (stream_fit(id) | shared_room > pending_shared());
+  if INFLIGHT_TAGS & inflight.valid then
+    return tags_two;
+  end;
+  return tags_one;
+end;
+
+function stream_ok(l : list_t) : boolean;
+var e : extra_t;
+begin
+  e := 0;
+  if INFLIGHT_STREAM & inflight.valid & inflight.stream then
+    e := 1;
+  end;
+  if INFLIGHT_ID & inflight.valid & inflight.id = lists[l].head then
+    return false;
+  end;
+  return status[l].idle & status[l].stream_fit[e];
+end;
+
+function shared_ok(l : list_t) : boolean;
+var e : extra_t;
+begin
+  e := 0;
+  if INFLIGHT_SHARED & inflight.valid & !inflight.stream then
+    e := 1;
+  end;
+  return status[l].shared_fit[e];
+end;
+
+function eligible(l : list_t) : boolean;
+begin
+  return tag_ok() & (stream_ok(l) | shared_ok(l));
 end;
 
 procedure clear_tag(t : tag_t);
@@ -141,8 +209,28 @@ begin
   delivered[t] := false;
 end;
 
+-- Every order of IDs in the lists is a start state. The status registers come out of reset as
+-- "no room" and the first cycle fills them.
+ruleset order : 0..START_ORDERS-1 do
 startstate "reset"
+var rest : 0..START_ORDERS-1;
 begin
+  rest := order;
+  for l : list_t do
+    lists[l].head := rest % NUM_IDS;
+    rest := rest / NUM_IDS;
+    lists[l].next := rest % NUM_IDS;
+    rest := rest / NUM_IDS;
+    status[l].idle := false;
+    for e : extra_t do
+      status[l].stream_fit[e] := false;
+      status[l].shared_fit[e] := false;
+    end;
+  end;
+  tags_one := false;
+  tags_two := false;
+  undefine inflight;
+  inflight.valid := false;
   undefine link_stage;
   link_stage.valid := false;
   undefine send_stage;
@@ -168,10 +256,13 @@ begin
   undefine retire_pending;
   retire_pending.valid := false;
 end;
+endruleset;
 
-ruleset grant : grant_choice_t; arrival : arrival_choice_t; port_ready : boolean do
+ruleset grant : grant_choice_t; arrival : arrival_choice_t; port_ready : boolean;
+        appended : id_t do
 rule "cycle"
-  (grant = NUM_IDS | grant_ok(grant)) &
+  (grant = NUM_LISTS | eligible(grant)) &
+  (grant != NUM_LISTS | appended = 0) &
   (arrival = NUM_TAGS | (tags[arrival].sent & !tags[arrival].arrived))
 ==>
 var
@@ -182,6 +273,14 @@ var
   old_send : send_stage_t;
   old_retire : retire_t;
 
+  -- Status for the next cycle, for the head kept and for the head behind it
+  kept_status : array [list_t] of status_t;
+  popped_status : array [list_t] of status_t;
+  next_tags_one : boolean;
+  next_tags_two : boolean;
+
+  grant_id : id_t;
+  grant_stream : boolean;
   out_valid : boolean;
   out_stream : boolean;
   out_tag : tag_t;
@@ -192,7 +291,6 @@ var
   pred_valid : boolean;
   pick_valid : boolean;
   pick : tag_t;
-  grant_stream : boolean;
 begin
   old_tags := tags;
   old_ids := ids;
@@ -200,8 +298,20 @@ begin
   old_send := send_stage;
   old_retire := retire_pending;
 
-  -- Head status uses the state at the clock edge, as the scheduler sees it
-  grant_stream := grant != NUM_IDS & stream_fit(grant);
+  -- Tracker status registers, from the state at the edge and blind to this cycle's grant
+  for l : list_t do
+    kept_status[l] := head_status(lists[l].head);
+    popped_status[l] := head_status(lists[l].next);
+  end;
+  next_tags_one := free_count >= 1;
+  next_tags_two := free_count >= 2;
+
+  -- Grant: the scheduler fixes the home, and the tag count is debited in this cycle
+  if grant != NUM_LISTS then
+    grant_id := lists[grant].head;
+    grant_stream := stream_ok(grant);
+    assert free_count > 0 "read tag overdrawn";
+  end;
 
   -- Port output: stream lines first, then released lines
   out_valid := false;
@@ -284,6 +394,7 @@ begin
       pred_valid := false;
     end;
     if pred_valid then
+      assert !old_link.stream "streamed read behind an older read of its ID";
       tags[old_ids[old_link.id].tail].next := new_tag;
       tags[old_ids[old_link.id].tail].has_next := true;
     end;
@@ -344,17 +455,34 @@ begin
     shared_room := shared_room + 1;
   end;
 
-  -- Grant: the tag count is debited in this cycle, room in the link stage
+  -- Grant into the link stage and the pop. The status of a popped list is the one worked out
+  -- for the entry behind its head.
   undefine link_stage;
   link_stage.valid := false;
-  if grant != NUM_IDS then
+  undefine inflight;
+  inflight.valid := false;
+  if grant != NUM_LISTS then
     link_stage.valid := true;
-    link_stage.id := grant;
+    link_stage.id := grant_id;
     link_stage.stream := grant_stream;
-    link_stage.seq := grant_seq[grant];
-    grant_seq[grant] := (grant_seq[grant] + 1) % SEQ_COUNT;
+    link_stage.seq := grant_seq[grant_id];
+    grant_seq[grant_id] := (grant_seq[grant_id] + 1) % SEQ_COUNT;
     free_count := free_count - 1;
+    inflight.valid := true;
+    inflight.id := grant_id;
+    inflight.stream := grant_stream;
   end;
+  for l : list_t do
+    if l = grant then
+      status[l] := popped_status[l];
+      lists[l].head := lists[l].next;
+      lists[l].next := appended;
+    else
+      status[l] := kept_status[l];
+    end;
+  end;
+  tags_one := next_tags_one;
+  tags_two := next_tags_two;
 end;
 endruleset;
 
