@@ -1,5 +1,14 @@
+Protocol models
+===============
+
+The link protocol and the grant pipeline were model-checked with Murphi
+models before their RTL was written, and ``make model`` builds and runs both
+with rumur. Each model is also built with its design rules switched off one
+at a time, and every such build must end in a named counterexample, which
+shows that the checks can see the bug.
+
 Link protocol model
-===================
+-------------------
 
 The go-back-N retry, the credit counters and the initialization handshake
 were model-checked with a Murphi message model (``dv/murphi/tl_link.m``)
@@ -18,7 +27,7 @@ including while the link is down. Replay-timer expiry, PCS link-up low and a
 reset of one side can happen at any time, which covers every timer setting.
 
 Sizes
------
+~~~~~
 
 The model runs at the smallest size at which requests collide. Two
 unacknowledged flits are needed for a NAK to arrive in the middle of a replay,
@@ -48,7 +57,7 @@ replayed duplicate from a flit that arrives ahead of a lost one.
      - 1 (2 without link down)
 
 Checks
-------
+~~~~~~
 
 Ghost fields that the protocol never reads tag every flit with the incarnation
 of its sender and, for a data flit, the incarnation of the peer that the
@@ -87,7 +96,7 @@ reset.
      - cover (an unreached cover fails the run)
 
 Quiet time and receive timeout
-------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The model has no clock, so the two timers of the handshake are written as
 conditions on the flits in flight. The quiet time may end only when every
@@ -102,7 +111,7 @@ longer than the longest round trip plus the receive timeout, because such a
 peer either sees one of the seen-clear inits or stops receiving good flits.
 
 Results
--------
+~~~~~~~
 
 All runs used rumur 2025.02.02 with the verifier compiled by
 ``cc -O2 -mcx16`` on eight threads. The first two rows are the design as
@@ -185,7 +194,7 @@ that two cannot alias. An inbound queue of two requests with credit counters
 modulo 8 gave 2,435,024 states and no error in 212 s.
 
 What the model found
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 A quiet time alone is not enough. In the ``no_receive_timeout``
 counterexample side A has sent its seen-set init and side B goes active on
@@ -224,7 +233,7 @@ delivers the old flit into the new session.
 was still on the wire.
 
 Decisions made for the model
-----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These rules are not spelled out by the architecture and were settled while
 writing the model. The RTL follows them.
@@ -251,7 +260,7 @@ writing the model. The RTL follows them.
   it.
 
 What the model leaves out
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Messages that cross flit boundaries and the packer's restart at a message
   boundary. Every data flit carries exactly one request.
@@ -267,7 +276,7 @@ What the model leaves out
   safety checks and covers run, and at most one link down or reset per run.
 
 Directed tests
---------------
+~~~~~~~~~~~~~~
 
 Each counterexample was turned into a directed test.
 
@@ -292,3 +301,235 @@ Each counterexample was turned into a directed test.
    * - ``any_init_is_reset``
      - ``lc_seen_set_ignored``: seen-set inits while active are ignored and a
        seen-clear init takes the link down
+
+Grant pipeline model
+--------------------
+
+The grant pipeline model (``dv/murphi/pipeline.m``) follows the scheduler's
+decision and the tracker's grant pipeline cycle by cycle, as described in
+the grant pipeline section of the Scheduler chapter and the Tracker chapter.
+One rule is one clock cycle. Its free choices are the list that the
+scheduler grants (any list whose corrected status allows it, or none), the
+response that arrives, whether the port takes a line, and the ID of the
+entry that moves up behind a popped head. From these it computes the next
+state from the current one as the RTL does.
+
+The state is what the RTL keeps. Two read lists each show a head and offer
+the entry behind it. The tracker registers, per list, the ``idle`` flag and
+the stream and shared fit flags of the head that the list will show, worked
+out for the kept and the popped head from the state at the clock edge and
+picked by the grant, and it registers the tag levels. The scheduler holds its
+grant in flight in ``inflight_q`` and takes it off these flags. The tracker
+side is the model of its tag chains: the L and S stages, the tag table (per
+tag: allocated, sent, arrived, done, released, head, next pointer, ID, home),
+the ID table (busy and tail), the free list and free count, the room
+counters, the streaming buffer, the release queue and the pending retirement.
+The tag count is debited at the grant and the room in L, as in the RTL, and
+the home comes with the grant.
+
+Sizes
+~~~~~
+
+The model runs at the smallest sizes at which requests collide. Two tags and
+one line in each buffer let two grants in a row meet at the last tag or
+line. Two IDs let two oldest reads meet in one streaming buffer and let one ID
+be idle while the other is busy. Two lists let the grant in flight come from
+another list than the head it corrects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Hardware
+     - Model
+   * - Lists
+     - 16
+     - 2, both reads
+   * - Ports
+     - 4
+     - 1
+   * - IDs per port
+     - 16
+     - 2
+   * - Read tags
+     - 256
+     - 2
+   * - Streaming buffer
+     - 64 lines per port
+     - 1 line
+   * - Shared buffer
+     - 768 lines
+     - 1 line
+   * - Lines per read
+     - 1 to 4
+     - 1
+   * - Flags per fit field
+     - 5
+     - 2
+   * - Release queue
+     - 4 lines per port
+     - 1
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Kind
+   * - A grant finds a read tag free (``read tag overdrawn``)
+     - assertion
+   * - The link stage finds room in the home of the read (``streaming buffer
+       room overdrawn``, ``shared buffer room overdrawn``)
+     - assertion
+   * - A streamed read has no older read of its ID when it is linked
+       (``streamed read behind an older read of its ID``)
+     - assertion
+   * - Every line is handed for an allocated tag, once per tag and in grant
+       order per ID
+     - assertion
+   * - No tag is allocated twice, the free count matches the free list, and
+       the tags and the room of both buffers add up
+     - invariant
+   * - Each allocated tag is the head of its chain or the successor of
+       exactly one other tag, and each ID has at most one head
+     - invariant
+   * - From every state the pipeline can drain with no tag left allocated
+     - liveness
+   * - Some rule can fire in every state
+     - deadlock check
+
+Results
+~~~~~~~
+
+``make model`` runs ``murphi-pipeline``, which builds the model once as
+designed and once with each forwarding switch cleared, all from the one
+source. The three ``FORWARD`` switches are the tracker's forwarding of its L
+stage and of a retirement, and the four ``INFLIGHT`` switches are the
+scheduler's corrections for its grant in flight. The verifiers are compiled
+with ``cc -O2 -mcx16``, and the builds that must fail run on one thread, so
+they report a shortest counterexample. The whole target took 61 s on eight
+cores, most of it compiling the eight verifiers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``pipeline``
+     - 81,680
+     - 7 s
+     - no error, no deadlock, drains from every state
+   * - ``no_FORWARD_GRANT``
+     - 2,907
+     - <1 s
+     - A read is granted two cycles after an older read of its ID, while that
+       one is in L. Its ``idle`` flag misses the L stage and it streams
+       behind the older read (``streamed read behind an older read of its
+       ID``).
+   * - ``no_FORWARD_RETIRE``
+     - 1,030
+     - 1 s
+     - The tail of an ID retires in the cycle a new read of that ID is linked
+       behind it, the new tag is linked behind the freed one, and the chain
+       breaks (``one chain per ID``).
+   * - ``no_FORWARD_DEBIT``
+     - 361
+     - <1 s
+     - A read streams, and a read of the other ID granted two cycles later
+       sees the streaming line free because the debit in L is not taken off
+       (``streaming buffer room overdrawn``).
+   * - ``no_INFLIGHT_TAGS``
+     - 2,886
+     - <1 s
+     - With one tag free a read is granted, and in the next cycle a read of
+       the other list is granted on the one-tag level worked out before it
+       (``read tag overdrawn``).
+   * - ``no_INFLIGHT_STREAM``
+     - 179
+     - <1 s
+     - A read of ID 1 streams into the one streaming line, and the read of
+       ID 0 behind it in the same list, granted in the next cycle, streams
+       too (``streaming buffer room overdrawn``).
+   * - ``no_INFLIGHT_SHARED``
+     - 2,875
+     - 1 s
+     - A read of a busy ID takes the shared line, and the read behind it,
+       granted in the next cycle, still finds the line free in its flags
+       (``shared buffer room overdrawn``).
+   * - ``no_INFLIGHT_ID``
+     - 2,875
+     - <1 s
+     - A read of ID 0 has retired, but its flags still show the ID busy, so
+       the next read of ID 0 goes to the shared buffer. The read behind it,
+       granted in the next cycle, has flags worked out before that grant,
+       finds the ID idle and streams behind it (``streamed read behind an
+       older read of its ID``).
+
+The ``no_INFLIGHT_ID`` trace shows why the correction cannot be left out even
+though the flags see the L stage: the flags lag retirements, so a read that
+goes to the shared buffer can still be the oldest read of its ID when the
+next one is granted.
+
+One larger setting was run once by hand through the same script: three tags
+and two shared lines gave 1,327,888 states and no error in 258 s. It is not
+part of ``make model``, because it comes close to the five minutes that a
+model may run.
+
+Decisions made for the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Lists never run dry, and the entry behind a head is chosen when the head in
+  front of it is popped. An empty list only takes grants away, and a head
+  written by an append into an empty list is offered the same way, from a
+  register, a cycle before it shows.
+* The scheduler's choice is free among the eligible lists. Which head
+  deficits, buckets, the watchdog or the DRR turn prefer must not matter to
+  the pipeline, so the model does not order them.
+* Every read is one line, so each fit field has the flags for 0 and 1 extra
+  lines, which are all that a grant in flight of one line can select.
+* The status registers come out of reset as no fit and no free tag, and every
+  order of IDs in the two lists is a start state.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Reads of more than one line, so flags 2 to 4 of each field are not checked.
+* Writes and atomics. Write tags are corrected by the same rule with the
+  other tag kind, and an atomic takes one streaming line as a streamed read
+  does.
+* The port cap and a second port, so the port compare of the corrections is
+  not checked. The cap correction is the shared one, made only for a grant in
+  flight of the head's own port.
+* The message FIFO, the ready levels and the link flush, which stop grants
+  but never change a tag, a chain or a home.
+* The two-cycle response delay of the tracker.
+
+What is left out is left to the tracker's checks of every
+grant against its own counts, which do not use the flags, and by the
+scheduler's check that every grant is eligible in its corrected status.
+
+Directed tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Test
+   * - ``no_FORWARD_GRANT``
+     - ``tracker_back_to_back``: three reads of one ID in consecutive cycles,
+       answered youngest first
+   * - ``no_FORWARD_RETIRE``
+     - ``tracker_retire_link``: the tail of an ID retires in the cycle a new
+       read of that ID is linked, and one cycle before and after
+   * - ``no_FORWARD_DEBIT``
+     - ``grant_room_forward`` (``dv/unit/grant_stage``): grants into the last
+       shared line back to back, with the room assertions
+       ``GrantSharedFree_A``, ``GrantWithinCap_A`` and ``GrantStreamFree_A``
+
+The four scheduler corrections have no directed test yet.

@@ -28,6 +28,10 @@ Interfaces
    * - ``head_o``
      - scheduler, watchdog
      - head of each class's read list and write list
+   * - ``head_if_kept_o``, ``head_if_popped_o``
+     - tracker
+     - head of each list in the next cycle if it is kept or popped in this
+       one
    * - ``pop_i``
      - scheduler
      - grant, pops that head at the end of the cycle
@@ -144,6 +148,19 @@ Appending to a half that is empty, or whose only entry is popped in the same
 cycle, writes the head registers directly. Any other append writes the new
 entry and its summary into the link RAM entry of the tail. A pop of the only
 entry of a half empties it without a link RAM read.
+
+The tracker registers the fit flags of a head in the cycle before the head
+shows, so for each list we offer it both heads that the list can show next.
+The kept head is the head of the half shown now, or the entry that an append
+writes into that half when it is empty. The popped head is the head of the
+other half, which comes from its registers, from the link RAM output while
+that half is refilled, or from the append register when the append writes
+into it. Neither depends on the grant, because the half shown now is never
+being refilled and the other half is never popped. In the example above,
+while 7 is shown and granted, 9 is offered as the popped head, and in the
+next cycle, while 9 is shown, 4 is offered as the popped head from the link
+RAM output. Both outputs are wires, and the link RAM output reaches them
+218 ps after the clock.
 
 The header RAM is read once per grant, at the head entry of the granted list,
 and the popped entry is pushed to the header free list in the next cycle. It

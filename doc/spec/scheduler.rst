@@ -9,22 +9,24 @@ watchdog ``tl_watchdog``, which tells it which classes have waited too long,
 and the congestion controller ``tl_cc``, which gives it a rate limit per
 class.
 
-The grant is combinational. In the cycle of the decision the scheduler looks
-at the heads and at the tracker's status for each head, and drives
-``grant_o``. The request queue pops the granted head at the end of that cycle,
-the tracker debits its tag count and loads the room debit, and the deficits,
-round-robin pointers and the watchdog move, so in the next cycle both the new
-head and its status already reflect the grant. One class can therefore be
-granted in every cycle. How the logic after the decision was kept short is
-described in the timing section of the specification.
+The grant is decided from registers. In the cycle of the decision the
+scheduler reads the list heads, the fit flags, tag levels and ready levels
+that the tracker registered for those heads in the cycle before, and its own
+state. The flags cannot yet show the grant of the cycle before, so the
+scheduler keeps that grant in its in-flight register and takes it off the
+flags itself. The request queue pops the granted head at the end of the
+cycle, the tracker takes the grant into its debit and link registers, and
+the deficits, round-robin pointers and the watchdog move. One class can
+therefore be granted in every cycle. The section on the grant pipeline below
+gives the stages and the corrections.
 
 Candidates
 ----------
 
-A head can be granted when it is valid, the tracker reports ``tag_ok`` and
-``room_ok`` for it, the link is active and the tracker is ready. We call such
-a head eligible. A head can also be held back by the watchdog reservation
-described below.
+A head can be granted when it is valid, its status (see the grant pipeline
+below) has ``tag_ok`` and ``room_ok`` set, the link is active and the tracker
+is ready. We call such a head eligible. A head can also be held back by the
+watchdog reservation described below.
 
 Each class offers one candidate. When both of its heads are eligible, the
 older one by enqueue sequence number goes first. When only one is eligible,
@@ -274,6 +276,358 @@ Status
 
 ``status_o`` repeats every grant (class, direction and cost) one cycle after
 it, for the grant and byte counters.
+
+Grant pipeline
+--------------
+
+A grant in cycle t is prepared in cycle t-1. In that cycle the request queue
+offers, for each list, the head it will show in t if the list is not popped
+(``head_if_kept_o``) and the head it will show if it is
+(``head_if_popped_o``). The tracker works out the fit flags of both from its
+own registers, and at the end of t-1 it registers the set of the head that
+the list will really show, which it picks with the grant of t-1. Its tag and
+ready levels are registered in the same cycle. In cycle t the scheduler reads
+only registers: the heads, these flags and levels, the watchdog's expiry, the
+congestion rates and its own state.
+
+The tracker already forwards the grant in its link stage into the flags it
+works out, so the registers that the scheduler reads in t show every grant up
+to t-2. They miss the grant of t-1, which the scheduler holds in its in-flight
+register ``inflight_q`` and takes off the flags itself. They also miss the
+room returned and the tags retired in t-1, which show one cycle later.
+Returns and retirements only ever add room, tags or idle IDs, so seeing them
+late can hold a head back for a cycle but never overdraws anything.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Stage
+     - Reads
+     - Registers at the end of the cycle
+   * - F, cycle t-1
+     - tracker: both offered heads of each list, room levels, debit
+       registers, ID busy bits, link stage, free tag counts, message FIFO
+       count, and the grant of t-1 to pick between the two offered heads
+     - tracker: ``head_fit_o`` of the head each list shows in t,
+       ``tags_free_o``, ``ready_o``
+   * - G, cycle t
+     - scheduler: ``head_i``, ``head_fit_i``, ``tags_free_i``,
+       ``trk_ready_i``, ``inflight_q``, deficits, buckets, pointers, turn,
+       watchdog expiry
+     - request queue: pop. Tracker: tag count, debit registers and link stage
+       from ``grant_i`` and its home. Scheduler: ``inflight_q``, deficits,
+       pointers, turn. Watchdog: counts.
+   * - L, cycle t+1
+     - tracker: link stage
+     - ID table and chain, room counts with the debit
+   * - S, cycle t+2
+     - tracker: popped entry on ``pop_o``
+     - message FIFO, tag tables
+
+Each stage takes the next grant in the next cycle, so the F stage of one
+grant is the G stage of the grant before it. The L and S stages are the ones
+described in the tracker chapter and do not change.
+
+Corrections for the grant in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``inflight_q`` holds the grant of the previous cycle: valid, direction, home,
+port, ID and lines (``lines_m1`` plus one for a read, one for an atomic). Each
+fit field of the tracker is a window of five flags, where flag e says that
+the head fits with e more lines taken first. The scheduler picks the flag
+whose e is what the grant in flight took from that buffer, and reads the tag
+and ready levels one step further when the grant in flight took one. These
+selects are driven from ``inflight_q`` and are settled long before the flags
+arrive, and only the compare of the head's port and ID with ``inflight_q``
+depends on the head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - Grant in flight
+     - Correction
+     - Without it
+   * - a read
+     - read heads take ``tag_ok`` from ``read_two``
+     - a read is granted with no read tag left
+   * - a write or an atomic
+     - write heads take ``tag_ok`` from ``write_two``
+     - the same with write tags
+   * - home in the streaming buffer of port p (a streamed read or an atomic)
+     - heads of port p use stream flag e = its lines
+     - the streaming buffer is overdrawn
+   * - a read with its home in the shared buffer, port p
+     - every read head uses shared flag e = its lines, and read heads of port
+       p use cap flag e = its lines
+     - the shared buffer or the port's cap is overdrawn
+   * - a read of port p and ID i
+     - a read head of port p and ID i is not the oldest of its ID
+     - the second of two reads of one ID streams, and its data can reach R
+       before the first one's
+   * - any grant
+     - the tracker is ready when ``trk_ready_i[1]`` is set
+     - the message FIFO can overflow
+
+The status of a head is then formed as follows, with e taken from the table
+above (zero when nothing is in flight or the grant in flight took nothing from
+that buffer).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - Read head
+     - Write head
+   * - ``tag_ok``
+     - ``read_two`` if a read is in flight, else ``read_one``
+     - ``write_two`` if a write or atomic is in flight, else ``write_one``
+   * - oldest
+     - ``idle``, and no read of the same port and ID in flight
+     - not used
+   * - ``room_ok``
+     - oldest and ``stream[e]``, or ``shared[e]`` and ``cap[e]``
+     - not an atomic, or ``stream[e]``
+   * - ``shared_room``
+     - not (oldest and ``stream[e]``)
+     - 0
+   * - home (``grant_o.stream``)
+     - oldest and ``stream[e]``
+     - atomic
+
+The home travels with the grant, and the tracker debits the buffer that the
+scheduler checked. The tracker no longer works out a status of its own in the
+grant cycle.
+
+Worked cases
+~~~~~~~~~~~~
+
+One class of 64-byte reads, all of port 0 and ID 3, with room to spare. In
+cycle 0 head r0 has ``idle`` set and is granted into the streaming buffer. In
+cycle 1 head r1, offered as the popped head in cycle 0, still has ``idle``
+set, because r0 was not granted when its flags were worked out. r0 is in
+``inflight_q`` with the same port and ID, so r1 is not the oldest and goes to
+the shared buffer, at shared and cap flag 0 because r0 took streaming lines.
+In cycle 2 the flags of r2 were worked out with r0 in the link stage, so
+``idle`` is clear, and r1 is in flight as a one-line shared read of port 0.
+r2 therefore needs shared flag 1 and cap flag 1, two free lines counted
+before r1. From then on the class is granted in every cycle while the shared
+buffer and port 0's cap have two free lines and two read tags are free.
+
+One class of 64-byte writes. Writes take no room, and each grant after the
+first reads ``write_two``, so the class is granted in every cycle while two
+write tags are free.
+
+A list granted three cycles in a row. The head shown in the third cycle is
+refilled from the link RAM in the second cycle. The request queue offers it as
+the popped head straight from the RAM output, so its flags are registered at
+the end of the second cycle, in time.
+
+Two classes whose reads share port 0 and ID 3, granted back to back. The ID
+correction looks at port and ID only, so the second read goes to the shared
+buffer whatever its class. A read and a write of one class granted back to
+back take tags of different kinds, so neither changes the other's tag level,
+and only an atomic in flight changes the stream flags of its port.
+
+The last lines of the shared buffer. Three lines are free as the flags count
+them, and every port is below its cap. Class 1 is granted a two-line shared read of port 0 in cycle
+t. In cycle t+1 a two-line read of port 1 looks at shared flag 2 (four lines
+against three, no room) and cap flag 0, because port 1's cap was not touched.
+A one-line read of port 1 fits at shared flag 2 and is granted.
+
+An expired class, or the class whose DRR turn it is. The holds are formed from
+the corrected status, so a head that lacks room only because of the grant in
+flight also holds in that cycle. While an expired class waits for shared room,
+no other class is granted a request with ``shared_room`` set, so from the
+second cycle of the hold no shared read is in flight and its head reads shared
+flag 0. Freed lines reach the flags two cycles after they are returned, one
+cycle later than the combinational status did, so each such wait can grow by
+one cycle. The same holds for tags.
+
+The port cap. The cap flags come from the tracker's headroom levels. A new
+PORT_CAP reaches the levels one cycle after the register changes, and the
+decision one cycle after that. The cap correction is made only for a grant
+in flight of the head's own port, because a grant of another port does not
+use this port's cap.
+
+A link flush. ``ready_o`` is registered from the tracker's next flush state,
+so the tracker is not ready from the cycle after ``link_flush_i``, as before.
+No grant is made during the flush, so ``inflight_q`` is clear when the link is
+active again. The flags go on being worked out through the flush, and a
+flushed read keeps its room until its lines are released.
+
+Reset. The new registers reset to no fit, no free tag, not ready and nothing
+in flight. The tag and ready levels and the room levels are filled at the end
+of the first cycle after reset, and the fit flags at the end of the second. A
+write can therefore be granted in the second cycle after reset, as before,
+and a read or an atomic from the third.
+
+An append to an empty list. The head kept is offered from the append register
+in the cycle of the append, so its flags are registered in time and the new
+head is eligible in the cycle it shows, as before.
+
+A retirement. A read that retires in cycle t is seen as idle by the scheduler
+in t+2. A read of its ID granted in t+1 goes to the shared buffer, which costs
+some room but is never wrong. Before, only a retirement in the grant cycle
+itself was missed.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``tl_req_queue.head_if_kept_o``
+     - ``rq_head_t`` [8][2]
+     - head of each list in the next cycle if it is not popped in this one
+   * - ``tl_req_queue.head_if_popped_o``
+     - ``rq_head_t`` [8][2]
+     - head of each list in the next cycle if it is popped in this one
+   * - ``tl_tracker.head_if_kept_i``, ``head_if_popped_i``
+     - ``rq_head_t`` [8][2]
+     - the two offered heads, of which the tracker uses port, ID, atomic and
+       ``lines_m1``
+   * - ``tl_tracker.head_fit_o``, ``tl_sched.head_fit_i``
+     - ``head_fit_t`` [8][2], 16 bits each
+     - fit flags of the head shown, registered (fields below)
+   * - ``tl_tracker.tags_free_o``, ``tl_sched.tags_free_i``
+     - ``tags_free_t``, 4 bits
+     - at least one and at least two read tags free, and the same for write
+       tags, registered
+   * - ``tl_tracker.ready_o``, ``tl_sched.trk_ready_i``
+     - 2
+     - bit k set: the tracker takes a grant while k grants are in flight,
+       registered
+   * - ``grant_t.stream``
+     - 1
+     - home of the granted head: a read streams, or it is an atomic
+
+``head_status_i`` of the scheduler and ``head_i`` and ``head_status_o`` of the
+tracker are removed, and ``head_status_t`` stays as the scheduler's internal
+status.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - ``head_fit_t`` field
+     - Bits
+     - Flag e set (e from 0 to 4)
+   * - ``idle``
+     - 1
+     - no read of the head's port and ID is outstanding or in the link stage
+   * - ``stream``
+     - 5
+     - the head's lines plus e fit the streaming buffer of its port, counted
+       after the debit in the link stage (a write head counts one line)
+   * - ``shared``
+     - 5
+     - the head's lines plus e fit the free shared lines
+   * - ``cap``
+     - 5
+     - the port's shared lines in use plus the head's lines plus e stay within
+       its cap
+
+For a write head only ``stream`` is used, and the other fields are tied to
+zero. The room levels of the tracker grow from 8 to 12 because the largest
+index is now the debit in the link stage, plus the head's lines, plus e.
+
+Timing
+~~~~~~
+
+Every port of the grant path takes the plain port budgets of the unit
+constraints, 666 ps on either side, and the crossing times of the grant path
+are no longer needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Unit
+     - Path
+     - Budget
+     - Before
+   * - scheduler
+     - inputs at 666 ps to ``grant_o`` out by 1,554 ps
+     - 888 ps
+     - 570 ps
+   * - request queue
+     - ``pop_i`` at 1,554 ps to its registers and RAM addresses
+     - 666 ps
+     - 840 ps
+   * - tracker
+     - ``grant_i`` at 1,554 ps to its registers
+     - 666 ps
+     - 840 ps
+   * - tracker
+     - offered heads at 666 ps to ``head_fit_o`` registers
+     - 1,554 ps
+     - new
+
+In layout the scheduler needed 696 ps from the status to the direction bit of
+the grant (570 ps and the 126 ps it missed). The corrections add a port and
+ID compare and a five-way select in front of the eligibility, which we
+estimate at 100 ps, so we expect about 90 ps of slack at WC. These are
+estimates from the budgets, not yet a synthesis run. Two paths are tighter
+than before and need checking first. The heads now reach the scheduler at
+666 ps rather than 360 ps, so the sequence compare of a class's two heads and
+the deficit compare run beside the status rather than ahead of it. The request
+queue has 666 ps after the grant for its pop, where its trial budget gave it
+840 ps.
+
+Flip-flops
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Registers
+     - Unit
+     - Flip-flops
+   * - ``head_fit_o`` of the read lists, 8 x 16
+     - tracker
+     - 128
+   * - ``head_fit_o`` of the write lists, 8 x 5
+     - tracker
+     - 40
+   * - ``tags_free_o`` and ``ready_o``
+     - tracker
+     - 6
+   * - room levels from 8 to 12 (streaming and headroom per port, shared)
+     - tracker
+     - 36
+   * - ``inflight_q`` (valid, direction, home, port, ID, lines)
+     - scheduler
+     - 15
+   * - total
+     -
+     - 225
+
+The offered heads are wires, and the tracker's combinational status goes. The
+block then has about 55,300 flip-flops, about 4,700 below the limit of 60,000.
+
+Checks
+~~~~~~
+
+The pipeline, with every correction of this section and the tracker's
+forwarding of its link stage, is model-checked as described in the Grant
+pipeline model section of the Protocol models chapter. In the RTL the tracker
+checks every grant against its own counts, which do not depend on the flags:
+a tag of the kind is free, the lines fit the buffer of the home and the
+port's cap, and a streamed read has no older read of its port and ID
+(``GrantStreamOldest_A``, new). The cap in that check is the one of two
+cycles before, as the flags see it. The scheduler keeps its check that a
+granted head has ``tag_ok`` and ``room_ok`` in its corrected status. In
+simulation the top level also keeps the port, ID and lines of the head that
+each registered flag set was worked out for, and checks that they match the
+head that the list shows (``FitMatchesHead_A``, new).
 
 Verification
 ------------

@@ -24,7 +24,7 @@ The unit is split into these modules:
    * - Module
      - Job
    * - ``tl_tracker``
-     - head status, grant pipeline, room counters, request messages, flush
+     - head fit flags, grant pipeline, room counters, request messages, flush
        sequence
    * - ``tl_tracker_chain``
      - one tag pool with its per-ID chains (one instance for reads, one for
@@ -42,11 +42,12 @@ The unit is split into these modules:
 Grant pipeline
 --------------
 
-A grant goes through three cycles. The scheduler decides in the grant cycle
-from the head status. The tag count is debited in that cycle and the response
-room in the next one, and the head status of the next cycle takes that room
-debit off before it looks at the room, so every status already accounts for
-every grant made before it.
+A grant goes through three cycles, after the cycle in which the fit flags of
+its head were registered. The scheduler decides in the grant cycle from those
+flags, which account for every grant up to two cycles before, and corrects
+them itself for its grant of the cycle before (see the grant pipeline in the
+Scheduler chapter). The tag count is debited in the grant cycle and the
+response room in the next one.
 
 .. list-table::
    :header-rows: 1
@@ -55,11 +56,11 @@ every grant made before it.
    * - Cycle
      - What happens
    * - G (grant)
-     - The head status of all 16 heads is evaluated. ``grant_i`` picks one. The
-       tag count of its kind is debited. The home (stream or shared) of a read
-       is fixed here, and its lines are loaded into the debit registers of the
-       streaming buffer of its port, or of the shared buffer and the port's
-       share.
+     - ``grant_i`` names the head and its home (``grant_i.stream``). The tag
+       count of its kind is debited, and the lines of a read are loaded into
+       the debit registers of the streaming buffer of its port, or of the
+       shared buffer and the port's share. The fit flags of the head that
+       each list shows next are registered.
    * - L (link)
      - The lowest free tag is taken and linked behind the tail of its port and
        ID. If the ID has no outstanding request, the tag becomes the head of a
@@ -77,71 +78,72 @@ successor in its chain, the successor becomes the head. If it has none, the ID
 table entry is cleared.
 
 Three forwarding paths keep the pipeline correct. All three were found
-necessary by the pipeline model (see below).
+necessary by the grant pipeline model (see the Protocol models chapter).
 
-* The grant in the L stage is not yet in the ID table. The oldest-of-ID status
-  of every head therefore also compares the head's port and ID with the L
-  stage. Without this, the second of two reads of one ID granted back to back
-  looks like the oldest, gets the streaming buffer, and its data can reach R
-  before the first one's.
+* The grant in the L stage is not yet in the ID table. The ``idle`` flag of
+  every offered head therefore also compares the head's port and ID with the
+  L stage. Without this, a read granted two cycles after an older read of its
+  ID looks like the oldest, gets the streaming buffer, and its data can reach
+  R before the older one's. The scheduler covers the read granted one cycle
+  after.
 * The room debit of the grant in the L stage is not yet in the room counts.
-  The fit lookup of every head therefore adds that debit to the lines it asks
-  for. Without this, two reads of one port granted back to back both see the
-  last free line, and the room is overdrawn.
+  The fit lookup of every offered head therefore adds that debit to the lines
+  it asks for. Without this, two reads of one port granted two cycles apart
+  both see the last free line, and the room is overdrawn.
 * When the tail of a chain retires in the cycle that a new tag is linked
   behind it, the new tag becomes the head of the chain and no link is written.
   Without this, the new tag would be linked behind a freed tag, would never
   become the head, and its response would be lost.
 
-A retirement in the grant cycle itself is not forwarded into the status: the
-status then still sees the retiring read as outstanding and sends the new read
-to the shared buffer. This costs a little room but is never wrong, and it keeps
-the retirement handshake (``rd_line_ready_i``) off the path into the scheduler.
+Retirements are not forwarded into the flags. A read that retires in cycle t
+shows as idle to the scheduler in cycle t+2, and a read of its ID granted
+before that goes to the shared buffer. This costs a little room but is never
+wrong, and it keeps the retirement handshake (``rd_line_ready_i``) off the
+flags.
 
-Head status
------------
+Head fit flags
+--------------
 
-``head_status_o[c][d]`` is computed for every head in the same cycle. The
-room is kept as registered levels: for every port, level k of the streaming
-buffer says that k more lines fit (k from 1 to 8, the largest debit plus the
-largest read), and likewise for the shared buffer and for the port's cap. The
-levels are built at the end of each cycle from the counts with the L-stage
-debit and the room returned in that cycle, but without the grant of that
-cycle. In the next cycle that grant is in L, and a head of n lines fits when
-level d + n is set, d being the debit of its port in L. For example, with 5
-free lines on port 0 and a 4-line read of port 0 in L, a 1-line read looks at
-level 5 and fits, and a 2-line read looks at level 6 and does not.
+In every cycle the tracker works out the fit flags of both heads that the
+request queue offers for each list (``head_if_kept_i`` and
+``head_if_popped_i``) and registers on ``head_fit_o`` the set of the head that
+the list will show in the next cycle. The list named by ``grant_i`` takes the
+popped head's set, and every other list the kept head's. The grant only
+drives this 2-to-1 select in front of the registers. The fields are defined
+with the grant pipeline in the Scheduler chapter.
 
-The grant arrives late in the cycle, so the home of a granted read is taken
-from its own head status, and the grant only loads the debit registers (three
-bits per buffer and port). The cap is compared as ``used + k <= cap``, without
-a subtraction that would wrap when a lowered cap falls under what a port
-already holds. A new PORT_CAP reaches the levels one cycle after the register.
-The directed tests in ``dv/unit/grant_stage`` check both: ``grant_room_forward``
-grants into the last shared line back to back, and ``grant_cap_lowered``
-lowers port 0's cap to 50 lines while it holds 96 and then raises it to 98.
+The room is kept as registered levels: for every port, level k of the
+streaming buffer says that k more lines fit, and likewise for the shared
+buffer and for the port's cap. k runs from 1 to 12, which covers the debit in
+L, the largest read and the largest debit still in flight at the scheduler.
+The levels are built at the end of each cycle from the counts with the
+L-stage debit and the room returned in that cycle, but without the grant of
+that cycle. In the next cycle that grant is in L, and flag e of a head of n
+lines is level d + n + e, d being the debit of its port in L. For example,
+with 5 free lines in the streaming buffer of port 0 and a 4-line read of
+port 0 in L, a 1-line read of port 0 has stream flag 0 set (level 5) and
+flags 1 to 4 clear. It streams only if the scheduler has nothing in flight
+that took streaming lines of port 0.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
+The cap is compared as ``used + k <= cap``, without a subtraction that would
+wrap when a lowered cap falls under what a port already holds. A new PORT_CAP
+reaches the levels one cycle after the register and the flags one cycle
+later. The directed tests in ``dv/unit/grant_stage`` check both:
+``grant_room_forward`` grants into the last shared line back to back, and
+``grant_cap_lowered`` lowers port 0's cap to 50 lines while it holds 96 and
+then raises it to 98.
 
-   * - Field
-     - Value
-   * - ``tag_ok``
-     - a read tag is free (reads) or a write tag is free (writes and atomics)
-   * - ``room_ok``
-     - read: it is the oldest of its port and ID and its lines fit the port's
-       streaming buffer, or its lines fit both the free shared lines and the
-       port's cap. Write: always. Atomic: one line is free in the port's
-       streaming buffer.
-   * - ``shared_room``
-     - read: it would not get the streaming buffer. Writes and atomics: 0.
+``tags_free_o`` says whether at least one and at least two tags of each kind
+are free. It is registered from the free tag counts, so like the flags it
+shows the grants up to two cycles before.
 
-``ready_o`` is high when no flush is in progress and the message FIFO
-(``ReqMsgDepth`` = 6 entries) has room for the grants already in the pipeline
-and one more. It is low in reset and in the first cycle after it. A reset
-clears every tag, chain and counter, so requests outstanding at that moment
-are forgotten and their responses must not arrive afterwards.
+``ready_o`` is registered too. Bit k is set when the flush state of the next
+cycle is idle and the message FIFO (``ReqMsgDepth`` = 6 entries) has room for
+the grants in L and S, k more grants and one besides. A message that the
+packer takes in the same cycle is not counted, so the tracker can refuse a
+grant one cycle early. ``ready_o`` is low in reset and in the first cycle after
+it. A reset clears every tag, chain and counter, so requests outstanding at
+that moment are forgotten and their responses must not arrive afterwards.
 
 Responses
 ---------
@@ -352,95 +354,6 @@ The free tags and free shared lines are found with a find-first over the
 allocation flags that already exist, so there are no free-list RAMs. The
 find-first is a binary tree, and the 768 lines of the shared buffer are padded
 to 1,024 leaves that never read as free.
-
-Grant pipeline model
---------------------
-
-The grant pipeline was model-checked cycle by cycle with a Murphi model
-(``dv/murphi/pipeline.m``) before the RTL was written, and again when the room
-debit moved into the L stage. The make fragment
-``dv/murphi/pipeline.mk`` builds and runs it (target ``murphi-pipeline``) in
-about two seconds. One rule is one
-clock cycle: it takes the scheduler's grant, a response arrival and the port's
-ready as free choices, and computes the next state from the current one as
-the RTL does. The model holds the tag table (per tag: allocated, sent, arrived,
-done, released, head, next pointer, ID, home), the ID table (busy and tail),
-the free list and free count, the room counters, the streaming buffer, the
-release queue and the pending retirement. Room is debited in the L stage, as in the RTL. It has only the forwarding
-paths described above, and three switches (``FORWARD_GRANT``,
-``FORWARD_RETIRE``, ``FORWARD_DEBIT``) turn them off.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Hardware
-     - Model
-   * - Ports
-     - 4
-     - 1
-   * - IDs per port
-     - 16
-     - 2
-   * - Read tags
-     - 256
-     - 3
-   * - Streaming buffer
-     - 64 lines per port
-     - 2 lines
-   * - Shared buffer
-     - 768 lines
-     - 2 lines
-   * - Lines per read
-     - 1 to 4
-     - 1
-   * - Release queue
-     - 4 lines per port
-     - 1
-
-The model checks that every line is handed for an allocated tag, at most once
-per tag and in grant order per ID, that no tag is allocated twice, that the
-free count matches the free list, that the room counters add up, that each
-allocated tag is either the head of its chain or the successor of exactly one
-other tag, and that each ID has at most one head. A liveness property requires
-that from every state the pipeline can drain with no tag left allocated, which
-finds a lost response.
-
-With all three forwarding paths the model passes (69,312 states, the same
-count as with the room debited in the grant cycle). The make rule also builds
-each switch cleared and requires it to fail:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 50 30
-
-   * - Switch off
-     - Counterexample
-     - Directed test
-   * - ``FORWARD_GRANT``
-     - Three reads of one ID are granted in consecutive cycles. The second one
-       still sees the ID as idle and streams, and its response arrives first,
-       so it reaches R before the first one's.
-     - ``tracker_back_to_back``
-   * - ``FORWARD_RETIRE``
-     - A read of ID 1 is handed out while the next read of ID 1 is granted.
-       Its retirement and the link of the new tag fall in one cycle, the new
-       tag is linked behind the freed one, and the chain breaks.
-     - ``tracker_retire_link``
-   * - ``FORWARD_DEBIT``
-     - One shared line is left. A read is granted to the shared buffer, and in
-       the next cycle, while its debit is still in L, a second read sees the
-       line as free and is granted too. The second debit overdraws the room.
-     - ``grant_room_forward`` (``dv/unit/grant_stage``), with the room
-       assertions ``GrantSharedFree_A``, ``GrantWithinCap_A`` and
-       ``GrantStreamFree_A``. With the forwarding removed from a copy of the
-       RTL, this test fails and ``tracker_random`` and ``tracker_full_buffer``
-       still pass, because they never grant into the last line back to back.
-
-The model leaves out multi-line reads, writes and atomics, the cap per port,
-the link flush and the two-cycle response delay. None of these changes how a
-tag is linked, becomes the head or retires. Writes use the same chain logic
-with a completion in place of the last line.
 
 Verification
 ------------
