@@ -71,8 +71,12 @@ module tl_lane_pipe
       beat_t beat;
       lane_beats[Dir]++;
       if (tx_sof_i || beat_in_flit == 0) begin
+        automatic flit_hdr_t header = flit_hdr_t'(tx_data_i[SlotWidth-1:0]);
+        automatic bit targeted = lane_target_flits[Dir] != 0 &&
+            (lane_target_kind[Dir] == FlitNone || header.kind == lane_target_kind[Dir]);
+        if (targeted) lane_target_flits[Dir]--;
         beat_in_flit = 0;
-        corrupt_flit = lane_burst_until[Dir] > cycle ||
+        corrupt_flit = targeted || lane_burst_until[Dir] > cycle ||
             (lane_error_flits[Dir] != 0 && $urandom_range(lane_error_flits[Dir] - 1) == 0);
         drop_flit = lane_drop_flits[Dir] != 0 && $urandom_range(lane_drop_flits[Dir] - 1) == 0;
         corrupt_beat = $urandom_range(BeatsPerFlit - 1);

@@ -348,6 +348,10 @@ package tl_tb_pkg;
   int unsigned lane_error_flits[NumInst];
   int unsigned lane_drop_flits[NumInst];
   longint unsigned lane_burst_until[NumInst];
+  // The next lane_target_flits flits of kind lane_target_kind are corrupted,
+  // of any kind for FlitNone
+  int unsigned lane_target_flits[NumInst];
+  flit_kind_e lane_target_kind[NumInst];
   int unsigned lane_corrupted[NumInst];
   bit lane_flit_hit[NumInst];
   int unsigned lane_dropped[NumInst];
@@ -584,6 +588,8 @@ package tl_tb_pkg;
   bit failure_window[NumInst];
 
   function automatic void register_issue(tl_txn txn);
+    // The hang limit counts from the first request after an idle spell
+    if (outstanding() == 0) last_progress = cycle;
     txn.uid = next_uid++;
     txn.issue_cycle = cycle;
     predict(txn);
@@ -772,6 +778,8 @@ package tl_tb_pkg;
       lane_error_flits[inst] = 0;
       lane_drop_flits[inst] = 0;
       lane_burst_until[inst] = 0;
+      lane_target_flits[inst] = 0;
+      lane_target_kind[inst] = FlitNone;
     end
     lane_link_up = 1;
     lane_retrain_cycles = 300;
