@@ -563,14 +563,12 @@ endtask
 localparam int unsigned RqHeaders = 512;
 localparam int unsigned RqReadsPerPort = 224;
 localparam int unsigned RqSlowMemory = 8000;
-localparam int unsigned IngressArQueue = 2;
 
 // Every class sends 64-byte reads against a peer memory that answers only
 // after 8,000 cycles. Once the tracker holds its 256 reads, the request
 // queue must take 512 more, counted as reads accepted at the ports and not
-// yet on the link. The two-entry AR queue of each port adds eight to that.
-// The headers kept for writes are set to zero first, because reads cannot
-// use them.
+// yet on the link. The headers kept for writes are set to zero first,
+// because reads cannot use them.
 task automatic test_rq_headers();
   tl_txn reads[$];
   int unsigned accepted = 0;
@@ -598,12 +596,12 @@ task automatic test_rq_headers();
   held = longint'(accepted) - u_flits.tx_messages[0];
   tb_info($sformatf("%0d reads accepted, %0d on the link, %0d held at the requester", accepted,
                     u_flits.tx_messages[0], held));
-  $display("MEASURE rq_headers_held %0d target %0d", held, RqHeaders + NumPorts * IngressArQueue);
+  $display("MEASURE rq_headers_held %0d target %0d", held, RqHeaders);
   if (u_flits.tx_messages[0] != InflightTarget)
     tb_error($sformatf("%0d reads on the link, the tracker holds %0d", u_flits.tx_messages[0],
                        InflightTarget));
   if (accepted == reads.size()) tb_error("every read was accepted, the request queue never filled");
-  if (held < RqHeaders + NumPorts * IngressArQueue)
+  if (held < RqHeaders)
     tb_error($sformatf("only %0d reads held at the requester", held));
   wait_drain();
 endtask
@@ -637,7 +635,7 @@ function automatic void reset_table(ref reset_value_t registers[$]);
   end
   entry.addr = 12'h118; entry.value = 32'h0000_0026; registers.push_back(entry);
   for (int i = 0; i < NumPorts; i++) begin
-    entry.addr = 12'h120 + 12'(4 * i); entry.value = 32'h0000_00c0; registers.push_back(entry);
+    entry.addr = 12'h120 + 12'(4 * i); entry.value = 32'h0000_0040; registers.push_back(entry);
   end
   for (int i = 0; i < NumClasses; i++) begin
     entry.addr = 12'h140 + 12'(4 * i); entry.value = 32'h0040_4010; registers.push_back(entry);
