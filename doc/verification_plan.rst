@@ -38,6 +38,7 @@ Testbench
      - APB4 read, write with strobes, expected error
    * - ``dv/tb/tl_lane_model.sv``, ``dv/tb/tl_lane_pipe.sv``
      - delay, pacing by width, bit errors, dropped flits, burst corruption,
+       corruption of the next flits of one kind (data, control or init),
        retrain, width changes, link up and down
    * - ``dv/tb/tl_flit_monitor.sv``
      - CRC, sequence and replay checks on the wire, message decoding,
@@ -50,6 +51,14 @@ Testbench
      - tests of the register reset values, the class map, node IDs, AxPROT,
        request queue room, writes in flight, the watchdog over a cap and the
        retrain count
+   * - ``dv/tb/tl_tb_tests_inflight.svh``
+     - reads in flight
+   * - ``dv/tb/tl_tb_tests_space.svh``
+     - request queue space at the AW and AR handshake, with a model of the
+       reservation rule
+   * - ``dv/tb/tl_tb_tests_retrain.svh``
+     - the retrain count under isolated flit errors and under a lane that
+       corrupts every flit
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
 quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
@@ -314,7 +323,13 @@ time works. Two plusargs change the link setup:
      - strict priority with class 0 saturating the link, waits of classes 4
        and 7, which only their watchdogs serve
    * - ``reads_in_flight``
-     - 384 reads of 256 bytes on every port and ID against a 4,000-cycle memory
+     - 384 reads of 64 bytes and then 384 of 256 bytes on every port and ID
+       against a 4,000-cycle memory, with the reset PORT_CAP. The peak on the
+       link must be 256 for 64-byte reads, where the read tags are the limit,
+       and 128 for 256-byte reads. The 128 are the oldest read of each ID of
+       each port, which streams into the port's 64-line streaming buffer (64
+       reads in all), and 64 reads that take the 256 lines of the 16 KiB
+       shared buffer, which the reset caps of 64 lines per port fill together
    * - ``atomic_b_errors``
      - AtomicLoad, AtomicSwap, AtomicCompare and AtomicStore, each with OKAY,
        SLVERR or DECERR on R and on B alone (nine pairs), and a write with SLVERR
@@ -422,8 +437,7 @@ time works. Two plusargs change the link setup:
    * - ``rq_headers``
      - 896 reads of 64 bytes in all classes against an 8,000-cycle peer
        memory, with no headers kept for writes. After the 256 reads that the
-       tracker holds, at least 520 must be accepted and held (512 in the
-       queue and the two-entry AR queue of each port)
+       tracker holds, at least 512 must be accepted and held
    * - ``writes_in_flight``
      - 192 writes of 64 bytes on every port and ID against a 4,000-cycle
        peer memory. At least 128 writes on the link at once, and the peer's
@@ -442,6 +456,39 @@ time works. Two plusargs change the link setup:
        retrain, the same with RETRAIN_COUNT at 1 gives a retrain, and 600
        cycles of corrupted flits at 2 give a retrain. Every write must
        complete, and RETRAINS must match the requests seen at the PCS port
+   * - ``rq_accept_writes``
+     - endpoint 0 keeps its link disabled, so nothing is granted, and every
+       RQ_MIN is 16 headers, 4 blocks and 4 write headers. Class 0 sends 120
+       writes of 256 bytes on ports 0 to 2, and exactly 100 must be accepted
+       (its own 4 blocks and the 96 shared ones). On port 3 a class 1 write
+       of 768 bytes must then be accepted from the class's own blocks and the
+       512-byte write behind it must not, while eight class 2 reads of 1 KiB
+       are all accepted. The counts come from a model of the reservation
+       rule applied to whole bursts at the handshake. Once the link is
+       enabled every burst must be accepted and completed
+   * - ``rq_accept_reads``
+     - the same set-up with reads. Class 2 sends 420 reads of 64 bytes on
+       ports 0 to 2, and exactly 368 must be accepted (its own 16 headers and
+       the 352 shared ones). On port 3, class 3 then gets a 1 KiB read (four
+       pieces) and eleven 64-byte reads from its own 16 headers, the 512-byte
+       read after them must wait, and two class 3 writes go in on the headers
+       kept for writes
+   * - ``retrain_spacing`` (two seeds)
+     - RETRAIN_COUNT at 2 and a quiet time of 16,384 cycles. Four rounds,
+       with the two endpoints sending in turn, corrupt one flit at a time
+       with eight replay timeouts of quiet before each: a control flit with
+       nothing outstanding, the first data flit after the quiet, a control
+       flit while reads wait at the peer's memory, and a data flit in the
+       middle of steady writes. Each control flit must give exactly one NAK,
+       each data flit a NAK or a timeout, and no endpoint may ask for a
+       retrain. Note that the peer's NAK episode is still open from the
+       control flit, so the first data flit is recovered by a timeout, and
+       with the earlier NAK that reaches a count of 2 unless the quiet has
+       restarted the count. Then every flit of endpoint 0 is corrupted until
+       it asks for a retrain, at RETRAIN_COUNT 2 and 3. The request must come
+       with the NAK or timeout that reaches the count (within 16 cycles, with
+       TIMEOUTS polled over APB), and the writes and then random traffic on
+       both endpoints must complete
 
 Features and their tests
 ------------------------
@@ -478,6 +525,9 @@ so and names where it is checked instead.
      - ``prot``
    * - request queue of 512 headers
      - ``rq_headers``
+   * - request queue space reserved by count at the AW and AR handshake,
+       other classes still accepted while one class is full
+     - ``rq_accept_writes``, ``rq_accept_reads``
    * - per-class minimums, so that one class cannot fill the write blocks
      - ``rq_reserve``
    * - DRR over eight classes, charged in memory bytes, quanta in 64-byte
@@ -505,7 +555,8 @@ so and names where it is checked instead.
      - ``congestion``, ``counters_random``, ``sched_cc``
    * - rate lowered by a shift and raised by a step, control on and off
      - ``congestion``, ``congestion_off``, ``sched_cc``
-   * - 256 reads in flight
+   * - 256 reads in flight, and the figure for 256-byte reads that the
+       response buffers give
      - ``reads_in_flight``
    * - 128 writes in flight, 64 transactions on the memory master
      - ``writes_in_flight``
@@ -523,8 +574,10 @@ so and names where it is checked instead.
    * - go-back-N with ack and NAK, no flit taken twice or skipped
      - ``link_errors``, ``seq_wrap``, ``burst_corruption``,
        ``counters_random``
-   * - retrain request after RETRAIN_COUNT NAKs and timeouts
-     - ``intr_sources``, ``burst_corruption``, ``retrain_count``
+   * - retrain request after RETRAIN_COUNT NAKs and timeouts, and none for
+       isolated errors far apart
+     - ``intr_sources``, ``burst_corruption``, ``retrain_count``,
+       ``retrain_spacing``
    * - the four atomics on the AXI5 master
      - ``atomics``, ``atomic_race``, ``random``
    * - poison on SLVERR and DECERR
@@ -611,8 +664,11 @@ the logs in ``build/dv``.
        ``MEASURE master_outstanding M target 64``
      - W at least 128, M equal to 64
    * - ``rq_headers``
-     - ``MEASURE rq_headers_held H target 520``
-     - H at least 520
+     - ``MEASURE rq_headers_held H target 512``
+     - H at least 512
+   * - ``reads_in_flight``
+     - ``MEASURE reads_in_flight bytes B peak P target T``
+     - P equal to T, which is 256 for B = 64 and 128 for B = 256
    * - ``watchdog_cap``
      - ``MEASURE watchdog_cap_max_wait W bound B threshold T waits N expiries E``
      - W at most T + 64 with T = 2,000
@@ -694,7 +750,11 @@ write-data fraction.
      - at least 128, and 64
    * - reads held by the request queue (``rq_headers``)
      - 532
-     - at least 520
+     - at least 512
+   * - reads in flight (``reads_in_flight``)
+     - 256 of 64 bytes, and 256 of 256 bytes, because the design still has
+       the 48 KiB shared response buffer (a known failure)
+     - 256 of 64 bytes and 128 of 256 bytes
    * - longest wait of the capped class (``watchdog_cap``)
      - 2,005 cycles over 20 waits, 24 expiries
      - 2,064 cycles
@@ -713,11 +773,17 @@ at the end of each test.
 * each local error kind, SLVERR and DECERR from memory;
 * a corrupted flit, a dropped flit, a replay, a retrain, a link down, a reset
   of each endpoint, a width change;
+* isolated flit errors far apart with no retrain, and a lane that corrupts
+  every flit until the retrain at RETRAIN_COUNT 2 and at 3;
 * a port with RREADY low while other ports complete;
 * each data-returning atomic and AtomicStore with an error on B alone;
 * each of the six interrupt sources, and an event in the cycle of its clear;
 * a read held back by a full response buffer while the oldest read of its ID
   streams, and one sent when another port frees shared lines;
+* the read tags full with 64-byte reads, and the response buffers full with
+  256-byte reads;
+* a full class whose writes and reads are refused at the handshake while
+  other classes are still accepted;
 * a congestion mark followed by recovery, and marks with congestion control
   off;
 * each link width;
