@@ -201,7 +201,7 @@ is holds freed room.
      - The headroom levels compare ``used + k <= cap`` with no subtraction.
      - ``grant_cap_lowered`` (a copy of the RTL with the wrapping form grants
        20 reads above the lowered cap there), and ``GrantWithinCap_A`` in
-       ``tl_tracker`` on every test that runs the tracker
+       ``tl_tracker_grant`` on every test that runs the tracker
    * - PORT_CAP is written as 2 lines and the class whose DRR turn it is has a
        4-line read that is not the oldest of its ID, so it can never fit. The
        class holds all freed room, and every other class stops.

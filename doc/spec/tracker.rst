@@ -24,8 +24,15 @@ The unit is split into these modules:
    * - Module
      - Job
    * - ``tl_tracker``
-     - head status, grant pipeline, room counters, request messages, flush
-       sequence
+     - the tag tables, the line map and the shared response buffer, and the
+       connections between the modules below
+   * - ``tl_tracker_grant``
+     - head status, grant stage, room counters and room levels
+   * - ``tl_tracker_send``
+     - link and send stages, tag table entries, request message queue, and
+       dropping of queued messages during a flush
+   * - ``tl_tracker_flush``
+     - flush sequence
    * - ``tl_tracker_chain``
      - one tag pool with its per-ID chains (one instance for reads, one for
        writes)
@@ -38,6 +45,9 @@ The unit is split into these modules:
        retirement
    * - ``tl_tracker_write``
      - write tag chains, write tag table, write completions
+   * - ``tl_tracker_port_arb``
+     - round robin over the ports for shared buffer reads and read
+       retirements
 
 Grant pipeline
 --------------

@@ -169,8 +169,9 @@ module tb_grant_stage;
       end
       $display("tb_grant_stage: %0d one-line reads granted with one shared line left", count);
       if (count != 1) fail($sformatf("%0d one-line reads granted into one free line", count));
-      if (u_dut.shared_free_now != 0) begin
-        fail($sformatf("the tracker counts %0d shared lines free, expected 0", u_dut.shared_free_now));
+      if (u_dut.u_grant.shared_free_now != 0) begin
+        fail($sformatf("the tracker counts %0d shared lines free, expected 0",
+                       u_dut.u_grant.shared_free_now));
       end
     end
 
