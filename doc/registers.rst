@@ -124,6 +124,11 @@ longer than twice the largest round trip, because an active side that receives
 no good flit for half the quiet time takes the link down, and one that receives
 none for a quarter of it requests a retrain. Its reset value is 1024 cycles.
 
+REPLAYS counts the replays that show on the link, one for each replayed data
+flit that does not follow the data flit sent before it. A rewind that changes
+nothing on the link, such as one to the flit that a running replay would send
+next anyway, is not counted.
+
 NODE_ID is used by the link (init flits), by the tracker and by the target,
 which answers a request for any other node with DECERR.
 

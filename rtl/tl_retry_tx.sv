@@ -313,6 +313,7 @@ module tl_retry_tx
   logic                         grace_q;
   logic                         timer_expired;
   logic                         timer_hold;
+  seq_num_t                     follow_seq_q;
   logic                         retrain_q;
   logic                         nak_sent_q;
   logic                         nak_received_q;
@@ -347,6 +348,7 @@ module tl_retry_tx
       nak_received_q <= 1'b0;
       replay_evt_q   <= 1'b0;
       timeout_evt_q  <= 1'b0;
+      follow_seq_q   <= '0;
     end else if (link_flush_i) begin
       tx_next_q      <= '0;
       acked_q        <= '0;
@@ -362,6 +364,7 @@ module tl_retry_tx
       nak_received_q <= 1'b0;
       replay_evt_q   <= 1'b0;
       timeout_evt_q  <= 1'b0;
+      follow_seq_q   <= '0;
     end else begin
       // New and replayed flits
       if (load && flit_start && load_source == SrcData) begin
@@ -418,9 +421,19 @@ module tl_retry_tx
         end
       end
 
+      // A replay counts when its first flit goes out and does not follow the data flit before
+      // it. A rewind onto the next flit of a running replay, or one that is overtaken by the
+      // next rewind before any flit left, changes nothing on the wire and is not counted.
+      if (load && flit_start && load_source == SrcData) begin
+        follow_seq_q <= tx_next_q + 1'b1;
+      end
+      if (start_replay && load_ok) begin
+        follow_seq_q <= replay_seq_q + 1'b1;
+      end
+
       nak_sent_q     <= load && flit_start && header.nak;
       nak_received_q <= nak_received;
-      replay_evt_q   <= apply_rewind && acked_q != tx_next_q;
+      replay_evt_q   <= start_replay && load_ok && replay_seq_q != follow_seq_q;
       timeout_evt_q  <= timer_expired;
     end
   end
@@ -546,6 +559,7 @@ module tl_retry_tx
   `TL_ASSERT_KNOWN(PcsValidKnown_A, pcs_tx_valid_o)
   `TL_ASSERT(GraceAfterRetrain_A, retrain_o |-> grace_q)
   `TL_ASSERT(NoRetrainInGrace_A, grace_q && !ack_advance |=> !retrain_o)
+  `TL_ASSERT(ReplayEvtOnReplay_A, replay_evt_o |-> source_q == SrcReplay)
   `TL_COVER(NakDuringReplay_C, nak_received && replaying)
   `TL_COVER(EventInGrace_C, grace_q && fail_events != '0 && !ack_advance)
   `TL_COVER(SeqWrap_C, load && flit_start && load_source == SrcData && tx_next_q == '1)

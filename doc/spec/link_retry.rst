@@ -337,7 +337,7 @@ Status
      - NAKS_SENT
    * - header received with the NAK bit while active
      - NAKS_RECEIVED
-   * - rewind with at least one flit to replay
+   * - replay started (see below)
      - REPLAYS
    * - replay-timer expiry
      - TIMEOUTS
@@ -347,6 +347,15 @@ Status
      - LINK_DOWNS, and the LINK_DOWN interrupt
    * - link becomes active
      - the LINK_UP interrupt
+
+A replay is counted when a replayed data flit is loaded that does not follow
+the data flit sent before it, so REPLAYS counts the jumps that show on
+``pcs_tx``. A NAK during a replay can ask for a rewind to the very flit that
+the replay would have sent next, and a rewind can be overtaken by a second one
+before its first flit goes out. Neither changes the flit stream, and neither
+is counted again. Example: the replay sends flits 224 and 225, then a NAK with
+ack 226 rewinds to 226. The stream goes on with 226, and REPLAYS grows by one
+for the whole replay.
 
 Area
 ----
@@ -374,7 +383,10 @@ by ``gen_vectors.py`` at test time. The testbench checks every beat that the
 unit sends (payload, header fields and CRC), that the peer receives every
 packer flit once and in order, that the unit delivers every peer flit once and
 in order and passes on every good header, and that the number of NAKs sent
-equals the number of error episodes that a model of the receiver predicts.
+equals the number of error episodes that a model of the receiver predicts. In
+runs without a link down it also counts the replays on ``pcs_tx`` by the rule
+under Status and compares them with the replay events. The peer model can set
+the NAK bit in its headers at chosen cycles.
 The link control testbench (``dv/unit/link_ctrl/tb_link_ctrl.sv``) drives
 headers directly.
 
@@ -402,6 +414,11 @@ headers directly.
        cycles after each retrain request: all flits arrive, no more retrains
        than corrupted flits outside a burst of total corruption, and at least
        two retrains within it
+   * - ``retry_replay_count``
+     - NAK bits forced into the peer's headers every 15 to 75 cycles on top
+       of corrupted flits, so that rewinds land inside running replays and
+       some restart at the flit the replay sends next: the replay events
+       equal the replays on ``pcs_tx``
    * - ``retry_link_down``
      - three link downs with flits unacknowledged: the next session starts
        at sequence 0 and no flit of the old session is sent again. Half of

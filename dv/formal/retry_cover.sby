@@ -1,11 +1,11 @@
-# Reachability for retry.sby within its 26 cycles: a NAK during a replay and a delivery after
+# Reachability for retry.sby within its 28 cycles: a NAK during a replay and a delivery after
 # it, recovery after a loss, and a sequence wrap with and without a loss before it. The
 # replay RAM and other arrays without reset start at zero here, as in retry.sby. Run from the
 # repository root.
 
 [options]
 mode cover
-depth 26
+depth 28
 
 [engines]
 smtbmc yices

@@ -299,6 +299,7 @@ module tl_flit_monitor
             next_new = header.seq + 1'b1;
           end else if (int'(distance) <= ReplayFlits && sent_valid[header.seq]) begin
             tx_replayed_flits[dir]++;
+            // A replay counts where the stream jumps, as REPLAYS counts it
             if (!last_replayed || header.seq != seq_t'(last_seq + 1'b1)) tx_rewinds[dir]++;
             if (lane_flit_hit[dir]) cover_hit("replayed_flit_lost");
             if (sent[header.seq] != payload_of(flit))

@@ -310,5 +310,6 @@ module tl_tb_top;
   `include "tl_tb_tests_sched.svh"
   `include "tl_tb_tests_port_cap.svh"
   `include "tl_tb_tests_release.svh"
+  `include "tl_tb_tests_retry.svh"
 
 endmodule

@@ -68,6 +68,7 @@ module tb_retry;
   longint      burst_start;
   longint      burst_end;
   longint      max_cycles;
+  longint      nak_force_at[$];
   cfg_link_t   cfg;
   int unsigned errors;
 
@@ -139,6 +140,15 @@ module tb_retry;
         to_peer_corrupt_pct = 1;
         burst_start = 4000;
         burst_end = 7000;
+      end
+      "replay_count": begin
+        // NAK bits forced into the peer's headers every few flits on top of corrupted flits, so
+        // that rewinds land inside running replays and some restart at their next flit
+        to_peer_corrupt_pct = 3;
+        cfg.retrain_count = 6'd0;
+        for (int at = 600; at < 6000; at += 15 + $urandom_range(60)) begin
+          nak_force_at.push_back(longint'(at));
+        end
       end
       "link_down": begin
         to_peer_corrupt_pct = 2;
@@ -379,6 +389,14 @@ module tb_retry;
   int unsigned  data_flits_out;
   int unsigned  single_corruptions;
   longint       lose_until;
+  int unsigned  forced_naks;
+
+  // Replays as the wire shows them: a replayed data flit that does not follow the data flit
+  // sent before it
+  seq_t         wire_next_new;
+  seq_t         wire_last_seq;
+  bit           wire_last_replayed;
+  int unsigned  wire_replays;
 
   task automatic fail(string message);
     errors++;
@@ -410,6 +428,8 @@ module tb_retry;
     shadow_episode = 0;
     dut_delivered = 0;
     exp_deliver.delete();
+    wire_next_new = '0;
+    wire_last_replayed = 0;
   endtask
 
   // ---------------------------------------------------------------------
@@ -439,6 +459,14 @@ module tb_retry;
         vector = sink_use_prev ? prev_vector_of_seq[hdr.seq] : pk_vector_of_seq[hdr.seq];
         data_flits_out++;
         last_data_cycle = cycle;
+        if (hdr.seq == wire_next_new) begin
+          wire_next_new++;
+          wire_last_replayed = 0;
+        end else begin
+          if (!wire_last_replayed || hdr.seq != seq_t'(wire_last_seq + 1'b1)) wire_replays++;
+          wire_last_replayed = 1;
+        end
+        wire_last_seq = hdr.seq;
       end
       FlitCtrl: begin
         if (cycle - last_active_cycle > 8) fail("control flit while the link is down");
@@ -682,6 +710,12 @@ module tb_retry;
     item.hdr.credits = peer_credits;
     item.hdr.nak = !in_quiet_gap && peer_nak_pending;
     peer_nak_pending = peer_nak_pending && in_quiet_gap;
+
+    if (!in_quiet_gap && nak_force_at.size() != 0 && cycle >= nak_force_at[0]) begin
+      void'(nak_force_at.pop_front());
+      item.hdr.nak = 1'b1;
+      forced_naks++;
+    end
     if (!in_quiet_gap && peer_replay != peer_tx_next) begin
       item.hdr.kind = FlitData;
       item.hdr.seq  = peer_replay;
@@ -925,6 +959,11 @@ module tb_retry;
     single_corruptions = 0;
     lose_until = 0;
     last_data_cycle = 0;
+    forced_naks = 0;
+    wire_next_new = '0;
+    wire_last_seq = '0;
+    wire_last_replayed = 0;
+    wire_replays = 0;
     peer_credits = '0;
     credit_prev = '0;
     new_session();
@@ -959,7 +998,7 @@ module tb_retry;
            !(flush_at.size() == 0 && !quiet && pk_sent == tx_target &&
              peer_delivered == tx_target && peer_sent == rx_target &&
              exp_deliver.size() == 0 && shadow_expect == seq_t'(rx_target) &&
-             cycle > burst_end)) begin
+             cycle > burst_end && nak_force_at.size() == 0)) begin
       @(posedge clk);
     end
     if (cycle >= max_cycles) fail("traffic did not complete");
@@ -1002,6 +1041,9 @@ module tb_retry;
                      single_corruptions));
     if ((to_peer_corrupt_pct != 0 || burst_end != 0) && replay_evts == 0)
       fail("errors but no replay");
+    if (flush_count == 0 && replay_evts != wire_replays)
+      fail($sformatf("%0d replay events for %0d replays on the wire", replay_evts, wire_replays));
+    if (forced_naks != 0) $display("%0d NAKs forced", forced_naks);
 
     $display(
         "retry %s: %0d and %0d flits, %0d DUT data flits sent, %0d NAKs, %0d CRC errors, %0d replays, %0d timeouts, %0d retrains, %0d link downs",
