@@ -114,9 +114,12 @@ Link and interrupts
 MAX_WIDTH and REQ_WIDTH use the width code of the link (0 for x1, 1 for x2,
 2 for x4). REQ_WIDTH asks the PCS for a narrower link, and MAX_WIDTH is the
 width advertised in init flits. RETRAIN_COUNT is the number of NAKs and replay
-timer expiries since the ack last advanced at which a retrain is requested.
-The first NAK or expiry after a retrain request is not counted, because the
-replay sent with the request is lost in the retrain.
+timer expiries in a row at which a retrain is requested. The count starts
+again when the ack advances (a NAK in that same header is the first event of
+the new count) and after QUIET_TIME cycles with no flit unacknowledged and no
+NAK received. The first NAK or expiry after a retrain request is not counted,
+because the replay sent with the request is lost in the retrain (see the
+Tartu-LSL specification, Retry and link control, Retrain request).
 REPLAY_TIMEOUT and QUIET_TIME are in clock cycles. The reset replay timeout of
 512 cycles covers the 600 ns round trip (270 cycles at 450 MHz) with the time
 to send a flit and a margin. The quiet time after reset or link down must be

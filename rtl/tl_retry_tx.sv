@@ -18,7 +18,7 @@ module tl_retry_tx
 ) (
     input logic         clk_i,
     input logic         rst_ni,
-    // Only the replay timeout and the retrain count are used here
+    // Only the replay timeout, the retrain count and the quiet time are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_link_t    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -313,6 +313,10 @@ module tl_retry_tx
   logic                         grace_q;
   logic                         timer_expired;
   logic                         timer_hold;
+  logic [       TimerWidth-1:0] calm_q;
+  logic                         calm_hold;
+  logic                         calm_restart;
+  logic                         count_restart;
   seq_num_t                     follow_seq_q;
   logic                         retrain_q;
   logic                         nak_sent_q;
@@ -326,11 +330,22 @@ module tl_retry_tx
   assign fail_events = (RetrainCountWidth + 1)'(nak_received) +
       (RetrainCountWidth + 1)'(timer_expired);
 
+  // The count also restarts after a quiet time with nothing unacknowledged and no NAK. Silence
+  // alone proves little, because the peer NAKs once and then waits for a data flit, so we wait
+  // the quiet time and not the replay timeout. A lane that corrupts all we send then takes the
+  // link down at the peer's receive timeout, half its quiet time, before the count restarts.
+  assign calm_hold = !link_active_i || outstanding != '0 || replaying || rewind_q || nak_received;
+  assign calm_restart = !calm_hold && cfg_i.quiet_time != '0 && calm_q >= cfg_i.quiet_time;
+
   // We leave the first NAK or expiry after our own retrain request out of the count. The replay
   // that goes out with the request is lost in the retrain, and at a count of 1 its expiry would
   // ask for the next retrain and lose the replay again, forever. The event still rewinds, and on
-  // a lane that stays bad the count goes on from the next one.
-  assign fail_count_sum = {1'b0, fail_count_q} + (grace_q ? '0 : fail_events);
+  // a lane that stays bad the count goes on from the next one. An advancing ack ends this grace.
+  // A NAK in the header that advances the ack reports a flit lost after the acknowledged ones,
+  // so it starts the new count instead of going with the old one.
+  assign count_restart = ack_advance || calm_restart;
+  assign fail_count_sum = (count_restart ? '0 : {1'b0, fail_count_q}) +
+      ((grace_q && !ack_advance) ? '0 : fail_events);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,6 +356,7 @@ module tl_retry_tx
       rewind_q       <= 1'b0;
       nak_pending_q  <= 1'b0;
       timer_q        <= '0;
+      calm_q         <= '0;
       fail_count_q   <= '0;
       grace_q        <= 1'b0;
       retrain_q      <= 1'b0;
@@ -357,6 +373,7 @@ module tl_retry_tx
       rewind_q       <= 1'b0;
       nak_pending_q  <= 1'b0;
       timer_q        <= '0;
+      calm_q         <= '0;
       fail_count_q   <= '0;
       grace_q        <= 1'b0;
       retrain_q      <= 1'b0;
@@ -405,18 +422,22 @@ module tl_retry_tx
         timer_q <= timer_q + 1'b1;
       end
 
-      // Retrain request at the configured count of NAKs and expiries since the ack last moved
+      if (calm_hold || calm_restart) begin
+        calm_q <= '0;
+      end else if (calm_q != '1) begin
+        calm_q <= calm_q + 1'b1;
+      end
+
+      // Retrain request at the configured count of NAKs and expiries in a row. The quiet restart
+      // leaves the grace after a retrain request as it is.
       retrain_q <= 1'b0;
-      if (ack_advance) begin
-        fail_count_q <= '0;
-        grace_q      <= 1'b0;
-      end else if (cfg_i.retrain_count != '0 && fail_count_sum >= {1'b0, cfg_i.retrain_count}) begin
+      if (cfg_i.retrain_count != '0 && fail_count_sum >= {1'b0, cfg_i.retrain_count}) begin
         fail_count_q <= '0;
         grace_q      <= 1'b1;
         retrain_q    <= 1'b1;
       end else begin
         fail_count_q <= fail_count_sum[RetrainCountWidth-1:0];
-        if (fail_events != '0) begin
+        if (ack_advance || fail_events != '0) begin
           grace_q <= 1'b0;
         end
       end
@@ -559,9 +580,11 @@ module tl_retry_tx
   `TL_ASSERT_KNOWN(PcsValidKnown_A, pcs_tx_valid_o)
   `TL_ASSERT(GraceAfterRetrain_A, retrain_o |-> grace_q)
   `TL_ASSERT(NoRetrainInGrace_A, grace_q && !ack_advance |=> !retrain_o)
+  `TL_ASSERT(CalmOnlyWhenIdle_A, calm_restart |-> outstanding == '0 && !replaying && !rewind_q)
   `TL_ASSERT(ReplayEvtOnReplay_A, replay_evt_o |-> source_q == SrcReplay)
   `TL_COVER(NakDuringReplay_C, nak_received && replaying)
   `TL_COVER(EventInGrace_C, grace_q && fail_events != '0 && !ack_advance)
+  `TL_COVER(CalmRestart_C, calm_restart && fail_count_q != '0)
   `TL_COVER(SeqWrap_C, load && flit_start && load_source == SrcData && tx_next_q == '1)
   `TL_COVER(WindowFull_C, window_full && tx_beat_valid_i)
 

@@ -117,9 +117,41 @@ Retrain request
 
 After a bad flit the peer sends one NAK and no other until the expected flit
 arrives, so on a lane that corrupts everything only timer replays follow the
-first NAK. We therefore count NAKs received and timer expiries since the ack
-last advanced. When the count reaches ``RETRAIN_COUNT`` (0 turns it off),
-``retrain_o`` pulses for one cycle and the count restarts.
+first NAK. We therefore count NAKs received and timer expiries together, as
+one run of failures that only good traffic ends. When the count reaches
+``RETRAIN_COUNT`` (0 turns it off), ``retrain_o`` pulses for one cycle and the
+count starts again from zero.
+
+The count also starts again from zero when the link shows good traffic, which
+is one of these:
+
+* The ack advances. A NAK in the same header reports a flit lost after the
+  acknowledged ones, so it is counted as the first event of the new run.
+* For ``QUIET_TIME`` cycles in a row no flit is unacknowledged, no rewind is
+  pending, no replay runs and no NAK arrives. A quiet time of 0 turns this
+  case off.
+
+The second case is for NAKs of control and init flits, which can arrive while
+nothing is outstanding and the ack cannot advance. Without it such NAKs would
+add up over any length of time. Example: with ``RETRAIN_COUNT`` at 2 and a
+quiet time of 1,024 cycles, two NAKs 500 cycles apart on an idle link ask for
+a retrain, and two NAKs 2,000 cycles apart do not. Our own receiver sends a
+second NAK only after a data flit has been delivered, and the ack of that flit
+restarts the count anyway, so with a peer like ours the case removes at most
+one old NAK.
+
+Quiet alone is weak evidence, which is why we wait the quiet time and not the
+replay timeout. After its NAK the peer stays silent until one of our data
+flits arrives, and the good headers it sends us travel on the other lane, so
+neither shows that our flits get through. If every flit we send is corrupted,
+the peer receives no good flit from about the time it sends its NAK and takes
+the link down at its receive timeout, half its quiet time. We see that link
+down (the peer's first init, or our own receive timeout if both directions are
+bad) about half a quiet time after the NAK, well before the quiet case could
+restart the count. A dead lane therefore never takes its own NAK out of the
+count, as long as the peer's quiet time is not longer than ours. While flits
+are unacknowledged the quiet case cannot happen at all, and on a dead lane the
+ack never advances, so expiries go on adding up until the count is reached.
 
 With the reset values this count cannot fire on a lane that corrupts every
 flit in one direction. The first NAK comes after a round trip and each timer
@@ -136,7 +168,8 @@ never recovers: the lost replay times out, the expiry asks for the next
 retrain, and that retrain loses the next replay while both sides stay active.
 On a lane that stays bad the count goes on from the following event, so a
 retrain is still requested after every ``RETRAIN_COUNT + 1`` events. An ack
-that advances ends the exception along with the count.
+that advances ends the exception along with the count, and the quiet case
+clears the count but leaves the exception in place.
 
 The replay after the uncounted expiry reaches the peer only if the retrain is
 over by then, so a retrain must take less than ``REPLAY_TIMEOUT`` cycles. At
@@ -386,7 +419,10 @@ in order and passes on every good header, and that the number of NAKs sent
 equals the number of error episodes that a model of the receiver predicts. In
 runs without a link down it also counts the replays on ``pcs_tx`` by the rule
 under Status and compares them with the replay events. The peer model can set
-the NAK bit in its headers at chosen cycles.
+the NAK bit in its headers at chosen cycles and can hold its ack. The retrain
+count tests record, at every ``retrain_o`` pulse, the NAK and expiry events
+since the start of the stimulus, which for the k-th pulse must be
+``RETRAIN_COUNT + (k - 1) * (RETRAIN_COUNT + 1)``.
 The link control testbench (``dv/unit/link_ctrl/tb_link_ctrl.sv``) drives
 headers directly.
 
@@ -419,6 +455,22 @@ headers directly.
        of corrupted flits, so that rewinds land inside running replays and
        some restart at the flit the replay sends next: the replay events
        equal the replays on ``pcs_tx``
+   * - ``retry_nak_isolated``
+     - a count of 2, the replay timer at 300 and a quiet time of 256
+       cycles. Ten NAKs forced while nothing is unacknowledged, 400 to 800
+       cycles apart, give no retrain
+   * - ``retry_nak_close``
+     - the same at a count of 3 with the NAKs 0 to 200 cycles apart: the
+       retrains come with the 3rd and the 7th NAK, and no other
+   * - ``retry_retrain_exact``
+     - every flit to the peer corrupted for 10,000 cycles while the packer
+       is busy, at a count of 4: the first NAK and the timer replays ask for
+       retrains at exactly 4, 9, 14 and so on events
+   * - ``retry_restart_outstanding``
+     - the peer holds its ack for 10,000 cycles, with one forced NAK at the
+       start. The expiries come further apart than the quiet time, and the
+       retrains still come at 4, 9, 14 and so on events, so the count never
+       restarts while flits are unacknowledged
    * - ``retry_link_down``
      - three link downs with flits unacknowledged: the next session starts
        at sequence 0 and no flit of the old session is sent again. Half of

@@ -69,6 +69,12 @@ module tb_retry;
   longint      burst_end;
   longint      max_cycles;
   longint      nak_force_at[$];
+  bit          nak_force_idle;
+  longint      freeze_start;
+  longint      freeze_end;
+  longint      count_from;
+  bit          count_checked;
+  longint      run_until;
   cfg_link_t   cfg;
   int unsigned errors;
 
@@ -96,6 +102,12 @@ module tb_retry;
     burst_start = 0;
     burst_end = 0;
     max_cycles = 200000;
+    nak_force_idle = 0;
+    freeze_start = 0;
+    freeze_end = 0;
+    count_from = 0;
+    count_checked = 0;
+    run_until = 0;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.node_id = node_t'(10'h2a5);
@@ -149,6 +161,52 @@ module tb_retry;
         for (int at = 600; at < 6000; at += 15 + $urandom_range(60)) begin
           nak_force_at.push_back(longint'(at));
         end
+      end
+      "nak_isolated": begin
+        // NAK bits forced into the peer's headers while nothing is unacknowledged, further
+        // apart than the quiet time. A count of 2 would be reached by any two of them.
+        cfg.retrain_count = 6'd2;
+        tx_target = 60;
+        rx_target = 60;
+        nak_force_idle = 1;
+        count_checked = 1;
+        for (int i = 0; i < 10; i++) begin
+          nak_force_at.push_back(longint'(3000 + i * 600 + $urandom_range(200)));
+        end
+        run_until = nak_force_at[$] + 1000;
+      end
+      "nak_close": begin
+        // The same with the NAKs closer together than the quiet time
+        cfg.retrain_count = 6'd3;
+        tx_target = 60;
+        rx_target = 60;
+        nak_force_idle = 1;
+        count_checked = 1;
+        for (int i = 0; i < 10; i++) begin
+          nak_force_at.push_back(longint'(3000 + i * 100 + $urandom_range(100)));
+        end
+        run_until = nak_force_at[$] + 1000;
+      end
+      "retrain_exact": begin
+        // Total corruption towards the peer while the packer is busy. The first NAK and the
+        // timer replays must ask for a retrain at exactly the count.
+        cfg.retrain_count = 6'd4;
+        tx_target = 2000;
+        burst_start = 2000;
+        burst_end = 12000;
+        count_from = burst_start;
+        count_checked = 1;
+      end
+      "restart_outstanding": begin
+        // The peer stops acknowledging for longer than many quiet times, with one NAK at the
+        // start. Only timer replays follow, further apart than the quiet time.
+        cfg.retrain_count = 6'd4;
+        tx_target = 1200;
+        freeze_start = 2000;
+        freeze_end = 12000;
+        nak_force_at.push_back(freeze_start + 100);
+        count_from = freeze_start;
+        count_checked = 1;
       end
       "link_down": begin
         to_peer_corrupt_pct = 2;
@@ -390,6 +448,9 @@ module tb_retry;
   int unsigned  single_corruptions;
   longint       lose_until;
   int unsigned  forced_naks;
+  int unsigned  counted_events;
+  int unsigned  retrain_events[$];
+  seq_t         frozen_ack;
 
   // Replays as the wire shows them: a replayed data flit that does not follow the data flit
   // sent before it
@@ -707,14 +768,19 @@ module tb_retry;
     item.hdr = '0;
     item.vector = NoVector;
     item.hdr.ack = in_quiet_gap ? '0 : peer_expect;
+    if (cycle >= freeze_start && cycle < freeze_end) item.hdr.ack = frozen_ack;
     item.hdr.credits = peer_credits;
     item.hdr.nak = !in_quiet_gap && peer_nak_pending;
     peer_nak_pending = peer_nak_pending && in_quiet_gap;
 
+    // A forced NAK in the idle tests must find every DUT flit delivered and acknowledged
     if (!in_quiet_gap && nak_force_at.size() != 0 && cycle >= nak_force_at[0]) begin
       void'(nak_force_at.pop_front());
       item.hdr.nak = 1'b1;
       forced_naks++;
+      if (nak_force_idle && !(pk_sent == tx_target && peer_delivered == tx_target &&
+                              cycle - last_data_cycle > 3 * lane_delay + 20))
+        fail("NAK forced while DUT flits were still unacknowledged");
     end
     if (!in_quiet_gap && peer_replay != peer_tx_next) begin
       item.hdr.kind = FlitData;
@@ -815,8 +881,12 @@ module tb_retry;
     if (status.crc_error_evt) crc_error_evts++;
     if (status.replay_evt) replay_evts++;
     if (status.timeout_evt) timeout_evts++;
+    if (cycle >= count_from) begin
+      counted_events += int'(status.nak_received_evt) + int'(status.timeout_evt);
+    end
     if (retrain) begin
       retrains++;
+      if (cycle >= count_from) retrain_events.push_back(counted_events);
       if (cycle < burst_start || cycle > burst_end + 4 * cfg.replay_timeout) retrains_outside++;
       if (retrain_loss != 0 && cycle >= lose_until) lose_until = cycle + longint'(retrain_loss);
     end
@@ -839,6 +909,7 @@ module tb_retry;
       step_outputs();
 
       pcs_tx_ready <= chance(ready_pct);
+      if (cycle == freeze_start) frozen_ack = peer_expect;
       if (cycle % 64 == 0) begin
         credit_prev = credit_cnt;
         credit_cnt.rsp_hdr  <= credit_cnt.rsp_hdr + credit_t'($urandom_range(3));
@@ -960,6 +1031,8 @@ module tb_retry;
     lose_until = 0;
     last_data_cycle = 0;
     forced_naks = 0;
+    counted_events = 0;
+    frozen_ack = '0;
     wire_next_new = '0;
     wire_last_seq = '0;
     wire_last_replayed = 0;
@@ -998,7 +1071,8 @@ module tb_retry;
            !(flush_at.size() == 0 && !quiet && pk_sent == tx_target &&
              peer_delivered == tx_target && peer_sent == rx_target &&
              exp_deliver.size() == 0 && shadow_expect == seq_t'(rx_target) &&
-             cycle > burst_end && nak_force_at.size() == 0)) begin
+             cycle > burst_end && cycle > freeze_end && cycle > run_until &&
+             nak_force_at.size() == 0)) begin
       @(posedge clk);
     end
     if (cycle >= max_cycles) fail("traffic did not complete");
@@ -1045,6 +1119,26 @@ module tb_retry;
       fail($sformatf("%0d replay events for %0d replays on the wire", replay_evts, wire_replays));
     if (forced_naks != 0) $display("%0d NAKs forced", forced_naks);
 
+    // Retrains at the count of NAKs and expiries in a row. After each request the next event is
+    // left out, so the k-th retrain comes with count + (k - 1) * (count + 1) events.
+    if (count_checked) begin
+      int unsigned count;
+      count = int'(cfg.retrain_count);
+      foreach (retrain_events[k]) begin
+        if (retrain_events[k] != count + k * (count + 1))
+          fail($sformatf("retrain %0d came with %0d NAKs and expiries counted, expected %0d",
+                         k + 1, retrain_events[k], count + k * (count + 1)));
+      end
+      if (test_name == "nak_isolated" && retrains != 0)
+        fail($sformatf("%0d retrains for NAKs further apart than the quiet time", retrains));
+      if (test_name != "nak_isolated" && retrain_events.size() < 2)
+        fail($sformatf("%0d retrains, expected at least two", retrain_events.size()));
+      if (nak_force_idle && counted_events != 10)
+        fail($sformatf("%0d NAKs received for 10 forced", counted_events));
+      if (test_name == "nak_close" && retrain_events.size() != 2)
+        fail($sformatf("%0d retrains for 10 NAKs at a count of 3", retrain_events.size()));
+    end
+
     $display(
         "retry %s: %0d and %0d flits, %0d DUT data flits sent, %0d NAKs, %0d CRC errors, %0d replays, %0d timeouts, %0d retrains, %0d link downs",
         test_name, tx_target, rx_target, data_flits_out, naks_seen, crc_error_evts, replay_evts,
@@ -1052,6 +1146,8 @@ module tb_retry;
     if (retrain_loss != 0)
       $display("%0d flits corrupted outside the burst, %0d retrains outside it", single_corruptions,
                retrains_outside);
+    if (count_checked)
+      $display("%0d NAKs and expiries counted, retrains at %p", counted_events, retrain_events);
     $display("%0d link downs in the middle of a flit, %0d of them in a data flit", pads_seen,
              data_pads_seen);
     $display("%0d flits dropped at a PCS link down, %0d of them padded", pcs_cuts, pad_cuts);
