@@ -764,8 +764,8 @@ of ``dv/formal``, section Depths and times.
    * - ``retry``, ``retry_cover``
      - two retry units, 3-bit sequence, 4-flit replay buffer, one beat per
        flit, lossy channel both ways
-     - bounded, 26 cycles, in which a NAK arrives during a replay and the
-       sequence wraps after a loss
+     - bounded, 28 cycles, in which a NAK arrives during a replay and the
+       sequence wraps after a loss whose replay has gone out
 
 Planted faults
 --------------
@@ -910,6 +910,6 @@ run at the top level by ``sched_watchdog_pair`` and ``sched_rates``.
 Two counters cannot be predicted from the wire. TIMEOUTS is only checked to be
 at most REPLAYS and at least REPLAYS minus NAKS_RECEIVED, and WD_EXPIRIES only
 against the WATCHDOG interrupt, except in the scheduler tests, which check
-it against the grants of classes that only the watchdog serves. The rewind
-count would miss a rewind that restarts at exactly the next flit of a replay
-in progress, which needs the ack to reach that flit in the same cycle.
+it against the grants of classes that only the watchdog serves. REPLAYS is
+defined the way the monitor counts rewinds, by the replayed flits that do not
+follow the data flit before them, so the two must agree exactly.
