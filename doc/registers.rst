@@ -114,15 +114,23 @@ Link and interrupts
 MAX_WIDTH and REQ_WIDTH use the width code of the link (0 for x1, 1 for x2,
 2 for x4). REQ_WIDTH asks the PCS for a narrower link, and MAX_WIDTH is the
 width advertised in init flits. RETRAIN_COUNT is the number of NAKs and replay
-timer expiries since the ack last advanced at which a retrain is requested.
-The first NAK or expiry after a retrain request is not counted, because the
-replay sent with the request is lost in the retrain.
+timer expiries in a row at which a retrain is requested. The count starts
+again when the ack advances (a NAK in that same header is the first event of
+the new count) and after QUIET_TIME cycles with no flit unacknowledged and no
+NAK received. The first NAK or expiry after a retrain request is not counted,
+because the replay sent with the request is lost in the retrain (see the
+Tartu-LSL specification, Retry and link control, Retrain request).
 REPLAY_TIMEOUT and QUIET_TIME are in clock cycles. The reset replay timeout of
 512 cycles covers the 600 ns round trip (270 cycles at 450 MHz) with the time
 to send a flit and a margin. The quiet time after reset or link down must be
 longer than twice the largest round trip, because an active side that receives
 no good flit for half the quiet time takes the link down, and one that receives
 none for a quarter of it requests a retrain. Its reset value is 1024 cycles.
+
+REPLAYS counts the replays that show on the link, one for each replayed data
+flit that does not follow the data flit sent before it. A rewind that changes
+nothing on the link, such as one to the flit that a running replay would send
+next anyway, is not counted.
 
 NODE_ID is used by the link (init flits), by the tracker and by the target,
 which answers a request for any other node with DECERR.
