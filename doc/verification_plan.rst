@@ -476,7 +476,8 @@ time works. Two plusargs change the link setup:
    * - ``retrain_spacing`` (two seeds)
      - RETRAIN_COUNT at 2 and a quiet time of 16,384 cycles. Four rounds,
        with the two endpoints sending in turn, corrupt one flit at a time
-       with eight replay timeouts of quiet before each: a control flit with
+       with the quiet time and eight replay timeouts of quiet before each
+       (the count starts again after the quiet time): a control flit with
        nothing outstanding, the first data flit after the quiet, a control
        flit while reads wait at the peer's memory, and a data flit in the
        middle of steady writes. Each control flit must give exactly one NAK,

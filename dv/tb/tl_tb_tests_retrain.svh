@@ -26,10 +26,11 @@ task automatic read_timeouts(int inst, output int unsigned timeouts);
   timeouts = data;
 endtask
 
-// Many replay timeouts with nothing outstanding and no flit corrupted
+// Longer than the quiet time after which the retrain count starts again, with nothing
+// outstanding and no flit corrupted
 task automatic spacing_gap();
   wait_drain();
-  wait_cycles(SpacingGapTimeouts * DefaultReplayTimeout);
+  wait_cycles(SpacingQuietTime + SpacingGapTimeouts * DefaultReplayTimeout);
 endtask
 
 task automatic corrupt_next(int dir, flit_kind_e kind);
