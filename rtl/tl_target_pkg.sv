@@ -6,12 +6,14 @@ package tl_target_pkg;
   localparam int unsigned TgtHdrWidth = $clog2(TgtHdrEntries);
   localparam int unsigned TgtDataPtrWidth = TgtDataLineWidth + 1;
   localparam int unsigned LineCountWidth = LineIndexWidth + 1;
+  localparam int unsigned SlotCountWidth = MstSlotWidth + 1;
 
   typedef logic [MstWriteIdWidth-1:0] write_id_t;
   typedef logic [MstSlotWidth-1:0] mst_slot_t;
   typedef logic [MstIdWidth-1:0] mst_id_t;
   typedef logic [TgtDataPtrWidth-1:0] data_ptr_t;
   typedef logic [LineCountWidth-1:0] line_count_t;
+  typedef logic [SlotCountWidth-1:0] slot_count_t;
 
   typedef enum logic [1:0] {
     KindRead   = 2'd0,
@@ -87,6 +89,20 @@ package tl_target_pkg;
 
   typedef logic [AtomicChunkWidth-1:0] atomic_chunk_t;
   typedef logic [AtomicChunkIndexWidth-1:0] atomic_chunk_index_t;
+
+  // What a slot keeps of its request until the response goes out
+  typedef struct packed {
+    logic                    drop;
+    req_kind_e               kind;
+    logic                    load;
+    tag_t                    tag;
+    class_t                  cls;
+    line_index_t             lines_m1;
+    logic                    cmark;
+    write_id_t               write_id;
+    atomic_chunk_index_t     chunk;
+    logic [AxiRespWidth-1:0] code;
+  } tgt_slot_t;
 
   // DECERR over SLVERR over OKAY, with EXOKAY taken as OKAY
   function automatic logic [AxiRespWidth-1:0] worse_resp(logic [AxiRespWidth-1:0] a,

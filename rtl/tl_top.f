@@ -30,6 +30,9 @@ rtl/tl_retry.sv
 rtl/tl_link_ctrl.sv
 rtl/tl_target_pkg.sv
 rtl/tl_target_inbound.sv
+rtl/tl_target_issue.sv
+rtl/tl_target_slots.sv
+rtl/tl_target_complete.sv
 rtl/tl_target_rsp.sv
 rtl/tl_target.sv
 rtl/tl_csr.sv

@@ -5,9 +5,26 @@ The target engine performs the peer's requests on local memory. Requests
 arrive on the request VC, wait in the inbound queue, leave it in arrival order
 at up to one per cycle and go out on the AXI5 master. Their responses are
 collected and handed to the packer on the response VC. The engine is
-``tl_target`` with three parts of its own: ``tl_target_inbound`` (the inbound
-queue and the W streamer), ``tl_target_rsp`` (response assembly) and the
-types in ``tl_target_pkg``.
+``tl_target``, which holds the atomic data RAM and connects its parts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Job
+   * - ``tl_target_inbound``
+     - inbound queue and W streamer
+   * - ``tl_target_issue``
+     - issue from the queue head, AR and AW
+   * - ``tl_target_slots``
+     - slot table, write-ID lists and atomic counts
+   * - ``tl_target_complete``
+     - R and B, response arbitration, atomic responses
+   * - ``tl_target_rsp``
+     - response assembly
+
+The types they share are in ``tl_target_pkg``.
 
 Inbound queue
 -------------
