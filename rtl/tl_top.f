@@ -21,7 +21,11 @@ rtl/tl_tracker_release.sv
 rtl/tl_tracker_port.sv
 rtl/tl_tracker_write.sv
 rtl/tl_tracker.sv
+rtl/tl_flit_pack_pkg.sv
 rtl/tl_flit_pack_wide_fifo.sv
+rtl/tl_flit_pack_fetch.sv
+rtl/tl_flit_pack_msg.sv
+rtl/tl_flit_pack_beat.sv
 rtl/tl_flit_pack.sv
 rtl/tl_flit_unpack.sv
 rtl/tl_retry_tx.sv

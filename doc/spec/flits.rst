@@ -8,6 +8,11 @@ stream of 16-byte slots and cuts that stream into flits, and the unpacker
 the target and the tracker. The retry unit between them only adds the header
 and the CRC, so the message stream is exactly the same on both sides.
 
+``tl_flit_pack`` keeps the credit counters itself and has three parts.
+``tl_flit_pack_fetch`` reads the write data ahead, ``tl_flit_pack_msg`` picks
+the VC and cuts the messages into slots, and ``tl_flit_pack_beat`` cuts the
+slot stream into beats. The types they share are in ``tl_flit_pack_pkg``.
+
 Flit layout
 -----------
 
