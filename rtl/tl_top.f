@@ -25,7 +25,11 @@ rtl/tl_tracker_send.sv
 rtl/tl_tracker_flush.sv
 rtl/tl_tracker_port_arb.sv
 rtl/tl_tracker.sv
+rtl/tl_flit_pack_pkg.sv
 rtl/tl_flit_pack_wide_fifo.sv
+rtl/tl_flit_pack_fetch.sv
+rtl/tl_flit_pack_msg.sv
+rtl/tl_flit_pack_beat.sv
 rtl/tl_flit_pack.sv
 rtl/tl_flit_unpack.sv
 rtl/tl_retry_tx.sv
@@ -34,6 +38,9 @@ rtl/tl_retry.sv
 rtl/tl_link_ctrl.sv
 rtl/tl_target_pkg.sv
 rtl/tl_target_inbound.sv
+rtl/tl_target_issue.sv
+rtl/tl_target_slots.sv
+rtl/tl_target_complete.sv
 rtl/tl_target_rsp.sv
 rtl/tl_target.sv
 rtl/tl_csr.sv
