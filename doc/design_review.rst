@@ -41,9 +41,12 @@ First review
        timer replays follow, so a count of consecutive NAKs never reaches the
        retrain threshold.
      - critical
-     - The sender counts NAKs and replay-timer expiries since the ack last
-       advanced and requests retrain at the register count.
-     - ``tb_burst_corruption``, ``retry_retrain``, ``lc_rx_timeout``
+     - The sender counts NAKs and replay-timer expiries in a row and requests
+       a retrain at the register count. The count starts again when the ack
+       advances, or after the quiet time with nothing unacknowledged, which a
+       dead lane cannot reach.
+     - ``tb_burst_corruption``, ``tb_retrain_spacing``, ``retry_retrain``,
+       ``retry_retrain_exact``, ``lc_rx_timeout``
    * - A class whose deficit covers its head but which is capped, congested or
        blocked by the tracker keeps the round from ending. Lowering a quantum
        while a capped class holds a large deficit breaks the deficit bound.

@@ -57,8 +57,9 @@ Missed targets and unmeasured figures
        slack. The whole block meets the path in ``make synth``, where the
        units are optimized together and no buffers sit at their ports.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
-     - Not reached. The proof runs at a reduced size and is bounded at 26
-       cycles, the depth at which the sequence first wraps after a loss. An
+     - Not reached. The proof runs at a reduced size and is bounded at 28
+       cycles, the depth at which the sequence first wraps after a loss whose
+       replay has gone out. An
        unbounded run proved two of its six properties in 15 minutes. The
        same properties pass at full size in simulation
        (``props_retry_full``).
@@ -82,12 +83,12 @@ Weaknesses
   simulator seed 3 does and seeds 1 and 2 do not. Its variant
   ``counters_handshake_nak`` corrupts the flits after endpoint 1's first
   seen-set init, so that endpoint 0 sends its NAK in an init, and passes with
-  seeds 1 and 2. An earlier form of that variant, which started the random
-  traffic a few cycles sooner, read REPLAYS of endpoint 0 as 76 with seed 1
-  where the flit monitor counted 75 rewinds on the wire. No NAK that endpoint
-  0 received asked for a restart at the flit just after a replayed one, so
-  this is not the known blind spot of the rewind count. The cause has not
-  been found, and the shipped variant no longer reaches that case.
+  seeds 1 and 2. An earlier form of it, now run as
+  ``counters_init_nak_early``, read REPLAYS one above the monitor's rewinds,
+  because a NAK had rewound to the flit that a running replay was about to
+  send. REPLAYS now counts only the replays that show on the link. The seeds
+  of that test no longer reach the case, but the retry unit test
+  ``retry_replay_count`` does, 6 to 16 times per seed.
 * Holding freed room for the class whose DRR turn it is keeps the byte shares
   when reads of different sizes are limited by response room, but the held
   lines are idle while they collect. In ``sched_drr_room_mixed`` (seed 1)
@@ -146,12 +147,10 @@ Weaknesses
 * The retrain count of NAKs and replay-timer expiries is left out of the
   protocol model, because the count cannot be expressed there. The retry
   unit test and the top-level ``retrain_count`` test cover it.
-* The retry transmitter clears its count of NAKs and replay-timer expiries
-  only when the ack advances, and the ack cannot advance while nothing is
-  outstanding. NAKs that the peer sends for our corrupted control flits then
-  add up over any length of time and can ask for a retrain long after the
-  first of them. We found this by reading ``tl_retry_tx`` and have not seen it
-  in a test.
+* The retrain count starts again after QUIET_TIME cycles with nothing
+  unacknowledged and no NAK. A lane that corrupts everything we send is kept
+  from starting it again only by the peer's receive timeout, which takes the
+  link down first while the peer's quiet time is no longer than ours.
 * The room check of each tracker port counts the line handed out in the same
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving
@@ -192,6 +191,3 @@ Weaknesses
   compile a copy of the testbench top without its ``AxiIdWidth`` override,
   because a netlist has no parameters. This is only valid while the
   testbench width equals the RTL default of 4, which the run checks first.
-* The tracker unit testbench checks that response credits are never lost, with
-  a slack of two, but not that they are never over-counted, so an over-count
-  at a link down is caught only by the top-level credit check.
