@@ -331,14 +331,33 @@ package tl_pkg;
   // Scheduler and tracker
   // ---------------------------------------------------------------------
 
+  // stream is the home of the granted head: a read that streams, or an atomic
   typedef struct packed {
-    logic     valid;
-    class_t   cls;
-    dir_e     dir;
-    rq_head_t head;
+    logic   valid;
+    class_t cls;
+    dir_e   dir;
+    logic   stream;
   } grant_t;
 
-  // What the tracker can take of each class head
+  // Fit flags of a list head. Flag e of a field says the head fits with e more lines taken
+  // first, so the scheduler can take its own grant in flight off them.
+  localparam int unsigned FitWindow = LinesPerBlock + 1;
+
+  typedef struct packed {
+    logic                 idle;
+    logic [FitWindow-1:0] stream;
+    logic [FitWindow-1:0] shared;
+    logic [FitWindow-1:0] cap;
+  } head_fit_t;
+
+  typedef struct packed {
+    logic read_one;
+    logic read_two;
+    logic write_one;
+    logic write_two;
+  } tags_free_t;
+
+  // What the tracker can take of each class head, as the scheduler works it out
   typedef struct packed {
     logic tag_ok;
     logic room_ok;

@@ -18,14 +18,16 @@ module tl_tracker
     input logic     link_active_i,
     input logic     link_flush_i,
 
-    // Scheduler. Cost, sequence and class matter only to the scheduler.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  rq_head_t     [NumClasses-1:0][1:0] head_i,
-    output head_status_t [NumClasses-1:0][1:0] head_status_o,
-    output logic                               ready_o,
-    input  grant_t                             grant_i,
+    // Request queue and scheduler
+    input  rq_head_t   [NumClasses-1:0][1:0] head_if_kept_i,
+    input  rq_head_t   [NumClasses-1:0][1:0] head_if_popped_i,
+    output head_fit_t  [NumClasses-1:0][1:0] head_fit_o,
+    output tags_free_t                       tags_free_o,
+    output logic       [           1:0]      ready_o,
+    input  grant_t                           grant_i,
 
     // Popped entries from the request queue. The queue frees the header entry itself.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic    pop_valid_i,
     input  rq_pop_t pop_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -81,7 +83,8 @@ module tl_tracker
   logic grant_stream;
   index_t grant_index;
   port_t grant_port;
-  logic queue_room;
+  line_index_t grant_lines_m1;
+  logic [1:0] queue_room;
 
   // Chains
   logic read_tag_ok;
@@ -182,14 +185,14 @@ module tl_tracker
 
   // Flush
   logic send_empty;
-  logic flush_idle;
+  logic flush_idle_next;
   logic flushing;
   logic flush_fill;
   logic flush_atomic;
   logic flush_mark;
 
   // ---------------------------------------------------------------------
-  // Head status and grant stage
+  // Fit flags and grant stage
   // ---------------------------------------------------------------------
 
   tl_tracker_grant #(
@@ -198,20 +201,26 @@ module tl_tracker
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .port_cap_i             (cfg_i.port_cap),
-      .head_i                 (head_i),
-      .head_status_o          (head_status_o),
+      .head_if_kept_i         (head_if_kept_i),
+      .head_if_popped_i       (head_if_popped_i),
+      .head_fit_o             (head_fit_o),
+      .tags_free_o            (tags_free_o),
       .ready_o                (ready_o),
       .grant_i                (grant_i),
       .queue_room_i           (queue_room),
-      .flush_idle_i           (flush_idle),
+      .flush_idle_next_i      (flush_idle_next),
       .grant_read_o           (grant_read),
       .grant_stream_o         (grant_stream),
       .grant_index_o          (grant_index),
+      .grant_port_o           (grant_port),
+      .grant_lines_m1_o       (grant_lines_m1),
       .read_tag_ok_i          (read_tag_ok),
       .write_tag_ok_i         (write_tag_ok),
       .read_busy_i            (read_busy),
       .read_link_valid_i      (read_link_valid),
       .read_link_index_i      (read_link_index),
+      .read_retire_i          (read_retire_valid),
+      .write_retire_i         (port_write_retire_ack != '0),
       .shared_credit_i        (shared_credit),
       .shared_credit_port_i   (shared_credit_port),
       .port_stream_credit_i   (port_stream_credit),
@@ -221,7 +230,6 @@ module tl_tracker
   );
 
   assign grant = grant_i.valid;
-  assign grant_port = grant_i.head.port;
 
   // ---------------------------------------------------------------------
   // Chains
@@ -238,7 +246,7 @@ module tl_tracker
       .rst_ni        (rst_ni),
       .grant_valid_i (grant && grant_read),
       .grant_index_i (grant_index),
-      .grant_info_i  ({grant_port, grant_i.head.lines_m1}),
+      .grant_info_i  ({grant_port, grant_lines_m1}),
       .tag_ok_o      (read_tag_ok),
       .busy_o        (read_busy),
       .link_valid_o  (read_link_valid),
@@ -386,7 +394,7 @@ module tl_tracker
       .atomic_error_pending_i(atomic_error_pending),
       .atomic_error_busy_i   (atomic_error_busy),
       .send_empty_i          (send_empty),
-      .idle_o                (flush_idle),
+      .idle_next_o           (flush_idle_next),
       .flushing_o            (flushing),
       .fill_o                (flush_fill),
       .atomic_o              (flush_atomic),

@@ -19,7 +19,7 @@ module tl_tracker_flush
     input logic send_empty_i,
 
     // Steps
-    output logic idle_o,
+    output logic idle_next_o,
     output logic flushing_o,
     output logic fill_o,
     output logic atomic_o,
@@ -79,7 +79,7 @@ module tl_tracker_flush
   end
 
   // The queue starts to drop messages in the cycle of the flush request itself
-  assign idle_o = flush_state_q == FlushIdle;
+  assign idle_next_o = flush_state_d == FlushIdle;
   assign flushing_o = flush_state_q != FlushIdle || link_flush_i;
   assign fill_o = flush_state_q == FlushFill;
   assign atomic_o = flush_state_q == FlushAtomic;

@@ -1,8 +1,8 @@
-// Head status and grant stage of the tracker. We tell the scheduler for every head whether a
-// tag and a home for its response are free, and fix the home of the granted head in the grant
-// cycle. Tags are debited by the chains in the grant cycle and room here one cycle later, so the
-// room counts and levels are kept without the newest debit and it is taken off in front of the
-// lookup instead. The head status also leaves out the read that is still in the link stage.
+// Fit flags and grant stage of the tracker. For every list we work out the fit flags of both
+// heads that the scheduler can see in the next cycle and register the set of the one it will
+// see, picked by the grant. The scheduler decides from these registers and takes its own grant
+// in flight off them. The grant only drives selects in front of registers here, and the room
+// debit of a grant is taken in the link stage from the registered grant.
 
 `include "tl_assert.svh"
 
@@ -18,22 +18,26 @@ module tl_tracker_grant
     input logic                                   rst_ni,
     input logic [NumPorts-1:0][RspBufLineWidth:0] port_cap_i,
 
-    // Scheduler. Cost, sequence and class matter only to the scheduler.
+    // Request queue and scheduler. Cost, sequence and class matter only to the scheduler.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rq_head_t     [NumClasses-1:0][1:0] head_i,
-    output head_status_t [NumClasses-1:0][1:0] head_status_o,
-    output logic                               ready_o,
-    input  grant_t                             grant_i,
+    input  rq_head_t   [NumClasses-1:0][1:0] head_if_kept_i,
+    input  rq_head_t   [NumClasses-1:0][1:0] head_if_popped_i,
+    output head_fit_t  [NumClasses-1:0][1:0] head_fit_o,
+    output tags_free_t                       tags_free_o,
+    output logic       [           1:0]      ready_o,
+    input  grant_t                           grant_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Send stage and flush
-    input logic queue_room_i,
-    input logic flush_idle_i,
+    input logic [1:0] queue_room_i,
+    input logic       flush_idle_next_i,
 
     // Granted head
     output logic                  grant_read_o,
     output logic                  grant_stream_o,
     output logic [IndexWidth-1:0] grant_index_o,
+    output port_t                 grant_port_o,
+    output line_index_t           grant_lines_m1_o,
 
     // Chains
     input logic                  read_tag_ok_i,
@@ -41,6 +45,8 @@ module tl_tracker_grant
     input logic [NumIndices-1:0] read_busy_i,
     input logic                  read_link_valid_i,
     input logic [IndexWidth-1:0] read_link_index_i,
+    input logic                  read_retire_i,
+    input logic                  write_retire_i,
 
     // Room given back
     input logic                 shared_credit_i,
@@ -51,153 +57,163 @@ module tl_tracker_grant
     input logic  [NumPorts-1:0] atomic_credit_i
 );
 
+  localparam int unsigned NumLists = 2 * NumClasses;
+  localparam int unsigned ListWidth = $clog2(NumLists);
   localparam int unsigned StreamCountWidth = $clog2(StreamBufLines + 1);
   localparam int unsigned SharedCountWidth = RspBufLineWidth + 1;
   localparam int unsigned DebitWidth = $clog2(LinesPerBlock + 1);
-  // Room levels reach the largest debit plus the largest read
-  localparam int unsigned LevelCount = 2 * LinesPerBlock;
+  localparam int unsigned ReadCountWidth = $clog2(NumReadTags + 1);
+  localparam int unsigned WriteCountWidth = $clog2(NumWriteTags + 1);
+  // Levels reach the debit in the link stage, plus the largest read, plus the largest debit
+  // still in flight at the scheduler
+  localparam int unsigned LevelCount = 3 * LinesPerBlock;
+  // The flags of a grant were built from the cap of two cycles before it, and the room check
+  // runs one cycle after the grant
+  localparam int unsigned CapCheckDelay = 3;
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [FitWindow-1:0] window_t;
 
-  // Room
-  logic [StreamCountWidth-1:0] stream_free_q[NumPorts];
-  logic [StreamCountWidth-1:0] stream_free_d[NumPorts];
-  logic [SharedCountWidth-1:0] shared_free_q;
-  logic [SharedCountWidth-1:0] shared_free_d;
-  logic [SharedCountWidth-1:0] shared_used_q[NumPorts];
-  logic [SharedCountWidth-1:0] shared_used_d[NumPorts];
-  logic [NumPorts-1:0][LevelCount-1:0] stream_level_q;
-  logic [LevelCount-1:0] shared_level_q;
-  logic [NumPorts-1:0][LevelCount-1:0] headroom_q;
-  logic [NumPorts-1:0][LinesPerBlock-1:0] stream_fit;
-  logic [NumPorts-1:0][LinesPerBlock-1:0] shared_fit;
+  // What we keep of the head each list shows, for the grant
+  typedef struct packed {
+    logic                  atomic;
+    port_t                 port;
+    logic [AxiIdWidth-1:0] id;
+    line_index_t           lines_m1;
+  } shown_t;
 
-  // Debits
-  logic [DebitWidth-1:0] grant_lines;
-  logic [DebitWidth-1:0] shared_debit;
-  logic [DebitWidth-1:0] stream_debit[NumPorts];
-  logic [DebitWidth-1:0] used_debit[NumPorts];
-  logic [DebitWidth-1:0] shared_debit_q;
-  logic [DebitWidth-1:0] stream_debit_q[NumPorts];
-  logic [DebitWidth-1:0] used_debit_q[NumPorts];
-  logic [SharedCountWidth-1:0] shared_free_now;
-  logic [StreamCountWidth-1:0] stream_free_now[NumPorts];
-  logic [SharedCountWidth-1:0] shared_used_now[NumPorts];
-  logic [SharedCountWidth-1:0] shared_base;
-  logic [StreamCountWidth-1:0] stream_base[NumPorts];
-  logic [SharedCountWidth-1:0] used_base[NumPorts];
-
-  // Granted head
-  logic grant;
-  logic grant_read;
-  logic grant_stream;
-  port_t grant_port;
-
-  logic [NumIndices-1:0] read_idle;
-  logic out_of_reset_q;
-  int shared_total;
+  typedef struct packed {
+    logic                  valid;
+    logic                  read;
+    logic                  stream;
+    port_t                 port;
+    logic [AxiIdWidth-1:0] id;
+    line_index_t           lines_m1;
+  } link_grant_t;
 
   function automatic index_t index_of(port_t port, logic [AxiIdWidth-1:0] id);
     return {port, id};
   endfunction
 
-  // IDs with no read outstanding. The grant in the link stage is not yet in the ID table.
-  always_comb begin
-    read_idle = ~read_busy_i;
-    if (read_link_valid_i) begin
-      read_idle[read_link_index_i] = 1'b0;
-    end
-  end
+  // Cost, sequence and the valid bit are the scheduler's
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic shown_t shown_of(rq_head_t head);
+    return '{
+        atomic: head.atomic,
+        port: head.port,
+        id: head.id[AxiIdWidth-1:0],
+        lines_m1: head.lines_m1
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The room of a read head is worked out for each of the four ports, and the head's port only
-  // picks one at the end. Its bits fan out furthest, so we keep them to the last level of the
-  // grant path.
-  always_comb begin
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      for (int unsigned dir = 0; dir < 2; dir++) begin
-        /* verilator lint_off UNUSEDSIGNAL */
-        rq_head_t head;
-        /* verilator lint_on UNUSEDSIGNAL */
-        logic [NumPorts-1:0] port_stream_ok;
-        logic [NumPorts-1:0] port_room_ok;
-        head = head_i[cls][dir];
-        for (int unsigned port = 0; port < NumPorts; port++) begin
-          port_stream_ok[port] = read_idle[index_of(port_t'(port), head.id[AxiIdWidth-1:0])] &&
-              stream_fit[port][head.lines_m1];
-          port_room_ok[port] = port_stream_ok[port] || shared_fit[port][head.lines_m1];
-        end
-        if (dir == int'(DirRead)) begin
-          head_status_o[cls][dir].tag_ok = read_tag_ok_i;
-          head_status_o[cls][dir].room_ok = port_room_ok[head.port];
-          head_status_o[cls][dir].shared_room = !port_stream_ok[head.port];
-        end else begin
-          head_status_o[cls][dir].tag_ok = write_tag_ok_i;
-          head_status_o[cls][dir].room_ok = !head.atomic || stream_fit[head.port][0];
-          head_status_o[cls][dir].shared_room = 1'b0;
-        end
-      end
-    end
-  end
+  // Room
+  logic [StreamCountWidth-1:0] stream_free_q[NumPorts];
+  logic [StreamCountWidth-1:0] stream_free_now[NumPorts];
+  logic [StreamCountWidth-1:0] stream_base[NumPorts];
+  logic [SharedCountWidth-1:0] shared_free_q;
+  logic [SharedCountWidth-1:0] shared_free_now;
+  logic [SharedCountWidth-1:0] shared_base;
+  logic [SharedCountWidth-1:0] shared_used_q[NumPorts];
+  logic [SharedCountWidth-1:0] shared_used_now[NumPorts];
+  logic [SharedCountWidth-1:0] used_base[NumPorts];
+  logic [NumPorts-1:0][LevelCount-1:0] stream_level_q;
+  logic [LevelCount-1:0] shared_level_q;
+  logic [NumPorts-1:0][LevelCount-1:0] headroom_q;
 
-  // No grant is taken in reset or in the first cycle after it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
+  // Grant in the link stage and its debits
+  link_grant_t link_q;
+  logic [DebitWidth-1:0] link_lines;
+  logic [DebitWidth-1:0] shared_debit;
+  logic [DebitWidth-1:0] stream_debit[NumPorts];
+  logic [DebitWidth-1:0] used_debit[NumPorts];
 
-  assign ready_o = out_of_reset_q && flush_idle_i && queue_room_i;
+  // Flags
+  window_t [NumPorts-1:0][LinesPerBlock-1:0] stream_window;
+  window_t [LinesPerBlock-1:0] shared_window;
+  window_t [NumPorts-1:0][LinesPerBlock-1:0] cap_window;
+  logic [NumIndices-1:0] read_idle;
+  head_fit_t [NumLists-1:0] kept_fit;
+  head_fit_t [NumLists-1:0] popped_fit;
+  head_fit_t [NumLists-1:0] head_fit_q;
+  shown_t [NumLists-1:0] shown_q;
+  logic [NumLists-1:0] granted;
+
+  // Tags and readiness
+  logic [ReadCountWidth-1:0] read_free_q;
+  logic [WriteCountWidth-1:0] write_free_q;
+  logic [ReadCountWidth-1:0] read_free_now;
+  logic [WriteCountWidth-1:0] write_free_now;
+  tags_free_t tags_free_q;
+  logic [1:0] ready_q;
 
   // Granted head
-  assign grant = grant_i.valid;
-  assign grant_read = grant_i.dir == DirRead;
-  assign grant_port = grant_i.head.port;
-  assign grant_lines = grant_read ? DebitWidth'(grant_i.head.lines_m1) + 1'b1 : DebitWidth'(1);
+  shown_t grant_head;
+  int shared_total;
 
-  // The granted head's own status tells where it goes, which keeps the late grant off the
-  // table lookups
-  assign grant_stream = grant_read ? !head_status_o[grant_i.cls][DirRead].shared_room :
-      grant_i.head.atomic;
+  // ---------------------------------------------------------------------------
+  // Link stage
+  // ---------------------------------------------------------------------------
 
-  assign grant_read_o = grant_read;
-  assign grant_stream_o = grant_stream;
-  assign grant_index_o = index_of(grant_i.head.port, grant_i.head.id[AxiIdWidth-1:0]);
+  always_comb begin
+    grant_head = '0;
+    for (int unsigned list = 0; list < NumLists; list++) begin
+      granted[list] = grant_i.valid && {grant_i.cls, grant_i.dir} == ListWidth'(list);
+      grant_head |= granted[list] ? shown_q[list] : '0;
+    end
+  end
 
-  // Debits of this grant
+  assign grant_read_o = grant_i.dir == DirRead;
+  assign grant_stream_o = grant_i.stream;
+  assign grant_index_o = index_of(grant_head.port, grant_head.id);
+  assign grant_port_o = grant_head.port;
+  assign grant_lines_m1_o = grant_head.lines_m1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_q <= '0;
+    end else begin
+      link_q.valid <= grant_i.valid;
+      link_q.read <= grant_read_o;
+      link_q.stream <= grant_i.stream;
+      link_q.port <= grant_head.port;
+      link_q.id <= grant_head.id;
+      link_q.lines_m1 <= grant_head.lines_m1;
+    end
+  end
+
+  assign link_lines = link_q.read ? DebitWidth'(link_q.lines_m1) + 1'b1 : DebitWidth'(1);
+
   always_comb begin
     shared_debit = '0;
-    if (grant && grant_read && !grant_stream) begin
-      shared_debit = grant_lines;
+    if (link_q.valid && link_q.read && !link_q.stream) begin
+      shared_debit = link_lines;
     end
     for (int unsigned port = 0; port < NumPorts; port++) begin
       stream_debit[port] = '0;
       used_debit[port]   = '0;
-      if (grant && grant_port == port_t'(port)) begin
-        if (grant_stream) begin
-          stream_debit[port] = grant_lines;
-        end else if (grant_read) begin
-          used_debit[port] = grant_lines;
+      if (link_q.valid && link_q.port == port_t'(port)) begin
+        if (link_q.stream) begin
+          stream_debit[port] = link_lines;
+        end else if (link_q.read) begin
+          used_debit[port] = link_lines;
         end
       end
     end
   end
 
-  // The counts are kept without the last grant's debit, which is held beside them and taken off
-  // in the next cycle. That keeps the late grant out of the adders and the room levels.
-  always_comb begin
-    shared_free_now = shared_free_q - SharedCountWidth'(shared_debit_q);
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      stream_free_now[port] = stream_free_q[port] - StreamCountWidth'(stream_debit_q[port]);
-      shared_used_now[port] = shared_used_q[port] + SharedCountWidth'(used_debit_q[port]);
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Room counts and levels
+  // ---------------------------------------------------------------------------
 
-  // Room returned this cycle does not depend on the grant
+  // The counts are kept without the debit of the grant in the link stage, which is taken off
+  // here, and with the room returned in this cycle
   always_comb begin
+    shared_free_now = shared_free_q - SharedCountWidth'(shared_debit);
     shared_base = shared_free_now + SharedCountWidth'(shared_credit_i);
     for (int unsigned port = 0; port < NumPorts; port++) begin
+      stream_free_now[port] = stream_free_q[port] - StreamCountWidth'(stream_debit[port]);
+      shared_used_now[port] = shared_used_q[port] + SharedCountWidth'(used_debit[port]);
       stream_base[port] = stream_free_now[port] + StreamCountWidth'(port_stream_credit_i[port]) +
           StreamCountWidth'(release_stream_credit_i[port]) +
           StreamCountWidth'(drop_credit_i[port]) + StreamCountWidth'(atomic_credit_i[port]);
@@ -206,18 +222,25 @@ module tl_tracker_grant
     end
   end
 
-  always_comb begin
-    shared_free_d = shared_base;
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      stream_free_d[port] = stream_base[port];
-      shared_used_d[port] = used_base[port];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_free_q <= SharedCountWidth'(RspBufLines);
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        stream_free_q[port] <= StreamCountWidth'(StreamBufLines);
+        shared_used_q[port] <= '0;
+      end
+    end else begin
+      shared_free_q <= shared_base;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        stream_free_q[port] <= stream_base[port];
+        shared_used_q[port] <= used_base[port];
+      end
     end
   end
 
-  // Room levels: level k says k more lines fit. They leave out the grant of this cycle, whose
-  // debit is added in front of the lookup in the next cycle instead, so the late grant only
-  // loads the debit registers. The cap is compared without a subtraction, which would wrap
-  // once a lowered cap falls under what a port already holds.
+  // Level k says k more lines fit. The grant of this cycle is left out, because it is the
+  // debit in the link stage of the next cycle. The cap is compared without a subtraction,
+  // which would wrap once a lowered cap falls under what a port already holds.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_level_q <= '0;
@@ -235,69 +258,151 @@ module tl_tracker_grant
     end
   end
 
-  // Fit flags per port and length, with the debit of the grant in the link stage taken off.
-  // The shifts bring in zeros, so a debit code above the largest debit reads as no room.
+  // ---------------------------------------------------------------------------
+  // Fit flags
+  // ---------------------------------------------------------------------------
+
+  // Flag e of a head of n lines is level d + n + e, d being the debit of its port in the link
+  // stage. The windows per port and length come from registers only, and the head's port and
+  // length pick one. The shifts bring in zeros, so levels above the top read as no room.
   always_comb begin
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      stream_fit[port] = LinesPerBlock'(stream_level_q[port] >> stream_debit_q[port]);
-      shared_fit[port] = LinesPerBlock'(shared_level_q >> shared_debit_q) &
-          LinesPerBlock'(headroom_q[port] >> used_debit_q[port]);
+    for (int unsigned lines_m1 = 0; lines_m1 < LinesPerBlock; lines_m1++) begin
+      shared_window[lines_m1] = window_t'(shared_level_q >> (int'(shared_debit) + lines_m1));
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        stream_window[port][lines_m1] =
+            window_t'(stream_level_q[port] >> (int'(stream_debit[port]) + lines_m1));
+        cap_window[port][lines_m1] =
+            window_t'(headroom_q[port] >> (int'(used_debit[port]) + lines_m1));
+      end
     end
+  end
+
+  // IDs with no read outstanding. The grant in the link stage is not yet in the ID table.
+  always_comb begin
+    read_idle = ~read_busy_i;
+    if (read_link_valid_i) begin
+      read_idle[read_link_index_i] = 1'b0;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic head_fit_t fit_of(rq_head_t head, logic read);
+    head_fit_t fit;
+    fit = '0;
+    if (read) begin
+      fit.idle = read_idle[index_of(head.port, head.id[AxiIdWidth-1:0])];
+      fit.stream = stream_window[head.port][head.lines_m1];
+      fit.shared = shared_window[head.lines_m1];
+      fit.cap = cap_window[head.port][head.lines_m1];
+    end else begin
+      fit.stream = stream_window[head.port][0];
+    end
+    return fit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned list = 0; list < NumLists; list++) begin
+      logic read;
+      read = dir_e'(list % 2) == DirRead;
+      kept_fit[list] = fit_of(head_if_kept_i[list/2][list%2], read);
+      popped_fit[list] = fit_of(head_if_popped_i[list/2][list%2], read);
+    end
+  end
+
+  // The grant only picks between the two sets in front of the registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_fit_q <= '0;
+      shown_q    <= '0;
+    end else begin
+      for (int unsigned list = 0; list < NumLists; list++) begin
+        if (granted[list]) begin
+          head_fit_q[list] <= popped_fit[list];
+          shown_q[list]    <= shown_of(head_if_popped_i[list/2][list%2]);
+        end else begin
+          head_fit_q[list] <= kept_fit[list];
+          shown_q[list]    <= shown_of(head_if_kept_i[list/2][list%2]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned list = 0; list < NumLists; list++) begin
+      head_fit_o[list/2][list%2] = head_fit_q[list];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free tags and readiness
+  // ---------------------------------------------------------------------------
+
+  // Our own copy of the free tag counts, debited from the grant in the link stage, so the late
+  // grant stays out of the adders. The chains keep the counts that decide.
+  always_comb begin
+    read_free_now  = read_free_q - ReadCountWidth'(link_q.valid && link_q.read);
+    write_free_now = write_free_q - WriteCountWidth'(link_q.valid && !link_q.read);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shared_free_q  <= SharedCountWidth'(RspBufLines);
-      shared_debit_q <= '0;
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        stream_free_q[port]  <= StreamCountWidth'(StreamBufLines);
-        stream_debit_q[port] <= '0;
-        shared_used_q[port]  <= '0;
-        used_debit_q[port]   <= '0;
-      end
+      read_free_q  <= ReadCountWidth'(NumReadTags);
+      write_free_q <= WriteCountWidth'(NumWriteTags);
+      tags_free_q  <= '0;
+      ready_q      <= '0;
     end else begin
-      shared_free_q  <= shared_free_d;
-      shared_debit_q <= shared_debit;
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        stream_free_q[port]  <= stream_free_d[port];
-        stream_debit_q[port] <= stream_debit[port];
-        shared_used_q[port]  <= shared_used_d[port];
-        used_debit_q[port]   <= used_debit[port];
-      end
+      read_free_q <= read_free_now + ReadCountWidth'(read_retire_i);
+      write_free_q <= write_free_now + WriteCountWidth'(write_retire_i);
+      tags_free_q.read_one <= read_free_now >= ReadCountWidth'(1);
+      tags_free_q.read_two <= read_free_now >= ReadCountWidth'(2);
+      tags_free_q.write_one <= write_free_now >= WriteCountWidth'(1);
+      tags_free_q.write_two <= write_free_now >= WriteCountWidth'(2);
+      ready_q <= flush_idle_next_i ? queue_room_i : '0;
     end
   end
 
-  // Grant checks
-  `TL_ASSERT(GrantWhenReady_A, grant_i.valid |-> ready_o)
-  `TL_ASSERT(GrantTagFree_A, grant_i.valid |-> (grant_read ? read_tag_ok_i : write_tag_ok_i))
-  `TL_ASSERT(
-      GrantRoom_A,
-      grant_i.valid && grant_read |-> grant_stream || shared_fit[grant_port][grant_i.head.lines_m1])
-  `TL_ASSERT(GrantAtomicRoom_A,
-             grant_i.valid && !grant_read && grant_i.head.atomic |-> stream_fit[grant_port][0])
-  `TL_ASSERT(GrantIdInRange_A, grant_i.valid |-> (grant_i.head.id >> AxiIdWidth) == '0)
+  assign tags_free_o = tags_free_q;
+  assign ready_o = ready_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  // Every grant against the counts themselves, which do not use the flags
+  `TL_ASSERT(GrantWhenReady_A, grant_i.valid |-> (link_q.valid ? ready_o[1] : ready_o[0]))
+  `TL_ASSERT(GrantTagFree_A, grant_i.valid |-> (grant_read_o ? read_tag_ok_i : write_tag_ok_i))
+  `TL_ASSERT(ReadCountMatches_A, (read_free_now != '0) == read_tag_ok_i)
+  `TL_ASSERT(WriteCountMatches_A, (write_free_now != '0) == write_tag_ok_i)
+  `TL_ASSERT(GrantAtomicHome_A, grant_i.valid && !grant_read_o |-> grant_i.stream == grant_head.atomic)
   `TL_ASSERT_KNOWN(ReadyKnown_A, ready_o)
 
-  // Room by the counts themselves, independent of the levels. The cap that the levels of this
-  // cycle were built against is the one of the cycle before.
+  for (genvar list = 0; list < NumLists; list++) begin : g_head_checks
+    `TL_ASSERT(KeptIdInRange_A,
+               head_if_kept_i[list/2][list%2].valid |-> (head_if_kept_i[list/2][list%2].id >> AxiIdWidth) == '0)
+    `TL_ASSERT(PoppedIdInRange_A,
+               head_if_popped_i[list/2][list%2].valid |-> (head_if_popped_i[list/2][list%2].id >> AxiIdWidth) == '0)
+  end
+
 `ifndef SYNTHESIS
-  logic [NumPorts-1:0][$bits(port_cap_i[0])-1:0] port_cap_q;
+  logic [NumPorts-1:0][$bits(port_cap_i[0])-1:0] port_cap_q[CapCheckDelay];
   always_ff @(posedge clk_i) begin
-    port_cap_q <= port_cap_i;
+    port_cap_q[0] <= port_cap_i;
+    for (int unsigned stage = 1; stage < CapCheckDelay; stage++) begin
+      port_cap_q[stage] <= port_cap_q[stage-1];
+    end
   end
 `endif
-  `TL_ASSERT(SharedRoomInRange_A, int'(shared_free_now) <= RspBufLines)
-  `TL_ASSERT(
-      GrantSharedFree_A,
-      grant_i.valid && grant_read && !grant_stream |-> int'(shared_free_now) >= int'(grant_lines))
+  `TL_ASSERT(SharedRoomInRange_A, int'(shared_free_q) <= RspBufLines)
+  `TL_ASSERT(GrantSharedFree_A, int'(shared_free_q) >= int'(shared_debit))
   `TL_ASSERT(
       GrantWithinCap_A,
-      grant_i.valid && grant_read && !grant_stream |-> int'(shared_used_now[grant_port]) + int'(grant_lines) <= int'(port_cap_q[grant_port]))
-  `TL_ASSERT(
-      GrantStreamFree_A,
-      grant_i.valid && grant_stream |-> int'(stream_free_now[grant_port]) >= int'(grant_lines))
+      link_q.valid && link_q.read && !link_q.stream |-> int'(shared_used_now[link_q.port]) <= int'(port_cap_q[CapCheckDelay-1][link_q.port]))
+  `TL_ASSERT(GrantStreamOldest_A,
+             link_q.valid && link_q.read && link_q.stream |-> read_busy_i[index_of(link_q.port, link_q.id)] == 1'b0)
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_room_checks
+    `TL_ASSERT(GrantStreamFree_A, int'(stream_free_q[port]) >= int'(stream_debit[port]))
     `TL_ASSERT(StreamRoomInRange_A, int'(stream_free_now[port]) <= StreamBufLines)
     `TL_ASSERT(SharedUsedInRange_A, int'(shared_used_now[port]) <= RspBufLines)
   end

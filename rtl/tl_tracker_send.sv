@@ -17,8 +17,8 @@ module tl_tracker_send
     // Grant stage
     input  logic grant_valid_i,
     input  logic grant_read_i,
-    input  logic grant_stream_i,
-    output logic queue_room_o,
+    input  logic       grant_stream_i,
+    output logic [1:0] queue_room_o,
 
     // Link stage. The valids are only checked against the grant.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -95,8 +95,14 @@ module tl_tracker_send
     end
   end
 
-  // Every grant in flight already holds a place in the queue
-  assign queue_room_o = int'(req_count) + int'(grant1_valid_q) + int'(grant2_valid_q) < ReqMsgDepth;
+  // Bit k: the queue has room for the grants in the link and send stages, k grants granted
+  // meanwhile and one more. A message taken by the packer in this cycle is not counted.
+  always_comb begin
+    for (int unsigned more = 0; more < 2; more++) begin
+      queue_room_o[more] = int'(req_count) + int'(grant1_valid_q) + int'(grant2_valid_q) +
+          int'(more) + 1 <= ReqMsgDepth;
+    end
+  end
   assign empty_o = !req_out_valid && !grant1_valid_q && !grant2_valid_q;
 
   // Request message
