@@ -1,8 +1,9 @@
 // Request queue shared by all ports and classes, whose header entries and write-data blocks
 // come from free lists under per-class reservations. Headers live in a header RAM and are
 // chained per class and direction through a link RAM that also holds the summary of the entry
-// each pointer leads to, so one link read refills a head. Every list is kept as two half lists
-// used in turn, which gives each pointer chase two cycles while one list is granted every cycle.
+// each pointer leads to, so one link read refills a head. The pop is registered, and every list
+// is kept as three part lists used in turn, which gives each pointer chase enough cycles while
+// one list is granted every cycle.
 
 `include "tl_assert.svh"
 
@@ -24,8 +25,12 @@ module tl_req_queue
     output logic      [NumPorts-1:0] wdata_ready_o,
     input  rq_wdata_t [NumPorts-1:0] wdata_i,
 
-    // Heads of the read and write lists of every class
+    // Heads of the read and write lists of every class, the entries behind them, and the heads
+    // of the next cycle if the list is kept or granted in this one
     output rq_head_t [NumClasses-1:0][1:0] head_o,
+    output rq_head_t [NumClasses-1:0][1:0] head_next_o,
+    output rq_head_t [NumClasses-1:0][1:0] head_if_kept_o,
+    output rq_head_t [NumClasses-1:0][1:0] head_if_popped_o,
 
     // Dequeue, and the popped entry in grant order
     input  grant_t  pop_i,
@@ -239,26 +244,32 @@ module tl_req_queue
   // ---------------------------------------------------------------------------------------------
 
   logic pop_fire;
+  list_t pop_list_q;
   logic pop1_valid_q;
   rq_entry_t pop1_entry_q;
-  class_t pop1_cls_q;
-  logic pop1_write_q;
+  logic pop1_sparse_q;
 
-  assign pop_fire = pop_i.valid;
-
-  // The grant comes late in the cycle, so the accounting and the header free list see a pop one
-  // cycle later. Until then the entry still counts as held, which keeps the reservations safe.
-  always_ff @(posedge clk_i) begin
-    if (pop_fire) begin
-      pop1_cls_q   <= pop_i.cls;
-      pop1_write_q <= pop_i.dir == DirWrite;
+  // The grant comes late in the cycle, so it is registered before anything uses it, and the
+  // list is popped one cycle later. Until then the entry still counts as held, which keeps the
+  // reservations safe, and the scheduler looks behind the head itself.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_fire <= 1'b0;
+    end else begin
+      pop_fire <= pop_i.valid;
     end
   end
 
-  // The grant's head copy serves the other listeners, we pop by class and direction
+  always_ff @(posedge clk_i) begin
+    if (pop_i.valid) begin
+      pop_list_q <= list_index(pop_i.cls, pop_i.dir);
+    end
+  end
+
+  // Only the list of a grant matters here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_grant_head;
-  assign unused_grant_head = ^pop_i.head;
+  logic unused_grant_stream;
+  assign unused_grant_stream = pop_i.stream;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tl_req_queue_space u_space (
@@ -268,9 +279,9 @@ module tl_req_queue
       .enq_fire_i          (enq_fire),
       .enq_cls_i           (enq_req.cls),
       .enq_write_i         (enq_write),
-      .pop_fire_i          (pop1_valid_q),
-      .pop_cls_i           (pop1_cls_q),
-      .pop_write_i         (pop1_write_q),
+      .pop_fire_i          (pop_fire),
+      .pop_cls_i           (class_t'(pop_list_q >> 1)),
+      .pop_write_i         (dir_e'(pop_list_q[0]) == DirWrite),
       .free_fire_i         (blk_free_push),
       .free_cls_i          (blk_free_cls),
       .write_reserve_free_o(write_reserve_free),
@@ -473,49 +484,47 @@ module tl_req_queue
       .append_entry_i(append2_q.entry),
       .append_list_i (append2_q.list),
       .append_info_i ('{summary: append2_q.summary, seq: seq_q}),
-      .pop_valid_i   (pop_fire),
-      .pop_list_i    (list_index(pop_i.cls, pop_i.dir)),
-      .pop_entry_o   (pop_entry),
-      .head_o        (head_o)
+      .pop_valid_i     (pop_fire),
+      .pop_list_i      (pop_list_q),
+      .pop_entry_o     (pop_entry),
+      .head_o          (head_o),
+      .head_next_o     (head_next_o),
+      .head_if_kept_o  (head_if_kept_o),
+      .head_if_popped_o(head_if_popped_o)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Popped entries
   // ---------------------------------------------------------------------------------------------
 
-  logic pop2_valid_q;
-  rq_pop_t pop2_q;
-
-  assign hdr_free_push  = pop1_valid_q;
-  assign hdr_free_entry = pop1_entry_q;
+  // The header RAM is read in the cycle of the pop, and its output goes out as it is, which keeps
+  // the popped entry at PopLatency cycles after the grant.
+  assign hdr_free_push  = pop_fire;
+  assign hdr_free_entry = pop_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop1_valid_q <= 1'b0;
-      pop2_valid_q <= 1'b0;
     end else begin
       pop1_valid_q <= pop_fire;
-      pop2_valid_q <= pop1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pop_fire) begin
-      pop1_entry_q <= pop_entry;
+      pop1_entry_q  <= pop_entry;
+      pop1_sparse_q <= sparse_q[pop_entry];
     end
-    if (pop1_valid_q) begin
-      pop2_q <= '{
+  end
+
+  assign pop_valid_o = pop1_valid_q;
+  assign pop_o = '{
           entry: pop1_entry_q,
           block: header_rd.block,
           port: header_rd.port,
           req: header_rd.req,
-          sparse: sparse_q[pop1_entry_q]
+          sparse: pop1_sparse_q
       };
-    end
-  end
-
-  assign pop_valid_o = pop2_valid_q;
-  assign pop_o = pop2_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -536,8 +545,8 @@ module tl_req_queue
       if (pop_fire) begin
         entry_linked_q[pop_entry] <= 1'b0;
       end
-      if (pop1_valid_q) begin
-        entry_held_q[pop1_entry_q] <= 1'b0;
+      if (pop_fire) begin
+        entry_held_q[pop_entry] <= 1'b0;
       end
       if (enq_fire) begin
         entry_held_q[alloc_entry_o] <= 1'b1;
@@ -568,7 +577,10 @@ module tl_req_queue
   `TL_ASSERT(CommitAfterEnqueue_A, commit_now && enq_fire |-> alloc_entry_o != wdata.entry)
   `TL_ASSERT(FlushFreeHeld_A, flush_free_valid_i && !flush_free_ready_o |=> flush_free_valid_i)
   `TL_ASSERT_KNOWN(HeadValidKnown_A, head_o[0][0].valid)
-  `TL_ASSERT(PopHeadValid_A, pop_fire |-> head_o[pop_i.cls][pop_i.dir].valid)
+  `TL_ASSERT(PopHeadValid_A, pop_fire |-> head_o[pop_list_q>>1][pop_list_q[0]].valid)
+  `TL_ASSERT(GrantHeadValid_A,
+             pop_i.valid |-> (pop_fire && list_index(pop_i.cls, pop_i.dir) == pop_list_q) ?
+             head_next_o[pop_i.cls][pop_i.dir].valid : head_o[pop_i.cls][pop_i.dir].valid)
   `TL_ASSERT(ReadPopDense_A, pop_valid_o && pop_o.req.dir == DirRead |-> !pop_o.sparse)
 
 `endif

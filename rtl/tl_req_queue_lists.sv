@@ -1,6 +1,8 @@
-// Read and write lists of every class. Each list is two half lists used in turn, with the head
-// of every half in flip-flops. A pop shows the other half's head in the next cycle while the
-// link RAM, read at the popped entry, refills the popped half a cycle later.
+// Read and write lists of every class. Each list is three part lists used in turn, with the head
+// of every part in flip-flops. A pop arrives a cycle after its grant and shows the next part's
+// head, while the link RAM, read at the popped entry, refills the popped part a cycle later.
+// Besides the head we offer the entry behind it and, for the tracker, both heads that the
+// scheduler can see in the next cycle.
 
 `include "tl_assert.svh"
 
@@ -22,7 +24,10 @@ module tl_req_queue_lists
     input  list_t     pop_list_i,
     output rq_entry_t pop_entry_o,
 
-    output rq_head_t [NumClasses-1:0][1:0] head_o
+    output rq_head_t [NumClasses-1:0][1:0] head_o,
+    output rq_head_t [NumClasses-1:0][1:0] head_next_o,
+    output rq_head_t [NumClasses-1:0][1:0] head_if_kept_o,
+    output rq_head_t [NumClasses-1:0][1:0] head_if_popped_o
 );
 
   typedef struct packed {
@@ -30,77 +35,98 @@ module tl_req_queue_lists
     head_info_t info;
   } link_t;
 
-  // Half list h of list l is index {l, h}. An append goes to the half after the last append and
-  // a pop takes the half after the last pop, so the halves hold alternate entries of the list.
-  logic [NumHalves-1:0] half_busy_q;
-  logic [NumHalves-1:0] half_busy_d;
-  logic [NumHalves-1:0] half_fetch_q;
-  logic [NumHalves-1:0] half_fetch_d;
-  rq_entry_t [NumHalves-1:0] half_head_q;
-  rq_entry_t [NumHalves-1:0] half_head_d;
-  head_info_t [NumHalves-1:0] half_info_q;
-  head_info_t [NumHalves-1:0] half_info_d;
-  rq_entry_t [NumHalves-1:0] half_tail_q;
-  rq_entry_t [NumHalves-1:0] half_tail_d;
-  logic [NumLists-1:0] enq_side_q;
-  logic [NumLists-1:0] enq_side_d;
-  logic [NumLists-1:0] deq_side_q;
-  logic [NumLists-1:0] deq_side_d;
+  function automatic part_t part_after(part_t part);
+    return (part == part_t'(NumParts - 1)) ? '0 : part + 1'b1;
+  endfunction
+
+  function automatic rq_head_t head_of(logic valid, head_info_t info);
+    return '{
+        valid: valid,
+        atomic: info.summary.atomic,
+        port: info.summary.port,
+        id: info.summary.id,
+        cost: info.summary.cost,
+        lines_m1: info.summary.lines_m1,
+        seq: info.seq
+    };
+  endfunction
+
+  // An append goes to the part after the last append and a pop takes the part after the last
+  // pop, so the parts hold every third entry of the list.
+  logic [NumLists-1:0][NumParts-1:0] part_busy_q;
+  logic [NumLists-1:0][NumParts-1:0] part_busy_d;
+  logic [NumLists-1:0][NumParts-1:0] part_fetch_q;
+  logic [NumLists-1:0][NumParts-1:0] part_fetch_d;
+  rq_entry_t [NumLists-1:0][NumParts-1:0] part_head_q;
+  rq_entry_t [NumLists-1:0][NumParts-1:0] part_head_d;
+  head_info_t [NumLists-1:0][NumParts-1:0] part_info_q;
+  head_info_t [NumLists-1:0][NumParts-1:0] part_info_d;
+  rq_entry_t [NumLists-1:0][NumParts-1:0] part_tail_q;
+  rq_entry_t [NumLists-1:0][NumParts-1:0] part_tail_d;
+  part_t [NumLists-1:0] enq_part_q;
+  part_t [NumLists-1:0] enq_part_d;
+  part_t [NumLists-1:0] deq_part_q;
+  part_t [NumLists-1:0] deq_part_d;
   logic fetch_valid_q;
-  half_t fetch_half_q;
-  half_t pop_half;
+  list_t fetch_list_q;
+  part_t fetch_part_q;
+  part_t pop_part;
   logic pop_single;
-  half_t append_half;
+  part_t append_part;
+  logic append_direct;
   logic link_wr_en;
   rq_entry_t link_wr_addr;
   link_t link_wr;
   link_t link_rd;
   logic link_rd_en;
 
-  assign pop_half = {pop_list_i, deq_side_q[pop_list_i]};
-  assign pop_entry_o = half_head_q[pop_half];
-  assign pop_single = half_head_q[pop_half] == half_tail_q[pop_half];
-  assign append_half = {append_list_i, enq_side_q[append_list_i]};
+  assign pop_part = deq_part_q[pop_list_i];
+  assign pop_entry_o = part_head_q[pop_list_i][pop_part];
+  assign pop_single = part_head_q[pop_list_i][pop_part] == part_tail_q[pop_list_i][pop_part];
+  assign append_part = enq_part_q[append_list_i];
   assign link_rd_en = pop_valid_i && !pop_single;
 
+  // Appending to an empty part, or to one whose only entry is popped now, writes its head
+  assign append_direct = !part_busy_q[append_list_i][append_part] ||
+      (pop_valid_i && pop_single && pop_list_i == append_list_i && pop_part == append_part);
+
   always_comb begin
-    half_busy_d = half_busy_q;
-    half_fetch_d = half_fetch_q;
-    half_head_d = half_head_q;
-    half_info_d = half_info_q;
-    half_tail_d = half_tail_q;
-    enq_side_d = enq_side_q;
-    deq_side_d = deq_side_q;
+    part_busy_d = part_busy_q;
+    part_fetch_d = part_fetch_q;
+    part_head_d = part_head_q;
+    part_info_d = part_info_q;
+    part_tail_d = part_tail_q;
+    enq_part_d = enq_part_q;
+    deq_part_d = deq_part_q;
     link_wr_en = 1'b0;
-    link_wr_addr = half_tail_q[append_half];
+    link_wr_addr = part_tail_q[append_list_i][append_part];
     link_wr = '{next: append_entry_i, info: append_info_i};
 
     // Head refill from the link RAM
     if (fetch_valid_q) begin
-      half_fetch_d[fetch_half_q] = 1'b0;
-      half_head_d[fetch_half_q]  = link_rd.next;
-      half_info_d[fetch_half_q]  = link_rd.info;
+      part_fetch_d[fetch_list_q][fetch_part_q] = 1'b0;
+      part_head_d[fetch_list_q][fetch_part_q]  = link_rd.next;
+      part_info_d[fetch_list_q][fetch_part_q]  = link_rd.info;
     end
 
     // Pop
     if (pop_valid_i) begin
-      deq_side_d[pop_list_i] = !deq_side_q[pop_list_i];
+      deq_part_d[pop_list_i] = part_after(pop_part);
       if (pop_single) begin
-        half_busy_d[pop_half] = 1'b0;
+        part_busy_d[pop_list_i][pop_part] = 1'b0;
       end else begin
-        half_fetch_d[pop_half] = 1'b1;
+        part_fetch_d[pop_list_i][pop_part] = 1'b1;
       end
     end
 
     // Append
     if (append_valid_i) begin
-      enq_side_d[append_list_i] = !enq_side_q[append_list_i];
-      half_tail_d[append_half]  = append_entry_i;
-      if (!half_busy_q[append_half] || (pop_valid_i && pop_single && (pop_half == append_half)))
-      begin
-        half_busy_d[append_half] = 1'b1;
-        half_head_d[append_half] = append_entry_i;
-        half_info_d[append_half] = append_info_i;
+      enq_part_d[append_list_i] = part_after(append_part);
+      part_tail_d[append_list_i][append_part] = append_entry_i;
+      if (append_direct) begin
+        part_busy_d[append_list_i][append_part] = 1'b1;
+        part_head_d[append_list_i][append_part] = append_entry_i;
+        part_info_d[append_list_i][append_part] = append_info_i;
       end else begin
         link_wr_en = 1'b1;
       end
@@ -109,26 +135,28 @@ module tl_req_queue_lists
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_busy_q   <= '0;
-      half_fetch_q  <= '0;
-      enq_side_q    <= '0;
-      deq_side_q    <= '0;
+      part_busy_q   <= '0;
+      part_fetch_q  <= '0;
+      enq_part_q    <= '0;
+      deq_part_q    <= '0;
       fetch_valid_q <= 1'b0;
-      fetch_half_q  <= '0;
+      fetch_list_q  <= '0;
+      fetch_part_q  <= '0;
     end else begin
-      half_busy_q   <= half_busy_d;
-      half_fetch_q  <= half_fetch_d;
-      enq_side_q    <= enq_side_d;
-      deq_side_q    <= deq_side_d;
+      part_busy_q   <= part_busy_d;
+      part_fetch_q  <= part_fetch_d;
+      enq_part_q    <= enq_part_d;
+      deq_part_q    <= deq_part_d;
       fetch_valid_q <= link_rd_en;
-      fetch_half_q  <= pop_half;
+      fetch_list_q  <= pop_list_i;
+      fetch_part_q  <= pop_part;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    half_head_q <= half_head_d;
-    half_info_q <= half_info_d;
-    half_tail_q <= half_tail_d;
+    part_head_q <= part_head_d;
+    part_info_q <= part_info_d;
+    part_tail_q <= part_tail_d;
   end
 
   tl_ram_1r1w #(
@@ -144,33 +172,44 @@ module tl_req_queue_lists
       .rd_data_o(link_rd)
   );
 
-  // Heads to the scheduler
+  // Heads. The scheduler takes the entry behind the head for the list of its grant in flight,
+  // which is the one popped at the end of this cycle. The two heads it can see in the next
+  // cycle come from the next state of the parts, where the part refilled now shows the link
+  // RAM output and an empty part the append into it.
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       for (int unsigned d = 0; d < 2; d++) begin
         list_t list;
-        half_t half;
-        list = list_index(class_t'(c), dir_e'(d));
-        half = {list, deq_side_q[list]};
-        head_o[c][d] = '{
-            valid: half_busy_q[half] && !half_fetch_q[half],
-            atomic: half_info_q[half].summary.atomic,
-            port: half_info_q[half].summary.port,
-            id: half_info_q[half].summary.id,
-            cost: half_info_q[half].summary.cost,
-            lines_m1: half_info_q[half].summary.lines_m1,
-            seq: half_info_q[half].seq
-        };
+        part_t shown;
+        part_t behind;
+        part_t kept;
+        part_t popped;
+        list   = list_index(class_t'(c), dir_e'(d));
+        shown  = deq_part_q[list];
+        behind = part_after(shown);
+        kept   = (pop_valid_i && pop_list_i == list) ? behind : shown;
+        popped = part_after(kept);
+        head_o[c][d] = head_of(part_busy_q[list][shown] && !part_fetch_q[list][shown],
+                               part_info_q[list][shown]);
+        head_next_o[c][d] = head_of(part_busy_q[list][behind] && !part_fetch_q[list][behind],
+                                    part_info_q[list][behind]);
+        head_if_kept_o[c][d] = head_of(part_busy_d[list][kept] && !part_fetch_d[list][kept],
+                                       part_info_d[list][kept]);
+        head_if_popped_o[c][d] = head_of(
+            part_busy_d[list][popped] && !part_fetch_d[list][popped], part_info_d[list][popped]);
       end
     end
   end
 
-  `TL_ASSERT(PopHeadValid_A, pop_valid_i |-> half_busy_q[pop_half] && !half_fetch_q[pop_half])
+  `TL_ASSERT(PopHeadValid_A,
+             pop_valid_i |-> part_busy_q[pop_list_i][pop_part] && !part_fetch_q[pop_list_i][pop_part])
 
   for (genvar l = 0; l < NumLists; l++) begin : g_list_checks
-    `TL_ASSERT(EmptyListSidesMatch_A,
-               !half_busy_q[{l[ListWidth-1:0], deq_side_q[l]}] |-> enq_side_q[l] == deq_side_q[l])
-    `TL_ASSERT(HeadNeverFetching_A, !half_fetch_q[{l[ListWidth-1:0], deq_side_q[l]}])
+    `TL_ASSERT(PartInRange_A, int'(deq_part_q[l]) < NumParts && int'(enq_part_q[l]) < NumParts)
+    `TL_ASSERT(EmptyListPartsMatch_A,
+               !part_busy_q[l][deq_part_q[l]] |-> enq_part_q[l] == deq_part_q[l])
+    `TL_ASSERT(HeadNeverFetching_A, !part_fetch_q[l][deq_part_q[l]])
+    `TL_ASSERT(NextNeverFetching_A, !part_fetch_q[l][part_after(deq_part_q[l])])
   end
 
 endmodule

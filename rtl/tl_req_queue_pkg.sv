@@ -2,16 +2,16 @@
 package tl_req_queue_pkg;
   import tl_pkg::*;
 
-  // A read list and a write list per class, each kept as two halves
+  // A read list and a write list per class, each kept as three parts
   localparam int unsigned NumLists = 2 * NumClasses;
   localparam int unsigned ListWidth = $clog2(NumLists);
-  localparam int unsigned NumHalves = 2 * NumLists;
-  localparam int unsigned HalfWidth = $clog2(NumHalves);
+  localparam int unsigned NumParts = 3;
+  localparam int unsigned PartWidth = $clog2(NumParts);
   localparam int unsigned HdrCountWidth = RqEntryWidth + 1;
   localparam int unsigned BlkCountWidth = RqBlockWidth + 1;
 
   typedef logic [ListWidth-1:0] list_t;
-  typedef logic [HalfWidth-1:0] half_t;
+  typedef logic [PartWidth-1:0] part_t;
   typedef logic [HdrCountWidth-1:0] hdr_count_t;
   typedef logic [BlkCountWidth-1:0] blk_count_t;
 
