@@ -2,6 +2,8 @@
 // watchdog expired first, then a class holding min-rate tokens, then deficit round robin
 // among the classes under their rate cap and congestion limit. Strict-priority mode runs
 // the round robin inside the lowest busy group, and FIFO mode grants the oldest head.
+// Every input comes from a register, and we take our own grant of the last cycle off the
+// heads and the tracker's fit flags ourselves, so one list can be granted in every cycle.
 
 `include "tl_assert.svh"
 
@@ -15,11 +17,13 @@ module tl_sched
     input  logic        link_active_i,
     input  link_width_e link_width_i,
 
-    input rq_head_t     [NumClasses-1:0][1:0] head_i,
-    input head_status_t [NumClasses-1:0][1:0] head_status_i,
-    input logic                               trk_ready_i,
-    input logic         [NumClasses-1:0]      wd_expired_i,
-    input rate_t        [NumClasses-1:0]      cc_rate_i,
+    input rq_head_t   [NumClasses-1:0][1:0] head_i,
+    input rq_head_t   [NumClasses-1:0][1:0] head_next_i,
+    input head_fit_t  [NumClasses-1:0][1:0] head_fit_i,
+    input tags_free_t                       tags_free_i,
+    input logic       [           1:0]      trk_ready_i,
+    input logic       [NumClasses-1:0]      wd_expired_i,
+    input rate_t      [NumClasses-1:0]      cc_rate_i,
 
     output grant_t        grant_o,
     output sched_status_t status_o
@@ -32,6 +36,7 @@ module tl_sched
   // can never fit stalls the others only for a while. It is well above a response round trip.
   localparam int unsigned TurnWaitCycles = 1023;
   localparam int unsigned TurnWaitWidth = $clog2(TurnWaitCycles + 1);
+  localparam int unsigned LinesWidth = $clog2(FitWindow);
 
   // Reset values of the active configuration: one block per round, a group per class, no
   // rate limits
@@ -39,6 +44,19 @@ module tl_sched
 
   typedef logic [DeficitWidth-1:0] deficit_t;
   typedef logic [NumClasses-1:0] class_mask_t;
+  typedef logic [LinesWidth-1:0] lines_t;
+
+  // The grant of the previous cycle. lines is what it takes from the buffer of its home: the
+  // lines of a read, one for an atomic.
+  typedef struct packed {
+    logic    valid;
+    class_t  cls;
+    dir_e    dir;
+    logic    stream;
+    port_t   port;
+    axi_id_t id;
+    lines_t  lines;
+  } inflight_t;
 
   typedef enum logic [1:0] {
     LevelWatchdog = 2'd0,
@@ -129,6 +147,7 @@ module tl_sched
   class_mask_t min_tokens;
   class_mask_t under_max;
   class_mask_t under_cc;
+  rq_head_t grant_head;
 
   tl_sched_rates u_rates (
       .clk_i         (clk_i),
@@ -139,11 +158,75 @@ module tl_sched
       .cc_rate_i     (cc_rate_i),
       .charge_valid_i(grant_o.valid),
       .charge_cls_i  (grant_o.cls),
-      .charge_bytes_i(grant_o.head.cost),
+      .charge_bytes_i(grant_head.cost),
       .min_tokens_o  (min_tokens),
       .under_max_o   (under_max),
       .under_cc_o    (under_cc)
   );
+
+  // ---------------------------------------------------------------------------
+  // Heads and status, corrected for the grant in flight
+  // ---------------------------------------------------------------------------
+
+  inflight_t inflight_q;
+  rq_head_t [NumClasses-1:0][NumDirs-1:0] head;
+  head_status_t [NumClasses-1:0][NumDirs-1:0] head_status;
+  logic [NumClasses-1:0][NumDirs-1:0] head_stream;
+  logic inflight_read;
+  logic inflight_shared;
+  logic inflight_stream;
+  logic trk_ready;
+
+  // Everything but the port and ID compares is driven from inflight_q, so the flags only pass
+  // through the last few selects
+  assign inflight_read   = inflight_q.valid && inflight_q.dir == DirRead;
+  assign inflight_shared = inflight_read && !inflight_q.stream;
+  assign inflight_stream = inflight_q.valid && inflight_q.stream;
+  assign trk_ready       = inflight_q.valid ? trk_ready_i[1] : trk_ready_i[0];
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        head_fit_t fit;
+        logic port_match;
+        logic same_id;
+        logic stream_ok;
+        logic shared_ok;
+        logic cap_ok;
+        logic oldest;
+
+        // The list popped at the end of this cycle shows the entry behind its head
+        if (inflight_q.valid && inflight_q.cls == class_t'(cls) && inflight_q.dir == dir_e'(dir))
+        begin
+          head[cls][dir] = head_next_i[cls][dir];
+        end else begin
+          head[cls][dir] = head_i[cls][dir];
+        end
+
+        fit = head_fit_i[cls][dir];
+        port_match = head[cls][dir].port == inflight_q.port;
+        same_id = inflight_read && port_match && head[cls][dir].id == inflight_q.id;
+        stream_ok = (inflight_stream && port_match) ? fit.stream[inflight_q.lines] : fit.stream[0];
+        shared_ok = inflight_shared ? fit.shared[inflight_q.lines] : fit.shared[0];
+        cap_ok = (inflight_shared && port_match) ? fit.cap[inflight_q.lines] : fit.cap[0];
+        oldest = fit.idle && !same_id;
+
+        if (dir_e'(dir) == DirRead) begin
+          head_status[cls][dir].tag_ok = inflight_read ? tags_free_i.read_two :
+              tags_free_i.read_one;
+          head_stream[cls][dir] = oldest && stream_ok;
+          head_status[cls][dir].room_ok = head_stream[cls][dir] || (shared_ok && cap_ok);
+          head_status[cls][dir].shared_room = !head_stream[cls][dir];
+        end else begin
+          head_status[cls][dir].tag_ok = (inflight_q.valid && inflight_q.dir == DirWrite) ?
+              tags_free_i.write_two : tags_free_i.write_one;
+          head_stream[cls][dir] = head[cls][dir].atomic;
+          head_status[cls][dir].room_ok = !head[cls][dir].atomic || stream_ok;
+          head_status[cls][dir].shared_room = 1'b0;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Head ages
@@ -157,8 +240,8 @@ module tl_sched
     ahead_of = '0;
     for (int unsigned first = 0; first < NumHeads; first++) begin
       for (int unsigned second = first + 1; second < NumHeads; second++) begin
-        ahead_of[first][second] = !older(head_i[second/NumDirs][second%NumDirs].seq,
-                                         head_i[first/NumDirs][first%NumDirs].seq);
+        ahead_of[first][second] = !older(head[second/NumDirs][second%NumDirs].seq,
+                                         head[first/NumDirs][first%NumDirs].seq);
         ahead_of[second][first] = !ahead_of[first][second];
       end
     end
@@ -182,8 +265,8 @@ module tl_sched
   always_comb begin
     turn_live = 1'b0;
     for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-      turn_live |= head_i[turn_cls_q][dir].valid &&
-          deficit_q[turn_cls_q] >= deficit_t'(head_i[turn_cls_q][dir].cost);
+      turn_live |= head[turn_cls_q][dir].valid &&
+          deficit_q[turn_cls_q] >= deficit_t'(head[turn_cls_q][dir].cost);
     end
   end
 
@@ -199,19 +282,19 @@ module tl_sched
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        head_ok[cls][dir] = head_i[cls][dir].valid && head_status_i[cls][dir].tag_ok &&
-            head_status_i[cls][dir].room_ok;
+        head_ok[cls][dir] = head[cls][dir].valid && head_status[cls][dir].tag_ok &&
+            head_status[cls][dir].room_ok;
       end
-      backlogged[cls] = head_i[cls][DirRead].valid || head_i[cls][DirWrite].valid;
+      backlogged[cls] = head[cls][DirRead].valid || head[cls][DirWrite].valid;
       waiting[cls] = (wd_expired_i[cls] || turn_mask[cls]) && backlogged[cls] &&
           head_ok[cls] == '0;
-      read_tag_hold[cls] = waiting[cls] && head_i[cls][DirRead].valid &&
-          !head_status_i[cls][DirRead].tag_ok;
-      write_tag_hold[cls] = waiting[cls] && head_i[cls][DirWrite].valid &&
-          !head_status_i[cls][DirWrite].tag_ok;
+      read_tag_hold[cls] = waiting[cls] && head[cls][DirRead].valid &&
+          !head_status[cls][DirRead].tag_ok;
+      write_tag_hold[cls] = waiting[cls] && head[cls][DirWrite].valid &&
+          !head_status[cls][DirWrite].tag_ok;
       room_hold[cls] = waiting[cls] &&
-          ((head_i[cls][DirRead].valid && !head_status_i[cls][DirRead].room_ok) ||
-           (head_i[cls][DirWrite].valid && !head_status_i[cls][DirWrite].room_ok));
+          ((head[cls][DirRead].valid && !head_status[cls][DirRead].room_ok) ||
+           (head[cls][DirWrite].valid && !head_status[cls][DirWrite].room_ok));
     end
   end
 
@@ -230,7 +313,7 @@ module tl_sched
         tag_blocked = (dir_e'(dir) == DirRead) ? (read_tag_hold & others) != '0 :
                                          (write_tag_hold & others) != '0;
         head_eligible[cls][dir] = head_ok[cls][dir] && !tag_blocked &&
-            !(room_blocked && head_status_i[cls][dir].shared_room);
+            !(room_blocked && head_status[cls][dir].shared_room);
       end
     end
   end
@@ -255,8 +338,8 @@ module tl_sched
         pick_dir[cls] = DirWrite;
       end else if (head_eligible[cls][DirRead]) begin
         pick_dir[cls] = DirRead;
-      end else if (head_i[cls][DirWrite].valid &&
-                   (!head_i[cls][DirRead].valid || write_older)) begin
+      end else if (head[cls][DirWrite].valid &&
+                   (!head[cls][DirRead].valid || write_older)) begin
         pick_dir[cls] = DirWrite;
       end else begin
         pick_dir[cls] = DirRead;
@@ -272,7 +355,7 @@ module tl_sched
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        covers[cls][dir] = deficit_q[cls] >= deficit_t'(head_i[cls][dir].cost);
+        covers[cls][dir] = deficit_q[cls] >= deficit_t'(head[cls][dir].cost);
       end
       pick_covered[cls] = covers[cls][pick_dir[cls]];
     end
@@ -316,29 +399,74 @@ module tl_sched
     fifo_found = 1'b0;
     fifo_cls   = '0;
     fifo_dir   = DirRead;
-    for (int unsigned head = 0; head < NumHeads; head++) begin
-      fifo_win[head] = head_eligible[head/NumDirs][head%NumDirs];
+    for (int unsigned index = 0; index < NumHeads; index++) begin
+      fifo_win[index] = head_eligible[index/NumDirs][index%NumDirs];
       for (int unsigned other = 0; other < NumHeads; other++) begin
-        if (other != head && head_eligible[other/NumDirs][other%NumDirs] &&
-            !ahead_of[head][other]) begin
-          fifo_win[head] = 1'b0;
+        if (other != index && head_eligible[other/NumDirs][other%NumDirs] &&
+            !ahead_of[index][other]) begin
+          fifo_win[index] = 1'b0;
         end
       end
     end
-    for (int unsigned head = 0; head < NumHeads; head++) begin
-      if (fifo_win[head]) begin
+    for (int unsigned index = 0; index < NumHeads; index++) begin
+      if (fifo_win[index]) begin
         fifo_found = 1'b1;
-        fifo_cls   = class_t'(head / NumDirs);
-        fifo_dir   = dir_e'(head % NumDirs);
+        fifo_cls   = class_t'(index / NumDirs);
+        fifo_dir   = dir_e'(index % NumDirs);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Round end
+  // ---------------------------------------------------------------------------
+
+  // A round ends only when some class could go but for its deficit. Cycles in which every
+  // backlogged class waits for a tag or room give no quantum.
+  //
+  // The round also waits for every class that still has deficit for its head and only waits
+  // for a tag or room. Ending it earlier skips that class's quantum, and under a room limit
+  // such skips cost a class several percent of its share. A class that passed its turn on
+  // no longer holds the round.
+  //
+  // The round-end cycle grants too, among the classes whose refilled deficit covers their
+  // head, unless new quanta are applied in it.
+  logic can_grant;
+  logic update_pending;
+  logic round_gate;
+  deficit_t [NumClasses-1:0] refill_active;
+  logic [NumClasses-1:0][NumDirs-1:0] refill_covers;
+  class_mask_t round_req;
+  class_mask_t drr_arb_req;
+
+  assign can_grant = link_active_i && trk_ready;
+  assign update_pending = cfg_i.update && !applied_q;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      refill_active[cls] = deficit_q[cls] + quantum_bytes(quantum_q[cls]);
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        refill_covers[cls][dir] = refill_active[cls] >= deficit_t'(head[cls][dir].cost);
+      end
+      round_req[cls] = contender[cls] && drr_scope[cls] && !pick_covered[cls] &&
+          refill_covers[cls][pick_dir[cls]];
+    end
+  end
+
+  assign deficit_left = backlogged & under_max & under_cc & drr_scope & pick_covered &
+      ~turn_passed_q;
+
+  assign round_gate = can_grant && !fifo_mode && watchdog_req == '0 && min_rate_req == '0 &&
+      drr_req == '0 && deficit_left == '0;
+  assign round_end = round_gate && (contender & drr_scope) != '0;
+  assign drr_arb_req = (round_end && !update_pending) ? round_req : drr_req;
+
+  assign boundary = round_end || backlogged == '0 || !link_active_i || fifo_mode;
+
+  // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
 
-  logic can_grant;
   logic watchdog_found;
   logic min_rate_found;
   logic drr_found;
@@ -352,8 +480,6 @@ module tl_sched
   class_mask_t watchdog_onehot;
   class_mask_t min_rate_onehot;
   class_mask_t drr_arb_onehot;
-
-  assign can_grant = link_active_i && trk_ready_i;
 
   tl_rr_arb #(
       .N(NumClasses)
@@ -392,7 +518,7 @@ module tl_sched
   ) u_drr_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (drr_req),
+      .req_i      (drr_arb_req),
       .advance_i  (can_grant && !watchdog_found && !min_rate_found && !turn_ready),
       .gnt_o      (drr_arb_onehot),
       .gnt_valid_o(drr_found),
@@ -431,8 +557,8 @@ module tl_sched
   class_mask_t fifo_onehot;
   class_mask_t grant_onehot;
   rq_head_t [NumClasses-1:0] class_head;
-  rq_head_t grant_head;
   logic select_dir;
+  logic select_stream;
 
   always_comb begin
     drr_onehot = drr_found ? drr_arb_onehot : class_mask_t'(1) << IdleArbClass;
@@ -458,82 +584,85 @@ module tl_sched
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_head[cls] = head_i[cls][pick_dir[cls]];
+      class_head[cls] = head[cls][pick_dir[cls]];
     end
 
     grant_head = '0;
     select_dir = 1'b0;
+    select_stream = 1'b0;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       grant_head |= grant_onehot[cls] ? class_head[cls] : '0;
       select_dir |= grant_onehot[cls] && pick_dir[cls] == DirWrite;
+      select_stream |= grant_onehot[cls] && head_stream[cls][pick_dir[cls]];
     end
 
     // The oldest head in FIFO mode may be the one its class would not pick
     if (fifo_mode && !watchdog_found) begin
-      grant_head = fifo_found ? '0 : head_i[0][DirRead];
-      for (int unsigned head = 0; head < NumHeads; head++) begin
-        grant_head |= fifo_win[head] ? head_i[head/NumDirs][head%NumDirs] : '0;
+      grant_head = fifo_found ? '0 : head[0][DirRead];
+      for (int unsigned index = 0; index < NumHeads; index++) begin
+        grant_head |= fifo_win[index] ? head[index/NumDirs][index%NumDirs] : '0;
       end
       select_dir = fifo_dir == DirWrite;
+      select_stream = (fifo_win & head_stream) != '0;
     end
   end
 
   assign grant_o.valid = grant_valid;
   assign grant_o.cls = grant_cls;
   assign grant_o.dir = select_dir ? DirWrite : DirRead;
-  assign grant_o.head = grant_head;
+  assign grant_o.stream = select_stream;
+
+  // The granted head is kept for the corrections of the next cycle, the status and the buckets
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q.valid  <= grant_valid;
+      inflight_q.cls    <= grant_cls;
+      inflight_q.dir    <= grant_o.dir;
+      inflight_q.stream <= select_stream;
+      inflight_q.port   <= grant_head.port;
+      inflight_q.id     <= grant_head.id;
+      inflight_q.lines  <= select_dir ? lines_t'(1) : lines_t'(grant_head.lines_m1) + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Round end and deficits
+  // Deficits
   // ---------------------------------------------------------------------------
-
-  // A round ends only when some class could go but for its deficit. Cycles in which every
-  // backlogged class waits for a tag or room give no quantum.
-  //
-  // The round also waits for every class that still has deficit for its head and only waits
-  // for a tag or room. Ending it earlier skips that class's quantum, and under a room limit
-  // such skips cost a class several percent of its share. A class that passed its turn on
-  // no longer holds the round.
-  assign deficit_left = backlogged & under_max & under_cc & drr_scope & pick_covered &
-      ~turn_passed_q;
-
-  assign round_end = can_grant && !fifo_mode && !watchdog_found && !min_rate_found &&
-      !drr_found && (contender & drr_scope) != '0 && deficit_left == '0;
-
-  assign boundary = round_end || backlogged == '0 || !link_active_i || fifo_mode;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      deficit_t refill_active;
       deficit_t refill_shadow;
       deficit_t limit;
       deficit_t charged_read;
       deficit_t charged_write;
       deficit_t charged;
+      deficit_t refill_charged;
       logic short_read;
       logic short_write;
 
       // Both refills are summed early and apply only selects, because apply waits for the
       // whole grant decision
-      refill_active = deficit_q[cls] + quantum_bytes(quantum_q[cls]);
       refill_shadow = deficit_q[cls] + quantum_bytes(cfg_i.quantum[cls]);
       limit = quantum_bytes(cfg_i.quantum[cls]) + deficit_t'(DeficitSlackBytes);
       short_read = !covers[cls][DirRead];
       short_write = !covers[cls][DirWrite];
-      charged_read = short_read ? '0 : deficit_q[cls] - deficit_t'(head_i[cls][DirRead].cost);
-      charged_write = short_write ? '0 : deficit_q[cls] - deficit_t'(head_i[cls][DirWrite].cost);
+      charged_read = short_read ? '0 : deficit_q[cls] - deficit_t'(head[cls][DirRead].cost);
+      charged_write = short_write ? '0 : deficit_q[cls] - deficit_t'(head[cls][DirWrite].cost);
       // The class's own pick is the granted direction whenever the deficit is charged, and it
       // is known well before the grant, which keeps synthesis from sharing one subtractor
       // behind the late select
       charged = (pick_dir[cls] == DirWrite) ? charged_write : charged_read;
+      refill_charged = refill_active[cls] - deficit_t'(head[cls][pick_dir[cls]].cost);
 
       deficit_d[cls] = deficit_q[cls];
       if (!backlogged[cls]) begin
         deficit_d[cls] = '0;
       end else if (grant_valid && grant_onehot[cls] && !fifo_mode) begin
-        deficit_d[cls] = charged;
+        deficit_d[cls] = round_end ? refill_charged : charged;
       end else if (round_end && drr_scope[cls] && !pick_covered[cls]) begin
-        deficit_d[cls] = apply ? refill_shadow : refill_active;
+        deficit_d[cls] = apply ? refill_shadow : refill_active[cls];
       end else if (apply && deficit_q[cls] > limit) begin
         deficit_d[cls] = limit;
       end
@@ -629,7 +758,7 @@ module tl_sched
       status_o.valid <= grant_o.valid;
       status_o.cls   <= grant_o.cls;
       status_o.dir   <= grant_o.dir;
-      status_o.bytes <= grant_o.head.cost;
+      status_o.bytes <= grant_head.cost;
     end
   end
 
@@ -638,24 +767,28 @@ module tl_sched
   // ---------------------------------------------------------------------------
 
   `TL_ASSERT_KNOWN(GrantValidKnown_A, grant_o.valid)
-  `TL_ASSERT(GrantNeedsLink_A, grant_o.valid |-> link_active_i && trk_ready_i)
-  `TL_ASSERT(GrantHeadValid_A, grant_o.valid |-> grant_o.head.valid)
+  `TL_ASSERT(GrantNeedsLink_A, grant_o.valid |-> link_active_i && trk_ready)
+  `TL_ASSERT(GrantHeadValid_A, grant_o.valid |-> grant_head.valid)
   `TL_ASSERT(
       GrantHeadTaken_A,
-      grant_o.valid |-> head_status_i[grant_o.cls][grant_o.dir].tag_ok && head_status_i[grant_o.cls][grant_o.dir].room_ok)
+      grant_o.valid |-> head_status[grant_o.cls][grant_o.dir].tag_ok && head_status[grant_o.cls][grant_o.dir].room_ok)
+  `TL_ASSERT(GrantStreamHome_A,
+             grant_o.valid |-> grant_o.stream == head_stream[grant_o.cls][grant_o.dir])
   `TL_ASSERT(DrrGrantCovered_A,
-             grant_o.valid && level == LevelDrr |-> covers[grant_o.cls][grant_o.dir])
+             grant_o.valid && level == LevelDrr |-> covers[grant_o.cls][grant_o.dir] ||
+             (round_end && refill_covers[grant_o.cls][grant_o.dir]))
   `TL_ASSERT(ApplyOnBoundary_A, cfg_applied_o |-> $past(boundary))
-  `TL_ASSERT(RoundEndNoGrant_A, round_end |-> !grant_o.valid)
+  `TL_ASSERT(RoundEndApplyNoGrant_A, round_end && apply |-> !grant_o.valid)
+  `TL_ASSERT(RoundEndGrant_A, round_end && !update_pending && round_req != '0 |-> grant_o.valid)
   `TL_ASSERT(TurnReadyGranted_A, can_grant && turn_ready && level == LevelDrr |-> grant_o.valid &&
              grant_o.cls == turn_cls_q)
   `TL_ASSERT(TurnWaitBound_A, int'(turn_wait_q) <= TurnWaitCycles)
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
     `TL_ASSERT(HeadCostInBlock_A,
-               head_i[cls][DirRead].valid |-> head_i[cls][DirRead].cost <= cost_t'(BlockBytes))
+               head[cls][DirRead].valid |-> head[cls][DirRead].cost <= cost_t'(BlockBytes))
     `TL_ASSERT(WriteCostInBlock_A,
-               head_i[cls][DirWrite].valid |-> head_i[cls][DirWrite].cost <= cost_t'(BlockBytes))
+               head[cls][DirWrite].valid |-> head[cls][DirWrite].cost <= cost_t'(BlockBytes))
     `TL_ASSERT(DeficitBound_A, deficit_q[cls] <= quantum_bytes(quantum_q[cls]
                ) + deficit_t'(DeficitSlackBytes))
   end

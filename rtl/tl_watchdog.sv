@@ -1,6 +1,7 @@
 // Starvation watchdog. Per class we count the cycles that a backlogged class has gone
 // without a grant and restart at each grant of that class. Once the count reaches the
 // threshold the class is expired until its next grant, and each expiry gives one event.
+// The list granted in the last cycle is popped a cycle late, so we look behind its head.
 
 `include "tl_assert.svh"
 
@@ -11,9 +12,10 @@ module tl_watchdog
     input  logic    rst_ni,
     input  cfg_wd_t cfg_i,
 
-    input rq_head_t [NumClasses-1:0][1:0] head_i,
-    // Only the class of a grant matters here, not its head copy
+    // Only the valid bits of the heads and the list of a grant matter here
     /* verilator lint_off UNUSEDSIGNAL */
+    input rq_head_t [NumClasses-1:0][1:0] head_i,
+    input rq_head_t [NumClasses-1:0][1:0] head_next_i,
     input grant_t                         grant_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -28,10 +30,27 @@ module tl_watchdog
   logic [NumClasses-1:0] expire_evt_q;
   logic [NumClasses-1:0] backlogged;
   logic [NumClasses-1:0] granted;
+  logic [NumClasses-1:0][1:0] popping_q;
+  logic [NumClasses-1:0][1:0] head_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popping_q <= '0;
+    end else begin
+      popping_q <= '0;
+      if (grant_i.valid) begin
+        popping_q[grant_i.cls][grant_i.dir] <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      backlogged[cls] = head_i[cls][DirRead].valid || head_i[cls][DirWrite].valid;
+      for (int unsigned dir = 0; dir < 2; dir++) begin
+        head_valid[cls][dir] = popping_q[cls][dir] ? head_next_i[cls][dir].valid :
+            head_i[cls][dir].valid;
+      end
+      backlogged[cls] = head_valid[cls] != '0;
       granted[cls] = grant_i.valid && grant_i.cls == class_t'(cls);
 
       wait_d[cls] = '0;
@@ -59,9 +78,7 @@ module tl_watchdog
   assign status_o.expired = expired_q;
   assign status_o.expire_evt = expire_evt_q;
 
-  `TL_ASSERT(
-      GrantOnlyBacklogged_A,
-      grant_i.valid |-> head_i[grant_i.cls][DirRead].valid || head_i[grant_i.cls][DirWrite].valid)
+  `TL_ASSERT(GrantOnlyBacklogged_A, grant_i.valid |-> backlogged[grant_i.cls])
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
     `TL_ASSERT(
