@@ -25,6 +25,7 @@ rtl/tl_tracker_send.sv
 rtl/tl_tracker_flush.sv
 rtl/tl_tracker_port_arb.sv
 rtl/tl_tracker.sv
+rtl/tl_fit_check.sv
 rtl/tl_flit_pack_wide_fifo.sv
 rtl/tl_flit_pack.sv
 rtl/tl_flit_unpack.sv

@@ -149,8 +149,12 @@ module tl_top
 
   // Request queue, scheduler and tracker
   rq_head_t        [    NumClasses-1:0][1:0] rq_head;
-  head_status_t    [    NumClasses-1:0][1:0] head_status;
-  logic                                      trk_ready;
+  rq_head_t        [    NumClasses-1:0][1:0] rq_head_next;
+  rq_head_t        [    NumClasses-1:0][1:0] rq_head_if_kept;
+  rq_head_t        [    NumClasses-1:0][1:0] rq_head_if_popped;
+  head_fit_t       [    NumClasses-1:0][1:0] head_fit;
+  tags_free_t                                tags_free;
+  logic            [                   1:0]  trk_ready;
   grant_t                                    grant;
   logic                                      pop_valid;
   rq_pop_t                                   pop;
@@ -301,6 +305,9 @@ module tl_top
       .wdata_ready_o     (rq_wdata_ready),
       .wdata_i           (rq_wdata),
       .head_o            (rq_head),
+      .head_next_o       (rq_head_next),
+      .head_if_kept_o    (rq_head_if_kept),
+      .head_if_popped_o  (rq_head_if_popped),
       .pop_i             (grant),
       .pop_valid_o       (pop_valid),
       .pop_o             (pop),
@@ -324,7 +331,9 @@ module tl_top
       .link_active_i(link_active),
       .link_width_i (link_width),
       .head_i       (rq_head),
-      .head_status_i(head_status),
+      .head_next_i  (rq_head_next),
+      .head_fit_i   (head_fit),
+      .tags_free_i  (tags_free),
       .trk_ready_i  (trk_ready),
       .wd_expired_i (wd_expired),
       .cc_rate_i    (cc_rate),
@@ -333,14 +342,27 @@ module tl_top
   );
 
   tl_watchdog u_watchdog (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .cfg_i    (cfg_wd),
-      .head_i   (rq_head),
-      .grant_i  (grant),
-      .expired_o(wd_expired),
-      .status_o (wd_status)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_wd),
+      .head_i     (rq_head),
+      .head_next_i(rq_head_next),
+      .grant_i    (grant),
+      .expired_o  (wd_expired),
+      .status_o   (wd_status)
   );
+
+`ifndef SYNTHESIS
+  tl_fit_check u_fit_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_i          (rq_head),
+      .head_next_i     (rq_head_next),
+      .head_if_kept_i  (rq_head_if_kept),
+      .head_if_popped_i(rq_head_if_popped),
+      .grant_i         (grant)
+  );
+`endif
 
   tl_cc u_cc (
       .clk_i       (clk_i),
@@ -360,8 +382,10 @@ module tl_top
       .cfg_i             (cfg_trk),
       .link_active_i     (link_active),
       .link_flush_i      (link_flush),
-      .head_i            (rq_head),
-      .head_status_o     (head_status),
+      .head_if_kept_i    (rq_head_if_kept),
+      .head_if_popped_i  (rq_head_if_popped),
+      .head_fit_o        (head_fit),
+      .tags_free_o       (tags_free),
       .ready_o           (trk_ready),
       .grant_i           (grant),
       .pop_valid_i       (pop_valid),
