@@ -65,8 +65,12 @@ module grant_path_units
   // and the testbench checks none of them, so a new grant stage is rewired here alone.
 
   rq_head_t [NumClasses-1:0][1:0] head;
-  head_status_t [NumClasses-1:0][1:0] head_status;
-  logic trk_ready;
+  rq_head_t [NumClasses-1:0][1:0] head_next;
+  rq_head_t [NumClasses-1:0][1:0] head_if_kept;
+  rq_head_t [NumClasses-1:0][1:0] head_if_popped;
+  head_fit_t [NumClasses-1:0][1:0] head_fit;
+  tags_free_t tags_free;
+  logic [1:0] trk_ready;
   grant_t grant;
   logic pop_valid;
   rq_pop_t pop;
@@ -98,6 +102,9 @@ module grant_path_units
       .wdata_ready_o     (wdata_ready_o),
       .wdata_i           (wdata_i),
       .head_o            (head),
+      .head_next_o       (head_next),
+      .head_if_kept_o    (head_if_kept),
+      .head_if_popped_o  (head_if_popped),
       .pop_i             (grant),
       .pop_valid_o       (pop_valid),
       .pop_o             (pop),
@@ -121,7 +128,9 @@ module grant_path_units
       .link_active_i(link_active_i),
       .link_width_i (link_width_i),
       .head_i       (head),
-      .head_status_i(head_status),
+      .head_next_i  (head_next),
+      .head_fit_i   (head_fit),
+      .tags_free_i  (tags_free),
       .trk_ready_i  (trk_ready),
       .wd_expired_i (wd_expired),
       .cc_rate_i    (cc_rate),
@@ -130,13 +139,14 @@ module grant_path_units
   );
 
   tl_watchdog u_watchdog (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .cfg_i    (cfg_wd_i),
-      .head_i   (head),
-      .grant_i  (grant),
-      .expired_o(wd_expired),
-      .status_o (wd_status)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_wd_i),
+      .head_i     (head),
+      .head_next_i(head_next),
+      .grant_i    (grant),
+      .expired_o  (wd_expired),
+      .status_o   (wd_status)
   );
 
   tl_cc u_cc (
@@ -157,8 +167,10 @@ module grant_path_units
       .cfg_i             (cfg_trk_i),
       .link_active_i     (link_active_i),
       .link_flush_i      (link_flush_i),
-      .head_i            (head),
-      .head_status_o     (head_status),
+      .head_if_kept_i    (head_if_kept),
+      .head_if_popped_i  (head_if_popped),
+      .head_fit_o        (head_fit),
+      .tags_free_o       (tags_free),
       .ready_o           (trk_ready),
       .grant_i           (grant),
       .pop_valid_i       (pop_valid),

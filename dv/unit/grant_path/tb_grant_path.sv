@@ -1,5 +1,16 @@
 // Grant rate of one backlogged class through the request queue, scheduler and tracker
 
+// The top level's check of the fit flags, here on the units wired without the top
+bind grant_path_units tl_fit_check u_fit_check (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .head_i          (head),
+    .head_next_i     (head_next),
+    .head_if_kept_i  (head_if_kept),
+    .head_if_popped_i(head_if_popped),
+    .grant_i         (grant)
+);
+
 module tb_grant_path;
   import tl_pkg::*;
 
@@ -203,6 +214,8 @@ module tb_grant_path;
   int unsigned window_expected;
   int unsigned window_ready_cycles;
   int unsigned window_bubbles;
+  int unsigned window_round_ends;
+  int unsigned ready_held_cycles;
   int unsigned backlog_low;
   int deficit[NumClasses];
   logic [NumClasses-1:0] in_play;
@@ -594,9 +607,11 @@ module tb_grant_path;
   // Grant rate over the window
   // ---------------------------------------------------------------------------------------------
 
-  // The window starts with the first request message, which follows a round end in DRR mode,
-  // so every class in play starts with a full quantum. With the packer always ready a message
-  // leaves in the same cycle pattern as the grants.
+  // The window starts with the first request message, whose grant was made in a round-end cycle
+  // in DRR mode, so every class in play starts with a full quantum. With the packer always
+  // ready a message leaves in the same cycle pattern as the grants. A round ends in the cycle
+  // in which no class in play has deficit for its head. Every class in play then gets its
+  // quantum, and the same cycle grants among the classes that the refill covers.
   task automatic sample_window();
     logic message;
     logic any_ready;
@@ -627,6 +642,8 @@ module tb_grant_path;
     end
     window_messages += message;
     window_ready_cycles += req_msg_ready;
+    // The tracker takes a grant only while none is in flight: the message queue is nearly full
+    ready_held_cycles += u_units.trk_ready == 2'b01 && u_units.u_sched.inflight_q.valid;
     if (req_msg_ready && !req_msg_valid) begin
       window_bubbles++;
     end
@@ -635,6 +652,15 @@ module tb_grant_path;
       ready_classes = 0;
       for (int unsigned c = 0; c < NumClasses; c++) begin
         ready_classes += (in_play[c] && (mode == "fifo" || deficit[c] >= int'(RequestBytes)));
+      end
+      if (ready_classes == 0) begin
+        window_round_ends++;
+        for (int unsigned c = 0; c < NumClasses; c++) begin
+          if (in_play[c]) begin
+            deficit[c] += int'(quantum << QuantumUnitShift);
+            ready_classes += deficit[c] >= int'(RequestBytes);
+          end
+        end
       end
       any_ready = ready_classes != 0;
       window_expected += any_ready;
@@ -646,7 +672,8 @@ module tb_grant_path;
              ));
       end else if (!any_ready && message) begin
         fail($sformatf(
-             "request message in the round-end cycle %0d of the window", cycle - window_start));
+             "request message in cycle %0d of the window with no class covered", cycle - window_start
+             ));
       end
       if (message && mode != "fifo") begin
         cls = int'(req_msg.hdr.cls);
@@ -658,13 +685,6 @@ module tb_grant_path;
         end
         deficit[cls] -= int'(RequestBytes);
         last_class = int'(cls);
-      end
-      if (!any_ready) begin
-        for (int unsigned c = 0; c < NumClasses; c++) begin
-          if (in_play[c]) begin
-            deficit[c] += int'(quantum << QuantumUnitShift);
-          end
-        end
       end
     end
 
@@ -761,6 +781,8 @@ module tb_grant_path;
     window_expected = 0;
     window_ready_cycles = 0;
     window_bubbles = 0;
+    window_round_ends = 0;
+    ready_held_cycles = 0;
     backlog_low = RqEntries;
     last_class = -1;
     for (int unsigned tag = 0; tag < NumReadTags; tag++) read_tag_owner[tag] = -1;
@@ -874,18 +896,20 @@ module tb_grant_path;
     if (msg_ready_percent >= 100) begin
       $display({$sformatf("MEASURE grant_rate %s %s quantum %0d ports %0d ids %0d ", test, mode,
                           quantum, ports, ids),
-                $sformatf("grants %0d cycles %0d rate %0.3f expected %0d", window_messages, window,
-                          real'(window_messages) / real'(window), window_expected)});
+                $sformatf("grants %0d cycles %0d rate %0.3f expected %0d round ends %0d",
+                          window_messages, window, real'(window_messages) / real'(window),
+                          window_expected, window_round_ends)});
     end else begin
-      // Each round end can leave one cycle without a message
-      int unsigned allowed;
-      allowed = (mode == "fifo") ? 0 : window_messages / (quantum * $countones(in_play)) + 1;
+      // A round end grants too, so the packer never waits with requests queued
       $display({$sformatf("MEASURE grant_rate_backpressure %s %s ports %0d ids %0d ", test, mode,
-                          ports, ids), $sformatf("messages %0d ready %0d bubbles %0d allowed %0d",
+                          ports, ids), $sformatf("messages %0d ready %0d bubbles %0d held %0d",
                                                  window_messages, window_ready_cycles,
-                                                 window_bubbles, allowed)});
-      if (window_bubbles > allowed) begin
+                                                 window_bubbles, ready_held_cycles)});
+      if (window_bubbles != 0) begin
         fail($sformatf("%0d cycles with the packer ready and no message", window_bubbles));
+      end
+      if (ready_held_cycles == 0) begin
+        fail("the message queue never filled far enough to hold a grant back");
       end
     end
     for (int unsigned port = 0; port < ports; port++) begin

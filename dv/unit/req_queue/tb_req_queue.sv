@@ -20,6 +20,9 @@ module tb_req_queue;
   logic [NumPorts-1:0] wdata_ready;
   rq_wdata_t [NumPorts-1:0] wdata;
   rq_head_t [NumClasses-1:0][1:0] head;
+  rq_head_t [NumClasses-1:0][1:0] head_next;
+  rq_head_t [NumClasses-1:0][1:0] head_if_kept;
+  rq_head_t [NumClasses-1:0][1:0] head_if_popped;
   grant_t pop;
   logic pop_valid;
   rq_pop_t pop_out;
@@ -47,6 +50,9 @@ module tb_req_queue;
       .wdata_ready_o     (wdata_ready),
       .wdata_i           (wdata),
       .head_o            (head),
+      .head_next_o       (head_next),
+      .head_if_kept_o    (head_if_kept),
+      .head_if_popped_o  (head_if_popped),
       .pop_i             (pop),
       .pop_valid_o       (pop_valid),
       .pop_o             (pop_out),
@@ -263,6 +269,16 @@ module tb_req_queue;
   // Drive, after the clock edge
   // ---------------------------------------------------------------------------------------------
 
+  // The queue pops a list a cycle after its grant, so for that list the scheduler looks at the
+  // entry behind the head, and so does this testbench
+  int last_pop_list;
+  rq_head_t expected_view[NumLists];
+  bit expected_known;
+
+  function automatic rq_head_t view(int l);
+    return (l == last_pop_list) ? head_next[l/2][l%2] : head[l/2][l%2];
+  endfunction
+
   task automatic drive();
     if (withdraw_requests) begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -307,7 +323,7 @@ module tb_req_queue;
     if ($urandom_range(99) < grant_percent) begin
       int candidates[$];
       for (int l = 0; l < NumLists; l++) begin
-        if (head[l/2][l%2].valid && (!grant_one_list || l == grant_list)) begin
+        if (view(l).valid && (!grant_one_list || l == grant_list)) begin
           candidates.push_back(l);
         end
       end
@@ -317,7 +333,6 @@ module tb_req_queue;
         pop.valid = 1'b1;
         pop.cls = class_t'(l / 2);
         pop.dir = dir_e'(l % 2);
-        pop.head = head[l/2][l%2];
       end
     end
 
@@ -363,7 +378,12 @@ module tb_req_queue;
     // Heads against the lists
     for (int l = 0; l < NumLists; l++) begin
       rq_head_t h;
-      h = head[l/2][l%2];
+      h = view(l);
+      // The heads offered for this cycle in the cycle before
+      if (expected_known && (h.valid !== expected_view[l].valid ||
+                             (h.valid && h !== expected_view[l]))) begin
+        fail($sformatf("list %0d shows another head than the one offered for it", l));
+      end
       if (h.valid) begin
         if (lists[l].size() == 0) begin
           fail($sformatf("list %0d shows a head but is empty", l));
@@ -397,7 +417,13 @@ module tb_req_queue;
       end
     end
 
-    // Grant
+    // Heads of the next cycle, and the grant
+    for (int l = 0; l < NumLists; l++) begin
+      expected_view[l] = (pop.valid && l == list_of(pop.cls, pop.dir)) ?
+          head_if_popped[l/2][l%2] : head_if_kept[l/2][l%2];
+    end
+    expected_known = 1;
+    last_pop_list = pop.valid ? list_of(pop.cls, pop.dir) : -1;
     if (pop.valid) begin
       int l;
       l = list_of(pop.cls, pop.dir);
@@ -567,6 +593,8 @@ module tb_req_queue;
   // ---------------------------------------------------------------------------------------------
 
   task automatic reset_model();
+    last_pop_list = -1;
+    expected_known = 0;
     for (int e = 0; e < RqEntries; e++) begin
       entry_held[e] = 1'b0;
     end

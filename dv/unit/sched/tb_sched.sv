@@ -30,6 +30,9 @@ module tb_sched;
   logic link_active;
   link_width_e link_width;
   rq_head_t [NumClasses-1:0][NumDirs-1:0] head;
+  rq_head_t [NumClasses-1:0][NumDirs-1:0] head_next;
+  head_fit_t [NumClasses-1:0][NumDirs-1:0] head_fit;
+  tags_free_t tags_free;
   head_status_t [NumClasses-1:0][NumDirs-1:0] status;
   logic trk_ready;
   logic [NumClasses-1:0] expired;
@@ -47,8 +50,10 @@ module tb_sched;
       .link_active_i(link_active),
       .link_width_i (link_width),
       .head_i       (head),
-      .head_status_i(status),
-      .trk_ready_i  (trk_ready),
+      .head_next_i  (head_next),
+      .head_fit_i   (head_fit),
+      .tags_free_i  (tags_free),
+      .trk_ready_i  ({trk_ready, trk_ready}),
       .wd_expired_i (expired),
       .cc_rate_i    (cc_rate),
       .grant_o      (grant),
@@ -56,13 +61,14 @@ module tb_sched;
   );
 
   tl_watchdog u_watchdog (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .cfg_i    (wd_cfg),
-      .head_i   (head),
-      .grant_i  (grant),
-      .expired_o(expired),
-      .status_o (wd_status)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_i      (wd_cfg),
+      .head_i     (head),
+      .head_next_i(head_next),
+      .grant_i    (grant),
+      .expired_o  (expired),
+      .status_o   (wd_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -153,9 +159,13 @@ module tb_sched;
   // Tracker model
   // ---------------------------------------------------------------------------
 
+  // Reads never stream here: they take shared lines, and an atomic takes a line of its port's
+  // streaming buffer
   typedef struct {
     longint unsigned release_cycle;
     bit read_tag;
+    bit atomic;
+    port_t port;
     int unsigned lines;
   } outstanding_t;
 
@@ -163,23 +173,86 @@ module tb_sched;
   int unsigned free_read_tags;
   int unsigned free_write_tags;
   int unsigned free_lines;
+  int unsigned free_stream[NumPorts];
+
+  // The grant of the previous cycle, which the tracker's flags do not show yet
+  bit last_valid;
+  int last_cls;
+  int last_dir;
+  outstanding_t last_taken;
+  rq_head_t last_head;
 
   function automatic int unsigned room_needed(rq_head_t entry, int dir);
     if (dir == DirRead) return entry.lines_m1 + 1;
     return entry.atomic ? 1 : 0;
   endfunction
 
+  // Status of a head after every grant so far, as the rule model sees it
+  function automatic head_status_t exact_status(rq_head_t entry, int dir);
+    head_status_t result;
+    if (dir == DirRead) begin
+      result.tag_ok = free_read_tags != 0;
+      result.room_ok = free_lines >= room_needed(entry, dir);
+      result.shared_room = 1'b1;
+    end else begin
+      result.tag_ok = free_write_tags != 0;
+      result.room_ok = !entry.atomic || free_stream[entry.port] != 0;
+      result.shared_room = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Fit flags as the tracker registers them: without the grant of the previous cycle, which the
+  // scheduler takes off itself
+  function automatic head_fit_t fit_flags(rq_head_t entry, int dir);
+    head_fit_t fit;
+    int unsigned shared_before;
+    int unsigned stream_before;
+    fit = '0;
+    shared_before = free_lines;
+    stream_before = free_stream[entry.port];
+    if (last_valid && last_taken.read_tag) shared_before += last_taken.lines;
+    if (last_valid && last_taken.atomic && last_taken.port == entry.port) stream_before++;
+    for (int e = 0; e < FitWindow; e++) begin
+      if (dir == DirRead) begin
+        fit.shared[e] = shared_before >= room_needed(entry, dir) + e;
+        fit.cap[e] = 1'b1;
+      end else begin
+        fit.stream[e] = stream_before >= 1 + e;
+      end
+    end
+    return fit;
+  endfunction
+
   task automatic drive_inputs();
+    int unsigned read_before;
+    int unsigned write_before;
+    read_before = free_read_tags + (last_valid && last_taken.read_tag);
+    write_before = free_write_tags + (last_valid && !last_taken.read_tag);
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < NumDirs; dir++) begin
         rq_head_t entry;
+        rq_head_t next;
         entry = (lists[cls][dir].size() != 0) ? lists[cls][dir][0].head : '0;
-        head[cls][dir] <= entry;
-        status[cls][dir].tag_ok <= (dir == DirRead) ? free_read_tags != 0 : free_write_tags != 0;
-        status[cls][dir].room_ok <= free_lines >= room_needed(entry, dir);
-        status[cls][dir].shared_room <= room_needed(entry, dir) != 0;
+        next = (lists[cls][dir].size() > 1) ? lists[cls][dir][1].head : '0;
+        // The queue pops the list of the previous grant a cycle late
+        if (last_valid && last_cls == cls && last_dir == dir) begin
+          head[cls][dir] <= last_head;
+          head_next[cls][dir] <= entry;
+        end else begin
+          head[cls][dir] <= entry;
+          head_next[cls][dir] <= next;
+        end
+        head_fit[cls][dir] <= fit_flags(entry, dir);
+        status[cls][dir] <= exact_status(entry, dir);
       end
     end
+    tags_free <= '{
+        read_one: read_before >= 1,
+        read_two: read_before >= 2,
+        write_one: write_before >= 1,
+        write_two: write_before >= 2
+    };
     trk_ready <= $urandom_range(99, 0) < ready_percent;
   endtask
 
@@ -262,6 +335,8 @@ module tb_sched;
     bit min_rate_set[NumClasses];
     bit ready_set[NumClasses];
     bit any_watchdog, any_min_rate, any_ready, any_contender, any_backlog, any_deficit_left;
+    bit round_set[NumClasses];
+    bit any_round_grant;
     bit turn_valid;
     int turn_cls;
     bit strict, fifo, can_grant, round_end, boundary, apply;
@@ -371,6 +446,31 @@ module tb_sched;
       any_contender |= contender[cls] && in_scope[cls];
     end
 
+    // Round end and shadow apply, the round waiting for classes with deficit left
+    any_deficit_left = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      any_deficit_left |= backlogged[cls] && in_scope[cls] && u_sched.under_max[cls] &&
+          u_sched.under_cc[cls] && !u_sched.turn_passed_q[cls] &&
+          model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
+    end
+    round_end = can_grant && !fifo && !any_watchdog && !any_min_rate && !any_ready &&
+        any_contender && !any_deficit_left;
+    boundary = round_end || !any_backlog || !link_active || fifo;
+    apply = cfg.update && boundary && !model_applied;
+    model_applied = apply;
+    expect_applied = apply;
+    if (round_end) round_ends++;
+
+    // A round-end cycle without new quanta grants among the contenders that the refill covers
+    any_round_grant = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      round_set[cls] = round_end && !apply && contender[cls] && in_scope[cls] &&
+          model_deficit[cls] < lists[cls][pick[cls]][0].head.cost &&
+          model_deficit[cls] + model_quantum[cls] * QuantumUnitBytes >=
+          lists[cls][pick[cls]][0].head.cost;
+      any_round_grant |= round_set[cls];
+    end
+
     // The grant
     cls_granted = -1;
     dir_granted = -1;
@@ -382,7 +482,12 @@ module tb_sched;
         fail($sformatf("grant of class %0d dir %0d, which is not eligible", cls_granted, dir_granted
              ));
       end else begin
-        if (grant.head !== lists[cls_granted][dir_granted][0].head) fail("grant head copy differs");
+        if (u_sched.grant_head !== lists[cls_granted][dir_granted][0].head) begin
+          fail("granted head differs");
+        end
+        if (grant.stream !== (dir_granted == DirWrite && lists[cls_granted][dir_granted][0].head.atomic)) begin
+          fail("grant home differs");
+        end
         if (!fifo && dir_granted != pick[cls_granted]) begin
           fail($sformatf(
                "class %0d granted dir %0d, the older eligible head is dir %0d",
@@ -421,6 +526,11 @@ module tb_sched;
       end else if (any_min_rate) begin
         if (!min_rate_set[cls_granted]) fail("grant outside the min-rate classes");
         min_rate_grants++;
+      end else if (any_round_grant) begin
+        if (!round_set[cls_granted]) begin
+          fail($sformatf("round-end grant of class %0d, which the refill does not cover",
+                         cls_granted));
+        end
       end else if (!ready_set[cls_granted]) begin
         fail($sformatf(
              "DRR grant of class %0d, which is not ready (deficit %0d)",
@@ -433,28 +543,18 @@ module tb_sched;
       end
     end
 
+    taken_valid = can_grant && cls_granted >= 0;
+    taken_cls = cls_granted;
+    taken_dir = dir_granted;
+
     // Work conservation
     if (can_grant && cls_granted < 0) begin
       bit fifo_any = 0;
       for (int cls = 0; cls < NumClasses; cls++) fifo_any |= fifo && eligible[cls];
-      if (any_watchdog || any_min_rate || any_ready || fifo_any)
+      if (any_watchdog || any_min_rate || any_ready || fifo_any || any_round_grant)
         fail("no grant, but a class can go");
     end
 
-    // Round end and shadow apply, the round waiting for classes with deficit left
-    any_deficit_left = 0;
-    for (int cls = 0; cls < NumClasses; cls++) begin
-      any_deficit_left |= backlogged[cls] && in_scope[cls] && u_sched.under_max[cls] &&
-          u_sched.under_cc[cls] && !u_sched.turn_passed_q[cls] &&
-          model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
-    end
-    round_end = can_grant && !fifo && !any_watchdog && !any_min_rate && !any_ready &&
-        any_contender && !any_deficit_left;
-    boundary = round_end || !any_backlog || !link_active || fifo;
-    apply = cfg.update && boundary && !model_applied;
-    model_applied = apply;
-    expect_applied = apply;
-    if (round_end) round_ends++;
 
     // Deficits
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -465,7 +565,8 @@ module tb_sched;
       if (!backlogged[cls]) begin
         model_deficit[cls] = 0;
       end else if (cls == cls_granted && !fifo) begin
-        cost = grant.head.cost;
+        cost = lists[cls_granted][dir_granted][0].head.cost;
+        if (round_end) model_deficit[cls] += quantum * QuantumUnitBytes;
         model_deficit[cls] = (model_deficit[cls] > cost) ? model_deficit[cls] - cost : 0;
       end else if (round_end && in_scope[cls] &&
                    model_deficit[cls] < lists[cls][pick[cls]][0].head.cost) begin
@@ -520,31 +621,53 @@ module tb_sched;
       end
     end
     if (measuring && cls_granted >= 0) begin
-      class_bytes[cls_granted] += grant.head.cost;
+      class_bytes[cls_granted] += lists[cls_granted][dir_granted][0].head.cost;
       class_grants[cls_granted]++;
     end
   endtask
 
   // Queue pops and tracker debits of the grant just made, and releases
+  // The grant as the rule model saw it in the middle of the cycle, before the edge moved the
+  // scheduler's registers
+  bit taken_valid;
+  int taken_cls;
+  int taken_dir;
+
   task automatic apply_grant();
     outstanding_t entry;
-    if (grant.valid === 1'b1 && link_active && trk_ready) begin
+    last_valid = 0;
+    if (taken_valid) begin
       rq_head_t granted;
-      granted = lists[grant.cls][grant.dir][0].head;
-      void'(lists[grant.cls][grant.dir].pop_front());
+      granted = lists[taken_cls][taken_dir][0].head;
+      void'(lists[taken_cls][taken_dir].pop_front());
       entry.release_cycle = cycle + $urandom_range(latency_max, latency_min);
-      entry.read_tag = grant.dir == DirRead;
-      entry.lines = room_needed(granted, grant.dir);
-      if (entry.read_tag) free_read_tags--;
-      else free_write_tags--;
-      free_lines -= entry.lines;
+      entry.read_tag = taken_dir == DirRead;
+      entry.atomic = granted.atomic && !entry.read_tag;
+      entry.port = granted.port;
+      entry.lines = room_needed(granted, taken_dir);
+      if (entry.read_tag) begin
+        free_read_tags--;
+        free_lines -= entry.lines;
+      end else begin
+        free_write_tags--;
+        if (entry.atomic) free_stream[entry.port]--;
+      end
       outstanding.push_back(entry);
+      last_valid = 1;
+      last_cls = taken_cls;
+      last_dir = taken_dir;
+      last_taken = entry;
+      last_head = granted;
     end
     for (int index = outstanding.size() - 1; index >= 0; index--) begin
       if (outstanding[index].release_cycle <= cycle) begin
-        if (outstanding[index].read_tag) free_read_tags++;
-        else free_write_tags++;
-        free_lines += outstanding[index].lines;
+        if (outstanding[index].read_tag) begin
+          free_read_tags++;
+          free_lines += outstanding[index].lines;
+        end else begin
+          free_write_tags++;
+          if (outstanding[index].atomic) free_stream[outstanding[index].port]++;
+        end
         outstanding.delete(index);
       end
     end
@@ -559,6 +682,7 @@ module tb_sched;
   initial begin
     running = 0;
     cycle   = 0;
+    taken_valid = 0;
     forever begin
       @(negedge clk);
       if (running) model_cycle();
@@ -937,6 +1061,9 @@ module tb_sched;
     link_width = WidthX4;
     cc_rate = {NumClasses{rate_t'(RateOne)}};
     head = '0;
+    head_next = '0;
+    head_fit = '0;
+    tags_free = '0;
     status = '0;
     trk_ready = 1'b0;
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -963,6 +1090,8 @@ module tb_sched;
     free_read_tags = read_tags_total;
     free_write_tags = write_tags_total;
     free_lines = room_lines_total;
+    for (int port = 0; port < NumPorts; port++) free_stream[port] = StreamBufLines;
+    last_valid = 0;
     running = 1;
 
     case (test_name)

@@ -49,7 +49,13 @@ module tb_tracker;
   logic link_active;
   logic link_flush;
   rq_head_t [NumClasses-1:0][1:0] head;
+  rq_head_t [NumClasses-1:0][1:0] head_if_kept;
+  rq_head_t [NumClasses-1:0][1:0] head_if_popped;
+  rq_head_t [NumClasses-1:0][1:0] head_after_grant;
+  head_fit_t [NumClasses-1:0][1:0] head_fit;
   head_status_t [NumClasses-1:0][1:0] head_status;
+  tags_free_t tags_free;
+  logic [1:0] ready_levels;
   logic ready;
   grant_t grant;
   logic pop_valid;
@@ -88,9 +94,11 @@ module tb_tracker;
       .cfg_i             (cfg),
       .link_active_i     (link_active),
       .link_flush_i      (link_flush),
-      .head_i            (head),
-      .head_status_o     (head_status),
-      .ready_o           (ready),
+      .head_if_kept_i    (head_if_kept),
+      .head_if_popped_i  (head_if_popped),
+      .head_fit_o        (head_fit),
+      .tags_free_o       (tags_free),
+      .ready_o           (ready_levels),
       .grant_i           (grant),
       .pop_valid_i       (pop_valid),
       .pop_i             (pop),
@@ -259,6 +267,49 @@ module tb_tracker;
       return count_outstanding(candidate.port, id) == 0;
     end
     return 1'b1;
+  endfunction
+
+  // The scheduler's view of the tracker's flags: its grant of the previous cycle is taken off
+  // them, as the grant pipeline of the specification describes
+  typedef struct {
+    logic  valid;
+    dir_e  dir;
+    logic  stream;
+    port_t port;
+    axi_id_t id;
+    int unsigned lines;
+  } last_grant_t;
+
+  last_grant_t last_grant;
+
+  function automatic head_status_t corrected_status(rq_head_t candidate, int unsigned dir,
+                                                    head_fit_t fit);
+    head_status_t status;
+    logic same_port;
+    logic read_in_flight;
+    int unsigned stream_extra;
+    int unsigned shared_extra;
+    int unsigned cap_extra;
+    logic oldest;
+    logic streams;
+    same_port = last_grant.valid && last_grant.port == candidate.port;
+    read_in_flight = last_grant.valid && last_grant.dir == DirRead;
+    stream_extra = (same_port && last_grant.stream) ? last_grant.lines : 0;
+    shared_extra = (read_in_flight && !last_grant.stream) ? last_grant.lines : 0;
+    cap_extra = (same_port && read_in_flight && !last_grant.stream) ? last_grant.lines : 0;
+    if (dir == 0) begin
+      oldest = fit.idle && !(read_in_flight && same_port && last_grant.id == candidate.id);
+      streams = oldest && fit.stream[stream_extra];
+      status.tag_ok = read_in_flight ? tags_free.read_two : tags_free.read_one;
+      status.room_ok = streams || (fit.shared[shared_extra] && fit.cap[cap_extra]);
+      status.shared_room = !streams;
+    end else begin
+      status.tag_ok = (last_grant.valid && last_grant.dir == DirWrite) ? tags_free.write_two :
+          tags_free.write_one;
+      status.room_ok = !candidate.atomic || fit.stream[stream_extra];
+      status.shared_room = 1'b0;
+    end
+    return status;
   endfunction
 
   // Checks of the head status that follow from the rules alone
@@ -632,30 +683,16 @@ module tb_tracker;
     int unsigned chosen_dir;
     int unsigned start;
 
+    // The heads shown now were offered in the cycle before
     grant = '0;
-    head  = '0;
-    if (forced_valid && !forced_granted) begin
-      chosen_class = $urandom_range(NumClasses - 1);
-      chosen_dir = (forced_dir == DirRead) ? 0 : 1;
-      head[chosen_class][chosen_dir].valid = 1'b1;
-      head[chosen_class][chosen_dir].port = forced_port;
-      head[chosen_class][chosen_dir].id = axi_id_t'(forced_id);
-      head[chosen_class][chosen_dir].lines_m1 = forced_lines_m1;
-      head[chosen_class][chosen_dir].atomic = forced_atomic;
-    end else if (generate_random) begin
-      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        for (int unsigned dir = 0; dir < 2; dir++) begin
-          if (dir == 0 || $urandom_range(99) < write_percent) begin
-            head[cls][dir] = random_head(dir);
-          end
-        end
-      end
-    end
+    head  = head_after_grant;
     #1;
+    ready = last_grant.valid ? ready_levels[1] : ready_levels[0];
 
     // Status checks on every valid head
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < 2; dir++) begin
+        head_status[cls][dir] = corrected_status(head[cls][dir], dir, head_fit[cls][dir]);
         if (head[cls][dir].valid) begin
           check_status(head[cls][dir], dir, head_status[cls][dir]);
         end
@@ -663,13 +700,24 @@ module tb_tracker;
     end
 
     if (forced_valid && !forced_granted) begin
+      logic forced_shown;
       chosen_class = 0;
+      chosen_dir = (forced_dir == DirRead) ? 0 : 1;
+      forced_shown = 1'b0;
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        if (head[cls][(forced_dir==DirRead)?0 : 1].valid) begin
+        rq_head_t shown;
+        shown = head[cls][chosen_dir];
+        if (shown.valid && shown.port == forced_port && int'(shown.id) == forced_id &&
+            shown.lines_m1 == forced_lines_m1 && shown.atomic == forced_atomic) begin
           chosen_class = cls;
+          forced_shown = 1'b1;
         end
       end
-      chosen_dir = (forced_dir == DirRead) ? 0 : 1;
+      // The forced head shows a cycle after it is first offered
+      if (!forced_shown) begin
+        offer_heads();
+        return;
+      end
       if (forced_expect_blocked && head_status[chosen_class][chosen_dir].room_ok) begin
         fail("forced head has room although the response buffer is full");
       end
@@ -679,15 +727,18 @@ module tb_tracker;
         grant.valid = 1'b1;
         grant.cls   = class_t'(chosen_class);
         grant.dir   = forced_dir;
-        grant.head  = head[chosen_class][chosen_dir];
+        grant.stream = forced_dir == DirRead ? !head_status[chosen_class][chosen_dir].shared_room :
+            head[chosen_class][chosen_dir].atomic;
         record_grant(head[chosen_class][chosen_dir], chosen_dir,
                      head_status[chosen_class][chosen_dir]);
         forced_granted = 1'b1;
       end
+      offer_heads();
       return;
     end
 
     if (!generate_random || !link_active || !ready || $urandom_range(99) >= grant_percent) begin
+      offer_heads();
       return;
     end
     chosen = 1'b0;
@@ -710,8 +761,59 @@ module tb_tracker;
       grant.valid = 1'b1;
       grant.cls   = class_t'(chosen_class);
       grant.dir   = (chosen_dir == 0) ? DirRead : DirWrite;
-      grant.head  = candidate;
+      grant.stream = (chosen_dir == 0) ? !head_status[chosen_class][chosen_dir].shared_room :
+          candidate.atomic;
       record_grant(candidate, chosen_dir, head_status[chosen_class][chosen_dir]);
+    end
+    offer_heads();
+  endtask
+
+  // Heads of the next cycle: each list offers one if it is kept and another if it is granted
+  task automatic offer_heads();
+    int unsigned forced_class;
+    last_grant.valid = grant.valid;
+    if (grant.valid) begin
+      rq_head_t granted_head;
+      granted_head = head[grant.cls][grant.dir];
+      last_grant.dir = grant.dir;
+      last_grant.stream = grant.stream;
+      last_grant.port = granted_head.port;
+      last_grant.id = granted_head.id;
+      last_grant.lines = (grant.dir == DirRead) ? int'(granted_head.lines_m1) + 1 : 1;
+    end
+    head_if_kept = '0;
+    head_if_popped = '0;
+    if (forced_valid && !forced_granted) begin
+      forced_class = $urandom_range(NumClasses - 1);
+      for (int unsigned side = 0; side < 2; side++) begin
+        rq_head_t forced_head;
+        forced_head = '0;
+        forced_head.valid = 1'b1;
+        forced_head.port = forced_port;
+        forced_head.id = axi_id_t'(forced_id);
+        forced_head.lines_m1 = forced_lines_m1;
+        forced_head.atomic = forced_atomic;
+        if (side == 0) head_if_kept[forced_class][(forced_dir == DirRead) ? 0 : 1] = forced_head;
+        else head_if_popped[forced_class][(forced_dir == DirRead) ? 0 : 1] = forced_head;
+      end
+    end else if (generate_random) begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        for (int unsigned dir = 0; dir < 2; dir++) begin
+          if (dir == 0 || $urandom_range(99) < write_percent) begin
+            head_if_kept[cls][dir] = random_head(dir);
+          end
+          if (dir == 0 || $urandom_range(99) < write_percent) begin
+            head_if_popped[cls][dir] = random_head(dir);
+          end
+        end
+      end
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < 2; dir++) begin
+        head_after_grant[cls][dir] = (grant.valid && grant.cls == class_t'(cls) &&
+                                      grant.dir == dir_e'(dir)) ?
+            head_if_popped[cls][dir] : head_if_kept[cls][dir];
+      end
     end
   endtask
 
@@ -926,6 +1028,10 @@ module tb_tracker;
       if (link_flush) begin
         grant = '0;
         head  = '0;
+        head_if_kept = '0;
+        head_if_popped = '0;
+        head_after_grant = '0;
+        last_grant.valid = 1'b0;
       end else begin
         drive_heads();
       end
@@ -1082,6 +1188,10 @@ module tb_tracker;
     rst_n = 1'b0;
     grant = '0;
     head = '0;
+    head_if_kept = '0;
+    head_if_popped = '0;
+    head_after_grant = '0;
+    last_grant.valid = 1'b0;
     pop_valid = 1'b0;
     rsp_hdr_valid = 1'b0;
     rsp_line_valid = 1'b0;
@@ -1091,7 +1201,7 @@ module tb_tracker;
     flush_free_ready = 1'b1;
     repeat (3) begin
       @(posedge clk);
-      if (ready || rd_line_valid != '0 || wr_done_valid != '0 || req_msg_valid ||
+      if (ready_levels != '0 || rd_line_valid != '0 || wr_done_valid != '0 || req_msg_valid ||
           flush_free_valid || rsp_credit || mark_valid) begin
         fail("tracker offers or takes a transfer in reset");
       end
@@ -1101,15 +1211,13 @@ module tb_tracker;
     // First cycle after reset: a grant is offered and must not be taken
     @(negedge clk);
     rst_n = 1'b1;
-    head[0][0] = random_head(0);
-    head[0][0].valid = 1'b1;
     #1;
-    if (ready) begin
+    if (ready_levels != '0) begin
       fail("tracker ready in the first cycle after reset");
     end
     @(posedge clk);
     #1;
-    if (!ready) begin
+    if (ready_levels != 2'b11) begin
       fail("tracker not ready in the second cycle after reset");
     end
     running = 1'b1;
@@ -1165,24 +1273,27 @@ module tb_tracker;
         step();
       end
 
+      // An armed read is granted one cycle after it is offered
       case (round % 3)
         0: begin
-          force_ready = 4'b0001;
           arm_read(0, 5);
+          step();
+          force_ready = 4'b0001;
           step();
         end
         1: begin
           arm_read(0, 5);
+          step();
           step();
           forced_valid = 1'b0;
           force_ready  = 4'b0001;
           step();
         end
         default: begin
+          arm_read(0, 5);
           force_ready = 4'b0001;
           step();
           force_ready = '0;
-          arm_read(0, 5);
           step();
         end
       endcase
@@ -1426,6 +1537,10 @@ module tb_tracker;
     link_active = 1'b0;
     link_flush = 1'b0;
     head = '0;
+    head_if_kept = '0;
+    head_if_popped = '0;
+    head_after_grant = '0;
+    last_grant.valid = 1'b0;
     grant = '0;
     pop_valid = 1'b0;
     pop = '0;
