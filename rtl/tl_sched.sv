@@ -71,6 +71,16 @@ module tl_sched
     older = diff[EnqSeqWidth-1];
   endfunction
 
+  // Flag e of a fit window. A grant in flight takes at most FitWindow - 1 lines.
+  function automatic logic flag_at(logic [FitWindow-1:0] window, lines_t extra);
+    flag_at = 1'b0;
+    for (int unsigned e = 0; e < FitWindow; e++) begin
+      if (extra == lines_t'(e)) begin
+        flag_at = window[e];
+      end
+    end
+  endfunction
+
   function automatic deficit_t quantum_bytes(logic [QuantumWidth-1:0] quantum);
     quantum_bytes = deficit_t'(quantum) << QuantumUnitShift;
   endfunction
@@ -169,6 +179,7 @@ module tl_sched
   // ---------------------------------------------------------------------------
 
   inflight_t inflight_q;
+  logic [NumClasses-1:0][NumDirs-1:0] use_next;
   rq_head_t [NumClasses-1:0][NumDirs-1:0] head;
   head_status_t [NumClasses-1:0][NumDirs-1:0] head_status;
   logic [NumClasses-1:0][NumDirs-1:0] head_stream;
@@ -196,19 +207,17 @@ module tl_sched
         logic oldest;
 
         // The list popped at the end of this cycle shows the entry behind its head
-        if (inflight_q.valid && inflight_q.cls == class_t'(cls) && inflight_q.dir == dir_e'(dir))
-        begin
-          head[cls][dir] = head_next_i[cls][dir];
-        end else begin
-          head[cls][dir] = head_i[cls][dir];
-        end
+        use_next[cls][dir] = inflight_q.valid && inflight_q.cls == class_t'(cls) &&
+            inflight_q.dir == dir_e'(dir);
+        head[cls][dir] = use_next[cls][dir] ? head_next_i[cls][dir] : head_i[cls][dir];
 
         fit = head_fit_i[cls][dir];
         port_match = head[cls][dir].port == inflight_q.port;
         same_id = inflight_read && port_match && head[cls][dir].id == inflight_q.id;
-        stream_ok = (inflight_stream && port_match) ? fit.stream[inflight_q.lines] : fit.stream[0];
-        shared_ok = inflight_shared ? fit.shared[inflight_q.lines] : fit.shared[0];
-        cap_ok = (inflight_shared && port_match) ? fit.cap[inflight_q.lines] : fit.cap[0];
+        stream_ok = (inflight_stream && port_match) ? flag_at(fit.stream, inflight_q.lines) :
+            fit.stream[0];
+        shared_ok = inflight_shared ? flag_at(fit.shared, inflight_q.lines) : fit.shared[0];
+        cap_ok = (inflight_shared && port_match) ? flag_at(fit.cap, inflight_q.lines) : fit.cap[0];
         oldest = fit.idle && !same_id;
 
         if (dir_e'(dir) == DirRead) begin
@@ -243,6 +252,27 @@ module tl_sched
         ahead_of[first][second] = !older(head[second/NumDirs][second%NumDirs].seq,
                                          head[first/NumDirs][first%NumDirs].seq);
         ahead_of[second][first] = !ahead_of[first][second];
+      end
+    end
+  end
+
+  // The same within each class, for each pair of heads that the grant in flight can leave
+  class_mask_t class_write_older;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      logic both_shown;
+      logic read_behind;
+      logic write_behind;
+      both_shown = older(head_i[cls][DirWrite].seq, head_i[cls][DirRead].seq);
+      read_behind = older(head_i[cls][DirWrite].seq, head_next_i[cls][DirRead].seq);
+      write_behind = older(head_next_i[cls][DirWrite].seq, head_i[cls][DirRead].seq);
+      if (use_next[cls][DirRead]) begin
+        class_write_older[cls] = read_behind;
+      end else if (use_next[cls][DirWrite]) begin
+        class_write_older[cls] = write_behind;
+      end else begin
+        class_write_older[cls] = both_shown;
       end
     end
   end
@@ -330,7 +360,7 @@ module tl_sched
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       logic write_older;
-      write_older   = ahead_of[NumDirs*cls+DirWrite][NumDirs*cls+DirRead];
+      write_older   = class_write_older[cls];
       eligible[cls] = head_eligible[cls] != '0;
       if (head_eligible[cls] == '1) begin
         pick_dir[cls] = write_older ? DirWrite : DirRead;
@@ -347,7 +377,9 @@ module tl_sched
     end
   end
 
-  // Deficit against both heads, so the compare does not wait for the pick
+  // Deficit against both heads, so the compare does not wait for the pick. Like the age of a
+  // class's two heads above, each compare is made for the head and for the entry behind it, and
+  // the grant in flight only selects, which keeps the head select off the front of the path.
   deficit_t [NumClasses-1:0] deficit_d;
   logic [NumClasses-1:0][NumDirs-1:0] covers;
   class_mask_t pick_covered;
@@ -355,7 +387,9 @@ module tl_sched
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        covers[cls][dir] = deficit_q[cls] >= deficit_t'(head[cls][dir].cost);
+        covers[cls][dir] = use_next[cls][dir] ?
+            deficit_q[cls] >= deficit_t'(head_next_i[cls][dir].cost) :
+            deficit_q[cls] >= deficit_t'(head_i[cls][dir].cost);
       end
       pick_covered[cls] = covers[cls][pick_dir[cls]];
     end
@@ -437,7 +471,7 @@ module tl_sched
   deficit_t [NumClasses-1:0] refill_active;
   logic [NumClasses-1:0][NumDirs-1:0] refill_covers;
   class_mask_t round_req;
-  class_mask_t drr_arb_req;
+  logic round_grant_on;
 
   assign can_grant = link_active_i && trk_ready;
   assign update_pending = cfg_i.update && !applied_q;
@@ -446,7 +480,9 @@ module tl_sched
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       refill_active[cls] = deficit_q[cls] + quantum_bytes(quantum_q[cls]);
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        refill_covers[cls][dir] = refill_active[cls] >= deficit_t'(head[cls][dir].cost);
+        refill_covers[cls][dir] = use_next[cls][dir] ?
+            refill_active[cls] >= deficit_t'(head_next_i[cls][dir].cost) :
+            refill_active[cls] >= deficit_t'(head_i[cls][dir].cost);
       end
       round_req[cls] = contender[cls] && drr_scope[cls] && !pick_covered[cls] &&
           refill_covers[cls][pick_dir[cls]];
@@ -459,7 +495,16 @@ module tl_sched
   assign round_gate = can_grant && !fifo_mode && watchdog_req == '0 && min_rate_req == '0 &&
       drr_req == '0 && deficit_left == '0;
   assign round_end = round_gate && (contender & drr_scope) != '0;
-  assign drr_arb_req = (round_end && !update_pending) ? round_req : drr_req;
+  assign round_grant_on = round_end && !update_pending;
+
+  // The round-end candidates share the round robin of the ready classes. They join its requests
+  // whenever no class is ready, and the round end, which waits for more of the decision, only
+  // enables the result.
+  class_mask_t drr_arb_req;
+  logic drr_arb_on;
+
+  assign drr_arb_req = drr_req | (drr_req == '0 ? round_req : '0);
+  assign drr_arb_on = drr_req != '0 || round_grant_on;
 
   assign boundary = round_end || backlogged == '0 || !link_active_i || fifo_mode;
 
@@ -470,6 +515,7 @@ module tl_sched
   logic watchdog_found;
   logic min_rate_found;
   logic drr_found;
+  logic drr_arb_found;
   class_t watchdog_cls;
   class_t min_rate_cls;
   class_t drr_cls;
@@ -519,12 +565,13 @@ module tl_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (drr_arb_req),
-      .advance_i  (can_grant && !watchdog_found && !min_rate_found && !turn_ready),
+      .advance_i  (can_grant && !watchdog_found && !min_rate_found && !turn_ready && drr_arb_on),
       .gnt_o      (drr_arb_onehot),
-      .gnt_valid_o(drr_found),
+      .gnt_valid_o(drr_arb_found),
       .gnt_idx_o  (drr_arb_cls)
   );
 
+  assign drr_found = drr_arb_found && drr_arb_on;
   assign drr_cls = turn_ready ? turn_cls_q : drr_arb_cls;
 
   always_comb begin
