@@ -445,3 +445,75 @@ the tracker was reviewed before the RTL change.
      - None in the tracker. The Storage section of the Tracker chapter gives
        the measured count and what is left.
      - ``make flops``
+
+Registered grant path review
+----------------------------
+
+The scheduler now decides from registers, the tracker registers the fit flags
+of the head each list shows next, and the request queue pops a cycle after the
+grant. The review of that plan found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With the reset quanta (4, 256 bytes) and one class of 64-byte reads
+       backlogged, the round-end cycle gives no grant, so the class gets 4
+       grants in 5 cycles.
+     - major
+     - The round-end cycle also grants, by the DRR round robin, among the
+       contenders in scope whose refilled deficit covers their head, and the
+       winner is charged the refill less its cost. A round end that applies
+       new quanta still grants nothing. The deficit bound is unchanged.
+     - ``gp_reads_reset_quanta``, ``gp_writes_reset_quanta``,
+       ``tb_drr_shares``, ``tb_sched_*``, ``sched_*``, ``RoundEndGrant_A``,
+       ``RoundEndApplyNoGrant_A``, ``DeficitBound_A``
+   * - The granted head in the grant (40 bits) would miss the output budget of
+       the scheduler.
+     - major
+     - The grant carries only valid, class, direction and home. The tracker
+       registers port, ID, atomic and ``lines_m1`` of the head each list
+       shows, and the scheduler keeps the cost and the head fields it needs
+       in its own registers after the grant.
+     - ``grant_room_forward``, ``tracker_*``, ``FitMatchesHead_A``,
+       ``GrantAtomicHome_A``
+   * - The grant leaves the scheduler late in the cycle, and the request
+       queue's pop (list select, link RAM address and read enable) is too deep
+       to follow it within the plain input budget.
+     - major
+     - The request queue registers the pop and pops a cycle later. Each list
+       is kept as three parts, so the entry two behind the shown head is in
+       registers or on the link RAM output when the tracker needs it. The
+       scheduler and the watchdog look behind the head of the list granted in
+       the cycle before. The tracker and the watchdog register the grant or
+       put only a select in front of their flip-flops. The check with the
+       grant arriving at 1,554 ps is described in the Scheduler chapter.
+     - ``rq_*``, ``gp_*``, ``GrantHeadValid_A``, ``FitMatchesHead_A``, unit
+       synthesis of ``tl_req_queue``, ``tl_tracker`` and ``tl_watchdog``
+   * - At two tags the grant pipeline model cannot see a wrong choice between
+       the kept and the popped head's flags.
+     - major
+     - The model runs at three tags, and the switch ``SELECT_POPPED`` must
+       end in ``streamed read behind an older read of its ID``.
+     - ``make model`` (``no_SELECT_POPPED``)
+   * - ``FitMatchesHead_A`` lives at the top level, so the grant path unit
+       tests, which wire the units directly, never run it.
+     - minor
+     - The check is its own module, ``tl_fit_check``, which the top level
+       instantiates and the grant path testbench binds.
+     - ``gp_*``
+   * - The corrections for the grant in flight need directed tests: the cap
+       correction and the port compare, multi-line reads at flags 2 to 4,
+       atomics of one port back to back, the ready levels at a full message
+       queue, and a cap lowered under traffic.
+     - minor
+     - The grant stage testbench runs the scheduler and the tracker together
+       and checks the scheduler's corrected status of every head in every
+       cycle against an exact model of tags and room.
+     - ``grant_room_forward`` (ports 0 and 1 at their caps, 4-line reads back
+       to back), ``grant_atomics``, ``grant_cap_lowered`` (cap of two cycles
+       before), ``gp_backpressure``, ``gp_backpressure_reads``

@@ -195,7 +195,7 @@ pipeline registers that timing closure after layout may need. The count comes
 from a generic synthesis of the whole block in which every unit keeps its own
 boundary, and ``make flops`` prints each unit's share beside the total and
 fails at 60,000 or more. The measured column is from ``make flops``, which
-gives 55,070 for the whole block. The tracker is over its budget, because its
+gives 56,249 for the whole block, 3,751 below the limit. The tracker is over its budget, because its
 per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
@@ -209,7 +209,7 @@ and they are read for all tags at once.
    * - ``tl_tracker``
      - 1
      - 11,000
-     - 16,862
+     - 17,176
    * - ``tl_ingress``
      - 4
      - 2,750 each, 11,000 in all
@@ -221,7 +221,7 @@ and they are read for all tags at once.
    * - ``tl_req_queue``
      - 1
      - 5,500
-     - 5,380
+     - 6,215
    * - ``tl_flit_pack``
      - 1
      - 5,000
@@ -241,7 +241,7 @@ and they are read for all tags at once.
    * - ``tl_sched``
      - 1
      - 1,800
-     - 1,327
+     - 1,341
    * - ``tl_cc``
      - 1
      - 400
@@ -249,7 +249,7 @@ and they are read for all tags at once.
    * - ``tl_watchdog``
      - 1
      - 200
-     - 144
+     - 160
    * - ``tl_link_ctrl``
      - 1
      - 100
@@ -271,34 +271,32 @@ nothing about the margin the RTL leaves.
 The grant path
 ~~~~~~~~~~~~~~
 
-The longest logic of the block runs from the list heads of the request queue
-and the tracker's L stage, through the head status and the scheduler's
-decision, into the state that the decision moves. Two changes keep the logic
-after the decision short:
+The scheduler decides from registers. The request queue offers its list heads
+and the entries behind them from flip-flops, the tracker registers the fit
+flags, tag levels and ready levels of the heads a cycle ahead, and the
+scheduler takes its own grant of the cycle before off them (see the grant
+pipeline in the Scheduler chapter). The grant then goes only into registers
+or through a select in front of them: the request queue registers it and pops
+the list a cycle later, the tracker selects the registered head of the
+granted list and the kept or popped flag set of every list, and the
+watchdog, the deficits, the round-robin pointers and the rate buckets load
+their next values. Every unit port is therefore timed against the plain
+budgets of the unit constraints, 666 ps on either side.
 
-* The tracker's room debit moved into the L stage. The decision only loads
-  3-bit debit registers, and the head status of the next cycle takes that
-  debit off through the room levels (see the tracker chapter). Before, the
-  decision selected one of eight precomputed sets of fit flags per port.
-* The deficit refills (deficit plus active or shadow quantum) are summed from
-  registers, and the shadow apply, which waits for the round end and so for
-  the whole decision, only selects one. The charge of a granted class is
-  selected by the class's own pick, which is known before the grant.
-
-The request queue pop, the tag counts and the L stage of the tag chains, the
-DRR deficits and round-robin pointers, the rate buckets and the watchdog still
-take the decision in its own cycle. Their logic after the decision is a
-select, a step of a count or a register load. Moving any of them into a later
-stage would need forwarding in front of the decision that costs more than it
-saves. A delayed pop, for example, would have to pass the link RAM's read data
-(218 ps after the clock) into the head of a list that is granted for the third
-cycle in a row.
+Unit synthesis against those budgets (``make tools-pnr-synth-<unit>``) meets
+the clock and its 222 ps margin in the request queue (32 ps beyond it), the
+tracker (6 ps) and the watchdog (918 ps). The scheduler misses by 114 ps: its
+path from the heads through the deficit compare, the candidate and the DRR
+round robin to the grant takes about 990 ps, against the 888 ps between the
+two budgets less the margin. The readers of the grant were also synthesized
+once with the grant arriving at 1,554 ps and met the clock with the margin.
 
 Worst paths
 ~~~~~~~~~~~
 
-The table gives the worst paths that ``make synth`` reports in
-``synth_estimate.txt`` for the current design (273,299 cells, 53,212
+The table gives the worst paths that ``make synth`` reported in
+``synth_estimate.txt`` before the grant path was registered, and has not been
+measured again since (273,299 cells, 53,212
 registers). Synthesis lists four paths of each kind, register to register,
 input to register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will

@@ -511,15 +511,17 @@ request message.
 
 While the packer is always ready, a message leaves in exactly the cycles of
 the grants, so every cycle of the window is compared with a model of the DRR
-rules. A class with deficit for its head must be granted, a round end gives
-no grant and adds a quantum to every class, and two classes with deficit
-alternate. In FIFO mode every cycle must carry a grant, and the grants must
+rules. A class with deficit for its head must be granted, a round end adds a
+quantum to every class and grants in the same cycle, and two classes with
+deficit alternate. In FIFO mode every cycle must carry a grant, and the grants must
 follow the enqueue order. In every test each request must leave the tracker
 exactly once, request messages must keep the enqueue order of their port, ID
 and direction, and R lines and write completions must come back in that
-order with the responder's data. With backpressure each round end may leave
-one cycle in which the packer is ready and no message waits, and no other
-such cycle is allowed.
+order with the responder's data. With backpressure no cycle may leave the
+packer ready with no message waiting, and the message queue must fill far
+enough that the tracker takes a grant only when none is in flight. The
+testbench binds ``tl_fit_check`` to its units, so ``FitMatchesHead_A`` runs in
+every test.
 
 .. list-table::
    :header-rows: 1
@@ -530,19 +532,22 @@ such cycle is allowed.
    * - ``gp_reads``
      - reads of class 0 at quantum 255 from four ports, 16 IDs each, two
        requests per ID in a row
-     - 997 of 997 predicted (three round ends)
+     - 1,000 of 1,000 predicted (three round ends)
    * - ``gp_writes``
      - the same with writes
-     - 997 of 997
+     - 1,000 of 1,000
    * - ``gp_alternate``
      - reads of class 0 and writes of class 1
-     - 999 of 999, alternating
+     - 1,000 of 1,000, alternating
    * - ``gp_alternate_fifo``
      - the same in FIFO mode
      - 1,000 of 1,000, in enqueue order
    * - ``gp_reads_reset_quanta``
      - ``gp_reads`` at the reset quantum of 4
-     - 800 of 800
+     - 1,000 of 1,000 (249 round ends)
+   * - ``gp_writes_reset_quanta``
+     - ``gp_writes`` at the reset quantum of 4
+     - 1,000 of 1,000 (249 round ends)
    * - ``gp_backpressure`` (three seeds)
      - ``gp_alternate`` with the packer ready in 70% of the cycles
      - a message in every cycle with the packer ready
@@ -550,22 +555,23 @@ such cycle is allowed.
      - reads and writes of port 0 and ID 0 with the same backpressure, so
        that grants of one port and ID follow each other
      - a message in every cycle with the packer ready
+   * - ``gp_backpressure_reads`` (two seeds)
+     - ``gp_reads_reset_quanta`` with the packer ready in 40% of the cycles
+     - a message in every cycle with the packer ready
    * - ``gp_reads_one_id``
      - reads of port 0 and ID 0
-     - 314 of 999 (fails)
+     - 314 of 1,000 (fails)
    * - ``gp_writes_one_id``
      - writes of port 0 and ID 0
-     - 449 of 999 (fails)
+     - 449 of 1,000 (fails)
    * - ``gp_alternate_one_id``
      - reads and writes of port 0 and ID 0
-     - 760 of 999 (fails)
+     - 759 of 1,000 (fails)
    * - ``gp_reads_one_port``
      - reads of port 0 on 16 IDs
-     - 678 of 998 (fails)
+     - 678 of 1,000 (fails)
 
-The rates come from ``make test``. Note that a DRR round end costs a grant
-cycle even with a single class, so one class of 64-byte requests at the reset
-quantum gets four grants in five cycles. The four failing tests are limited
+The rates come from ``make test``. The four failing tests are limited
 by the tracker's return of responses, not by the grant. A port hands out a
 reserved one-line read only every other cycle (486 R lines in the window of
 ``gp_reads_one_port``) and one ID only every eighth cycle (123 in

@@ -25,16 +25,16 @@ Interfaces
    * - ``wdata_valid_i``, ``wdata_ready_o``, ``wdata_i``
      - ingress ports
      - one W line per cycle, ``last`` commits the write
-   * - ``head_o``
+   * - ``head_o``, ``head_next_o``
      - scheduler, watchdog
-     - head of each class's read list and write list
+     - head of each class's read list and write list, and the entry behind it
    * - ``head_if_kept_o``, ``head_if_popped_o``
      - tracker
-     - head of each list in the next cycle if it is kept or popped in this
-       one
+     - head the scheduler sees in the next cycle if the list is kept or
+       granted in this one
    * - ``pop_i``
      - scheduler
-     - grant, pops that head at the end of the cycle
+     - grant, registered, pops that head at the end of the next cycle
    * - ``pop_valid_o``, ``pop_o``
      - tracker
      - the popped entry, ``PopLatency`` cycles after the grant
@@ -120,8 +120,8 @@ to order the two heads of a class.
    * - read enqueued, or write committed by its last line
      - ``head_o`` in cycle t + 3 if the list was empty
    * - grant of a head
-     - next head on ``head_o`` in cycle t + 1, entry on ``pop_o`` in cycle
-       t + ``PopLatency`` (2)
+     - next head on ``head_next_o`` in cycle t + 1 and on ``head_o`` in cycle
+       t + 2, entry on ``pop_o`` in cycle t + ``PopLatency`` (2)
    * - ``data_rd_en_i``
      - ``data_rd_data_o`` and ``data_rd_strb_o`` in cycle
        t + ``WdataRdLatency`` (2), held until the next read
@@ -129,45 +129,51 @@ to order the two heads of a class.
 Lists
 -----
 
-A grant must be followed by the next head in the very next cycle, but a link
-RAM read and the register behind it take two cycles. We therefore keep each
-list as two half lists used in turn: appends go to the halves alternately, and
-so do pops. The head of each half is kept in flip-flops (entry and summary),
-together with its tail entry.
+The grant reaches the queue late in the cycle, so we register it and pop the
+list one cycle after the grant. The scheduler meanwhile takes the entry behind
+the head on ``head_next_o`` for the list of its grant in flight, so one list
+can still be granted in every cycle. A link RAM read and the register behind
+it take two cycles, and with the pop a cycle late the entry two behind the
+shown head has to be ready as well. We therefore keep each list as three part
+lists used in turn: appends go to the parts in rotation, and so do pops. The
+head of each part is kept in flip-flops (entry and summary), together with its
+tail entry.
 
-When the head of half A is granted in cycle t, the scheduler sees the head of
-half B in cycle t + 1, which is already in flip-flops. Meanwhile the link RAM
-is read at the old head of half A in cycle t, and its output (the next entry
-and its summary) is loaded into the head of half A at the end of cycle t + 1.
-Half A is not needed before cycle t + 2, so one list can be granted in every
-cycle. For example, with entries 7, 9, 4 appended to the read list of class 3,
-half 0 holds 7 and 4 and half 1 holds 9. Granting three times in a row shows
-7, 9 and 4, with 4 fetched from the link entry of 7 while 9 is shown.
+When the scheduler grants the head of part A in cycle t, the pop register
+holds it in t + 1, while the queue still shows it on ``head_o`` and the
+scheduler sees the head of part B on ``head_next_o``. At the end of t + 1
+part A is popped, and the link RAM is read at its old head. In t + 2 part B is
+shown and the RAM output refills part A at the end of that cycle. Part A is
+not needed before its turn comes round again. For example, with entries 7,
+9, 4 and 5 appended to the read list of class 3, part 0 holds 7 and 5, part 1
+holds 9 and part 2 holds 4. Granting four times in a row shows 7, 9, 4 and 5
+to the scheduler, with 5 fetched from the link entry of 7 while 9 is shown.
 
-Appending to a half that is empty, or whose only entry is popped in the same
+Appending to a part that is empty, or whose only entry is popped in the same
 cycle, writes the head registers directly. Any other append writes the new
 entry and its summary into the link RAM entry of the tail. A pop of the only
-entry of a half empties it without a link RAM read.
+entry of a part empties it without a link RAM read.
 
-The tracker registers the fit flags of a head in the cycle before the head
-shows, so for each list we offer it both heads that the list can show next.
-The kept head is the head of the half shown now, or the entry that an append
-writes into that half when it is empty. The popped head is the head of the
-other half, which comes from its registers, from the link RAM output while
-that half is refilled, or from the append register when the append writes
-into it. Neither depends on the grant, because the half shown now is never
-being refilled and the other half is never popped. In the example above,
-while 7 is shown and granted, 9 is offered as the popped head, and in the
-next cycle, while 9 is shown, 4 is offered as the popped head from the link
-RAM output. Both outputs are wires, and the link RAM output reaches them
-218 ps after the clock.
+The tracker registers the fit flags of a head in the cycle before the
+scheduler sees it, so for each list we offer it both heads that the scheduler
+can see next. We take them from the next state of the parts. The kept head is
+that of the part the scheduler sees now (the part after the shown one if the
+pop register holds this list), and the popped head is that of the part after
+it. A part whose head is refilled in this cycle offers the link RAM output,
+and an empty part offers an entry appended into it. Neither depends on the
+grant. In the example above, while the scheduler is granted 9 (7 is being
+popped), 4 is offered as the popped head, and in the next cycle, while 4 is
+granted, 5 is offered from the link RAM output. The outputs are wires, and
+the link RAM output reaches them 218 ps after the clock.
 
-The header RAM is read once per grant, at the head entry of the granted list,
-and the popped entry is pushed to the header free list in the next cycle. It
-can therefore be handed out to a new request two cycles after its grant at the
-earliest, as it appears on ``pop_o``. The header read is already done by
-then, so the popped contents are those of the old request. The entry on
-``pop_o`` carries the header, the port, the block and the ``sparse`` flag.
+The header RAM is read once per grant, in the cycle of the pop at the head
+entry of the popped list, and the popped entry is pushed to the header free
+list in the same cycle. Its free list output is registered, so it can be
+handed out to a new request two cycles after its grant at the earliest, as it
+appears on ``pop_o``. The header read is already done by then, so the popped
+contents are those of the old request. The entry on ``pop_o`` carries the
+header, the port, the block and the ``sparse`` flag, and comes straight from
+the header RAM output.
 
 Write data and blocks
 ---------------------
@@ -241,8 +247,9 @@ After reset the first enqueue can happen four cycles after the reset ends.
 Size and timing
 ---------------
 
-Synthesized alone at the slow corner with the project's constraints (every
-port delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz.
+Synthesized alone at the slow corner with the unit constraints (every port
+delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz with 32 ps
+beyond the 222 ps margin (``make tools-pnr-synth-tl_req_queue``).
 
 .. list-table::
    :header-rows: 1
@@ -250,13 +257,13 @@ port delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz.
    * - Figure
      - Value
    * - cells
-     - 24,258
+     - 29,342
    * - flip-flops
-     - 5,232
+     - 6,208
    * - register-file macros (128 x 64)
      - 60: data 32, strobes 4, headers 12, summaries 4, links 4, free list 4
 
-The flip-flops are mostly the heads and tails of the 32 half lists, the
+The flip-flops are mostly the heads and tails of the 48 part lists, the
 ``sparse`` flags, the block free list and the class of each block.
 
 Checks
@@ -266,7 +273,7 @@ The module carries assertions that the free lists never overflow and that the
 free list counts plus the held entries and blocks always match what the
 counters have handed out, that no entry or block is handed out while held,
 that no entry is linked twice or popped unlinked, that a grant only pops a
-valid head and never a half that is being refilled, that the lagging shared
+valid head and never a part that is being refilled, that the lagging shared
 sum with its recent draws never falls below the true shared use, that the
 shared pool is only drawn on below its cap, and that with the pool within its
 cap every class's unused minimum is free.

@@ -14,10 +14,11 @@ scheduler reads the list heads, the fit flags, tag levels and ready levels
 that the tracker registered for those heads in the cycle before, and its own
 state. The flags cannot yet show the grant of the cycle before, so the
 scheduler keeps that grant in its in-flight register and takes it off the
-flags itself. The request queue pops the granted head at the end of the
-cycle, the tracker takes the grant into its debit and link registers, and
-the deficits, round-robin pointers and the watchdog move. One class can
-therefore be granted in every cycle. The section on the grant pipeline below
+flags itself. The request queue registers the grant and pops the head in the
+next cycle, so for the list granted in the cycle before the scheduler looks
+at the entry behind the head. The tracker takes the grant into its link
+registers, and the deficits, round-robin pointers and the watchdog move. One
+class can therefore be granted in every cycle. The section on the grant pipeline below
 gives the stages and the corrections.
 
 Candidates
@@ -83,8 +84,17 @@ grant is made, at least one class is eligible and under its limits, so that it
 is short only of deficit, and no class under its limits still has deficit for
 its candidate. In that cycle every backlogged class whose
 deficit is below the cost of its head gets its quantum (the quantum register
-times 64 bytes). No grant is made in a round-end cycle. A class whose heads
-are both empty drops its deficit to zero.
+times 64 bytes). The same cycle grants, by the DRR round robin, among the
+classes in scope and under their limits whose refilled deficit covers their
+candidate, and the winner's deficit becomes its refill less the cost. Only a
+round end that applies new quanta from the shadow registers grants nothing. A
+class whose heads are both empty drops its deficit to zero.
+
+For example, with the reset quanta (256 bytes) and one class of 64-byte reads
+backlogged, the class is granted four times from its deficit and once more in
+the round-end cycle, so it is granted in every cycle. The unit tests
+``gp_reads_reset_quanta`` and ``gp_writes_reset_quanta`` measure 1,000 grants
+in 1,000 cycles with 249 round ends.
 
 Cycles in which every backlogged class waits for a tag or for room give no
 quantum, because no class is eligible then. Without that rule a class with
@@ -136,8 +146,9 @@ in that test costs 19% of the granted requests (9,725 against 12,069 in
 Watchdog and min-rate grants charge the deficit only as far as zero. A new
 quantum from the shadow registers clamps the deficit to the new quantum plus
 256 bytes when it is applied. A quantum is only added to a deficit below the
-head cost, which is at most 256 bytes, so every deficit stays between zero
-and its quantum plus 256 bytes. An assertion checks that bound in every
+head cost, which is at most 256 bytes, and a round-end grant takes the cost
+off again, so every deficit stays between zero and its quantum plus 256
+bytes. An assertion checks that bound in every
 cycle.
 
 Strict priority and FIFO
@@ -281,14 +292,26 @@ Grant pipeline
 --------------
 
 A grant in cycle t is prepared in cycle t-1. In that cycle the request queue
-offers, for each list, the head it will show in t if the list is not popped
-(``head_if_kept_o``) and the head it will show if it is
+offers, for each list, the head the scheduler will see in t if the list is not
+granted in t-1 (``head_if_kept_o``) and the head it will see if it is
 (``head_if_popped_o``). The tracker works out the fit flags of both from its
 own registers, and at the end of t-1 it registers the set of the head that
-the list will really show, which it picks with the grant of t-1. Its tag and
-ready levels are registered in the same cycle. In cycle t the scheduler reads
-only registers: the heads, these flags and levels, the watchdog's expiry, the
-congestion rates and its own state.
+the list will really show, which it picks with the grant of t-1. With the set
+it registers the port, ID, atomic flag and ``lines_m1`` of that head, from
+which it takes the granted head in t. Its tag and ready levels are registered
+in the same cycle. In cycle t the scheduler reads only registers: the heads,
+these flags and levels, the watchdog's expiry, the congestion rates and its
+own state.
+
+The grant itself carries only valid, class, direction and home
+(``grant_t``). Every unit that reads it either registers it first or puts no
+more than a select in front of its flip-flops. The request queue registers
+it and pops the list in the next cycle, so in cycle t its head registers still
+show the head granted in t-1. It therefore offers the entry behind each head
+as well (``head_next_o``), and the scheduler and the watchdog take that one
+for the list of the grant in flight. To have the entry two behind the shown
+head ready for the tracker in every cycle, each list is kept as three parts
+(see the request queue chapter).
 
 The tracker already forwards the grant in its link stage into the flags it
 works out, so the registers that the scheduler reads in t show every grant up
@@ -315,12 +338,16 @@ late can hold a head back for a cycle but never overdraws anything.
      - scheduler: ``head_i``, ``head_fit_i``, ``tags_free_i``,
        ``trk_ready_i``, ``inflight_q``, deficits, buckets, pointers, turn,
        watchdog expiry
-     - request queue: pop. Tracker: tag count, debit registers and link stage
-       from ``grant_i`` and its home. Scheduler: ``inflight_q``, deficits,
-       pointers, turn. Watchdog: counts.
+     - request queue: pop register. Tracker: tag count, the granted head and
+       its home into the link stage. Scheduler: ``inflight_q`` (with the
+       granted head's port, ID and lines), deficits, pointers, turn, status
+       and bucket charge. Watchdog: counts and the list in flight.
    * - L, cycle t+1
-     - tracker: link stage
-     - ID table and chain, room counts with the debit
+     - tracker: link stage, with the room debit taken from the registered
+       grant. Request queue: the list's head entry, for the pop, the header
+       RAM read and the link RAM read
+     - ID table and chain, room counts with the debit. Request queue: list
+       state after the pop
    * - S, cycle t+2
      - tracker: popped entry on ``pop_o``
      - message FIFO, tag tables
@@ -332,8 +359,8 @@ described in the tracker chapter and do not change.
 Corrections for the grant in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``inflight_q`` holds the grant of the previous cycle: valid, direction, home,
-port, ID and lines (``lines_m1`` plus one for a read, one for an atomic). Each
+``inflight_q`` holds the grant of the previous cycle: valid, class,
+direction, home, port, ID and lines (``lines_m1`` plus one for a read, one for an atomic). Each
 fit field of the tracker is a window of five flags, where flag e says that
 the head fits with e more lines taken first. The scheduler picks the flag
 whose e is what the grant in flight took from that buffer, and reads the tag
@@ -349,6 +376,10 @@ depends on the head.
    * - Grant in flight
      - Correction
      - Without it
+   * - any grant of list l
+     - the head of l is ``head_next_i``, the entry behind the one the request
+       queue still shows
+     - the granted head is granted again
    * - a read
      - read heads take ``tag_ok`` from ``read_two``
      - a read is granted with no read tag left
@@ -483,12 +514,22 @@ Ports
    * - Port
      - Width
      - Meaning
+   * - ``tl_req_queue.head_o``, ``tl_sched.head_i``, ``tl_watchdog.head_i``
+     - ``rq_head_t`` [8][2]
+     - head of each list in the request queue's registers, which still shows
+       the head granted in the cycle before
+   * - ``tl_req_queue.head_next_o``, ``tl_sched.head_next_i``,
+       ``tl_watchdog.head_next_i``
+     - ``rq_head_t`` [8][2]
+     - the entry behind that head
    * - ``tl_req_queue.head_if_kept_o``
      - ``rq_head_t`` [8][2]
-     - head of each list in the next cycle if it is not popped in this one
+     - head the scheduler sees in the next cycle if the list is not granted in
+       this one
    * - ``tl_req_queue.head_if_popped_o``
      - ``rq_head_t`` [8][2]
-     - head of each list in the next cycle if it is popped in this one
+     - head the scheduler sees in the next cycle if the list is granted in
+       this one
    * - ``tl_tracker.head_if_kept_i``, ``head_if_popped_i``
      - ``rq_head_t`` [8][2]
      - the two offered heads, of which the tracker uses port, ID, atomic and
@@ -504,13 +545,14 @@ Ports
      - 2
      - bit k set: the tracker takes a grant while k grants are in flight,
        registered
-   * - ``grant_t.stream``
-     - 1
-     - home of the granted head: a read streams, or it is an atomic
+   * - ``grant_t``
+     - 6
+     - valid, class, direction and ``stream``, the home of the granted head (a
+       read streams, or it is an atomic)
 
-``head_status_i`` of the scheduler and ``head_i`` and ``head_status_o`` of the
-tracker are removed, and ``head_status_t`` stays as the scheduler's internal
-status.
+``head_status_i`` of the scheduler, ``head_i`` and ``head_status_o`` of the
+tracker and the head copy in the grant are removed, and ``head_status_t``
+stays as the scheduler's internal status.
 
 .. list-table::
    :header-rows: 1
@@ -541,77 +583,50 @@ index is now the debit in the link stage, plus the head's lines, plus e.
 Timing
 ~~~~~~
 
-Every port of the grant path takes the plain port budgets of the unit
-constraints, 666 ps on either side, and the crossing times of the grant path
-are no longer needed.
+Every port of every unit takes the plain budgets of the unit constraints,
+666 ps on either side, and the crossing times of the grant path are gone.
+That is valid because the scheduler's inputs all leave a register early in
+the cycle, and every reader of the grant registers it or puts only a select
+in front of its flip-flops. The results below are unit syntheses at the slow
+corner (``make tools-pnr-synth-<unit>``), whose slack is the time left beyond
+the 222 ps margin of the pre-layout constraints.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 20 20
+   :widths: 20 20 60
 
    * - Unit
-     - Path
-     - Budget
-     - Before
-   * - scheduler
-     - inputs at 666 ps to ``grant_o`` out by 1,554 ps
-     - 888 ps
-     - 570 ps
-   * - request queue
-     - ``pop_i`` at 1,554 ps to its registers and RAM addresses
-     - 666 ps
-     - 840 ps
-   * - tracker
-     - ``grant_i`` at 1,554 ps to its registers
-     - 666 ps
-     - 840 ps
-   * - tracker
-     - offered heads at 666 ps to ``head_fit_o`` registers
-     - 1,554 ps
-     - new
+     - Slack beyond the margin
+     - Latest path
+   * - ``tl_sched``
+     - -114 ps
+     - ``head_next_i`` through the deficit compare, the candidate and the DRR
+       round robin to ``grant_o``
+   * - ``tl_tracker``
+     - 6 ps
+     - inside the release engine, as before
+   * - ``tl_req_queue``
+     - 32 ps
+     - from the space accounting to ``req_ready_o``
+   * - ``tl_watchdog``
+     - 918 ps
+     - from ``cfg_i`` to the expiry event
 
-In layout the scheduler needed 696 ps from the status to the direction bit of
-the grant (570 ps and the 126 ps it missed). The corrections add a port and
-ID compare and a five-way select in front of the eligibility, which we
-estimate at 100 ps, so we expect about 90 ps of slack at WC. These are
-estimates from the budgets, not yet a synthesis run. Two paths are tighter
-than before and need checking first. The heads now reach the scheduler at
-666 ps rather than 360 ps, so the sequence compare of a class's two heads and
-the deficit compare run beside the status rather than ahead of it. The request
-queue has 666 ps after the grant for its pop, where its trial budget gave it
-840 ps.
+The scheduler misses. It needs about 990 ps from its inputs at 666 ps to the
+grant, against 888 ps less the margin. The deficit and age compares are made
+for the head and for the entry behind it before the select of the grant in
+flight, and the round-end candidates join the DRR round robin only when no
+class is ready, which took the miss from 180 ps to 114 ps. What is left is
+the compare of the deficit with the head's cost, the eligibility and the
+round robin in series.
 
-Flip-flops
-~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20 20
-
-   * - Registers
-     - Unit
-     - Flip-flops
-   * - ``head_fit_o`` of the read lists, 8 x 16
-     - tracker
-     - 128
-   * - ``head_fit_o`` of the write lists, 8 x 5
-     - tracker
-     - 40
-   * - ``tags_free_o`` and ``ready_o``
-     - tracker
-     - 6
-   * - room levels from 8 to 12 (streaming and headroom per port, shared)
-     - tracker
-     - 36
-   * - ``inflight_q`` (valid, direction, home, port, ID, lines)
-     - scheduler
-     - 15
-   * - total
-     -
-     - 225
-
-The offered heads are wires, and the tracker's combinational status goes. The
-block then has about 55,300 flip-flops, about 4,700 below the limit of 60,000.
+The readers of the grant were also synthesized once with the grant arriving
+at 1,554 ps, the latest time at which the scheduler's output budget lets it
+leave, by adding that input delay to the unit constraints for that run only.
+``tl_req_queue`` (``pop_i``) met the clock with 32 ps beyond the margin,
+``tl_tracker`` (``grant_i``) with 3 ps, its latest path still in the release
+engine, and ``tl_watchdog`` (``grant_i``) with 204 ps, its latest path from
+``grant_i`` to the wait counts.
 
 Checks
 ~~~~~~
@@ -634,11 +649,15 @@ Verification
 
 The unit testbench ``dv/unit/sched/tb_sched.sv`` runs the scheduler and the
 watchdog between a request queue model and a tracker model with a limited
-number of tags and response buffer lines and a random response latency. A
+number of tags and response buffer lines and a random response latency. The
+tracker model registers fit flags and tag levels without the grant of the
+previous cycle, and the queue model pops a cycle late, so the rule model's
+status is the scheduler's corrected one. A
 rule model written from this chapter checks every cycle: the grant is an
 eligible head and the class's older eligible head, an expired class goes
-first, the reservation holds, a DRR grant goes to a ready class, no class
-that could go is left without a grant, the deficits match, the shadow apply
+first, the reservation holds, a DRR grant goes to a ready class or, in a
+round-end cycle, to a class whose refill covers its head, no class that could
+go is left without a grant, the deficits match, the shadow apply
 happens at the predicted cycle and the watchdog expires at the predicted
 cycle. The model takes the bucket flags from the rate unit, and the tests
 check the buckets by the byte rates they allow. ``dv/unit/sched/tb_cc.sv``

@@ -27,7 +27,8 @@ The unit is split into these modules:
      - the tag tables, the line map and the shared response buffer, and the
        connections between the modules below
    * - ``tl_tracker_grant``
-     - head fit flags, grant stage, room counters and room levels
+     - head fit flags, the registered head of each list, grant stage, room
+       counters and room levels, free tag and ready levels
    * - ``tl_tracker_send``
      - link and send stages, tag table entries, request message queue, and
        dropping of queued messages during a flush
@@ -66,16 +67,18 @@ response room in the next one.
    * - Cycle
      - What happens
    * - G (grant)
-     - ``grant_i`` names the head and its home (``grant_i.stream``). The tag
-       count of its kind is debited, and the lines of a read are loaded into
-       the debit registers of the streaming buffer of its port, or of the
-       shared buffer and the port's share. The fit flags of the head that
-       each list shows next are registered.
+     - ``grant_i`` names the list and the home (``grant_i.stream``). The head
+       comes from the registers of the head each list shows, through a select
+       by the grant. The tag count of its kind is debited, and the grant and
+       its head are registered for the L stage. The fit flags and the head
+       that each list shows next are registered.
    * - L (link)
      - The lowest free tag is taken and linked behind the tail of its port and
        ID. If the ID has no outstanding request, the tag becomes the head of a
-       new chain. The ID table's tail is set to the new tag. The room counts
-       take the debit.
+       new chain. The ID table's tail is set to the new tag. The room debit
+       of the registered grant (its lines in the streaming buffer of its
+       port, or in the shared buffer and the port's share) is taken off the
+       room counts.
    * - S (send)
      - The popped request arrives from the queue (``PopLatency`` = 2 after the
        grant). The request message is written into the message FIFO, and both
@@ -118,9 +121,11 @@ In every cycle the tracker works out the fit flags of both heads that the
 request queue offers for each list (``head_if_kept_i`` and
 ``head_if_popped_i``) and registers on ``head_fit_o`` the set of the head that
 the list will show in the next cycle. The list named by ``grant_i`` takes the
-popped head's set, and every other list the kept head's. The grant only
-drives this 2-to-1 select in front of the registers. The fields are defined
-with the grant pipeline in the Scheduler chapter.
+popped head's set, and every other list the kept head's. The same select
+registers the port, ID, atomic flag and ``lines_m1`` of the head (144
+flip-flops), and a grant takes its head from these registers. The grant only
+drives these selects in front of the registers. The fields are defined with
+the grant pipeline in the Scheduler chapter.
 
 The room is kept as registered levels: for every port, level k of the
 streaming buffer says that k more lines fit, and likewise for the shared
@@ -138,14 +143,22 @@ that took streaming lines of port 0.
 The cap is compared as ``used + k <= cap``, without a subtraction that would
 wrap when a lowered cap falls under what a port already holds. A new PORT_CAP
 reaches the levels one cycle after the register and the flags one cycle
-later. The directed tests in ``dv/unit/grant_stage`` check both:
-``grant_room_forward`` grants into the last shared line back to back, and
-``grant_cap_lowered`` lowers port 0's cap to 50 lines while it holds 96 and
-then raises it to 98.
+later. The directed tests in ``dv/unit/grant_stage`` run the scheduler and the
+tracker together and check the scheduler's corrected status of every head in
+every cycle against an exact model of tags and room. ``grant_room_forward``
+grants 4-line reads back to back into the last shared lines, then reads of
+ports 0 and 1 in turn up to their caps, then one-line reads into the last
+line. ``grant_cap_lowered`` lowers port 0's cap under traffic, first to six
+lines above its use and then under it, and raises it to two lines above the
+use, with the model following the cap of two cycles before.
+``grant_atomics`` grants atomics of one port back to back until its
+streaming buffer is full.
 
 ``tags_free_o`` says whether at least one and at least two tags of each kind
-are free. It is registered from the free tag counts, so like the flags it
-shows the grants up to two cycles before.
+are free. It is registered from a copy of the free tag counts that is debited
+by the grant in the L stage, so like the flags it shows the grants up to two
+cycles before, and the late grant stays out of its adders. Assertions check
+that the copy agrees with the chains' own counts.
 
 ``ready_o`` is registered too. Bit k is set when the flush state of the next
 cycle is idle and the message FIFO (``ReqMsgDepth`` = 6 entries) has room for
