@@ -3,7 +3,7 @@
 
 const
   NUM_LISTS : 2;
-  NUM_TAGS : 2;
+  NUM_TAGS : 3;
   NUM_IDS : 2;
   STREAM_LINES : 1;
   SHARED_LINES : 1;
@@ -20,6 +20,8 @@ const
   FORWARD_GRANT : true;
   FORWARD_RETIRE : true;
   FORWARD_DEBIT : true;
+  -- The flags registered for a granted list are those of the head behind it
+  SELECT_POPPED : true;
   -- Scheduler: its own grant of the previous cycle taken off the registered status
   INFLIGHT_TAGS : true;
   INFLIGHT_STREAM : true;
@@ -474,7 +476,11 @@ begin
   end;
   for l : list_t do
     if l = grant then
-      status[l] := popped_status[l];
+      if SELECT_POPPED then
+        status[l] := popped_status[l];
+      else
+        status[l] := kept_status[l];
+      end;
       lists[l].head := lists[l].next;
       lists[l].next := appended;
     else

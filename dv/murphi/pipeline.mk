@@ -1,5 +1,6 @@
 # Grant pipeline model. The design must pass, and each forwarding switch cleared must break the
-# check named beside it, so we know the checks can see the bug.
+# check named beside it, so we know the checks can see the bug. The tag correction runs at two
+# tags, because with one line in each buffer the room runs out before a third tag can.
 
 BUILD ?= build
 PIPELINE_BUILD ?= $(BUILD)/murphi/pipeline
@@ -12,7 +13,8 @@ murphi-pipeline:
 	$(PIPELINE_RUN) no_FORWARD_GRANT "streamed read behind an older read of its ID" FORWARD_GRANT=false
 	$(PIPELINE_RUN) no_FORWARD_RETIRE "one chain per ID" FORWARD_RETIRE=false
 	$(PIPELINE_RUN) no_FORWARD_DEBIT "buffer room overdrawn" FORWARD_DEBIT=false
-	$(PIPELINE_RUN) no_INFLIGHT_TAGS "read tag overdrawn" INFLIGHT_TAGS=false
+	$(PIPELINE_RUN) no_SELECT_POPPED "streamed read behind an older read of its ID" SELECT_POPPED=false
+	$(PIPELINE_RUN) no_INFLIGHT_TAGS "read tag overdrawn" INFLIGHT_TAGS=false NUM_TAGS=2
 	$(PIPELINE_RUN) no_INFLIGHT_STREAM "streaming buffer room overdrawn" INFLIGHT_STREAM=false
 	$(PIPELINE_RUN) no_INFLIGHT_SHARED "shared buffer room overdrawn" INFLIGHT_SHARED=false
 	$(PIPELINE_RUN) no_INFLIGHT_ID "streamed read behind an older read of its ID" INFLIGHT_ID=false
