@@ -330,11 +330,17 @@ the home comes with the grant.
 Sizes
 ~~~~~
 
-The model runs at the smallest sizes at which requests collide. Two tags and
-one line in each buffer let two grants in a row meet at the last tag or
-line. Two IDs let two oldest reads meet in one streaming buffer and let one ID
-be idle while the other is busy. Two lists let the grant in flight come from
-another list than the head it corrects.
+The model runs at the smallest sizes at which each of its checks can see
+the bug it is there for. One line in each buffer lets two grants in a row meet
+at the last line. Three tags let a list be granted three times while the
+first of those reads is still outstanding, which is what it takes to see a
+wrong choice between the flags of the kept and the popped head: at two tags
+the model passes with the kept head's flags. Two tags are the size at which
+two grants in a row meet at the last tag, because with one line in each
+buffer the room runs out before a third tag can, so the build without the tag
+correction runs at two tags. Two IDs let two oldest reads meet in one
+streaming buffer and let one ID be idle while the other is busy. Two lists
+let the grant in flight come from another list than the head it corrects.
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +359,7 @@ another list than the head it corrects.
      - 2
    * - Read tags
      - 256
-     - 2
+     - 3 (2 for ``no_INFLIGHT_TAGS``)
    * - Streaming buffer
      - 64 lines per port
      - 1 line
@@ -404,13 +410,17 @@ Results
 ~~~~~~~
 
 ``make model`` runs ``murphi-pipeline``, which builds the model once as
-designed and once with each forwarding switch cleared, all from the one
-source. The three ``FORWARD`` switches are the tracker's forwarding of its L
-stage and of a retirement, and the four ``INFLIGHT`` switches are the
+designed and once with each switch cleared, all from the one source. The
+three ``FORWARD`` switches are the tracker's forwarding of its L stage and of
+a retirement, ``SELECT_POPPED`` is the tracker's choice of the popped head's
+flags for a granted list, and the four ``INFLIGHT`` switches are the
 scheduler's corrections for its grant in flight. The verifiers are compiled
 with ``cc -O2 -mcx16``, and the builds that must fail run on one thread, so
-they report a shortest counterexample. The whole target took 61 s on eight
-cores, most of it compiling the eight verifiers.
+they report a shortest counterexample. The runs below are from ``make
+model`` on eight cores that other jobs shared, and the design build took the
+longest, 66 s. Where the state count of a failing build is the same as at two
+tags, its counterexample is the one retold here. The others end in the named
+check at three tags by a trace of the same kind, which we have not retold.
 
 .. list-table::
    :header-rows: 1
@@ -421,29 +431,35 @@ cores, most of it compiling the eight verifiers.
      - Time
      - Result
    * - ``pipeline``
-     - 81,680
-     - 7 s
+     - 530,704
+     - 66 s
      - no error, no deadlock, drains from every state
    * - ``no_FORWARD_GRANT``
-     - 2,907
+     - 2,374
      - <1 s
-     - A read is granted two cycles after an older read of its ID, while that
-       one is in L. Its ``idle`` flag misses the L stage and it streams
-       behind the older read (``streamed read behind an older read of its
-       ID``).
+     - ``streamed read behind an older read of its ID``. At two tags: a read
+       is granted two cycles after an older read of its ID, while that one is
+       in L. Its ``idle`` flag misses the L stage and it streams behind the
+       older read.
    * - ``no_FORWARD_RETIRE``
      - 1,030
-     - 1 s
+     - <1 s
      - The tail of an ID retires in the cycle a new read of that ID is linked
        behind it, the new tag is linked behind the freed one, and the chain
        breaks (``one chain per ID``).
    * - ``no_FORWARD_DEBIT``
-     - 361
+     - 381
      - <1 s
-     - A read streams, and a read of the other ID granted two cycles later
-       sees the streaming line free because the debit in L is not taken off
-       (``streaming buffer room overdrawn``).
-   * - ``no_INFLIGHT_TAGS``
+     - ``streaming buffer room overdrawn``. At two tags: a read streams, and a
+       read of the other ID granted two cycles later sees the streaming line
+       free because the debit in L is not taken off.
+   * - ``no_SELECT_POPPED``
+     - 8,589
+     - <1 s
+     - ``streamed read behind an older read of its ID``: a granted list
+       registers the flags of the head it kept, so the head behind it is
+       granted on flags worked out for another read.
+   * - ``no_INFLIGHT_TAGS`` (two tags)
      - 2,886
      - <1 s
      - With one tag free a read is granted, and in the next cycle a read of
@@ -456,29 +472,29 @@ cores, most of it compiling the eight verifiers.
        ID 0 behind it in the same list, granted in the next cycle, streams
        too (``streaming buffer room overdrawn``).
    * - ``no_INFLIGHT_SHARED``
-     - 2,875
-     - 1 s
-     - A read of a busy ID takes the shared line, and the read behind it,
-       granted in the next cycle, still finds the line free in its flags
-       (``shared buffer room overdrawn``).
-   * - ``no_INFLIGHT_ID``
-     - 2,875
+     - 448
      - <1 s
-     - A read of ID 0 has retired, but its flags still show the ID busy, so
-       the next read of ID 0 goes to the shared buffer. The read behind it,
-       granted in the next cycle, has flags worked out before that grant,
-       finds the ID idle and streams behind it (``streamed read behind an
-       older read of its ID``).
+     - ``shared buffer room overdrawn``. At two tags: a read of a busy ID
+       takes the shared line, and the read behind it, granted in the next
+       cycle, still finds the line free in its flags.
+   * - ``no_INFLIGHT_ID``
+     - 2,374
+     - 1 s
+     - ``streamed read behind an older read of its ID``. At two tags: a read
+       of ID 0 has retired, but its flags still show the ID busy, so the next
+       read of ID 0 goes to the shared buffer. The read behind it, granted in
+       the next cycle, has flags worked out before that grant, finds the ID
+       idle and streams behind it.
 
-The ``no_INFLIGHT_ID`` trace shows why the correction cannot be left out even
+The two-tag ``no_INFLIGHT_ID`` trace shows why the correction cannot be left out even
 though the flags see the L stage: the flags lag retirements, so a read that
 goes to the shared buffer can still be the oldest read of its ID when the
 next one is granted.
 
-One larger setting was run once by hand through the same script: three tags
-and two shared lines gave 1,327,888 states and no error in 258 s. It is not
-part of ``make model``, because it comes close to the five minutes that a
-model may run.
+One larger setting was run once by hand through the same script, before the
+``SELECT_POPPED`` switch was added: three tags and two shared lines gave
+1,327,888 states and no error in 258 s. It is not part of ``make model``,
+because it comes close to the five minutes that a model may run.
 
 Decisions made for the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -494,24 +510,34 @@ Decisions made for the model
   lines, which are all that a grant in flight of one line can select.
 * The status registers come out of reset as no fit and no free tag, and every
   order of IDs in the two lists is a start state.
+* The request queue pops a list one cycle after its grant and keeps each list
+  in three parts. That changes how it comes by the heads it offers, not which
+  heads the scheduler and the tracker see in any cycle, so the model offers
+  them as before.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Reads of more than one line, so flags 2 to 4 of each field are not checked.
+* Reads of more than one line, so flags 2 to 4 of each field are not checked
+  here. ``grant_room_forward`` grants 4-line reads back to back, which reads
+  flag 4.
 * Writes and atomics. Write tags are corrected by the same rule with the
   other tag kind, and an atomic takes one streaming line as a streamed read
-  does.
+  does. ``grant_atomics`` grants atomics of one port back to back.
 * The port cap and a second port, so the port compare of the corrections is
-  not checked. The cap correction is the shared one, made only for a grant in
-  flight of the head's own port.
+  not checked here. The cap correction is the shared one, made only for a
+  grant in flight of the head's own port. ``grant_room_forward`` takes reads
+  of ports 0 and 1 in turn up to their caps, and ``grant_cap_lowered`` changes
+  a cap under traffic.
 * The message FIFO, the ready levels and the link flush, which stop grants
   but never change a tag, a chain or a home.
 * The two-cycle response delay of the tracker.
 
-What is left out is left to the tracker's checks of every
-grant against its own counts, which do not use the flags, and by the
-scheduler's check that every grant is eligible in its corrected status.
+What is left out is left to the tracker's checks of every grant against its
+own counts, which do not use the flags, to the scheduler's check that every
+grant is eligible in its corrected status, and to the directed tests named
+above, which compare the corrected status of every head in every cycle with
+an exact model of tags and room.
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -532,4 +558,13 @@ Directed tests
        shared line back to back, with the room assertions
        ``GrantSharedFree_A``, ``GrantWithinCap_A`` and ``GrantStreamFree_A``
 
-The four scheduler corrections have no directed test yet.
+   * - ``no_SELECT_POPPED``
+     - ``rq_random`` checks that every list shows the head offered for it,
+       and ``FitMatchesHead_A`` that the flags were worked out for the head
+       the scheduler sees, in ``gp_*`` and at the top level
+   * - ``no_INFLIGHT_TAGS``
+     - ``grant_atomics`` (write tags) and ``gp_reads`` (read tags), with
+       ``GrantTagFree_A``
+   * - ``no_INFLIGHT_STREAM``, ``no_INFLIGHT_SHARED``, ``no_INFLIGHT_ID``
+     - ``grant_room_forward`` and ``grant_cap_lowered``: the corrected status
+       of every head in every cycle against an exact model
