@@ -29,16 +29,28 @@ def worst_slack(path):
     return min(slacks)
 
 
+COUNT_KEYS = ("cells", "macros", "unrouted_nets", "wiring_faults")
+AREA_KEYS = ("cell_area_um2", "macro_area_um2")
+AREA_VALUE = re.compile(r"^\d+\.\d+$")
+
+
 def summary_fields(path):
     fields = {}
     for line in read(path).splitlines():
         words = line.split()
-        if len(words) != 2 or not words[1].isdigit():
+        if len(words) == 2 and words[0] in AREA_KEYS and AREA_VALUE.match(words[1]):
+            fields[words[0]] = float(words[1])
+        elif len(words) == 2 and words[1].isdigit():
+            fields[words[0]] = int(words[1])
+        else:
             raise ReportError(f"unparsed line '{line}' in {path}")
-        fields[words[0]] = int(words[1])
-    for key in ("cells", "macros", "unrouted_nets", "wiring_faults"):
+    for key in COUNT_KEYS + AREA_KEYS:
         if key not in fields:
             raise ReportError(f"no {key} in {path}")
+    if fields["cell_area_um2"] <= 0:
+        raise ReportError(f"no standard-cell area in {path}")
+    if (fields["macros"] > 0) != (fields["macro_area_um2"] > 0):
+        raise ReportError(f"{fields['macros']} macros with {fields['macro_area_um2']} um2 in {path}")
     return fields
 
 
@@ -81,6 +93,8 @@ def unit_figures(build, unit):
     fields = summary_fields(reports / "unit_report" / "summary.txt")
     figures["cells"] = fields["cells"]
     figures["macros"] = fields["macros"]
+    figures["cell_area"] = fields["cell_area_um2"]
+    figures["macro_area"] = fields["macro_area_um2"]
     if fields["macros"]:
         check_macro_timing(reports / "unit_report")
     figures["unrouted"] = fields["unrouted_nets"] + fields["wiring_faults"]
@@ -98,21 +112,42 @@ def faults(figures):
     return found
 
 
+def instance_counts(text, units):
+    """Instances per unit from words such as tl_ingress=4. A unit not named has one, and a
+    named unit that is not laid out in this run is passed over."""
+    counts = {unit: 1 for unit in units}
+    for word in text.split():
+        unit, _, count = word.partition("=")
+        if not unit or not count.isdigit() or int(count) < 1:
+            raise ReportError(f"bad instance count '{word}'")
+        if unit in counts:
+            counts[unit] = int(count)
+    return counts
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, type=Path, help="the layout build folder")
     parser.add_argument("--units", required=True, help="units, separated by spaces")
+    parser.add_argument("--instances", default="",
+                        help="instances of a unit in the block, for example tl_ingress=4")
     args = parser.parse_args()
 
     units = args.units.split()
     if not units:
         print("pnr: no units given")
         return 1
+    try:
+        instances = instance_counts(args.instances, units)
+    except ReportError as error:
+        print(f"pnr: {error}")
+        return 1
 
-    header = ("unit", "setup WC", "hold WC", "setup BC", "hold BC", "area um2", "util %",
-              "cells", "macros", "unrouted", "DRC", "result")
+    header = ("unit", "setup WC", "hold WC", "setup BC", "hold BC", "cells um2", "macros um2",
+              "total um2", "util %", "cells", "macros", "unrouted", "DRC", "result")
     rows = []
     failed = 0
+    areas = {}
     for unit in units:
         try:
             figures = unit_figures(args.build, unit)
@@ -120,13 +155,16 @@ def main():
             rows.append((unit,) + ("-",) * (len(header) - 2) + (f"FAIL: {error}",))
             failed += 1
             continue
+        areas[unit] = (figures["cell_area"], figures["macro_area"])
         found = faults(figures)
         failed += bool(found)
         rows.append((
             unit,
             f"{figures['setup_WC']:.2f}", f"{figures['hold_WC']:.2f}",
             f"{figures['setup_BC']:.2f}", f"{figures['hold_BC']:.2f}",
-            f"{figures['area']:.1f}", f"{figures['utilization']:.0f}",
+            f"{figures['cell_area']:.1f}", f"{figures['macro_area']:.1f}",
+            f"{figures['cell_area'] + figures['macro_area']:.1f}",
+            f"{figures['utilization']:.0f}",
             str(figures["cells"]), str(figures["macros"]), str(figures["unrouted"]),
             str(figures["drc"]),
             "FAIL: " + ", ".join(found) if found else "pass",
@@ -135,6 +173,18 @@ def main():
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     for row in [header] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+
+    # The total counts every instance of a unit, and is left out when any unit has no area
+    missing = [unit for unit in units if unit not in areas]
+    if missing:
+        print(f"pnr: no area total, because {' '.join(missing)} gave no area")
+    else:
+        cell_total = sum(areas[unit][0] * instances[unit] for unit in units)
+        macro_total = sum(areas[unit][1] * instances[unit] for unit in units)
+        repeated = ", ".join(f"{unit} x{count}" for unit, count in instances.items() if count > 1)
+        print(f"pnr: area of the {len(units)} units{f' ({repeated})' if repeated else ''}: "
+              f"cells {cell_total:.1f} um2, macros {macro_total:.1f} um2, "
+              f"total {cell_total + macro_total:.1f} um2")
     print(f"pnr: {failed} of {len(units)} units failed (slack in ps, clock period 2220 ps)")
     return 1 if failed else 0
 

@@ -20,15 +20,25 @@ foreach corner $::env(CORNERS) {
 
 report_design_area > $out_dir/area.rpt
 
-# Cells, with fillers, taps and decaps counted apart
+# Cells, with fillers, taps and decaps counted apart. The area of the standard cells leaves out
+# those three and the macros, which have an area of their own.
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set logic_cells 0
 set physical_cells 0
+set cell_area 0.0
+set macro_area 0.0
 foreach inst [$block getInsts] {
-  if { [regexp {^(FILLER|TAPCELL|DECAP)} [[$inst getMaster] getName]] } {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if { [regexp {^(FILLER|TAPCELL|DECAP)} [$master getName]] } {
     incr physical_cells
+  } elseif { [$master isBlock] } {
+    incr logic_cells
+    set macro_area [expr {$macro_area + $area}]
   } else {
     incr logic_cells
+    set cell_area [expr {$cell_area + $area}]
   }
 }
 
@@ -74,4 +84,6 @@ puts $summary "physical_cells $physical_cells"
 puts $summary "macros [llength $macros]"
 puts $summary "unrouted_nets $unrouted"
 puts $summary "wiring_faults $wiring_faults"
+puts $summary [format "cell_area_um2 %.3f" $cell_area]
+puts $summary [format "macro_area_um2 %.3f" $macro_area]
 close $summary
