@@ -72,7 +72,7 @@ package tl_pkg;
   localparam int unsigned NumReadTags = 256;
   localparam int unsigned NumWriteTags = 128;
   localparam int unsigned TagWidth = $clog2(NumReadTags);
-  localparam int unsigned RspBufBytes = 49152;
+  localparam int unsigned RspBufBytes = 16384;
   localparam int unsigned RspBufLines = RspBufBytes / LineBytes;
   localparam int unsigned RspBufLineWidth = $clog2(RspBufLines);
   localparam int unsigned StreamBufBytes = 4096;

@@ -56,7 +56,7 @@ REGISTERS = [
     ("APERTURE_MASK_LO", 0x110, 1, RW, False, [("ADDR", 0, 32, 0)]),
     ("APERTURE_MASK_HI", 0x114, 1, RW, False, [("ADDR", 0, 16, 0)]),
     ("NODE_FIELD", 0x118, 1, RW, False, [("LSB", 0, 6, 38)]),
-    ("PORT_CAP", 0x120, NUM_PORTS, RW, False, [("LINES", 0, 11, 192)]),
+    ("PORT_CAP", 0x120, NUM_PORTS, RW, False, [("LINES", 0, 9, 64)]),
     ("LOCAL_ERRORS", 0x130, NUM_PORTS, RO, False, [("COUNT", 0, 32, 0)]),
     ("RQ_MIN", 0x140, NUM_CLASSES, RW, False, [
         ("HEADERS", 0, 9, 16),

@@ -547,11 +547,11 @@ module tb_csr;
       apb_write(offset, 32'h0000_0100, 4'hF, error);
       apb_write(offset, 32'h0000_0000, 4'h2, error);
       expect_port_cap(port, MinPortCap, "PORT_CAP whose high byte was cleared");
-      apb_write(offset, 32'h0000_0300, 4'hF, error);
+      apb_write(offset, 32'h0000_0100, 4'hF, error);
       apb_write(offset, 32'h0000_0001, 4'h1, error);
-      expect_port_cap(port, 32'h301, "PORT_CAP with a small low byte only");
+      expect_port_cap(port, 32'h101, "PORT_CAP with a small low byte only");
       apb_write(offset, 32'h0000_0000, 4'h0, error);
-      expect_port_cap(port, 32'h301, "PORT_CAP after a write without strobes");
+      expect_port_cap(port, 32'h101, "PORT_CAP after a write without strobes");
 
       apb_write(offset, reg_reset[find_reg(offset)], 4'hF, error);
       expect_port_cap(port, reg_reset[find_reg(offset)], "PORT_CAP back at its reset value");
