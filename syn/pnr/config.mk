@@ -56,7 +56,7 @@ ifeq ($(PNR_UNIT),tl_target)
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_target_macros.tcl
 endif
 
-# Tracker: 91 register-file macros, each with all its pins on one long edge
+# Tracker: 59 register-file macros, each with all its pins on one long edge
 ifeq ($(PNR_UNIT),tl_tracker)
 # The macros take two thirds of the cell area, so we leave room for the wires out of their pins
 export CORE_UTILIZATION = 30

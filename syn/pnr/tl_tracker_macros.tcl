@@ -1,6 +1,6 @@
 # Macro floorplan of the tracker
 
-# The 91 register files stand in twelve columns. Every pin of a macro is on one long edge, so the
+# The 59 register files stand in twelve columns. Every pin of a macro is on one long edge, so the
 # columns go back to back in pairs (R0 with its pins to the left, then MY with its pins to the
 # right) and every pin edge looks into a channel of standard cells.
 #
