@@ -1,8 +1,8 @@
-// Write data path of one port. W beats wait in a RAM FIFO and are taken from it in the order
-// of the write pieces that the queue has accepted, merged into 64-byte lines, so narrow beats
-// that fall into one line leave as one line with its strobes. The last line of a piece commits
-// it and says whether every byte of its span was strobed. W data of a refused burst is taken
-// up to WLAST and dropped, and the refusal is then answered on B.
+// Write data path of one port. W beats are taken in the order of the write pieces that the
+// queue has accepted and merged straight into 64-byte lines, so narrow beats that fall into one
+// line leave as one line with its strobes. The last line of a piece commits it and says whether
+// every byte of its span was strobed. W data of a refused burst is taken up to WLAST and
+// dropped, and the refusal is then answered on B.
 
 `include "tl_assert.svh"
 
@@ -36,24 +36,14 @@ module tl_ingress_wdata
     output local_write_t refused_o
 );
 
-  localparam int unsigned BeatDepth = 8;
-
   typedef enum logic [1:0] {
     LineEmpty,
     LinePartial,
     LineFull
   } line_state_e;
 
-  typedef struct packed {
-    line_t data;
-    strb_t strb;
-    logic  last;
-  } w_beat_t;
-
   line_state_e line_state_q;
   rq_wdata_t line_q;
-  w_beat_t w_beat;
-  w_beat_t head;
   logic [LineOffsetWidth-1:0] line_span_low;
   logic [LineOffsetWidth-1:0] line_span_high;
   logic span_covered_q;
@@ -66,10 +56,6 @@ module tl_ingress_wdata
   block_offset_t beat_offset;
   axi_len_t beat_count;
   block_offset_t next_offset;
-  logic beat_valid;
-  line_t beat_data;
-  strb_t beat_in_strb;
-  logic beat_last;
   logic beat_is_last;
   logic line_ends;
   logic line_free;
@@ -84,27 +70,6 @@ module tl_ingress_wdata
   line_t merged_data;
   logic covered_before;
   logic covered;
-
-  // Beats in RAM
-  assign w_beat = '{data: w_data_i, strb: w_strb_i, last: w_last_i};
-
-  tl_ingress_ram_fifo #(
-      .T    (w_beat_t),
-      .Depth(BeatDepth)
-  ) u_beats (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (w_valid_i),
-      .in_ready_o (w_ready_o),
-      .in_data_i  (w_beat),
-      .out_valid_o(beat_valid),
-      .out_ready_i(take_beat),
-      .out_data_o (head)
-  );
-
-  assign beat_data = head.data;
-  assign beat_in_strb = head.strb;
-  assign beat_last = head.last;
 
   // Beat position inside the piece
   assign beat_offset = beat_active_q ? beat_offset_q : desc_i.first_byte;
@@ -126,7 +91,7 @@ module tl_ingress_wdata
   end
 
   assign beat_lanes = lane_mask(lane_low, lane_high);
-  assign beat_strb = beat_in_strb & beat_lanes;
+  assign beat_strb = w_strb_i & beat_lanes;
 
   // Span of the piece inside this line, for the sparse flag
   assign line_span_low = (beat_line == desc_i.first_byte[BlockOffsetWidth-1-:LineIndexWidth]) ?
@@ -137,11 +102,11 @@ module tl_ingress_wdata
 
   always_comb begin
     merged_strb = beat_strb;
-    merged_data = beat_data;
+    merged_data = w_data_i;
     if (line_state_q == LinePartial) begin
       merged_strb = line_q.strb | beat_strb;
       for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
-        merged_data[8*b+:8] = beat_strb[b] ? beat_data[8*b+:8] : line_q.data[8*b+:8];
+        merged_data[8*b+:8] = beat_strb[b] ? w_data_i[8*b+:8] : line_q.data[8*b+:8];
       end
     end
   end
@@ -151,10 +116,12 @@ module tl_ingress_wdata
   assign covered = covered_before && ((merged_strb & span_lanes) == span_lanes);
 
   // A beat is taken when its line has room: the line is being filled, or the full line leaves
-  // in this cycle
+  // in this cycle. W beats are not stored, so W ready follows the queue's line ready in the same
+  // cycle. It never looks at W valid.
   assign line_free = (line_state_q != LineFull) || line_ready_i;
-  assign take_beat = beat_valid && desc_valid_i && (desc_i.drop ? !refused_valid_q : line_free);
-  assign desc_ready_o = take_beat && (desc_i.drop ? beat_last : beat_is_last);
+  assign w_ready_o = desc_valid_i && (desc_i.drop ? !refused_valid_q : line_free);
+  assign take_beat = w_valid_i && w_ready_o;
+  assign desc_ready_o = take_beat && (desc_i.drop ? w_last_i : beat_is_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,7 +138,7 @@ module tl_ingress_wdata
       end
       if (refused_valid_q && refused_ready_i) begin
         refused_valid_q <= 1'b0;
-      end else if (take_beat && desc_i.drop && beat_last) begin
+      end else if (take_beat && desc_i.drop && w_last_i) begin
         refused_valid_q <= 1'b1;
       end
     end
@@ -193,7 +160,7 @@ module tl_ingress_wdata
           cls: desc_i.cls
       };
     end
-    if (take_beat && desc_i.drop && beat_last) begin
+    if (take_beat && desc_i.drop && w_last_i) begin
       refused_q <= '{id: desc_i.id, resp: desc_i.error};
     end
   end
@@ -204,6 +171,6 @@ module tl_ingress_wdata
   assign refused_o = refused_q;
 
   `TL_ASSERT(LineHeld_A, line_valid_o && !line_ready_i |=> line_valid_o && $stable(line_o))
-  `TL_ASSERT(WlastOnPieceEnd_A, take_beat && !desc_i.drop && beat_last |-> beat_is_last)
+  `TL_ASSERT(WlastOnPieceEnd_A, take_beat && !desc_i.drop && w_last_i |-> beat_is_last)
 
 endmodule

@@ -1,3 +1,2 @@
 -f rtl/tl_ingress.f
--f rtl/macros.f
 dv/unit/ingress/tb_ingress.sv
