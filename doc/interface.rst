@@ -334,6 +334,7 @@ Performance
    * - wait of a backlogged class's head
      - at most its watchdog threshold plus 64 cycles
    * - reads in flight
-     - 256, of up to 256 bytes each
+     - 256, whose responses fit the response buffers (256 reads of 64 bytes,
+       128 of 256 bytes)
    * - writes in flight
      - 128

@@ -184,8 +184,8 @@ Requester
    * - 0x120 + 4i
      - PORT_CAP[i], i < 4
      - RW
-     - 0x000000C0
-     - LINES [10:0]
+     - 0x00000040
+     - LINES [8:0]
    * - 0x130 + 4i
      - LOCAL_ERRORS[i], i < 4
      - RO
@@ -203,11 +203,14 @@ class q mod 8. A request is inside the aperture when
 every address through. The destination node is the 10-bit address field that
 starts at bit NODE_FIELD.LSB (reset 38, address bits 47:38).
 
-PORT_CAP is the number of 64-byte lines of the shared response buffer (768
-lines) that one port may hold. The reset value of 192 lines gives each port a
-quarter, so four busy ports together can have 192 reserved reads of 256 bytes
-in flight, and a port with a stalled R channel fills only its own quarter. A
-cap of 768 or more leaves the port limited by the buffer alone.
+PORT_CAP is the number of 64-byte lines of the shared response buffer (256
+lines, 16 KiB) that one port may hold. The reset value of 64 lines gives each
+port a quarter, so a port with a stalled R channel fills only its own quarter
+and the other ports keep their room. With four busy ports the shared buffer
+then holds 256 reserved reads of 64 bytes or 64 of 256 bytes. A cap of 256 or
+more leaves the port limited by the buffer alone, and software can raise the
+cap of a port that way when fewer ports are in use. LINES has nine bits and
+the bits above it are not stored, so a write of 768 (0x300) stores 256.
 
 The smallest cap is 4 lines, the size of a 256-byte read. A write that would
 leave LINES under 4 stores 4 instead, so a write of 0 or 1 reads back as 4,

@@ -122,13 +122,15 @@ feature the product needs, or a feature for area.
        of 4,096 bits or less in flops. No added latency, since the RAM's read
        port replaces the beat register in front of the unpacker
    * - a home for every read before it is sent
-     - 4 KiB of streaming buffer per port and a 48 KiB shared response buffer,
-       64 KiB in all
+     - 4 KiB of streaming buffer per port and a 16 KiB shared response buffer,
+       32 KiB in all (52 register-file macros, 12,921 um2)
      - responses never wait at the receiver, so the response channel needs only
        header credits. Only the oldest read of each port and ID streams, so
-       4 KiB holds the 16 streamed reads of a port and the shared buffer holds
-       the other 192 of the 256 reads of 256 bytes in flight. Larger streaming
-       buffers would sit mostly unused
+       4 KiB holds the 16 streamed reads of a port. All 256 read tags are in
+       use with reads of 64 bytes, but reads of 256 bytes stop at 128 in
+       flight. The 48 KiB shared buffer that kept 256 of them in flight took
+       32 macros (8,989 um2) more. Larger streaming buffers would sit mostly
+       unused
    * - two copies of the read tag table
      - a second 256-entry RAM
      - a response can arrive and a reserved response be released in the same
@@ -142,11 +144,12 @@ feature the product needs, or a feature for area.
    * - 16 KiB inbound data buffer at the target
      - 16 KiB with strobes
      - writes alone can run at line rate over a 600 ns round trip
-   * - W beats of each ingress port wait in an eight-entry RAM FIFO
-     - 13 fakeregfile_32x46 per port (52 in all, about 5,300 um2) for 566
-       flip-flops less per port (about 165 um2 of flip-flop cells)
-     - two more cycles from a W beat to its line at the request queue, and
-       much more area than it saves, which only the flip-flop target pays for
+   * - W beats of each ingress port merged straight into the line register,
+       with no beat storage
+     - no macro, where the eight-entry RAM FIFO before it took 13
+       fakeregfile_32x46 per port (52 in all, 5,311 um2)
+     - ``s_wready_o`` follows the request queue's line ready in the same cycle,
+       and a W beat waits until the queue has accepted its piece
    * - R of each ingress port driven from the tracker's line, with no output
        register
      - 531 flip-flops less per port, no macro
@@ -186,18 +189,226 @@ feature the product needs, or a feature for area.
 
 Smaller buffer sizes are parameters of the package.
 
+Macros or flip-flops
+~~~~~~~~~~~~~~~~~~~~
+
+A register-file macro stores a bit in 0.03 to 0.07 um2, and a flip-flop
+(``DFFHQNx1_ASAP7_75t_R``, 0.2916 um2 in the ASAP7 Liberty) takes four to
+eight times that before its write enable and read multiplexer are counted. A
+macro only pays off when its rows are used, though, and a shallow array that
+is wide (a FIFO of a few 64-byte lines, for example) needs a macro for every
+46 or 64 bits of width. We therefore decided every array behind a RAM wrapper
+by area, with two limits. The block must stay under 60,000 flip-flops, and
+about 5,000 of them are kept free for state that is still to come (per-peer
+congestion state of about 4,000 flip-flops with its rates in a macro, and
+registers on the grant path), so the count we aim at is 55,000 or less.
+
+The table lists every array that the wrappers put into macros. Macro areas
+are the LEF sizes of the ASAP7 fakeram and fakeregfile macros (fakeregfile_32x46
+102.1 um2, fakeregfile_64x64 234.1 um2, fakeregfile_128x64 280.9 um2,
+fakeram7_256x256 2,793.0 um2). The flip-flop column is what the wrapper would
+build in flip-flops, the storage and the read register, (depth + 1) x width,
+and its area counts the flip-flops alone, so it is a lower bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x width
+     - Macros
+     - Macro um2
+     - Flip-flops instead
+     - Their um2
+     - Decision
+   * - ingress W beat FIFO, per port (four)
+     - 8 x 577
+     - none (13 fakeregfile_32x46 before)
+     - 0 (1,327.9 before)
+     - 5,193
+     - 1,514.3
+     - removed, W beats are merged straight into the line register
+   * - tracker shared response buffer
+     - 256 x 512
+     - 16 fakeregfile_128x64
+     - 4,494.3
+     - 131,584
+     - 38,369.9
+     - macros, 16 KiB as required (48 KiB took 48 macros)
+   * - tracker streaming buffer, per port (four)
+     - 64 x 554
+     - 9 fakeregfile_64x64
+     - 2,106.7
+     - 36,010
+     - 10,500.5
+     - macros
+   * - tracker read tag table with the write tag table
+     - 384 x 34
+     - 3 fakeregfile_128x64
+     - 842.7
+     - 13,090
+     - 3,817.0
+     - macros
+   * - tracker read tag table, second copy
+     - 256 x 34
+     - 2 fakeregfile_128x64
+     - 561.8
+     - 8,738
+     - 2,548.0
+     - macros
+   * - tracker line map
+     - 256 x 34
+     - 2 fakeregfile_128x64
+     - 561.8
+     - 8,738
+     - 2,548.0
+     - macros
+   * - request queue write data
+     - 512 x 512
+     - 32 fakeregfile_128x64
+     - 8,988.7
+     - 262,656
+     - 76,590.5
+     - macros
+   * - request queue headers
+     - 512 x 133
+     - 12 fakeregfile_128x64
+     - 3,370.8
+     - 68,229
+     - 19,895.6
+     - macros
+   * - request queue strobes
+     - 512 x 64
+     - 4 fakeregfile_128x64
+     - 1,123.6
+     - 32,832
+     - 9,573.8
+     - macros
+   * - request queue links
+     - 512 x 48
+     - 4 fakeregfile_128x64
+     - 1,123.6
+     - 24,624
+     - 7,180.4
+     - macros
+   * - request queue write summaries
+     - 512 x 23
+     - 4 fakeregfile_128x64
+     - 1,123.6
+     - 11,799
+     - 3,440.6
+     - macros
+   * - request queue free header list
+     - 512 x 9
+     - 4 fakeregfile_128x64
+     - 1,123.6
+     - 4,617
+     - 1,346.3
+     - macros (see below)
+   * - retry replay buffer (one port)
+     - 256 x 512
+     - 2 fakeram7_256x256
+     - 5,586.0
+     - 131,584
+     - 38,369.9
+     - macros
+   * - retry receive staging
+     - 16 x 512
+     - 12 fakeregfile_32x46
+     - 1,225.7
+     - 8,704 (one flit slot: 2,560 more than now)
+     - 2,538.1 (746.5)
+     - macros, the flip-flops do not fit the budget
+   * - packer write-data prefetch ring
+     - 16 x 512
+     - 12 fakeregfile_32x46
+     - 1,225.7
+     - 8,704 (the earlier prefetch: 2,557 more than now)
+     - 2,538.1 (745.6)
+     - macros, the flip-flops do not fit the budget
+   * - unpacker request line ring
+     - 16 x 576
+     - 13 fakeregfile_32x46
+     - 1,327.9
+     - 9,792
+     - 2,855.3
+     - macros
+   * - unpacker response line ring
+     - 16 x 512
+     - 12 fakeregfile_32x46
+     - 1,225.7
+     - 8,704
+     - 2,538.1
+     - macros
+   * - target inbound line buffer
+     - 256 x 576
+     - 18 fakeregfile_128x64
+     - 5,056.1
+     - 148,032
+     - 43,166.1
+     - macros
+   * - target inbound header FIFO
+     - 256 x 80
+     - 4 fakeregfile_128x64
+     - 1,123.6
+     - 20,560
+     - 5,995.3
+     - macros
+   * - target response line FIFO
+     - 32 x 512
+     - 12 fakeregfile_32x46
+     - 1,225.7
+     - 16,896 (8 lines of flip-flops: about 2,500 more than now)
+     - 4,926.9 (729.0)
+     - macros, the flip-flops do not fit the budget
+   * - target atomic data
+     - 64 x 128
+     - 2 fakeregfile_64x64
+     - 468.2
+     - 8,320
+     - 2,426.1
+     - macros
+
+Two decisions change the design. The W beat FIFO of the ingress took 13
+macros per port to hold eight beats of 577 bits, a quarter of their rows. We
+did not go back to the one-beat skid register that it replaced, because the
+2,312 flip-flops of four skids would have left the block at 56,753 by
+``make flops``, above the 55,000 we aim at. Instead no beat is stored at all,
+and ``s_wready_o`` follows the request queue's line ready (see the ingress
+chapter). Laid out alone (``make pnr``), one port went from 1,963.3 um2 of
+standard cells and 1,327.9 um2 of macros (3,291.1 um2) to 1,897.8 um2 of
+standard cells and no macro, 5,573 um2 less for the four ports. The shared
+response buffer went from 48 KiB to the 16 KiB of the requirements, 32 macros
+(8,988.7 um2) and, with the busy flags of its lines, 573 flip-flops
+(``make flops``) less.
+
+Three arrays of 16 or 32 lines (retry receive staging, packer prefetch,
+target response lines) would be a little smaller in flip-flops of the depth
+they had before, since their flip-flops alone take 730 to 750 um2 against
+1,225.7 um2 of macros, and the write enables and read multiplexers would take
+part of the difference. They stay in macros, because each would add about
+2,500 flip-flops, and any one of them would take the block past 55,000.
+
+The free header list of the request queue uses 9 of the 64 bits of its four
+macros. A free map of 512 flip-flops with a find-first, as the tracker keeps
+for its tags and shared lines, would likely take less area. It is left as it
+is for now, because the find-first would sit in the allocation path of the
+request queue, whose routed setup slack is the smallest after the
+scheduler's.
+
 Flip-flop budget
 ----------------
 
 The block must stay under 60,000 flip-flops outside the SRAM macros. Each unit
-has a budget, and the budgets add up to 53,000, so about 7,000 are left for the
-pipeline registers that timing closure after layout may need. The count comes
-from a generic synthesis of the whole block in which every unit keeps its own
-boundary, and ``make flops`` prints each unit's share beside the total and
-fails at 60,000 or more. The measured column is from ``make flops``, which
-gives 55,070 for the whole block. The tracker is over its budget, because its
-per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
-and they are read for all tags at once.
+has a budget, and the budgets add up to 53,000. Of the 7,000 left, about 5,000
+are kept for state still to come (see Macros or flip-flops above) and the rest
+for pipeline registers that timing closure after layout may need. The count
+comes from a generic synthesis of the whole block in which every unit keeps
+its own boundary, and ``make flops`` prints each unit's share beside the total
+and fails at 60,000 or more. The measured column is from ``make flops``, which
+gives 54,441 for the whole block, so about 5,500 are left under the limit. The
+tracker is over its budget, because its per-tag arrays are small enough that
+the RAM wrappers keep them in flip-flops and they are read for all tags at
+once.
 
 .. list-table::
    :header-rows: 1
@@ -209,11 +420,11 @@ and they are read for all tags at once.
    * - ``tl_tracker``
      - 1
      - 11,000
-     - 16,862
+     - 16,289
    * - ``tl_ingress``
      - 4
      - 2,750 each, 11,000 in all
-     - 10,424 (2,606 each)
+     - 10,376 (2,594 each)
    * - ``tl_target``
      - 1
      - 8,000
@@ -237,7 +448,7 @@ and they are read for all tags at once.
    * - ``tl_csr``
      - 1
      - 2,400
-     - 2,324
+     - 2,316
    * - ``tl_sched``
      - 1
      - 1,800
@@ -298,7 +509,7 @@ Worst paths
 ~~~~~~~~~~~
 
 The table gives the worst paths that ``make synth`` reports in
-``synth_estimate.txt`` for the current design (273,299 cells, 53,212
+``synth_estimate.txt`` for the current design (268,669 cells, 52,583
 registers). Synthesis lists four paths of each kind, register to register,
 input to register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will
@@ -312,60 +523,63 @@ paths that the estimate meets, so it cannot give more.
      - End
      - Slack reported
      - Slack to the edge
-   * - tracker port 2 release count (``u_release.count_q[1]``)
-     - tracker release, flushed flag (``u_release.s1_flushed_q``)
-     - 59 ps
-     - 281 ps
-   * - tracker port 2 release count (``u_release.count_q[1]``)
-     - tracker release in flight (``inflight_q[2][2]``)
-     - 63 ps
-     - 285 ps
-   * - tracker port 3 output FIFO read pointer (``u_output.read_ptr_q``)
-     - tracker headroom (``headroom_q[14]``)
-     - 77 ps
-     - 299 ps
-   * - tracker port 2 release count (``u_release.count_q[1]``)
+   * - request queue write space (``u_space.writes_q[21]``)
+     - request queue write space (``u_space.writes_q[79]``)
+     - 26 ps
+     - 248 ps
+   * - tracker port 0 output FIFO read pointer (``u_output.read_ptr_q``)
+     - tracker headroom (``headroom_q[26]``)
+     - 28 ps
+     - 250 ps
+   * - tracker port 3 release count (``u_release.count_q[2]``)
      - tracker release in flight (``inflight_q[0][2]``)
-     - 77 ps
-     - 299 ps
+     - 28 ps
+     - 250 ps
+   * - request queue write space (``u_space.writes_q[21]``)
+     - request queue header space (``u_space.headers_q[29]``)
+     - 29 ps
+     - 251 ps
    * - input ``pcs_link_up_i``
-     - retry TX CRC (``u_tx.crc_q[1]``)
-     - 117 ps
-     - 339 ps
-   * - input ``s_axi_awsize_i[5]``
-     - port 1 AW queue (``u_aw_split.u_queue.storage_q[1][1]``)
-     - 156 ps
-     - 378 ps
-   * - input ``s_axi_awsize_i[1]``
-     - port 0 AW queue (``u_aw_split.u_queue.storage_q[0][1]``)
-     - 183 ps
-     - 405 ps
-   * - input ``s_axi_awsize_i[5]``
-     - port 1 AW queue (``u_aw_split.u_queue.storage_q[0][1]``)
-     - 186 ps
-     - 408 ps
-   * - port 2 local response flag (``u_rsp.local_show_q``)
-     - output ``s_axi_rresp_o[5]``
-     - 194 ps
-     - 416 ps
-   * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wdata_o[324]``
-     - 199 ps
-     - 421 ps
-   * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wdata_o[375]``
-     - 199 ps
-     - 421 ps
-   * - target W FIFO read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wdata_o[370]``
-     - 199 ps
-     - 421 ps
+     - retry TX CRC (``u_tx.crc_q[3]``)
+     - 62 ps
+     - 284 ps
+   * - input ``pcs_link_up_i``
+     - retry TX output line (``u_tx.out_data_q[486]``)
+     - 70 ps
+     - 292 ps
+   * - input ``pcs_link_up_i``
+     - retry TX CRC (``u_tx.crc_q[13]``)
+     - 73 ps
+     - 295 ps
+   * - input ``pcs_link_up_i``
+     - retry TX output line (``u_tx.out_data_q[487]``)
+     - 112 ps
+     - 334 ps
+   * - port 2 W line state (``u_wdata.line_state_q[1]``)
+     - output ``s_axi_wready_o[3]``
+     - 94 ps
+     - 316 ps
+   * - tracker port 1 output FIFO read pointer (``u_output.read_ptr_q``)
+     - output ``s_axi_rdata_o[1004]``
+     - 174 ps
+     - 396 ps
+   * - tracker port 1 output FIFO read pointer (``u_output.read_ptr_q``)
+     - output ``s_axi_rdata_o[1018]``
+     - 178 ps
+     - 400 ps
+   * - tracker port 1 output FIFO read pointer (``u_output.read_ptr_q``)
+     - output ``s_axi_rdata_o[991]``
+     - 178 ps
+     - 400 ps
 
-The worst paths now run from the tracker's per-port release counts into its
-release stage, with 281 ps to the edge. The grant path, which led the list
-before the scheduler's select was reworked for the unit layout, is no longer
-among the four worst register-to-register paths. Between runs the order of
-these paths changes by a few tens of picoseconds.
+The worst paths now run inside the request queue's space accounting and from
+the tracker's output FIFOs and release counts into its room and release state,
+with about 250 ps to the edge. The grant path, which led the list before the
+scheduler's select was reworked for the unit layout, is not among the four
+worst register-to-register paths. The latest output is W ready, which follows
+the request queue's W line arbiter in the same cycle, since the ingress no
+longer stores W beats (see Macros or flip-flops), with 316 ps to the edge.
+Between runs the order of these paths changes by a few tens of picoseconds.
 
 Before these changes the worst path was the grant path into the tracker's fit
 flags with 52 ps to the edge, synthesized without the margin. The same RTL

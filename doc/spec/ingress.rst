@@ -11,11 +11,12 @@ must never reach the link. The parts are ``tl_ingress_split`` (one per address
 channel), ``tl_ingress_wdata`` and ``tl_ingress_rsp``.
 
 AW and AR are checked as they arrive and go straight into a two-entry queue
-per channel, whose ready is the queue's registered not-full flag. W beats wait
-in a RAM FIFO and B leaves through a spill register (``tl_spill``). R is the
-one channel that runs combinationally through the port, because it is driven
-from the tracker's line (see below). No channel takes a transfer while the
-port is in reset or in the first cycle after it.
+per channel, whose ready is the queue's registered not-full flag. B leaves
+through a spill register (``tl_spill``). W and R run combinationally through
+the port. W beats are not stored but merged straight into the line for the
+request queue, and R is driven from the tracker's line (both below). No
+channel takes a transfer while the port is in reset or in the first cycle
+after it.
 
 Interfaces
 ----------
@@ -206,20 +207,22 @@ which commits the write, and ``sparse``, which is set unless every byte from
 the same cycle as the next beat enters, so full-width beats flow at one per
 cycle.
 
-W beats first go into an eight-entry FIFO in a 1R1W RAM
-(``tl_ingress_ram_fifo``), and ``s_wready_o`` is its registered not-full flag.
-The head beat is the RAM read data itself, and only the line register holds
-data in flip-flops. A beat reaches the RAM output two cycles after its W
-handshake and is merged in that cycle, so its line is offered to the queue in
-the third cycle. Taking the head reads the next beat in the same cycle, which
-keeps one beat per cycle. Beats that arrive before their piece is known, or
-while the queue holds a line back, wait in the FIFO, and no cycle is lost when
-the queue takes the line again.
+No W beat is stored on its own. The line register is the only W storage, and
+``s_wready_o`` says in the same cycle whether the beat can go into it: the
+piece of the beat is at the head of the write piece queue, and the line is
+being filled or leaves for the queue in this cycle. ``s_wready_o`` never looks
+at ``s_wvalid_i``, but it follows the request queue's ``rq_wdata_ready_i`` of
+the same cycle through a few gates. A beat taken on W in cycle 0 is merged in
+cycle 0, and its line is offered on ``rq_wdata_o`` in cycle 1 when the beat
+ends the line.
 
-The FIFO reads only entries that its registered count holds, which were all
-written in earlier cycles, so a read never meets the write of its own address.
-For example, a beat taken on W in cycle 0 is written in cycle 0, read in
-cycle 1, merged in cycle 2 and offered on ``rq_wdata_o`` in cycle 3.
+W is therefore not taken before the queue has accepted the piece that the
+beat belongs to, and it stops in every cycle in which the queue holds a full
+line back. AXI allows a slave to wait for AW before it takes W, so a master
+that follows the protocol never deadlocks on this. It is the price of an area
+trade (Area trades, in the overview): the eight-entry RAM FIFO that held W
+beats before used 13 register-file macros per port (1,328 um2), two thirds of
+the area of the port's standard cells.
 
 Read data and B
 ---------------
@@ -253,14 +256,10 @@ marked ``atomic``.
 Size and timing
 ---------------
 
-The generic synthesis that ``make flops`` runs, applied to ``rtl/tl_ingress.f``
-with ``tl_ingress`` as top, counts 2,606 flip-flops per port. The W beat FIFO
-adds 13 register-file macros (fakeregfile_32x46) per port, of which only 8 of
-32 rows are used. Synthesized alone at the slow corner with the project's
-constraints (``make synth SYNTH_TOP=tl_ingress SYNTH_LIST=rtl/tl_ingress.f``,
-every port delayed by 30% of the 2.22 ns cycle), one port meets 450 MHz with
-11,599 cells, of which 2,609 are registers. The largest groups are listed
-below.
+``make flops`` counts 2,594 flip-flops per port, and the port has no macro.
+Laid out alone (``make pnr``), one port meets 450 MHz at both corners with
+14,536 cells and 1,897.8 um2 of standard cells, and its synthesis there
+counts 2,597 registers. The largest groups are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -277,8 +276,6 @@ below.
      - 416
    * - spill register of the sub-request
      - 216
-   * - W beat FIFO (pointers and count, the beats are in RAM)
-     - 12
 
 Verification
 ------------
@@ -311,8 +308,8 @@ beats and every atomic kind, well formed and malformed. Every test ends with
        first cycle after each reset, and no channel ready during reset
    * - ``ingress_stall``
      - 400 random bursts while R and B, the queue's W line input and the
-       tracker are stalled in turn for 20 to 60 cycles, so that the W FIFO
-       fills and local answers meet stalled tracker beats
+       tracker are stalled in turn for 20 to 60 cycles, so that W is held at
+       the port and local answers meet stalled tracker beats
    * - ``ingress_rate``
      - 64 single-line reads, then 64 single-line writes, each reaching the
        queue in 64 consecutive cycles, then four 16-beat reads and four

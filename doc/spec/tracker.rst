@@ -167,7 +167,7 @@ The lines of a response go to one of three places:
 
 * A streamed read and an atomic (other than AtomicStore) push their lines into
   the port's streaming buffer, 64 lines of 64 bytes in a 1R1W RAM FIFO.
-* A reserved read writes each line into the shared buffer (768 lines) at the
+* A reserved read writes each line into the shared buffer (256 lines) at the
   lowest free line. The line numbers are collected for the response and
   written into the line map, indexed by tag, with the last line. The tag is
   then marked done.
@@ -277,10 +277,10 @@ Storage
      - 256 x 34 bits
      - 1R1W macros
    * - Line map
-     - 256 x 42 bits
+     - 256 x 34 bits
      - 1R1W macros
    * - Shared response buffer
-     - 768 x 512 bits (48 KiB)
+     - 256 x 512 bits (16 KiB)
      - 1R1W macros
    * - Streaming buffers
      - 4 x 64 x 554 bits (4 KiB of data each)
@@ -298,14 +298,14 @@ Storage
      - 4 x 2 x 555 bits
      - flip-flops
 
-The tracker has 16,862 flip-flops by ``make flops``, which gives each unit's
+The tracker has 16,289 flip-flops by ``make flops``, which gives each unit's
 share of a generic synthesis of the whole block with the PDK macros as black
-boxes. Synthesis of the tracker alone
-(``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) reports the
-same number of registers. Grouped by register name, the largest parts are the
-per-tag chain state and ID tables of reads (about 5,200) and of writes with
-their completion fields (3,728), the output FIFOs (4,456) and the response
-arrival (866, of which 768 are the busy flags of the shared buffer lines).
+boxes. Grouped by register name, the largest parts are the per-tag chain state
+and ID tables of reads (about 5,200) and of writes with their completion
+fields (3,728) and the output FIFOs (4,456). The response arrival keeps a busy
+flag for each of the 256 shared buffer lines. With the 48 KiB buffer the
+tracker had 16,862, of which 512 were busy flags of the lines it no longer
+has.
 
 The output FIFOs used to hold three lines per port, and the arrival delayed
 every header and line by two cycles, which cost 3,337 flip-flops more. Two
@@ -337,21 +337,24 @@ which the arrival reads for read responses only. The message FIFO (6 entries,
 Only the oldest read of each port and ID can stream, so a port with 16 IDs
 never streams more than 16 reads. Each streaming buffer therefore holds 4 KiB,
 exactly one read of 256 bytes per ID, and the rest of the read storage is the
-48 KiB shared buffer. The 64 KiB in all keep 256 reads of 256 bytes in flight:
-64 streamed and 192 reserved. With the earlier split of 12 KiB per port and a
-16 KiB shared buffer, two thirds of every streaming buffer could never be used
-and only 128 reads fitted. This is an area trade, listed with the others in the
-specification's overview.
+16 KiB shared buffer, 32 KiB in all. The 256 read tags are all in use when the
+responses are small enough. For example, with reads of 64 bytes on four ports,
+each port streams 16 and reserves 64 lines for 64 more, which is 320 reads of
+room for 256 tags. With reads of 256 bytes the same room holds 64 streamed and
+64 reserved reads, 128 in all. A 48 KiB shared buffer kept 256 reads of 256
+bytes in flight, but the requirements give 16 KiB, and the 32 macros more that
+48 KiB takes come to about 9,000 um2. The trade is listed with the others in
+the specification's overview.
 
-PORT_CAP resets to 192 lines, a quarter of the shared buffer. Four busy ports
+PORT_CAP resets to 64 lines, a quarter of the shared buffer. Four busy ports
 then fill the shared buffer together, while a port whose R channel is stalled
 holds only its own quarter and the other ports keep their room. Software can
-raise the cap of a port up to 768 lines when fewer ports are in use.
+raise the cap of a port up to 256 lines when fewer ports are in use.
 
 The free tags and free shared lines are found with a find-first over the
 allocation flags that already exist, so there are no free-list RAMs. The
-find-first is a binary tree, and the 768 lines of the shared buffer are padded
-to 1,024 leaves that never read as free.
+find-first is a binary tree, and the 256 lines of the shared buffer fill its
+256 leaves exactly.
 
 Grant pipeline model
 --------------------
@@ -389,7 +392,7 @@ paths described above, and three switches (``FORWARD_GRANT``,
      - 64 lines per port
      - 2 lines
    * - Shared buffer
-     - 768 lines
+     - 256 lines
      - 2 lines
    * - Lines per read
      - 1 to 4
@@ -545,7 +548,7 @@ the block, with 1 ps, runs from the link stage of the read chain through the
 head status into the request queue. Other paths to watch are the round robin
 over 128 write tags, the pick of an atomic that owes its R line after a flush,
 which drives the write tag table read, the find-first of a free tag in the
-link stage, the find-first over the 768 busy flags of the shared buffer in the
+link stage, the find-first over the 256 busy flags of the shared buffer in the
 arrival, and the path from ``rd_line_ready_i`` through the room check and the
 release read pick over the four ports to the read address of the shared
 buffer.
