@@ -171,6 +171,10 @@ Second review
        response buffer with a per-port cap of 192 lines. Together they hold
        256 reads of 256 bytes. A first fix with 12 KiB streaming buffers
        reached only 128, because only the oldest read of an ID streams.
+       The shared buffer was later brought to the 16 KiB of the
+       requirements, with a cap of 64 lines per port, so 256 reads are in
+       flight when they are 64-byte reads, and 128 when they are 256-byte
+       reads.
      - ``tb_reads_in_flight``
 
 Storage and grant path review

@@ -148,7 +148,8 @@ lies past the scheduler, as it does for reads. And many waiting writes use up
 the request queue's write blocks, so a blocked AW holds the other class of
 its port. With reads and writes together each kind is bounded on its own,
 counted to the peer memory. Every window prints the cycles in which a class
-had nothing waiting. The read tests also set PORT_CAP to 768 on every port,
+had nothing waiting. The read tests also set PORT_CAP to 256 (the whole
+shared buffer) on every port,
 because with a quarter of the response buffer per port the port of class 0
 (42% of the reads) runs out of room first, and then the port caps rather than
 the scheduler set the shares.
@@ -846,8 +847,7 @@ write-data fraction.
      - 532
      - at least 512
    * - reads in flight (``reads_in_flight``)
-     - 256 of 64 bytes, and 256 of 256 bytes, because the design still has
-       the 48 KiB shared response buffer (a known failure)
+     - 256 of 64 bytes and 128 of 256 bytes
      - 256 of 64 bytes and 128 of 256 bytes
    * - longest wait of the capped class (``watchdog_cap``)
      - 2,005 cycles over 20 waits, 24 expiries

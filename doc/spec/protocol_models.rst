@@ -364,7 +364,7 @@ let the grant in flight come from another list than the head it corrects.
      - 64 lines per port
      - 1 line
    * - Shared buffer
-     - 768 lines
+     - 256 lines
      - 1 line
    * - Lines per read
      - 1 to 4

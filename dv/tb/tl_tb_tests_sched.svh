@@ -179,7 +179,7 @@ end
 // Response room for every port up to the whole buffer. With a quarter per
 // port, the port of a class above a quarter of the reads runs out of room
 // first, and the port caps rather than the scheduler set the shares.
-localparam int unsigned WholeBufferLines = 768;
+localparam int unsigned WholeBufferLines = 256;
 
 task automatic open_port_caps();
   for (int port = 0; port < NumPorts; port++) csr_write(0, RegPortCap + 12'(4 * port), 32'(WholeBufferLines));
@@ -496,7 +496,7 @@ task automatic test_sched_fifo();
   mem_stall_percent[1] = 0;
   rready_percent[0][0] = 100;
   wait_link_up();
-  csr_write(0, RegPortCap, 32'd768);
+  csr_write(0, RegPortCap, 32'(WholeBufferLines));
   sched_program(model);
 
   foreach (block[cls]) block[cls] = 0;
