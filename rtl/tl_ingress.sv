@@ -1,8 +1,8 @@
-// AXI4 slave port of the requester. Bursts are checked and cut into sub-requests of at most
-// 256 bytes, which take a header entry and, for writes, a data block in the request queue, and
-// W beats follow into the block's lines. Local errors are answered here once every older
-// request of their ID is done. Per ID we count started bursts, so that a class change can't
-// reorder an ID and atomics run alone on their ID.
+// AXI4 slave port of the requester. A burst is taken on AW or AR only once the request queue has
+// reserved its header entries and blocks, and is then cut into sub-requests of at most 256 bytes
+// that use that reservation, with W beats following into the blocks' lines. Local errors are
+// answered here once every older request of their ID is done. Per ID we count accepted bursts,
+// so that a class change can't reorder an ID and atomics run alone on their ID.
 
 `include "tl_assert.svh"
 
@@ -67,6 +67,11 @@ module tl_ingress
     input  logic      rq_wdata_ready_i,
     output rq_wdata_t rq_wdata_o,
 
+    // Space reservations, per direction
+    output rq_rsv_t [1:0] rsv_o,
+    input  logic    [1:0] rsv_open_i,
+    input  logic    [1:0] rsv_grant_i,
+
     // Responses from the tracker
     input  logic     rd_line_valid_i,
     output logic     rd_line_ready_o,
@@ -128,10 +133,21 @@ module tl_ingress
           atop: '0
       };
 
-  // The burst queues behind the checks have registered ready flags, so AW and AR need no
-  // spill register of their own
-  assign s_awready_o = aw_ready && running_q;
-  assign s_arready_o = ar_ready && running_q;
+  // AW and AR are ready on registers alone: the queue's not-full flags and the reservation
+  // grants, which the request queue registers
+  logic [1:0] ax_valid;
+  logic [1:0] ax_may_take;
+  logic [1:0] ax_accept;
+  logic [1:0] held_q;
+
+  assign ax_valid[DirWrite] = s_awvalid_i && running_q;
+  assign ax_valid[DirRead] = s_arvalid_i && running_q;
+  assign ax_may_take = rsv_open_i | rsv_grant_i | held_q;
+  assign s_awready_o = aw_ready && running_q && ax_may_take[DirWrite];
+  assign s_arready_o = ar_ready && running_q && ax_may_take[DirRead];
+  assign ax_accept[DirWrite] = s_awvalid_i && s_awready_o;
+  assign ax_accept[DirRead] = s_arvalid_i && s_arready_o;
+
   // W into the write data path
   assign w_valid = s_wvalid_i && running_q;
   assign s_wready_o = w_ready && running_q;
@@ -140,6 +156,11 @@ module tl_ingress
   // Splitters
   // ---------------------------------------------------------------------------------------------
 
+  class_t [1:0] ax_cls;
+  rsv_count_t [1:0] ax_count;
+  logic [1:0] ax_plain;
+  logic [1:0] behind_valid;
+  axi_id_t [1:0] behind_id;
   logic aw_head_valid;
   // The splitters use the address fields of their heads, we look at the ID and the checks
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,7 +168,6 @@ module tl_ingress
   logic aw_can_start;
   logic aw_start;
   logic aw_drop;
-  class_t aw_cls;
   logic aw_piece_valid;
   rq_req_t aw_piece;
   logic aw_take;
@@ -157,7 +177,6 @@ module tl_ingress
   logic ar_can_start;
   logic ar_start;
   logic ar_drop;
-  class_t ar_cls;
   logic ar_piece_valid;
   rq_req_t ar_piece;
   logic ar_take;
@@ -165,48 +184,56 @@ module tl_ingress
   tl_ingress_split #(
       .IsWrite(1'b1)
   ) u_aw_split (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .ax_valid_i   (s_awvalid_i && running_q),
-      .ax_ready_o   (aw_ready),
-      .ax_i         (aw),
-      .head_valid_o (aw_head_valid),
-      .head_o       (aw_head),
-      .can_start_o  (aw_can_start),
-      .start_i      (aw_start),
-      .start_cls_i  (aw_cls),
-      .drop_i       (aw_drop),
-      .piece_valid_o(aw_piece_valid),
-      .piece_o      (aw_piece),
-      .piece_take_i (aw_take)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .ax_valid_i    (ax_valid[DirWrite] && ax_may_take[DirWrite]),
+      .ax_ready_o    (aw_ready),
+      .ax_i          (aw),
+      .ax_cls_i      (ax_cls[DirWrite]),
+      .ax_count_o    (ax_count[DirWrite]),
+      .ax_plain_o    (ax_plain[DirWrite]),
+      .head_valid_o  (aw_head_valid),
+      .head_o        (aw_head),
+      .behind_valid_o(behind_valid[DirWrite]),
+      .behind_id_o   (behind_id[DirWrite]),
+      .can_start_o   (aw_can_start),
+      .start_i       (aw_start),
+      .drop_i        (aw_drop),
+      .piece_valid_o (aw_piece_valid),
+      .piece_o       (aw_piece),
+      .piece_take_i  (aw_take)
   );
 
   tl_ingress_split #(
       .IsWrite(1'b0)
   ) u_ar_split (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .ax_valid_i   (s_arvalid_i && running_q),
-      .ax_ready_o   (ar_ready),
-      .ax_i         (ar),
-      .head_valid_o (ar_head_valid),
-      .head_o       (ar_head),
-      .can_start_o  (ar_can_start),
-      .start_i      (ar_start),
-      .start_cls_i  (ar_cls),
-      .drop_i       (ar_drop),
-      .piece_valid_o(ar_piece_valid),
-      .piece_o      (ar_piece),
-      .piece_take_i (ar_take)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .ax_valid_i    (ax_valid[DirRead] && ax_may_take[DirRead]),
+      .ax_ready_o    (ar_ready),
+      .ax_i          (ar),
+      .ax_cls_i      (ax_cls[DirRead]),
+      .ax_count_o    (ax_count[DirRead]),
+      .ax_plain_o    (ax_plain[DirRead]),
+      .head_valid_o  (ar_head_valid),
+      .head_o        (ar_head),
+      .behind_valid_o(behind_valid[DirRead]),
+      .behind_id_o   (behind_id[DirRead]),
+      .can_start_o   (ar_can_start),
+      .start_i       (ar_start),
+      .drop_i        (ar_drop),
+      .piece_valid_o (ar_piece_valid),
+      .piece_o       (ar_piece),
+      .piece_take_i  (ar_take)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Per-ID state
   // ---------------------------------------------------------------------------------------------
 
-  // Bursts started and not yet answered, per direction and ID, and the class they went to.
+  // Bursts accepted and not yet answered, per direction and ID, and the class they went to.
   // Atomics and local errors are tracked apart from these counts.
   count_t [1:0][NumIds-1:0] pending_q;
   class_t [1:0][NumIds-1:0] pending_cls_q;
@@ -236,6 +263,8 @@ module tl_ingress
   logic aw_needs_read;
   logic wdesc_room;
   logic aw_piece_idle;
+  count_t aw_older;
+  count_t ar_older;
 
   function automatic logic id_blocked(id_t id, logic [NumIds-1:0] wait_b, logic [NumIds-1:0] wait_r,
                                       logic [1:0] error_busy, id_t [1:0] error_id);
@@ -255,13 +284,19 @@ module tl_ingress
   assign ar_error = ar_head.error != RespOkay;
   assign aw_needs_read = aw_head.atomic && aw_head.atomic_read;
 
+  // The counts take in a burst at its handshake, so a plain burst of the same ID queued behind
+  // the head is no older one
+  assign aw_older = pending_q[DirWrite][aw_id] -
+      count_t'(behind_valid[DirWrite] && behind_id[DirWrite] == aw_head.id);
+  assign ar_older = pending_q[DirRead][ar_id] -
+      count_t'(behind_valid[DirRead] && behind_id[DirRead] == ar_head.id);
+
   // An atomic, or a refused write, waits until nothing older of its ID is left
   always_comb begin
     logic aw_ready_to_go;
     logic aw_id_idle;
     aw_ready_to_go = aw_head_valid && aw_can_start && aw_id_clear;
-    aw_id_idle = (pending_q[DirWrite][aw_id] == '0) &&
-        (!aw_head.atomic || (pending_q[DirRead][aw_id] == '0));
+    aw_id_idle = (aw_older == '0) && (!aw_head.atomic || (pending_q[DirRead][aw_id] == '0));
     aw_start = 1'b0;
     aw_drop = 1'b0;
     if (aw_ready_to_go) begin
@@ -282,14 +317,75 @@ module tl_ingress
     ar_ready_to_go = ar_head_valid && ar_can_start && ar_id_clear &&
         !(aw_atomic_claim && aw_id == ar_id);
     ar_start = ar_ready_to_go && !ar_error;
-    ar_drop = ar_ready_to_go && ar_error && (pending_q[DirRead][ar_id] == '0) &&
+    ar_drop = ar_ready_to_go && ar_error && (ar_older == '0) &&
         !error_busy_q[DirRead] && !local_read_busy && !(aw_drop && aw_needs_read);
   end
 
-  assign aw_cls = (pending_q[DirWrite][aw_id] != '0) ? pending_cls_q[DirWrite][aw_id] :
-      cfg_i.class_map[aw_head.qos];
-  assign ar_cls = (pending_q[DirRead][ar_id] != '0) ? pending_cls_q[DirRead][ar_id] :
-      cfg_i.class_map[ar_head.qos];
+  // A burst joins the class of the older bursts of its ID and direction while any is left, and
+  // the class is kept from the first cycle the burst is seen
+  logic [1:0] seen_q;
+  logic [1:0] taken_q;
+  class_t [1:0] rsv_cls_q;
+  rsv_count_t [1:0] rsv_count_q;
+  id_t [1:0] ax_id;
+  axi_qos_t [1:0] ax_qos;
+
+  assign ax_id[DirWrite]  = s_awid_i;
+  assign ax_id[DirRead]   = s_arid_i;
+  assign ax_qos[DirWrite] = s_awqos_i;
+  assign ax_qos[DirRead]  = s_arqos_i;
+
+  always_comb begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      class_t fresh;
+      fresh = (pending_q[d][ax_id[d]] != '0) ? pending_cls_q[d][ax_id[d]] :
+          cfg_i.class_map[ax_qos[d]];
+      ax_cls[d] = seen_q[d] ? rsv_cls_q[d] : fresh;
+    end
+  end
+
+  // A burst taken on an open grant is reported as taken for the queue to charge. One taken on
+  // its own grant was charged at the grant, and one the port could not take at once holds its
+  // grant until it can.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q      <= '0;
+      held_q      <= '0;
+      taken_q     <= '0;
+      rsv_cls_q   <= '0;
+      rsv_count_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < 2; d++) begin
+        taken_q[d] <= ax_accept[d] && !rsv_grant_i[d] && !held_q[d];
+        if (ax_accept[d]) begin
+          seen_q[d]      <= 1'b0;
+          held_q[d]      <= 1'b0;
+          rsv_cls_q[d]   <= ax_cls[d];
+          rsv_count_q[d] <= ax_count[d];
+        end else begin
+          if (ax_valid[d] && !seen_q[d]) begin
+            seen_q[d]      <= 1'b1;
+            rsv_cls_q[d]   <= ax_cls[d];
+            rsv_count_q[d] <= ax_count[d];
+          end
+          if (rsv_grant_i[d]) begin
+            held_q[d] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      rsv_o[d] = '{
+          offer: seen_q[d] && !held_q[d],
+          taken: taken_q[d],
+          cls: rsv_cls_q[d],
+          count: rsv_count_q[d]
+      };
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,10 +401,10 @@ module tl_ingress
         logic read_down;
         logic write_up;
         logic write_down;
-        read_up = ar_start && (ar_id == id_t'(i));
+        read_up = ax_accept[DirRead] && ax_plain[DirRead] && (ax_id[DirRead] == id_t'(i));
         read_down = read_end && !read_end_local && !read_end_atomic &&
             (read_end_id[AxiIdWidth-1:0] == id_t'(i));
-        write_up = aw_start && !aw_head.atomic && (aw_id == id_t'(i));
+        write_up = ax_accept[DirWrite] && ax_plain[DirWrite] && (ax_id[DirWrite] == id_t'(i));
         write_down = write_end && !write_end_local && !write_end_atomic &&
             (write_end_id[AxiIdWidth-1:0] == id_t'(i));
         if (read_up && !read_down) begin
@@ -322,11 +418,10 @@ module tl_ingress
           pending_q[DirWrite][i] <= pending_q[DirWrite][i] - 1'b1;
         end
       end
-      if (ar_start) begin
-        pending_cls_q[DirRead][ar_id] <= ar_cls;
-      end
-      if (aw_start && !aw_head.atomic) begin
-        pending_cls_q[DirWrite][aw_id] <= aw_cls;
+      for (int unsigned d = 0; d < 2; d++) begin
+        if (ax_accept[d] && ax_plain[d]) begin
+          pending_cls_q[d][ax_id[d]] <= ax_cls[d];
+        end
       end
 
       // Atomics
@@ -564,8 +659,17 @@ module tl_ingress
   `TL_ASSERT(
       WriteEndPending_A,
       write_end && !write_end_local && !write_end_atomic |-> pending_q[DirWrite][write_end_id[AxiIdWidth-1:0]] != '0)
+  `TL_ASSERT(AtomicAlone_A,
+             aw_start && aw_head.atomic |-> pending_q[DirRead][aw_id] == '0 && aw_older == '0)
   `TL_ASSERT(
-      AtomicAlone_A,
-      aw_start && aw_head.atomic |-> pending_q[DirRead][aw_id] == '0 && pending_q[DirWrite][aw_id] == '0)
+      BehindNotOlder_A,
+      behind_valid[DirWrite] && behind_id[DirWrite] == aw_head.id |-> pending_q[DirWrite][aw_id] != '0)
+
+  // Reservations: a grant comes only for a burst that waits and is never doubled, and the
+  // master holds what it offers until it is taken
+  `TL_ASSERT(GrantForOffer_A, (rsv_grant_i & ~(seen_q & ~held_q)) == '0)
+  `TL_ASSERT(HeldSeen_A, (held_q & ~seen_q) == '0)
+  `TL_ASSERT(AwHeld_A, s_awvalid_i && !s_awready_o |=> s_awvalid_i && $stable(aw))
+  `TL_ASSERT(ArHeld_A, s_arvalid_i && !s_arready_o |=> s_arvalid_i && $stable(ar))
 
 endmodule

@@ -43,6 +43,7 @@ package tl_ingress_pkg;
     cost_t        atomic_cost;
     node_t        node;
     axi_resp_e    error;
+    class_t       cls;
   } burst_t;
 
   // What the write data path needs to place the W beats of one piece, or to drop a refused burst
@@ -71,6 +72,24 @@ package tl_ingress_pkg;
     axi_id_t   id;
     axi_resp_e resp;
   } local_write_t;
+
+  // 256-byte pieces of a checked burst: the blocks each run touches, one for an atomic and none
+  // for a burst that is answered locally
+  // Only the runs and the checks of the burst are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rsv_count_t piece_count(burst_t burst);
+    rsv_count_t count;
+    if (burst.error != RespOkay) return '0;
+    if (burst.atomic) return rsv_count_t'(1);
+    count = rsv_count_t'(burst.end1[PageOffsetWidth-1:BlockOffsetWidth]) -
+        rsv_count_t'(burst.start[PageOffsetWidth-1:BlockOffsetWidth]) + 1'b1;
+    if (burst.wraps) begin
+      count = count + rsv_count_t'(burst.end2[PageOffsetWidth-1:BlockOffsetWidth]) -
+          rsv_count_t'(burst.start2[PageOffsetWidth-1:BlockOffsetWidth]) + 1'b1;
+    end
+    return count;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Byte lanes [low, high] of a line
   function automatic strb_t lane_mask(logic [LineOffsetWidth-1:0] low,

@@ -1,7 +1,7 @@
-// Burst checker and splitter for one address channel. Each burst is checked once on its way
-// into a short queue, and the burst at the head is started or dropped by the port. A started
-// burst is cut into pieces of at most 256 bytes that never cross a 256-byte boundary, one per
-// cycle, walking the one or two runs of bytes that the burst covers.
+// Burst checker and splitter for one address channel. Each burst is checked as it arrives, so
+// that the port can reserve its pieces before taking it, and then waits in a short queue until
+// the port starts or drops it. A started burst is cut into pieces of at most 256 bytes that never
+// cross a 256-byte boundary, one per cycle, walking the one or two runs of bytes it covers.
 
 `include "tl_assert.svh"
 
@@ -19,17 +19,22 @@ module tl_ingress_split
     input cfg_ingress_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic    ax_valid_i,
-    output logic    ax_ready_o,
-    input  axi_ax_t ax_i,
+    // The arriving burst, its class and the pieces it needs
+    input  logic       ax_valid_i,
+    output logic       ax_ready_o,
+    input  axi_ax_t    ax_i,
+    input  class_t     ax_cls_i,
+    output rsv_count_t ax_count_o,
+    output logic       ax_plain_o,
 
-    // Burst waiting at the head of the queue
-    output logic   head_valid_o,
+    // Burst waiting at the head of the queue, and a plain burst queued behind it
+    output logic head_valid_o,
     output burst_t head_o,
-    output logic   can_start_o,
-    input  logic   start_i,
-    input  class_t start_cls_i,
-    input  logic   drop_i,
+    output logic behind_valid_o,
+    output axi_id_t behind_id_o,
+    output logic can_start_o,
+    input logic start_i,
+    input logic drop_i,
 
     // Pieces of the started burst
     output logic    piece_valid_o,
@@ -137,10 +142,25 @@ module tl_ingress_split
     end else if (decoded.atomic ? atomic_error : protocol_error) begin
       decoded.error = RespSlverr;
     end
+    decoded.cls = ax_cls_i;
   end
 
-  // The queue's occupancy is not needed
-  /* verilator lint_off PINCONNECTEMPTY */
+  assign ax_count_o = piece_count(decoded);
+  assign ax_plain_o = (decoded.error == RespOkay) && !decoded.atomic;
+
+  // ---------------------------------------------------------------------------------------------
+  // Queue
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+
+  logic [QueueCountWidth-1:0] queue_count;
+  logic push;
+  logic last_plain_q;
+  axi_id_t last_id_q;
+
+  assign push = ax_valid_i && ax_ready_o;
+
   tl_fifo #(
       .T    (burst_t),
       .Depth(QueueDepth)
@@ -154,9 +174,22 @@ module tl_ingress_split
       .out_valid_o(head_valid_o),
       .out_ready_i(start_i || drop_i),
       .out_data_o (head_o),
-      .count_o    ()
+      .count_o    (queue_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // With two bursts queued, the one behind the head is the last one taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_plain_q <= 1'b0;
+      last_id_q    <= '0;
+    end else if (push) begin
+      last_plain_q <= ax_plain_o;
+      last_id_q    <= ax_i.id;
+    end
+  end
+
+  assign behind_valid_o = (queue_count == QueueCountWidth'(2)) && last_plain_q;
+  assign behind_id_o = last_id_q;
 
   // ---------------------------------------------------------------------------------------------
   // Pieces
@@ -171,7 +204,6 @@ module tl_ingress_split
   page_offset_t run_end_q;
   logic second_run_q;
   logic first_q;
-  class_t cls_q;
   page_offset_t piece_end;
   logic run_done;
   logic piece_last;
@@ -207,7 +239,7 @@ module tl_ingress_split
     piece_o = '{
         dir: IsWrite ? DirWrite : DirRead,
         atomic: burst_q.atomic,
-        cls: cls_q,
+        cls: burst_q.cls,
         id: burst_q.id,
         dst_node: burst_q.node,
         addr: {burst_q.page, cursor_q},
@@ -247,7 +279,6 @@ module tl_ingress_split
       run_end_q    <= head_o.end1;
       second_run_q <= 1'b0;
       first_q      <= 1'b1;
-      cls_q        <= start_cls_i;
     end else if (piece_take_i) begin
       first_q <= 1'b0;
       if (run_done) begin
@@ -264,5 +295,24 @@ module tl_ingress_split
   `TL_ASSERT(DropOnlyWhenFree_A, drop_i |-> can_start_o && head_valid_o && !start_i)
   `TL_ASSERT(TakeOnlyValid_A, piece_take_i |-> piece_valid_o)
   `TL_ASSERT(PieceInsideBlock_A, piece_valid_o |-> piece_end >= cursor_q)
+  `TL_ASSERT_INIT(BehindNeedsTwo_A, QueueDepth == 2)
+
+`ifndef SYNTHESIS
+  // The walk gives exactly the pieces that the port reserved for the burst
+  int unsigned pieces_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pieces_taken <= 0;
+    end else if (start_i) begin
+      pieces_taken <= 0;
+    end else if (piece_take_i) begin
+      pieces_taken <= pieces_taken + 1;
+    end
+  end
+
+  `TL_ASSERT(PiecesAsCounted_A,
+             piece_take_i && piece_last |-> pieces_taken + 1 == int'(piece_count(burst_q)))
+`endif
 
 endmodule

@@ -68,6 +68,8 @@ package tl_pkg;
   localparam int unsigned RqEntryWidth = $clog2(RqEntries);
   localparam int unsigned RqBlocks = 128;
   localparam int unsigned RqBlockWidth = $clog2(RqBlocks);
+  localparam int unsigned RsvMax = PageBytes / BlockBytes;
+  localparam int unsigned RsvCountWidth = $clog2(RsvMax + 1);
   localparam int unsigned EnqSeqWidth = 16;
   localparam int unsigned NumReadTags = 256;
   localparam int unsigned NumWriteTags = 128;
@@ -121,6 +123,7 @@ package tl_pkg;
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [RqEntryWidth-1:0] rq_entry_t;
   typedef logic [RqBlockWidth-1:0] rq_block_t;
+  typedef logic [RsvCountWidth-1:0] rsv_count_t;
   typedef logic [EnqSeqWidth-1:0] enq_seq_t;
   typedef logic [LineIndexWidth-1:0] line_index_t;
   typedef logic [CostWidth-1:0] cost_t;
@@ -293,6 +296,16 @@ package tl_pkg;
     piece_t                      piece;
     cost_t                       cost;
   } rq_req_t;
+
+  // A burst's claim on request queue space, as its port reports it. An offer is a burst held
+  // at the AXI port and not yet accepted. A burst accepted on an open grant is reported as
+  // taken in the next cycle. count is the number of 256-byte pieces, zero for a local error.
+  typedef struct packed {
+    logic       offer;
+    logic       taken;
+    class_t     cls;
+    rsv_count_t count;
+  } rq_rsv_t;
 
   // W data of one line of an allocated write. last commits the write to
   // its class list.

@@ -14,6 +14,11 @@ module tl_req_queue
     input  logic    rst_ni,
     input  cfg_rq_t cfg_i,
 
+    // Space reservations of the ingress ports, per port and direction
+    input  rq_rsv_t [NumPorts-1:0][1:0] rsv_i,
+    output logic    [NumPorts-1:0][1:0] rsv_open_o,
+    output logic    [NumPorts-1:0][1:0] rsv_grant_o,
+
     // Enqueue from the ingress ports
     input  logic      [NumPorts-1:0] req_valid_i,
     output logic      [NumPorts-1:0] req_ready_o,
@@ -64,10 +69,7 @@ module tl_req_queue
   } append_t;
 
   // Space accounting
-  logic hold_enqueue;
   logic running;
-  hdr_count_t hdr_total;
-  blk_count_t blk_total;
 
   // ---------------------------------------------------------------------------------------------
   // Free lists
@@ -184,31 +186,21 @@ module tl_req_queue
   // Enqueue
   // ---------------------------------------------------------------------------------------------
 
-  logic [NumClasses-1:0] write_reserve_free;
-  logic [NumClasses-1:0] class_reserve_free;
-  logic [NumClasses-1:0] block_reserve_free;
-  logic shared_hdr_free;
-  logic shared_blk_free;
   logic commit_now;
   logic [NumPorts-1:0] enq_eligible;
   logic [NumPorts-1:0] enq_grant;
   logic [PortWidth-1:0] enq_port;
   rq_req_t enq_req;
 
-  // A read joins its list at once, so it is held back in the cycle a write commits and takes the
-  // single append slot
+  // Every piece comes with space its port reserved for the whole burst, so only the free lists
+  // can hold it back. A read joins its list at once, so it is held back in the cycle a write
+  // commits and takes the single append slot.
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      logic   is_write;
-      logic   hdr_ok;
-      logic   blk_ok;
-      class_t cls;
-      cls = req_i[p].cls;
+      logic is_write;
       is_write = req_i[p].dir == DirWrite;
-      hdr_ok = (is_write && write_reserve_free[cls]) || class_reserve_free[cls] || shared_hdr_free;
-      blk_ok = !is_write || (block_available && (block_reserve_free[cls] || shared_blk_free));
-      enq_eligible[p] = req_valid_i[p] && !hold_enqueue && entry_available && hdr_ok && blk_ok &&
-          (is_write || !commit_now);
+      enq_eligible[p] = req_valid_i[p] && running && entry_available &&
+          (!is_write || block_available) && (is_write || !commit_now);
     end
   end
 
@@ -262,26 +254,21 @@ module tl_req_queue
   /* verilator lint_on UNUSEDSIGNAL */
 
   tl_req_queue_space u_space (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cfg_i               (cfg_i),
-      .enq_fire_i          (enq_fire),
-      .enq_cls_i           (enq_req.cls),
-      .enq_write_i         (enq_write),
-      .pop_fire_i          (pop1_valid_q),
-      .pop_cls_i           (pop1_cls_q),
-      .pop_write_i         (pop1_write_q),
-      .free_fire_i         (blk_free_push),
-      .free_cls_i          (blk_free_cls),
-      .write_reserve_free_o(write_reserve_free),
-      .class_reserve_free_o(class_reserve_free),
-      .block_reserve_free_o(block_reserve_free),
-      .shared_hdr_free_o   (shared_hdr_free),
-      .shared_blk_free_o   (shared_blk_free),
-      .hold_enqueue_o      (hold_enqueue),
-      .running_o           (running),
-      .hdr_total_o         (hdr_total),
-      .blk_total_o         (blk_total)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .rsv_i      (rsv_i),
+      .rsv_open_o (rsv_open_o),
+      .rsv_grant_o(rsv_grant_o),
+      .enq_fire_i (enq_fire),
+      .enq_cls_i  (enq_req.cls),
+      .enq_write_i(enq_write),
+      .pop_fire_i (pop1_valid_q),
+      .pop_cls_i  (pop1_cls_q),
+      .pop_write_i(pop1_write_q),
+      .free_fire_i(blk_free_push),
+      .free_cls_i (blk_free_cls),
+      .running_o  (running)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -555,8 +542,8 @@ module tl_req_queue
   end
 
   // Every entry handed out so far is either held or back in the free list
-  `TL_ASSERT(HdrFreeCount_A, hdr_free_count + hdr_total == hdr_fresh_q)
-  `TL_ASSERT(BlkFreeCount_A, blk_free_count + blk_total == blk_fresh_q)
+  `TL_ASSERT(HdrFreeCount_A, int'(hdr_free_count) + $countones(entry_held_q) == int'(hdr_fresh_q))
+  `TL_ASSERT(BlkFreeCount_A, int'(blk_free_count) + $countones(block_held_q) == int'(blk_fresh_q))
   `TL_ASSERT(HdrFreeNoOverflow_A, hdr_free_push |-> hdr_free_in_ready)
   `TL_ASSERT(BlkFreeNoOverflow_A, blk_free_push |-> blk_free_in_ready)
   `TL_ASSERT(AllocEntryFree_A, enq_fire |-> !entry_held_q[alloc_entry_o])

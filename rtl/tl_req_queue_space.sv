@@ -1,5 +1,8 @@
-// Space accounting of the request queue: per-class counts of headers and blocks, the shared
-// pools and the register minimums they are checked against.
+// Space accounting of the request queue. A port reserves the headers and blocks of a whole
+// burst before it takes the burst on AW or AR, and the pieces later take their entries from that
+// reservation. While the shared pool can cover the worst case, a port gets an open grant, good
+// for any one burst of up to 16 pieces, and otherwise a grant for the one burst it holds.
+// Per class we count headers, writes and blocks from reservation until grant or block return.
 
 `include "tl_assert.svh"
 
@@ -11,6 +14,11 @@ module tl_req_queue_space
     input logic    rst_ni,
     input cfg_rq_t cfg_i,
 
+    // Reservations of the ports
+    input  rq_rsv_t [NumPorts-1:0][1:0] rsv_i,
+    output logic    [NumPorts-1:0][1:0] rsv_open_o,
+    output logic    [NumPorts-1:0][1:0] rsv_grant_o,
+
     // Events of the cycle
     input logic   enq_fire_i,
     input class_t enq_cls_i,
@@ -21,22 +29,45 @@ module tl_req_queue_space
     input logic   free_fire_i,
     input class_t free_cls_i,
 
-    // Where the next sub-request of each class may go
-    output logic [NumClasses-1:0] write_reserve_free_o,
-    output logic [NumClasses-1:0] class_reserve_free_o,
-    output logic [NumClasses-1:0] block_reserve_free_o,
-    output logic                  shared_hdr_free_o,
-    output logic                  shared_blk_free_o,
-    output logic                  hold_enqueue_o,
-    output logic                  running_o,
-
-    // Held entries and blocks, for the free list checks
-    output hdr_count_t hdr_total_o,
-    output blk_count_t blk_total_o
+    output logic running_o
 );
 
   localparam int unsigned HdrSumWidth = HdrCountWidth + ClassWidth + 1;
   localparam int unsigned BlkSumWidth = BlkCountWidth + ClassWidth;
+
+  // One requester per port and direction, numbered 2 * port + direction
+  localparam int unsigned NumRsv = 2 * NumPorts;
+  localparam int unsigned RsvIndexWidth = $clog2(NumRsv);
+  localparam int unsigned TokenWidth = $clog2(NumRsv + 1);
+  localparam int unsigned RsvShift = $clog2(RsvMax);
+  localparam int unsigned HdrChargeWidth = $clog2((NumRsv + 1) * RsvMax + 1);
+  localparam int unsigned BlkChargeWidth = $clog2((NumPorts + 1) * RsvMax + 1);
+  localparam int unsigned BudgetWidth = HdrCountWidth + 2;
+
+  typedef logic [HdrChargeWidth-1:0] hdr_charge_t;
+  typedef logic [BlkChargeWidth-1:0] blk_charge_t;
+  typedef logic [TokenWidth-1:0] token_t;
+  typedef logic signed [BudgetWidth-1:0] budget_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       write;
+    class_t     cls;
+    rsv_count_t count;
+  } charge_t;
+
+  function automatic logic is_write(int unsigned k);
+    return (k % 2) == int'(DirWrite);
+  endfunction
+
+  // Open grants that fit a budget, at most limit
+  function automatic token_t tokens_of(budget_t budget, token_t limit);
+    budget_t whole;
+    whole = budget >>> RsvShift;
+    if (budget < 0) return '0;
+    if (whole >= budget_t'(limit)) return limit;
+    return token_t'(whole);
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Settings
@@ -44,7 +75,8 @@ module tl_req_queue_space
 
   // New minimums are taken over in the cycle after they change, also under traffic. The shared
   // use below is summed again from the per-class counts, and the caps of the shared pools are
-  // formed from the minimums, each in two cycles, so enqueue waits three cycles after a change.
+  // formed from the minimums, each in two cycles, so no reservation is made for three cycles
+  // after a change.
   localparam int unsigned SettleCycles = 3;
 
   cfg_rq_t cfg_q;
@@ -54,6 +86,7 @@ module tl_req_queue_space
   logic [1:0] settle_q;
   logic cfg_valid_q;
   logic cfg_apply;
+  logic hold;
 
   // Caps of the shared pools
   always_ff @(posedge clk_i) begin
@@ -91,16 +124,65 @@ module tl_req_queue_space
     end
   end
 
-  assign hold_enqueue_o = !cfg_valid_q || (settle_q != 2'(SettleCycles));
+  assign hold = !cfg_valid_q || (settle_q != 2'(SettleCycles));
   assign running_o = cfg_valid_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Charges
+  // ---------------------------------------------------------------------------------------------
+
+  // A burst taken on an open grant is charged in the cycle after its handshake, a granted burst
+  // in the cycle after its grant
+  rq_rsv_t [NumRsv-1:0] rsv;
+  charge_t grant_charge_q;
+  hdr_charge_t charge_hdr;
+  blk_charge_t charge_blk;
+  hdr_charge_t [NumClasses-1:0] add_hdr;
+  blk_charge_t [NumClasses-1:0] add_blk;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      rsv[k] = rsv_i[k/2][k%2];
+    end
+  end
+
+  always_comb begin
+    charge_hdr = grant_charge_q.valid ? hdr_charge_t'(grant_charge_q.count) : '0;
+    charge_blk = (grant_charge_q.valid && grant_charge_q.write) ?
+        blk_charge_t'(grant_charge_q.count) : '0;
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      if (rsv[k].taken) begin
+        charge_hdr = charge_hdr + hdr_charge_t'(rsv[k].count);
+        if (is_write(k)) begin
+          charge_blk = charge_blk + blk_charge_t'(rsv[k].count);
+        end
+      end
+    end
+
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      logic granted;
+      granted = grant_charge_q.valid && (grant_charge_q.cls == class_t'(c));
+      add_hdr[c] = granted ? hdr_charge_t'(grant_charge_q.count) : '0;
+      add_blk[c] = (granted && grant_charge_q.write) ? blk_charge_t'(grant_charge_q.count) : '0;
+      for (int unsigned k = 0; k < NumRsv; k++) begin
+        if (rsv[k].taken && (rsv[k].cls == class_t'(c))) begin
+          add_hdr[c] = add_hdr[c] + hdr_charge_t'(rsv[k].count);
+          if (is_write(k)) begin
+            add_blk[c] = add_blk[c] + blk_charge_t'(rsv[k].count);
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Occupancy
   // ---------------------------------------------------------------------------------------------
 
-  // Per class we count all headers, the writes among them and the blocks. Headers of writes up
-  // to min_write_headers are covered by the write reserve, the rest up to min_headers by the
-  // class reserve, and whatever lies above both comes from the shared pool.
+  // Per class we count all headers, the writes among them and the blocks, reserved or in the
+  // queue. Headers of writes up to min_write_headers are covered by the write reserve, the rest
+  // up to min_headers by the class reserve, and whatever lies above both comes from the shared
+  // pool.
   hdr_count_t [NumClasses-1:0] headers_q;
   hdr_count_t [NumClasses-1:0] writes_q;
   blk_count_t [NumClasses-1:0] blocks_q;
@@ -116,22 +198,19 @@ module tl_req_queue_space
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       hdr_count_t min_write;
-      logic enq_c;
       logic pop_c;
       logic free_c;
       min_write = hdr_count_t'(cfg_q.min_write_headers[c]);
       rest[c] = headers_q[c] - ((writes_q[c] < min_write) ? writes_q[c] : min_write);
 
-      enq_c = enq_fire_i && (enq_cls_i == class_t'(c));
       pop_c = pop_fire_i && (pop_cls_i == class_t'(c));
       free_c = free_fire_i && (free_cls_i == class_t'(c));
-      headers_d[c] = headers_q[c] + hdr_count_t'(enq_c) - hdr_count_t'(pop_c);
-      writes_d[c] = writes_q[c] + hdr_count_t'(enq_c && enq_write_i) -
-          hdr_count_t'(pop_c && pop_write_i);
-      blocks_d[c] = blocks_q[c] + blk_count_t'(enq_c && enq_write_i) - blk_count_t'(free_c);
+      headers_d[c] = headers_q[c] + hdr_count_t'(add_hdr[c]) - hdr_count_t'(pop_c);
+      writes_d[c] = writes_q[c] + hdr_count_t'(add_blk[c]) - hdr_count_t'(pop_c && pop_write_i);
+      blocks_d[c] = blocks_q[c] + blk_count_t'(add_blk[c]) - blk_count_t'(free_c);
     end
-    hdr_total_d = hdr_total_q + hdr_count_t'(enq_fire_i) - hdr_count_t'(pop_fire_i);
-    blk_total_d = blk_total_q + blk_count_t'(enq_fire_i && enq_write_i) - blk_count_t'(free_fire_i);
+    hdr_total_d = hdr_total_q + hdr_count_t'(charge_hdr) - hdr_count_t'(pop_fire_i);
+    blk_total_d = blk_total_q + blk_count_t'(charge_blk) - blk_count_t'(free_fire_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,14 +229,22 @@ module tl_req_queue_space
     end
   end
 
-  assign hdr_total_o = hdr_total_q;
-  assign blk_total_o = blk_total_q;
+  // Unused minimums of each class
+  hdr_count_t [NumClasses-1:0] own_read;
+  hdr_count_t [NumClasses-1:0] own_write;
+  blk_count_t [NumClasses-1:0] own_block;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      write_reserve_free_o[c] = writes_q[c] < hdr_count_t'(cfg_q.min_write_headers[c]);
-      class_reserve_free_o[c] = rest[c] < hdr_count_t'(cfg_q.min_headers[c]);
-      block_reserve_free_o[c] = blocks_q[c] < blk_count_t'(cfg_q.min_blocks[c]);
+      hdr_count_t min_hdr;
+      hdr_count_t min_write;
+      blk_count_t min_blk;
+      min_hdr = hdr_count_t'(cfg_q.min_headers[c]);
+      min_write = hdr_count_t'(cfg_q.min_write_headers[c]);
+      min_blk = blk_count_t'(cfg_q.min_blocks[c]);
+      own_read[c] = (rest[c] < min_hdr) ? min_hdr - rest[c] : '0;
+      own_write[c] = own_read[c] + ((writes_q[c] < min_write) ? min_write - writes_q[c] : '0);
+      own_block[c] = (blocks_q[c] < min_blk) ? min_blk - blocks_q[c] : '0;
     end
   end
 
@@ -166,24 +253,18 @@ module tl_req_queue_space
   // ---------------------------------------------------------------------------------------------
 
   // The shared use is summed over the classes in two register stages, so it lags the counts by
-  // two cycles. Pops and returns in those cycles only lower the true use, and the enqueues that
-  // drew on the shared pool in them are added back, so the check never lets the pool overflow.
-  // After a change of the minimums the use can lie above the new cap. The pool then takes
-  // nothing more until enough of it has been granted.
+  // two cycles. Frees in those cycles only lower the true use, and the charges of those cycles
+  // are added back in full, so the bound is never below the true use. After a change of the
+  // minimums the use can lie above the new cap. The pool then takes nothing more until enough
+  // of it has been granted.
   hdr_count_t [NumClasses-1:0] over_hdr_q;
   blk_count_t [NumClasses-1:0] over_blk_q;
   hdr_count_t shared_hdr_q;
   blk_count_t shared_blk_q;
-  logic [1:0] hdr_draws_q;
-  logic [1:0] blk_draws_q;
-  logic hdr_draw;
-  logic blk_draw;
+  hdr_charge_t [1:0] hdr_draws_q;
+  blk_charge_t [1:0] blk_draws_q;
   logic [HdrCountWidth:0] shared_hdr_bound;
   logic [BlkCountWidth:0] shared_blk_bound;
-
-  assign hdr_draw = enq_fire_i && !class_reserve_free_o[enq_cls_i] &&
-      !(enq_write_i && write_reserve_free_o[enq_cls_i]);
-  assign blk_draw = enq_fire_i && enq_write_i && !block_reserve_free_o[enq_cls_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,8 +291,8 @@ module tl_req_queue_space
       end
       shared_hdr_q <= hdr_sum;
       shared_blk_q <= blk_sum;
-      hdr_draws_q  <= {hdr_draws_q[0], hdr_draw};
-      blk_draws_q  <= {blk_draws_q[0], blk_draw};
+      hdr_draws_q  <= {hdr_draws_q[0], charge_hdr};
+      blk_draws_q  <= {blk_draws_q[0], charge_blk};
     end
   end
 
@@ -219,8 +300,185 @@ module tl_req_queue_space
       (HdrCountWidth + 1)'(hdr_draws_q[0]) + (HdrCountWidth + 1)'(hdr_draws_q[1]);
   assign shared_blk_bound = (BlkCountWidth + 1)'(shared_blk_q) +
       (BlkCountWidth + 1)'(blk_draws_q[0]) + (BlkCountWidth + 1)'(blk_draws_q[1]);
-  assign shared_hdr_free_o = shared_hdr_bound < (HdrCountWidth + 1)'(hdr_cap_q);
-  assign shared_blk_free_o = shared_blk_bound < (BlkCountWidth + 1)'(blk_cap_q);
+
+  // ---------------------------------------------------------------------------------------------
+  // Budgets
+  // ---------------------------------------------------------------------------------------------
+
+  // Not yet in the counts are this cycle's charges and whatever the ports with an open grant
+  // take in this cycle, which we count as a full 16 pieces each, drawn from the shared pool
+  logic [NumRsv-1:0] open_q;
+  logic [NumRsv-1:0] grant_q;
+  hdr_count_t inflight_hdr;
+  blk_count_t inflight_blk;
+  budget_t free_hdr;
+  budget_t free_blk;
+  budget_t room_hdr;
+  budget_t room_blk;
+
+  always_comb begin
+    token_t open_all;
+    token_t open_writes;
+    open_all = '0;
+    open_writes = '0;
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      open_all = open_all + token_t'(open_q[k]);
+      if (is_write(k)) begin
+        open_writes = open_writes + token_t'(open_q[k]);
+      end
+    end
+    inflight_hdr = hdr_count_t'(charge_hdr) + (hdr_count_t'(open_all) << RsvShift);
+    inflight_blk = blk_count_t'(charge_blk) + (blk_count_t'(open_writes) << RsvShift);
+
+    free_hdr = budget_t'(hdr_cap_q) - budget_t'(shared_hdr_bound) - budget_t'(inflight_hdr);
+    free_blk = budget_t'(blk_cap_q) - budget_t'(shared_blk_bound) - budget_t'(inflight_blk);
+    room_hdr = budget_t'(RqEntries) - budget_t'(hdr_total_q) - budget_t'(inflight_hdr);
+    room_blk = budget_t'(RqBlocks) - budget_t'(blk_total_q) - budget_t'(inflight_blk);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Open grants
+  // ---------------------------------------------------------------------------------------------
+
+  // A port that took a burst in the last cycle, or holds one, asks for an open grant. The
+  // budget is handed out in an order that turns by one every cycle, so that no port keeps the
+  // open grants while the others are served one burst at a time.
+  logic [NumRsv-1:0] want;
+  logic [NumRsv-1:0] open_d;
+  logic [RsvIndexWidth-1:0] turn_q;
+  token_t tokens_hdr;
+  token_t tokens_blk;
+  token_t want_all;
+  token_t want_writes;
+
+  always_comb begin
+    logic [NumRsv-1:0][RsvIndexWidth-1:0] place;
+    budget_t budget_hdr;
+    budget_t budget_blk;
+
+    budget_hdr = (free_hdr < room_hdr) ? free_hdr : room_hdr;
+    budget_blk = (free_blk < room_blk) ? free_blk : room_blk;
+    tokens_hdr = tokens_of(budget_hdr, token_t'(NumRsv));
+    tokens_blk = tokens_of(budget_blk, token_t'(NumPorts));
+
+    want_all = '0;
+    want_writes = '0;
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      want[k]  = rsv[k].offer || rsv[k].taken;
+      place[k] = RsvIndexWidth'(k) - turn_q;
+      want_all = want_all + token_t'(want[k]);
+      if (is_write(k)) begin
+        want_writes = want_writes + token_t'(want[k]);
+      end
+    end
+
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      token_t ahead_all;
+      token_t ahead_writes;
+      ahead_all = '0;
+      ahead_writes = '0;
+      for (int unsigned j = 0; j < NumRsv; j++) begin
+        if (want[j] && (place[j] < place[k])) begin
+          ahead_all = ahead_all + 1'b1;
+          if (is_write(j)) begin
+            ahead_writes = ahead_writes + 1'b1;
+          end
+        end
+      end
+      open_d[k] = !hold && want[k] && (ahead_all < tokens_hdr) &&
+          (!is_write(k) || (ahead_writes < tokens_blk));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Grants for one burst
+  // ---------------------------------------------------------------------------------------------
+
+  // A held burst that gets no open grant may be granted exactly what it needs, from the budget
+  // that the open grants of this cycle leave. One such grant is made per cycle.
+  logic [NumRsv-1:0] eligible;
+  logic [NumRsv-1:0] grant_d;
+  logic grant_valid;
+  logic [RsvIndexWidth-1:0] grant_index;
+  charge_t grant_charge_d;
+
+  always_comb begin
+    token_t  given_all;
+    token_t  given_writes;
+    budget_t left_free_hdr;
+    budget_t left_free_blk;
+    budget_t left_room_hdr;
+    budget_t left_room_blk;
+
+    given_all = (want_all < tokens_hdr) ? want_all : tokens_hdr;
+    given_writes = (want_writes < tokens_blk) ? want_writes : tokens_blk;
+    left_free_hdr = free_hdr - (budget_t'(given_all) <<< RsvShift);
+    left_room_hdr = room_hdr - (budget_t'(given_all) <<< RsvShift);
+    left_free_blk = free_blk - (budget_t'(given_writes) <<< RsvShift);
+    left_room_blk = room_blk - (budget_t'(given_writes) <<< RsvShift);
+
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      class_t cls;
+      logic write;
+      hdr_count_t count;
+      hdr_count_t own;
+      hdr_count_t draw_hdr;
+      blk_count_t draw_blk;
+      logic fits;
+      cls = rsv[k].cls;
+      write = is_write(k);
+      count = hdr_count_t'(rsv[k].count);
+      own = write ? own_write[cls] : own_read[cls];
+      draw_hdr = (count > own) ? count - own : '0;
+      draw_blk = (blk_count_t'(count) > own_block[cls]) ? blk_count_t'(count) - own_block[cls] : '0;
+      fits = (budget_t'(draw_hdr) <= left_free_hdr) && (budget_t'(count) <= left_room_hdr) &&
+          (!write || ((budget_t'(draw_blk) <= left_free_blk) &&
+                      (budget_t'(count) <= left_room_blk)));
+      // A local error needs nothing and is never held back
+      eligible[k] = !hold && rsv[k].offer && !open_q[k] && !open_d[k] && !grant_q[k] &&
+          ((count == '0) || fits);
+    end
+  end
+
+  tl_rr_arb #(
+      .N(NumRsv)
+  ) u_grant_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eligible),
+      .advance_i  (1'b1),
+      .gnt_o      (grant_d),
+      .gnt_valid_o(grant_valid),
+      .gnt_idx_o  (grant_index)
+  );
+
+  assign grant_charge_d = '{
+          valid: grant_valid,
+          write: grant_index[0],
+          cls: rsv[grant_index].cls,
+          count: rsv[grant_index].count
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q         <= '0;
+      grant_q        <= '0;
+      grant_charge_q <= '0;
+      turn_q         <= '0;
+    end else begin
+      open_q         <= open_d;
+      grant_q        <= grant_d;
+      grant_charge_q <= grant_charge_d;
+      turn_q         <= turn_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      rsv_open_o[k/2][k%2]  = open_q[k];
+      rsv_grant_o[k/2][k%2] = grant_q[k];
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -253,18 +511,92 @@ module tl_req_queue_space
     end
   end
 
-  // The lagging sum with the recent draws is never below the true use, so a draw is only made
-  // while the pool has room. With the pool within its cap every unused minimum is free.
-  `TL_ASSERT(SharedHdrBound_A, !hold_enqueue_o |-> int'(shared_hdr_bound) >= shared_hdr_now)
-  `TL_ASSERT(SharedBlkBound_A, !hold_enqueue_o |-> int'(shared_blk_bound) >= shared_blk_now)
-  `TL_ASSERT(HdrDrawWithinCap_A, hdr_draw |-> shared_hdr_now < int'(hdr_cap_q))
-  `TL_ASSERT(BlkDrawWithinCap_A, blk_draw |-> shared_blk_now < int'(blk_cap_q))
-  `TL_ASSERT(HdrReserveIntact_A, !hold_enqueue_o && shared_hdr_now <= int'(hdr_cap_q) |->
-             RqEntries - int'(hdr_total_q) >= unused_hdr)
-  `TL_ASSERT(BlkReserveIntact_A, !hold_enqueue_o && shared_blk_now <= int'(blk_cap_q) |->
-             RqBlocks - int'(blk_total_q) >= unused_blk)
-  `TL_ASSERT(NoEnqueueWhileHeld_A, hold_enqueue_o |-> !enq_fire_i)
-  `TL_ASSERT(NoPopEmpty_A, pop_fire_i |-> hdr_total_q != '0)
+  // Reserved and queued entries per class, kept apart here, where the design keeps only their sum
+  int reserved_hdr[NumClasses];
+  int reserved_blk[NumClasses];
+  int queued_hdr[NumClasses];
+  int queued_wr[NumClasses];
+  int queued_blk[NumClasses];
+  logic counts_match;
+  logic reserve_negative;
+  int unsigned steady_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        reserved_hdr[c] <= 0;
+        reserved_blk[c] <= 0;
+        queued_hdr[c]   <= 0;
+        queued_wr[c]    <= 0;
+        queued_blk[c]   <= 0;
+      end
+      steady_cycles <= 0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        logic enq_c;
+        logic pop_c;
+        logic free_c;
+        enq_c  = enq_fire_i && (enq_cls_i == class_t'(c));
+        pop_c  = pop_fire_i && (pop_cls_i == class_t'(c));
+        free_c = free_fire_i && (free_cls_i == class_t'(c));
+        reserved_hdr[c] <= reserved_hdr[c] + int'(add_hdr[c]) - int'(enq_c);
+        reserved_blk[c] <= reserved_blk[c] + int'(add_blk[c]) - int'(enq_c && enq_write_i);
+        queued_hdr[c] <= queued_hdr[c] + int'(enq_c) - int'(pop_c);
+        queued_wr[c] <= queued_wr[c] + int'(enq_c && enq_write_i) - int'(pop_c && pop_write_i);
+        queued_blk[c] <= queued_blk[c] + int'(enq_c && enq_write_i) - int'(free_c);
+      end
+      steady_cycles <= hold ? 0 : steady_cycles + 1;
+    end
+  end
+
+  always_comb begin
+    counts_match = 1'b1;
+    reserve_negative = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (reserved_hdr[c] < 0 || reserved_blk[c] < 0 || queued_hdr[c] < 0 || queued_wr[c] < 0 ||
+          queued_blk[c] < 0) begin
+        reserve_negative = 1'b1;
+      end
+      if (int'(headers_q[c]) != reserved_hdr[c] + queued_hdr[c] ||
+          int'(writes_q[c]) != reserved_blk[c] + queued_wr[c] ||
+          int'(blocks_q[c]) != reserved_blk[c] + queued_blk[c]) begin
+        counts_match = 1'b0;
+      end
+    end
+  end
+
+  // A piece only enqueues against a reservation of its class, charged at the latest in the same
+  // cycle, and the counts are the sum of what is reserved and what is queued
+  `TL_ASSERT(
+      EnqueueReserved_A,
+      enq_fire_i |-> reserved_hdr[enq_cls_i] + int'(add_hdr[enq_cls_i]) > 0 && (!enq_write_i || reserved_blk[enq_cls_i] + int'(add_blk[enq_cls_i]) > 0))
+  `TL_ASSERT(ReserveNeverNegative_A, !reserve_negative)
+  `TL_ASSERT(CountsMatch_A, counts_match)
+  `TL_ASSERT(HdrWithinPool_A, hdr_total_q <= hdr_count_t'(RqEntries))
+  `TL_ASSERT(BlkWithinPool_A, blk_total_q <= blk_count_t'(RqBlocks))
+
+  // The lagging sum with the recent charges is never below the true use. Once every charge in
+  // flight was decided under the settings in force, a pool within its cap stays there, and with
+  // the pool within its cap every unused minimum is free.
+  `TL_ASSERT(SharedHdrBound_A, !hold |-> int'(shared_hdr_bound) >= shared_hdr_now)
+  `TL_ASSERT(SharedBlkBound_A, !hold |-> int'(shared_blk_bound) >= shared_blk_now)
+  `TL_ASSERT(HdrStaysWithinCap_A, steady_cycles >= 4 && $past(shared_hdr_now)
+                                  <= int'(hdr_cap_q) |-> shared_hdr_now <= int'(hdr_cap_q))
+  `TL_ASSERT(BlkStaysWithinCap_A, steady_cycles >= 4 && $past(shared_blk_now)
+                                  <= int'(blk_cap_q) |-> shared_blk_now <= int'(blk_cap_q))
+  `TL_ASSERT(
+      HdrReserveIntact_A,
+      !hold && shared_hdr_now <= int'(hdr_cap_q) |-> RqEntries - int'(hdr_total_q) >= unused_hdr)
+  `TL_ASSERT(
+      BlkReserveIntact_A,
+      !hold && shared_blk_now <= int'(blk_cap_q) |-> RqBlocks - int'(blk_total_q) >= unused_blk)
+
+  // Grants only while running, and a port has either an open grant or a grant for its burst
+  `TL_ASSERT(NoGrantWhileHeld_A, hold |=> open_q == '0 && grant_q == '0)
+  `TL_ASSERT(OpenOrGrant_A, (open_q & grant_q) == '0)
+  `TL_ASSERT(GrantOnlyOffer_A, grant_valid |-> rsv[grant_index].offer)
+  `TL_ASSERT(NoPopEmpty_A, pop_fire_i |-> headers_q[pop_cls_i] != '0)
+  `TL_ASSERT(NoFreeEmpty_A, free_fire_i |-> blocks_q[free_cls_i] != '0)
 `endif
 
 endmodule

@@ -138,6 +138,9 @@ module tl_top
   logic            [      NumPorts-1:0]      rq_wdata_valid;
   logic            [      NumPorts-1:0]      rq_wdata_ready;
   rq_wdata_t       [      NumPorts-1:0]      rq_wdata;
+  rq_rsv_t         [      NumPorts-1:0][1:0] rq_rsv;
+  logic            [      NumPorts-1:0][1:0] rq_rsv_open;
+  logic            [      NumPorts-1:0][1:0] rq_rsv_grant;
 
   // Tracker to ingress
   logic            [      NumPorts-1:0]      rd_line_valid;
@@ -278,6 +281,9 @@ module tl_top
         .rq_wdata_valid_o(rq_wdata_valid[p]),
         .rq_wdata_ready_i(rq_wdata_ready[p]),
         .rq_wdata_o      (rq_wdata[p]),
+        .rsv_o           (rq_rsv[p]),
+        .rsv_open_i      (rq_rsv_open[p]),
+        .rsv_grant_i     (rq_rsv_grant[p]),
         .rd_line_valid_i (rd_line_valid[p]),
         .rd_line_ready_o (rd_line_ready[p]),
         .rd_line_i       (rd_line[p]),
@@ -292,6 +298,9 @@ module tl_top
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_rq),
+      .rsv_i             (rq_rsv),
+      .rsv_open_o        (rq_rsv_open),
+      .rsv_grant_o       (rq_rsv_grant),
       .req_valid_i       (rq_req_valid),
       .req_ready_o       (rq_req_ready),
       .req_i             (rq_req),

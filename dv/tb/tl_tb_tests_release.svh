@@ -357,18 +357,27 @@ localparam int unsigned RqGuestClass = 1;
 localparam int unsigned RqGuestBlocks = 12;
 localparam int unsigned RqGuestWaitCycles = 1500;
 localparam int unsigned RqQueueBlocks = 128;
+localparam int unsigned RqResetMinBlocks = 4;
 
 // Class 0 floods 256-byte writes on ports 0 to 2 while the peer's memory
 // holds every B, so the tracker, the peer and then the request queue fill
-// with class 0. Class 1 has a minimum of twelve write blocks and headers, and
-// its twelve writes on port 3 must still be accepted. Without the minimum only
-// the few that the ingress buffers ahead of the queue get in.
+// with class 0. Space is reserved when a write is accepted, so class 0 then
+// holds exactly its own 4 blocks and the shared ones, and no further write of
+// it is accepted while nothing is granted. Class 1 has a minimum of twelve
+// write blocks and headers, and its twelve writes on port 3 must still be
+// accepted, and a thirteenth must not be until class 0 drains.
 task automatic test_rq_reserve();
   tl_txn flood[$];
   tl_txn guest[$];
+  tl_txn extra;
   int unsigned accepted = 0;
   int unsigned waiting = 0;
+  int unsigned late = 0;
   longint unsigned held;
+  longint unsigned full_cycle;
+  longint unsigned release_cycle;
+  int unsigned class0_blocks = RqResetMinBlocks + RqQueueBlocks -
+      ((NumClasses - 1) * RqResetMinBlocks + RqGuestBlocks);
   logic [ApbDataWidth-1:0] minimum = (32'(RqGuestBlocks) << 20) | (32'(RqGuestBlocks) << 12) | 32'd16;
 
   csr_write(0, RegRqMin + 12'(4 * RqGuestClass), minimum);
@@ -391,12 +400,15 @@ task automatic test_rq_reserve();
     else waiting++;
   end
   held = longint'(accepted) - u_flits.class_messages[0][0];
+  full_cycle = cycle;
   tb_info($sformatf("class 0: %0d writes accepted, %0d sent, %0d held at the requester, %0d not accepted",
                     accepted, u_flits.class_messages[0][0], held, waiting));
+  $display("MEASURE rq_class0_held %0d target %0d", held, class0_blocks);
   if (waiting == 0) tb_error("every write of class 0 was accepted, the request queue never filled");
   if (memory_writes_waiting(1) == 0) tb_error("no write waits at the peer memory");
-  if (held < RqQueueBlocks / 2)
-    tb_error($sformatf("only %0d writes of class 0 held at the requester", held));
+  if (held != class0_blocks)
+    tb_error($sformatf("%0d writes of class 0 held at the requester, its space is %0d blocks", held,
+                       class0_blocks));
 
   for (int n = 0; n < RqGuestBlocks; n++) begin
     tl_txn txn = make_txn(0, 3, KindWrite, n,
@@ -413,10 +425,28 @@ task automatic test_rq_reserve();
     else if (i == 0)
       tb_info($sformatf("class %0d write accepted %0d cycles after it was presented", RqGuestClass,
                         guest[i].accept_cycle - guest[i].issue_cycle));
+  extra = make_txn(0, 3, KindWrite, RqGuestBlocks,
+                   region_base(3) + addr_t'(BlockBytes) * addr_t'(RqGuestBlocks), 3, 6, BurstIncr,
+                   RqGuestClass);
+  submit(extra);
+  wait_cycles(RqGuestWaitCycles);
+  if (extra.accept_cycle != 0)
+    tb_error($sformatf("class %0d took a block beyond its minimum while class 0 held the shared pool",
+                       RqGuestClass));
   cover_hit("rq_min_class_full");
 
+  // Nothing of class 0 is accepted until its space frees
+  release_cycle = cycle;
+  foreach (flood[i])
+    if (flood[i].accept_cycle > full_cycle && flood[i].accept_cycle <= release_cycle) late++;
+  if (late != 0)
+    tb_error($sformatf("%0d writes of class 0 accepted while it had no space and nothing was granted",
+                       late));
   set_hold_b(1, 0);
   wait_drain();
+  if (extra.accept_cycle <= release_cycle)
+    tb_error($sformatf("class %0d write beyond its minimum accepted before class 0 drained",
+                       RqGuestClass));
 endtask
 
 // ---------------------------------------------------------------------
@@ -563,14 +593,13 @@ endtask
 localparam int unsigned RqHeaders = 512;
 localparam int unsigned RqReadsPerPort = 224;
 localparam int unsigned RqSlowMemory = 8000;
-localparam int unsigned IngressArQueue = 2;
 
 // Every class sends 64-byte reads against a peer memory that answers only
 // after 8,000 cycles. Once the tracker holds its 256 reads, the request
 // queue must take 512 more, counted as reads accepted at the ports and not
-// yet on the link. The two-entry AR queue of each port adds eight to that.
-// The headers kept for writes are set to zero first, because reads cannot
-// use them.
+// yet on the link. A read is accepted only with its header reserved, so the
+// ports hold none beyond those 512. The headers kept for writes are set to
+// zero first, because reads cannot use them.
 task automatic test_rq_headers();
   tl_txn reads[$];
   int unsigned accepted = 0;
@@ -598,13 +627,13 @@ task automatic test_rq_headers();
   held = longint'(accepted) - u_flits.tx_messages[0];
   tb_info($sformatf("%0d reads accepted, %0d on the link, %0d held at the requester", accepted,
                     u_flits.tx_messages[0], held));
-  $display("MEASURE rq_headers_held %0d target %0d", held, RqHeaders + NumPorts * IngressArQueue);
+  $display("MEASURE rq_headers_held %0d target %0d", held, RqHeaders);
   if (u_flits.tx_messages[0] != InflightTarget)
     tb_error($sformatf("%0d reads on the link, the tracker holds %0d", u_flits.tx_messages[0],
                        InflightTarget));
   if (accepted == reads.size()) tb_error("every read was accepted, the request queue never filled");
-  if (held < RqHeaders + NumPorts * IngressArQueue)
-    tb_error($sformatf("only %0d reads held at the requester", held));
+  if (held != RqHeaders)
+    tb_error($sformatf("%0d reads held at the requester, the queue has %0d headers", held, RqHeaders));
   wait_drain();
 endtask
 

@@ -55,6 +55,9 @@ module tb_ingress;
   logic rq_wdata_valid;
   logic rq_wdata_ready;
   rq_wdata_t rq_wdata;
+  rq_rsv_t [1:0] rsv;
+  logic [1:0] rsv_open;
+  logic [1:0] rsv_grant;
   logic rd_line_valid;
   logic rd_line_ready;
   rd_line_t rd_line;
@@ -112,6 +115,9 @@ module tb_ingress;
       .rq_wdata_valid_o(rq_wdata_valid),
       .rq_wdata_ready_i(rq_wdata_ready),
       .rq_wdata_o      (rq_wdata),
+      .rsv_o           (rsv),
+      .rsv_open_i      (rsv_open),
+      .rsv_grant_i     (rsv_grant),
       .rd_line_valid_i (rd_line_valid),
       .rd_line_ready_o (rd_line_ready),
       .rd_line_i       (rd_line),
@@ -174,6 +180,7 @@ module tb_ingress;
     int num_pieces;
     axi_resp_e worst;
     int cls;
+    int rsv_cls;
     bit tracker_done;
     bit atomic_read_done;
     // W beats, filled when the burst is made
@@ -328,6 +335,8 @@ module tb_ingress;
   int w_queue[$];
   int w_beat;
   int r_beat[NumIds];
+  // Burst on each address channel, by direction
+  int presented[2];
   int ready_percent;
   int valid_percent;
 
@@ -345,6 +354,7 @@ module tb_ingress;
     t.atop = write ? atop : '0;
     t.worst = RespOkay;
     t.cls = -1;
+    t.rsv_cls = -1;
     t.tracker_done = 1'b0;
     t.atomic_read_done = 1'b0;
     t.num_pieces = 0;
@@ -381,6 +391,7 @@ module tb_ingress;
     if (!s_awvalid && aw_queue.size() > 0 && $urandom_range(99) < valid_percent) begin
       int b;
       b = aw_queue.pop_front();
+      presented[DirWrite] = b;
       s_awvalid = 1'b1;
       s_awid = AxiIdWidth'(bursts[b].id);
       s_awaddr = bursts[b].addr;
@@ -398,6 +409,7 @@ module tb_ingress;
     if (!s_arvalid && ar_queue.size() > 0 && $urandom_range(99) < valid_percent) begin
       int b;
       b = ar_queue.pop_front();
+      presented[DirRead] = b;
       s_arvalid = 1'b1;
       s_arid = AxiIdWidth'(bursts[b].id);
       s_araddr = bursts[b].addr;
@@ -653,6 +665,18 @@ module tb_ingress;
     end
     check_class(b, r.cls);
     check_atomic_order(b);
+    if (bursts[b].rsv_cls < 0) begin
+      fail($sformatf("burst %0d piece %0d: no reservation", b, p));
+    end else begin
+      if (int'(r.cls) != bursts[b].rsv_cls) begin
+        fail($sformatf("burst %0d: piece of class %0d, reserved in class %0d", b, r.cls,
+                       bursts[b].rsv_cls));
+      end
+      reserved[bursts[b].rsv_cls]--;
+      if (reserved[bursts[b].rsv_cls] < 0) begin
+        fail($sformatf("class %0d: more pieces than reserved", bursts[b].rsv_cls));
+      end
+    end
     if (dir == DirRead) begin
       read_returns.push_back(p);
     end else begin
@@ -800,6 +824,93 @@ module tb_ingress;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Request queue space
+  // ---------------------------------------------------------------------------------------------
+
+  // The queue's side hands out open grants and grants for a waiting burst at random. We count
+  // the pieces reserved per class and take one off for every sub-request, so a burst taken
+  // without a reservation, or with the wrong count or class, shows up as a piece without a
+  // reservation, a count below zero or a count left over once the port is idle.
+  int open_percent;
+  int grant_percent;
+  int reserved[NumClasses];
+  bit held[2];
+  int held_cls[2];
+  int held_count[2];
+  bit taken_due[2];
+  int taken_burst[2];
+  int reservations;
+
+  function automatic int pieces_needed(int b);
+    return (bursts[b].error != RespOkay) ? 0 : bursts[b].num_pieces;
+  endfunction
+
+  task automatic drive_space();
+    for (int d = 0; d < 2; d++) begin
+      rsv_open[d]  = $urandom_range(99) < open_percent;
+      rsv_grant[d] = !rsv_open[d] && rsv[d].offer && ($urandom_range(99) < grant_percent);
+    end
+  endtask
+
+  task automatic reserve(int b, int cls, int count);
+    if (count != pieces_needed(b)) begin
+      fail($sformatf("burst %0d reserved %0d pieces, it needs %0d", b, count, pieces_needed(b)));
+    end
+    bursts[b].rsv_cls = cls;
+    reserved[cls] += count;
+    reservations++;
+  endtask
+
+  task automatic reset_space();
+    for (int c = 0; c < NumClasses; c++) reserved[c] = 0;
+    held = '{0, 0};
+    taken_due = '{0, 0};
+  endtask
+
+  // Reports of the port at this edge, and the handshakes of the cycle
+  task automatic check_space(bit [1:0] taken_now);
+    for (int d = 0; d < 2; d++) begin
+      int b;
+      b = presented[d];
+      if (taken_due[d]) begin
+        if (!rsv[d].taken) begin
+          fail($sformatf("direction %0d: no taken report after an open grant", d));
+        end else begin
+          reserve(taken_burst[d], int'(rsv[d].cls), int'(rsv[d].count));
+        end
+      end else if (rsv[d].taken) begin
+        fail($sformatf("direction %0d: taken report without a burst taken on an open grant", d));
+      end
+      taken_due[d] = 1'b0;
+
+      if (rsv[d].offer) begin
+        if (!(d == DirWrite ? s_awvalid : s_arvalid)) begin
+          fail($sformatf("direction %0d: offer without a burst", d));
+        end else if (int'(rsv[d].count) != pieces_needed(b)) begin
+          fail($sformatf("burst %0d offered with %0d pieces, it needs %0d", b, rsv[d].count,
+                         pieces_needed(b)));
+        end
+      end
+      if (rsv_grant[d]) begin
+        held[d] = 1'b1;
+        held_cls[d] = int'(rsv[d].cls);
+        held_count[d] = int'(rsv[d].count);
+      end
+      if (taken_now[d]) begin
+        if (held[d]) begin
+          reserve(b, held_cls[d], held_count[d]);
+          held[d] = 1'b0;
+        end else if (rsv_open[d]) begin
+          taken_due[d] = 1'b1;
+          taken_burst[d] = b;
+        end else begin
+          fail($sformatf("burst %0d taken without a reservation", b));
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Cycle loop: drive after the edge, sample before the next
   // ---------------------------------------------------------------------------------------------
 
@@ -818,6 +929,7 @@ module tb_ingress;
     aw_taken = s_awvalid && s_awready;
     ar_taken = s_arvalid && s_arready;
     w_taken  = s_wvalid && s_wready;
+    check_space({aw_taken, ar_taken});
     if (s_rvalid && s_rready) begin
       if (r_beats == 0) first_r_beat = cycle;
       last_r_beat = cycle;
@@ -873,6 +985,7 @@ module tb_ingress;
     if (loop_on) begin
       drive_master();
       drive_models();
+      drive_space();
     end
     @(posedge clk);
     if (loop_on) begin
@@ -911,6 +1024,11 @@ module tb_ingress;
     if (expected_pieces[0].size() != 0 || expected_pieces[1].size() != 0) begin
       fail($sformatf("%s: pieces never sent", what));
     end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (reserved[c] != 0) fail($sformatf("%s: class %0d has %0d pieces reserved when idle", what, c,
+                                           reserved[c]));
+    end
+    if (held != '{0, 0}) fail($sformatf("%s: a grant is held when idle", what));
     $display("%s: done at cycle %0d", what, cycle);
   endtask
 
@@ -1011,6 +1129,8 @@ module tb_ingress;
   task automatic set_pace(int valid, int ready);
     valid_percent = valid;
     ready_percent = ready == 100 ? 100 : ready + 10;
+    open_percent = ready == 100 ? 100 : ready;
+    grant_percent = ready == 100 ? 100 : 50;
     req_ready_percent = ready;
     wdata_ready_percent = ready == 100 ? 100 : ready + 10;
     tracker_percent = ready;
@@ -1040,9 +1160,12 @@ module tb_ingress;
     end
     w_beat = 0;
     read_line = 0;
+    reset_space();
     s_awvalid = 1'b1;
     s_arvalid = 1'b1;
     s_wvalid = 1'b1;
+    rsv_open = '1;
+    rsv_grant = '0;
     rd_line_valid = 1'b0;
     wr_done_valid = 1'b0;
     rq_req_ready = 1'b1;
@@ -1094,6 +1217,10 @@ module tb_ingress;
     rq_wdata_ready = 1'b0;
     rd_line_valid = 1'b0;
     wr_done_valid = 1'b0;
+    rsv_open = '0;
+    rsv_grant = '0;
+    reset_space();
+    reservations = 0;
     w_beat = 0;
     read_line = 0;
     entry_counter = 0;
@@ -1190,10 +1317,14 @@ module tb_ingress;
       random_bursts(400);
       while (outstanding() != 0 && phase < 4000) begin
         set_pace(90, 90);
-        case (phase % 4)
+        case (phase % 5)
           0: ready_percent = 0;
           1: wdata_ready_percent = 0;
           2: tracker_percent = 0;
+          3: begin
+            open_percent  = 0;
+            grant_percent = 5;
+          end
           default: ;
         endcase
         step(20 + $urandom_range(40));
@@ -1209,7 +1340,8 @@ module tb_ingress;
     run_until_idle("random");
 
     if (errors == 0) begin
-      $display("%0d bursts in %0d pieces", bursts.size(), pieces.size());
+      $display("%0d bursts in %0d pieces, %0d reservations", bursts.size(), pieces.size(),
+               reservations);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);

@@ -58,6 +58,9 @@ module tb_ingress_queue;
   logic [NumPorts-1:0] rq_wdata_valid;
   logic [NumPorts-1:0] rq_wdata_ready;
   rq_wdata_t [NumPorts-1:0] rq_wdata;
+  rq_rsv_t [NumPorts-1:0][1:0] rsv;
+  logic [NumPorts-1:0][1:0] rsv_open;
+  logic [NumPorts-1:0][1:0] rsv_grant;
 
   // Tracker side
   logic [NumPorts-1:0] rd_line_valid;
@@ -130,6 +133,9 @@ module tb_ingress_queue;
         .rq_wdata_valid_o(rq_wdata_valid[p]),
         .rq_wdata_ready_i(rq_wdata_ready[p]),
         .rq_wdata_o      (rq_wdata[p]),
+        .rsv_o           (rsv[p]),
+        .rsv_open_i      (rsv_open[p]),
+        .rsv_grant_i     (rsv_grant[p]),
         .rd_line_valid_i (rd_line_valid[p]),
         .rd_line_ready_o (rd_line_ready[p]),
         .rd_line_i       (rd_line[p]),
@@ -144,6 +150,9 @@ module tb_ingress_queue;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .cfg_i             (cfg_rq),
+      .rsv_i             (rsv),
+      .rsv_open_o        (rsv_open),
+      .rsv_grant_o       (rsv_grant),
       .req_valid_i       (rq_req_valid),
       .req_ready_o       (rq_req_ready),
       .req_i             (rq_req),
@@ -619,6 +628,12 @@ module tb_ingress_queue;
     if (busy() != 0) fail("traffic did not finish");
     step(20);
     check_memory();
+
+    // With nothing left, nothing may stay reserved or held in the queue
+    if (u_req_queue.u_space.hdr_total_q != '0 || u_req_queue.u_space.blk_total_q != '0) begin
+      fail($sformatf("%0d headers and %0d blocks still counted when idle",
+                     u_req_queue.u_space.hdr_total_q, u_req_queue.u_space.blk_total_q));
+    end
 
     if (errors == 0) begin
       $display("%0d bursts through four ports in %0d cycles", bursts.size(), cycle);

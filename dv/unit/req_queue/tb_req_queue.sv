@@ -11,6 +11,9 @@ module tb_req_queue;
   cfg_rq_t cfg;
   cfg_rq_t cfg_in;
 
+  rq_rsv_t [NumPorts-1:0][1:0] rsv;
+  logic [NumPorts-1:0][1:0] rsv_open;
+  logic [NumPorts-1:0][1:0] rsv_grant;
   logic [NumPorts-1:0] req_valid;
   logic [NumPorts-1:0] req_ready;
   rq_req_t [NumPorts-1:0] req;
@@ -38,6 +41,9 @@ module tb_req_queue;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .cfg_i             (cfg_in),
+      .rsv_i             (rsv),
+      .rsv_open_o        (rsv_open),
+      .rsv_grant_o       (rsv_grant),
       .req_valid_i       (req_valid),
       .req_ready_o       (req_ready),
       .req_i             (req),
@@ -93,10 +99,12 @@ module tb_req_queue;
   // Lists in append order
   int lists[NumLists][$];
 
-  // Occupancy per class, as the reservation rules count it
+  // Occupancy per class as the reservation rule counts it, reserved or in the queue, and the
+  // part still reserved for pieces to come
   int reads_held[NumClasses];
   int writes_held[NumClasses];
   int blocks_held[NumClasses];
+  int reserved[NumClasses][2];
 
   // Pops on their way out. The entry is free again from the grant on and may be handed out
   // before it leaves on pop_o, so its contents are copied here.
@@ -115,6 +123,7 @@ module tb_req_queue;
 
   // Stimulus knobs
   int grant_percent;
+  int burst_percent;
   int req_percent;
   int wdata_percent;
   int read_percent;
@@ -122,10 +131,14 @@ module tb_req_queue;
   int packer_percent;
   int class_lo;
   int class_hi;
+  int long_percent;
+  int room_percent;
   bit grant_one_list;
   int grant_list;
+  bit flush_all;
   int unsigned grants;
   int unsigned enqueues;
+  int unsigned bursts_taken;
 
   function automatic int list_of(class_t cls, dir_e dir);
     return 2 * int'(cls) + int'(dir);
@@ -139,43 +152,9 @@ module tb_req_queue;
     return (a > b) ? a : b;
   endfunction
 
-  // Reservation rule, computed from the whole occupancy
-  function automatic bit may_allocate(class_t cls, dir_e dir);
-    int rest[NumClasses];
-    int shared_hdr;
-    int shared_blk;
-    int cap_hdr;
-    int cap_blk;
-    int sum_hdr;
-    int sum_blk;
-    bit hdr_ok;
-    bit blk_ok;
-    shared_hdr = 0;
-    shared_blk = 0;
-    sum_hdr = 0;
-    sum_blk = 0;
-    for (int c = 0; c < NumClasses; c++) begin
-      int in_write_reserve;
-      in_write_reserve = min_int(writes_held[c], int'(cfg.min_write_headers[c]));
-      rest[c] = reads_held[c] + writes_held[c] - in_write_reserve;
-      shared_hdr += max_int(0, rest[c] - int'(cfg.min_headers[c]));
-      shared_blk += max_int(0, blocks_held[c] - int'(cfg.min_blocks[c]));
-      sum_hdr += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
-      sum_blk += int'(cfg.min_blocks[c]);
-    end
-    cap_hdr = max_int(0, RqEntries - sum_hdr);
-    cap_blk = max_int(0, RqBlocks - sum_blk);
-    hdr_ok = (rest[cls] < int'(cfg.min_headers[cls])) || (shared_hdr < cap_hdr) ||
-        ((dir == DirWrite) && (writes_held[cls] < int'(cfg.min_write_headers[cls])));
-    blk_ok = (dir == DirRead) || (blocks_held[cls] < int'(cfg.min_blocks[cls])) ||
-        (shared_blk < cap_blk);
-    return hdr_ok && blk_ok;
-  endfunction
-
-  // Headers and blocks of the shared pools in use above their caps
-  function automatic int shared_over();
-    int shared_hdr;
-    int shared_blk;
+  // Shared use and caps of the headers and blocks, straight from the reservation rule
+  function automatic void shared_use(output int shared_hdr, output int shared_blk,
+                                     output int cap_hdr, output int cap_blk);
     int sum_hdr;
     int sum_blk;
     shared_hdr = 0;
@@ -190,13 +169,49 @@ module tb_req_queue;
       sum_hdr += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
       sum_blk += int'(cfg.min_blocks[c]);
     end
-    return max_int(0, shared_hdr - max_int(0, RqEntries - sum_hdr)) +
-        max_int(0, shared_blk - max_int(0, RqBlocks - sum_blk));
+    cap_hdr = max_int(0, RqEntries - sum_hdr);
+    cap_blk = max_int(0, RqBlocks - sum_blk);
+  endfunction
+
+  // Headers and blocks of the shared pools in use above their caps
+  function automatic int shared_over();
+    int shared_hdr;
+    int shared_blk;
+    int cap_hdr;
+    int cap_blk;
+    shared_use(shared_hdr, shared_blk, cap_hdr, cap_blk);
+    return max_int(0, shared_hdr - cap_hdr) + max_int(0, shared_blk - cap_blk);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Port drivers
+  // Ports
   // ---------------------------------------------------------------------------------------------
+
+  // Each port and direction shows one burst at a time, as an AXI address channel would, and
+  // reports it to the queue as the ingress does: an offer from the cycle after it is first
+  // shown, and a taken report in the cycle after it was taken on an open grant. A granted burst
+  // that can't be taken is held with its grant. Taken bursts wait at their port until all their
+  // pieces are enqueued.
+  typedef struct {
+    class_t cls;
+    dir_e dir;
+    int count;
+    bit atomic;
+  } burst_t;
+
+  bit shown[NumPorts][2];
+  burst_t shown_burst[NumPorts][2];
+  bit seen[NumPorts][2];
+  bit held[NumPorts][2];
+  bit taken_report[NumPorts][2];
+  burst_t taken_burst[NumPorts][2];
+  bit ghost[NumPorts][2];
+  burst_t ghost_burst[NumPorts][2];
+  burst_t taken[NumPorts][$];
+  int taken_count[NumPorts][2];
+  int unsigned taken_cycle[NumPorts][2];
+
+  bit [NumPorts-1:0] withdraw_ports;
 
   typedef struct {
     int entry;
@@ -210,11 +225,22 @@ module tb_req_queue;
 
   wjob_t wjobs[NumPorts][$];
   bit req_pending[NumPorts];
-  bit withdraw_requests;
   line_t wline_data[NumPorts];
   strb_t wline_strb[NumPorts];
 
-  function automatic rq_req_t random_req();
+  function automatic burst_t random_burst(dir_e dir);
+    burst_t b;
+    b.dir = dir;
+    b.cls = class_t'($urandom_range(class_hi, class_lo));
+    b.count = 1;
+    if ($urandom_range(99) < long_percent) begin
+      b.count = ($urandom_range(3) == 0) ? $urandom_range(RsvMax, 5) : $urandom_range(4, 2);
+    end
+    b.atomic = (dir == DirWrite) && (b.count == 1) && ($urandom_range(9) == 0);
+    return b;
+  endfunction
+
+  function automatic rq_req_t random_req(burst_t b);
     rq_req_t r;
     int offset;
     int bytes_m1;
@@ -223,9 +249,9 @@ module tb_req_queue;
       bits[i+:32] = $urandom();
     end
     r = bits;
-    r.dir = ($urandom_range(99) < read_percent) ? DirRead : DirWrite;
-    r.cls = class_t'($urandom_range(class_hi, class_lo));
-    r.atomic = (r.dir == DirWrite) && ($urandom_range(9) == 0);
+    r.dir = b.dir;
+    r.cls = b.cls;
+    r.atomic = b.atomic;
     offset = $urandom_range(BlockBytes - 1);
     bytes_m1 = r.atomic ? $urandom_range(7) : $urandom_range(BlockBytes - 1 - offset);
     if (r.atomic) begin
@@ -236,6 +262,13 @@ module tb_req_queue;
     r.lines_m1 = line_index_t'(((offset + bytes_m1) / LineBytes) - (offset / LineBytes));
     return r;
   endfunction
+
+  // Show a burst on a free channel
+  task automatic show(int p, burst_t b);
+    shown[p][b.dir] = 1'b1;
+    shown_burst[p][b.dir] = b;
+    seen[p][b.dir] = 1'b0;
+  endtask
 
   // ---------------------------------------------------------------------------------------------
   // Packer model
@@ -264,17 +297,46 @@ module tb_req_queue;
   // ---------------------------------------------------------------------------------------------
 
   task automatic drive();
-    if (withdraw_requests) begin
+    // A withdrawn burst may still meet the grant the queue made for it a cycle ago
+    if (withdraw_ports != '0) begin
       for (int p = 0; p < NumPorts; p++) begin
-        req_pending[p] = 1'b0;
+        for (int d = 0; d < 2; d++) begin
+          if (withdraw_ports[p] && shown[p][d] && !held[p][d]) begin
+            ghost[p][d] = seen[p][d];
+            ghost_burst[p][d] = shown_burst[p][d];
+            shown[p][d] = 1'b0;
+            seen[p][d] = 1'b0;
+          end
+        end
       end
-      withdraw_requests = 1'b0;
+      withdraw_ports = '0;
     end
 
-    // Enqueue requests stay stable until taken
+    // New bursts
     for (int p = 0; p < NumPorts; p++) begin
-      if (!req_pending[p] && ($urandom_range(99) < req_percent)) begin
-        req[p] = random_req();
+      if ($urandom_range(99) < burst_percent) begin
+        dir_e d;
+        d = ($urandom_range(99) < read_percent) ? DirRead : DirWrite;
+        if (!shown[p][d]) show(p, random_burst(d));
+      end
+    end
+
+    // Reports to the queue
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        burst_t b;
+        b = taken_report[p][d] ? taken_burst[p][d] : shown_burst[p][d];
+        rsv[p][d].offer = shown[p][d] && seen[p][d] && !held[p][d];
+        rsv[p][d].taken = taken_report[p][d];
+        rsv[p][d].cls = b.cls;
+        rsv[p][d].count = rsv_count_t'(b.count);
+      end
+    end
+
+    // Pieces of taken bursts, which stay stable until enqueued
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!req_pending[p] && taken[p].size() > 0 && ($urandom_range(99) < req_percent)) begin
+        req[p] = random_req(taken[p][0]);
         req_pending[p] = 1'b1;
       end
       req_valid[p] = req_pending[p];
@@ -359,6 +421,90 @@ module tb_req_queue;
     blocks_held[block_class[block]]--;
   endtask
 
+  // A reservation counts in full from the cycle it is made
+  task automatic reserve(int p, burst_t b);
+    if (b.dir == DirWrite) begin
+      writes_held[b.cls] += b.count;
+      blocks_held[b.cls] += b.count;
+    end else begin
+      reads_held[b.cls] += b.count;
+    end
+    reserved[b.cls][b.dir] += b.count;
+    if (b.count > 0) taken[p].push_back(b);
+    taken_count[p][b.dir]++;
+    taken_cycle[p][b.dir] = cycle;
+    bursts_taken++;
+  endtask
+
+  // Grants and handshakes of the cycle, checked against the rule once all are in: the pool
+  // totals stay within the queue, and no reservation adds to a shared pool beyond its cap
+  task automatic sample_reservations();
+    int hdr_before;
+    int blk_before;
+    int hdr_after;
+    int blk_after;
+    int cap_hdr;
+    int cap_blk;
+    int total_hdr;
+    int total_blk;
+    shared_use(hdr_before, blk_before, cap_hdr, cap_blk);
+
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        bit open;
+        bit grant;
+        open = rsv_open[p][d];
+        grant = rsv_grant[p][d];
+        taken_report[p][d] = 1'b0;
+        if (open && grant) fail($sformatf("port %0d direction %0d: open and granted at once", p, d));
+
+        if (ghost[p][d]) begin
+          if (grant) reserve(p, ghost_burst[p][d]);
+          ghost[p][d] = 1'b0;
+        end else if (grant && !(shown[p][d] && seen[p][d] && !held[p][d])) begin
+          fail($sformatf("port %0d direction %0d: grant without an offer", p, d));
+        end else if (shown[p][d]) begin
+          // Without room the port keeps a granted burst and its grant
+          bit room;
+          room = $urandom_range(99) < room_percent;
+          if (grant) begin
+            reserve(p, shown_burst[p][d]);
+          end
+          if (room && (open || grant || held[p][d])) begin
+            if (!grant && !held[p][d]) begin
+              reserve(p, shown_burst[p][d]);
+              taken_report[p][d] = 1'b1;
+              taken_burst[p][d] = shown_burst[p][d];
+            end
+            shown[p][d] = 1'b0;
+            held[p][d] = 1'b0;
+            seen[p][d] = 1'b0;
+          end else begin
+            held[p][d] = held[p][d] || grant;
+            seen[p][d] = 1'b1;
+          end
+        end
+      end
+    end
+
+    shared_use(hdr_after, blk_after, cap_hdr, cap_blk);
+    total_hdr = 0;
+    total_blk = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      total_hdr += reads_held[c] + writes_held[c];
+      total_blk += blocks_held[c];
+    end
+    if (total_hdr > RqEntries || total_blk > RqBlocks) begin
+      fail($sformatf("%0d headers and %0d blocks committed", total_hdr, total_blk));
+    end
+    if (hdr_after > max_int(cap_hdr, hdr_before)) begin
+      fail($sformatf("shared headers %0d after reservations, cap %0d", hdr_after, cap_hdr));
+    end
+    if (blk_after > max_int(cap_blk, blk_before)) begin
+      fail($sformatf("shared blocks %0d after reservations, cap %0d", blk_after, cap_blk));
+    end
+  endtask
+
   task automatic sample ();
     // Heads against the lists
     for (int l = 0; l < NumLists; l++) begin
@@ -382,18 +528,12 @@ module tb_req_queue;
       end
     end
 
-    // Enqueue legality, against the occupancy at the start of the cycle
     if (!$onehot0(req_ready)) begin
       fail("more than one port made ready");
     end
     for (int p = 0; p < NumPorts; p++) begin
       if (req_ready[p] && !req_valid[p]) begin
         fail($sformatf("port %0d made ready without a request", p));
-      end
-      if (req_valid[p] && req_ready[p]) begin
-        if (!may_allocate(req[p].cls, req[p].dir)) begin
-          fail($sformatf("port %0d class %0d took space held for others", p, req[p].cls));
-        end
       end
     end
 
@@ -418,7 +558,8 @@ module tb_req_queue;
       end
     end
 
-    // Popped entries, exactly PopLatency after the grant
+    // Popped entries, exactly PopLatency after the grant. A flush returns the blocks of popped
+    // writes that the packer never read.
     if (pops_due.size() > 0 && pops_due[0].due == cycle) begin
       pop_due_t d;
       int e;
@@ -433,15 +574,19 @@ module tb_req_queue;
         fail($sformatf("popped entry %0d content wrong", e));
       end
       if (d.req.dir == DirWrite) begin
-        pjobs.push_back('{block: d.block, first_line: int'(d.req.addr[7:6]),
-                        last_line: int'(d.req.addr[7:6]) + int'(d.req.lines_m1),
-                        line: int'(d.req.addr[7:6])});
+        if (flush_all) begin
+          frees.push_back(d.block);
+        end else begin
+          pjobs.push_back('{block: d.block, first_line: int'(d.req.addr[7:6]),
+                          last_line: int'(d.req.addr[7:6]) + int'(d.req.lines_m1),
+                          line: int'(d.req.addr[7:6])});
+        end
       end
     end else if (pop_valid) begin
       fail("unexpected pop");
     end
 
-    // Enqueue
+    // Enqueue, against a reservation of the piece's class
     for (int p = 0; p < NumPorts; p++) begin
       if (req_valid[p] && req_ready[p]) begin
         int e;
@@ -449,6 +594,12 @@ module tb_req_queue;
         if (entry_held[e]) begin
           fail($sformatf("entry %0d handed out twice", e));
         end
+        reserved[req[p].cls][req[p].dir]--;
+        if (reserved[req[p].cls][req[p].dir] < 0) begin
+          fail($sformatf("port %0d class %0d enqueued without a reservation", p, req[p].cls));
+        end
+        taken[p][0].count--;
+        if (taken[p][0].count == 0) void'(taken[p].pop_front());
         entry_held[e]  = 1'b1;
         entry_req[e]   = req[p];
         entry_port[e]  = port_t'(p);
@@ -460,15 +611,12 @@ module tb_req_queue;
           end
           block_held[alloc_block]  = 1'b1;
           block_class[alloc_block] = req[p].cls;
-          blocks_held[req[p].cls]++;
-          writes_held[req[p].cls]++;
           entry_block[e] = alloc_block;
           wjobs[p].push_back('{entry: e, block: alloc_block, cls: req[p].cls,
                              first_line: int'(req[p].addr[7:6]),
                              last_line: int'(req[p].addr[7:6]) + int'(req[p].lines_m1),
                              line: int'(req[p].addr[7:6]), sparse: logic'($urandom_range(1))});
         end else begin
-          reads_held[req[p].cls]++;
           entry_appended[e] = cycle;
           entry_seq[e] = next_seq;
           next_seq++;
@@ -532,14 +680,15 @@ module tb_req_queue;
       fail("flush return taken beside a packer return");
     end
 
+    sample_reservations();
     cycle++;
   endtask
 
   // One process drives and samples every cycle, and the phases below only set its knobs and
   // count cycles. This keeps the model code in one place in the compiled testbench.
   // The phases run at the rising edge, so anything they change that reaches the queue (the
-  // settings and withdrawn requests) is passed on here at the falling edge. Otherwise a
-  // simulator may clock the queue with the new value in the same edge the model sampled.
+  // settings and the bursts shown) is passed on here at the falling edge. Otherwise a simulator
+  // may clock the queue with the new value in the same edge the model sampled.
   bit   loop_on;
   event sampled;
 
@@ -548,11 +697,9 @@ module tb_req_queue;
     cfg_in = cfg;
     if (loop_on) begin
       drive();
-      fill_drive();
     end
     @(posedge clk);
     if (loop_on) begin
-      fill_sample();
       sample ();
     end
     ->sampled;
@@ -580,16 +727,27 @@ module tb_req_queue;
       reads_held[c]  = 0;
       writes_held[c] = 0;
       blocks_held[c] = 0;
+      reserved[c][0] = 0;
+      reserved[c][1] = 0;
     end
     for (int p = 0; p < NumPorts; p++) begin
       wjobs[p].delete();
+      taken[p].delete();
       req_pending[p] = 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        shown[p][d] = 1'b0;
+        seen[p][d] = 1'b0;
+        held[p][d] = 1'b0;
+        taken_report[p][d] = 1'b0;
+        ghost[p][d] = 1'b0;
+      end
     end
     pops_due.delete();
     pjobs.delete();
     reads_due.delete();
     frees.delete();
     next_seq = '0;
+    rsv = '0;
     req_valid = '0;
     wdata_valid = '0;
     pop = '0;
@@ -597,15 +755,22 @@ module tb_req_queue;
     pack_free_valid = 1'b0;
     flush_free_valid = 1'b0;
     flush_pending = 1'b0;
-    withdraw_requests = 1'b0;
+    withdraw_ports = '0;
   endtask
 
-  // Valid is held high on every input during reset, and nothing may be taken once the first
-  // edge has reset the flops
+  // Valid is held high on every input during reset, and nothing may be taken or granted once
+  // the first edge has reset the flops
   task automatic apply_reset();
     loop_on = 1'b0;
     rst_n   = 1'b0;
     reset_model();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        rsv[p][d].offer = 1'b1;
+        rsv[p][d].taken = 1'b1;
+        rsv[p][d].count = rsv_count_t'(1);
+      end
+    end
     req_valid = '1;
     wdata_valid = '1;
     flush_free_valid = 1'b1;
@@ -613,11 +778,13 @@ module tb_req_queue;
     @(posedge clk);
     repeat (3) begin
       @(posedge clk);
-      if (req_ready != '0 || wdata_ready != '0 || flush_free_ready) begin
-        fail("an input was taken in reset");
+      if (req_ready != '0 || wdata_ready != '0 || flush_free_ready || rsv_open != '0 ||
+          rsv_grant != '0) begin
+        fail("an input was taken or a reservation made in reset");
       end
     end
     @(negedge clk);
+    rsv = '0;
     req_valid = '0;
     wdata_valid = '0;
     flush_free_valid = 1'b0;
@@ -625,11 +792,27 @@ module tb_req_queue;
     loop_on = 1'b1;
   endtask
 
-  // Stop new requests and run until everything is granted, read and returned
+  function automatic int busy();
+    int n;
+    n = pops_due.size() + pjobs.size() + frees.size() + reads_due.size() + int'(flush_pending);
+    for (int p = 0; p < NumPorts; p++) begin
+      n += wjobs[p].size() + taken[p].size() + int'(req_pending[p]);
+      for (int d = 0; d < 2; d++) begin
+        n += int'(shown[p][d]) + int'(ghost[p][d]);
+      end
+    end
+    for (int l = 0; l < NumLists; l++) begin
+      n += lists[l].size();
+    end
+    return n;
+  endfunction
+
+  // Stop new bursts and run until everything is taken, granted, read and returned. Nothing may
+  // then stay counted in the queue.
   task automatic drain();
     int unsigned limit;
-    int busy;
-    req_percent = 0;
+    burst_percent = 0;
+    req_percent = 100;
     grant_percent = 100;
     grant_one_list = 1'b0;
     wdata_percent = 100;
@@ -637,25 +820,14 @@ module tb_req_queue;
     limit = 0;
     do begin
       step(1);
-      busy = pops_due.size() + pjobs.size() + frees.size() + reads_due.size();
-      for (int p = 0; p < NumPorts; p++) begin
-        busy += wjobs[p].size() + int'(req_pending[p]);
-      end
-      for (int l = 0; l < NumLists; l++) begin
-        busy += lists[l].size();
-      end
-      busy += int'(flush_pending);
       limit++;
-    end while (busy != 0 && limit < 20000);
-    if (busy != 0) begin
+    end while (busy() != 0 && limit < 20000);
+    if (busy() != 0) begin
       $display("pops %0d pjobs %0d frees %0d reads %0d flush %0d", pops_due.size(), pjobs.size(),
                frees.size(), reads_due.size(), flush_free_valid);
       for (int p = 0; p < NumPorts; p++) begin
-        $display("port %0d wjobs %0d pending %0d cls %0d dir %0d", p, wjobs[p].size(),
-                 req_pending[p], req[p].cls, req[p].dir);
-      end
-      for (int l = 0; l < NumLists; l++) begin
-        $display("list %0d size %0d", l, lists[l].size());
+        $display("port %0d wjobs %0d taken %0d pending %0d shown %0d %0d", p, wjobs[p].size(),
+                 taken[p].size(), req_pending[p], shown[p][0], shown[p][1]);
       end
       for (int c = 0; c < NumClasses; c++) begin
         $display("class %0d reads %0d writes %0d blocks %0d", c, reads_held[c], writes_held[c],
@@ -664,6 +836,16 @@ module tb_req_queue;
       fail("queue did not drain");
     end
     step(4);
+    for (int c = 0; c < NumClasses; c++) begin
+      if (reads_held[c] != 0 || writes_held[c] != 0 || blocks_held[c] != 0 ||
+          reserved[c][0] != 0 || reserved[c][1] != 0) begin
+        fail($sformatf("class %0d still counted in the model after the drain", c));
+      end
+    end
+    if (u_dut.u_space.hdr_total_q != '0 || u_dut.u_space.blk_total_q != '0) begin
+      fail($sformatf("%0d headers and %0d blocks still counted in the queue after the drain",
+                     u_dut.u_space.hdr_total_q, u_dut.u_space.blk_total_q));
+    end
   endtask
 
   task automatic set_reservations(int headers, int write_headers, int blocks);
@@ -675,71 +857,52 @@ module tb_req_queue;
   endtask
 
   task automatic random_traffic(int unsigned cycles);
-    req_percent = 60;
+    burst_percent = 30;
+    req_percent = 70;
     grant_percent = 50;
     wdata_percent = 70;
     read_percent = 50;
     flush_percent = 20;
     packer_percent = 70;
+    long_percent = 25;
+    room_percent = 80;
     class_lo = 0;
     class_hi = NumClasses - 1;
     grant_one_list = 1'b0;
     step(cycles);
   endtask
 
-  int unsigned first_accept;
-  int unsigned last_accept;
-
-  // Fill one list while nothing is granted and count what it gets
-  bit fill_on;
-  int fill_cls;
-  dir_e fill_dir;
-  int fill_port;
-  int fill_taken;
-  int fill_idle;
-
-  // The filled port always has a request of the chosen list up
-  task automatic fill_drive();
-    if (fill_on && !req_pending[fill_port]) begin
-      req[fill_port] = random_req();
-      req[fill_port].cls = class_t'(fill_cls);
-      req[fill_port].dir = fill_dir;
-      req[fill_port].atomic = 1'b0;
-      req_pending[fill_port] = 1'b1;
-      req_valid[fill_port] = 1'b1;
-    end
-  endtask
-
-  task automatic fill_sample();
-    if (!fill_on) return;
-    if (req_valid[fill_port] && req_ready[fill_port]) begin
-      if (fill_taken == 0) first_accept = cycle;
-      last_accept = cycle;
-      fill_taken++;
-      fill_idle = 0;
-    end else begin
-      fill_idle++;
-    end
-  endtask
-
-  task automatic fill_count(int cls, dir_e dir, int port, output int taken);
-    first_accept = 0;
-    last_accept = 0;
+  // Nothing moves: no new bursts, no grants, no data, no returns
+  task automatic freeze();
+    burst_percent = 0;
+    room_percent = 100;
+    req_percent = 100;
     grant_percent = 0;
-    req_percent = 0;
     wdata_percent = 0;
     packer_percent = 0;
-    fill_cls = cls;
-    fill_dir = dir;
-    fill_port = port;
-    fill_taken = 0;
-    fill_idle = 0;
-    fill_on = 1'b1;
-    while (fill_idle < 20) begin
+  endtask
+
+  // Show bursts of one class and size on one port until none is taken for 40 cycles, and count
+  // those taken. Pieces are enqueued meanwhile, but nothing is granted.
+  task automatic fill_count(int cls, dir_e dir, int count, int port, output int got);
+    int unsigned idle;
+    int unsigned start;
+    freeze();
+    start = taken_count[port][dir];
+    idle = 0;
+    while (idle < 40) begin
+      int earlier;
+      if (!shown[port][dir]) begin
+        @(negedge clk);
+        show(port, '{cls: class_t'(cls), dir: dir, count: count, atomic: 1'b0});
+      end
+      earlier = taken_count[port][dir];
       step(1);
+      idle = (taken_count[port][dir] == earlier) ? idle + 1 : 0;
     end
-    fill_on = 1'b0;
-    taken   = fill_taken;
+    got = taken_count[port][dir] - start;
+    withdraw_ports[port] = 1'b1;
+    step(2);
   endtask
 
   task automatic check_count(string what, int got, int expected);
@@ -752,16 +915,15 @@ module tb_req_queue;
 
   // One list backlogged and granted every cycle
   task automatic throughput(int cls, dir_e dir, int count);
-    int taken;
+    int got;
     int unsigned first_grant;
     int unsigned start_grants;
-    fill_count(cls, dir, 0, taken);
-    withdraw_requests = 1'b1;
-    if (taken < count) begin
-      fail($sformatf("throughput fill got %0d entries", taken));
+    fill_count(cls, dir, 1, 0, got);
+    if (got < count) begin
+      fail($sformatf("throughput fill got %0d entries", got));
     end
     wdata_percent = 100;
-    while (wjobs[0].size() > 0) begin
+    while (taken[0].size() > 0 || req_pending[0] || wjobs[0].size() > 0) begin
       step(1);
     end
     step(AppendLatency + 1);
@@ -780,14 +942,216 @@ module tb_req_queue;
     drain();
   endtask
 
+  // Show a burst and give the queue time to take it, and say whether it did
+  task automatic try_burst(int port, int cls, dir_e dir, int count, int unsigned wait_cycles,
+                           output bit got);
+    int unsigned earlier;
+    earlier = taken_count[port][dir];
+    @(negedge clk);
+    show(port, '{cls: class_t'(cls), dir: dir, count: count, atomic: 1'b0});
+    step(wait_cycles);
+    got = taken_count[port][dir] != earlier;
+  endtask
+
+  // Grant one entry of a list and let its block come back
+  task automatic free_one(int cls, dir_e dir);
+    @(negedge clk);
+    grant_one_list = 1'b1;
+    grant_list = list_of(class_t'(cls), dir);
+    grant_percent = 100;
+    step(1);
+    grant_percent = 0;
+    grant_one_list = 1'b0;
+    packer_percent = 100;
+    step(12);
+    packer_percent = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Reservation scenarios
+  // ---------------------------------------------------------------------------------------------
+
+  // Class 0 takes every header it may. Its bursts on two ports then wait while bursts of other
+  // classes on the other ports are taken, and one of them is taken only once a class 0 entry
+  // has been granted.
+  task automatic class_full();
+    int got;
+    bit taken0;
+    bit taken2;
+    int unsigned freed;
+    set_reservations(8, 4, 4);
+    step(8);
+    fill_count(0, DirRead, 1, 0, got);
+    check_count("class 0 reads", got, 8 + RqEntries - NumClasses * 12);
+
+    @(negedge clk);
+    show(0, '{cls: class_t'(0), dir: DirRead, count: 1, atomic: 1'b0});
+    show(2, '{cls: class_t'(0), dir: DirRead, count: 1, atomic: 1'b0});
+    fill_count(1, DirRead, 1, 1, got);
+    check_count("class 1 reads beside a full class 0", got, 8);
+    fill_count(2, DirWrite, 1, 3, got);
+    check_count("class 2 writes beside a full class 0", got, 12);
+    fill_count(3, DirRead, 4, 1, got);
+    check_count("class 3 reads of four pieces beside a full class 0", got, 2);
+    step(200);
+    if (shown[0][DirRead] == 0 || shown[2][DirRead] == 0) begin
+      fail("a class 0 burst was taken while the class had no space");
+    end
+
+    // One entry of class 0 comes free: exactly one of its two bursts is taken, after the grant
+    freed = cycle;
+    free_one(0, DirRead);
+    step(40);
+    taken0 = !shown[0][DirRead];
+    taken2 = !shown[2][DirRead];
+    if (taken0 + taken2 != 1) begin
+      fail($sformatf("%0d class 0 bursts taken after one entry came free", taken0 + taken2));
+    end else if (taken_cycle[taken0 ? 0 : 2][DirRead] <= freed) begin
+      fail("class 0 burst taken before its entry came free");
+    end else begin
+      $display("class 0 burst taken %0d cycles after the grant",
+               taken_cycle[taken0 ? 0 : 2][DirRead] - freed);
+    end
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
+  // Four ports show bursts of 16 pieces in the same cycle, first of one class and then one
+  // class per port
+  task automatic four_ports();
+    int got;
+    int accepted;
+    bit dummy;
+    set_reservations(0, 0, 0);
+    step(8);
+
+    // One class: 40 blocks left take two of the four bursts, and the third once 8 more are back
+    fill_count(5, DirWrite, 1, 0, got);
+    check_count("class 5 writes with no minimums", got, RqBlocks);
+    wdata_percent = 100;
+    step(200);
+    for (int n = 0; n < 40; n++) free_one(5, DirWrite);
+    @(negedge clk);
+    for (int p = 0; p < NumPorts; p++) begin
+      show(p, '{cls: class_t'(5), dir: DirWrite, count: RsvMax, atomic: 1'b0});
+    end
+    step(300);
+    accepted = 0;
+    for (int p = 0; p < NumPorts; p++) accepted += !shown[p][DirWrite];
+    check_count("16-block writes of one class on four ports with 40 blocks free", accepted, 2);
+    for (int n = 0; n < 8; n++) free_one(5, DirWrite);
+    step(100);
+    accepted = 0;
+    for (int p = 0; p < NumPorts; p++) accepted += !shown[p][DirWrite];
+    check_count("the same after 8 more blocks came back", accepted, 3);
+    withdraw_ports = '1;
+    step(2);
+    drain();
+
+    // One class per port: every class has 16 blocks of its own, class 7 holds the shared ones
+    set_reservations(16, 16, 16);
+    cfg.min_blocks[7] = '0;
+    step(8);
+    fill_count(7, DirWrite, 1, 0, got);
+    check_count("class 7 writes", got, RqBlocks - 7 * 16);
+    @(negedge clk);
+    for (int p = 0; p < NumPorts; p++) begin
+      show(p, '{cls: class_t'(p), dir: DirWrite, count: RsvMax, atomic: 1'b0});
+    end
+    step(100);
+    accepted = 0;
+    for (int p = 0; p < NumPorts; p++) accepted += !shown[p][DirWrite];
+    check_count("16-block writes of four classes on four ports", accepted, NumPorts);
+    for (int p = 0; p < NumPorts; p++) begin
+      try_burst(p, p, DirWrite, 1, 50, dummy);
+      if (dummy) fail($sformatf("class %0d took a block beyond its minimum", p));
+    end
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
+  // Bursts of 16 pieces at the edge of the pool: taken with exactly 16 left, and held back
+  // with 15 until one comes back
+  task automatic pool_edge();
+    int got;
+    bit ok;
+    int unsigned freed;
+    set_reservations(0, 0, 0);
+    step(8);
+
+    // Headers: 496 reads leave 16
+    for (int n = 0; n < 31; n++) begin
+      try_burst(n % NumPorts, 4, DirRead, RsvMax, 30, ok);
+      if (!ok) fail($sformatf("read %0d of 16 pieces not taken", n));
+    end
+    try_burst(1, 6, DirRead, RsvMax, 30, ok);
+    if (!ok) fail("read of 16 pieces not taken with exactly 16 headers free");
+    try_burst(2, 6, DirRead, 1, 100, ok);
+    if (ok) fail("read taken with no header free");
+    withdraw_ports = '1;
+    step(2);
+    drain();
+
+    // Blocks: 113 writes leave 15
+    fill_count(2, DirWrite, 1, 0, got);
+    check_count("class 2 writes with no minimums", got, RqBlocks);
+    wdata_percent = 100;
+    step(200);
+    for (int n = 0; n < 15; n++) free_one(2, DirWrite);
+    try_burst(1, 3, DirWrite, RsvMax, 200, ok);
+    if (ok) fail("write of 16 pieces taken with 15 blocks free");
+    freed = cycle;
+    free_one(2, DirWrite);
+    step(40);
+    if (shown[1][DirWrite]) begin
+      fail("write of 16 pieces not taken once 16 blocks were free");
+    end else if (taken_cycle[1][DirWrite] <= freed) begin
+      fail("write of 16 pieces taken before the 16th block came back");
+    end else begin
+      $display("16-block write taken %0d cycles after the 16th block came back",
+               taken_cycle[1][DirWrite] - freed);
+    end
+    drain();
+  endtask
+
+  // A link down flushes the blocks of every popped write back through the tracker while bursts
+  // are half enqueued and new ones come in. Afterwards the counts are exact again.
+  task automatic flush_in_middle();
+    int got;
+    set_reservations(8, 4, 4);
+    step(8);
+    random_traffic(1500);
+    long_percent = 60;
+    req_percent = 20;
+    step(300);
+    flush_all = 1'b1;
+    flush_percent = 100;
+    grant_percent = 100;
+    packer_percent = 100;
+    step(400);
+    flush_all = 1'b0;
+    flush_percent = 20;
+    random_traffic(1500);
+    drain();
+    fill_count(0, DirRead, 1, 0, got);
+    check_count("class 0 reads after the flush", got, 8 + RqEntries - NumClasses * 12);
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
   initial begin
-    int taken;
+    int got;
     int unsigned seed;
     string test;
     errors = 0;
     cycle = 0;
     grants = 0;
     enqueues = 0;
+    bursts_taken = 0;
+    flush_all = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
@@ -795,9 +1159,17 @@ module tb_req_queue;
     cfg = '0;
     set_reservations(4, 2, 2);
     read_percent = 50;
+    long_percent = 25;
+    room_percent = 100;
+    withdraw_ports = '0;
     class_lo = 0;
     class_hi = NumClasses - 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      taken_count[p] = '{0, 0};
+      taken_cycle[p] = '{0, 0};
+    end
     apply_reset();
+    freeze();
     step(5);
 
     if (!$value$plusargs("TEST=%s", test)) begin
@@ -809,7 +1181,7 @@ module tb_req_queue;
       random_traffic(20000);
       drain();
 
-      // Grants starved, so the queue runs full and the reservations decide every enqueue
+      // Grants starved, so the queue runs full and the reservations decide every burst
       set_reservations(24, 8, 6);
       step(8);
       random_traffic(2000);
@@ -817,33 +1189,58 @@ module tb_req_queue;
       read_percent  = 90;
       step(10000);
       drain();
-      $display("random: %0d enqueued, %0d granted", enqueues, grants);
+      $display("random: %0d bursts taken, %0d enqueued, %0d granted", bursts_taken, enqueues,
+               grants);
     end
 
     // Reservations: each class fills what it may while nothing is granted
     if (test == "all" || test == "reserve") begin
       set_reservations(8, 4, 4);
       step(8);
-      fill_count(0, DirRead, 0, taken);
-      check_count("class 0 reads", taken, 8 + RqEntries - NumClasses * 12);
-      fill_count(1, DirWrite, 1, taken);
-      check_count("class 1 writes", taken, 12);
-      fill_count(2, DirRead, 2, taken);
-      check_count("class 2 reads", taken, 8);
-      fill_count(2, DirWrite, 3, taken);
-      check_count("class 2 writes", taken, 4);
-      withdraw_requests = 1'b1;
+      fill_count(0, DirRead, 1, 0, got);
+      check_count("class 0 reads", got, 8 + RqEntries - NumClasses * 12);
+      fill_count(1, DirWrite, 1, 1, got);
+      check_count("class 1 writes", got, 12);
+      fill_count(2, DirRead, 1, 2, got);
+      check_count("class 2 reads", got, 8);
+      fill_count(2, DirWrite, 1, 3, got);
+      check_count("class 2 writes", got, 4);
       drain();
 
       // Block reservations bind before headers
       set_reservations(0, 0, 12);
       step(8);
-      fill_count(3, DirWrite, 3, taken);
-      check_count("class 3 writes", taken, 12 + RqBlocks - NumClasses * 12);
-      fill_count(4, DirWrite, 0, taken);
-      check_count("class 4 writes", taken, 12);
-      withdraw_requests = 1'b1;
+      fill_count(3, DirWrite, 1, 3, got);
+      check_count("class 3 writes", got, 12 + RqBlocks - NumClasses * 12);
+      fill_count(4, DirWrite, 1, 0, got);
+      check_count("class 4 writes", got, 12);
       drain();
+
+      // Bursts of several pieces take what they need at once, and wait when it is not there
+      set_reservations(8, 4, 4);
+      step(8);
+      fill_count(5, DirRead, 5, 2, got);
+      check_count("class 5 reads of 5 pieces", got, (8 + RqEntries - NumClasses * 12) / 5);
+      // Class 5 left 4 shared headers, so class 6 has its own 12 and those 4
+      fill_count(6, DirWrite, 5, 1, got);
+      check_count("class 6 writes of 5 pieces", got, (12 + (8 + RqEntries - NumClasses * 12) % 5) / 5);
+      drain();
+    end
+
+    if (test == "all" || test == "class_full") begin
+      class_full();
+    end
+
+    if (test == "all" || test == "four_ports") begin
+      four_ports();
+    end
+
+    if (test == "all" || test == "edge") begin
+      pool_edge();
+    end
+
+    if (test == "all" || test == "flush") begin
+      flush_in_middle();
     end
 
     // New minimums written under traffic: they are in force within five cycles, the shared
@@ -864,11 +1261,11 @@ module tb_req_queue;
       grant_percent = 4;
       step(3000);
 
-      // A request taken in the cycle of the write still counts under the old values, which
-      // the rule model here does not follow, so requests pause around the write
-      withdraw_requests = 1'b1;
-      req_percent = 0;
-      step(1);
+      // A burst taken just after the write can still count under the old values, which the
+      // rule model here does not follow, so bursts pause around the write
+      withdraw_ports = '1;
+      burst_percent = 0;
+      step(4);
       cfg.min_headers[0] = RqEntryWidth'(96);
       cfg.min_write_headers[0] = RqEntryWidth'(16);
       cfg.min_blocks[0] = RqBlockWidth'(24);
@@ -892,12 +1289,11 @@ module tb_req_queue;
       random_traffic(2000);
 
       // Class 1 takes every header it may, and class 0 must still find its own
-      withdraw_requests = 1'b1;
-      fill_count(1, DirRead, 1, taken);
+      withdraw_ports = '1;
+      fill_count(1, DirRead, 1, 1, got);
       rest0 = reads_held[0] + writes_held[0] - min_int(writes_held[0], 16);
-      fill_count(0, DirRead, 0, taken);
-      check_count("class 0 reads after the change", taken, max_int(0, 96 - rest0));
-      withdraw_requests = 1'b1;
+      fill_count(0, DirRead, 1, 0, got);
+      check_count("class 0 reads after the change", got, max_int(0, 96 - rest0));
       drain();
     end
 
@@ -907,9 +1303,7 @@ module tb_req_queue;
       drain();
       set_reservations(0, 0, 0);
       step(8);
-      read_percent = 100;
       throughput(5, DirRead, 300);
-      read_percent = 0;
       throughput(6, DirWrite, 100);
     end
 
@@ -922,7 +1316,7 @@ module tb_req_queue;
     end
 
     if (errors == 0) begin
-      $display("%0d enqueued, %0d granted", enqueues, grants);
+      $display("%0d bursts taken, %0d enqueued, %0d granted", bursts_taken, enqueues, grants);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
