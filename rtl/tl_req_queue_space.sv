@@ -340,19 +340,18 @@ module tl_req_queue_space
   // Open grants
   // ---------------------------------------------------------------------------------------------
 
-  // A port that took a burst in the last cycle, or holds one, asks for an open grant. The
-  // budget is handed out in an order that turns by one every cycle, so that no port keeps the
-  // open grants while the others are served one burst at a time.
-  logic [NumRsv-1:0] want;
+  // Open grants go first to the ports that took a burst in the last cycle or have one on offer,
+  // then to the idle ones, so that a lone burst is taken at once while space is plentiful. Within
+  // each group the order turns by one every cycle, so that no port keeps the open grants while
+  // the others are served one burst at a time.
+  logic [NumRsv-1:0] active;
   logic [NumRsv-1:0] open_d;
   logic [RsvIndexWidth-1:0] turn_q;
   token_t tokens_hdr;
   token_t tokens_blk;
-  token_t want_all;
-  token_t want_writes;
 
   always_comb begin
-    logic [NumRsv-1:0][RsvIndexWidth-1:0] place;
+    logic [NumRsv-1:0][RsvIndexWidth:0] place;
     budget_t budget_hdr;
     budget_t budget_blk;
 
@@ -361,15 +360,9 @@ module tl_req_queue_space
     tokens_hdr = tokens_of(budget_hdr, token_t'(NumRsv));
     tokens_blk = tokens_of(budget_blk, token_t'(NumPorts));
 
-    want_all = '0;
-    want_writes = '0;
     for (int unsigned k = 0; k < NumRsv; k++) begin
-      want[k]  = rsv[k].offer || rsv[k].taken;
-      place[k] = RsvIndexWidth'(k) - turn_q;
-      want_all = want_all + token_t'(want[k]);
-      if (is_write(k)) begin
-        want_writes = want_writes + token_t'(want[k]);
-      end
+      active[k] = rsv[k].offer || rsv[k].taken;
+      place[k]  = {!active[k], RsvIndexWidth'(k) - turn_q};
     end
 
     for (int unsigned k = 0; k < NumRsv; k++) begin
@@ -378,14 +371,14 @@ module tl_req_queue_space
       ahead_all = '0;
       ahead_writes = '0;
       for (int unsigned j = 0; j < NumRsv; j++) begin
-        if (want[j] && (place[j] < place[k])) begin
+        if (place[j] < place[k]) begin
           ahead_all = ahead_all + 1'b1;
           if (is_write(j)) begin
             ahead_writes = ahead_writes + 1'b1;
           end
         end
       end
-      open_d[k] = !hold && want[k] && (ahead_all < tokens_hdr) &&
+      open_d[k] = !hold && (ahead_all < tokens_hdr) &&
           (!is_write(k) || (ahead_writes < tokens_blk));
     end
   end
@@ -394,8 +387,8 @@ module tl_req_queue_space
   // Grants for one burst
   // ---------------------------------------------------------------------------------------------
 
-  // A held burst that gets no open grant may be granted exactly what it needs, from the budget
-  // that the open grants of this cycle leave. One such grant is made per cycle.
+  // A burst on offer that gets no open grant may be granted exactly what it needs, from the
+  // budget that the open grants of this cycle leave. One such grant is made per cycle.
   logic [NumRsv-1:0] eligible;
   logic [NumRsv-1:0] grant_d;
   logic grant_valid;
@@ -403,19 +396,16 @@ module tl_req_queue_space
   charge_t grant_charge_d;
 
   always_comb begin
-    token_t  given_all;
-    token_t  given_writes;
     budget_t left_free_hdr;
     budget_t left_free_blk;
     budget_t left_room_hdr;
     budget_t left_room_blk;
 
-    given_all = (want_all < tokens_hdr) ? want_all : tokens_hdr;
-    given_writes = (want_writes < tokens_blk) ? want_writes : tokens_blk;
-    left_free_hdr = free_hdr - (budget_t'(given_all) <<< RsvShift);
-    left_room_hdr = room_hdr - (budget_t'(given_all) <<< RsvShift);
-    left_free_blk = free_blk - (budget_t'(given_writes) <<< RsvShift);
-    left_room_blk = room_blk - (budget_t'(given_writes) <<< RsvShift);
+    // Every port takes part in the open grants, so they use every whole 16 of the budget
+    left_free_hdr = free_hdr - (budget_t'(tokens_hdr) <<< RsvShift);
+    left_room_hdr = room_hdr - (budget_t'(tokens_hdr) <<< RsvShift);
+    left_free_blk = free_blk - (budget_t'(tokens_blk) <<< RsvShift);
+    left_room_blk = room_blk - (budget_t'(tokens_blk) <<< RsvShift);
 
     for (int unsigned k = 0; k < NumRsv; k++) begin
       class_t cls;
