@@ -1,7 +1,7 @@
 // AXI4 slave port of the requester. A burst is taken on AW or AR only once the request queue has
 // reserved its header entries and blocks, and is then cut into sub-requests of at most 256 bytes
 // that use that reservation, with W beats following into the blocks' lines. Local errors are
-// answered here once every older request of their ID is done. Per ID we count accepted bursts,
+// answered here once every older request of their ID is done. Per ID we count started bursts,
 // so that a class change can't reorder an ID and atomics run alone on their ID.
 
 `include "tl_assert.svh"
@@ -158,9 +158,9 @@ module tl_ingress
 
   class_t [1:0] ax_cls;
   rsv_count_t [1:0] ax_count;
-  logic [1:0] ax_plain;
-  logic [1:0] behind_valid;
-  axi_id_t [1:0] behind_id;
+  logic [1:0][1:0] queued_valid;
+  axi_id_t [1:0][1:0] queued_id;
+  class_t [1:0][1:0] queued_cls;
   logic aw_head_valid;
   // The splitters use the address fields of their heads, we look at the ID and the checks
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,11 +192,11 @@ module tl_ingress
       .ax_i          (aw),
       .ax_cls_i      (ax_cls[DirWrite]),
       .ax_count_o    (ax_count[DirWrite]),
-      .ax_plain_o    (ax_plain[DirWrite]),
       .head_valid_o  (aw_head_valid),
       .head_o        (aw_head),
-      .behind_valid_o(behind_valid[DirWrite]),
-      .behind_id_o   (behind_id[DirWrite]),
+      .queued_valid_o(queued_valid[DirWrite]),
+      .queued_id_o   (queued_id[DirWrite]),
+      .queued_cls_o  (queued_cls[DirWrite]),
       .can_start_o   (aw_can_start),
       .start_i       (aw_start),
       .drop_i        (aw_drop),
@@ -216,11 +216,11 @@ module tl_ingress
       .ax_i          (ar),
       .ax_cls_i      (ax_cls[DirRead]),
       .ax_count_o    (ax_count[DirRead]),
-      .ax_plain_o    (ax_plain[DirRead]),
       .head_valid_o  (ar_head_valid),
       .head_o        (ar_head),
-      .behind_valid_o(behind_valid[DirRead]),
-      .behind_id_o   (behind_id[DirRead]),
+      .queued_valid_o(queued_valid[DirRead]),
+      .queued_id_o   (queued_id[DirRead]),
+      .queued_cls_o  (queued_cls[DirRead]),
       .can_start_o   (ar_can_start),
       .start_i       (ar_start),
       .drop_i        (ar_drop),
@@ -233,7 +233,7 @@ module tl_ingress
   // Per-ID state
   // ---------------------------------------------------------------------------------------------
 
-  // Bursts accepted and not yet answered, per direction and ID, and the class they went to.
+  // Bursts started and not yet answered, per direction and ID, and the class they went to.
   // Atomics and local errors are tracked apart from these counts.
   count_t [1:0][NumIds-1:0] pending_q;
   class_t [1:0][NumIds-1:0] pending_cls_q;
@@ -263,8 +263,6 @@ module tl_ingress
   logic aw_needs_read;
   logic wdesc_room;
   logic aw_piece_idle;
-  count_t aw_older;
-  count_t ar_older;
 
   function automatic logic id_blocked(id_t id, logic [NumIds-1:0] wait_b, logic [NumIds-1:0] wait_r,
                                       logic [1:0] error_busy, id_t [1:0] error_id);
@@ -284,19 +282,13 @@ module tl_ingress
   assign ar_error = ar_head.error != RespOkay;
   assign aw_needs_read = aw_head.atomic && aw_head.atomic_read;
 
-  // The counts take in a burst at its handshake, so a plain burst of the same ID queued behind
-  // the head is no older one
-  assign aw_older = pending_q[DirWrite][aw_id] -
-      count_t'(behind_valid[DirWrite] && behind_id[DirWrite] == aw_head.id);
-  assign ar_older = pending_q[DirRead][ar_id] -
-      count_t'(behind_valid[DirRead] && behind_id[DirRead] == ar_head.id);
-
   // An atomic, or a refused write, waits until nothing older of its ID is left
   always_comb begin
     logic aw_ready_to_go;
     logic aw_id_idle;
     aw_ready_to_go = aw_head_valid && aw_can_start && aw_id_clear;
-    aw_id_idle = (aw_older == '0) && (!aw_head.atomic || (pending_q[DirRead][aw_id] == '0));
+    aw_id_idle = (pending_q[DirWrite][aw_id] == '0) &&
+        (!aw_head.atomic || (pending_q[DirRead][aw_id] == '0));
     aw_start = 1'b0;
     aw_drop = 1'b0;
     if (aw_ready_to_go) begin
@@ -317,12 +309,14 @@ module tl_ingress
     ar_ready_to_go = ar_head_valid && ar_can_start && ar_id_clear &&
         !(aw_atomic_claim && aw_id == ar_id);
     ar_start = ar_ready_to_go && !ar_error;
-    ar_drop = ar_ready_to_go && ar_error && (ar_older == '0) &&
+    ar_drop = ar_ready_to_go && ar_error && (pending_q[DirRead][ar_id] == '0) &&
         !error_busy_q[DirRead] && !local_read_busy && !(aw_drop && aw_needs_read);
   end
 
   // A burst joins the class of the older bursts of its ID and direction while any is left, and
-  // the class is kept from the first cycle the burst is seen
+  // the class is kept from the first cycle the burst is seen. Older bursts that wait in the queue
+  // ahead of the splitter are not counted yet, so they are looked up there. All older bursts
+  // left of one ID share one class.
   logic [1:0] seen_q;
   logic [1:0] taken_q;
   class_t [1:0] rsv_cls_q;
@@ -340,6 +334,11 @@ module tl_ingress
       class_t fresh;
       fresh = (pending_q[d][ax_id[d]] != '0) ? pending_cls_q[d][ax_id[d]] :
           cfg_i.class_map[ax_qos[d]];
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (queued_valid[d][i] && (queued_id[d][i] == axi_id_t'(ax_id[d]))) begin
+          fresh = queued_cls[d][i];
+        end
+      end
       ax_cls[d] = seen_q[d] ? rsv_cls_q[d] : fresh;
     end
   end
@@ -401,10 +400,10 @@ module tl_ingress
         logic read_down;
         logic write_up;
         logic write_down;
-        read_up = ax_accept[DirRead] && ax_plain[DirRead] && (ax_id[DirRead] == id_t'(i));
+        read_up = ar_start && (ar_id == id_t'(i));
         read_down = read_end && !read_end_local && !read_end_atomic &&
             (read_end_id[AxiIdWidth-1:0] == id_t'(i));
-        write_up = ax_accept[DirWrite] && ax_plain[DirWrite] && (ax_id[DirWrite] == id_t'(i));
+        write_up = aw_start && !aw_head.atomic && (aw_id == id_t'(i));
         write_down = write_end && !write_end_local && !write_end_atomic &&
             (write_end_id[AxiIdWidth-1:0] == id_t'(i));
         if (read_up && !read_down) begin
@@ -418,10 +417,11 @@ module tl_ingress
           pending_q[DirWrite][i] <= pending_q[DirWrite][i] - 1'b1;
         end
       end
-      for (int unsigned d = 0; d < 2; d++) begin
-        if (ax_accept[d] && ax_plain[d]) begin
-          pending_cls_q[d][ax_id[d]] <= ax_cls[d];
-        end
+      if (ar_start) begin
+        pending_cls_q[DirRead][ar_id] <= ar_head.cls;
+      end
+      if (aw_start && !aw_head.atomic) begin
+        pending_cls_q[DirWrite][aw_id] <= aw_head.cls;
       end
 
       // Atomics
@@ -659,11 +659,9 @@ module tl_ingress
   `TL_ASSERT(
       WriteEndPending_A,
       write_end && !write_end_local && !write_end_atomic |-> pending_q[DirWrite][write_end_id[AxiIdWidth-1:0]] != '0)
-  `TL_ASSERT(AtomicAlone_A,
-             aw_start && aw_head.atomic |-> pending_q[DirRead][aw_id] == '0 && aw_older == '0)
   `TL_ASSERT(
-      BehindNotOlder_A,
-      behind_valid[DirWrite] && behind_id[DirWrite] == aw_head.id |-> pending_q[DirWrite][aw_id] != '0)
+      AtomicAlone_A,
+      aw_start && aw_head.atomic |-> pending_q[DirRead][aw_id] == '0 && pending_q[DirWrite][aw_id] == '0)
 
   // Reservations: a grant comes only for a burst that waits and is never doubled, and the
   // master holds what it offers until it is taken

@@ -25,16 +25,18 @@ module tl_ingress_split
     input  axi_ax_t    ax_i,
     input  class_t     ax_cls_i,
     output rsv_count_t ax_count_o,
-    output logic       ax_plain_o,
 
-    // Burst waiting at the head of the queue, and a plain burst queued behind it
-    output logic head_valid_o,
+    // Plain bursts in the queue, which are not local errors or atomics
+    output logic [QueueDepth-1:0] queued_valid_o,
+    output axi_id_t [QueueDepth-1:0] queued_id_o,
+    output class_t [QueueDepth-1:0] queued_cls_o,
+
+    // Burst waiting at the head of the queue
+    output logic   head_valid_o,
     output burst_t head_o,
-    output logic behind_valid_o,
-    output axi_id_t behind_id_o,
-    output logic can_start_o,
-    input logic start_i,
-    input logic drop_i,
+    output logic   can_start_o,
+    input  logic   start_i,
+    input  logic   drop_i,
 
     // Pieces of the started burst
     output logic    piece_valid_o,
@@ -146,7 +148,6 @@ module tl_ingress_split
   end
 
   assign ax_count_o = piece_count(decoded);
-  assign ax_plain_o = (decoded.error == RespOkay) && !decoded.atomic;
 
   // ---------------------------------------------------------------------------------------------
   // Queue
@@ -156,8 +157,9 @@ module tl_ingress_split
 
   logic [QueueCountWidth-1:0] queue_count;
   logic push;
-  logic last_plain_q;
-  axi_id_t last_id_q;
+  logic [QueueDepth-1:0] taken_plain_q;
+  axi_id_t [QueueDepth-1:0] taken_id_q;
+  class_t [QueueDepth-1:0] taken_cls_q;
 
   assign push = ax_valid_i && ax_ready_o;
 
@@ -177,19 +179,33 @@ module tl_ingress_split
       .count_o    (queue_count)
   );
 
-  // With two bursts queued, the one behind the head is the last one taken
+  // The last bursts taken, newest first, of which as many as the queue holds are still in it.
+  // The port looks for older bursts of an ID here without going through the queue's read mux.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_plain_q <= 1'b0;
-      last_id_q    <= '0;
+      taken_plain_q <= '0;
+      taken_id_q    <= '0;
+      taken_cls_q   <= '0;
     end else if (push) begin
-      last_plain_q <= ax_plain_o;
-      last_id_q    <= ax_i.id;
+      for (int unsigned i = QueueDepth - 1; i > 0; i--) begin
+        taken_plain_q[i] <= taken_plain_q[i-1];
+        taken_id_q[i]    <= taken_id_q[i-1];
+        taken_cls_q[i]   <= taken_cls_q[i-1];
+      end
+      taken_plain_q[0] <= (decoded.error == RespOkay) && !decoded.atomic;
+      taken_id_q[0]    <= ax_i.id;
+      taken_cls_q[0]   <= ax_cls_i;
     end
   end
 
-  assign behind_valid_o = (queue_count == QueueCountWidth'(2)) && last_plain_q;
-  assign behind_id_o = last_id_q;
+  always_comb begin
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      queued_valid_o[i] = taken_plain_q[i] && (queue_count > QueueCountWidth'(i));
+    end
+  end
+
+  assign queued_id_o  = taken_id_q;
+  assign queued_cls_o = taken_cls_q;
 
   // ---------------------------------------------------------------------------------------------
   // Pieces
@@ -295,7 +311,6 @@ module tl_ingress_split
   `TL_ASSERT(DropOnlyWhenFree_A, drop_i |-> can_start_o && head_valid_o && !start_i)
   `TL_ASSERT(TakeOnlyValid_A, piece_take_i |-> piece_valid_o)
   `TL_ASSERT(PieceInsideBlock_A, piece_valid_o |-> piece_end >= cursor_q)
-  `TL_ASSERT_INIT(BehindNeedsTwo_A, QueueDepth == 2)
 
 `ifndef SYNTHESIS
   // The walk gives exactly the pieces that the port reserved for the burst
