@@ -221,7 +221,7 @@ is holds freed room.
        with the shared draws of those two cycles added back), so enqueue waits
        only three cycles. Shared use above the new cap drains by grants, and
        only the shared pool is refused meanwhile.
-     - ``rq_min_change``, ``HdrDrawWithinCap_A``, ``BlkDrawWithinCap_A``
+     - ``rq_min_change``, ``HdrStaysWithinCap_A``, ``BlkStaysWithinCap_A``
    * - The setup uncertainty of 222 ps in the synthesis-only constraints makes
        the reported slack the margin beyond 222 ps, which can be misread.
      - low

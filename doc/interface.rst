@@ -209,6 +209,43 @@ outstanding joins the class of that older request instead, so a QoS change on
 a busy ID takes effect once the ID drains. The destination node is the 10-bit
 address field starting at the node field position register.
 
+Acceptance on AW and AR
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst is accepted on AW or AR only once the request queue has reserved
+space for all its pieces: one header entry per piece and, for a write, one
+256-byte block per piece as well. Once a write is accepted its W beats are
+taken at the W path's own rate and never wait for space. The pieces of a burst
+are the 256-byte blocks that its bytes touch, counted once more where a WRAP
+burst comes back round into a block it started in. For example, an INCR
+burst of 4 KiB from a page boundary has 16 pieces, a WRAP burst of 16 beats
+of 64 bytes at ``0x...5c0`` has 5, an atomic has 1, and a request answered
+with a local error has none. Each class has minimums of its own (RQ_MIN), and
+what all the minimums leave is shared, as the Tartu-LSL Register Map
+describes. A burst fits when what is left of its class's minimums and of the
+shared space covers it.
+
+AWREADY and ARREADY are driven from registers. Each is low:
+
+* in reset and in the first five cycles after it,
+* while the burst waiting on that channel does not fit. It is accepted once
+  enough of its class or of the shared space has been granted to the link,
+  or for blocks sent on it,
+* while the two bursts that the port holds ahead of splitting for that
+  channel have not started, for example behind an atomic that waits for the
+  older requests of its ID,
+* for at most three cycles after a write to RQ_MIN.
+
+A burst that does not fit holds back the bursts behind it on its channel, but
+not the other channel of its port or the other ports, so bursts of other
+classes that fit are still accepted there.
+
+While space is plentiful a port can accept a burst in every cycle on each
+channel, and AWREADY and ARREADY are often high before the master raises
+valid. When space runs short, a channel may take a burst only every third
+cycle, and a class that still has its own minimums while another class holds
+all of the shared space only about every fourth cycle.
+
 Local errors
 ~~~~~~~~~~~~
 

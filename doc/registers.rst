@@ -216,13 +216,17 @@ could never be given shared room, and its class would hold back the shared
 room of every other class once past its watchdog threshold.
 
 RQ_MIN gives per class the request queue headers and write blocks that only
-that class may use, and the headers kept for its writes. A new value is in
-force five cycles after the write, also under traffic, and the queue takes no
-new request in the last three of them. If the other classes then hold more of
-the shared pool than the new minimums leave, a class below its new minimum
-gets its headers or blocks as soon as that many entries of the others have
-been granted (or their blocks returned). Until then the shared pool takes
-nothing, while every class can still fill its own minimum from free space.
+that class may use, and the headers kept for its writes. They count from the
+cycle a burst is accepted at its AXI4 port, one header and for a write one
+block for each 256-byte piece, until the piece is granted (the header) or its
+write data has been packed into a flit or dropped at a link down (the block).
+A new value is in force five cycles after the write, also under traffic, and
+no new space is reserved in the last three of them. If the other classes then
+hold more of the shared pool than the new minimums leave, a class below its
+new minimum gets its headers or blocks as soon as that many entries of the
+others have been granted (or their blocks returned). Until then the shared
+pool takes nothing, while every class can still fill its own minimum from free
+space.
 
 LOCAL_ERRORS counts the requests each port answered locally.
 

@@ -195,7 +195,7 @@ pipeline registers that timing closure after layout may need. The count comes
 from a generic synthesis of the whole block in which every unit keeps its own
 boundary, and ``make flops`` prints each unit's share beside the total and
 fails at 60,000 or more. The measured column is from ``make flops``, which
-gives 55,070 for the whole block. The tracker is over its budget, because its
+gives 55,350 for the whole block. The tracker is over its budget, because its
 per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
@@ -213,7 +213,7 @@ and they are read for all tags at once.
    * - ``tl_ingress``
      - 4
      - 2,750 each, 11,000 in all
-     - 10,424 (2,606 each)
+     - 10,624 (2,656 each)
    * - ``tl_target``
      - 1
      - 8,000
@@ -221,7 +221,7 @@ and they are read for all tags at once.
    * - ``tl_req_queue``
      - 1
      - 5,500
-     - 5,380
+     - 5,460
    * - ``tl_flit_pack``
      - 1
      - 5,000

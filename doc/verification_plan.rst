@@ -417,13 +417,16 @@ time works. Two plusargs change the link setup:
    * - ``rq_reserve``
      - RQ_MIN of class 1 at 12 blocks and 12 write headers, then 288 writes
        of 256 bytes in class 0 on ports 0 to 2 while the peer's memory holds
-       every B. Once class 0 fills the queue and has writes refused, 12
-       writes of class 1 on port 3 must all be accepted
+       every B. Once class 0 fills the queue and has writes refused, it must
+       hold exactly its 4 blocks and the 88 shared ones at the requester, and
+       no more of its writes may be accepted until the B are released. 12
+       writes of class 1 on port 3 must all be accepted, and a thirteenth
+       only after the release
    * - ``rq_headers``
      - 896 reads of 64 bytes in all classes against an 8,000-cycle peer
        memory, with no headers kept for writes. After the 256 reads that the
-       tracker holds, at least 520 must be accepted and held (512 in the
-       queue and the two-entry AR queue of each port)
+       tracker holds, exactly 512 must be accepted and held, one for each
+       header of the queue
    * - ``writes_in_flight``
      - 192 writes of 64 bytes on every port and ID against a 4,000-cycle
        peer memory. At least 128 writes on the link at once, and the peer's
@@ -480,6 +483,9 @@ so and names where it is checked instead.
      - ``rq_headers``
    * - per-class minimums, so that one class cannot fill the write blocks
      - ``rq_reserve``
+   * - space reserved when a burst is accepted, and AWREADY low while its
+       class cannot cover it
+     - ``rq_reserve``, ``rq_headers``
    * - DRR over eight classes, charged in memory bytes, quanta in 64-byte
        units
      - ``drr_shares``, ``sched_drr_reads``, ``sched_drr_writes``,
@@ -611,8 +617,11 @@ the logs in ``build/dv``.
        ``MEASURE master_outstanding M target 64``
      - W at least 128, M equal to 64
    * - ``rq_headers``
-     - ``MEASURE rq_headers_held H target 520``
-     - H at least 520
+     - ``MEASURE rq_headers_held H target 512``
+     - H equal to 512
+   * - ``rq_reserve``
+     - ``MEASURE rq_class0_held H target 92``
+     - H equal to 92
    * - ``watchdog_cap``
      - ``MEASURE watchdog_cap_max_wait W bound B threshold T waits N expiries E``
      - W at most T + 64 with T = 2,000
@@ -652,7 +661,7 @@ write-data fraction.
      - 0.434 beats per cycle
      - at most 0.434
    * - lane rate at x4, x2 and x1 (``width_steps``)
-     - 0.857, 0.434 and 0.217 beats per cycle
+     - 0.863, 0.434 and 0.217 beats per cycle
      - at most 0.868, 0.434 and 0.217
    * - lane rate at x1 from bring-up (``width_x1_bringup``)
      - 0.217 beats per cycle
@@ -664,7 +673,7 @@ write-data fraction.
      - within the rate of each window
    * - largest deviation from the service model, ``sched_drr_reads``,
        ``sched_drr_writes``, ``sched_drr_mixed``
-     - 0.11%, 0.07% and 0.05%, with 45.8, 45.8 and 62.3 bytes per cycle in
+     - 0.11%, 0.07% and 0.08%, with 45.8, 45.8 and 62.2 bytes per cycle in
        all
      - within 3%
    * - the same, ``sched_strict`` (group 2), ``sched_quantum_change`` (both
@@ -687,14 +696,17 @@ write-data fraction.
        wait 2,005 cycles over 40 waits
      - 2,064 cycles
    * - ``sched_fifo``
-     - 1,600 reads, none out of order, up to 677 waiting
+     - 1,600 reads, none out of order, up to 672 waiting
      - none out of order, at least 512 waiting
    * - writes in flight (``writes_in_flight``)
      - 128 on the link, 64 open on the peer's master
      - at least 128, and 64
    * - reads held by the request queue (``rq_headers``)
-     - 532
-     - at least 520
+     - 512
+     - 512
+   * - writes of a full class held at the requester (``rq_reserve``)
+     - 92
+     - 92
    * - longest wait of the capped class (``watchdog_cap``)
      - 2,005 cycles over 20 waits, 24 expiries
      - 2,064 cycles

@@ -10,12 +10,15 @@ write completions into one B per burst, and it answers locally the bursts that
 must never reach the link. The parts are ``tl_ingress_split`` (one per address
 channel), ``tl_ingress_wdata`` and ``tl_ingress_rsp``.
 
-AW and AR are checked as they arrive and go straight into a two-entry queue
-per channel, whose ready is the queue's registered not-full flag. W beats wait
-in a RAM FIFO and B leaves through a spill register (``tl_spill``). R is the
-one channel that runs combinationally through the port, because it is driven
-from the tracker's line (see below). No channel takes a transfer while the
-port is in reset or in the first cycle after it.
+AW and AR are checked as they arrive, and a burst is taken only once the
+request queue has reserved the header entries and blocks of all its pieces.
+It then waits in a two-entry queue per channel until it is split. AWREADY and
+ARREADY are formed from registers alone: the queue's registered not-full flag
+and the request queue's registered grants. W beats wait in a RAM FIFO and B
+leaves through a spill register (``tl_spill``). R is the one channel that runs
+combinationally through the port, because it is driven from the tracker's
+line (see below). No channel takes a transfer while the port is in reset or in
+the first cycle after it.
 
 Interfaces
 ----------
@@ -35,6 +38,9 @@ Interfaces
    * - ``rq_wdata_*``
      - request queue
      - W lines of accepted write pieces
+   * - ``rsv_o``, ``rsv_open_i``, ``rsv_grant_i``
+     - request queue
+     - space reservations of the AR and AW sides
    * - ``rd_line_*``
      - tracker
      - read lines, whole pieces in order per ID
@@ -99,6 +105,33 @@ An atomic is always one piece with ``addr`` = ``AWADDR``,
 The AR and AW splitters take turns at the queue. A write piece goes only when
 the W path has room to note it (eight pieces), and when the queue accepts it
 the W path learns its entry, block, class and beat layout.
+
+Space reservations
+------------------
+
+Before a burst is taken, the request queue reserves one header entry for each
+of its pieces and, for a write, one block each (see Reservations in the
+request queue chapter). The count is worked out from AxADDR, AxLEN and AxSIZE
+as the burst arrives, with the same runs as the walk above: for each run, the
+256-byte block of its last byte less the block of its first byte, plus one.
+The block numbers are address bits 11:8, so no divide is needed. The count is
+exact for every burst type. A FIXED burst has one beat and one piece, and a
+WRAP burst has one or two runs inside its container, so the example above
+counts 3 + 2 = 5. An atomic counts one piece, and a burst that is answered
+locally counts none and reserves nothing. A burst never crosses 4 KiB, so no
+burst needs more than 16 pieces.
+
+The port reports the burst on each side to the queue on ``rsv_o``. From the
+cycle after it first sees the burst it offers it with its class and count.
+The queue answers with a registered open grant, with which the port may take
+any one burst, or with a grant for the burst on offer. A burst taken on an
+open grant is reported as taken in the next cycle, and the queue charges it
+then. A granted burst was charged at its grant, and if the two-entry queue is
+full the port keeps the grant until it can take the burst. AWREADY is
+therefore high when the two-entry queue has room and the port has an open
+grant, a grant in this cycle or a grant it kept. The class and count are
+noted in the cycle the port first sees the burst and used until it is taken,
+so the queue charges exactly what it granted.
 
 Local errors
 ------------
@@ -182,17 +215,23 @@ Class and node
 --------------
 
 The class is ``class_map[AxQOS]``. While any older burst of the same port, ID
-and direction is still queued or outstanding, a burst takes that burst's class
-instead, so a change of QoS can never let one ID overtake itself through
-another class list. The class is fixed when the burst starts and kept for all
-its pieces.
+and direction has been accepted and not yet answered, a burst takes that
+burst's class instead, so a change of QoS can never let one ID overtake itself
+through another class list. The class is fixed in the first cycle the port
+sees the burst, because its space is reserved in that class, and kept for all
+its pieces. Until the handshake older bursts can only finish, and no new one
+can appear, because the burst holds its channel.
 
 Per ID and direction we keep the number of started bursts that are not yet
 answered (2 x 16 counters of 10 bits at ``AxiIdWidth`` = 4) and their class.
 A count goes up when a burst starts and down when its B is handed to the
 B spill register, or when the master takes its last R beat, which is also the
 cycle its last line is released to the tracker. Atomics and local errors are
-tracked by their own flags instead of these counts.
+tracked by their own flags instead of these counts. Older bursts that are
+accepted but not yet started wait in the two-entry queue, so we also keep the
+ID, class and kind of the last two bursts taken and look the new burst's ID
+up there. All older bursts of one ID and direction that are left share one
+class, so any match gives it.
 
 Write data
 ----------
@@ -254,13 +293,16 @@ Size and timing
 ---------------
 
 The generic synthesis that ``make flops`` runs, applied to ``rtl/tl_ingress.f``
-with ``tl_ingress`` as top, counts 2,606 flip-flops per port. The W beat FIFO
+with ``tl_ingress`` as top, counts 2,656 flip-flops per port. The W beat FIFO
 adds 13 register-file macros (fakeregfile_32x46) per port, of which only 8 of
 32 rows are used. Synthesized alone at the slow corner with the project's
 constraints (``make synth SYNTH_TOP=tl_ingress SYNTH_LIST=rtl/tl_ingress.f``,
 every port delayed by 30% of the 2.22 ns cycle), one port meets 450 MHz with
-11,599 cells, of which 2,609 are registers. The largest groups are listed
-below.
+12,003 cells, of which 2,659 are registers. The latest path runs from
+``rd_line_i`` to ``rd_line_ready_o`` and meets the clock with 9 ps to spare
+beyond the synthesis margin. The piece count and class, from the AW and AR
+inputs into the reservation registers, keep 113 ps. The largest groups are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -270,13 +312,16 @@ below.
    * - line being merged from W beats (``rq_wdata_o``)
      - 599
    * - AW and AR queues after the checks
-     - 494
+     - 486
    * - write piece queue (8 entries)
      - 424
    * - per-ID burst counts and classes
      - 416
    * - spill register of the sub-request
      - 216
+   * - reservation reports of both sides and the last two bursts taken on
+       each
+     - 54
    * - W beat FIFO (pointers and count, the beats are in RAM)
      - 12
 
@@ -291,12 +336,18 @@ method from the splitter's walk over runs. It checks every sub-request field,
 every W line with its strobes, ``last`` and ``sparse``, every R byte on the
 beat's lanes against a memory pattern, RLAST, the RRESP of every beat against
 errors injected per piece, every B code including the worst of injected piece
-errors, per-ID response order, the local error codes,
-the class rule and that an atomic never overlaps another transaction of its
-ID. Directed bursts cover narrow and unaligned INCR, WRAP from the container
-start and from its middle, FIXED, 4 KiB crossings, the aperture, oversized
-beats and every atomic kind, well formed and malformed. Every test ends with
-600 random bursts and starts from random register state.
+errors, per-ID response order, the local error codes, the class rule and that
+an atomic never overlaps another transaction of its ID. Directed bursts cover
+narrow and unaligned INCR, WRAP from the container start and from its middle,
+FIXED, 4 KiB crossings, the aperture, oversized beats and every atomic kind,
+well formed and malformed. In place of the queue's space accounting the
+testbench hands out open grants and grants for the burst on offer at random.
+It checks that every offered and reserved count is the number of pieces of its
+model, that no burst is taken without a grant, that a taken report follows
+exactly the bursts taken on an open grant, and that every sub-request has a
+reservation of its own class. The pieces reserved per class must come back to
+zero whenever the port is idle. Every test ends with 600 random bursts and
+starts from random register state.
 
 .. list-table::
    :header-rows: 1
@@ -310,19 +361,20 @@ beats and every atomic kind, well formed and malformed. Every test ends with
      - four resets with bursts in every stage, with valid already high in the
        first cycle after each reset, and no channel ready during reset
    * - ``ingress_stall``
-     - 400 random bursts while R and B, the queue's W line input and the
-       tracker are stalled in turn for 20 to 60 cycles, so that the W FIFO
-       fills and local answers meet stalled tracker beats
+     - 400 random bursts while R and B, the queue's W line input, the tracker
+       and the grants are stalled in turn for 20 to 60 cycles, so that the W
+       FIFO fills and local answers meet stalled tracker beats
    * - ``ingress_rate``
-     - 64 single-line reads, then 64 single-line writes, each reaching the
-       queue in 64 consecutive cycles, then four 16-beat reads and four
-       16-beat writes of full lines, whose 64 R beats leave in 64 consecutive
-       cycles and whose W beats after the first piece are taken in 60
-       consecutive cycles
+     - with an open grant in every cycle, 64 single-line reads, then 64
+       single-line writes, each reaching the queue in 64 consecutive cycles,
+       then four 16-beat reads and four 16-beat writes of full lines, whose
+       64 R beats leave in 64 consecutive cycles and whose W beats after the
+       first piece are taken in 60 consecutive cycles
 
 A second testbench, ``dv/unit/ingress/tb_ingress_queue.sv`` (test
 ``ingress_queue``), joins the four ports to the real request queue, with a
 random scheduler and models of the tracker and the packer. It runs 1,500
 random INCR and WRAP bursts of every size over the four ports and checks every
-R byte, one B per write burst in ID order, and that memory ends up holding
-exactly the strobed bytes of every write.
+R byte, one B per write burst in ID order, that memory ends up holding
+exactly the strobed bytes of every write, and that the queue counts no header
+or block once the traffic is done.

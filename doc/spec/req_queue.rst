@@ -5,9 +5,11 @@ The request queue (``tl_req_queue``) holds every sub-request between the
 ingress ports and the scheduler. All ports and classes share one header RAM of
 512 entries and one write-data SRAM of 128 blocks of 256 bytes. The entries
 are chained into sixteen lists, a read list and a write list for each of the
-eight classes, and the scheduler sees only the head of each list. The lists
-live in ``tl_req_queue_lists`` and the per-class space accounting in
-``tl_req_queue_space``.
+eight classes, and the scheduler sees only the head of each list. A port takes
+a burst on AW or AR only once the queue has reserved the headers and blocks
+of all its pieces, so a sub-request never waits for space. The lists live in
+``tl_req_queue_lists`` and the per-class space accounting, with the
+reservations, in ``tl_req_queue_space``.
 
 Interfaces
 ----------
@@ -18,6 +20,9 @@ Interfaces
    * - Signals
      - Peer
      - Use
+   * - ``rsv_i``, ``rsv_open_o``, ``rsv_grant_o``
+     - ingress ports
+     - space reservations per port and direction (see `Reservations`_)
    * - ``req_valid_i``, ``req_ready_o``, ``req_i``, ``alloc_entry_o``,
        ``alloc_block_o``
      - ingress ports
@@ -92,10 +97,12 @@ goes into the request header and its CRC.
 Enqueue
 -------
 
-One sub-request is taken per cycle, round robin over the ports that have a
-request the queue can place. The queue shows the entry it would hand out on
-``alloc_entry_o`` and the block on ``alloc_block_o``, and makes ready the one
-port it picked. A write takes both, a read only the entry.
+One sub-request is taken per cycle, round robin over the ports that have one.
+The queue shows the entry it would hand out on ``alloc_entry_o`` and the block
+on ``alloc_block_o``, and makes ready the one port it picked. A write takes
+both, a read only the entry. Every sub-request belongs to a burst whose space
+is already reserved, so only the free lists can hold it back, in the few
+cycles before a freed entry or block can be read from them.
 
 A read joins its list at once. A write joins its list when the W line with
 ``last`` set is taken, so a granted write never waits for data. Both kinds go
@@ -167,65 +174,131 @@ which is ready in every cycle in which the packer returns nothing.
 Reservations
 ------------
 
-Each class has three register minimums: ``min_headers`` and
-``min_write_headers`` of the header entries and ``min_blocks`` of the blocks.
-What the classes' minimums leave is shared by all of them.
+Space is reserved for a whole burst before its port takes it on AW or AR, and
+its pieces then take their entries and blocks from that reservation. Each
+class has three register minimums: ``min_headers`` and ``min_write_headers``
+of the header entries and ``min_blocks`` of the blocks. What the classes'
+minimums leave is shared by all of them.
 
-For each class we count its writes and its "rest", which is every header
-entry of the class not covered by its write minimum::
+For each class we count its headers, its writes and its blocks from the cycle
+a burst is reserved. A header stays counted until the cycle after its grant,
+and a block until the cycle after its return. The "rest" of a class is every
+header not covered by its write minimum::
 
-   rest = reads + writes - min(writes, min_write_headers)
+   rest = headers - min(writes, min_write_headers)
    shared headers in use = sum over classes of max(0, rest - min_headers)
    shared blocks in use  = sum over classes of max(0, blocks - min_blocks)
 
-A sub-request of class c may be enqueued when, at the start of the cycle:
+A class can cover this much of a new burst from its own minimums:
 
-* for a write, writes < ``min_write_headers`` of c, or rest < ``min_headers``
-  of c, or the shared headers in use are below 512 minus the sum of every
-  class's ``min_headers`` and ``min_write_headers``,
-* for a read, rest < ``min_headers`` of c, or the same shared condition,
-* for a write also, blocks < ``min_blocks`` of c, or the shared blocks in use
-  are below 128 minus the sum of every class's ``min_blocks``.
+* reads: ``max(0, min_headers - rest)`` headers
+* writes: the same plus ``max(0, min_write_headers - writes)`` headers, and
+  ``max(0, min_blocks - blocks)`` blocks
 
-A header entry counts from enqueue until the cycle after its grant, and a
-block from enqueue until the cycle after its return. The grant and the packer's
-return come late in the cycle, so we register both before they reach the
-counts and the free lists. The one cycle of delay only holds back an enqueue
-that needed exactly that entry or block.
+A burst of n pieces draws from the shared pool whatever of n its class can't
+cover, headers for a read and both for a write. It may be reserved when those
+draws fit in the shared pools, whose caps are 512 less the sum of every
+class's ``min_headers`` and ``min_write_headers`` and 128 less the sum of
+every ``min_blocks``, and when n fits in the 512 headers and 128 blocks. The
+second check matters only when the minimums add up to more than the queue.
 
 As an example, with 8, 4 and 4 for every class and nothing granted, class 0
-can take 424 reads (its own 8 and the 416 shared), after which class 1 still
-takes 12 writes (4 for writes and 8 of its own) and class 2 takes 8 reads and
-then 4 writes. A sum of minimums above the pool size leaves no shared space.
+can take 424 reads of one piece (its own 8 and the 416 shared), after which
+class 1 still takes 12 writes (4 for writes and 8 of its own) and class 2
+takes 8 reads and then 4 writes. Class 0 could instead take 84 reads of five
+pieces and would then have 4 headers left, too few for an 85th. A sum of
+minimums above the pool size leaves no shared space.
+
+Grants
+~~~~~~
+
+Each port reports on ``rsv_i`` for its AW and its AR side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``offer``
+     - a burst waits at the port, from the cycle after the port first saw it,
+       and has no grant yet
+   * - ``taken``
+     - the port took a burst on an open grant in the last cycle
+   * - ``cls``, ``count``
+     - class and pieces of that burst, zero pieces for a local error
+
+The queue answers with two registered flags per port and side:
+
+* ``rsv_open_o`` is an open grant. The port may take any one burst in that
+  cycle, and reports it as taken in the next, when we charge it.
+* ``rsv_grant_o`` grants the burst on offer, which we charge in the cycle of
+  the grant. A port that can't take the burst at once keeps the grant until
+  it can.
+
+An open grant is what lets a port take a burst in every cycle, because the
+next burst is not known when the grant is decided. Until the port reports it,
+a burst taken on an open grant may need up to 16 pieces of any class, so we
+count every open grant as 16 headers and, on AW, 16 blocks drawn from the
+shared pool. The budget of a cycle is the shared cap less the shared use,
+less the charges of the last two cycles (the shared use is summed from the
+counts in two register stages), less the charges of this cycle and 16 for
+every open grant of this cycle. The room left in the pool of 512 headers and
+128 blocks is counted the same way. Every open grant given for the next cycle
+takes another 16 of both, so a port that holds an open grant in every cycle
+ties up 32. Open grants go first to the ports that took a burst in the last
+cycle or have one on offer and then to the idle ones, within each group in an
+order that turns by one port every cycle, as far as the budget goes. An idle
+port that holds an open grant takes a lone burst at once.
+
+A port with a burst on offer and no open grant may get a grant for exactly
+that burst, from the budget that the open grants of the cycle leave. We make
+one such grant per cycle, round robin over the ports whose burst fits. A
+local error needs no space and is granted whenever it is picked.
+
+For example, with the reset minimums the shared pool has 96 blocks, so two or
+three of the four AW sides hold an open grant at a time, the busy ones first,
+while the 352 shared headers let every AR side hold one as well. A single port
+sending writes of one piece takes one per cycle. With four ports writing at
+once, the ports without an open grant are served with grants for one burst,
+and a port on such grants takes a burst every three cycles (seen, granted,
+taken). That still keeps up with writes of 256 bytes, whose four W beats take
+four cycles.
+
+A class that is below its own minimums can always be granted, but the
+charges in flight count in full against the shared pool until the summed use
+catches up. When another class holds the whole shared pool, such a class
+therefore gets one burst about every four cycles.
+
+No grant is made while the queue is in reset or in the first four cycles
+after it, so the first grants reach the ports in the sixth cycle after reset.
 
 New register values are taken over in the cycle after they change, also
-under traffic. The shared use is not counted event by event but summed again
-from the per-class counts in two register stages, so it always follows the
-minimums in force. Because the sum lags the counts by two cycles, the check
-adds the enqueues that drew on the shared pool in those two cycles, and pops
-and block returns in them only make it conservative. Enqueue waits three
-cycles after a change, while the sums and the caps are formed from the new
-values.
+under traffic. The shared use is summed again from the per-class counts, so it
+always follows the minimums in force. No grant is made for three cycles after
+a change, while the sums and the caps are formed from the new values.
 
 A change can leave the other classes holding more of the shared pool than the
 new minimums allow. The pool then takes nothing until enough of it has been
-granted, while every class below its minimum still enqueues into free space.
-For example, with 4, 2 and 2 for every class, classes 1 to 7 may hold 420
-reads, 392 of them from the shared pool. If class 0's minimums are then raised
-to 96 headers and 16 write headers, the shared cap falls from 464 to 358.
-Class 0 can take 92 reads at once, one for each free entry, and the other 4 as
-soon as 4 reads of the other classes have been granted. The shared pool takes
-nothing until 34 of them have been granted. In ``rq_min_change`` (``make
-test``, seeds 1 to 3) the new values were in force five cycles after the write,
-and the 22 blocks over the new cap drained within 75 to 104 cycles at a grant
-rate of one half.
-After reset the first enqueue can happen four cycles after the reset ends.
+granted, while every class below its minimum is still granted from free
+space. For example, with 4, 2 and 2 for every class, classes 1 to 7 may hold
+420 reads, 392 of them from the shared pool. If class 0's minimums are then
+raised to 96 headers and 16 write headers, the shared cap falls from 464 to
+358. Class 0 can take 92 reads at once, one for each free entry, and the
+other 4 as soon as 4 reads of the other classes have been granted. The shared
+pool takes nothing until 34 of them have been granted. In ``rq_min_change``
+(``make test``, seeds 1 to 3) the new values were in force five cycles after
+the write, and the 99 to 106 headers and blocks over the new cap drained
+within 189 to 223 cycles at a grant rate of one half.
 
 Size and timing
 ---------------
 
-Synthesized alone at the slow corner with the project's constraints (every
-port delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz.
+Synthesized alone at the slow corner with the project's constraints (``make
+synth SYNTH_TOP=tl_req_queue SYNTH_LIST=rtl/tl_req_queue.f``, every port
+delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz with 32 ps to
+spare beyond the synthesis margin. The latest path runs from the per-class
+counts through the class's unused minimums, the fit of each offered burst and
+the round robin into the registered charge of the grant.
 
 .. list-table::
    :header-rows: 1
@@ -233,9 +306,9 @@ port delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz.
    * - Figure
      - Value
    * - cells
-     - 24,258
+     - 28,827
    * - flip-flops
-     - 5,232
+     - 5,453
    * - register-file macros (128 x 64)
      - 60: data 32, strobes 4, headers 12, summaries 4, links 4, free list 4
 
@@ -249,10 +322,19 @@ The module carries assertions that the free lists never overflow and that the
 free list counts plus the held entries and blocks always match what the
 counters have handed out, that no entry or block is handed out while held,
 that no entry is linked twice or popped unlinked, that a grant only pops a
-valid head and never a half that is being refilled, that the lagging shared
-sum with its recent draws never falls below the true shared use, that the
-shared pool is only drawn on below its cap, and that with the pool within its
-cap every class's unused minimum is free.
+valid head and never a half that is being refilled.
+
+The space accounting keeps, for the checks only, the reserved and the queued
+entries and blocks of every class apart. Its assertions hold that a piece is
+enqueued only against a reservation of its class, that neither part ever goes
+below zero and that together they equal the counts, that the headers and
+blocks never exceed the queue, that the lagging shared sum with the recent
+charges never falls below the true shared use, that a shared pool within its
+cap stays there once every charge in flight was decided under the settings in
+force, and that with the pool within its cap every class's unused minimum is
+free. No grant is made in reset or while new settings are taken over, a port
+never has an open grant and a grant for its burst at once, and a grant goes
+only to a burst on offer.
 
 Verification
 ------------
@@ -261,9 +343,15 @@ The unit testbench ``dv/unit/req_queue/tb_req_queue.sv`` drives four ports,
 a random scheduler, a packer that reads back every line of every granted
 write and returns blocks on both paths, and checks everything against a
 reference model of the lists, the headers, the data and the reservation rule
-above. The tests start from random register state. Every input of the queue,
-the settings included, changes at the falling clock edge, because a change at
-the rising edge would race with the queue's own registers.
+above. Each port shows a burst of 1 to 16 pieces on each side and reports it
+as the ingress does, keeps a grant it can't use at once, and sends the pieces
+of its taken bursts. The model charges a burst when it is taken on an open
+grant or granted, and checks after every cycle that the headers and blocks
+fit in the queue and that no reservation took the shared pools past their
+caps. Once a test drains, the model and the queue must count nothing. The
+tests start from random register state. Every input of the queue, the
+settings included, changes at the falling clock edge, because a change at the
+rising edge would race with the queue's own registers.
 
 .. list-table::
    :header-rows: 1
@@ -271,13 +359,31 @@ the rising edge would race with the queue's own registers.
    * - Test
      - What it checks
    * - ``rq_random``
-     - 20,000 cycles of random enqueue, commit, grant, read back and block
-       return, then 10,000 cycles with grants starved so that the queue runs
-       full. Checks list order, head contents, pop contents and latency, data
-       and the reservation rule on every enqueue.
+     - 20,000 cycles of random bursts, enqueue, commit, grant, read back and
+       block return, then 10,000 cycles with grants starved so that the queue
+       runs full. Checks list order, head contents, pop contents and latency,
+       data and the reservation rule on every reservation.
    * - ``rq_reserve``
      - exact counts each class gets when nothing is granted, for headers and
-       for blocks
+       for blocks, with bursts of one piece and of five
+   * - ``rq_class_full``
+     - class 0 fills its space, then bursts of class 0 wait on two ports
+       while classes 1, 2 and 3 on the other ports get exactly what their
+       minimums hold. One class 0 burst is taken once one class 0 entry has
+       been granted, and not before
+   * - ``rq_four_ports``
+     - four ports show bursts of 16 pieces in the same cycle: of one class
+       with 40 blocks free exactly two are taken, and a third once 8 more
+       blocks are back. With one class per port and each class's own 16
+       blocks free, all four are taken and nothing more of those classes
+   * - ``rq_edge``
+     - a read of 16 pieces is taken with exactly 16 headers free, and a write
+       of 16 pieces waits with 15 blocks free and is taken after the 16th
+       comes back
+   * - ``rq_flush``
+     - random traffic in which, for 400 cycles, every popped write has its
+       block returned on the flush path while bursts are half enqueued. After
+       the drain class 0 gets its exact 424 reads again
    * - ``rq_throughput``
      - 300 reads and 100 writes of one list granted in as many cycles, and
        reads enqueued in consecutive cycles from the free list
@@ -285,9 +391,8 @@ the rising edge would race with the queue's own registers.
      - reset in mid-traffic, then traffic again
    * - ``rq_min_change``
      - new minimums for class 0 written while classes 1 to 7 hold a nearly
-       full queue and nearly every block, so the change always leaves shared use
-       above the new cap: they
-       are in force within five cycles, the shared use above the new cap
-       drains, the reservation rule holds on every enqueue, and with the shared
-       pool filled by class 1, class 0 still gets exactly the headers left of
-       its new minimum
+       full queue and nearly every block, so the change always leaves shared
+       use above the new cap: they are in force within five cycles, the
+       shared use above the new cap drains, the reservation rule holds on
+       every reservation, and with the shared pool filled by class 1, class 0
+       still gets exactly the headers left of its new minimum
