@@ -1025,8 +1025,9 @@ module tb_ingress;
       fail($sformatf("%s: pieces never sent", what));
     end
     for (int c = 0; c < NumClasses; c++) begin
-      if (reserved[c] != 0) fail($sformatf("%s: class %0d has %0d pieces reserved when idle", what, c,
-                                           reserved[c]));
+      if (reserved[c] != 0) begin
+        fail($sformatf("%s: class %0d has %0d pieces reserved when idle", what, c, reserved[c]));
+      end
     end
     if (held != '{0, 0}) fail($sformatf("%s: a grant is held when idle", what));
     $display("%s: done at cycle %0d", what, cycle);

@@ -163,7 +163,8 @@ module tb_req_queue;
     sum_blk = 0;
     for (int c = 0; c < NumClasses; c++) begin
       int rest;
-      rest = reads_held[c] + writes_held[c] - min_int(writes_held[c], int'(cfg.min_write_headers[c]));
+      rest = reads_held[c] + writes_held[c] -
+          min_int(writes_held[c], int'(cfg.min_write_headers[c]));
       shared_hdr += max_int(0, rest - int'(cfg.min_headers[c]));
       shared_blk += max_int(0, blocks_held[c] - int'(cfg.min_blocks[c]));
       sum_hdr += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
@@ -456,7 +457,9 @@ module tb_req_queue;
         open = rsv_open[p][d];
         grant = rsv_grant[p][d];
         taken_report[p][d] = 1'b0;
-        if (open && grant) fail($sformatf("port %0d direction %0d: open and granted at once", p, d));
+        if (open && grant) begin
+          fail($sformatf("port %0d direction %0d: open and granted at once", p, d));
+        end
 
         if (ghost[p][d]) begin
           if (grant) reserve(p, ghost_burst[p][d]);
@@ -893,7 +896,6 @@ module tb_req_queue;
     while (idle < 40) begin
       int earlier;
       if (!shown[port][dir]) begin
-        @(negedge clk);
         show(port, '{cls: class_t'(cls), dir: dir, count: count, atomic: 1'b0});
       end
       earlier = taken_count[port][dir];
@@ -947,7 +949,6 @@ module tb_req_queue;
                            output bit got);
     int unsigned earlier;
     earlier = taken_count[port][dir];
-    @(negedge clk);
     show(port, '{cls: class_t'(cls), dir: dir, count: count, atomic: 1'b0});
     step(wait_cycles);
     got = taken_count[port][dir] != earlier;
@@ -955,7 +956,6 @@ module tb_req_queue;
 
   // Grant one entry of a list and let its block come back
   task automatic free_one(int cls, dir_e dir);
-    @(negedge clk);
     grant_one_list = 1'b1;
     grant_list = list_of(class_t'(cls), dir);
     grant_percent = 100;
@@ -984,7 +984,6 @@ module tb_req_queue;
     fill_count(0, DirRead, 1, 0, got);
     check_count("class 0 reads", got, 8 + RqEntries - NumClasses * 12);
 
-    @(negedge clk);
     show(0, '{cls: class_t'(0), dir: DirRead, count: 1, atomic: 1'b0});
     show(2, '{cls: class_t'(0), dir: DirRead, count: 1, atomic: 1'b0});
     fill_count(1, DirRead, 1, 1, got);
@@ -1032,7 +1031,6 @@ module tb_req_queue;
     wdata_percent = 100;
     step(200);
     for (int n = 0; n < 40; n++) free_one(5, DirWrite);
-    @(negedge clk);
     for (int p = 0; p < NumPorts; p++) begin
       show(p, '{cls: class_t'(5), dir: DirWrite, count: RsvMax, atomic: 1'b0});
     end
@@ -1055,7 +1053,6 @@ module tb_req_queue;
     step(8);
     fill_count(7, DirWrite, 1, 0, got);
     check_count("class 7 writes", got, RqBlocks - 7 * 16);
-    @(negedge clk);
     for (int p = 0; p < NumPorts; p++) begin
       show(p, '{cls: class_t'(p), dir: DirWrite, count: RsvMax, atomic: 1'b0});
     end
@@ -1223,7 +1220,8 @@ module tb_req_queue;
       check_count("class 5 reads of 5 pieces", got, (8 + RqEntries - NumClasses * 12) / 5);
       // Class 5 left 4 shared headers, so class 6 has its own 12 and those 4
       fill_count(6, DirWrite, 5, 1, got);
-      check_count("class 6 writes of 5 pieces", got, (12 + (8 + RqEntries - NumClasses * 12) % 5) / 5);
+      check_count("class 6 writes of 5 pieces", got,
+                  (12 + (8 + RqEntries - NumClasses * 12) % 5) / 5);
       drain();
     end
 
