@@ -17,7 +17,8 @@ asynchronous reset, ``rst_ni``. Every output is driven to its idle value while
 ``rst_ni`` is low: every ``valid`` and ``ready`` output is low, ``irq_o`` is low
 and ``pcs_retrain_o`` is low. No port accepts a transfer while the block is in
 reset, and the first transfer can be accepted in the first cycle after
-``rst_ni`` rises.
+``rst_ni`` rises. AW and AR accept nothing in the first five cycles after
+reset (see `Acceptance on AW and AR`_).
 
 A reset of one endpoint alone loses everything that endpoint held: requests in
 its queues, outstanding requests and their responses, and the link state. The
