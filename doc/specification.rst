@@ -405,10 +405,10 @@ for pipeline registers that timing closure after layout may need. The count
 comes from a generic synthesis of the whole block in which every unit keeps
 its own boundary, and ``make flops`` prints each unit's share beside the total
 and fails at 60,000 or more. The measured column is from ``make flops``, which
-gives 54,441 for the whole block, so about 5,500 are left under the limit. The
-tracker is over its budget, because its per-tag arrays are small enough that
-the RAM wrappers keep them in flip-flops and they are read for all tags at
-once.
+gives 55,924 for the whole block, so 4,076 are left under the
+limit. The tracker is over its budget, because its per-tag arrays are small
+enough that the RAM wrappers keep them in flip-flops and they are read for all
+tags at once.
 
 .. list-table::
    :header-rows: 1
@@ -424,7 +424,7 @@ once.
    * - ``tl_ingress``
      - 4
      - 2,750 each, 11,000 in all
-     - 10,376 (2,594 each)
+     - 10,576 (2,644 each)
    * - ``tl_target``
      - 1
      - 8,000
@@ -432,7 +432,7 @@ once.
    * - ``tl_req_queue``
      - 1
      - 5,500
-     - 6,215
+     - 6,295
    * - ``tl_flit_pack``
      - 1
      - 5,000

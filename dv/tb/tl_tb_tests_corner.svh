@@ -676,7 +676,7 @@ endtask
 // A read blocked on a full response buffer
 // ---------------------------------------------------------------------
 
-// Ports 1 to 3 of endpoint 0 hold R low with their streaming buffers and
+// Ports 1 and 2 of endpoint 0 hold R low with their streaming buffers and
 // the whole shared buffer full. On port 0 the oldest read of an ID streams,
 // and the next read of that ID needs shared lines. It may leave only once
 // the oldest has retired, when it streams itself, or once another port
@@ -687,8 +687,10 @@ task automatic wait_request_sent(int unsigned count, output longint unsigned at)
 endtask
 
 task automatic test_blocked_read();
-  localparam int unsigned FillPorts = 3;
-  localparam int unsigned ReadsPerId = 5;
+  localparam int unsigned FillPorts = 2;
+  // One streamed read per ID, and enough four-line reads behind it to fill
+  // each fill port's half of the shared buffer
+  localparam int unsigned ReadsPerId = 1 + RspBufLines / (FillPorts * NumIds * 4);
   int unsigned filler_reads = FillPorts * NumIds * ReadsPerId;
   int unsigned shared_share = RspBufLines / FillPorts;
   tl_txn oldest;
@@ -702,7 +704,7 @@ task automatic test_blocked_read();
   end
   rready_percent[0][0] = 100;
 
-  // Per ID one streamed read and four that reserve shared lines
+  // Per ID one streamed read and the rest reserving shared lines
   for (int round = 0; round < ReadsPerId; round++)
     for (int id = 0; id < NumIds; id++)
       for (int port = 1; port <= FillPorts; port++)
