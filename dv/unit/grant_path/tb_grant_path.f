@@ -15,6 +15,10 @@ rtl/tl_tracker_arrival.sv
 rtl/tl_tracker_release.sv
 rtl/tl_tracker_port.sv
 rtl/tl_tracker_write.sv
+rtl/tl_tracker_grant.sv
+rtl/tl_tracker_send.sv
+rtl/tl_tracker_flush.sv
+rtl/tl_tracker_port_arb.sv
 rtl/tl_tracker.sv
 dv/unit/grant_path/grant_path_units.sv
 dv/unit/grant_path/tb_grant_path.sv
