@@ -160,7 +160,7 @@ module tl_tracker
   logic [NumPorts-1:0] release_stream_credit;
   logic [ReleaseCountWidth-1:0] release_count[NumPorts];
   logic [NumPorts-1:0] release_push;
-  release_line_t release_entry;
+  release_tag_t release_entry;
   logic [NumPorts-1:0] release_request;
   release_line_t release_head[NumPorts];
   logic [NumPorts-1:0] release_grant;
@@ -173,7 +173,7 @@ module tl_tracker
   logic [NumPorts-1:0] port_retire_ack;
   logic [NumPorts-1:0] port_done_load;
   port_done_t port_done_entry;
-  logic [NumPorts-1:0] port_done_free;
+  logic [NumPorts-1:0] port_done_room;
   logic [NumPorts-1:0] port_write_retire_valid;
   write_tag_t port_write_retire_tag[NumPorts];
   axi_id_t port_write_retire_id[NumPorts];
@@ -364,7 +364,7 @@ module tl_tracker
       .atomic_error_valid_o  (atomic_error_valid),
       .atomic_error_tag_o    (atomic_error_tag),
       .atomic_error_pending_o(atomic_error_pending),
-      .port_done_free_i      (port_done_free),
+      .port_done_room_i      (port_done_room),
       .port_done_load_o      (port_done_load),
       .port_done_entry_o     (port_done_entry),
       .port_retire_valid_i   (port_write_retire_valid),
@@ -515,7 +515,7 @@ module tl_tracker
         .retire_ack_i        (port_retire_ack[port]),
         .done_load_i         (port_done_load[port]),
         .done_entry_i        (port_done_entry),
-        .done_free_o         (port_done_free[port]),
+        .done_room_o         (port_done_room[port]),
         .wr_done_valid_o     (wr_done_valid_o[port]),
         .wr_done_ready_i     (wr_done_ready_i[port]),
         .wr_done_o           (wr_done_o[port]),

@@ -1,7 +1,9 @@
 // Tag pool of one kind (read or write) with per-ID chains. A grant takes the lowest free tag
-// one cycle later and links it behind the tail of its port and ID; a retiring tag hands the
-// head of its chain to its successor. When the tail retires in the cycle a new tag is linked
-// behind it, the new tag becomes the head instead, or its response would never be released.
+// one cycle later and links it behind the tail of its port and ID. A tag taken for release
+// hands the head of its chain to its successor at once, because the port keeps the order from
+// there on, and a retiring tag does the same for a successor linked after the take. When the
+// tail retires in the cycle a new tag is linked behind it, the new tag becomes the head instead,
+// or its response would never be released.
 
 `include "tl_assert.svh"
 
@@ -194,6 +196,9 @@ module tl_tracker_chain #(
       end
       if (take_valid_i) begin
         done_q[take_tag_i] <= 1'b0;
+        if (has_next_q[take_tag_i]) begin
+          head_q[next_q[take_tag_i]] <= 1'b1;
+        end
       end
 
       if (retire_valid_i) begin
@@ -235,8 +240,11 @@ module tl_tracker_chain #(
   `TL_ASSERT(DoneOnce_A, done_valid_i |-> alloc_q[done_tag_i] && !done_q[done_tag_i])
   `TL_ASSERT(TakeReleasable_A, take_valid_i |-> releasable_o[take_tag_i])
   `TL_ASSERT(NoLinkWhileMarking_A, mark_i |-> !link_valid_q)
+  `TL_ASSERT(NextIsAllocated_A,
+             retire_valid_i && has_next_q[retire_tag_i] |-> alloc_q[next_q[retire_tag_i]])
+  `TL_ASSERT(TakeNotRetiring_A, !(take_valid_i && retire_valid_i && take_tag_i == retire_tag_i))
   `TL_ASSERT(
-      NextIsAllocated_A,
-      retire_valid_i && has_next_q[retire_tag_i] |-> alloc_q[next_q[retire_tag_i]] && !head_q[next_q[retire_tag_i]])
+      TakeNextNotHead_A,
+      take_valid_i && has_next_q[take_tag_i] |-> alloc_q[next_q[take_tag_i]] && !head_q[next_q[take_tag_i]])
 
 endmodule

@@ -7,6 +7,7 @@ package tl_tracker_pkg;
   localparam int unsigned WriteTagWidth = $clog2(NumWriteTags);
   localparam int unsigned LineSlotsPerTag = LinesPerBlock;
   localparam int unsigned ReleaseDepth = 4;
+  localparam int unsigned DoneDepth = 2;
   localparam int unsigned OutputDepth = 2;
   localparam int unsigned ReqMsgDepth = 6;
   localparam int unsigned FlushFreeDepth = 2;
@@ -23,8 +24,20 @@ package tl_tracker_pkg;
     logic      retire;
   } port_line_t;
 
-  // A released line waiting in its port. The data is read from the shared buffer only when
-  // the port has room for it.
+  // A released read waiting in its port, with the shared buffer lines of all its data
+  typedef struct packed {
+    axi_id_t                         id;
+    axi_resp_e                       resp;
+    piece_t                          piece;
+    line_index_t                     lines_m1;
+    read_tag_t                       tag;
+    buf_line_t [LineSlotsPerTag-1:0] lines;
+    logic                            flushed;
+    logic                            stream;
+  } release_tag_t;
+
+  // The line of a released read that its port reads next. The data is read from the shared
+  // buffer only when the port has room for it.
   typedef struct packed {
     axi_id_t   id;
     axi_resp_e resp;

@@ -1,8 +1,8 @@
-// Response side of one ingress port. Streamed lines wait in the port's RAM, released lines
-// wait as a short list of shared buffer lines, and we read either source only when the small
-// output FIFO has room for the result. A piece, once started, keeps the port until its last
-// line. A retiring line or write done waits while the previous one of this port is still
-// being retired.
+// Response side of one ingress port. Streamed lines wait in the port's RAM, released reads wait
+// in a short list with the shared buffer lines of their data, and we read either source only
+// when the small output FIFO has room for the result. A piece, once started, keeps the port
+// until its last line. A retiring line or write done is held back only while the previous
+// retirement of this port is pending and not acknowledged in the same cycle.
 
 `include "tl_assert.svh"
 
@@ -17,12 +17,12 @@ module tl_tracker_port
     input logic rst_ni,
 
     // Line sources
-    input  logic                                  stream_push_i,
-    input  port_line_t                            stream_entry_i,
-    input  logic                                  release_push_i,
-    input  release_line_t                         release_entry_i,
-    output logic          [ReleaseCountWidth-1:0] release_count_o,
-    output logic                                  stream_credit_o,
+    input  logic                                 stream_push_i,
+    input  port_line_t                           stream_entry_i,
+    input  logic                                 release_push_i,
+    input  release_tag_t                         release_entry_i,
+    output logic         [ReleaseCountWidth-1:0] release_count_o,
+    output logic                                 stream_credit_o,
 
     // Shared buffer reads, granted to one port per cycle
     output logic          release_request_o,
@@ -44,7 +44,7 @@ module tl_tracker_port
     // Write done to the ingress
     input  logic       done_load_i,
     input  port_done_t done_entry_i,
-    output logic       done_free_o,
+    output logic       done_room_o,
     output logic       wr_done_valid_o,
     input  logic       wr_done_ready_i,
     output wr_done_t   wr_done_o,
@@ -70,6 +70,9 @@ module tl_tracker_port
   // Release list
   logic release_valid;
   logic release_in_ready;
+  release_tag_t release_tag;
+  line_index_t release_line_q;
+  logic release_pop;
 
   // Read issue
   logic room;
@@ -104,8 +107,9 @@ module tl_tracker_port
   read_tag_t retire_tag_q;
   axi_id_t retire_id_q;
 
-  logic done_valid_q;
-  port_done_t done_q;
+  logic done_valid;
+  port_done_t done_head;
+  logic done_hand;
   logic write_retire_valid_q;
   write_tag_t write_retire_tag_q;
   axi_id_t write_retire_id_q;
@@ -143,9 +147,9 @@ module tl_tracker_port
     end
   end
 
-  // Release list
+  // Release list, one entry per read. The head entry is read out one line per grant.
   tl_fifo #(
-      .T    (release_line_t),
+      .T    (release_tag_t),
       .Depth(ReleaseDepth)
   ) u_release (
       .clk_i      (clk_i),
@@ -155,10 +159,31 @@ module tl_tracker_port
       .in_ready_o (release_in_ready),
       .in_data_i  (release_entry_i),
       .out_valid_o(release_valid),
-      .out_ready_i(release_grant_i),
-      .out_data_o (release_head_o),
+      .out_ready_i(release_pop),
+      .out_data_o (release_tag),
       .count_o    (release_count_o)
   );
+
+  always_comb begin
+    release_head_o.id        = release_tag.id;
+    release_head_o.resp      = release_tag.resp;
+    release_head_o.piece     = release_tag.piece;
+    release_head_o.line_last = release_line_q == release_tag.lines_m1;
+    release_head_o.tag       = release_tag.tag;
+    release_head_o.buf_line  = release_tag.lines[release_line_q];
+    release_head_o.flushed   = release_tag.flushed;
+    release_head_o.stream    = release_tag.stream;
+  end
+
+  assign release_pop = release_grant_i && release_head_o.line_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_line_q <= '0;
+    end else if (release_grant_i) begin
+      release_line_q <= release_head_o.line_last ? '0 : release_line_q + 1'b1;
+    end
+  end
 
   // A read made now is pushed at the end of the next cycle, when the FIFO holds the lines of
   // this cycle plus the read in flight minus the line handed now. Counting the hand lets two
@@ -268,7 +293,10 @@ module tl_tracker_port
       .count_o    (output_count)
   );
 
-  assign head_valid = output_valid && !(output_head.entry.retire && retire_valid_q);
+  // The pending retirement is acknowledged from registers of all ports, so the ack may let a
+  // retiring line through in the same cycle
+  assign head_valid = output_valid &&
+      !(output_head.entry.retire && retire_valid_q && !retire_ack_i);
   assign hand = head_valid && rd_line_ready_i;
   assign stream_credit_o = hand && output_head.from_stream;
 
@@ -294,32 +322,38 @@ module tl_tracker_port
   assign retire_tag_o = retire_tag_q;
   assign retire_id_o = retire_id_q;
 
-  // Write done
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      done_q       <= '0;
-    end else if (done_load_i) begin
-      done_valid_q <= 1'b1;
-      done_q       <= done_entry_i;
-    end else if (wr_done_ready_i) begin
-      done_valid_q <= 1'b0;
-    end
-  end
+  // Write done. The list has room for a load while the one before it is handed out.
+  tl_fifo #(
+      .T    (port_done_t),
+      .Depth(DoneDepth)
+  ) u_done (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (done_load_i),
+      .in_ready_o (done_room_o),
+      .in_data_i  (done_entry_i),
+      .out_valid_o(done_valid),
+      .out_ready_i(done_hand),
+      .out_data_o (done_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
-  assign wr_done_valid_o = done_valid_q;
-  assign wr_done_o = done_q.done;
-  assign done_free_o = !done_valid_q && !write_retire_valid_q;
+  assign wr_done_valid_o = done_valid && !(write_retire_valid_q && !write_retire_ack_i);
+  assign wr_done_o = done_head.done;
+  assign done_hand = wr_done_valid_o && wr_done_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_retire_valid_q <= 1'b0;
       write_retire_tag_q   <= '0;
       write_retire_id_q    <= '0;
-    end else if (done_valid_q && wr_done_ready_i) begin
+    end else if (done_hand) begin
       write_retire_valid_q <= 1'b1;
-      write_retire_tag_q   <= done_q.tag;
-      write_retire_id_q    <= done_q.done.id;
+      write_retire_tag_q   <= done_head.tag;
+      write_retire_id_q    <= done_head.done.id;
     end else if (write_retire_ack_i) begin
       write_retire_valid_q <= 1'b0;
     end
@@ -342,7 +376,8 @@ module tl_tracker_port
                          (rd_line_o))
   `TL_ASSERT(DoneHeld_A, wr_done_valid_o && !wr_done_ready_i |=> wr_done_valid_o && $stable
                          (wr_done_o))
-  `TL_ASSERT(LoadOnlyWhenFree_A, done_load_i |-> done_free_o)
+  `TL_ASSERT(LoadOnlyWithRoom_A, done_load_i |-> done_room_o)
+  `TL_ASSERT(ReleaseLineInRange_A, release_valid |-> release_line_q <= release_tag.lines_m1)
   `TL_ASSERT(RetireAckPending_A, retire_ack_i |-> retire_valid_q)
   `TL_ASSERT(WriteRetireAckPending_A, write_retire_ack_i |-> write_retire_valid_q)
   `TL_ASSERT(RetireLineIsLast_A,

@@ -1,8 +1,8 @@
 // Release of reserved read responses that are next in ID order. One tag is picked per cycle
-// among those whose port has room for all of its lines, so a port with a slow R channel
-// never holds up the others. The pick reads the second copy of the read tag table and the
-// line map, then the tag's lines are handed to the port one per cycle as shared buffer line
-// numbers. The port reads the data itself when it has room for it.
+// among those whose port has a free entry in its release list, so a port with a slow R channel
+// never holds up the others. The pick reads the second copy of the read tag table and the line
+// map, and two cycles later the whole tag, with the shared buffer lines of its data, is pushed
+// into its port's list. The pipeline never stalls, because a pick always has its entry.
 
 `include "tl_assert.svh"
 
@@ -30,52 +30,37 @@ module tl_tracker_release
     input  line_map_t  map_rd_data_i,
 
     // Ports
-    input  logic          [ReleaseCountWidth-1:0] release_count_i[NumPorts],
-    output logic          [         NumPorts-1:0] push_o,
-    output release_line_t                         entry_o
+    input  logic         [ReleaseCountWidth-1:0] release_count_i[NumPorts],
+    output logic         [         NumPorts-1:0] push_o,
+    output release_tag_t                         entry_o
 );
 
-  logic        [ReleaseCountWidth-1:0]                    inflight_q    [NumPorts];
-  logic        [         NumPorts-1:0][LinesPerBlock-1:0] fits;
-  logic        [      NumReadTags-1:0]                    eligible;
-  logic                                                   pick_valid;
-  logic        [     ReadTagWidth-1:0]                    pick_tag;
-  port_t                                                  pick_port;
-  line_index_t                                            pick_lines_m1;
-  logic                                                   pick;
+  logic      [   NumPorts-1:0] fits;
+  logic      [NumReadTags-1:0] eligible;
+  logic                        pick_valid;
+  read_tag_t                   pick_tag;
 
-  logic                                                   s1_valid_q;
-  read_tag_t                                              s1_tag_q;
-  logic                                                   s1_flushed_q;
-  logic                                                   s2_valid_q;
-  read_tag_t                                              s2_tag_q;
-  logic                                                   s2_flushed_q;
-  logic                                                   s3_valid_q;
-  read_tag_t                                              s3_tag_q;
-  logic                                                   s3_flushed_q;
-  read_info_t                                             s3_info_q;
-  line_map_t                                              s3_map_q;
-  line_index_t                                            s3_count_q;
-  logic                                                   s3_last;
+  logic                        s1_valid_q;
+  read_tag_t                   s1_tag_q;
+  logic                        s1_flushed_q;
+  port_t                       s1_port_q;
+  logic                        s2_valid_q;
+  read_tag_t                   s2_tag_q;
+  logic                        s2_flushed_q;
+  port_t                       s2_port_q;
 
-  logic                                                   s1_ready;
-  logic                                                   s2_ready;
-  logic                                                   s3_ready;
-
-  // Room in each port for a tag of each length
+  // List entries taken by the two stages count as used
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      for (int unsigned lines = 0; lines < LinesPerBlock; lines++) begin
-        fits[port][lines] = int'(release_count_i[port]) + int'(inflight_q[port]) + int'(lines) <
-            ReleaseDepth;
-      end
+      fits[port] = int'(release_count_i[port]) +
+          int'(s1_valid_q && s1_port_q == port_t'(port)) +
+          int'(s2_valid_q && s2_port_q == port_t'(port)) < ReleaseDepth;
     end
   end
 
   always_comb begin
     for (int unsigned tag = 0; tag < NumReadTags; tag++) begin
-      eligible[tag] = releasable_i[tag] &&
-          fits[info_i[tag][InfoWidth-1-:PortWidth]][info_i[tag][LineIndexWidth-1:0]];
+      eligible[tag] = releasable_i[tag] && fits[info_i[tag][InfoWidth-1-:PortWidth]];
     end
   end
 
@@ -87,26 +72,18 @@ module tl_tracker_release
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (eligible),
-      .advance_i  (pick),
+      .advance_i  (1'b1),
       .gnt_o      (),
       .gnt_valid_o(pick_valid),
       .gnt_idx_o  (pick_tag)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign pick = pick_valid && s1_ready;
-  assign pick_port = info_i[pick_tag][InfoWidth-1-:PortWidth];
-  assign pick_lines_m1 = info_i[pick_tag][LineIndexWidth-1:0];
-  assign take_valid_o = pick;
+  assign take_valid_o = pick_valid;
   assign take_tag_o = pick_tag;
 
-  // Pipeline handshake
-  assign s3_last = s3_count_q == s3_info_q.lines_m1;
-  assign s3_ready = !s3_valid_q || s3_last;
-  assign s2_ready = !s2_valid_q || s3_ready;
-  assign s1_ready = !s1_valid_q || s2_ready;
-
-  assign table_rd_en_o = s1_valid_q && s2_ready;
+  // Table and line map read
+  assign table_rd_en_o = s1_valid_q;
   assign table_rd_addr_o = s1_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,88 +91,54 @@ module tl_tracker_release
       s1_valid_q   <= 1'b0;
       s1_tag_q     <= '0;
       s1_flushed_q <= 1'b0;
+      s1_port_q    <= '0;
       s2_valid_q   <= 1'b0;
       s2_tag_q     <= '0;
       s2_flushed_q <= 1'b0;
-      s3_valid_q   <= 1'b0;
-      s3_tag_q     <= '0;
-      s3_flushed_q <= 1'b0;
-      s3_info_q    <= '0;
-      s3_map_q     <= '0;
-      s3_count_q   <= '0;
+      s2_port_q    <= '0;
     end else begin
-      if (s1_ready) begin
-        s1_valid_q <= pick;
-        if (pick) begin
-          s1_tag_q     <= pick_tag;
-          s1_flushed_q <= flushed_i[pick_tag];
-        end
+      s1_valid_q <= pick_valid;
+      if (pick_valid) begin
+        s1_tag_q     <= pick_tag;
+        s1_flushed_q <= flushed_i[pick_tag];
+        s1_port_q    <= info_i[pick_tag][InfoWidth-1-:PortWidth];
       end
 
-      if (s2_ready) begin
-        s2_valid_q <= s1_valid_q;
-        if (s1_valid_q) begin
-          s2_tag_q     <= s1_tag_q;
-          s2_flushed_q <= s1_flushed_q;
-        end
-      end
-
-      if (s3_ready) begin
-        s3_valid_q <= s2_valid_q;
-        s3_count_q <= '0;
-        if (s2_valid_q) begin
-          s3_tag_q     <= s2_tag_q;
-          s3_flushed_q <= s2_flushed_q;
-          s3_info_q    <= table_rd_data_i;
-          s3_map_q     <= map_rd_data_i;
-        end
-      end else begin
-        s3_count_q <= s3_count_q + 1'b1;
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_tag_q     <= s1_tag_q;
+        s2_flushed_q <= s1_flushed_q;
+        s2_port_q    <= s1_port_q;
       end
     end
   end
 
-  // Line issue
+  // List entry, straight from the RAM outputs
   always_comb begin
-    entry_o.id = s3_info_q.id;
-    entry_o.resp = s3_flushed_q ? RespSlverr : s3_map_q.resp;
-    entry_o.piece = s3_info_q.piece;
-    entry_o.line_last = s3_last;
-    entry_o.tag = s3_tag_q;
-    entry_o.buf_line = s3_map_q.lines[s3_count_q];
-    entry_o.flushed = s3_flushed_q;
-    entry_o.stream = s3_info_q.stream;
+    entry_o.id       = table_rd_data_i.id;
+    entry_o.resp     = s2_flushed_q ? RespSlverr : map_rd_data_i.resp;
+    entry_o.piece    = table_rd_data_i.piece;
+    entry_o.lines_m1 = table_rd_data_i.lines_m1;
+    entry_o.tag      = s2_tag_q;
+    entry_o.lines    = map_rd_data_i.lines;
+    entry_o.flushed  = s2_flushed_q;
+    entry_o.stream   = table_rd_data_i.stream;
   end
 
   always_comb begin
     push_o = '0;
-    if (s3_valid_q) begin
-      push_o[s3_info_q.port] = 1'b1;
-    end
-  end
-
-  // Lines picked but not yet in their port FIFO
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        inflight_q[port] <= '0;
-      end
-    end else begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        inflight_q[port] <= inflight_q[port] +
-            ((pick && pick_port == port_t'(port)) ?
-             ReleaseCountWidth'(pick_lines_m1) + 1'b1 : '0) -
-            ReleaseCountWidth'(push_o[port]);
-      end
+    if (s2_valid_q) begin
+      push_o[s2_port_q] = 1'b1;
     end
   end
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_checks
     `TL_ASSERT(RoomNeverOvercommitted_A,
-               int'(release_count_i[port]) + int'(inflight_q[port]) <= ReleaseDepth)
+               int'(release_count_i[port]) + int'(s1_valid_q && s1_port_q == port_t'(port)) +
+               int'(s2_valid_q && s2_port_q == port_t'(port)) <= ReleaseDepth)
   end
   `TL_ASSERT(TableCopyMatches_A,
-             s3_valid_q |-> {s3_info_q.port, s3_info_q.lines_m1} == info_i[s3_tag_q])
-  `TL_ASSERT(StreamOnlyFlushed_A, s3_valid_q && s3_info_q.stream |-> s3_flushed_q)
+             s2_valid_q |-> {table_rd_data_i.port, table_rd_data_i.lines_m1} == info_i[s2_tag_q])
+  `TL_ASSERT(StreamOnlyFlushed_A, s2_valid_q && table_rd_data_i.stream |-> s2_flushed_q)
 
 endmodule

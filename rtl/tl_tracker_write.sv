@@ -1,7 +1,8 @@
-// Write and atomic completions. Write tags are chained per port and ID like read tags; a
-// done tag at the head of its chain is loaded into its port's completion register, one per
-// cycle, and retires when the port hands it out. After a flush, atomics that return data and
-// got no response are picked one per cycle so that they still send an SLVERR R line.
+// Write and atomic completions. Write tags are chained per port and ID like read tags. A done
+// tag at the head of its chain is loaded into its port's completion list, one per cycle, which
+// makes its successor the head, and it retires when the port hands it out. After a flush,
+// atomics that return data and got no response are picked one per cycle so that they still
+// send an SLVERR R line.
 
 `include "tl_assert.svh"
 
@@ -50,7 +51,7 @@ module tl_tracker_write
     output logic       atomic_error_pending_o,
 
     // Ports
-    input  logic       [NumPorts-1:0] port_done_free_i,
+    input  logic       [NumPorts-1:0] port_done_room_i,
     output logic       [NumPorts-1:0] port_done_load_o,
     output port_done_t                port_done_entry_o,
     input  logic       [NumPorts-1:0] port_retire_valid_i,
@@ -177,10 +178,10 @@ module tl_tracker_write
   assign arrive_valid = done_valid_i || atomic_error_valid_o;
   assign arrive_tag   = atomic_error_valid_o ? atomic_error_tag_o : done_tag_i;
 
-  // Completions: one tag per cycle into a free port register
+  // Completions: one tag per cycle into a port list with room
   always_comb begin
     for (int unsigned tag = 0; tag < NumWriteTags; tag++) begin
-      eligible[tag] = releasable[tag] && port_done_free_i[tag_port[tag]];
+      eligible[tag] = releasable[tag] && port_done_room_i[tag_port[tag]];
     end
   end
 
