@@ -202,11 +202,16 @@ module tb_tracker;
   logic forced_expect_blocked;
   logic force_ready_valid;
   logic [NumPorts-1:0] force_ready;
+  logic force_done_ready_valid;
+  logic [NumPorts-1:0] force_done_ready;
 
-  // Line rate check on port 0
+  // Line and write done rate checks on port 0
   logic rate_check;
   int unsigned rate_lines_left;
   int unsigned rate_bubbles;
+  logic done_rate_check;
+  int unsigned done_rate_left;
+  int unsigned done_rate_bubbles;
 
   task automatic fail(string message);
     errors++;
@@ -833,6 +838,9 @@ module tb_tracker;
     if (force_ready_valid) begin
       rd_line_ready = force_ready;
     end
+    if (force_done_ready_valid) begin
+      wr_done_ready = force_done_ready;
+    end
     req_msg_ready = ($urandom_range(99) < msg_ready_percent);
     // After a flush the returned blocks are held back for a while, so the dropped messages
     // are still queued when the flushed tags are marked
@@ -950,6 +958,17 @@ module tb_tracker;
     end
   end
 
+  // The same for write completions
+  always @(posedge clk) begin
+    if (running && done_rate_check && done_rate_left != 0 && wr_done_ready[0]) begin
+      if (wr_done_valid[0]) begin
+        done_rate_left--;
+      end else begin
+        done_rate_bubbles++;
+      end
+    end
+  end
+
   task automatic step();
     @(posedge clk);
     #1;
@@ -997,6 +1016,7 @@ module tb_tracker;
     generate_random = 1'b0;
     hold_responses = 1'b0;
     force_ready_valid = 1'b0;
+    force_done_ready_valid = 1'b0;
     waited = 0;
     while (!all_complete() && waited < limit) begin
       step();
@@ -1314,6 +1334,120 @@ module tb_tracker;
     end
   endtask
 
+  // Waits until every request from first on has its whole response
+  task automatic wait_responses(int unsigned first);
+    for (int unsigned count = 0; count < 4000; count++) begin
+      logic arrived;
+      arrived = !sending && granted.size() == 0;
+      for (int unsigned index = first; index < request_count; index++) begin
+        arrived &= requests[index].rsp_state == RspFull;
+      end
+      if (arrived) return;
+      step();
+    end
+    fail("responses did not all arrive");
+  endtask
+
+  // A chain of reads of one ID on port 0 collects its responses with RREADY low. The oldest
+  // streams and the others wait in the shared buffer. From the first line of the second read
+  // on, every ready cycle must hand a line: one-line reads, four-line reads and a mix, each
+  // with RREADY high throughout and then on alternate cycles.
+  task automatic run_chain_rate();
+    int unsigned first;
+    int unsigned reserved_lines;
+    generate_random = 1'b0;
+    for (int unsigned round = 0; round < 6; round++) begin
+      // The retirement of the round before reaches the oldest-of-ID status two cycles late
+      repeat (4) step();
+      force_ready_valid = 1'b1;
+      force_ready = '0;
+      hold_responses = 1'b1;
+      first = request_count;
+      reserved_lines = 0;
+      for (int unsigned count = 0; count < 24; count++) begin
+        line_index_t lines_m1;
+        case (round / 2)
+          0: lines_m1 = '0;
+          1: lines_m1 = line_index_t'(LinesPerBlock - 1);
+          default: lines_m1 = line_index_t'($urandom_range(LinesPerBlock - 1));
+        endcase
+        grant_forced(DirRead, 0, 7, lines_m1);
+        if (requests[request_count-1].stream != (count == 0)) begin
+          fail($sformatf("read %0d of the chain: stream flag %0d", count,
+                         requests[request_count-1].stream));
+        end
+        if (count != 0) begin
+          reserved_lines += int'(lines_m1) + 1;
+        end
+      end
+      hold_responses = 1'b0;
+      wait_responses(first);
+      repeat (8) step();
+
+      force_ready = 4'b0001;
+      for (int unsigned count = 0; count < 200 && requests[first+1].lines_handed == 0; count++) begin
+        step();
+      end
+      if (requests[first+1].lines_handed == 0) begin
+        fail("the second read of the chain was never handed out");
+      end
+
+      rate_lines_left = reserved_lines - 1;
+      rate_bubbles = 0;
+      rate_check = 1'b1;
+      for (int unsigned count = 0; count < 1000 && rate_lines_left != 0; count++) begin
+        force_ready = (round % 2 == 0 || count % 2 == 0) ? 4'b0001 : 4'b0000;
+        step();
+      end
+      rate_check = 1'b0;
+      if (rate_lines_left != 0) begin
+        fail($sformatf("%0d reserved lines not handed", rate_lines_left));
+      end
+      if (rate_bubbles != 0) begin
+        fail($sformatf("port 0 ready with reserved lines waiting but no line in %0d cycles",
+                       rate_bubbles));
+      end
+      drain(2000);
+    end
+  endtask
+
+  // Writes of port 0 collect their responses with BREADY low, then every ready cycle must carry
+  // a completion: first on one ID, then spread over all IDs, each with BREADY high throughout
+  // and then on alternate cycles
+  task automatic run_done_rate();
+    int unsigned first;
+    generate_random = 1'b0;
+    for (int unsigned round = 0; round < 4; round++) begin
+      force_done_ready_valid = 1'b1;
+      force_done_ready = '0;
+      hold_responses = 1'b1;
+      first = request_count;
+      for (int unsigned count = 0; count < 32; count++) begin
+        grant_forced(DirWrite, 0, (round < 2) ? 9 : count % NumIds, '0);
+      end
+      hold_responses = 1'b0;
+      wait_responses(first);
+      repeat (8) step();
+
+      done_rate_left = 32;
+      done_rate_bubbles = 0;
+      done_rate_check = 1'b1;
+      for (int unsigned count = 0; count < 1000 && done_rate_left != 0; count++) begin
+        force_done_ready = (round % 2 == 0 || count % 2 == 0) ? 4'b0001 : 4'b0000;
+        step();
+      end
+      done_rate_check = 1'b0;
+      if (done_rate_left != 0) begin
+        fail($sformatf("%0d write completions not handed", done_rate_left));
+      end
+      if (done_rate_bubbles != 0) begin
+        fail($sformatf("port 0 ready with completions waiting but no B in %0d cycles",
+                       done_rate_bubbles));
+      end
+      drain(2000);
+    end
+  endtask
+
   // Random traffic is cut by a link flush, and the first read after it is answered at once,
   // with its lines directly behind the header
   task automatic run_after_flush(int unsigned rounds);
@@ -1414,9 +1548,14 @@ module tb_tracker;
     forced_expect_blocked = 1'b0;
     force_ready_valid = 1'b0;
     force_ready = '0;
+    force_done_ready_valid = 1'b0;
+    force_done_ready = '0;
     rate_check = 1'b0;
     rate_lines_left = 0;
     rate_bubbles = 0;
+    done_rate_check = 1'b0;
+    done_rate_left = 0;
+    done_rate_bubbles = 0;
 
     cfg = '0;
     cfg.node_id = node_t'(10'h2a5);
@@ -1467,6 +1606,8 @@ module tb_tracker;
       "full_buffer": run_full_buffer();
       "slow_port": run_slow_port(cycles);
       "line_rate": run_line_rate();
+      "chain_rate": run_chain_rate();
+      "done_rate": run_done_rate();
       "after_flush": begin
         int unsigned rounds;
         if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
