@@ -94,6 +94,11 @@ module tl_tracker
   logic [ReadInfoWidth-1:0] read_info[NumReadTags];
   logic read_take_valid;
   read_tag_t read_take_tag;
+  logic read_pass_valid;
+  read_tag_t read_pass_tag;
+  logic [NumReadTags-1:0] read_done;
+  logic [NumReadTags-1:0] read_has_next;
+  read_tag_t read_next[NumReadTags];
   logic read_retire_valid;
   read_tag_t read_retire_tag;
   index_t read_retire_index;
@@ -251,6 +256,8 @@ module tl_tracker
       .mark_i        (flush_mark),
       .take_valid_i  (read_take_valid),
       .take_tag_i    (read_take_tag),
+      .pass_valid_i  (read_pass_valid),
+      .pass_tag_i    (read_pass_tag),
       .retire_valid_i(read_retire_valid),
       .retire_tag_i  (read_retire_tag),
       .retire_index_i(read_retire_index),
@@ -258,6 +265,9 @@ module tl_tracker
       .flushed_o     (read_flushed),
       .alloc_o       (),
       .arrived_o     (),
+      .done_o        (read_done),
+      .has_next_o    (read_has_next),
+      .next_o        (read_next),
       .info_o        (read_info)
   );
 
@@ -476,9 +486,14 @@ module tl_tracker
       .rst_ni         (rst_ni),
       .releasable_i   (read_releasable),
       .flushed_i      (read_flushed),
+      .done_i         (read_done),
+      .has_next_i     (read_has_next),
+      .next_i         (read_next),
       .info_i         (read_info),
       .take_valid_o   (read_take_valid),
       .take_tag_o     (read_take_tag),
+      .pass_valid_o   (read_pass_valid),
+      .pass_tag_o     (read_pass_tag),
       .table_rd_en_o  (read_table_b_rd_en),
       .table_rd_addr_o(read_table_b_rd_addr),
       .table_rd_data_i(read_table_b_rd_data),

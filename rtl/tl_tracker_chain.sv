@@ -1,9 +1,8 @@
 // Tag pool of one kind (read or write) with per-ID chains. A grant takes the lowest free tag
-// one cycle later and links it behind the tail of its port and ID. A tag taken for release
-// hands the head of its chain to its successor at once, because the port keeps the order from
-// there on, and a retiring tag does the same for a successor linked after the take. When the
-// tail retires in the cycle a new tag is linked behind it, the new tag becomes the head instead,
-// or its response would never be released.
+// one cycle later and links it behind the tail of its port and ID. A retiring tag hands the head
+// of its chain to its successor, and so may the release of a tag, through pass_*. When the tail
+// retires in the cycle a new tag is linked behind it, the new tag becomes the head instead, or
+// its response would never be released.
 
 `include "tl_assert.svh"
 
@@ -40,6 +39,8 @@ module tl_tracker_chain #(
     // Release and retirement
     input  logic                  take_valid_i,
     input  logic [  TagWidth-1:0] take_tag_i,
+    input  logic                  pass_valid_i,
+    input  logic [  TagWidth-1:0] pass_tag_i,
     input  logic                  retire_valid_i,
     input  logic [  TagWidth-1:0] retire_tag_i,
     input  logic [IndexWidth-1:0] retire_index_i,
@@ -47,6 +48,9 @@ module tl_tracker_chain #(
     output logic [   NumTags-1:0] flushed_o,
     output logic [   NumTags-1:0] alloc_o,
     output logic [   NumTags-1:0] arrived_o,
+    output logic [   NumTags-1:0] done_o,
+    output logic [   NumTags-1:0] has_next_o,
+    output logic [  TagWidth-1:0] next_o        [NumTags],
     output logic [ InfoWidth-1:0] info_o        [NumTags]
 );
 
@@ -115,8 +119,11 @@ module tl_tracker_chain #(
   assign flushed_o = flushed_q;
   assign alloc_o = alloc_q;
   assign arrived_o = arrived_q;
+  assign done_o = done_q;
+  assign has_next_o = has_next_q;
   always_comb begin
     for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      next_o[tag] = next_q[tag];
       info_o[tag] = info_q[tag];
     end
   end
@@ -196,9 +203,9 @@ module tl_tracker_chain #(
       end
       if (take_valid_i) begin
         done_q[take_tag_i] <= 1'b0;
-        if (has_next_q[take_tag_i]) begin
-          head_q[next_q[take_tag_i]] <= 1'b1;
-        end
+      end
+      if (pass_valid_i) begin
+        head_q[pass_tag_i] <= 1'b1;
       end
 
       if (retire_valid_i) begin
@@ -238,13 +245,11 @@ module tl_tracker_chain #(
              retire_is_tail |-> busy_q[retire_index_i] && tail_q[retire_index_i] == retire_tag_i)
   `TL_ASSERT(ArriveOnce_A, arrive_valid_i |-> alloc_q[arrive_tag_i] && !arrived_q[arrive_tag_i])
   `TL_ASSERT(DoneOnce_A, done_valid_i |-> alloc_q[done_tag_i] && !done_q[done_tag_i])
-  `TL_ASSERT(TakeReleasable_A, take_valid_i |-> releasable_o[take_tag_i])
+  `TL_ASSERT(TakeDone_A, take_valid_i |-> alloc_q[take_tag_i] && done_q[take_tag_i])
   `TL_ASSERT(NoLinkWhileMarking_A, mark_i |-> !link_valid_q)
   `TL_ASSERT(NextIsAllocated_A,
              retire_valid_i && has_next_q[retire_tag_i] |-> alloc_q[next_q[retire_tag_i]])
   `TL_ASSERT(TakeNotRetiring_A, !(take_valid_i && retire_valid_i && take_tag_i == retire_tag_i))
-  `TL_ASSERT(
-      TakeNextNotHead_A,
-      take_valid_i && has_next_q[take_tag_i] |-> alloc_q[next_q[take_tag_i]] && !head_q[next_q[take_tag_i]])
+  `TL_ASSERT(PassNotHead_A, pass_valid_i |-> alloc_q[pass_tag_i] && !head_q[pass_tag_i])
 
 endmodule

@@ -1,8 +1,9 @@
-// Release of reserved read responses that are next in ID order. One tag is picked per cycle
-// among those whose port has a free entry in its release list, so a port with a slow R channel
-// never holds up the others. The pick reads the second copy of the read tag table and the line
-// map, and two cycles later the whole tag, with the shared buffer lines of its data, is pushed
-// into its port's list. The pipeline never stalls, because a pick always has its entry.
+// Release of reserved read responses that are next in ID order. One tag is taken per cycle,
+// round robin among those whose port has a free entry in its release list, so a port with a
+// slow R channel never holds up the others. The taken tag reads the second copy of the read tag
+// table and the line map, and two cycles later the whole read, with the shared buffer lines of
+// its data, is pushed into its port's list. Its successor in the chain may follow it at once,
+// because the list keeps the order from there on.
 
 `include "tl_assert.svh"
 
@@ -19,9 +20,14 @@ module tl_tracker_release
     // Read chain
     input  logic      [NumReadTags-1:0] releasable_i,
     input  logic      [NumReadTags-1:0] flushed_i,
+    input  logic      [NumReadTags-1:0] done_i,
+    input  logic      [NumReadTags-1:0] has_next_i,
+    input  read_tag_t                   next_i      [NumReadTags],
     input  logic      [  InfoWidth-1:0] info_i      [NumReadTags],
     output logic                        take_valid_o,
     output read_tag_t                   take_tag_o,
+    output logic                        pass_valid_o,
+    output read_tag_t                   pass_tag_o,
 
     // Second copy of the read tag table and the line map
     output logic       table_rd_en_o,
@@ -39,22 +45,30 @@ module tl_tracker_release
   logic      [NumReadTags-1:0] eligible;
   logic                        pick_valid;
   read_tag_t                   pick_tag;
+  logic                        follow;
+  logic                        take;
+  logic                        yield_q;
 
+  port_t                       pick_port;
+
+  // The ports of the two stages are kept one-hot, and all zero when the stage is empty, to
+  // keep a compare off the path into the pick
   logic                        s1_valid_q;
   read_tag_t                   s1_tag_q;
   logic                        s1_flushed_q;
-  port_t                       s1_port_q;
+  logic      [   NumPorts-1:0] s1_port_q;
+  logic                        s1_next_valid_q;
+  read_tag_t                   s1_next_q;
   logic                        s2_valid_q;
   read_tag_t                   s2_tag_q;
   logic                        s2_flushed_q;
-  port_t                       s2_port_q;
+  logic      [   NumPorts-1:0] s2_port_q;
 
   // List entries taken by the two stages count as used
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      fits[port] = int'(release_count_i[port]) +
-          int'(s1_valid_q && s1_port_q == port_t'(port)) +
-          int'(s2_valid_q && s2_port_q == port_t'(port)) < ReleaseDepth;
+      fits[port] = int'(release_count_i[port]) + int'(s1_port_q[port]) + int'(s2_port_q[port]) <
+          ReleaseDepth;
     end
   end
 
@@ -72,43 +86,75 @@ module tl_tracker_release
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (eligible),
-      .advance_i  (1'b1),
+      .advance_i  (!follow),
       .gnt_o      (),
       .gnt_valid_o(pick_valid),
       .gnt_idx_o  (pick_tag)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign take_valid_o = pick_valid;
-  assign take_tag_o = pick_tag;
+  // The successor of the tag in stage 1 is taken directly when its response is complete. It
+  // is not the head yet, so the round robin cannot offer it in the same cycle. After a follow
+  // the round robin has the next turn if it has a tag, to avoid starving other ports behind a
+  // long chain.
+  assign follow = s1_valid_q && s1_next_valid_q && done_i[s1_next_q] &&
+      ((fits & s1_port_q) != '0) && !(yield_q && pick_valid);
+  assign take = follow || pick_valid;
+  assign pick_port = info_i[pick_tag][InfoWidth-1-:PortWidth];
+  assign take_valid_o = take;
+  assign take_tag_o = follow ? s1_next_q : pick_tag;
+
+  // The successor becomes the head one cycle after the take, from registers. A successor
+  // linked in the cycle of the take or later waits for the retirement instead.
+  assign pass_valid_o = s1_valid_q && s1_next_valid_q;
+  assign pass_tag_o = s1_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      yield_q <= 1'b0;
+    end else if (take) begin
+      yield_q <= follow;
+    end
+  end
 
   // Table and line map read
-  assign table_rd_en_o = s1_valid_q;
+  assign table_rd_en_o   = s1_valid_q;
   assign table_rd_addr_o = s1_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q   <= 1'b0;
-      s1_tag_q     <= '0;
-      s1_flushed_q <= 1'b0;
-      s1_port_q    <= '0;
-      s2_valid_q   <= 1'b0;
-      s2_tag_q     <= '0;
-      s2_flushed_q <= 1'b0;
-      s2_port_q    <= '0;
+      s1_valid_q      <= 1'b0;
+      s1_tag_q        <= '0;
+      s1_flushed_q    <= 1'b0;
+      s1_port_q       <= '0;
+      s1_next_valid_q <= 1'b0;
+      s1_next_q       <= '0;
+      s2_valid_q      <= 1'b0;
+      s2_tag_q        <= '0;
+      s2_flushed_q    <= 1'b0;
+      s2_port_q       <= '0;
     end else begin
-      s1_valid_q <= pick_valid;
-      if (pick_valid) begin
-        s1_tag_q     <= pick_tag;
-        s1_flushed_q <= flushed_i[pick_tag];
-        s1_port_q    <= info_i[pick_tag][InfoWidth-1-:PortWidth];
+      s1_valid_q <= take;
+      if (follow) begin
+        s1_tag_q        <= s1_next_q;
+        s1_flushed_q    <= flushed_i[s1_next_q];
+        s1_next_valid_q <= has_next_i[s1_next_q];
+        s1_next_q       <= next_i[s1_next_q];
+      end else if (pick_valid) begin
+        s1_tag_q        <= pick_tag;
+        s1_flushed_q    <= flushed_i[pick_tag];
+        s1_port_q       <= NumPorts'(1) << pick_port;
+        s1_next_valid_q <= has_next_i[pick_tag];
+        s1_next_q       <= next_i[pick_tag];
+      end else begin
+        s1_port_q <= '0;
       end
 
       s2_valid_q <= s1_valid_q;
+      s2_port_q  <= s1_port_q;
       if (s1_valid_q) begin
         s2_tag_q     <= s1_tag_q;
         s2_flushed_q <= s1_flushed_q;
-        s2_port_q    <= s1_port_q;
       end
     end
   end
@@ -125,18 +171,17 @@ module tl_tracker_release
     entry_o.stream   = table_rd_data_i.stream;
   end
 
-  always_comb begin
-    push_o = '0;
-    if (s2_valid_q) begin
-      push_o[s2_port_q] = 1'b1;
-    end
-  end
+  assign push_o = s2_port_q;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_checks
-    `TL_ASSERT(RoomNeverOvercommitted_A,
-               int'(release_count_i[port]) + int'(s1_valid_q && s1_port_q == port_t'(port)) +
-               int'(s2_valid_q && s2_port_q == port_t'(port)) <= ReleaseDepth)
+    `TL_ASSERT(
+        RoomNeverOvercommitted_A,
+        int'(release_count_i[port]) + int'(s1_port_q[port]) + int'(s2_port_q[port]) <= ReleaseDepth)
   end
+  `TL_ASSERT(StagePortOneHot_A, $onehot(s1_port_q) == s1_valid_q && $onehot(s2_port_q)
+             == s2_valid_q)
+  `TL_ASSERT(FollowNotOffered_A, follow |-> !releasable_i[s1_next_q])
+  `TL_ASSERT(FollowSamePort_A, follow |-> s1_port_q[info_i[s1_next_q][InfoWidth-1-:PortWidth]])
   `TL_ASSERT(TableCopyMatches_A,
              s2_valid_q |-> {table_rd_data_i.port, table_rd_data_i.lines_m1} == info_i[s2_tag_q])
   `TL_ASSERT(StreamOnlyFlushed_A, s2_valid_q && table_rd_data_i.stream |-> s2_flushed_q)

@@ -65,6 +65,8 @@ module tl_tracker_write
   logic       [NumWriteTags-1:0] flushed;
   logic       [NumWriteTags-1:0] alloc;
   logic       [NumWriteTags-1:0] arrived;
+  logic       [NumWriteTags-1:0] has_next;
+  write_tag_t                    next         [NumWriteTags];
   logic       [   PortWidth-1:0] tag_port     [NumWriteTags];
   logic       [  AxiIdWidth-1:0] id_q         [NumWriteTags];
   logic       [NumWriteTags-1:0] last_q;
@@ -107,6 +109,8 @@ module tl_tracker_write
       .mark_i        (mark_i),
       .take_valid_i  (pick_valid),
       .take_tag_i    (pick_tag),
+      .pass_valid_i  (pick_valid && has_next[pick_tag]),
+      .pass_tag_i    (next[pick_tag]),
       .retire_valid_i(retire_valid),
       .retire_tag_i  (retire_tag),
       .retire_index_i({retire_port, port_retire_id_i[retire_port][AxiIdWidth-1:0]}),
@@ -114,6 +118,11 @@ module tl_tracker_write
       .flushed_o     (flushed),
       .alloc_o       (alloc),
       .arrived_o     (arrived),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .done_o        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .has_next_o    (has_next),
+      .next_o        (next),
       .info_o        (tag_port)
   );
 
