@@ -173,6 +173,7 @@ module tl_tracker
   // Ports
   logic [NumPorts-1:0] port_stream_credit;
   logic [NumPorts-1:0] port_retire_valid;
+  logic [NumPorts-1:0] port_retire_next;
   read_tag_t port_retire_tag[NumPorts];
   axi_id_t port_retire_id[NumPorts];
   logic [NumPorts-1:0] port_retire_ack;
@@ -180,6 +181,7 @@ module tl_tracker
   port_done_t port_done_entry;
   logic [NumPorts-1:0] port_done_room;
   logic [NumPorts-1:0] port_write_retire_valid;
+  logic [NumPorts-1:0] port_write_retire_next;
   write_tag_t port_write_retire_tag[NumPorts];
   axi_id_t port_write_retire_id[NumPorts];
   logic [NumPorts-1:0] port_write_retire_ack;
@@ -378,6 +380,7 @@ module tl_tracker
       .port_done_load_o      (port_done_load),
       .port_done_entry_o     (port_done_entry),
       .port_retire_valid_i   (port_write_retire_valid),
+      .port_retire_next_i    (port_write_retire_next),
       .port_retire_tag_i     (port_write_retire_tag),
       .port_retire_id_i      (port_write_retire_id),
       .port_retire_ack_o     (port_write_retire_ack),
@@ -525,6 +528,7 @@ module tl_tracker
         .rd_line_ready_i     (rd_line_ready_i[port]),
         .rd_line_o           (rd_line_o[port]),
         .retire_valid_o      (port_retire_valid[port]),
+        .retire_next_o       (port_retire_next[port]),
         .retire_tag_o        (port_retire_tag[port]),
         .retire_id_o         (port_retire_id[port]),
         .retire_ack_i        (port_retire_ack[port]),
@@ -535,6 +539,7 @@ module tl_tracker
         .wr_done_ready_i     (wr_done_ready_i[port]),
         .wr_done_o           (wr_done_o[port]),
         .write_retire_valid_o(port_write_retire_valid[port]),
+        .write_retire_next_o (port_write_retire_next[port]),
         .write_retire_tag_o  (port_write_retire_tag[port]),
         .write_retire_id_o   (port_write_retire_id[port]),
         .write_retire_ack_i  (port_write_retire_ack[port])
@@ -556,6 +561,7 @@ module tl_tracker
       .shared_credit_port_o   (shared_credit_port),
       .release_stream_credit_o(release_stream_credit),
       .retire_valid_i         (port_retire_valid),
+      .retire_next_i          (port_retire_next),
       .retire_tag_i           (port_retire_tag),
       .retire_id_i            (port_retire_id),
       .retire_ack_o           (port_retire_ack),

@@ -2,7 +2,8 @@
 // in a short list with the shared buffer lines of their data, and we read either source only
 // when the small output FIFO has room for the result. A piece, once started, keeps the port
 // until its last line. A retiring line or write done is held back only while the previous
-// retirement of this port is pending and not acknowledged in the same cycle.
+// retirement of this port is pending and not acknowledged in the same cycle. The round robin
+// over the ports registers that acknowledgement from the next state of every port.
 
 `include "tl_assert.svh"
 
@@ -37,6 +38,7 @@ module tl_tracker_port
 
     // Read retirement
     output logic      retire_valid_o,
+    output logic      retire_next_o,
     output read_tag_t retire_tag_o,
     output axi_id_t   retire_id_o,
     input  logic      retire_ack_i,
@@ -51,6 +53,7 @@ module tl_tracker_port
 
     // Write retirement
     output logic       write_retire_valid_o,
+    output logic       write_retire_next_o,
     output write_tag_t write_retire_tag_o,
     output axi_id_t    write_retire_id_o,
     input  logic       write_retire_ack_i
@@ -293,8 +296,6 @@ module tl_tracker_port
       .count_o    (output_count)
   );
 
-  // The pending retirement is acknowledged from registers of all ports, so the ack may let a
-  // retiring line through in the same cycle
   assign head_valid = output_valid &&
       !(output_head.entry.retire && retire_valid_q && !retire_ack_i);
   assign hand = head_valid && rd_line_ready_i;
@@ -304,17 +305,19 @@ module tl_tracker_port
   assign rd_line_o = output_head.entry.line;
 
   // Read retirement
+  assign retire_next_o = (hand && output_head.entry.retire) || (retire_valid_q && !retire_ack_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_valid_q <= 1'b0;
       retire_tag_q   <= '0;
       retire_id_q    <= '0;
-    end else if (hand && output_head.entry.retire) begin
-      retire_valid_q <= 1'b1;
-      retire_tag_q   <= output_head.entry.tag;
-      retire_id_q    <= output_head.entry.line.id;
-    end else if (retire_ack_i) begin
-      retire_valid_q <= 1'b0;
+    end else begin
+      retire_valid_q <= retire_next_o;
+      if (hand && output_head.entry.retire) begin
+        retire_tag_q <= output_head.entry.tag;
+        retire_id_q  <= output_head.entry.line.id;
+      end
     end
   end
 
@@ -345,17 +348,19 @@ module tl_tracker_port
   assign wr_done_o = done_head.done;
   assign done_hand = wr_done_valid_o && wr_done_ready_i;
 
+  assign write_retire_next_o = done_hand || (write_retire_valid_q && !write_retire_ack_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_retire_valid_q <= 1'b0;
       write_retire_tag_q   <= '0;
       write_retire_id_q    <= '0;
-    end else if (done_hand) begin
-      write_retire_valid_q <= 1'b1;
-      write_retire_tag_q   <= done_head.tag;
-      write_retire_id_q    <= done_head.done.id;
-    end else if (write_retire_ack_i) begin
-      write_retire_valid_q <= 1'b0;
+    end else begin
+      write_retire_valid_q <= write_retire_next_o;
+      if (done_hand) begin
+        write_retire_tag_q <= done_head.tag;
+        write_retire_id_q  <= done_head.done.id;
+      end
     end
   end
 

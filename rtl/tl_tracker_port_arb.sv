@@ -1,5 +1,7 @@
 // Round robin over the ports for shared buffer reads and for read retirements, one of each per
 // cycle. Room comes back as a released line leaves the buffer, and a flushed line reads nothing.
+// The retirement grant is worked out a cycle ahead from the next state of the ports' pending
+// flags and registered, so a port sees its acknowledgement straight from a register.
 
 `include "tl_assert.svh"
 
@@ -29,6 +31,7 @@ module tl_tracker_port_arb
 
     // Read retirement
     input  logic      [  NumPorts-1:0] retire_valid_i,
+    input  logic      [  NumPorts-1:0] retire_next_i,
     input  read_tag_t                  retire_tag_i       [NumPorts],
     /* verilator lint_off UNUSEDSIGNAL */
     input  axi_id_t                    retire_id_i        [NumPorts],
@@ -39,11 +42,16 @@ module tl_tracker_port_arb
     output logic      [IndexWidth-1:0] read_retire_index_o
 );
 
-  logic  release_grant_valid;
+  logic release_grant_valid;
   port_t release_grant_port;
-  logic  release_granted_flushed;
-  logic  release_granted_stream;
-  port_t read_retire_port;
+  logic release_granted_flushed;
+  logic release_granted_stream;
+  logic [NumPorts-1:0] retire_grant;
+  logic retire_grant_valid;
+  port_t retire_grant_port;
+  logic [NumPorts-1:0] retire_ack_q;
+  logic read_retire_valid_q;
+  port_t read_retire_port_q;
 
   // Shared buffer reads
   tl_rr_arb #(
@@ -77,18 +85,35 @@ module tl_tracker_port_arb
   ) u_read_retire_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (retire_valid_i),
+      .req_i      (retire_next_i),
       .advance_i  (1'b1),
-      .gnt_o      (retire_ack_o),
-      .gnt_valid_o(read_retire_valid_o),
-      .gnt_idx_o  (read_retire_port)
+      .gnt_o      (retire_grant),
+      .gnt_valid_o(retire_grant_valid),
+      .gnt_idx_o  (retire_grant_port)
   );
 
-  assign read_retire_tag_o   = retire_tag_i[read_retire_port];
-  assign read_retire_index_o = {read_retire_port, retire_id_i[read_retire_port][AxiIdWidth-1:0]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_ack_q        <= '0;
+      read_retire_valid_q <= 1'b0;
+      read_retire_port_q  <= '0;
+    end else begin
+      retire_ack_q        <= retire_grant;
+      read_retire_valid_q <= retire_grant_valid;
+      read_retire_port_q  <= retire_grant_port;
+    end
+  end
+
+  assign retire_ack_o = retire_ack_q;
+  assign read_retire_valid_o = read_retire_valid_q;
+  assign read_retire_tag_o = retire_tag_i[read_retire_port_q];
+  assign read_retire_index_o = {
+    read_retire_port_q, retire_id_i[read_retire_port_q][AxiIdWidth-1:0]
+  };
 
   `TL_ASSERT(BufferReadOnlyReserved_A, buf_rd_en_o |-> !release_granted_stream)
   `TL_ASSERT(GrantOnlyRequested_A, (release_grant_o & ~release_request_i) == '0)
   `TL_ASSERT(RetireAckOnlyValid_A, (retire_ack_o & ~retire_valid_i) == '0)
+  `TL_ASSERT(RetireAckWhenPending_A, read_retire_valid_o == (retire_valid_i != '0))
 
 endmodule

@@ -57,8 +57,8 @@ module tl_tracker_release
   read_tag_t                   s1_tag_q;
   logic                        s1_flushed_q;
   logic      [   NumPorts-1:0] s1_port_q;
-  logic                        s1_next_valid_q;
-  read_tag_t                   s1_next_q;
+  logic                        successor_valid;
+  read_tag_t                   successor;
   logic                        s2_valid_q;
   read_tag_t                   s2_tag_q;
   logic                        s2_flushed_q;
@@ -97,17 +97,19 @@ module tl_tracker_release
   // is not the head yet, so the round robin cannot offer it in the same cycle. After a follow
   // the round robin has the next turn if it has a tag, to avoid starving other ports behind a
   // long chain.
-  assign follow = s1_valid_q && s1_next_valid_q && done_i[s1_next_q] &&
+  assign successor_valid = has_next_i[s1_tag_q];
+  assign successor = next_i[s1_tag_q];
+  assign follow = s1_valid_q && successor_valid && done_i[successor] &&
       ((fits & s1_port_q) != '0) && !(yield_q && pick_valid);
   assign take = follow || pick_valid;
   assign pick_port = info_i[pick_tag][InfoWidth-1-:PortWidth];
   assign take_valid_o = take;
-  assign take_tag_o = follow ? s1_next_q : pick_tag;
+  assign take_tag_o = follow ? successor : pick_tag;
 
-  // The successor becomes the head one cycle after the take, from registers. A successor
-  // linked in the cycle of the take or later waits for the retirement instead.
-  assign pass_valid_o = s1_valid_q && s1_next_valid_q;
-  assign pass_tag_o = s1_next_q;
+  // The successor becomes the head one cycle after the take. A successor linked one cycle
+  // after the take or later waits for the retirement instead.
+  assign pass_valid_o = s1_valid_q && successor_valid;
+  assign pass_tag_o = successor;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,29 +125,23 @@ module tl_tracker_release
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q      <= 1'b0;
-      s1_tag_q        <= '0;
-      s1_flushed_q    <= 1'b0;
-      s1_port_q       <= '0;
-      s1_next_valid_q <= 1'b0;
-      s1_next_q       <= '0;
-      s2_valid_q      <= 1'b0;
-      s2_tag_q        <= '0;
-      s2_flushed_q    <= 1'b0;
-      s2_port_q       <= '0;
+      s1_valid_q   <= 1'b0;
+      s1_tag_q     <= '0;
+      s1_flushed_q <= 1'b0;
+      s1_port_q    <= '0;
+      s2_valid_q   <= 1'b0;
+      s2_tag_q     <= '0;
+      s2_flushed_q <= 1'b0;
+      s2_port_q    <= '0;
     end else begin
       s1_valid_q <= take;
       if (follow) begin
-        s1_tag_q        <= s1_next_q;
-        s1_flushed_q    <= flushed_i[s1_next_q];
-        s1_next_valid_q <= has_next_i[s1_next_q];
-        s1_next_q       <= next_i[s1_next_q];
+        s1_tag_q     <= successor;
+        s1_flushed_q <= flushed_i[successor];
       end else if (pick_valid) begin
-        s1_tag_q        <= pick_tag;
-        s1_flushed_q    <= flushed_i[pick_tag];
-        s1_port_q       <= NumPorts'(1) << pick_port;
-        s1_next_valid_q <= has_next_i[pick_tag];
-        s1_next_q       <= next_i[pick_tag];
+        s1_tag_q     <= pick_tag;
+        s1_flushed_q <= flushed_i[pick_tag];
+        s1_port_q    <= NumPorts'(1) << pick_port;
       end else begin
         s1_port_q <= '0;
       end
@@ -180,8 +176,8 @@ module tl_tracker_release
   end
   `TL_ASSERT(StagePortOneHot_A, $onehot(s1_port_q) == s1_valid_q && $onehot(s2_port_q)
              == s2_valid_q)
-  `TL_ASSERT(FollowNotOffered_A, follow |-> !releasable_i[s1_next_q])
-  `TL_ASSERT(FollowSamePort_A, follow |-> s1_port_q[info_i[s1_next_q][InfoWidth-1-:PortWidth]])
+  `TL_ASSERT(FollowNotOffered_A, follow |-> !releasable_i[successor])
+  `TL_ASSERT(FollowSamePort_A, follow |-> s1_port_q[info_i[successor][InfoWidth-1-:PortWidth]])
   `TL_ASSERT(TableCopyMatches_A,
              s2_valid_q |-> {table_rd_data_i.port, table_rd_data_i.lines_m1} == info_i[s2_tag_q])
   `TL_ASSERT(StreamOnlyFlushed_A, s2_valid_q && table_rd_data_i.stream |-> s2_flushed_q)

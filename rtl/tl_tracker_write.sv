@@ -55,6 +55,7 @@ module tl_tracker_write
     output logic       [NumPorts-1:0] port_done_load_o,
     output port_done_t                port_done_entry_o,
     input  logic       [NumPorts-1:0] port_retire_valid_i,
+    input  logic       [NumPorts-1:0] port_retire_next_i,
     input  write_tag_t                port_retire_tag_i  [NumPorts],
     input  axi_id_t                   port_retire_id_i   [NumPorts],
     output logic       [NumPorts-1:0] port_retire_ack_o,
@@ -66,13 +67,13 @@ module tl_tracker_write
   logic       [NumWriteTags-1:0] alloc;
   logic       [NumWriteTags-1:0] arrived;
   logic       [NumWriteTags-1:0] has_next;
-  write_tag_t                    next         [NumWriteTags];
-  logic       [   PortWidth-1:0] tag_port     [NumWriteTags];
-  logic       [  AxiIdWidth-1:0] id_q         [NumWriteTags];
+  write_tag_t                    next               [NumWriteTags];
+  logic       [   PortWidth-1:0] tag_port           [NumWriteTags];
+  logic       [  AxiIdWidth-1:0] id_q               [NumWriteTags];
   logic       [NumWriteTags-1:0] last_q;
   logic       [NumWriteTags-1:0] atomic_q;
   logic       [NumWriteTags-1:0] store_q;
-  axi_resp_e                     resp_q       [NumWriteTags];
+  axi_resp_e                     resp_q             [NumWriteTags];
   logic       [NumWriteTags-1:0] owes_line;
   logic                          arrive_valid;
   write_tag_t                    arrive_tag;
@@ -80,6 +81,10 @@ module tl_tracker_write
   logic                          pick_valid;
   write_tag_t                    pick_tag;
   port_t                         pick_port;
+  logic       [    NumPorts-1:0] retire_grant;
+  logic                          retire_grant_valid;
+  port_t                         retire_grant_port;
+  logic       [    NumPorts-1:0] retire_ack_q;
   logic                          retire_valid;
   write_tag_t                    retire_tag;
   port_t                         retire_port;
@@ -222,18 +227,34 @@ module tl_tracker_write
     port_done_entry_o.done.atomic = atomic_q[pick_tag];
   end
 
-  // One retirement per cycle, round robin over ports
+  // One retirement per cycle, round robin over ports. The grant is worked out from the next
+  // state of the ports' pending flags and registered, so a port sees its acknowledgement
+  // straight from a register.
   tl_rr_arb #(
       .N(NumPorts)
   ) u_retire_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (port_retire_valid_i),
+      .req_i      (port_retire_next_i),
       .advance_i  (1'b1),
-      .gnt_o      (port_retire_ack_o),
-      .gnt_valid_o(retire_valid),
-      .gnt_idx_o  (retire_port)
+      .gnt_o      (retire_grant),
+      .gnt_valid_o(retire_grant_valid),
+      .gnt_idx_o  (retire_grant_port)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_ack_q <= '0;
+      retire_valid <= 1'b0;
+      retire_port  <= '0;
+    end else begin
+      retire_ack_q <= retire_grant;
+      retire_valid <= retire_grant_valid;
+      retire_port  <= retire_grant_port;
+    end
+  end
+
+  assign port_retire_ack_o = retire_ack_q;
 
   assign retire_tag = port_retire_tag_i[retire_port];
 
@@ -250,6 +271,8 @@ module tl_tracker_write
   `TL_ASSERT(FlushedAtomicIsStore_A,
              retire_valid && atomic_q[retire_tag] && flushed[retire_tag] |-> store_q[retire_tag])
   `TL_ASSERT(RetirePortMatches_A, retire_valid |-> tag_port[retire_tag] == retire_port)
+  `TL_ASSERT(RetireWhenPending_A, retire_valid == (port_retire_valid_i != '0))
+  `TL_ASSERT(RetireAckOnlyValid_A, (port_retire_ack_o & ~port_retire_valid_i) == '0)
   `TL_ASSERT(RetireIdMatches_A,
              retire_valid |-> id_q[retire_tag] == port_retire_id_i[retire_port][AxiIdWidth-1:0])
 
