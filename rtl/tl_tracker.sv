@@ -63,7 +63,7 @@ module tl_tracker
 
   localparam int unsigned IndexWidth = PortWidth + AxiIdWidth;
   localparam int unsigned NumIndices = 1 << IndexWidth;
-  localparam int unsigned ReadInfoWidth = PortWidth + LineIndexWidth;
+  localparam int unsigned ReadInfoWidth = PortWidth;
   localparam int unsigned ReleaseCountWidth = $clog2(ReleaseDepth + 1);
   localparam int unsigned TableDepth = NumReadTags + NumWriteTags;
   localparam int unsigned TableAddrWidth = $clog2(TableDepth);
@@ -245,7 +245,7 @@ module tl_tracker
       .rst_ni        (rst_ni),
       .grant_valid_i (grant && grant_read),
       .grant_index_i (grant_index),
-      .grant_info_i  ({grant_port, grant_i.head.lines_m1}),
+      .grant_info_i  (grant_port),
       .tag_ok_o      (read_tag_ok),
       .busy_o        (read_busy),
       .link_valid_o  (read_link_valid),
@@ -492,7 +492,7 @@ module tl_tracker
       .done_i         (read_done),
       .has_next_i     (read_has_next),
       .next_i         (read_next),
-      .info_i         (read_info),
+      .port_i         (read_info),
       .take_valid_o   (read_take_valid),
       .take_tag_o     (read_take_tag),
       .pass_valid_o   (read_pass_valid),

@@ -11,8 +11,7 @@ module tl_tracker_release
   import tl_pkg::*;
   import tl_tracker_pkg::*;
 #(
-    localparam int unsigned ReleaseCountWidth = $clog2(ReleaseDepth + 1),
-    localparam int unsigned InfoWidth = PortWidth + LineIndexWidth
+    localparam int unsigned ReleaseCountWidth = $clog2(ReleaseDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,7 +22,7 @@ module tl_tracker_release
     input  logic      [NumReadTags-1:0] done_i,
     input  logic      [NumReadTags-1:0] has_next_i,
     input  read_tag_t                   next_i      [NumReadTags],
-    input  logic      [  InfoWidth-1:0] info_i      [NumReadTags],
+    input  port_t                       port_i      [NumReadTags],
     output logic                        take_valid_o,
     output read_tag_t                   take_tag_o,
     output logic                        pass_valid_o,
@@ -74,7 +73,7 @@ module tl_tracker_release
 
   always_comb begin
     for (int unsigned tag = 0; tag < NumReadTags; tag++) begin
-      eligible[tag] = releasable_i[tag] && fits[info_i[tag][InfoWidth-1-:PortWidth]];
+      eligible[tag] = releasable_i[tag] && fits[port_i[tag]];
     end
   end
 
@@ -102,7 +101,7 @@ module tl_tracker_release
   assign follow = s1_valid_q && successor_valid && done_i[successor] &&
       ((fits & s1_port_q) != '0) && !(yield_q && pick_valid);
   assign take = follow || pick_valid;
-  assign pick_port = info_i[pick_tag][InfoWidth-1-:PortWidth];
+  assign pick_port = port_i[pick_tag];
   assign take_valid_o = take;
   assign take_tag_o = follow ? successor : pick_tag;
 
@@ -177,9 +176,8 @@ module tl_tracker_release
   `TL_ASSERT(StagePortOneHot_A, $onehot(s1_port_q) == s1_valid_q && $onehot(s2_port_q)
              == s2_valid_q)
   `TL_ASSERT(FollowNotOffered_A, follow |-> !releasable_i[successor])
-  `TL_ASSERT(FollowSamePort_A, follow |-> s1_port_q[info_i[successor][InfoWidth-1-:PortWidth]])
-  `TL_ASSERT(TableCopyMatches_A,
-             s2_valid_q |-> {table_rd_data_i.port, table_rd_data_i.lines_m1} == info_i[s2_tag_q])
+  `TL_ASSERT(FollowSamePort_A, follow |-> s1_port_q[port_i[successor]])
+  `TL_ASSERT(TableCopyMatches_A, s2_valid_q |-> table_rd_data_i.port == port_i[s2_tag_q])
   `TL_ASSERT(StreamOnlyFlushed_A, s2_valid_q && table_rd_data_i.stream |-> s2_flushed_q)
 
 endmodule
