@@ -552,26 +552,26 @@ such cycle is allowed.
      - a message in every cycle with the packer ready
    * - ``gp_reads_one_id``
      - reads of port 0 and ID 0
-     - 314 of 999 (fails)
+     - 997 of 997
    * - ``gp_writes_one_id``
      - writes of port 0 and ID 0
-     - 449 of 999 (fails)
+     - 997 of 997
    * - ``gp_alternate_one_id``
      - reads and writes of port 0 and ID 0
-     - 760 of 999 (fails)
+     - 999 of 999, alternating
    * - ``gp_reads_one_port``
      - reads of port 0 on 16 IDs
-     - 678 of 998 (fails)
+     - 997 of 997
 
 The rates come from ``make test``. Note that a DRR round end costs a grant
 cycle even with a single class, so one class of 64-byte requests at the reset
-quantum gets four grants in five cycles. The four failing tests are limited
-by the tracker's return of responses, not by the grant. A port hands out a
-reserved one-line read only every other cycle (486 R lines in the window of
-``gp_reads_one_port``) and one ID only every eighth cycle (123 in
-``gp_reads_one_id``), and a port completes a write every third cycle (323 in
-``gp_writes_one_id``). The response room or the write tags then run out, and
-the grants follow the returns. These tests are listed in the known failures.
+quantum gets four grants in five cycles. The single-port tests also need the
+tracker to return one R line and one B per cycle on one port, or the response
+room or the write tags run out and the grants follow the returns. In the
+window, port 0 hands out 940 R lines in ``gp_reads_one_id``, 950 in
+``gp_reads_one_port`` and 944 write completions in ``gp_writes_one_id``. The
+first responses come 8 to 40 cycles after the first request, which is why
+these counts stay below the grants.
 
 Features and their tests
 ------------------------

@@ -39,10 +39,11 @@ The unit is split into these modules:
    * - ``tl_tracker_arrival``
      - response headers and lines, homes of the lines, header credits
    * - ``tl_tracker_release``
-     - release of reserved reads, as lists of shared buffer lines per port
+     - release of reserved reads into per-port lists of reads with their
+       shared buffer lines
    * - ``tl_tracker_port``
-     - per port: streaming buffer, release list, output FIFO, R and B output,
-       retirement
+     - per port: streaming buffer, release list, output FIFO, completion list,
+       R and B output, retirement
    * - ``tl_tracker_write``
      - write tag chains, write tag table, write completions
    * - ``tl_tracker_port_arb``
@@ -85,7 +86,9 @@ response room in the next one.
 A tag retires in a cycle R when its last line (or its write completion) has
 been handed to the port. The retirement frees the tag, and if the tag has a
 successor in its chain, the successor becomes the head. If it has none, the ID
-table entry is cleared.
+table entry is cleared. A reserved read or a write usually hands the head on
+earlier, when it is taken for release (see Release and ports), and the
+retirement then only frees the tag.
 
 Three forwarding paths keep the pipeline correct. All three were found
 necessary by the grant pipeline model (see the Protocol models chapter).
@@ -193,21 +196,42 @@ Release and ports
 -----------------
 
 A reserved read can be released when it is done and the head of its chain.
-Each cycle the release engine picks one such tag, round robin, among those
-whose port has room in its release list for all of the tag's lines
-(``ReleaseDepth`` = 4 entries per port). The pick reads the second copy of the
-read tag table and the line map, and then pushes one entry per line into the
-port's release list. An entry holds the line number in the shared buffer and
-what the R beat needs (ID, response, piece, tag), but no data. Because the
-pick looks at the port's room, a port whose R channel is stalled holds only
-its own entries and never blocks the release of other ports.
+Each cycle the release engine takes one such tag, round robin, among those
+whose port has a free entry in its release list (``ReleaseDepth`` = 4 reads
+per port). In the next cycle the tag reads the second copy of the read tag
+table and the line map, and in the cycle after that the RAM outputs go into
+the port's release list as one entry. An entry holds what the R beats need
+(ID, response, piece, tag) and the shared buffer line of each of its lines,
+but no data. The two cycles in flight are counted against the room of the
+list, so the engine never stalls. Because the take looks at the port's room,
+a port whose R channel is stalled holds only its own entries and never blocks
+the release of other ports.
+
+From the take on, the release list keeps the order of the reads of an ID, so
+the successor of a taken tag does not wait for its retirement. One cycle after
+the take the successor becomes the head of its chain, and if its response is
+complete by then, the engine takes it in that same cycle ahead of the round
+robin. A chain of reserved reads of one ID therefore leaves at one read per
+cycle. After such a follow the round robin has the next turn if it has a tag,
+to avoid starving the other ports behind a long chain. The successor is looked
+up from the register of the first stage, so a read that is linked one cycle
+after the take or later is made the head by the retirement instead.
+
+Four entries are enough for one line per cycle. A one-line read holds its
+entry from the take to the cycle in which its line is read, four cycles in
+all, and a longer read holds it one more cycle for each further line, while
+it also hands out that many more lines. For example, when port 0 holds 24
+one-line reads of ID 7 whose responses have all arrived, the oldest streams,
+and the other 23 leave the shared buffer in 23 consecutive cycles from the
+first of them on.
 
 We keep no data in flip-flops until a port can take it. Each port has an
 output FIFO of ``OutputDepth`` = 2 lines, and it reads the next line from its
-streaming buffer RAM, or from the shared buffer for the entry at the head of
-its release list, only when the FIFO will have room for it. The RAM output
-goes into the FIFO in the next cycle, when the FIFO holds its lines of this
-cycle plus the read already in flight minus the line handed out now. Because
+streaming buffer RAM, or from the shared buffer for the read at the head of
+its release list, only when the FIFO will have room for it. The lines of that
+read are read in order, and its entry is freed with the last one. The RAM
+output goes into the FIFO in the next cycle, when the FIFO holds its lines of
+this cycle plus the read already in flight minus the line handed out now. Because
 the check counts the line handed out in the same cycle, two lines are enough
 for one line per cycle. The price is a path from ``rd_line_ready_i`` to the
 read enables of the streaming RAM and to the release read of the shared
@@ -228,16 +252,29 @@ alternate cycles, then reads the release entry.
 
 A read tag retires when the port hands out its last line. Each port can have
 one retirement pending, and one read and one write retirement are processed
-per cycle, round robin over the ports. Streaming room is returned when a
-streamed line leaves the output FIFO, so the 64 lines of the streaming buffer
-include the lines in the FIFO.
+per cycle, round robin over the ports. A retiring line waits only while the
+pending retirement of its port is not acknowledged in the same cycle, so a
+port on its own retires a read in every cycle. The round robin over the ports
+works out its grant a cycle ahead from the next state of every port's pending
+flag and registers it, so the acknowledgement that gates ``rd_line_valid_o``
+comes straight from a register. Streaming room is returned when a streamed line
+leaves the output FIFO, so the 64 lines of the streaming buffer include the
+lines in the FIFO.
 
 Write completions work the same way without data. When a write response
 arrives, its tag is marked done. A done write tag that heads its chain is
-loaded into its port's completion register, one per cycle, and retires when
-``wr_done_o`` is taken. Every write or atomic piece gets exactly one
-completion with ``last`` = ``piece.last``. The ingress merges the pieces of a
-burst into one B.
+loaded into its port's completion list (``DoneDepth`` = 2 entries), and the
+load makes its successor the head, because the list keeps the order from
+there on. The tag retires when ``wr_done_o`` is taken. The list has room for the
+next load while the one before is handed out, and a pending write retirement
+holds back a completion only when it is not acknowledged in the same cycle,
+so a port returns one B per cycle. Every write or atomic piece gets exactly
+one completion with ``last`` = ``piece.last``. The ingress merges the pieces
+of a burst into one B.
+
+The release engine takes one read per cycle and the completions load one
+write tag per cycle, for all ports together. This matches the unpacker, which
+delivers at most one response line and one header per cycle.
 
 Atomics take a write tag and one line of the port's streaming buffer for their
 R data. The ingress keeps an atomic alone in its ID, so its R line is never
@@ -297,25 +334,31 @@ Storage
    * - Streaming buffers
      - 4 x 64 x 554 bits (4 KiB of data each)
      - 1R1W macros
-   * - Per-tag chain state (next pointer, flags, port, length)
-     - 256 x 18 and 128 x 24 bits
+   * - Per-tag chain state (next pointer, flags, port)
+     - 256 x 16 and 128 x 24 bits
      - flip-flops
    * - ID tables (busy, tail)
      - 64 x 9 and 64 x 8 bits
      - flip-flops
    * - Release lists
-     - 4 x 4 x 52 bits
+     - 4 x 4 x 83 bits
+     - flip-flops
+   * - Completion lists
+     - 4 x 2 x 19 bits
      - flip-flops
    * - Output FIFOs
      - 4 x 2 x 555 bits
      - flip-flops
 
-The tracker has 16,862 flip-flops by ``make flops``, which gives each unit's
+The tracker has 16,854 flip-flops by ``make flops``, which gives each unit's
 share of a generic synthesis of the whole block with the PDK macros as black
 boxes. Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) reports the
-same number of registers. Grouped by register name, the largest parts are the
-per-tag chain state and ID tables of reads (about 5,200) and of writes with
+same number of registers. Returning one line and one B per cycle per port
+made the release lists hold whole reads and added the completion lists, about
+500 flip-flops. About as many were saved because the release pick no longer
+needs the length of every read tag, which had been kept as 256 x 2 bits. Grouped by register name, the largest parts are the
+per-tag chain state and ID tables of reads (about 4,700) and of writes with
 their completion fields (3,728), the output FIFOs (4,456) and the response
 arrival (866, of which 768 are the busy flags of the shared buffer lines).
 
@@ -414,6 +457,17 @@ latency, with poison and marks, and every ready is random.
      - port 0 collects 16 streamed reads of four lines with RREADY low, then
        must hand out a line in every cycle in which RREADY is high, first with
        RREADY high throughout and then on alternate cycles
+   * - ``tracker_chain_rate``
+     - port 0 collects 24 reads of one ID with RREADY low (one line each,
+       four lines each, then mixed), of which all but the oldest are
+       reserved. From the first line of the second read on, a line must be
+       handed out in every cycle in which RREADY is high, with RREADY high
+       throughout and on alternate cycles
+   * - ``tracker_done_rate``
+     - port 0 collects 32 write responses with BREADY low, on one ID and then
+       spread over all IDs. A B must then be handed out in every cycle in
+       which BREADY is high, with BREADY high throughout and on alternate
+       cycles
    * - ``tracker_after_flush``
      - random traffic cut by a link flush, then a read answered at once with
        its lines directly behind the header, 40 rounds, seeds 1 and 2
@@ -426,9 +480,9 @@ retirement only of a chain head, consistent free count), the room counters
 Results
 ~~~~~~~
 
-All sixteen runs of the table above pass in the simulator, with random start
+All eighteen runs of the table above pass in the simulator, with random start
 state and assertions on. Between them they grant about 49,000 requests,
-including about 760 atomics, and complete about 10,500 lines and 2,350 write
+including about 630 atomics, and complete about 11,500 lines and 2,500 write
 pieces with SLVERR after link flushes. Before each flush the packer stalls for
 a few cycles and the returned blocks are held back, so the flush finds
 messages queued. Lint with Verilator ``-Wall`` and slang is clean, and the
@@ -450,25 +504,35 @@ Deliberate faults, each applied to a copy of the RTL, were caught as follows:
      - ``tracker_line_rate`` (31 cycles without a line while RREADY was high)
    * - the first line of a response counted from the old context's count
      - ``tracker_after_flush`` (``LastLineMatches_A`` and wrong ``line_last``)
+   * - the earlier release and completions, where the head of a chain passed
+       on only at retirement, the release list held lines, a pending
+       retirement held back the next one and a port had one completion
+       register
+     - ``tracker_chain_rate`` (154 cycles without a line while RREADY was
+       high, in one round) and ``tracker_done_rate`` (62 cycles without a B
+       while BREADY was high, in one round)
 
 The same testbench runs in Verilator for line and branch coverage
 (``dv/coverage/run.py``, which ``make coverage`` runs over every test, here
-limited to the sixteen runs). They reach 469 of the 470 line and branch points
-of the tracker's own modules. The point missed is the default branch of the
-flush state machine, which no state reaches.
+limited to the eighteen runs with ``--only``). They reach all 473 line and
+branch points of the tracker's own modules.
 
 Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) meets
-450 MHz at the slow corner by its layout estimate, with 3 ps to spare beyond
-the margin that synthesis aims for. The latest path runs from the count of a
-port's release list through the release pick over 256 read tags into the
-in-flight count of the release engine. In synthesis of the whole block
-(``make synth``) that path has 5 ps beyond the margin, and the latest path of
-the block, with 1 ps, runs from the link stage of the read chain through the
-head status into the request queue. Other paths to watch are the round robin
-over 128 write tags, the pick of an atomic that owes its R line after a flush,
-which drives the write tag table read, the find-first of a free tag in the
-link stage, the find-first over the 768 busy flags of the shared buffer in the
-arrival, and the path from ``rd_line_ready_i`` through the room check and the
-release read pick over the four ports to the read address of the shared
-buffer.
+450 MHz at the slow corner by its layout estimate, with 5 ps to spare beyond
+the margin that synthesis aims for. The latest paths run from the link stage
+of the read chain through the head status to ``head_status_o``. The latest
+path between registers has 57 ps and runs from the arrival flags of the write
+tags through the pick of an atomic that owes its R line after a flush. The
+synthesis step of the layout (``make tools-pnr-synth-tl_tracker``), which
+uses the unit constraints, misses the clock by 14 ps by its estimate on the
+path from ``head_i`` to ``head_status_o``, which is 420 ps of logic in the
+head status alone. The release pick over 256 read tags has 42 ps there, and
+the paths from ``rd_line_ready_i`` to the room levels of the grant stage have
+25 ps. The whole block was not synthesized after the rate change. Other paths
+to watch are the round robin over 128 write tags, the follow of the successor
+of a released read, which reads the next pointer and the done flag behind the
+first stage, the find-first of a free tag in the link stage, the find-first
+over the 768 busy flags of the shared buffer in the arrival, and the path from
+``rd_line_ready_i`` through the room check and the release read pick over the
+four ports to the read address of the shared buffer.
