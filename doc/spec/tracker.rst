@@ -525,11 +525,12 @@ of the read chain through the head status to ``head_status_o``. The latest
 path between registers has 57 ps and runs from the arrival flags of the write
 tags through the pick of an atomic that owes its R line after a flush. The
 synthesis step of the layout (``make tools-pnr-synth-tl_tracker``), which
-uses the unit constraints, misses the clock by 14 ps by its estimate on the
-path from ``head_i`` to ``head_status_o``, which is 420 ps of logic in the
-head status alone. The release pick over 256 read tags has 42 ps there, and
-the paths from ``rd_line_ready_i`` to the room levels of the grant stage have
-25 ps. The whole block was not synthesized after the rate change. Other paths
+uses the unit constraints, meets the clock with 4 ps to spare by its
+estimate. Its latest path runs from ``head_i`` to ``head_status_o``, through
+about 420 ps of logic in the head status alone. This margin is within the
+spread of synthesis: a netlist that differed only in flip-flops without
+loads missed the clock by 14 ps on the same path. The whole block has not
+been synthesized in this version. Other paths
 to watch are the round robin over 128 write tags, the follow of the successor
 of a released read, which reads the next pointer and the done flag behind the
 first stage, the find-first of a free tag in the link stage, the find-first
