@@ -528,7 +528,7 @@ synthesis step of the layout (``make tools-pnr-synth-tl_tracker``), which
 uses the unit constraints, meets the clock with 4 ps to spare by its
 estimate. Its latest path runs from ``head_i`` to ``head_status_o``, through
 about 420 ps of logic in the head status alone. This margin is within the
-spread of synthesis: a netlist that differed only in flip-flops without
+spread of synthesis: RTL that differed only in flip-flops without any
 loads missed the clock by 14 ps on the same path. The whole block has not
 been synthesized in this version. Other paths
 to watch are the round robin over 128 write tags, the follow of the successor
