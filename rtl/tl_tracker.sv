@@ -65,7 +65,7 @@ module tl_tracker
 
   localparam int unsigned IndexWidth = PortWidth + AxiIdWidth;
   localparam int unsigned NumIndices = 1 << IndexWidth;
-  localparam int unsigned ReadInfoWidth = PortWidth + LineIndexWidth;
+  localparam int unsigned ReadInfoWidth = PortWidth;
   localparam int unsigned ReleaseCountWidth = $clog2(ReleaseDepth + 1);
   localparam int unsigned TableDepth = NumReadTags + NumWriteTags;
   localparam int unsigned TableAddrWidth = $clog2(TableDepth);
@@ -83,7 +83,6 @@ module tl_tracker
   logic grant_stream;
   index_t grant_index;
   port_t grant_port;
-  line_index_t grant_lines_m1;
   logic [1:0] queue_room;
 
   // Chains
@@ -97,6 +96,11 @@ module tl_tracker
   logic [ReadInfoWidth-1:0] read_info[NumReadTags];
   logic read_take_valid;
   read_tag_t read_take_tag;
+  logic read_pass_valid;
+  read_tag_t read_pass_tag;
+  logic [NumReadTags-1:0] read_done;
+  logic [NumReadTags-1:0] read_has_next;
+  read_tag_t read_next[NumReadTags];
   logic read_retire_valid;
   read_tag_t read_retire_tag;
   index_t read_retire_index;
@@ -163,7 +167,7 @@ module tl_tracker
   logic [NumPorts-1:0] release_stream_credit;
   logic [ReleaseCountWidth-1:0] release_count[NumPorts];
   logic [NumPorts-1:0] release_push;
-  release_line_t release_entry;
+  release_tag_t release_entry;
   logic [NumPorts-1:0] release_request;
   release_line_t release_head[NumPorts];
   logic [NumPorts-1:0] release_grant;
@@ -171,13 +175,15 @@ module tl_tracker
   // Ports
   logic [NumPorts-1:0] port_stream_credit;
   logic [NumPorts-1:0] port_retire_valid;
+  logic [NumPorts-1:0] port_retire_next;
   read_tag_t port_retire_tag[NumPorts];
   axi_id_t port_retire_id[NumPorts];
   logic [NumPorts-1:0] port_retire_ack;
   logic [NumPorts-1:0] port_done_load;
   port_done_t port_done_entry;
-  logic [NumPorts-1:0] port_done_free;
+  logic [NumPorts-1:0] port_done_room;
   logic [NumPorts-1:0] port_write_retire_valid;
+  logic [NumPorts-1:0] port_write_retire_next;
   write_tag_t port_write_retire_tag[NumPorts];
   axi_id_t port_write_retire_id[NumPorts];
   logic [NumPorts-1:0] port_write_retire_ack;
@@ -213,7 +219,6 @@ module tl_tracker
       .grant_stream_o         (grant_stream),
       .grant_index_o          (grant_index),
       .grant_port_o           (grant_port),
-      .grant_lines_m1_o       (grant_lines_m1),
       .read_tag_ok_i          (read_tag_ok),
       .write_tag_ok_i         (write_tag_ok),
       .read_busy_i            (read_busy),
@@ -246,7 +251,7 @@ module tl_tracker
       .rst_ni        (rst_ni),
       .grant_valid_i (grant && grant_read),
       .grant_index_i (grant_index),
-      .grant_info_i  ({grant_port, grant_lines_m1}),
+      .grant_info_i  (grant_port),
       .tag_ok_o      (read_tag_ok),
       .busy_o        (read_busy),
       .link_valid_o  (read_link_valid),
@@ -259,6 +264,8 @@ module tl_tracker
       .mark_i        (flush_mark),
       .take_valid_i  (read_take_valid),
       .take_tag_i    (read_take_tag),
+      .pass_valid_i  (read_pass_valid),
+      .pass_tag_i    (read_pass_tag),
       .retire_valid_i(read_retire_valid),
       .retire_tag_i  (read_retire_tag),
       .retire_index_i(read_retire_index),
@@ -266,6 +273,9 @@ module tl_tracker
       .flushed_o     (read_flushed),
       .alloc_o       (),
       .arrived_o     (),
+      .done_o        (read_done),
+      .has_next_o    (read_has_next),
+      .next_o        (read_next),
       .info_o        (read_info)
   );
 
@@ -372,10 +382,11 @@ module tl_tracker
       .atomic_error_valid_o  (atomic_error_valid),
       .atomic_error_tag_o    (atomic_error_tag),
       .atomic_error_pending_o(atomic_error_pending),
-      .port_done_free_i      (port_done_free),
+      .port_done_room_i      (port_done_room),
       .port_done_load_o      (port_done_load),
       .port_done_entry_o     (port_done_entry),
       .port_retire_valid_i   (port_write_retire_valid),
+      .port_retire_next_i    (port_write_retire_next),
       .port_retire_tag_i     (port_write_retire_tag),
       .port_retire_id_i      (port_write_retire_id),
       .port_retire_ack_o     (port_write_retire_ack),
@@ -484,9 +495,14 @@ module tl_tracker
       .rst_ni         (rst_ni),
       .releasable_i   (read_releasable),
       .flushed_i      (read_flushed),
-      .info_i         (read_info),
+      .done_i         (read_done),
+      .has_next_i     (read_has_next),
+      .next_i         (read_next),
+      .port_i         (read_info),
       .take_valid_o   (read_take_valid),
       .take_tag_o     (read_take_tag),
+      .pass_valid_o   (read_pass_valid),
+      .pass_tag_o     (read_pass_tag),
       .table_rd_en_o  (read_table_b_rd_en),
       .table_rd_addr_o(read_table_b_rd_addr),
       .table_rd_data_i(read_table_b_rd_data),
@@ -518,16 +534,18 @@ module tl_tracker
         .rd_line_ready_i     (rd_line_ready_i[port]),
         .rd_line_o           (rd_line_o[port]),
         .retire_valid_o      (port_retire_valid[port]),
+        .retire_next_o       (port_retire_next[port]),
         .retire_tag_o        (port_retire_tag[port]),
         .retire_id_o         (port_retire_id[port]),
         .retire_ack_i        (port_retire_ack[port]),
         .done_load_i         (port_done_load[port]),
         .done_entry_i        (port_done_entry),
-        .done_free_o         (port_done_free[port]),
+        .done_room_o         (port_done_room[port]),
         .wr_done_valid_o     (wr_done_valid_o[port]),
         .wr_done_ready_i     (wr_done_ready_i[port]),
         .wr_done_o           (wr_done_o[port]),
         .write_retire_valid_o(port_write_retire_valid[port]),
+        .write_retire_next_o (port_write_retire_next[port]),
         .write_retire_tag_o  (port_write_retire_tag[port]),
         .write_retire_id_o   (port_write_retire_id[port]),
         .write_retire_ack_i  (port_write_retire_ack[port])
@@ -549,6 +567,7 @@ module tl_tracker
       .shared_credit_port_o   (shared_credit_port),
       .release_stream_credit_o(release_stream_credit),
       .retire_valid_i         (port_retire_valid),
+      .retire_next_i          (port_retire_next),
       .retire_tag_i           (port_retire_tag),
       .retire_id_i            (port_retire_id),
       .retire_ack_o           (port_retire_ack),

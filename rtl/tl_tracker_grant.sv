@@ -37,7 +37,6 @@ module tl_tracker_grant
     output logic                  grant_stream_o,
     output logic [IndexWidth-1:0] grant_index_o,
     output port_t                 grant_port_o,
-    output line_index_t           grant_lines_m1_o,
 
     // Chains
     input logic                  read_tag_ok_i,
@@ -167,7 +166,6 @@ module tl_tracker_grant
   assign grant_stream_o = grant_i.stream;
   assign grant_index_o = index_of(grant_head.port, grant_head.id);
   assign grant_port_o = grant_head.port;
-  assign grant_lines_m1_o = grant_head.lines_m1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,8 +1,9 @@
-// Release of reserved read responses that are next in ID order. One tag is picked per cycle
-// among those whose port has room for all of its lines, so a port with a slow R channel
-// never holds up the others. The pick reads the second copy of the read tag table and the
-// line map, then the tag's lines are handed to the port one per cycle as shared buffer line
-// numbers. The port reads the data itself when it has room for it.
+// Release of reserved read responses that are next in ID order. One tag is taken per cycle,
+// round robin among those whose port has a free entry in its release list, so a port with a
+// slow R channel never holds up the others. The taken tag reads the second copy of the read tag
+// table and the line map, and two cycles later the whole read, with the shared buffer lines of
+// its data, is pushed into its port's list. Its successor in the chain may follow it at once,
+// because the list keeps the order from there on.
 
 `include "tl_assert.svh"
 
@@ -10,8 +11,7 @@ module tl_tracker_release
   import tl_pkg::*;
   import tl_tracker_pkg::*;
 #(
-    localparam int unsigned ReleaseCountWidth = $clog2(ReleaseDepth + 1),
-    localparam int unsigned InfoWidth = PortWidth + LineIndexWidth
+    localparam int unsigned ReleaseCountWidth = $clog2(ReleaseDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,9 +19,14 @@ module tl_tracker_release
     // Read chain
     input  logic      [NumReadTags-1:0] releasable_i,
     input  logic      [NumReadTags-1:0] flushed_i,
-    input  logic      [  InfoWidth-1:0] info_i      [NumReadTags],
+    input  logic      [NumReadTags-1:0] done_i,
+    input  logic      [NumReadTags-1:0] has_next_i,
+    input  read_tag_t                   next_i      [NumReadTags],
+    input  port_t                       port_i      [NumReadTags],
     output logic                        take_valid_o,
     output read_tag_t                   take_tag_o,
+    output logic                        pass_valid_o,
+    output read_tag_t                   pass_tag_o,
 
     // Second copy of the read tag table and the line map
     output logic       table_rd_en_o,
@@ -30,52 +35,45 @@ module tl_tracker_release
     input  line_map_t  map_rd_data_i,
 
     // Ports
-    input  logic          [ReleaseCountWidth-1:0] release_count_i[NumPorts],
-    output logic          [         NumPorts-1:0] push_o,
-    output release_line_t                         entry_o
+    input  logic         [ReleaseCountWidth-1:0] release_count_i[NumPorts],
+    output logic         [         NumPorts-1:0] push_o,
+    output release_tag_t                         entry_o
 );
 
-  logic        [ReleaseCountWidth-1:0]                    inflight_q    [NumPorts];
-  logic        [         NumPorts-1:0][LinesPerBlock-1:0] fits;
-  logic        [      NumReadTags-1:0]                    eligible;
-  logic                                                   pick_valid;
-  logic        [     ReadTagWidth-1:0]                    pick_tag;
-  port_t                                                  pick_port;
-  line_index_t                                            pick_lines_m1;
-  logic                                                   pick;
+  logic      [   NumPorts-1:0] fits;
+  logic      [NumReadTags-1:0] eligible;
+  logic                        pick_valid;
+  read_tag_t                   pick_tag;
+  logic                        follow;
+  logic                        take;
+  logic                        yield_q;
 
-  logic                                                   s1_valid_q;
-  read_tag_t                                              s1_tag_q;
-  logic                                                   s1_flushed_q;
-  logic                                                   s2_valid_q;
-  read_tag_t                                              s2_tag_q;
-  logic                                                   s2_flushed_q;
-  logic                                                   s3_valid_q;
-  read_tag_t                                              s3_tag_q;
-  logic                                                   s3_flushed_q;
-  read_info_t                                             s3_info_q;
-  line_map_t                                              s3_map_q;
-  line_index_t                                            s3_count_q;
-  logic                                                   s3_last;
+  port_t                       pick_port;
 
-  logic                                                   s1_ready;
-  logic                                                   s2_ready;
-  logic                                                   s3_ready;
+  // The ports of the two stages are kept one-hot, and all zero when the stage is empty, to
+  // keep a compare off the path into the pick
+  logic                        s1_valid_q;
+  read_tag_t                   s1_tag_q;
+  logic                        s1_flushed_q;
+  logic      [   NumPorts-1:0] s1_port_q;
+  logic                        successor_valid;
+  read_tag_t                   successor;
+  logic                        s2_valid_q;
+  read_tag_t                   s2_tag_q;
+  logic                        s2_flushed_q;
+  logic      [   NumPorts-1:0] s2_port_q;
 
-  // Room in each port for a tag of each length
+  // List entries taken by the two stages count as used
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      for (int unsigned lines = 0; lines < LinesPerBlock; lines++) begin
-        fits[port][lines] = int'(release_count_i[port]) + int'(inflight_q[port]) + int'(lines) <
-            ReleaseDepth;
-      end
+      fits[port] = int'(release_count_i[port]) + int'(s1_port_q[port]) + int'(s2_port_q[port]) <
+          ReleaseDepth;
     end
   end
 
   always_comb begin
     for (int unsigned tag = 0; tag < NumReadTags; tag++) begin
-      eligible[tag] = releasable_i[tag] &&
-          fits[info_i[tag][InfoWidth-1-:PortWidth]][info_i[tag][LineIndexWidth-1:0]];
+      eligible[tag] = releasable_i[tag] && fits[port_i[tag]];
     end
   end
 
@@ -87,26 +85,41 @@ module tl_tracker_release
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (eligible),
-      .advance_i  (pick),
+      .advance_i  (!follow),
       .gnt_o      (),
       .gnt_valid_o(pick_valid),
       .gnt_idx_o  (pick_tag)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign pick = pick_valid && s1_ready;
-  assign pick_port = info_i[pick_tag][InfoWidth-1-:PortWidth];
-  assign pick_lines_m1 = info_i[pick_tag][LineIndexWidth-1:0];
-  assign take_valid_o = pick;
-  assign take_tag_o = pick_tag;
+  // The successor of the tag in stage 1 is taken directly when its response is complete. It
+  // is not the head yet, so the round robin cannot offer it in the same cycle. After a follow
+  // the round robin has the next turn if it has a tag, to avoid starving other ports behind a
+  // long chain.
+  assign successor_valid = has_next_i[s1_tag_q];
+  assign successor = next_i[s1_tag_q];
+  assign follow = s1_valid_q && successor_valid && done_i[successor] &&
+      ((fits & s1_port_q) != '0) && !(yield_q && pick_valid);
+  assign take = follow || pick_valid;
+  assign pick_port = port_i[pick_tag];
+  assign take_valid_o = take;
+  assign take_tag_o = follow ? successor : pick_tag;
 
-  // Pipeline handshake
-  assign s3_last = s3_count_q == s3_info_q.lines_m1;
-  assign s3_ready = !s3_valid_q || s3_last;
-  assign s2_ready = !s2_valid_q || s3_ready;
-  assign s1_ready = !s1_valid_q || s2_ready;
+  // The successor becomes the head one cycle after the take. A successor linked one cycle
+  // after the take or later waits for the retirement instead.
+  assign pass_valid_o = s1_valid_q && successor_valid;
+  assign pass_tag_o = successor;
 
-  assign table_rd_en_o = s1_valid_q && s2_ready;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      yield_q <= 1'b0;
+    end else if (take) begin
+      yield_q <= follow;
+    end
+  end
+
+  // Table and line map read
+  assign table_rd_en_o   = s1_valid_q;
   assign table_rd_addr_o = s1_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,88 +127,57 @@ module tl_tracker_release
       s1_valid_q   <= 1'b0;
       s1_tag_q     <= '0;
       s1_flushed_q <= 1'b0;
+      s1_port_q    <= '0;
       s2_valid_q   <= 1'b0;
       s2_tag_q     <= '0;
       s2_flushed_q <= 1'b0;
-      s3_valid_q   <= 1'b0;
-      s3_tag_q     <= '0;
-      s3_flushed_q <= 1'b0;
-      s3_info_q    <= '0;
-      s3_map_q     <= '0;
-      s3_count_q   <= '0;
+      s2_port_q    <= '0;
     end else begin
-      if (s1_ready) begin
-        s1_valid_q <= pick;
-        if (pick) begin
-          s1_tag_q     <= pick_tag;
-          s1_flushed_q <= flushed_i[pick_tag];
-        end
-      end
-
-      if (s2_ready) begin
-        s2_valid_q <= s1_valid_q;
-        if (s1_valid_q) begin
-          s2_tag_q     <= s1_tag_q;
-          s2_flushed_q <= s1_flushed_q;
-        end
-      end
-
-      if (s3_ready) begin
-        s3_valid_q <= s2_valid_q;
-        s3_count_q <= '0;
-        if (s2_valid_q) begin
-          s3_tag_q     <= s2_tag_q;
-          s3_flushed_q <= s2_flushed_q;
-          s3_info_q    <= table_rd_data_i;
-          s3_map_q     <= map_rd_data_i;
-        end
+      s1_valid_q <= take;
+      if (follow) begin
+        s1_tag_q     <= successor;
+        s1_flushed_q <= flushed_i[successor];
+      end else if (pick_valid) begin
+        s1_tag_q     <= pick_tag;
+        s1_flushed_q <= flushed_i[pick_tag];
+        s1_port_q    <= NumPorts'(1) << pick_port;
       end else begin
-        s3_count_q <= s3_count_q + 1'b1;
+        s1_port_q <= '0;
+      end
+
+      s2_valid_q <= s1_valid_q;
+      s2_port_q  <= s1_port_q;
+      if (s1_valid_q) begin
+        s2_tag_q     <= s1_tag_q;
+        s2_flushed_q <= s1_flushed_q;
       end
     end
   end
 
-  // Line issue
+  // List entry, straight from the RAM outputs
   always_comb begin
-    entry_o.id = s3_info_q.id;
-    entry_o.resp = s3_flushed_q ? RespSlverr : s3_map_q.resp;
-    entry_o.piece = s3_info_q.piece;
-    entry_o.line_last = s3_last;
-    entry_o.tag = s3_tag_q;
-    entry_o.buf_line = s3_map_q.lines[s3_count_q];
-    entry_o.flushed = s3_flushed_q;
-    entry_o.stream = s3_info_q.stream;
+    entry_o.id       = table_rd_data_i.id;
+    entry_o.resp     = s2_flushed_q ? RespSlverr : map_rd_data_i.resp;
+    entry_o.piece    = table_rd_data_i.piece;
+    entry_o.lines_m1 = table_rd_data_i.lines_m1;
+    entry_o.tag      = s2_tag_q;
+    entry_o.lines    = map_rd_data_i.lines;
+    entry_o.flushed  = s2_flushed_q;
+    entry_o.stream   = table_rd_data_i.stream;
   end
 
-  always_comb begin
-    push_o = '0;
-    if (s3_valid_q) begin
-      push_o[s3_info_q.port] = 1'b1;
-    end
-  end
-
-  // Lines picked but not yet in their port FIFO
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        inflight_q[port] <= '0;
-      end
-    end else begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        inflight_q[port] <= inflight_q[port] +
-            ((pick && pick_port == port_t'(port)) ?
-             ReleaseCountWidth'(pick_lines_m1) + 1'b1 : '0) -
-            ReleaseCountWidth'(push_o[port]);
-      end
-    end
-  end
+  assign push_o = s2_port_q;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_checks
-    `TL_ASSERT(RoomNeverOvercommitted_A,
-               int'(release_count_i[port]) + int'(inflight_q[port]) <= ReleaseDepth)
+    `TL_ASSERT(
+        RoomNeverOvercommitted_A,
+        int'(release_count_i[port]) + int'(s1_port_q[port]) + int'(s2_port_q[port]) <= ReleaseDepth)
   end
-  `TL_ASSERT(TableCopyMatches_A,
-             s3_valid_q |-> {s3_info_q.port, s3_info_q.lines_m1} == info_i[s3_tag_q])
-  `TL_ASSERT(StreamOnlyFlushed_A, s3_valid_q && s3_info_q.stream |-> s3_flushed_q)
+  `TL_ASSERT(StagePortOneHot_A, $onehot(s1_port_q) == s1_valid_q && $onehot(s2_port_q)
+             == s2_valid_q)
+  `TL_ASSERT(FollowNotOffered_A, follow |-> !releasable_i[successor])
+  `TL_ASSERT(FollowSamePort_A, follow |-> s1_port_q[port_i[successor]])
+  `TL_ASSERT(TableCopyMatches_A, s2_valid_q |-> table_rd_data_i.port == port_i[s2_tag_q])
+  `TL_ASSERT(StreamOnlyFlushed_A, s2_valid_q && table_rd_data_i.stream |-> s2_flushed_q)
 
 endmodule

@@ -1,7 +1,8 @@
-// Write and atomic completions. Write tags are chained per port and ID like read tags; a
-// done tag at the head of its chain is loaded into its port's completion register, one per
-// cycle, and retires when the port hands it out. After a flush, atomics that return data and
-// got no response are picked one per cycle so that they still send an SLVERR R line.
+// Write and atomic completions. Write tags are chained per port and ID like read tags. A done
+// tag at the head of its chain is loaded into its port's completion list, one per cycle, which
+// makes its successor the head, and it retires when the port hands it out. After a flush,
+// atomics that return data and got no response are picked one per cycle so that they still
+// send an SLVERR R line.
 
 `include "tl_assert.svh"
 
@@ -50,10 +51,11 @@ module tl_tracker_write
     output logic       atomic_error_pending_o,
 
     // Ports
-    input  logic       [NumPorts-1:0] port_done_free_i,
+    input  logic       [NumPorts-1:0] port_done_room_i,
     output logic       [NumPorts-1:0] port_done_load_o,
     output port_done_t                port_done_entry_o,
     input  logic       [NumPorts-1:0] port_retire_valid_i,
+    input  logic       [NumPorts-1:0] port_retire_next_i,
     input  write_tag_t                port_retire_tag_i  [NumPorts],
     input  axi_id_t                   port_retire_id_i   [NumPorts],
     output logic       [NumPorts-1:0] port_retire_ack_o,
@@ -64,12 +66,14 @@ module tl_tracker_write
   logic       [NumWriteTags-1:0] flushed;
   logic       [NumWriteTags-1:0] alloc;
   logic       [NumWriteTags-1:0] arrived;
-  logic       [   PortWidth-1:0] tag_port     [NumWriteTags];
-  logic       [  AxiIdWidth-1:0] id_q         [NumWriteTags];
+  logic       [NumWriteTags-1:0] has_next;
+  write_tag_t                    next               [NumWriteTags];
+  logic       [   PortWidth-1:0] tag_port           [NumWriteTags];
+  logic       [  AxiIdWidth-1:0] id_q               [NumWriteTags];
   logic       [NumWriteTags-1:0] last_q;
   logic       [NumWriteTags-1:0] atomic_q;
   logic       [NumWriteTags-1:0] store_q;
-  axi_resp_e                     resp_q       [NumWriteTags];
+  axi_resp_e                     resp_q             [NumWriteTags];
   logic       [NumWriteTags-1:0] owes_line;
   logic                          arrive_valid;
   write_tag_t                    arrive_tag;
@@ -77,6 +81,10 @@ module tl_tracker_write
   logic                          pick_valid;
   write_tag_t                    pick_tag;
   port_t                         pick_port;
+  logic       [    NumPorts-1:0] retire_grant;
+  logic                          retire_grant_valid;
+  port_t                         retire_grant_port;
+  logic       [    NumPorts-1:0] retire_ack_q;
   logic                          retire_valid;
   write_tag_t                    retire_tag;
   port_t                         retire_port;
@@ -106,6 +114,8 @@ module tl_tracker_write
       .mark_i        (mark_i),
       .take_valid_i  (pick_valid),
       .take_tag_i    (pick_tag),
+      .pass_valid_i  (pick_valid && has_next[pick_tag]),
+      .pass_tag_i    (next[pick_tag]),
       .retire_valid_i(retire_valid),
       .retire_tag_i  (retire_tag),
       .retire_index_i({retire_port, port_retire_id_i[retire_port][AxiIdWidth-1:0]}),
@@ -113,6 +123,11 @@ module tl_tracker_write
       .flushed_o     (flushed),
       .alloc_o       (alloc),
       .arrived_o     (arrived),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .done_o        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .has_next_o    (has_next),
+      .next_o        (next),
       .info_o        (tag_port)
   );
 
@@ -177,10 +192,10 @@ module tl_tracker_write
   assign arrive_valid = done_valid_i || atomic_error_valid_o;
   assign arrive_tag   = atomic_error_valid_o ? atomic_error_tag_o : done_tag_i;
 
-  // Completions: one tag per cycle into a free port register
+  // Completions: one tag per cycle into a port list with room
   always_comb begin
     for (int unsigned tag = 0; tag < NumWriteTags; tag++) begin
-      eligible[tag] = releasable[tag] && port_done_free_i[tag_port[tag]];
+      eligible[tag] = releasable[tag] && port_done_room_i[tag_port[tag]];
     end
   end
 
@@ -212,18 +227,34 @@ module tl_tracker_write
     port_done_entry_o.done.atomic = atomic_q[pick_tag];
   end
 
-  // One retirement per cycle, round robin over ports
+  // One retirement per cycle, round robin over ports. The grant is worked out from the next
+  // state of the ports' pending flags and registered, so a port sees its acknowledgement
+  // straight from a register.
   tl_rr_arb #(
       .N(NumPorts)
   ) u_retire_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (port_retire_valid_i),
+      .req_i      (port_retire_next_i),
       .advance_i  (1'b1),
-      .gnt_o      (port_retire_ack_o),
-      .gnt_valid_o(retire_valid),
-      .gnt_idx_o  (retire_port)
+      .gnt_o      (retire_grant),
+      .gnt_valid_o(retire_grant_valid),
+      .gnt_idx_o  (retire_grant_port)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_ack_q <= '0;
+      retire_valid <= 1'b0;
+      retire_port  <= '0;
+    end else begin
+      retire_ack_q <= retire_grant;
+      retire_valid <= retire_grant_valid;
+      retire_port  <= retire_grant_port;
+    end
+  end
+
+  assign port_retire_ack_o = retire_ack_q;
 
   assign retire_tag = port_retire_tag_i[retire_port];
 
@@ -240,6 +271,8 @@ module tl_tracker_write
   `TL_ASSERT(FlushedAtomicIsStore_A,
              retire_valid && atomic_q[retire_tag] && flushed[retire_tag] |-> store_q[retire_tag])
   `TL_ASSERT(RetirePortMatches_A, retire_valid |-> tag_port[retire_tag] == retire_port)
+  `TL_ASSERT(RetireWhenPending_A, retire_valid == (port_retire_valid_i != '0))
+  `TL_ASSERT(RetireAckOnlyValid_A, (port_retire_ack_o & ~port_retire_valid_i) == '0)
   `TL_ASSERT(RetireIdMatches_A,
              retire_valid |-> id_q[retire_tag] == port_retire_id_i[retire_port][AxiIdWidth-1:0])
 
