@@ -81,6 +81,33 @@ module tl_sched
     end
   endfunction
 
+  // Lowest set bit, as a one-hot mask
+  function automatic class_mask_t lowest_one(class_mask_t mask);
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      lowest_one[cls] = mask[cls] && (mask & ((class_mask_t'(1) << cls) - 1'b1)) == '0;
+    end
+  endfunction
+
+  // Round-robin winner: the lowest request above the pointer, else the lowest request
+  function automatic class_mask_t rr_onehot(class_mask_t request, class_mask_t above);
+    rr_onehot = (request & above) != '0 ? lowest_one(request & above) : lowest_one(request);
+  endfunction
+
+  // Classes above a one-hot winner, the pointer after it is served
+  function automatic class_mask_t above_winner(class_mask_t onehot);
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      above_winner[cls] = (onehot & ((class_mask_t'(1) << cls) - 1'b1)) != '0;
+    end
+  endfunction
+
+  // Index of a one-hot mask. An empty mask gives the last class, as an empty search did.
+  function automatic class_t onehot_index(class_mask_t onehot);
+    onehot_index = (onehot == '0) ? class_t'(NumClasses - 1) : '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      onehot_index |= onehot[cls] ? class_t'(cls) : '0;
+    end
+  endfunction
+
   function automatic deficit_t quantum_bytes(logic [QuantumWidth-1:0] quantum);
     quantum_bytes = deficit_t'(quantum) << QuantumUnitShift;
   endfunction
@@ -212,8 +239,14 @@ module tl_sched
         head[cls][dir] = use_next[cls][dir] ? head_next_i[cls][dir] : head_i[cls][dir];
 
         fit = head_fit_i[cls][dir];
-        port_match = head[cls][dir].port == inflight_q.port;
-        same_id = inflight_read && port_match && head[cls][dir].id == inflight_q.id;
+        // Compared for the head and the entry behind it, so that only a select driven from
+        // inflight_q follows the input
+        port_match = use_next[cls][dir] ? head_next_i[cls][dir].port == inflight_q.port :
+            head_i[cls][dir].port == inflight_q.port;
+        same_id = inflight_read && (use_next[cls][dir] ?
+            head_next_i[cls][dir].port == inflight_q.port &&
+            head_next_i[cls][dir].id == inflight_q.id :
+            head_i[cls][dir].port == inflight_q.port && head_i[cls][dir].id == inflight_q.id);
         stream_ok = (inflight_stream && port_match) ? flag_at(fit.stream, inflight_q.lines) :
             fit.stream[0];
         shared_ok = inflight_shared ? flag_at(fit.shared, inflight_q.lines) : fit.shared[0];
@@ -282,6 +315,7 @@ module tl_sched
   // ---------------------------------------------------------------------------
 
   deficit_t [NumClasses-1:0] deficit_q;
+  logic [NumClasses-1:0][NumDirs-1:0] covers;
   class_mask_t turn_passed_q;
   class_mask_t deficit_left;
   logic turn_valid_q;
@@ -295,8 +329,7 @@ module tl_sched
   always_comb begin
     turn_live = 1'b0;
     for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-      turn_live |= head[turn_cls_q][dir].valid &&
-          deficit_q[turn_cls_q] >= deficit_t'(head[turn_cls_q][dir].cost);
+      turn_live |= head[turn_cls_q][dir].valid && covers[turn_cls_q][dir];
     end
   end
 
@@ -381,7 +414,6 @@ module tl_sched
   // class's two heads above, each compare is made for the head and for the entry behind it, and
   // the grant in flight only selects, which keeps the head select off the front of the path.
   deficit_t [NumClasses-1:0] deficit_d;
-  logic [NumClasses-1:0][NumDirs-1:0] covers;
   class_mask_t pick_covered;
 
   always_comb begin
@@ -497,14 +529,14 @@ module tl_sched
   assign round_end = round_gate && (contender & drr_scope) != '0;
   assign round_grant_on = round_end && !update_pending;
 
-  // The round-end candidates share the round robin of the ready classes. They join its requests
-  // whenever no class is ready, and the round end, which waits for more of the decision, only
-  // enables the result.
-  class_mask_t drr_arb_req;
+  // The round-end candidates share the round robin of the ready classes. They take it whenever
+  // no class is ready, and the round end, which waits for more of the decision, only enables
+  // the result.
+  logic drr_any;
   logic drr_arb_on;
 
-  assign drr_arb_req = drr_req | (drr_req == '0 ? round_req : '0);
-  assign drr_arb_on = drr_req != '0 || round_grant_on;
+  assign drr_any = drr_req != '0;
+  assign drr_arb_on = drr_any || round_grant_on;
 
   assign boundary = round_end || backlogged == '0 || !link_active_i || fifo_mode;
 
@@ -512,6 +544,17 @@ module tl_sched
   // Grant
   // ---------------------------------------------------------------------------
 
+  // The three round robins of the grant levels search for a one-hot winner first and encode
+  // it after, which keeps the index decode off the head select. Each pointer is a mask of the
+  // classes above the last winner.
+  class_mask_t watchdog_above_q;
+  class_mask_t min_rate_above_q;
+  class_mask_t drr_above_q;
+  class_mask_t watchdog_onehot;
+  class_mask_t min_rate_onehot;
+  class_mask_t drr_ready_onehot;
+  class_mask_t drr_round_onehot;
+  class_mask_t drr_arb_onehot;
   logic watchdog_found;
   logic min_rate_found;
   logic drr_found;
@@ -519,57 +562,53 @@ module tl_sched
   class_t watchdog_cls;
   class_t min_rate_cls;
   class_t drr_cls;
+  class_t drr_arb_cls;
   grant_level_e level;
   logic grant_valid;
   class_t grant_cls;
 
-  class_mask_t watchdog_onehot;
-  class_mask_t min_rate_onehot;
-  class_mask_t drr_arb_onehot;
+  assign watchdog_onehot = rr_onehot(watchdog_req, watchdog_above_q);
+  assign min_rate_onehot = rr_onehot(min_rate_req, min_rate_above_q);
+  assign watchdog_found = watchdog_req != '0;
+  assign min_rate_found = min_rate_req != '0;
+  assign watchdog_cls = onehot_index(watchdog_onehot);
+  assign min_rate_cls = onehot_index(min_rate_onehot);
 
-  tl_rr_arb #(
-      .N(NumClasses)
-  ) u_watchdog_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (watchdog_req),
-      .advance_i  (can_grant),
-      .gnt_o      (watchdog_onehot),
-      .gnt_valid_o(watchdog_found),
-      .gnt_idx_o  (watchdog_cls)
-  );
-
-  tl_rr_arb #(
-      .N(NumClasses)
-  ) u_min_rate_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (min_rate_req),
-      .advance_i  (can_grant && !watchdog_found),
-      .gnt_o      (min_rate_onehot),
-      .gnt_valid_o(min_rate_found),
-      .gnt_idx_o  (min_rate_cls)
-  );
+  // Ready and round-end requests are searched apart from the same pointer and picked after,
+  // so the test for a ready class does not sit in front of the search
+  assign drr_ready_onehot = rr_onehot(drr_req, drr_above_q);
+  assign drr_round_onehot = rr_onehot(round_req, drr_above_q);
+  assign drr_arb_onehot = drr_any ? drr_ready_onehot : drr_round_onehot;
+  assign drr_arb_found = drr_any || round_req != '0;
+  assign drr_arb_cls = onehot_index(drr_arb_onehot);
 
   // The class whose turn it is goes first among the ready classes
   logic turn_ready;
-  class_t drr_arb_cls;
   class_mask_t turn_onehot;
+  logic drr_advance;
 
   assign turn_onehot = class_mask_t'(1) << turn_cls_q;
   assign turn_ready  = turn_valid_q && (drr_req & turn_onehot) != '0;
+  assign drr_advance = can_grant && !watchdog_found && !min_rate_found && !turn_ready &&
+      drr_arb_on && drr_arb_found;
 
-  tl_rr_arb #(
-      .N(NumClasses)
-  ) u_drr_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (drr_arb_req),
-      .advance_i  (can_grant && !watchdog_found && !min_rate_found && !turn_ready && drr_arb_on),
-      .gnt_o      (drr_arb_onehot),
-      .gnt_valid_o(drr_arb_found),
-      .gnt_idx_o  (drr_arb_cls)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watchdog_above_q <= '0;
+      min_rate_above_q <= '0;
+      drr_above_q      <= '0;
+    end else begin
+      if (can_grant && watchdog_found) begin
+        watchdog_above_q <= above_winner(watchdog_onehot);
+      end
+      if (can_grant && !watchdog_found && min_rate_found) begin
+        min_rate_above_q <= above_winner(min_rate_onehot);
+      end
+      if (drr_advance) begin
+        drr_above_q <= above_winner(drr_arb_onehot);
+      end
+    end
+  end
 
   assign drr_found = drr_arb_found && drr_arb_on;
   assign drr_cls = turn_ready ? turn_cls_q : drr_arb_cls;
@@ -686,6 +725,9 @@ module tl_sched
       deficit_t charged_write;
       deficit_t charged;
       deficit_t refill_charged;
+      deficit_t refill_read;
+      deficit_t refill_write;
+      deficit_t pick_write;
       logic short_read;
       logic short_write;
 
@@ -700,8 +742,13 @@ module tl_sched
       // The class's own pick is the granted direction whenever the deficit is charged, and it
       // is known well before the grant, which keeps synthesis from sharing one subtractor
       // behind the late select
-      charged = (pick_dir[cls] == DirWrite) ? charged_write : charged_read;
-      refill_charged = refill_active[cls] - deficit_t'(head[cls][pick_dir[cls]].cost);
+      refill_read = refill_active[cls] - deficit_t'(head[cls][DirRead].cost);
+      refill_write = refill_active[cls] - deficit_t'(head[cls][DirWrite].cost);
+      // An AND-OR select rather than a mux, so that synthesis does not share one subtractor
+      // behind the late pick
+      pick_write = {DeficitWidth{pick_dir[cls] == DirWrite}};
+      charged = (charged_write & pick_write) | (charged_read & ~pick_write);
+      refill_charged = (refill_write & pick_write) | (refill_read & ~pick_write);
 
       deficit_d[cls] = deficit_q[cls];
       if (!backlogged[cls]) begin
