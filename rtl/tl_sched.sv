@@ -338,8 +338,6 @@ module tl_sched
   logic [NumClasses-1:0][NumDirs-1:0] head_ok;
   class_mask_t backlogged;
   class_mask_t waiting;
-  class_mask_t read_tag_hold;
-  class_mask_t write_tag_hold;
   class_mask_t room_hold;
 
   always_comb begin
@@ -351,31 +349,26 @@ module tl_sched
       backlogged[cls] = head[cls][DirRead].valid || head[cls][DirWrite].valid;
       waiting[cls] = (wd_expired_i[cls] || turn_mask[cls]) && backlogged[cls] &&
           head_ok[cls] == '0;
-      read_tag_hold[cls] = waiting[cls] && head[cls][DirRead].valid &&
-          !head_status[cls][DirRead].tag_ok;
-      write_tag_hold[cls] = waiting[cls] && head[cls][DirWrite].valid &&
-          !head_status[cls][DirWrite].tag_ok;
       room_hold[cls] = waiting[cls] &&
           ((head[cls][DirRead].valid && !head_status[cls][DirRead].room_ok) ||
            (head[cls][DirWrite].valid && !head_status[cls][DirWrite].room_ok));
     end
   end
 
-  // A class may not take a tag or response buffer room that an expired class or the class
-  // whose DRR turn it is waits for
+  // A class may not take response buffer room that an expired class or the class whose DRR
+  // turn it is waits for. Tags need no hold of their own: every head of one direction reads
+  // the same tag level, so while a waiting class lacks a tag no other head of that direction
+  // has one either.
   logic [NumClasses-1:0][NumDirs-1:0] head_eligible;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       class_mask_t others;
-      logic tag_blocked;
       logic room_blocked;
       others = ~(class_mask_t'(1) << cls);
       room_blocked = (room_hold & others) != '0;
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        tag_blocked = (dir_e'(dir) == DirRead) ? (read_tag_hold & others) != '0 :
-                                         (write_tag_hold & others) != '0;
-        head_eligible[cls][dir] = head_ok[cls][dir] && !tag_blocked &&
+        head_eligible[cls][dir] = head_ok[cls][dir] &&
             !(room_blocked && head_status[cls][dir].shared_room);
       end
     end
