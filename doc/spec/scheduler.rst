@@ -599,9 +599,9 @@ the 222 ps margin of the pre-layout constraints.
      - Slack beyond the margin
      - Latest path
    * - ``tl_sched``
-     - -114 ps
-     - ``head_next_i`` through the deficit compare, the candidate and the DRR
-       round robin to ``grant_o``
+     - -40 ps
+     - ``head_next_i`` (a head's cost) through the deficit compare, the
+       candidate and the DRR round robin to ``grant_o.dir``
    * - ``tl_tracker``
      - 6 ps
      - inside the release engine, as before
@@ -612,13 +612,18 @@ the 222 ps margin of the pre-layout constraints.
      - 918 ps
      - from ``cfg_i`` to the expiry event
 
-The scheduler misses. It needs about 990 ps from its inputs at 666 ps to the
-grant, against 888 ps less the margin. The deficit and age compares are made
-for the head and for the entry behind it before the select of the grant in
-flight, and the round-end candidates join the DRR round robin only when no
-class is ready, which took the miss from 180 ps to 114 ps. What is left is
-the compare of the deficit with the head's cost, the eligibility and the
-round robin in series.
+The scheduler misses by 40 ps. The deficit and age compares are made for the
+head and for the entry behind it before the select of the grant in flight, and
+the port and ID compares of the corrections likewise. The DRR turn reads the
+same deficit compares rather than comparing its head's cost again. The three
+round robins of the grant levels search for a one-hot winner and encode it
+after, and the ready and round-end requests of the DRR level are searched
+apart from the same pointer, so the test for a ready class comes after the
+search. The deficit charge is formed for both directions of a class and picked
+after. What is left is the compare of the deficit with the head's cost, the
+eligibility and the round robin in series. Closing it needs the compares made
+one cycle ahead, which takes the request queue's offered heads as scheduler
+inputs.
 
 The readers of the grant were also synthesized once with the grant arriving
 at 1,554 ps, the latest time at which the scheduler's output budget lets it
@@ -631,7 +636,7 @@ engine, and ``tl_watchdog`` (``grant_i``) with 204 ps, its latest path from
 Flip-flops
 ~~~~~~~~~~
 
-``make flops`` counts 56,249 flip-flops for the block, 3,751 below the limit
+``make flops`` counts 56,273 flip-flops for the block, 3,727 below the limit
 of 60,000. The registered grant path added these:
 
 .. list-table::
