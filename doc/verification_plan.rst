@@ -515,6 +515,17 @@ requests are of 64 bytes. The queue is filled with the link down and the
 link is then brought up, and the window is the 1,000 cycles from the first
 request message.
 
+Every request is a burst of one piece, and the driver reserves it as the
+ingress does. Each port shows a burst on its AR side, its AW side or both,
+reports it to the queue from the next cycle and takes it on an open grant,
+on a grant for that burst, or on a grant it kept because two taken bursts of
+that side were still waiting. The two sides then take turns with their
+pieces at the queue. The testbench fails a grant to a side with no burst on
+offer and an open grant together with a grant, and the queue's own
+assertions check that every piece goes in against a reservation of its
+class. Because the preload fills the queue up to what its reservations
+allow, the shared pools are at their caps when the window starts.
+
 While the packer is always ready, a message leaves in exactly the cycles of
 the grants, so every cycle of the window is compared with a model of the DRR
 rules. A class with deficit for its head must be granted, a round end adds a
@@ -566,16 +577,16 @@ every test.
      - a message in every cycle with the packer ready
    * - ``gp_reads_one_id``
      - reads of port 0 and ID 0
-     - 997 of 997
+     - 1,000 of 1,000
    * - ``gp_writes_one_id``
      - writes of port 0 and ID 0
-     - 997 of 997
+     - 1,000 of 1,000
    * - ``gp_alternate_one_id``
      - reads and writes of port 0 and ID 0
-     - 999 of 999, alternating
+     - fails, class 1 runs out of writes (below)
    * - ``gp_reads_one_port``
      - reads of port 0 on 16 IDs
-     - 997 of 997
+     - 1,000 of 1,000
 
 The rates come from ``make test``. The single-port tests also need the
 tracker to return one R line and one B per cycle on one port, or the response
@@ -584,6 +595,24 @@ window, port 0 hands out 940 R lines in ``gp_reads_one_id``, 950 in
 ``gp_reads_one_port`` and 944 write completions in ``gp_writes_one_id``. The
 first responses come 8 to 40 cycles after the first request, which is why
 these counts stay below the grants.
+
+Each test prints how the bursts of the window were reserved. With four
+ports and the shared pool full, ``gp_reads`` and ``gp_writes`` take every
+burst on a grant for that burst (998 reads and 991 writes). Such grants come
+one per cycle, and a port on them takes a burst every third cycle, so four
+ports just keep one class backlogged. One port alone lets its backlog fall
+from 368 to 335 until open grants fit, and from then on it holds one nearly
+every cycle (959 reads taken on open grants in
+``gp_reads_one_id``, 952 writes in ``gp_writes_one_id``).
+
+``gp_alternate_one_id`` fails on this. In its window the AR side of port 0
+holds an open grant in 780 cycles and the AW side in 163, because the class 0
+reads keep the shared header pool so full that mostly one open grant fits,
+and it goes to the AR side. The AW side takes 163 writes on open grants and 184
+on grants for the burst, about one every three cycles, while DRR grants
+class 1 every other cycle. Class 1 runs dry (its backlog falls to 2), port 0
+hands out 570 R lines and 383 write completions, and the DRR check reports
+class 0 granted twice in a row while class 1 still has deficit.
 
 Features and their tests
 ------------------------

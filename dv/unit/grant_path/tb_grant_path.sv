@@ -62,6 +62,9 @@ module tb_grant_path;
   logic link_active;
   logic cfg_applied;
 
+  rq_rsv_t [NumPorts-1:0][1:0] rsv;
+  logic [NumPorts-1:0][1:0] rsv_open;
+  logic [NumPorts-1:0][1:0] rsv_grant;
   logic [NumPorts-1:0] req_valid;
   logic [NumPorts-1:0] req_ready;
   rq_req_t [NumPorts-1:0] req;
@@ -115,6 +118,9 @@ module tb_grant_path;
       .link_flush_i     (1'b0),
       .link_width_i     (WidthX4),
       .cfg_applied_o    (cfg_applied),
+      .rsv_i            (rsv),
+      .rsv_open_o       (rsv_open),
+      .rsv_grant_o      (rsv_grant),
       .req_valid_i      (req_valid),
       .req_ready_o      (req_ready),
       .req_i            (req),
@@ -172,14 +178,30 @@ module tb_grant_path;
   int unsigned ids;
   int unsigned id_run;
 
-  // Ingress driver
+  // Ingress driver: a burst of one piece at each AR and AW side, the bursts taken and waiting
+  // to be split, and the piece on offer to the queue
   logic enqueue_on;
-  logic [NumPorts-1:0] offer_valid;
-  logic [NumPorts-1:0] offer_fresh;
-  int unsigned offer_index[NumPorts];
-  logic [NumPorts-1:0] next_write;
+  logic shown[NumPorts][2];
+  logic seen[NumPorts][2];
+  logic held[NumPorts][2];
+  int unsigned shown_index[NumPorts][2];
+  logic taken_report[NumPorts][2];
+  int unsigned taken_index[NumPorts][2];
+  int unsigned waiting[NumPorts][2][$];
+  logic [NumPorts-1:0] piece_valid;
+  logic [NumPorts-1:0] piece_fresh;
+  int unsigned piece_index[NumPorts];
+  logic [NumPorts-1:0] write_turn;
   int unsigned made[NumPorts][2];
   wjob_t wjobs[NumPorts][$];
+
+  // Reservations in the window
+  int unsigned window_open_grants[2];
+  int unsigned window_open_takes[2];
+  int unsigned window_granted_takes[2];
+  int unsigned window_kept_grants[2];
+  int unsigned window_offer_cycles[2];
+  int unsigned open_takes;
 
   // Order that the requests must keep
   int unsigned unsent[NumPorts][NumIds][2][$];
@@ -274,15 +296,13 @@ module tb_grant_path;
     return index;
   endfunction
 
-  function automatic int unsigned next_offer(port_t port);
-    if (test == "reads") begin
-      return new_request(port, DirRead, 0);
-    end
-    if (test == "writes") begin
-      return new_request(port, DirWrite, 0);
-    end
-    next_write[port] = !next_write[port];
-    return next_write[port] ? new_request(port, DirWrite, 1) : new_request(port, DirRead, 0);
+  function automatic logic side_used(dir_e dir);
+    return test == "alternate" || (test == "reads") == (dir == DirRead);
+  endfunction
+
+  // Writes are of class 1 in the alternate test
+  function automatic class_t side_class(dir_e dir);
+    return (test == "alternate" && dir == DirWrite) ? class_t'(1) : class_t'(0);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -293,21 +313,55 @@ module tb_grant_path;
   // of a write commit. Without this the driver alone would hold the grant rate down.
   task automatic drive_ingress();
     logic fresh_read;
+    rsv = '0;
     req_valid = '0;
     req = '0;
     wdata_valid = '0;
     wdata = '0;
     fresh_read = 1'b0;
+
+    // New bursts at the AXI side
     for (int unsigned port = 0; port < ports; port++) begin
-      if (!offer_valid[port] && enqueue_on && request_count < MaxRequests) begin
-        offer_index[port] = next_offer(port_t'(port));
-        offer_valid[port] = 1'b1;
-        offer_fresh[port] = 1'b1;
+      for (int d = 0; d < 2; d++) begin
+        logic wanted;
+        wanted = side_used(dir_e'(d)) && enqueue_on && request_count < MaxRequests;
+        if (!shown[port][d] && wanted) begin
+          shown_index[port][d] = new_request(port_t'(port), dir_e'(d), side_class(dir_e'(d)));
+          shown[port][d] = 1'b1;
+        end
       end
-      if (offer_valid[port]) begin
+    end
+
+    // Reports to the queue, one piece per burst
+    for (int unsigned port = 0; port < ports; port++) begin
+      for (int d = 0; d < 2; d++) begin
+        int unsigned index;
+        index = taken_report[port][d] ? taken_index[port][d] : shown_index[port][d];
+        rsv[port][d].offer = shown[port][d] && seen[port][d] && !held[port][d];
+        rsv[port][d].taken = taken_report[port][d];
+        if (rsv[port][d].offer || rsv[port][d].taken) begin
+          rsv[port][d].cls   = requests[index].cls;
+          rsv[port][d].count = rsv_count_t'(1);
+        end
+      end
+    end
+
+    // The AR and AW sides take turns at the queue
+    for (int unsigned port = 0; port < ports; port++) begin
+      if (!piece_valid[port] && (waiting[port][0].size() != 0 || waiting[port][1].size() != 0))
+      begin
+        int d;
+        d = (waiting[port][1].size() != 0 && (write_turn[port] || waiting[port][0].size() == 0))
+            ? 1 : 0;
+        write_turn[port] = (d == 0);
+        piece_index[port] = waiting[port][d].pop_front();
+        piece_valid[port] = 1'b1;
+        piece_fresh[port] = 1'b1;
+      end
+      if (piece_valid[port]) begin
         req_valid[port] = 1'b1;
-        req[port] = requests[offer_index[port]].req;
-        fresh_read |= offer_fresh[port] && requests[offer_index[port]].dir == DirRead;
+        req[port] = requests[piece_index[port]].req;
+        fresh_read |= piece_fresh[port] && requests[piece_index[port]].dir == DirRead;
       end
     end
     for (int unsigned port = 0; port < ports; port++) begin
@@ -411,7 +465,7 @@ module tb_grant_path;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (req_valid[port] && req_ready[port]) begin
         int unsigned index;
-        index = offer_index[port];
+        index = piece_index[port];
         requests[index].block = alloc_block;
         unsent[port][requests[index].id][int'(requests[index].dir)].push_back(index);
         uncompleted[port][requests[index].id][int'(requests[index].dir)].push_back(index);
@@ -422,9 +476,9 @@ module tb_grant_path;
         end else begin
           wjobs[port].push_back('{index: index, entry: alloc_entry, block: alloc_block});
         end
-        offer_valid[port] = 1'b0;
+        piece_valid[port] = 1'b0;
       end
-      offer_fresh[port] = 1'b0;
+      piece_fresh[port] = 1'b0;
 
       if (wdata_valid[port] && wdata_ready[port]) begin
         int unsigned index;
@@ -439,6 +493,54 @@ module tb_grant_path;
     // The order of appends is the enqueue order only if one happens per cycle
     if (read_appended && write_appended) begin
       fail("a read was taken in the cycle of a write commit");
+    end
+  endtask
+
+  // A burst is taken on an open grant, on a grant in this cycle or on one it kept, and only with
+  // room in the two bursts that may wait to be split. A burst taken on an open grant is reported
+  // in the next cycle, and a granted one was charged at its grant.
+  task automatic sample_reservations();
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int d = 0; d < 2; d++) begin
+        logic open;
+        logic grant;
+        logic offered;
+        logic room;
+        open = rsv_open[port][d];
+        grant = rsv_grant[port][d];
+        offered = shown[port][d] && seen[port][d] && !held[port][d];
+        taken_report[port][d] = 1'b0;
+        window_offer_cycles[d] += window_open && offered;
+        window_open_grants[d] += window_open && open;
+        if (open && grant) begin
+          fail($sformatf("port %0d side %0d: open and exact grant at once", port, d));
+        end
+        if (grant && !offered) begin
+          fail($sformatf("port %0d side %0d: grant with no burst on offer", port, d));
+        end
+
+        if (shown[port][d]) begin
+          room = waiting[port][d].size() < 2;
+          if (room && (open || grant || held[port][d])) begin
+            if (!grant && !held[port][d]) begin
+              taken_report[port][d] = 1'b1;
+              taken_index[port][d]  = shown_index[port][d];
+              window_open_takes[d] += window_open;
+              open_takes++;
+            end else begin
+              window_granted_takes[d] += window_open;
+            end
+            waiting[port][d].push_back(shown_index[port][d]);
+            shown[port][d] = 1'b0;
+            seen[port][d]  = 1'b0;
+            held[port][d]  = 1'b0;
+          end else begin
+            window_kept_grants[d] += window_open && grant;
+            held[port][d] = held[port][d] || grant;
+            seen[port][d] = 1'b1;
+          end
+        end
+      end
     end
   endtask
 
@@ -671,9 +773,10 @@ module tb_grant_path;
              backlog
              ));
       end else if (!any_ready && message) begin
-        fail($sformatf(
-             "request message in cycle %0d of the window with no class covered", cycle - window_start
-             ));
+        fail(
+            $sformatf(
+            "request message in cycle %0d of the window with no class covered", cycle - window_start
+            ));
       end
       if (message && mode != "fifo") begin
         cls = int'(req_msg.hdr.cls);
@@ -697,6 +800,7 @@ module tb_grant_path;
   always @(posedge clk) begin
     if (running) begin
       sample_ingress();
+      sample_reservations();
       sample_packer();
       sample_ports();
       sample_window();
@@ -720,7 +824,14 @@ module tb_grant_path;
         return 1'b0;
       end
     end
-    return offer_valid == '0 && pjobs.size() == 0 && frees.size() == 0 &&
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int d = 0; d < 2; d++) begin
+        if (shown[port][d] || taken_report[port][d] || waiting[port][d].size() != 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    return piece_valid == '0 && pjobs.size() == 0 && frees.size() == 0 &&
         read_pipe_valid == '0 && !line_pending;
   endfunction
 
@@ -756,16 +867,31 @@ module tb_grant_path;
     running = 1'b0;
     applied_seen = 1'b0;
     enqueue_on = 1'b0;
-    offer_valid = '0;
-    offer_fresh = '0;
-    next_write = '0;
+    piece_valid = '0;
+    piece_fresh = '0;
+    write_turn = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       window_lines[port] = 0;
       window_dones[port] = 0;
-      offer_index[port] = 0;
-      made[port][0] = 0;
-      made[port][1] = 0;
+      piece_index[port]  = 0;
+      for (int d = 0; d < 2; d++) begin
+        shown[port][d] = 1'b0;
+        seen[port][d] = 1'b0;
+        held[port][d] = 1'b0;
+        shown_index[port][d] = 0;
+        taken_report[port][d] = 1'b0;
+        taken_index[port][d] = 0;
+        made[port][d] = 0;
+      end
     end
+    for (int d = 0; d < 2; d++) begin
+      window_open_grants[d] = 0;
+      window_open_takes[d] = 0;
+      window_granted_takes[d] = 0;
+      window_kept_grants[d] = 0;
+      window_offer_cycles[d] = 0;
+    end
+    open_takes = 0;
     read_pipe_valid = '0;
     line_pending = 1'b0;
     line_index = 0;
@@ -826,6 +952,7 @@ module tb_grant_path;
     end
 
     link_active = 1'b0;
+    rsv = '0;
     req_valid = '0;
     req = '0;
     wdata_valid = '0;
@@ -912,6 +1039,17 @@ module tb_grant_path;
         fail("the message queue never filled far enough to hold a grant back");
       end
     end
+    for (int d = 0; d < 2; d++) begin
+      if (side_used(dir_e'(d))) begin
+        $display(
+            {$sformatf("MEASURE reservations %s %s ports %0d %s: ", test, mode, ports,
+                       d == int'(DirRead) ? "AR" : "AW"),
+             $sformatf("open grants %0d taken on open %0d taken on exact %0d kept %0d ",
+                       window_open_grants[d], window_open_takes[d], window_granted_takes[d],
+                       window_kept_grants[d]), $sformatf("offered %0d", window_offer_cycles[d])});
+      end
+    end
+    $display("%0d bursts taken on open grants in the run", open_takes);
     for (int unsigned port = 0; port < ports; port++) begin
       $display("port %0d in the window: %0d R lines, %0d write completions", port,
                window_lines[port], window_dones[port]);
