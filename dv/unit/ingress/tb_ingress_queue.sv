@@ -70,6 +70,9 @@ module tb_ingress_queue;
   logic [NumPorts-1:0] wr_done_ready;
   wr_done_t [NumPorts-1:0] wr_done;
   rq_head_t [NumClasses-1:0][1:0] head;
+  rq_head_t [NumClasses-1:0][1:0] head_next;
+  rq_head_t [NumClasses-1:0][1:0] head_if_kept;
+  rq_head_t [NumClasses-1:0][1:0] head_if_popped;
   grant_t pop;
   logic pop_valid;
   rq_pop_t pop_out;
@@ -162,6 +165,9 @@ module tb_ingress_queue;
       .wdata_ready_o     (rq_wdata_ready),
       .wdata_i           (rq_wdata),
       .head_o            (head),
+      .head_next_o       (head_next),
+      .head_if_kept_o    (head_if_kept),
+      .head_if_popped_o  (head_if_popped),
       .pop_i             (pop),
       .pop_valid_o       (pop_valid),
       .pop_o             (pop_out),
@@ -305,7 +311,25 @@ module tb_ingress_queue;
   } data_due_t;
   data_due_t data_due[$];
   rq_block_t frees[$];
+  typedef struct {
+    int unsigned due;
+    int list;
+    rq_head_t head;
+  } grant_due_t;
+  grant_due_t granted[$];
+  grant_t inflight;
+  rq_head_t offered[2*NumClasses];
+  bit offer_valid;
   int grant_percent;
+
+  // The queue pops a granted list one cycle late, so for the list of the grant in flight the
+  // head we may grant is the entry behind the one still shown.
+  function automatic rq_head_t shown_head(int l);
+    if (inflight.valid && int'(inflight.cls) == l / 2 && int'(inflight.dir) == l % 2) begin
+      return head_next[l/2][l%2];
+    end
+    return head[l/2][l%2];
+  endfunction
   int ready_percent;
 
   // ---------------------------------------------------------------------------------------------
@@ -384,11 +408,12 @@ module tb_ingress_queue;
     end
 
     // Scheduler
+    inflight = pop;
     pop = '0;
     if ($urandom_range(99) < grant_percent) begin
       int candidates[$];
       for (int l = 0; l < 2 * NumClasses; l++) begin
-        if (head[l/2][l%2].valid) candidates.push_back(l);
+        if (shown_head(l).valid) candidates.push_back(l);
       end
       if (candidates.size() > 0) begin
         int l;
@@ -396,7 +421,7 @@ module tb_ingress_queue;
         pop.valid = 1'b1;
         pop.cls = class_t'(l / 2);
         pop.dir = dir_e'(l % 2);
-        pop.head = head[l/2][l%2];
+        granted.push_back('{due: cycle + PopLatency, list: l, head: shown_head(l)});
       end
     end
 
@@ -483,6 +508,41 @@ module tb_ingress_queue;
         end
       end
     end
+
+    // Popped entry against its grant
+    if (granted.size() > 0 && granted[0].due < cycle) begin
+      fail($sformatf("grant of list %0d never popped", granted[0].list));
+      void'(granted.pop_front());
+    end
+    if (pop_valid) begin
+      if (granted.size() == 0 || granted[0].due != cycle) begin
+        fail("entry popped without a grant");
+      end else begin
+        grant_due_t g;
+        g = granted.pop_front();
+        if (int'(pop_out.req.cls) != g.list / 2 || int'(pop_out.req.dir) != g.list % 2 ||
+            pop_out.port != g.head.port || pop_out.req.id != g.head.id ||
+            pop_out.req.atomic != g.head.atomic || pop_out.req.lines_m1 != g.head.lines_m1 ||
+            pop_out.req.cost != g.head.cost) begin
+          fail($sformatf("list %0d: popped entry %0d is not the granted head", g.list,
+                         pop_out.entry));
+        end
+      end
+    end
+
+    // Heads offered in the last cycle against the heads shown now
+    for (int l = 0; l < 2 * NumClasses; l++) begin
+      rq_head_t shown;
+      bit granted_now;
+      shown = shown_head(l);
+      if (offer_valid && (shown.valid != offered[l].valid || shown.valid && shown != offered[l]))
+      begin
+        fail($sformatf("list %0d: head shown is not the one offered in the last cycle", l));
+      end
+      granted_now = pop.valid && int'(pop.cls) == l / 2 && int'(pop.dir) == l % 2;
+      offered[l] = granted_now ? head_if_popped[l/2][l%2] : head_if_kept[l/2][l%2];
+    end
+    offer_valid = 1'b1;
 
     // Popped entries go to the tracker or the packer
     if (pop_valid) begin
@@ -598,6 +658,8 @@ module tb_ingress_queue;
     rready = '0;
     bready = '0;
     pop = '0;
+    inflight = '0;
+    offer_valid = 1'b0;
     data_rd_en = 1'b0;
     pack_free_valid = 1'b0;
     aw_taken = '0;
