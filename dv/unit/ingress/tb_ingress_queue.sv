@@ -321,6 +321,7 @@ module tb_ingress_queue;
   rq_head_t offered[2*NumClasses];
   bit offer_valid;
   int grant_percent;
+  int ready_percent;
 
   // The queue pops a granted list one cycle late, so for the list of the grant in flight the
   // head we may grant is the entry behind the one still shown.
@@ -330,7 +331,6 @@ module tb_ingress_queue;
     end
     return head[l/2][l%2];
   endfunction
-  int ready_percent;
 
   // ---------------------------------------------------------------------------------------------
   // Drive after the edge
