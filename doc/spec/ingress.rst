@@ -371,4 +371,8 @@ random scheduler and models of the tracker and the packer. It runs 1,500
 random INCR and WRAP bursts of every size over the four ports and checks every
 R byte, one B per write burst in ID order, that memory ends up holding
 exactly the strobed bytes of every write, and that the queue counts no header
-or block once the traffic is done.
+or block once the traffic is done. The scheduler model grants only valid heads, taking
+the entry on ``head_next_o`` for the list of its grant in flight, and the test
+checks that every grant pops the granted head on ``pop_o`` two cycles later
+and that the heads offered on ``head_if_kept_o`` and ``head_if_popped_o`` are
+the ones shown in the next cycle.
