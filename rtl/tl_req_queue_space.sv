@@ -48,6 +48,7 @@ module tl_req_queue_space
   typedef logic [BlkChargeWidth-1:0] blk_charge_t;
   typedef logic [TokenWidth-1:0] token_t;
   typedef logic signed [BudgetWidth-1:0] budget_t;
+  typedef logic signed [BudgetWidth:0] limit_t;
 
   typedef struct packed {
     logic       valid;
@@ -146,18 +147,43 @@ module tl_req_queue_space
     end
   end
 
+  // The counts of bursts taken on open grants come straight from the port registers, so they
+  // are summed as a balanced tree and added last, after everything the queue holds itself.
+  hdr_charge_t grant_hdr;
+  blk_charge_t grant_blk;
+  hdr_charge_t taken_hdr;
+  blk_charge_t taken_blk;
+
   always_comb begin
-    charge_hdr = grant_charge_q.valid ? hdr_charge_t'(grant_charge_q.count) : '0;
-    charge_blk = (grant_charge_q.valid && grant_charge_q.write) ?
-        blk_charge_t'(grant_charge_q.count) : '0;
+    hdr_charge_t [NumRsv-1:0] hdr_level;
+    blk_charge_t [NumPorts-1:0] blk_level;
     for (int unsigned k = 0; k < NumRsv; k++) begin
-      if (rsv[k].taken) begin
-        charge_hdr = charge_hdr + hdr_charge_t'(rsv[k].count);
-        if (is_write(k)) begin
-          charge_blk = charge_blk + blk_charge_t'(rsv[k].count);
-        end
+      hdr_level[k] = rsv[k].taken ? hdr_charge_t'(rsv[k].count) : '0;
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      blk_level[p] = rsv[2*p+int'(DirWrite)].taken ?
+          blk_charge_t'(rsv[2*p+int'(DirWrite)].count) : '0;
+    end
+    for (int unsigned width = NumRsv / 2; width >= 1; width /= 2) begin
+      for (int unsigned i = 0; i < width; i++) begin
+        hdr_level[i] = hdr_level[2*i] + hdr_level[2*i+1];
       end
     end
+    for (int unsigned width = NumPorts / 2; width >= 1; width /= 2) begin
+      for (int unsigned i = 0; i < width; i++) begin
+        blk_level[i] = blk_level[2*i] + blk_level[2*i+1];
+      end
+    end
+    taken_hdr = hdr_level[0];
+    taken_blk = blk_level[0];
+  end
+
+  always_comb begin
+    grant_hdr = grant_charge_q.valid ? hdr_charge_t'(grant_charge_q.count) : '0;
+    grant_blk = (grant_charge_q.valid && grant_charge_q.write) ?
+        blk_charge_t'(grant_charge_q.count) : '0;
+    charge_hdr = grant_hdr + taken_hdr;
+    charge_blk = grant_blk + taken_blk;
 
     for (int unsigned c = 0; c < NumClasses; c++) begin
       logic granted;
@@ -309,16 +335,22 @@ module tl_req_queue_space
   // take in this cycle, which we count as a full 16 pieces each, drawn from the shared pool
   logic [NumRsv-1:0] open_q;
   logic [NumRsv-1:0] grant_q;
-  hdr_count_t inflight_hdr;
-  blk_count_t inflight_blk;
+  budget_t base_free_hdr;
+  budget_t base_free_blk;
+  budget_t base_room_hdr;
+  budget_t base_room_blk;
   budget_t free_hdr;
   budget_t free_blk;
   budget_t room_hdr;
   budget_t room_blk;
+  budget_t budget_hdr;
+  budget_t budget_blk;
 
   always_comb begin
     token_t open_all;
     token_t open_writes;
+    hdr_count_t held_hdr;
+    blk_count_t held_blk;
     open_all = '0;
     open_writes = '0;
     for (int unsigned k = 0; k < NumRsv; k++) begin
@@ -327,13 +359,25 @@ module tl_req_queue_space
         open_writes = open_writes + token_t'(open_q[k]);
       end
     end
-    inflight_hdr = hdr_count_t'(charge_hdr) + (hdr_count_t'(open_all) << RsvShift);
-    inflight_blk = blk_count_t'(charge_blk) + (blk_count_t'(open_writes) << RsvShift);
+    held_hdr = hdr_count_t'(grant_hdr) + (hdr_count_t'(open_all) << RsvShift);
+    held_blk = blk_count_t'(grant_blk) + (blk_count_t'(open_writes) << RsvShift);
 
-    free_hdr = budget_t'(hdr_cap_q) - budget_t'(shared_hdr_bound) - budget_t'(inflight_hdr);
-    free_blk = budget_t'(blk_cap_q) - budget_t'(shared_blk_bound) - budget_t'(inflight_blk);
-    room_hdr = budget_t'(RqEntries) - budget_t'(hdr_total_q) - budget_t'(inflight_hdr);
-    room_blk = budget_t'(RqBlocks) - budget_t'(blk_total_q) - budget_t'(inflight_blk);
+    // Everything but the bursts just taken on open grants
+    base_free_hdr = budget_t'(hdr_cap_q) - budget_t'(shared_hdr_bound) - budget_t'(held_hdr);
+    base_free_blk = budget_t'(blk_cap_q) - budget_t'(shared_blk_bound) - budget_t'(held_blk);
+    base_room_hdr = budget_t'(RqEntries) - budget_t'(hdr_total_q) - budget_t'(held_hdr);
+    base_room_blk = budget_t'(RqBlocks) - budget_t'(blk_total_q) - budget_t'(held_blk);
+
+    free_hdr = base_free_hdr - budget_t'(taken_hdr);
+    free_blk = base_free_blk - budget_t'(taken_blk);
+    room_hdr = base_room_hdr - budget_t'(taken_hdr);
+    room_blk = base_room_blk - budget_t'(taken_blk);
+
+    // Both sides lose the same taken count, so the smaller is picked ahead of it
+    budget_hdr = ((base_free_hdr < base_room_hdr) ? base_free_hdr : base_room_hdr) -
+        budget_t'(taken_hdr);
+    budget_blk = ((base_free_blk < base_room_blk) ? base_free_blk : base_room_blk) -
+        budget_t'(taken_blk);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -352,11 +396,7 @@ module tl_req_queue_space
 
   always_comb begin
     logic [NumRsv-1:0][RsvIndexWidth:0] place;
-    budget_t budget_hdr;
-    budget_t budget_blk;
 
-    budget_hdr = (free_hdr < room_hdr) ? free_hdr : room_hdr;
-    budget_blk = (free_blk < room_blk) ? free_blk : room_blk;
     tokens_hdr = tokens_of(budget_hdr, token_t'(NumRsv));
     tokens_blk = tokens_of(budget_blk, token_t'(NumPorts));
 
@@ -412,17 +452,21 @@ module tl_req_queue_space
       logic write;
       hdr_count_t count;
       hdr_count_t own;
-      hdr_count_t draw_hdr;
-      blk_count_t draw_blk;
+      limit_t limit_hdr;
+      limit_t limit_blk;
       logic fits;
       cls = rsv[k].cls;
       write = is_write(k);
       count = hdr_count_t'(rsv[k].count);
       own = write ? own_write[cls] : own_read[cls];
-      draw_hdr = (count > own) ? count - own : '0;
-      draw_blk = (blk_count_t'(count) > own_block[cls]) ? blk_count_t'(count) - own_block[cls] : '0;
-      fits = (budget_t'(draw_hdr) <= left_free_hdr) && (budget_t'(count) <= left_room_hdr) &&
-          (!write || ((budget_t'(draw_blk) <= left_free_blk) &&
+
+      // The draw beyond the class's own space must fit what is left, so the count is compared
+      // with own plus left to keep it off the subtract
+      limit_hdr = limit_t'(own) + limit_t'(left_free_hdr);
+      limit_blk = limit_t'(own_block[cls]) + limit_t'(left_free_blk);
+      fits = !left_free_hdr[BudgetWidth-1] && (limit_t'(count) <= limit_hdr) &&
+          (budget_t'(count) <= left_room_hdr) &&
+          (!write || (!left_free_blk[BudgetWidth-1] && (limit_t'(count) <= limit_blk) &&
                       (budget_t'(count) <= left_room_blk)));
       // A local error needs nothing and is never held back
       eligible[k] = !hold && rsv[k].offer && !open_q[k] && !open_d[k] && !grant_q[k] &&
