@@ -317,7 +317,7 @@ Size and timing
 ---------------
 
 Synthesized alone at the slow corner with the unit constraints (every port
-delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz with 32 ps
+delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz with 36 ps
 beyond the 222 ps margin (``make tools-pnr-synth-tl_req_queue``).
 
 .. list-table::
@@ -326,9 +326,9 @@ beyond the 222 ps margin (``make tools-pnr-synth-tl_req_queue``).
    * - Figure
      - Value
    * - cells
-     - 28,827
+     - 34,405
    * - flip-flops
-     - 6,295
+     - 6,288
    * - register-file macros (128 x 64)
      - 60: data 32, strobes 4, headers 12, summaries 4, links 4, free list 4
 
