@@ -64,3 +64,11 @@ export CORE_UTILIZATION = 30
 # macro placer
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_tracker_macros.tcl
 endif
+
+# Watchdog: about 120 um2 of cells behind 1,328 ports (the heads and the entries behind them)
+ifeq ($(PNR_UNIT),tl_watchdog)
+# A die sized by the cells has too little edge for the pins, so the die is given by its corners
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 40 40
+export CORE_AREA = 2 2 38 38
+endif
