@@ -41,10 +41,14 @@ module chain_props #(
   logic [NumTags-1:0] alloc;
   logic [NumTags-1:0] arrived;
   logic [InfoWidth-1:0] info[NumTags];
+  logic [NumTags-1:0] has_next;
+  tag_t next[NumTags];
 
   // Harness view of every tag: owned since its link, its ID, taken for release
   logic [NumTags-1:0] live_q;
   logic [NumTags-1:0] taken_q;
+  // passed_q[a]: the release engine has made the successor of taken tag a the head
+  logic [NumTags-1:0] passed_q;
   logic [NumTags-1:0] done_q;
   index_t tag_index_q[NumTags];
   // older_q[a][b]: tag a was linked before tag b and both are still live
@@ -52,7 +56,8 @@ module chain_props #(
 
   // Environment: the scheduler grants only with a free tag and never while a flush is marked;
   // responses arrive and complete once per tag, a release takes only releasable tags and
-  // retires only what it took
+  // retires only what it took, oldest of its ID first, as the port hands responses out in
+  // the order they were taken
   logic grant_valid;
   index_t grant_index;
   logic arrive_valid;
@@ -65,6 +70,21 @@ module chain_props #(
   logic retire_valid;
   tag_t retire_tag;
   index_t retire_index;
+  logic pass_valid;
+  tag_t pass_from;
+  tag_t pass_tag;
+  logic [NumTags-1:0] older_live;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      older_live[tag] = 1'b0;
+      for (int unsigned other = 0; other < NumTags; other++) begin
+        if (live_q[other] && older_q[other][tag] && (tag_index_q[other] == tag_index_q[tag])) begin
+          older_live[tag] = 1'b1;
+        end
+      end
+    end
+  end
 
   assign mark = stim_i[0] && stim_i[1] && stim_i[2] && !link_valid;
   assign grant_valid = stim_i[3] && tag_ok && !mark;
@@ -78,9 +98,15 @@ module chain_props #(
   assign take_tag = stim_i[16+:TagWidth];
   assign take_valid = stim_i[10] && releasable[take_tag] && !taken_q[take_tag];
   assign retire_tag = stim_i[20+:TagWidth];
-  assign retire_valid = stim_i[11] && taken_q[retire_tag] &&
+  assign retire_valid = stim_i[11] && taken_q[retire_tag] && !older_live[retire_tag] &&
       !(take_valid && (take_tag == retire_tag));
   assign retire_index = tag_index_q[retire_tag];
+
+  // The release engine passes the head on to the successor of a tag it took, once
+  assign pass_from = stim_i[25+:TagWidth];
+  assign pass_tag = next[pass_from];
+  assign pass_valid = stim_i[24] && taken_q[pass_from] && has_next[pass_from] &&
+      !passed_q[pass_from] && !(retire_valid && (retire_tag == pass_from));
 
   // verilator lint_off PINCONNECTEMPTY
   tl_tracker_chain #(
@@ -105,6 +131,8 @@ module chain_props #(
       .mark_i        (mark),
       .take_valid_i  (take_valid),
       .take_tag_i    (take_tag),
+      .pass_valid_i  (pass_valid),
+      .pass_tag_i    (pass_tag),
       .retire_valid_i(retire_valid),
       .retire_tag_i  (retire_tag),
       .retire_index_i(retire_index),
@@ -112,6 +140,9 @@ module chain_props #(
       .flushed_o     (flushed),
       .alloc_o       (alloc),
       .arrived_o     (arrived),
+      .done_o        (),
+      .has_next_o    (has_next),
+      .next_o        (next),
       .info_o        (info)
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -120,6 +151,7 @@ module chain_props #(
     if (!rst_ni) begin
       live_q  <= '0;
       taken_q <= '0;
+      passed_q <= '0;
       done_q  <= '0;
       older_q <= '0;
       for (int unsigned tag = 0; tag < NumTags; tag++) begin
@@ -135,9 +167,13 @@ module chain_props #(
       if (take_valid) begin
         taken_q[take_tag] <= 1'b1;
       end
+      if (pass_valid) begin
+        passed_q[pass_from] <= 1'b1;
+      end
       if (retire_valid) begin
         live_q[retire_tag]  <= 1'b0;
         taken_q[retire_tag] <= 1'b0;
+        passed_q[retire_tag] <= 1'b0;
         done_q[retire_tag]  <= 1'b0;
         for (int unsigned tag = 0; tag < NumTags; tag++) begin
           older_q[retire_tag][tag] <= 1'b0;
@@ -156,38 +192,48 @@ module chain_props #(
     end
   end
 
-  // A tag is linked only while free, and a tag is releasable exactly when it is the oldest live
-  // tag of its ID and its response is complete, so no response is released early or lost
+  // A tag is linked only while free. A tag is releasable only when every older live tag of its
+  // ID has been taken for release and its response is complete, so no response leaves early or
+  // out of ID order (the port's release list keeps the order from the take on). It is releasable
+  // whenever every older live tag of its ID was taken and passed the head on, or there is none,
+  // so no response is lost.
   logic fresh_link;
-  logic [NumTags-1:0] oldest;
+  logic [NumTags-1:0] older_untaken;
+  logic [NumTags-1:0] older_unpassed;
   logic release_in_order;
+  logic release_not_lost;
   logic alloc_matches;
 
   always_comb begin
     for (int unsigned tag = 0; tag < NumTags; tag++) begin
-      oldest[tag] = 1'b1;
+      older_untaken[tag]  = 1'b0;
+      older_unpassed[tag] = 1'b0;
       for (int unsigned other = 0; other < NumTags; other++) begin
         if (live_q[other] && older_q[other][tag] && (tag_index_q[other] == tag_index_q[tag])) begin
-          oldest[tag] = 1'b0;
+          if (!taken_q[other]) older_untaken[tag] = 1'b1;
+          if (!passed_q[other]) older_unpassed[tag] = 1'b1;
         end
       end
     end
   end
 
   assign fresh_link       = !link_valid || (!alloc[link_tag] && !live_q[link_tag]);
-  assign release_in_order = releasable == (live_q & oldest & done_q & ~taken_q);
+  assign release_in_order = (releasable & ~(live_q & ~older_untaken & done_q & ~taken_q)) == '0;
+  assign release_not_lost = ((live_q & ~older_unpassed & done_q & ~taken_q) & ~releasable) == '0;
   assign alloc_matches    = alloc == live_q;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       `TL_ASSERT_IMM(FreshTagLinked_A, fresh_link)
       `TL_ASSERT_IMM(ReleaseInIdOrder_A, release_in_order)
+      `TL_ASSERT_IMM(ReleaseNotLost_A, release_not_lost)
       `TL_ASSERT_IMM(AllocMatchesOwners_A, alloc_matches)
     end
   end
 
   `TL_ASSERT(FreshTagLinked_C, fresh_link)
   `TL_ASSERT(ReleaseInIdOrder_C, release_in_order)
+  `TL_ASSERT(ReleaseNotLost_C, release_not_lost)
   `TL_ASSERT(AllocMatchesOwners_C, alloc_matches)
 
   assign progress_o = retire_valid;
@@ -202,6 +248,6 @@ module chain_props #(
 
   // Only the low stimulus bits are used
   logic unused_stim;
-  assign unused_stim = ^stim_i[StimWidth-1:24];
+  assign unused_stim = ^stim_i[StimWidth-1:25+TagWidth];
 
 endmodule
