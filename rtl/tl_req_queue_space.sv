@@ -386,8 +386,10 @@ module tl_req_queue_space
 
   // Open grants go first to the ports that took a burst in the last cycle or have one on offer,
   // then to the idle ones, so that a lone burst is taken at once while space is plentiful. Within
-  // each group the order turns by one every cycle, so that no port keeps the open grants while
-  // the others are served one burst at a time.
+  // each group the order is the requester number XOR a count that steps every cycle. Any two
+  // requesters then lead each other in half the cycles, and the two sides of a port swap places
+  // every cycle. We use XOR and not a rotation because a rotation over all eight requesters puts
+  // the AR side ahead of its own AW side in seven cycles of eight.
   logic [NumRsv-1:0] active;
   logic [NumRsv-1:0] open_d;
   logic [RsvIndexWidth-1:0] turn_q;
@@ -402,7 +404,7 @@ module tl_req_queue_space
 
     for (int unsigned k = 0; k < NumRsv; k++) begin
       active[k] = rsv[k].offer || rsv[k].taken;
-      place[k]  = {!active[k], RsvIndexWidth'(k) - turn_q};
+      place[k]  = {!active[k], RsvIndexWidth'(k) ^ turn_q};
     end
 
     for (int unsigned k = 0; k < NumRsv; k++) begin

@@ -269,14 +269,26 @@ every open grant of this cycle. The room left in the pool of 512 headers and
 128 blocks is counted the same way. Every open grant given for the next cycle
 takes another 16 of both, so a port that holds an open grant in every cycle
 ties up 32. Open grants go first to the ports that took a burst in the last
-cycle or have one on offer and then to the idle ones, within each group in an
-order that turns by one port every cycle, as far as the budget goes. An idle
-port that holds an open grant takes a lone burst at once.
+cycle or have one on offer and then to the idle ones, as far as the budget
+goes. An idle port that holds an open grant takes a lone burst at once.
+
+Within each group the AW and AR sides are placed in one order. We number the
+sides 2 * port + direction (AR is 0 and AW is 1) and place each at its number
+XOR a 3-bit count that steps every cycle, lowest first. Every side then leads
+once in eight cycles, and any two sides are ahead of each other in exactly
+four of them. In particular the two sides of a port swap places every cycle,
+so when the full shared pool leaves room for one open grant and port 0 keeps
+both sides busy, the open grant goes to AR and AW in turn. A plain rotation by
+one side per cycle would not do that, because AR 0 comes first whenever the
+rotation starts anywhere but at AW 0, in seven cycles of eight.
 
 A port with a burst on offer and no open grant may get a grant for exactly
 that burst, from the budget that the open grants of the cycle leave. We make
-one such grant per cycle, round robin over the ports whose burst fits. A
-local error needs no space and is granted whenever it is picked.
+one such grant per cycle, round robin over the sides whose burst fits, in the
+same numbering, starting after the side granted last. A side that holds an
+open grant is left out, so with one open grant in play the other side of a
+busy port gets the grant for one burst. A local error needs no space and is
+granted whenever it is picked.
 
 For example, with the reset minimums the shared pool has 96 blocks, so two or
 three of the four AW sides hold an open grant at a time, the busy ones first,
@@ -317,7 +329,7 @@ Size and timing
 ---------------
 
 Synthesized alone at the slow corner with the unit constraints (every port
-delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz with 36 ps
+delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz with 55 ps
 beyond the 222 ps margin (``make tools-pnr-synth-tl_req_queue``).
 
 .. list-table::
@@ -326,7 +338,7 @@ beyond the 222 ps margin (``make tools-pnr-synth-tl_req_queue``).
    * - Figure
      - Value
    * - cells
-     - 34,405
+     - 34,274
    * - flip-flops
      - 6,288
    * - register-file macros (128 x 64)
