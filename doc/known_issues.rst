@@ -9,8 +9,20 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. ``dv/known_failures.txt`` lists a
-test here and in that file whenever one does.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``tb_rready_low``
+     - Hangs. Each endpoint holds R low on one port that has eight 1 KiB reads
+       on eight IDs, which need 96 shared response lines against that port's
+       PORT_CAP of 64 (a quarter of the 16 KiB shared buffer). The first
+       read that does not fit stays at the head of its class read list, and
+       the other ports' reads of that class wait behind it until R is taken
+       again (see the weakness on a stalled R channel below). The test passed
+       with the earlier 48 KiB buffer, where the reads fit under a cap of 192
+       lines.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -25,37 +37,34 @@ Missed targets and unmeasured figures
        assembled from its routed units, so the paths between units are timed
        only against the port budgets of the unit constraints. The synthesis
        estimate of the whole block (``make synth``) meets the clock with
-       281 ps to spare, 59 ps beyond the 222 ps margin that synthesis aims
-       for (273,299 cells, 53,212 registers).
+       300 ps to spare, 78 ps beyond the 222 ps margin that synthesis aims
+       for (286,985 cells, 54,108 registers).
    * - routed layout of every unit with no negative slack at either corner,
        and equivalence of each routed netlist (``make pnr``)
      - Every unit is routed with no unrouted net and no router DRC violation,
        and every routed netlist is proved equal to its RTL. Eleven of the
        twelve units have no negative slack at either corner, and
-       ``tl_sched`` misses setup at WC (next row). Several units keep less
-       setup slack at WC than the 222 ps that synthesis aims for, all on
-       paths to an output port: ``tl_req_queue`` 42 ps (``head_o``),
-       ``tl_link_ctrl`` 61 ps (``link_active_o``), ``tl_tracker`` 76 ps
-       (``head_status_o``),
-       ``tl_cc`` 94 ps (``rate_o``), ``tl_csr`` 116 ps (``cfg_sched_o``) and
-       ``tl_watchdog`` 138 ps (``expired_o``). The hold slack at BC is
-       thin in ``tl_target`` (6 ps) and ``tl_flit_pack`` (10 ps).
+       ``tl_sched`` misses setup at WC (next row). Some units keep less setup
+       slack at WC than the 222 ps that synthesis aims for: ``tl_cc``
+       159 ps, ``tl_tracker`` 191 ps and ``tl_req_queue`` 191 ps. The hold
+       slack at BC is thin in ``tl_retry`` (8 ps), ``tl_target`` (12 ps),
+       ``tl_tracker`` (13 ps), ``tl_flit_unpack`` (13 ps) and
+       ``tl_req_queue`` (14 ps).
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
-     - Missed after two changes to the scheduler's RTL. The grant path runs
-       in one cycle from the request queue's registers through the tracker
-       and the scheduler back into the request queue. The unit constraints
-       give its ports budgets that add up to one period along that path, and
-       the scheduler's share is the 570 ps between the tracker's tag and room
-       state (810 ps) and the granted class and direction (1380 ps). Best
-       figure after layout, with the port clock at the tree delay of each
-       corner: -126.45 ps at WC from ``head_status_i`` to ``grant_o[40]``
-       (the direction), with hold, the BC corner, routing, router DRC and
-       equivalence passing (``make pnr``, through ``syn/pnr/pnr_report.py``
-       and ``make tools-equivalence-tl_sched``). Unit synthesis misses by
-       181 ps. ``make pnr`` lays the unit out all the same and fails on this
-       slack. The whole block meets the path in ``make synth``, where the
-       units are optimized together and no buffers sit at their ports.
+     - Missed after two changes to the scheduler's RTL on the registered grant
+       path, which now decides from registers with every port on the default
+       budgets. The first change (the grant from registers, with the round
+       end granting too) left unit synthesis 114 ps short of its 222 ps
+       margin, and the second (one-hot round robins, compares ahead of the
+       in-flight select, the charge formed per direction) 40 ps short
+       (``make tools-pnr-synth-tl_sched``). Best figure after layout:
+       -11.12 ps at WC, on the path from a head's cost through the
+       deficit compare, the eligibility and the DRR round robin to
+       ``grant_o``, with hold, the BC corner, routing, router DRC and
+       equivalence passing (``make pnr``). Registering per-class "deficit
+       covers the head" flags a cycle ahead would need the request queue's
+       offered heads at the scheduler, which was not done.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose
@@ -72,12 +81,30 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-* Space in the request queue is taken after the AXI handshake, not at it. With
-  the queue full, a port still accepts about five write bursts into its AW
-  queue and sub-request registers before AWREADY falls, and their W beats
-  then wait in the W FIFO. We saw it in a copy of ``rq_reserve`` with every
-  RQ_MIN at zero, where port 3 accepted five writes of class 1 and refused
-  the rest while class 0 held the queue.
+* A port takes a burst on an open grant of the request queue only while the
+  shared pool covers 16 pieces for every open grant, and a port that keeps
+  one ties up 32. With the reset minimums two or three of the four AW sides
+  hold one at a time, and the others take a burst every third cycle. In
+  ``ingress_queue`` (seeds 1 to 8) 1,500 random bursts took 5.4% more cycles
+  than with space taken at enqueue, and the top-level throughput figures did
+  not move.
+* Reservation charges count in full against the shared pool for about three
+  cycles, so a class below its own minimums gets about one burst every four
+  cycles while another class holds the whole shared pool. We found this by
+  reading the space accounting and have not measured it.
+* A port whose R channel is stalled holds up the reads of other ports in the
+  same class once its reads need more shared response lines than its
+  PORT_CAP allows. Its next read then stays at the head of the class read
+  list, and the reads of other ports behind it wait until the stalled port
+  takes its data. With the 16 KiB shared buffer and the reset cap of 64 lines
+  this is reached by ``rready_low``, whose stalled ports have eight 1 KiB
+  reads on eight IDs (96 shared lines), so the test hangs and is listed as a
+  failing test. It passed with the earlier 48 KiB buffer and its cap of 192
+  lines, where the same reads fit. Moving such a head off the class list, as
+  the planned deferral of heads to a limited peer will do, would remove it.
+* The W ready of every ingress port follows the request queue's W line
+  arbiter in the same cycle, and a W beat is taken only once its piece has
+  been accepted, because no W beat is stored at the port.
 * ``counters_random`` checks a NAK carried by an init flit only when the lanes
   happen to corrupt a flit in the few flits after activation. In the
   simulator seed 3 does and seeds 1 and 2 do not. Its variant
@@ -142,8 +169,9 @@ Weaknesses
 * The link protocol model checks liveness with data both ways only when no
   link goes down, because with link downs its liveness pass runs past five
   minutes. With data both ways and one link down it checks safety only. The
-  grant pipeline model leaves out multi-line reads, writes, the port cap and
-  link flush.
+  grant pipeline model checks one-line reads of one port only. It leaves out
+  reads of more than one line, writes and atomics, the port cap, the ready
+  levels and the link flush.
 * The retrain count of NAKs and replay-timer expiries is left out of the
   protocol model, because the count cannot be expressed there. The retry
   unit test and the top-level ``retrain_count`` test cover it.
@@ -157,26 +185,36 @@ Weaknesses
   R from the tracker's line, the path starts at RREADY. Synthesis of the whole
   block (``make synth``) leaves 64 ps beyond its margin on the latest path from
   an input (``pcs_link_up_i``), so the paths from RREADY have more than that.
-* The tracker holds 16,862 flip-flops against its unit budget of 11,000
+* The tracker holds 16,507 flip-flops against its unit budget of 11,000
   (``make flops``). Its per-tag arrays are 4,096 bits or less each and are
   read for all tags at once, so the RAM wrappers keep them in flip-flops. The
   block as a whole is under 60,000 because the other units are under their
   budgets. Dropping the tracker's port output FIFOs would save about 4,450
   more, but needs the ingress to take R lines against credits.
-* The ingress W FIFO uses 13 register-file macros per port (52 in all, about
-  5,300 um2) to save about 565 flip-flops per port (about 165 um2 each), which
-  costs far more area than it saves. It is kept because the ports are over
-  their flip-flop budget without it.
-* Three RAM FIFOs of similar shape stand side by side: the common ring
-  (``tl_ring``) used by the unpacker and the packer's prefetch, the ingress W
-  FIFO (``tl_ingress_ram_fifo``), whose RAM read data is the FIFO head, and the
-  packer's own head logic around its ring, which does the same as the ingress
-  FIFO. One common FIFO whose read data is the head would serve all three.
+* The tracker releases one reserved read per cycle and loads one write
+  completion per cycle for all ports together, which matches the one line
+  and one header per cycle that arrive but is shared when four ports are
+  busy. A read linked a cycle or more after its predecessor was taken for
+  release still waits for that predecessor to retire, about six cycles, which
+  costs only when a chain runs short.
+* Two RAM FIFOs of similar shape stand side by side: the common ring
+  (``tl_ring``) used by the unpacker and the packer's prefetch, and the
+  packer's own head logic around its ring, whose RAM read data is the FIFO
+  head. One common FIFO whose read data is the head would serve both.
 * The unit constraints give every input and output port of a unit 30% of the
-  clock period on the far side and 5% for hold, except on the grant path,
-  where each net has a crossing time measured by unit synthesis of both
-  sides. The default shares have not been checked against the neighbouring
-  units' real paths.
+  clock period on the far side and 5% for hold. On the grant path this holds
+  because every unit that takes the grant uses it only through a shallow
+  select in front of its registers, or registers it first, which a one-off
+  synthesis with the grant arriving at 1,554 ps showed for the request queue,
+  the tracker and the watchdog. The default shares have not been checked
+  against the other neighbouring units' real paths.
+* The scheduler's round robins are written out inside ``tl_sched`` to shorten
+  the grant path, and they do not carry the one-hot and only-requester
+  assertions of the common arbiter.
+* ``PadOnlyAfterBoundary_A`` in the flit packer cannot fail, because a flit is
+  closed only when no message is active, and the same holds for the ready half
+  of ``NoReadWhileDraining_A``. Some ports of the split target and packer
+  modules exist only for their assertions.
 * The SRAM macros come with one Liberty file each, with the same figures for
   every corner. The layout reads a renamed copy per corner, so both corners
   time the macros, but at the fast corner with the figures of that one file.

@@ -405,7 +405,7 @@ for pipeline registers that timing closure after layout may need. The count
 comes from a generic synthesis of the whole block in which every unit keeps
 its own boundary, and ``make flops`` prints each unit's share beside the total
 and fails at 60,000 or more. The measured column is from ``make flops``, which
-gives 55,924 for the whole block, so 4,076 are left under the
+gives 55,828 for the whole block, so 4,172 are left under the
 limit. The tracker is over its budget, because its per-tag arrays are small
 enough that the RAM wrappers keep them in flip-flops and they are read for all
 tags at once.
@@ -420,7 +420,7 @@ tags at once.
    * - ``tl_tracker``
      - 1
      - 11,000
-     - 16,289
+     - 16,507
    * - ``tl_ingress``
      - 4
      - 2,750 each, 11,000 in all
@@ -444,7 +444,7 @@ tags at once.
    * - ``tl_retry``
      - 1
      - 3,800
-     - 2,486
+     - 2,510
    * - ``tl_csr``
      - 1
      - 2,400
@@ -495,18 +495,18 @@ their next values. Every unit port is therefore timed against the plain
 budgets of the unit constraints, 666 ps on either side.
 
 Unit synthesis against those budgets (``make tools-pnr-synth-<unit>``) meets
-the clock and its 222 ps margin in the request queue (32 ps beyond it), the
-tracker (6 ps) and the watchdog (918 ps). The scheduler misses by 114 ps: its
-path from the heads through the deficit compare, the candidate and the DRR
-round robin to the grant takes about 990 ps, against the 888 ps between the
-two budgets less the margin. The readers of the grant were also synthesized
+the clock and its 222 ps margin in the request queue (55 ps beyond it) and
+the watchdog (918 ps). The scheduler misses its margin by 40 ps on the path
+from a head's cost through the deficit compare, the eligibility and the DRR
+round robin to the grant, and its layout misses setup at WC (see the known
+issues). The readers of the grant were also synthesized
 once with the grant arriving at 1,554 ps and met the clock with the margin.
 
 Worst paths
 ~~~~~~~~~~~
 
 The table gives the worst paths that ``make synth`` reports in
-``synth_estimate.txt`` for the current design (268,669 cells, 52,583
+``synth_estimate.txt`` for the current design (286,985 cells, 54,108
 registers). Synthesis lists four paths of each kind, register to register,
 input to register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will
@@ -520,65 +520,61 @@ paths that the estimate meets, so it cannot give more.
      - End
      - Slack reported
      - Slack to the edge
-   * - request queue write space (``u_space.writes_q[21]``)
-     - request queue write space (``u_space.writes_q[79]``)
-     - 26 ps
-     - 248 ps
-   * - tracker port 0 output FIFO read pointer (``u_output.read_ptr_q``)
-     - tracker headroom (``headroom_q[26]``)
-     - 28 ps
-     - 250 ps
-   * - tracker port 3 release count (``u_release.count_q[2]``)
-     - tracker release in flight (``inflight_q[0][2]``)
-     - 28 ps
-     - 250 ps
-   * - request queue write space (``u_space.writes_q[21]``)
-     - request queue header space (``u_space.headers_q[29]``)
-     - 29 ps
-     - 251 ps
-   * - input ``pcs_link_up_i``
-     - retry TX CRC (``u_tx.crc_q[3]``)
-     - 62 ps
-     - 284 ps
-   * - input ``pcs_link_up_i``
+   * - request queue list part (``u_lists.deq_part_q[9]``)
+     - tracker fit flags (``u_grant.head_fit_q[132]``)
+     - 78 ps
+     - 300 ps
+   * - request queue list part (``u_lists.deq_part_q[9]``)
+     - tracker fit flags (``u_grant.head_fit_q[237]``)
+     - 81 ps
+     - 303 ps
+   * - request queue list part (``u_lists.deq_part_q[9]``)
+     - tracker fit flags (``u_grant.head_fit_q[227]``)
+     - 84 ps
+     - 306 ps
+   * - request queue list part (``u_lists.deq_part_q[9]``)
+     - tracker fit flags (``u_grant.head_fit_q[106]``)
+     - 84 ps
+     - 306 ps
+   * - input ``pcs_tx_ready_i``
+     - retry TX CRC (``u_tx.crc_q[1]``)
+     - 104 ps
+     - 326 ps
+   * - input ``pcs_tx_ready_i``
      - retry TX output line (``u_tx.out_data_q[486]``)
-     - 70 ps
-     - 292 ps
-   * - input ``pcs_link_up_i``
-     - retry TX CRC (``u_tx.crc_q[13]``)
-     - 73 ps
-     - 295 ps
-   * - input ``pcs_link_up_i``
-     - retry TX output line (``u_tx.out_data_q[487]``)
-     - 112 ps
-     - 334 ps
-   * - port 2 W line state (``u_wdata.line_state_q[1]``)
-     - output ``s_axi_wready_o[3]``
-     - 94 ps
-     - 316 ps
+     - 113 ps
+     - 335 ps
+   * - input ``pcs_tx_ready_i``
+     - retry TX output line (``u_tx.out_data_q[504]``)
+     - 115 ps
+     - 337 ps
+   * - input ``pcs_tx_ready_i``
+     - retry TX output line (``u_tx.out_data_q[503]``)
+     - 119 ps
+     - 341 ps
    * - tracker port 1 output FIFO read pointer (``u_output.read_ptr_q``)
-     - output ``s_axi_rdata_o[1004]``
-     - 174 ps
-     - 396 ps
-   * - tracker port 1 output FIFO read pointer (``u_output.read_ptr_q``)
-     - output ``s_axi_rdata_o[1018]``
-     - 178 ps
-     - 400 ps
-   * - tracker port 1 output FIFO read pointer (``u_output.read_ptr_q``)
-     - output ``s_axi_rdata_o[991]``
-     - 178 ps
-     - 400 ps
+     - output ``s_axi_rlast_o[1]``
+     - 210 ps
+     - 432 ps
+   * - target W output read pointer (``u_w_out.read_ptr_q[1]``)
+     - output ``m_axi_wstrb_o[7]``
+     - 227 ps
+     - 449 ps
+   * - target W output read pointer (``u_w_out.read_ptr_q[1]``)
+     - output ``m_axi_wstrb_o[47]``
+     - 228 ps
+     - 450 ps
+   * - target W output read pointer (``u_w_out.read_ptr_q[1]``)
+     - output ``m_axi_wstrb_o[18]``
+     - 229 ps
+     - 451 ps
 
-The worst paths now run inside the request queue's space accounting and from
-the tracker's output FIFOs and release counts into its room and release state,
-with about 250 ps to the edge. The grant path, which led the list before the
-scheduler's select was reworked for the unit layout, is not among the four
-worst register-to-register paths. The latest output is W ready, which follows
-the request queue's W line arbiter in the same cycle, since the ingress no
-longer stores W beats (see Macros or flip-flops), with 316 ps to the edge.
-Between runs the order of these paths changes by a few tens of picoseconds.
-
-Before these changes the worst path was the grant path into the tracker's fit
-flags with 52 ps to the edge, synthesized without the margin. The same RTL
-synthesized with the margin met it with 10 ps to spare (232 ps to the edge),
-and its four worst paths also ended in the deficits.
+The worst paths now run from the request queue's list parts, through the
+heads it offers for the next cycle, into the tracker's registered fit flags,
+with 300 ps to the edge. This is the one place where a unit's output feeds
+another unit's logic within a cycle on the grant path, and the request
+queue's side of it is only a select from its registers. The latest input
+path is the PCS ready into the retry transmitter's CRC and output line, and
+the latest outputs are R and the target's W strobes, with over 400 ps to the
+edge. Between runs the order of these paths changes by a few tens of
+picoseconds.

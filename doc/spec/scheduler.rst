@@ -636,7 +636,7 @@ engine, and ``tl_watchdog`` (``grant_i``) with 204 ps, its latest path from
 Flip-flops
 ~~~~~~~~~~
 
-``make flops`` counts 56,273 flip-flops for the block, 3,727 below the limit
+``make flops`` counts 55,828 flip-flops for the block, 4,172 below the limit
 of 60,000. The registered grant path added these:
 
 .. list-table::

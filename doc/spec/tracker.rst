@@ -363,7 +363,7 @@ Storage
      - 4 x 2 x 555 bits
      - flip-flops
 
-The tracker has @FLOPS_TRK@ flip-flops by ``make flops``, which gives each
+The tracker has 16,507 flip-flops by ``make flops``, which gives each
 unit's share of a generic synthesis of the whole block with the PDK macros as
 black boxes. Returning one line and one B per cycle per port made the release
 lists hold whole reads and added the completion lists, about 500 flip-flops.
