@@ -65,6 +65,11 @@ Missed targets and unmeasured figures
        equivalence passing (``make pnr``). Registering per-class "deficit
        covers the head" flags a cycle ahead would need the request queue's
        offered heads at the scheduler, which was not done.
+   * - every cover point of the test plan hit (``make coverage``)
+     - 91 of 92. The cover point ``rready_low_others_done`` is hit only by
+       ``tb_rready_low``, which fails (see Failing tests), so ``make
+       coverage`` fails and is listed in ``.ci/known_target_failures``.
+       Lines and branches are at 100% and 99.5%.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose
