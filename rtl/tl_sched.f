@@ -1,4 +1,5 @@
 -f rtl/common.f
 rtl/tl_pkg.sv
 rtl/tl_sched_rates.sv
+rtl/tl_sched_heads.sv
 rtl/tl_sched.sv

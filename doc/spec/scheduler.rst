@@ -4,7 +4,10 @@ Scheduler, watchdog and congestion control
 The scheduler picks at most one request per cycle from the sixteen list heads
 of the request queue (a read list and a write list for each of the eight
 classes) and hands it to the tracker. It is ``tl_sched``, with its rate
-buckets in ``tl_sched_rates``. Two small units feed it: the starvation
+buckets in ``tl_sched_rates``. The view of the heads is placed in
+``tl_sched_heads``, which corrects the heads and their status for the grant
+in flight, orders them by age, works out which can be granted and names the
+candidate of each class. Two small units feed the scheduler: the starvation
 watchdog ``tl_watchdog``, which tells it which classes have waited too long,
 and the congestion controller ``tl_cc``, which gives it a rate limit per
 class.

@@ -1,0 +1,306 @@
+// List heads as the scheduler sees them. For the list granted in the last cycle we show the
+// entry behind its head, and we take that grant off the tracker's fit flags and tag levels.
+// Each head then gets its age order and its eligibility, with room held back for an expired
+// class or the DRR turn, and each class names its candidate direction and whether its deficit
+// covers it.
+
+`include "tl_assert.svh"
+
+module tl_sched_heads
+  import tl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input rq_head_t   [NumClasses-1:0][1:0] head_i,
+    input rq_head_t   [NumClasses-1:0][1:0] head_next_i,
+    input head_fit_t  [NumClasses-1:0][1:0] head_fit_i,
+    input tags_free_t                       tags_free_i,
+    input logic       [NumClasses-1:0]      wd_expired_i,
+
+    input logic                            inflight_valid_i,
+    input class_t                          inflight_cls_i,
+    input dir_e                            inflight_dir_i,
+    input logic                            inflight_stream_i,
+    input port_t                           inflight_port_i,
+    input axi_id_t                         inflight_id_i,
+    input logic    [$clog2(FitWindow)-1:0] inflight_lines_i,
+
+    input logic   [NumClasses-1:0][DeficitWidth-1:0] deficit_i,
+    input logic                                      turn_valid_i,
+    input class_t                                    turn_cls_i,
+
+    output logic         [  NumClasses-1:0][             1:0] use_next_o,
+    output rq_head_t     [  NumClasses-1:0][             1:0] head_o,
+    output head_status_t [  NumClasses-1:0][             1:0] head_status_o,
+    output logic         [  NumClasses-1:0][             1:0] head_stream_o,
+    output logic         [2*NumClasses-1:0][2*NumClasses-1:0] ahead_of_o,
+    output logic         [  NumClasses-1:0][             1:0] covers_o,
+    output logic         [  NumClasses-1:0]                   turn_mask_o,
+    output logic         [  NumClasses-1:0]                   backlogged_o,
+    output logic         [  NumClasses-1:0][             1:0] head_eligible_o,
+    output logic         [  NumClasses-1:0]                   eligible_o,
+    output dir_e         [  NumClasses-1:0]                   pick_dir_o,
+    output logic         [  NumClasses-1:0]                   pick_covered_o
+);
+
+  localparam int unsigned NumDirs = 2;
+  localparam int unsigned NumHeads = NumDirs * NumClasses;
+  localparam int unsigned LinesWidth = $clog2(FitWindow);
+
+  typedef logic [DeficitWidth-1:0] deficit_t;
+  typedef logic [NumClasses-1:0] class_mask_t;
+  typedef logic [LinesWidth-1:0] lines_t;
+
+  function automatic logic older(enq_seq_t first, enq_seq_t second);
+    enq_seq_t diff;
+    diff  = first - second;
+    older = diff[EnqSeqWidth-1];
+  endfunction
+
+  // Flag e of a fit window. A grant in flight takes at most FitWindow - 1 lines.
+  function automatic logic flag_at(logic [FitWindow-1:0] window, lines_t extra);
+    flag_at = 1'b0;
+    for (int unsigned e = 0; e < FitWindow; e++) begin
+      if (extra == lines_t'(e)) begin
+        flag_at = window[e];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Heads and status, corrected for the grant in flight
+  // ---------------------------------------------------------------------------
+
+  logic [NumClasses-1:0][NumDirs-1:0] use_next;
+  rq_head_t [NumClasses-1:0][NumDirs-1:0] head;
+  head_status_t [NumClasses-1:0][NumDirs-1:0] head_status;
+  logic [NumClasses-1:0][NumDirs-1:0] head_stream;
+  logic inflight_read;
+  logic inflight_shared;
+  logic inflight_stream;
+
+  // Everything but the port and ID compares is driven from the in-flight register, so the flags
+  // only pass through the last few selects
+  assign inflight_read   = inflight_valid_i && inflight_dir_i == DirRead;
+  assign inflight_shared = inflight_read && !inflight_stream_i;
+  assign inflight_stream = inflight_valid_i && inflight_stream_i;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        head_fit_t fit;
+        logic port_match;
+        logic same_id;
+        logic stream_ok;
+        logic shared_ok;
+        logic cap_ok;
+        logic oldest;
+
+        // The list popped at the end of this cycle shows the entry behind its head
+        use_next[cls][dir] = inflight_valid_i && inflight_cls_i == class_t'(cls) &&
+            inflight_dir_i == dir_e'(dir);
+        head[cls][dir] = use_next[cls][dir] ? head_next_i[cls][dir] : head_i[cls][dir];
+
+        fit = head_fit_i[cls][dir];
+        // Compared for the head and the entry behind it, so that only a select driven from
+        // the in-flight register follows the input
+        port_match = use_next[cls][dir] ? head_next_i[cls][dir].port == inflight_port_i :
+            head_i[cls][dir].port == inflight_port_i;
+        same_id = inflight_read && (use_next[cls][dir] ?
+            head_next_i[cls][dir].port == inflight_port_i &&
+            head_next_i[cls][dir].id == inflight_id_i :
+            head_i[cls][dir].port == inflight_port_i && head_i[cls][dir].id == inflight_id_i);
+        stream_ok = (inflight_stream && port_match) ? flag_at(fit.stream, inflight_lines_i) :
+            fit.stream[0];
+        shared_ok = inflight_shared ? flag_at(fit.shared, inflight_lines_i) : fit.shared[0];
+        cap_ok = (inflight_shared && port_match) ? flag_at(fit.cap, inflight_lines_i) : fit.cap[0];
+        oldest = fit.idle && !same_id;
+
+        if (dir_e'(dir) == DirRead) begin
+          head_status[cls][dir].tag_ok = inflight_read ? tags_free_i.read_two :
+              tags_free_i.read_one;
+          head_stream[cls][dir] = oldest && stream_ok;
+          head_status[cls][dir].room_ok = head_stream[cls][dir] || (shared_ok && cap_ok);
+          head_status[cls][dir].shared_room = !head_stream[cls][dir];
+        end else begin
+          head_status[cls][dir].tag_ok = (inflight_valid_i && inflight_dir_i == DirWrite) ?
+              tags_free_i.write_two : tags_free_i.write_one;
+          head_stream[cls][dir] = head[cls][dir].atomic;
+          head_status[cls][dir].room_ok = !head[cls][dir].atomic || stream_ok;
+          head_status[cls][dir].shared_room = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head ages
+  // ---------------------------------------------------------------------------
+
+  // ahead_of[h][k] says head h is older than head k, with h = 2 * class + dir. Equal
+  // sequence numbers never meet among live entries, and the lower index wins them.
+  logic [NumHeads-1:0][NumHeads-1:0] ahead_of;
+
+  always_comb begin
+    ahead_of = '0;
+    for (int unsigned first = 0; first < NumHeads; first++) begin
+      for (int unsigned second = first + 1; second < NumHeads; second++) begin
+        ahead_of[first][second] = !older(head[second/NumDirs][second%NumDirs].seq,
+                                         head[first/NumDirs][first%NumDirs].seq);
+        ahead_of[second][first] = !ahead_of[first][second];
+      end
+    end
+  end
+
+  // The same within each class, for each pair of heads that the grant in flight can leave
+  class_mask_t class_write_older;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      logic both_shown;
+      logic read_behind;
+      logic write_behind;
+      both_shown = older(head_i[cls][DirWrite].seq, head_i[cls][DirRead].seq);
+      read_behind = older(head_i[cls][DirWrite].seq, head_next_i[cls][DirRead].seq);
+      write_behind = older(head_next_i[cls][DirWrite].seq, head_i[cls][DirRead].seq);
+      if (use_next[cls][DirRead]) begin
+        class_write_older[cls] = read_behind;
+      end else if (use_next[cls][DirWrite]) begin
+        class_write_older[cls] = write_behind;
+      end else begin
+        class_write_older[cls] = both_shown;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Eligibility and the reservation for expired classes and the DRR turn
+  // ---------------------------------------------------------------------------
+
+  logic [NumClasses-1:0][NumDirs-1:0] covers;
+  class_mask_t turn_mask;
+
+  // The turn is registered, so in the cycle after the grant that used up its deficit it is
+  // still set. It only holds resources while the deficit covers a valid head of the class.
+  logic turn_live;
+
+  always_comb begin
+    turn_live = 1'b0;
+    for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+      turn_live |= head[turn_cls_i][dir].valid && covers[turn_cls_i][dir];
+    end
+  end
+
+  assign turn_mask = (turn_valid_i && turn_live) ? class_mask_t'(1) << turn_cls_i : '0;
+
+  logic [NumClasses-1:0][NumDirs-1:0] head_ok;
+  class_mask_t backlogged;
+  class_mask_t waiting;
+  class_mask_t room_hold;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        head_ok[cls][dir] = head[cls][dir].valid && head_status[cls][dir].tag_ok &&
+            head_status[cls][dir].room_ok;
+      end
+      backlogged[cls] = head[cls][DirRead].valid || head[cls][DirWrite].valid;
+      waiting[cls] = (wd_expired_i[cls] || turn_mask[cls]) && backlogged[cls] &&
+          head_ok[cls] == '0;
+      room_hold[cls] = waiting[cls] &&
+          ((head[cls][DirRead].valid && !head_status[cls][DirRead].room_ok) ||
+           (head[cls][DirWrite].valid && !head_status[cls][DirWrite].room_ok));
+    end
+  end
+
+  // A class may not take response buffer room that an expired class or the class whose DRR
+  // turn it is waits for. Tags need no hold of their own: every head of one direction reads
+  // the same tag level, so while a waiting class lacks a tag no other head of that direction
+  // has one either.
+  logic [NumClasses-1:0][NumDirs-1:0] head_eligible;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_mask_t others;
+      logic room_blocked;
+      others = ~(class_mask_t'(1) << cls);
+      room_blocked = (room_hold & others) != '0;
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        head_eligible[cls][dir] = head_ok[cls][dir] &&
+            !(room_blocked && head_status[cls][dir].shared_room);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidate per class
+  // ---------------------------------------------------------------------------
+
+  // The older head goes when both can; a class with no eligible head still names its
+  // older head, whose cost decides whether the class gets a quantum at round end.
+  dir_e [NumClasses-1:0] pick_dir;
+  class_mask_t eligible;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      logic write_older;
+      write_older   = class_write_older[cls];
+      eligible[cls] = head_eligible[cls] != '0;
+      if (head_eligible[cls] == '1) begin
+        pick_dir[cls] = write_older ? DirWrite : DirRead;
+      end else if (head_eligible[cls][DirWrite]) begin
+        pick_dir[cls] = DirWrite;
+      end else if (head_eligible[cls][DirRead]) begin
+        pick_dir[cls] = DirRead;
+      end else if (head[cls][DirWrite].valid &&
+                   (!head[cls][DirRead].valid || write_older)) begin
+        pick_dir[cls] = DirWrite;
+      end else begin
+        pick_dir[cls] = DirRead;
+      end
+    end
+  end
+
+  // Deficit against both heads, so the compare does not wait for the pick. Like the age of a
+  // class's two heads above, each compare is made for the head and for the entry behind it, and
+  // the grant in flight only selects, which keeps the head select off the front of the path.
+  class_mask_t pick_covered;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        covers[cls][dir] = use_next[cls][dir] ?
+            deficit_i[cls] >= deficit_t'(head_next_i[cls][dir].cost) :
+            deficit_i[cls] >= deficit_t'(head_i[cls][dir].cost);
+      end
+      pick_covered[cls] = covers[cls][pick_dir[cls]];
+    end
+  end
+
+  // Outputs
+  assign use_next_o      = use_next;
+  assign head_o          = head;
+  assign head_status_o   = head_status;
+  assign head_stream_o   = head_stream;
+  assign ahead_of_o      = ahead_of;
+  assign covers_o        = covers;
+  assign turn_mask_o     = turn_mask;
+  assign backlogged_o    = backlogged;
+  assign head_eligible_o = head_eligible;
+  assign eligible_o      = eligible;
+  assign pick_dir_o      = pick_dir;
+  assign pick_covered_o  = pick_covered;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
+    `TL_ASSERT(HeadCostInBlock_A,
+               head[cls][DirRead].valid |-> head[cls][DirRead].cost <= cost_t'(BlockBytes))
+    `TL_ASSERT(WriteCostInBlock_A,
+               head[cls][DirWrite].valid |-> head[cls][DirWrite].cost <= cost_t'(BlockBytes))
+  end
+
+endmodule
