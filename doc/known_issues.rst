@@ -49,9 +49,10 @@ Missed targets and unmeasured figures
        ran out, with 125 compare points open, after the reservation budgets
        of its space accounting were rewritten. Its netlist before space was
        reserved at the handshake was proved equal, and it was not tried
-       again with a longer budget or with the synthesis stages as hints. Some units keep less setup
-       slack at WC than the 222 ps that synthesis aims for: ``tl_cc``
-       159 ps, ``tl_tracker`` 191 ps and ``tl_req_queue`` 191 ps. The hold
+       again with a longer budget or with the synthesis stages as hints.
+       Some units keep less setup slack at WC than the 222 ps that
+       synthesis aims for: ``tl_cc`` 159 ps, ``tl_tracker`` 191 ps and
+       ``tl_req_queue`` 191 ps. The hold
        slack at BC is thin in ``tl_retry`` (8 ps), ``tl_target`` (12 ps),
        ``tl_tracker`` (13 ps), ``tl_flit_unpack`` (13 ps) and
        ``tl_req_queue`` (14 ps).
