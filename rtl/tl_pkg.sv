@@ -344,13 +344,42 @@ package tl_pkg;
   // Scheduler and tracker
   // ---------------------------------------------------------------------
 
+  // What the grant slot of a cycle does. A deferral moves a class list head to its port list,
+  // and a return grants the returned head, whose own class and direction the grant carries.
+  typedef enum logic [1:0] {
+    GrantHead   = 2'd0,
+    GrantDefer  = 2'd1,
+    GrantReturn = 2'd2
+  } grant_kind_e;
+
   // stream is the home of the granted head: a read that streams, or an atomic
   typedef struct packed {
-    logic   valid;
-    class_t cls;
-    dir_e   dir;
-    logic   stream;
+    logic        valid;
+    grant_kind_e kind;
+    class_t      cls;
+    dir_e        dir;
+    logic        stream;
   } grant_t;
+
+  // Port deferral lists, one per port and direction, numbered 2 * port + dir
+  localparam int unsigned NumPortLists = 2 * NumPorts;
+
+  // The returned head, with the class and direction that its list does not imply
+  typedef struct packed {
+    rq_head_t head;
+    class_t   cls;
+    dir_e     dir;
+  } rq_ret_head_t;
+
+  // What a port can still take under its caps, as the tracker registers it. Line counts
+  // saturate at the largest request.
+  localparam int unsigned RoomLevelWidth = $clog2(LinesPerBlock + 1);
+
+  typedef struct packed {
+    logic [RoomLevelWidth-1:0] cap_lines;
+    logic [RoomLevelWidth-1:0] stream_lines;
+    logic                      write_tag;
+  } port_room_t;
 
   // Fit flags of a list head. Flag e of a field says the head fits with e more lines taken
   // first, so the scheduler can take its own grant in flight off them.
@@ -434,7 +463,13 @@ package tl_pkg;
     logic [NumClasses-1:0][RqEntryWidth-1:0] min_headers;
     logic [NumClasses-1:0][RqBlockWidth-1:0] min_blocks;
     logic [NumClasses-1:0][RqEntryWidth-1:0] min_write_headers;
+    logic [NumPorts-1:0][RqEntryWidth:0]     port_read_headers;
+    logic [NumPorts-1:0][RqEntryWidth:0]     port_write_headers;
+    logic [NumPorts-1:0][RqBlockWidth:0]     port_blocks;
   } cfg_rq_t;
+
+  // Port deferral, outside the scheduler's shadow registers
+  typedef struct packed {cycles_t port_wait;} cfg_defer_t;
 
   // Scheduler fields live in shadow registers and are applied at a round
   // boundary when update is set.
@@ -461,6 +496,7 @@ package tl_pkg;
   typedef struct packed {
     node_t                                  node_id;
     logic [NumPorts-1:0][RspBufLineWidth:0] port_cap;
+    logic [NumPorts-1:0][TagWidth-1:0]      port_write_tags;
   } cfg_trk_t;
 
   typedef struct packed {
@@ -513,12 +549,19 @@ package tl_pkg;
     logic [NumClasses-1:0] expire_evt;
   } wd_status_t;
 
+  // valid repeats a grant, defer a deferral of a head of class cls
   typedef struct packed {
     logic   valid;
+    logic   defer;
     class_t cls;
     dir_e   dir;
     cost_t  bytes;
   } sched_status_t;
+
+  typedef struct packed {
+    logic [NumPortLists-1:0] port_busy;
+    logic                    returned;
+  } defer_status_t;
 
   typedef struct packed {
     logic mark_evt;

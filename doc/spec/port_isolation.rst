@@ -1,0 +1,297 @@
+Port isolation and deferral
+===========================
+
+A port whose R or B channel stalls, for however long and while its master
+keeps issuing, must hold up only its own traffic. Before this change a stalled
+port's next read stayed at the head of its class list once the port reached its
+PORT_CAP, and every other port's request of that class waited behind it. We
+now take such a head off its class list and park it on a deferred list of its
+own port and direction, where it waits without holding anything that other
+ports need. The same lists, one returned-head register and the per-ID rules
+below form the deferral engine, which per-peer congestion control will use as
+well with a list per peer.
+
+This chapter is the plan of the change as reviewed. The unit chapters
+(request queue, scheduler, tracker) say how each part is built.
+
+What a stalled port holds
+-------------------------
+
+Every resource that a port's requests hold while they wait for that port has a
+per-port cap, set by register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Held from
+     - Held until
+     - Cap (register, reset)
+   * - shared response buffer lines
+     - grant of a read that does not stream
+     - the read's last line is handed to the port
+     - PORT_CAP.LINES, 64 of 256
+   * - write tags
+     - grant of a write or atomic
+     - its B (or an atomic's R) is handed to the port
+     - PORT_LIMIT.WRITE_TAGS, 32 of 128
+   * - request queue headers of reads
+     - AR handshake (reservation)
+     - grant of the piece
+     - PORT_HDR_CAP.READS, 128 of 512
+   * - request queue headers of writes and atomics
+     - AW handshake (reservation)
+     - grant of the piece
+     - PORT_HDR_CAP.WRITES, 128 of 512
+   * - write data blocks
+     - AW handshake (reservation)
+     - the block is returned by the packer or the flush
+     - PORT_LIMIT.BLOCKS, 32 of 128
+
+Read tags need no cap of their own, because the streaming buffer and PORT_CAP
+already bound the reads that a stalled port holds. Header caps are kept apart
+for reads and for writes, so that deferred reads never stop the port's own
+writes (a copy engine's R waits for its W) and the reverse.
+
+The request queue caps are checked at the AW and AR handshake, beside the
+class reservations. A burst is reserved only when the port's count plus the
+burst's pieces stays within the cap, and an open grant counts as 16 pieces as
+it does for the class pools. While a port is at a cap, AWREADY or ARREADY stays
+low for that side. The count of a port goes down when a header is granted and
+when a block comes back, so deferred requests keep counting against their
+port.
+
+The reset caps give each of the four ports a quarter of every resource, which
+protects four busy ports from each other. A system that uses a single port
+reaches the full figures only with the caps raised. With the reset caps one
+port alone keeps 32 writes of 256 bytes (8 KiB) in flight, about half of the
+round trip at x4, and 64 shared lines of reads besides its streaming buffer.
+The measured single-port figures at both settings are in the README.
+
+Deferral to a port list
+-----------------------
+
+A head is held by its own port when it is valid and the only thing it lacks is
+room under one of its port's caps: a read that has a tag and fits the shared
+buffer but not the port's PORT_CAP (and cannot stream), or a write or atomic
+that has a write tag but not under the port's WRITE_TAGS cap. A head that waits
+for a block-wide resource (no free tag of its kind, or a shared buffer full
+below the port's cap) is not held by its port and stays at its class head as
+before.
+
+The scheduler counts, for each of the sixteen class list heads, the cycles in
+which that head has been held by its port. The count restarts when the head
+changes or is not held. When it reaches PORT_WAIT (reset 1,024 cycles), the
+head is deferred: it is taken off its class list and appended to the deferred
+list of its port and direction, one of eight port lists. PORT_WAIT is longer
+than a round trip plus the memory latency, so ordinary saturation, where DRR
+collects freed room for the class whose turn it is, never reaches it and never
+takes heads out of DRR order.
+
+While a port list is busy (it holds requests, or the returned-head register
+holds one of its requests), every head of that port and direction is deferred
+onto the list at once, whatever it waits for. This keeps the port's own order
+across the list, and leaves the lines and tags that the port frees for the
+list's front. It holds in every scheduler mode, FIFO included. An expired
+class, and the class whose DRR turn it is, never hold room or tags for a head
+that is deferred this way, because the head is deferred instead of waiting.
+
+A port list drains when the port can take its front (see below). While it
+drains, a new head of that port and direction is neither granted nor deferred.
+It waits at its class head until the list and the returned-head register hold
+nothing of the port and direction, after which the port's heads go by DRR
+again. Without this rule a master that keeps issuing at full rate would keep
+the list from ever emptying. If the port stops taking its front again, the
+list stops draining and new heads are deferred behind it once more.
+
+A deferral takes the grant slot of its cycle (no request is granted in it) and
+the request queue's append slot of the cycle after, so the link RAM keeps one
+read and one write per cycle. Deferrals go ahead of min-rate and DRR grants and
+after watchdog grants and returned grants. A deferral charges no deficit and no
+rate bucket, and restarts the class's watchdog count, since the class head
+changes. Each deferral is counted per class (DEFERRALS).
+
+Return
+------
+
+Deferred requests come back through one returned-head register in the request
+queue. In a cycle in which the register is empty, it is loaded with the front
+of a port list whose port can take it, round robin over the eight lists. The
+port can take its front when the front fits under the port's caps by the
+tracker's registered per-port levels: a read's lines within the port's free
+PORT_CAP lines, a write or atomic with the port below its WRITE_TAGS cap (and an
+atomic with streaming room). The request queue takes the returned grants that
+those levels do not show yet off them, so a front that is loaded always fits
+its port's caps. A port list returns its front only then, so a stalled port
+never holds the register.
+
+The scheduler grants the returned head on a level of its own, after watchdog
+grants and before deferrals, min-rate and DRR grants, when the tracker can take
+it. The tracker registers fit flags for the returned head as it does for the
+class heads, one cycle ahead, and the scheduler corrects them for its grant in
+flight the same way. A returned head that waits for a block-wide resource holds
+it as an expired class does: no other request takes a tag of its kind or shared
+room while it waits. A returned grant charges its class's deficit only as far
+as zero, charges the rate buckets in full, counts as a grant of its class in
+GRANTS and GRANT_BYTES, and does not restart the watchdog, because its class
+list head has not changed.
+
+The link RAM has one read port, which the pop of a class list uses in the cycle
+after each grant or deferral. Loading the returned register copies the list's
+head from flip-flops, and refilling the list's head from the link RAM needs the
+read port in a cycle without a class pop. The request queue asks for that slot
+with a registered flag, and the scheduler then makes no class grant or deferral
+in that cycle (a returned grant is still allowed, as it pops no class list).
+
+The wait of a deferred request is bounded. Once its port can take its front,
+a port list of n requests empties within 4n cycles plus the time the tracker
+needs to free block-wide resources for each front, because each return takes
+at most one refill bubble, one load and one grant, and no other list can hold
+the register while this list's front is loadable for longer than one of its own
+returns (round robin). The list is at most the port's header caps long.
+
+Link down
+---------
+
+Deferred requests are queued requests: on a link down they stay on their lists
+and wait for the link, like requests on class lists. The returned-head register
+keeps its request. After the link is active again, they return and are granted
+as above.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``grant_t.kind``
+     - scheduler to request queue, tracker, watchdog
+     - ``GrantHead`` (a class list head is granted, as before), ``GrantDefer``
+       (the class list head is deferred to its port list) or ``GrantReturn``
+       (the returned head is granted; ``cls`` and ``dir`` are its own)
+   * - ``ret_head_o``
+     - request queue to scheduler, registered
+     - the returned head (``rq_ret_head_t``: head, class, direction)
+   * - ``ret_if_kept_o``
+     - request queue to tracker
+     - the returned head the scheduler sees in the next cycle if the returned
+       head is not granted in this one
+   * - ``ret_fit_o``
+     - tracker to scheduler, registered
+     - fit flags of the returned head (``head_fit_t``)
+   * - ``port_busy_o``
+     - request queue to scheduler, registered
+     - per port and direction: the port list holds requests or the returned
+       register holds one of its requests
+   * - ``port_drain_o``
+     - request queue to scheduler, registered
+     - per port and direction: busy, and the port can take its list's front
+   * - ``defer_ok_o``
+     - request queue to scheduler, registered
+     - a deferral made in this cycle finds the append slot free
+   * - ``refill_req_o``
+     - request queue to scheduler, registered
+     - make no class grant or deferral in this cycle
+   * - ``port_room_o``
+     - tracker to request queue, registered
+     - per port: free PORT_CAP lines (saturating at the largest read), free
+       streaming lines (saturating likewise) and write tags below the cap
+   * - ``head_fit_t.cap`` of a write head
+     - tracker to scheduler
+     - flag e set: the port's write tags plus one plus e stay within its
+       WRITE_TAGS cap (it was tied to zero for writes)
+
+The scheduler forwards its own deferral and returned grant in flight: a
+deferral of a head of port p and direction d counts as busy for (p, d) until
+``port_busy_o`` shows it, and a returned grant empties the register as the
+request queue's flags show it one cycle later.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x150 + 4i
+     - PORT_HDR_CAP[i], i < 4
+     - RW
+     - 0x00800080
+     - READS [9:0], WRITES [25:16]
+   * - 0x160 + 4i
+     - PORT_LIMIT[i], i < 4
+     - RW
+     - 0x00200020
+     - BLOCKS [7:0], WRITE_TAGS [23:16]
+   * - 0x170
+     - PORT_WAIT
+     - RW
+     - 0x00000400
+     - CYCLES [15:0]
+   * - 0x174
+     - DEFER_STATUS
+     - RO
+     - live
+     - PORT_BUSY [7:0] (bit 2p + d, d = 0 for reads), RETURNED [8]
+   * - 0x490 + 4i
+     - DEFERRALS[i], i < 8
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
+
+A cap of zero would stop the port for good, so a write that leaves READS or
+WRITES under 16, BLOCKS under 16 or WRITE_TAGS under 1 stores that floor (a
+burst of 16 pieces must always fit). A new cap is in force within five cycles;
+a lowered cap never takes anything back, it only stops new reservations or
+grants until the port's count is below it.
+
+Checks
+------
+
+Assertions in the request queue: a request is in exactly one list or the
+returned register (entry ownership bits), a port list holds only requests of
+its own port and direction, a deferral and an append never write the link RAM
+in the same cycle, no per-port count goes above its cap or below zero. In the
+scheduler: no class head of a busy, non-draining port and direction is granted,
+a deferral is made only of a head that is held for PORT_WAIT or of a busy port
+and direction, the returned head is granted only when its corrected status fits.
+
+Flip-flops
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Unit
+     - Flip-flops
+   * - eight port lists: head entry and summary, tail entry, state
+     - request queue
+     - about 560
+   * - returned-head register
+     - request queue
+     - about 75
+   * - per-port header and block counts, block port map
+     - request queue
+     - about 370
+   * - sixteen PORT_WAIT counters
+     - scheduler
+     - about 180
+   * - per-port write tag counts, returned-head fit flags and shown head
+     - tracker
+     - about 80
+   * - caps, PORT_WAIT, DEFERRALS counters
+     - registers
+     - about 450
+
+The change adds about 1,700 flip-flops to the 55,828 of ``make flops``, which
+leaves about 2,500 under the limit for per-peer congestion state. The
+per-peer plan keeps its rates and stamps in a register-file macro for that
+reason.
