@@ -7,9 +7,10 @@ port's next read stayed at the head of its class list once the port reached its
 PORT_CAP, and every other port's request of that class waited behind it. We
 now take such a head off its class list and park it on a deferred list of its
 own port and direction, where it waits without holding anything that other
-ports need. The same lists, one returned-head register and the per-ID rules
-below form the deferral engine, which per-peer congestion control will use as
-well with a list per peer.
+ports need. The same lists and one returned-head register form the deferral
+engine, which per-peer congestion control will use as well with a list per
+peer. A port list keeps the order of its port and direction, so with port
+lists alone no per-ID state is needed.
 
 This chapter is the plan of the change as reviewed. The unit chapters
 (request queue, scheduler, tracker) say how each part is built.
@@ -38,11 +39,11 @@ per-port cap, set by register:
    * - request queue headers of reads
      - AR handshake (reservation)
      - grant of the piece
-     - PORT_HDR_CAP.READS, 128 of 512
+     - PORT_HDR_CAP.READS, 64 of 512
    * - request queue headers of writes and atomics
      - AW handshake (reservation)
      - grant of the piece
-     - PORT_HDR_CAP.WRITES, 128 of 512
+     - PORT_HDR_CAP.WRITES, 64 of 512
    * - write data blocks
      - AW handshake (reservation)
      - the block is returned by the packer or the flush
@@ -61,32 +62,56 @@ low for that side. The count of a port goes down when a header is granted and
 when a block comes back, so deferred requests keep counting against their
 port.
 
-The reset caps give each of the four ports a quarter of every resource, which
-protects four busy ports from each other. A system that uses a single port
+The reset caps give each of the four ports a quarter of every resource (the
+read and write header caps of the four ports add up to the 512 headers), which
+protects four busy ports from each other. With the reset class minimums, two
+stalled ports of one class can hold at most 256 headers, and the class keeps
+at least 116 of its 372 for the other ports. A system that uses a single port
 reaches the full figures only with the caps raised. With the reset caps one
 port alone keeps 32 writes of 256 bytes (8 KiB) in flight, about half of the
 round trip at x4, and 64 shared lines of reads besides its streaming buffer.
-The measured single-port figures at both settings are in the README.
+Reads have no tag cap, so a stalled port keeps up to 80 read tags of 64-byte
+reads (16 streamed and 64 reserved), and three busy ports of 64-byte reads
+share the other 176. That holds 90% of their rate only while the round trip
+stays under about 320 cycles, so with 100 cycles of memory latency they reach
+about three quarters of it. Requests of 256 bytes, writes, headers, blocks and
+shared lines all stay above 90%. The measured single-port figures at both
+settings are in the README.
 
 Deferral to a port list
 -----------------------
 
-A head is held by its own port when it is valid and the only thing it lacks is
-room under one of its port's caps: a read that has a tag and fits the shared
-buffer but not the port's PORT_CAP (and cannot stream), or a write or atomic
-that has a write tag but not under the port's WRITE_TAGS cap. A head that waits
-for a block-wide resource (no free tag of its kind, or a shared buffer full
-below the port's cap) is not held by its port and stays at its class head as
-before.
+A head is held by its own port when it is valid and lacks room under one of
+its port's caps, whatever block-wide resource it may lack as well: a read that
+cannot stream and does not fit the port's PORT_CAP, or a write or atomic whose
+port is at its WRITE_TAGS cap. A head that waits only for a block-wide resource
+(no free tag of its kind, or a shared buffer full below the port's cap) is not
+held by its port and stays at its class head as before.
+
+A head held by its port holds room only against requests of its own port. When
+its class is expired or holds the DRR turn, no other request of that port takes
+the port's cap room or write tags, but requests of other ports go on as usual.
+Such a class does not keep the DRR round from ending, and a turn holder whose
+head is held by its port keeps the turn (it does not pass it on after
+``TurnWaitCycles``) until the head is granted or deferred. This is what lets a
+large read collect its port's freed lines against small reads of another class
+of the same port, without touching the other ports.
 
 The scheduler counts, for each of the sixteen class list heads, the cycles in
-which that head has been held by its port. The count restarts when the head
-changes or is not held. When it reaches PORT_WAIT (reset 1,024 cycles), the
-head is deferred: it is taken off its class list and appended to the deferred
-list of its port and direction, one of eight port lists. PORT_WAIT is longer
-than a round trip plus the memory latency, so ordinary saturation, where DRR
-collects freed room for the class whose turn it is, never reaches it and never
-takes heads out of DRR order.
+which that head is held by its port and its class would otherwise be served:
+the class is expired, or it is in scope (its strict-priority group) and under
+its limits with a deficit that covers the head, or, in FIFO mode, the head is
+the oldest valid head. A list's count pauses in other cycles and while its
+head fits, keeps counting when the head is granted and replaced by the next
+head of the same port, and restarts only when the head belongs to another port
+or the list empties. When the count reaches PORT_WAIT (reset 1,024 cycles, at
+least 16), the head is deferred: it is taken off its class list and appended to
+the deferred list of its port and direction, one of eight port lists. PORT_WAIT
+is longer than a round trip plus the memory latency, so ordinary saturation,
+where DRR collects freed room for the class whose turn it is, never reaches it
+and never takes heads out of DRR order. A class that is not due (a high group
+in strict priority, or a class short of deficit) never counts, so a busy but
+healthy port is not sent through its list.
 
 While a port list is busy (it holds requests, or the returned-head register
 holds one of its requests), every head of that port and direction is deferred
@@ -100,30 +125,42 @@ A port list drains when the port can take its front (see below). While it
 drains, a new head of that port and direction is neither granted nor deferred.
 It waits at its class head until the list and the returned-head register hold
 nothing of the port and direction, after which the port's heads go by DRR
-again. Without this rule a master that keeps issuing at full rate would keep
+again. Such a waiting head takes no DRR turn, forms no hold and does not keep
+the round from ending. Without this rule a master that keeps issuing at full rate would keep
 the list from ever emptying. If the port stops taking its front again, the
 list stops draining and new heads are deferred behind it once more.
 
 A deferral takes the grant slot of its cycle (no request is granted in it) and
 the request queue's append slot of the cycle after, so the link RAM keeps one
-read and one write per cycle. Deferrals go ahead of min-rate and DRR grants and
+read and one write per cycle. An enqueue or commit whose append would meet a
+deferral waits, so a deferral never waits for an append. Deferrals go ahead of min-rate and DRR grants and
 after watchdog grants and returned grants. A deferral charges no deficit and no
 rate bucket, and restarts the class's watchdog count, since the class head
-changes. Each deferral is counted per class (DEFERRALS).
+changes. No DRR round ends in a cycle taken by a deferral or a returned grant.
+Each deferral is counted per class (DEFERRALS). The class of a deferred entry
+is kept beside its summary in the link RAM word, three bits more.
 
 Return
 ------
 
 Deferred requests come back through one returned-head register in the request
 queue. In a cycle in which the register is empty, it is loaded with the front
-of a port list whose port can take it, round robin over the eight lists. The
+of a port list whose port can take it and, outside FIFO mode, whose class is
+under its max-rate cap and congestion limit (flags that the scheduler
+registers), round robin over the eight lists. A list whose front's class is
+limited waits, counts as not draining, and other lists go meanwhile, so
+deferred requests never run above their class's rate. The
 port can take its front when the front fits under the port's caps by the
 tracker's registered per-port levels: a read's lines within the port's free
 PORT_CAP lines, a write or atomic with the port below its WRITE_TAGS cap (and an
 atomic with streaming room). The request queue takes the returned grants that
 those levels do not show yet off them, so a front that is loaded always fits
 its port's caps. A port list returns its front only then, so a stalled port
-never holds the register.
+never holds the register. Once loaded, the returned head is granted on the
+block-wide flags alone, ignoring its port's caps: no other request of its port
+and direction can go before it, and a cap lowered after the load must not keep
+the register for good. A lowered cap therefore applies from the next load, and
+the port may hold one request over a cap lowered that late.
 
 The scheduler grants the returned head on a level of its own, after watchdog
 grants and before deferrals, min-rate and DRR grants, when the tracker can take
@@ -142,13 +179,18 @@ head from flip-flops, and refilling the list's head from the link RAM needs the
 read port in a cycle without a class pop. The request queue asks for that slot
 with a registered flag, and the scheduler then makes no class grant or deferral
 in that cycle (a returned grant is still allowed, as it pops no class list).
+Appending to an empty port list, or to one whose only entry is loaded into the
+register in the same cycle, writes the list's head registers directly, as for
+the class lists.
 
-The wait of a deferred request is bounded. Once its port can take its front,
-a port list of n requests empties within 4n cycles plus the time the tracker
-needs to free block-wide resources for each front, because each return takes
-at most one refill bubble, one load and one grant, and no other list can hold
-the register while this list's front is loadable for longer than one of its own
-returns (round robin). The list is at most the port's header caps long.
+The wait of a deferred request is bounded. Each return holds the register for
+a load and a grant and may need one refill bubble, so one list returns a
+request at least every four cycles. With k lists loadable at once the round
+robin gives each a turn every 2k cycles. Once its port can take its front, a
+port list of n requests therefore empties within max(4, 2k) x n cycles (16n
+with all eight lists loadable), plus the time the tracker needs to free
+block-wide resources for each front. The list is at most the port's header caps
+long, 64 reads or 64 writes at the reset caps.
 
 Link down
 ---------
@@ -199,6 +241,10 @@ Interfaces
      - tracker to request queue, registered
      - per port: free PORT_CAP lines (saturating at the largest read), free
        streaming lines (saturating likewise) and write tags below the cap
+   * - ``class_limited_o``
+     - scheduler to request queue, registered
+     - per class: over its max-rate cap or congestion limit (never set in FIFO
+       mode)
    * - ``head_fit_t.cap`` of a write head
      - tracker to scheduler
      - flag e set: the port's write tags plus one plus e stay within its
@@ -206,8 +252,12 @@ Interfaces
 
 The scheduler forwards its own deferral and returned grant in flight: a
 deferral of a head of port p and direction d counts as busy for (p, d) until
-``port_busy_o`` shows it, and a returned grant empties the register as the
-request queue's flags show it one cycle later.
+``port_busy_o`` shows it, and after a returned grant the scheduler keeps the
+busy bit of its port and direction set until the request queue clears it,
+because the bit alone does not tell whether the list still holds requests.
+
+The scheduler also registers ``class_limited_o`` (per class, over its max-rate
+cap or congestion limit) for the request queue's loads.
 
 Registers
 ---------
@@ -220,22 +270,22 @@ Registers
      - Access
      - Reset
      - Fields
-   * - 0x150 + 4i
+   * - 0x160 + 4i
      - PORT_HDR_CAP[i], i < 4
      - RW
-     - 0x00800080
+     - 0x00400040
      - READS [9:0], WRITES [25:16]
-   * - 0x160 + 4i
+   * - 0x170 + 4i
      - PORT_LIMIT[i], i < 4
      - RW
      - 0x00200020
      - BLOCKS [7:0], WRITE_TAGS [23:16]
-   * - 0x170
+   * - 0x180
      - PORT_WAIT
      - RW
      - 0x00000400
      - CYCLES [15:0]
-   * - 0x174
+   * - 0x184
      - DEFER_STATUS
      - RO
      - live
@@ -248,7 +298,7 @@ Registers
 
 A cap of zero would stop the port for good, so a write that leaves READS or
 WRITES under 16, BLOCKS under 16 or WRITE_TAGS under 1 stores that floor (a
-burst of 16 pieces must always fit). A new cap is in force within five cycles;
+burst of 16 pieces must always fit), and a PORT_WAIT under 16 stores 16. A new cap is in force within five cycles;
 a lowered cap never takes anything back, it only stops new reservations or
 grants until the port's count is below it.
 
@@ -281,9 +331,9 @@ Flip-flops
    * - per-port header and block counts, block port map
      - request queue
      - about 370
-   * - sixteen PORT_WAIT counters
+   * - sixteen 16-bit PORT_WAIT counters, class limit flags
      - scheduler
-     - about 180
+     - about 270
    * - per-port write tag counts, returned-head fit flags and shown head
      - tracker
      - about 80
@@ -291,7 +341,7 @@ Flip-flops
      - registers
      - about 450
 
-The change adds about 1,700 flip-flops to the 55,828 of ``make flops``, which
+The change adds about 1,800 flip-flops to the 55,828 of ``make flops``, which
 leaves about 2,500 under the limit for per-peer congestion state. The
 per-peer plan keeps its rates and stamps in a register-file macro for that
 reason.
