@@ -250,11 +250,15 @@ Interfaces
      - flag e set: the port's write tags plus one plus e stay within its
        WRITE_TAGS cap (it was tied to zero for writes)
 
-The scheduler forwards its own deferral and returned grant in flight: a
-deferral of a head of port p and direction d counts as busy for (p, d) until
-``port_busy_o`` shows it, and after a returned grant the scheduler keeps the
-busy bit of its port and direction set until the request queue clears it,
-because the bit alone does not tell whether the list still holds requests.
+The returned-head register is cleared at the end of the cycle of its grant,
+and ``port_busy_o`` and ``port_drain_o`` are registered from the next state of
+the lists and the register, so a returned grant in cycle t shows in them in
+t + 1. A deferral in cycle t is appended in t + 1 and shows in t + 2, so the
+scheduler forwards its own deferral in flight: for one cycle it counts the
+deferred head's port and direction as busy. ``port_room_o`` in cycle t
+includes every grant of cycle t - 2 and earlier, and the request queue takes
+a returned grant of cycle t - 1 off it (a returned grant in cycle t leaves the
+register busy, so no load can meet it).
 
 The scheduler also registers ``class_limited_o`` (per class, over its max-rate
 cap or congestion limit) for the request queue's loads.
