@@ -1,0 +1,445 @@
+-- Tartu-LSL port deferral, cycle by cycle: the read list of one port, the returned-head
+-- register, the scheduler's deferral and returned grant, and the port's cap lines
+
+const
+  NUM_CLASSES : 2;
+  NUM_IDS : 2;
+  -- The port's read header cap, so also the most requests the port has queued
+  HDR_CAP : 3;
+  PORT_CAP : 2;
+  PORT_WAIT : 2;
+  SEQ_COUNT : 4;
+  -- Cycles a port list may stay busy while its port takes a line in every cycle
+  DRAIN_BOUND : 16;
+
+  -- Forwarding and rule switches. The design has all of them set. The make rule also builds
+  -- each one cleared and requires the named check to fail.
+  -- Scheduler: its deferral in flight counts as busy, its returned grant in flight empties
+  -- the returned head, and its cap flags are corrected for its read in flight
+  FORWARD_DEFER_BUSY : true;
+  FORWARD_RETURN : true;
+  INFLIGHT_CAP : true;
+  -- Scheduler: heads wait at their class head while the port list drains
+  DRAIN_WAIT : true;
+  -- Request queue: the returned grants that the port room level misses are taken off it
+  LOAD_CORRECT : true;
+
+type
+  entry_t : 0..HDR_CAP-1;
+  count_t : 0..HDR_CAP;
+  class_t : 0..NUM_CLASSES-1;
+  id_t : 0..NUM_IDS-1;
+  seq_t : 0..SEQ_COUNT-1;
+  lines_t : 0..PORT_CAP;
+  level_t : 0..PORT_CAP+1;
+  wait_t : 0..PORT_WAIT;
+  age_t : 0..DRAIN_BOUND;
+  refill_t : 0..2;
+
+  -- Choice NUM_CLASSES means none
+  class_choice_t : 0..NUM_CLASSES;
+
+  place_t : enum { Free, InClass, Deferring, InPort, Returned };
+  kind_t : enum { NoGrant, GrantHead, GrantDefer, GrantReturn };
+
+  request_t : record
+    place : place_t;
+    class : class_t;
+    id : id_t;
+    seq : seq_t;
+  end;
+
+  queue_t : record
+    fill : count_t;
+    slots : array [entry_t] of entry_t;
+  end;
+
+  holder_t : record
+    valid : boolean;
+    entry : entry_t;
+  end;
+
+  grant_t : record
+    kind : kind_t;
+    entry : entry_t;
+  end;
+
+var
+  -- Request queue
+  requests : array [entry_t] of request_t;
+  class_lists : array [class_t] of queue_t;
+  port_list : queue_t;
+  append : holder_t;
+  returned : holder_t;
+  -- 1: refill_req_o shown, 2: link RAM read of the new list head
+  refill : refill_t;
+  return_earlier : boolean;
+
+  -- Scheduler
+  waits : array [class_t] of wait_t;
+  inflight : grant_t;
+
+  -- Tracker and port
+  cap_used : lines_t;
+  lines_ready : lines_t;
+  cap_level : level_t;
+  port_room : lines_t;
+
+  -- Checker state
+  issue_seq : array [id_t] of seq_t;
+  grant_seq : array [id_t] of seq_t;
+  drain_age : age_t;
+
+-- Request queue flags, registered from its next state
+function port_busy() : boolean;
+begin
+  return port_list.fill > 0 | returned.valid;
+end;
+
+function unseen_returns() : 0..2;
+var n : 0..2;
+begin
+  n := 0;
+  if LOAD_CORRECT & inflight.kind = GrantReturn then n := n + 1; end;
+  if LOAD_CORRECT & return_earlier then n := n + 1; end;
+  return n;
+end;
+
+function front_fits() : boolean;
+begin
+  return port_room + unseen_returns() + 1 <= PORT_CAP;
+end;
+
+function port_drain() : boolean;
+begin
+  return port_busy() & (port_list.fill = 0 | front_fits());
+end;
+
+-- Scheduler view
+function busy_seen() : boolean;
+begin
+  return port_busy() | (FORWARD_DEFER_BUSY & inflight.kind = GrantDefer);
+end;
+
+function read_inflight() : boolean;
+begin
+  return inflight.kind = GrantHead | inflight.kind = GrantReturn;
+end;
+
+function cap_fit() : boolean;
+var e : 0..1;
+begin
+  e := 0;
+  if INFLIGHT_CAP & read_inflight() then e := 1; end;
+  return cap_level + e + 1 <= PORT_CAP;
+end;
+
+function return_ok() : boolean;
+begin
+  return returned.valid & !(FORWARD_RETURN & inflight.kind = GrantReturn) & cap_fit();
+end;
+
+function head_waits(c : class_t) : boolean;
+begin
+  return class_lists[c].fill > 0 & DRAIN_WAIT & port_drain();
+end;
+
+function defer_due(c : class_t) : boolean;
+begin
+  return class_lists[c].fill > 0 & refill != 1 & !head_waits(c) &
+         (busy_seen() | waits[c] = PORT_WAIT);
+end;
+
+function grant_ok(c : class_t) : boolean;
+begin
+  return class_lists[c].fill > 0 & refill != 1 & !busy_seen() & waits[c] < PORT_WAIT &
+         cap_fit();
+end;
+
+function held(c : class_t) : boolean;
+begin
+  return class_lists[c].fill > 0 & !busy_seen() & !cap_fit();
+end;
+
+function any_defer() : boolean;
+begin
+  return exists c : class_t do defer_due(c) end;
+end;
+
+function any_grant() : boolean;
+begin
+  return exists c : class_t do grant_ok(c) end;
+end;
+
+-- Grant levels: the returned head, then a deferral, then a class head
+function pick_ok(pick : class_choice_t) : boolean;
+begin
+  if return_ok() then
+    return pick = NUM_CLASSES;
+  elsif any_defer() then
+    return pick != NUM_CLASSES & defer_due(pick);
+  elsif any_grant() then
+    return pick != NUM_CLASSES & grant_ok(pick);
+  end;
+  return pick = NUM_CLASSES;
+end;
+
+function free_entry() : count_t;
+begin
+  for e : entry_t do
+    if requests[e].place = Free then return e; end;
+  end;
+  return HDR_CAP;
+end;
+
+-- The ingress keeps every queued request of one ID in one class
+function class_allowed(c : class_t; i : id_t) : boolean;
+begin
+  return forall e : entry_t do
+    requests[e].place != Free & requests[e].id = i -> requests[e].class = c
+  end;
+end;
+
+procedure check_order(e : entry_t);
+begin
+  assert requests[e].seq = grant_seq[requests[e].id] "ID order broken";
+  grant_seq[requests[e].id] := (grant_seq[requests[e].id] + 1) % SEQ_COUNT;
+end;
+
+procedure release(e : entry_t);
+begin
+  undefine requests[e];
+  requests[e].place := Free;
+end;
+
+procedure pop_front(var q : queue_t);
+begin
+  for k : entry_t do
+    if k + 1 < q.fill then
+      q.slots[k] := q.slots[k + 1];
+    end;
+  end;
+  undefine q.slots[q.fill - 1];
+  q.fill := q.fill - 1;
+end;
+
+procedure push_back(var q : queue_t; e : entry_t);
+begin
+  q.slots[q.fill] := e;
+  q.fill := q.fill + 1;
+end;
+
+startstate "reset"
+begin
+  for e : entry_t do
+    release(e);
+  end;
+  for c : class_t do
+    undefine class_lists[c];
+    class_lists[c].fill := 0;
+    waits[c] := 0;
+  end;
+  undefine port_list;
+  port_list.fill := 0;
+  undefine append;
+  append.valid := false;
+  undefine returned;
+  returned.valid := false;
+  refill := 0;
+  return_earlier := false;
+  undefine inflight;
+  inflight.kind := NoGrant;
+  cap_used := 0;
+  lines_ready := 0;
+  cap_level := 0;
+  port_room := 0;
+  for i : id_t do
+    issue_seq[i] := 0;
+    grant_seq[i] := 0;
+  end;
+  drain_age := 0;
+end;
+
+ruleset pick : class_choice_t; issue : class_choice_t; issue_id : id_t; port_ready : boolean do
+rule "cycle"
+  pick_ok(pick) &
+  (issue = NUM_CLASSES | (free_entry() < HDR_CAP & !append.valid & class_allowed(issue, issue_id))) &
+  (issue != NUM_CLASSES | issue_id = 0)
+==>
+var
+  old_inflight : grant_t;
+  old_returned : holder_t;
+  old_cap_used : lines_t;
+  old_lines_ready : lines_t;
+  old_busy : boolean;
+  kind : kind_t;
+  entry : entry_t;
+  new_entry : entry_t;
+  pops : array [class_t] of boolean;
+  hold : array [class_t] of boolean;
+  load_valid : boolean;
+  grant_lines : 0..1;
+begin
+  old_inflight := inflight;
+  old_returned := returned;
+  old_cap_used := cap_used;
+  old_lines_ready := lines_ready;
+  old_busy := port_busy();
+  if issue != NUM_CLASSES then
+    new_entry := free_entry();
+  end;
+  load_valid := !returned.valid & port_list.fill > 0 & refill = 0 & front_fits();
+  for c : class_t do
+    hold[c] := held(c);
+    pops[c] := false;
+  end;
+
+  -- Scheduler grant
+  kind := NoGrant;
+  grant_lines := 0;
+  if return_ok() then
+    kind := GrantReturn;
+    entry := returned.entry;
+    grant_lines := 1;
+  elsif pick != NUM_CLASSES then
+    if defer_due(pick) then
+      kind := GrantDefer;
+    else
+      kind := GrantHead;
+      grant_lines := 1;
+    end;
+    entry := class_lists[pick].slots[0];
+    pops[pick] := true;
+  end;
+
+  -- Tracker: the link stage debits the cap, and the line is at the port from the next cycle
+  if old_inflight.kind = GrantHead | old_inflight.kind = GrantReturn then
+    assert cap_used < PORT_CAP "port cap overdrawn";
+    cap_used := cap_used + 1;
+    lines_ready := lines_ready + 1;
+  end;
+  if port_ready & old_lines_ready > 0 then
+    lines_ready := lines_ready - 1;
+    cap_used := cap_used - 1;
+  end;
+  cap_level := old_cap_used + ((old_inflight.kind = GrantHead | old_inflight.kind = GrantReturn) ? 1 : 0);
+  port_room := old_cap_used;
+
+  -- Request queue: the returned grant of the last cycle empties the register
+  if old_inflight.kind = GrantReturn then
+    assert returned.valid & returned.entry = old_inflight.entry "request lost or duplicated";
+    undefine returned;
+    returned.valid := false;
+  end;
+
+  -- Load of the returned head from the list front, then the refill of the list head
+  if refill > 0 then
+    refill := (refill + 1) % 3;
+  end;
+  if load_valid then
+    assert old_cap_used + ((old_inflight.kind = GrantHead | old_inflight.kind = GrantReturn) ? 1 : 0)
+           + grant_lines + 1 <= PORT_CAP "returned head loaded over its port's cap";
+    assert requests[port_list.slots[0]].place = InPort "request lost or duplicated";
+    returned.valid := true;
+    returned.entry := port_list.slots[0];
+    requests[port_list.slots[0]].place := Returned;
+    pop_front(port_list);
+    if port_list.fill > 0 then
+      refill := 1;
+    end;
+  end;
+
+  -- Append of the deferral of the last cycle
+  if append.valid then
+    assert requests[append.entry].place = Deferring "request lost or duplicated";
+    requests[append.entry].place := InPort;
+    push_back(port_list, append.entry);
+    undefine append;
+    append.valid := false;
+  end;
+
+  -- Grant effects
+  if kind = GrantReturn then
+    assert requests[entry].place = Returned "request lost or duplicated";
+    check_order(entry);
+    release(entry);
+  elsif kind = GrantHead then
+    assert requests[entry].place = InClass "request lost or duplicated";
+    check_order(entry);
+    release(entry);
+    pop_front(class_lists[pick]);
+  elsif kind = GrantDefer then
+    assert requests[entry].place = InClass "request lost or duplicated";
+    requests[entry].place := Deferring;
+    append.valid := true;
+    append.entry := entry;
+    pop_front(class_lists[pick]);
+  end;
+  return_earlier := old_inflight.kind = GrantReturn;
+  undefine inflight;
+  inflight.kind := kind;
+  if kind != NoGrant then
+    inflight.entry := entry;
+  end;
+
+  -- PORT_WAIT counts
+  for c : class_t do
+    if pops[c] | !hold[c] then
+      waits[c] := 0;
+    elsif waits[c] < PORT_WAIT then
+      waits[c] := waits[c] + 1;
+    end;
+  end;
+
+  -- The master issues a read into a class list
+  if issue != NUM_CLASSES then
+    requests[new_entry].place := InClass;
+    requests[new_entry].class := issue;
+    requests[new_entry].id := issue_id;
+    requests[new_entry].seq := issue_seq[issue_id];
+    issue_seq[issue_id] := (issue_seq[issue_id] + 1) % SEQ_COUNT;
+    push_back(class_lists[issue], new_entry);
+  end;
+
+  -- Drain bound while the port takes its lines
+  if old_busy & port_ready then
+    assert drain_age + 1 < DRAIN_BOUND "port list drain bound";
+    drain_age := drain_age + 1;
+  else
+    drain_age := 0;
+  end;
+end;
+endruleset;
+
+-- Every request is in exactly one place, and its place matches the lists. The returned head
+-- stays in its register for a cycle after its grant.
+function copies(e : entry_t) : 0..HDR_CAP * (NUM_CLASSES + 1) + 2;
+var n : 0..HDR_CAP * (NUM_CLASSES + 1) + 2;
+begin
+  n := 0;
+  for c : class_t do
+    for k : entry_t do
+      if k < class_lists[c].fill & class_lists[c].slots[k] = e then n := n + 1; end;
+    end;
+  end;
+  for k : entry_t do
+    if k < port_list.fill & port_list.slots[k] = e then n := n + 1; end;
+  end;
+  if append.valid & append.entry = e then n := n + 1; end;
+  if returned.valid & returned.entry = e &
+     !(inflight.kind = GrantReturn & inflight.entry = e) then
+    n := n + 1;
+  end;
+  return n;
+end;
+
+invariant "request in exactly one place"
+  forall e : entry_t do
+    copies(e) = (requests[e].place = Free ? 0 : 1)
+  end;
+
+-- From every state, the port and its lists can drain
+liveness "all requests granted and their lines taken"
+  inflight.kind = NoGrant & cap_used = 0 & !append.valid & !returned.valid &
+  port_list.fill = 0 &
+  forall c : class_t do class_lists[c].fill = 0 end;
