@@ -9,8 +9,10 @@ const
   PORT_CAP : 2;
   PORT_WAIT : 2;
   SEQ_COUNT : 4;
-  -- Cycles a port list may stay busy while its port takes a line in every cycle
-  DRAIN_BOUND : 16;
+  -- Cycles a port list may stay busy while its port takes a line in every cycle, four for
+  -- each request the list can hold
+  DRAIN_BOUND : 4 * HDR_CAP;
+  CHECK_DRAIN_BOUND : true;
 
   -- Forwarding and rule switches. The design has all of them set. The make rule also builds
   -- each one cleared and requires the named check to fail.
@@ -402,7 +404,7 @@ begin
   end;
 
   -- Drain bound while the port takes its lines
-  if old_busy & port_ready then
+  if old_busy & port_ready & CHECK_DRAIN_BOUND then
     assert drain_age + 1 < DRAIN_BOUND "port list drain bound";
     drain_age := drain_age + 1;
   else
@@ -433,7 +435,7 @@ begin
   return n;
 end;
 
-invariant "request in exactly one place"
+invariant "request lost or duplicated"
   forall e : entry_t do
     copies(e) = (requests[e].place = Free ? 0 : 1)
   end;

@@ -28,6 +28,13 @@ rumur --quiet --deadlock-detection stuck --value-type int32_t "${threads[@]}" \
   --output "$out_dir/$name.c" "$out_dir/$name.m"
 cc -std=c11 -O2 -mcx16 -o "$out_dir/$name" "$out_dir/$name.c" -lpthread
 
+# The checker names a failed safety check after "error trace for", and a failed liveness
+# property on a line of its own
+first_error() {
+  { grep -A2 'error trace for' "$out_dir/$name.log" | tail -1
+    grep 'liveness property .* violated' "$out_dir/$name.log" || true; } | sed 's/^\s*//' | head -1
+}
+
 status=0
 timeout 300 "$out_dir/$name" > "$out_dir/$name.log" 2>&1 || status=$?
 summary=$(grep -E '^\s+[0-9]+ states' "$out_dir/$name.log" | tail -1 | sed 's/^\s*//')
@@ -38,12 +45,12 @@ if [ "$status" -eq 124 ]; then
 fi
 if [ "$expect" = pass ]; then
   if [ "$status" -ne 0 ]; then
-    echo "FAIL $name: $(grep -A2 'error trace for' "$out_dir/$name.log" | tail -1 | sed 's/^\s*//')"
+    echo "FAIL $name: $(first_error)"
     exit 1
   fi
   echo "PASS $name: $summary"
 else
-  if [ "$status" -eq 0 ] || ! grep -A2 'error trace for' "$out_dir/$name.log" | grep -qE "$expect"; then
+  if [ "$status" -eq 0 ] || ! first_error | grep -qE "$expect"; then
     echo "FAIL $name: expected a counterexample for \"$expect\""
     exit 1
   fi
