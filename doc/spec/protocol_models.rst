@@ -568,3 +568,290 @@ Directed tests
    * - ``no_INFLIGHT_STREAM``, ``no_INFLIGHT_SHARED``, ``no_INFLIGHT_ID``
      - ``grant_room_forward`` and ``grant_cap_lowered``: the corrected status
        of every head in every cycle against an exact model
+
+Port deferral and return
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second model beside the first (``dv/murphi/deferral.m``) follows the
+deferral engine of the Port isolation and deferral chapter cycle by cycle,
+for the reads of one port. It has the two class lists that the port's reads
+sit in, the port's read list in the request queue with its append register
+and refill, the returned-head register, the scheduler's PORT_WAIT counts and
+its grant in flight, and the tracker's cap counter with the lines waiting for
+the port. One rule is one cycle. Its free choices are the class and ID of a
+read that the master issues (any cycle in which the port has a free header),
+the class head that the scheduler grants or defers where the plan leaves the
+choice open, and whether the port takes a line. The port can stop and start
+taking lines in any cycle, so every stall pattern of R is covered.
+
+In each cycle the scheduler first grants the returned head if it fits the
+cap, else makes a deferral that is due, else grants a class head that fits.
+A head is held by its port while it lacks only cap room. After PORT_WAIT such
+cycles it is deferred, and while the port is busy every head is deferred at
+once, unless the list drains, in which case the head waits. A deferral pops
+the class head and is appended to the port list one cycle later, in the
+append slot that an enqueue would otherwise use. The request queue loads the
+returned-head register from the list front when the register is empty and the
+front fits by the tracker's port room level. A grant takes its line from the
+cap in the link stage, and the line is at the port in the next cycle.
+
+The timing of the flags is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Shows in cycle t
+   * - ``port_busy_o``, ``port_drain_o``, ``refill_req_o``
+     - the request queue's list and returned-head register at the start of t
+   * - ``ret_head_o``
+     - the returned-head register, which a returned grant of t-1 empties at
+       the end of t
+   * - cap flags of every head (``head_fit_t.cap``, ``ret_fit_o``)
+     - the cap counter of t-1 with the link stage of t-1, so every grant up
+       to t-2; the scheduler corrects them for its read in flight
+   * - ``port_room_o``
+     - the cap counter at the start of t-1, so every grant up to t-3; the
+       request queue takes its returned grants of t-1 and t-2 off it
+
+Sizes
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Hardware
+     - Model
+   * - Ports, port lists
+     - 4, 8
+     - 1, 1 (reads)
+   * - Class lists holding the port's reads
+     - 16
+     - 2
+   * - IDs per port
+     - 16
+     - 2
+   * - Read headers of the port (PORT_HDR_CAP.READS)
+     - 128
+     - 3
+   * - PORT_CAP
+     - 64 lines
+     - 2 lines
+   * - PORT_WAIT
+     - 1,024 cycles
+     - 2 cycles
+   * - Lines per read
+     - 1 to 4
+     - 1
+
+Two lines of cap let two reads in a row meet at the cap, and two classes let
+a head of the other class be deferred behind the list. Three headers are the
+fewest at which a master at full rate can keep a list from emptying: one
+request is returned, one waits on the list and the third is issued again as
+soon as the first is granted. Two IDs let a request of one ID pass a deferred
+request of the other, which is allowed.
+
+Checks
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Kind
+   * - No read of an ID is granted before an older read of the same ID
+       (``ID order broken``)
+     - assertion
+   * - Every request is in exactly one of a class list, the append register,
+       the port list and the returned-head register, or granted, and every
+       move finds it where it was (``request lost or duplicated``)
+     - assertion and invariant
+   * - The link stage finds a line under the cap (``port cap overdrawn``)
+     - assertion
+   * - A loaded returned head fits the cap with every grant counted
+       (``returned head loaded over its port's cap``)
+     - assertion
+   * - While the port takes a line in every cycle, its list and returned-head
+       register are empty again within 4n cycles, n being the most requests
+       the list can hold (``port list drain bound``)
+     - assertion
+   * - From every state the master can stop and every request is granted
+       and its line taken (``all requests granted and their lines taken``)
+     - liveness
+   * - Some rule can fire in every state
+     - deadlock check
+
+Results
+^^^^^^^
+
+``make murphi-pipeline`` runs ``murphi-deferral`` ahead of the first model,
+and ``make model`` runs both. The design build ran on all eight cores, which
+other jobs shared, and gave 432,720 states with no error in 34 s (29 s on one
+thread). The whole ``make murphi-pipeline`` took 2 min 28 s. Every other row
+clears one switch and must end in the check named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 6 60
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``deferral``
+     - 432,720
+     - 34 s
+     - no error, no deadlock, drains from every state
+   * - ``no_FORWARD_DEFER_BUSY``
+     - 3,167
+     - <1 s
+     - ``ID order broken``. Two reads of ID 0 have filled the cap, and reads
+       A and B of ID 0 wait in class 0. A is held for PORT_WAIT and deferred
+       in cycle t. In t+1 B is the head, ``port_busy_o`` does not show A yet,
+       the port has just freed a line, and B is granted ahead of A.
+   * - ``no_FORWARD_RETURN``
+     - 28,465
+     - 1 s
+     - ``request lost or duplicated``. The returned head is granted in t, and
+       in t+1 the register still shows it and the cap has room again, so it
+       is granted a second time.
+   * - ``no_INFLIGHT_CAP``
+     - 160
+     - <1 s
+     - ``port cap overdrawn``. Three reads of class 0 are granted in three
+       cycles in a row, and the third sees only the first in its cap flags.
+   * - ``no_DRAIN_WAIT``
+     - 446,152
+     - 22 s
+     - ``port list drain bound``. Three reads sit on the list. The port takes
+       a line in every cycle, and each read that is returned and granted is
+       issued again by the master, reaches its class head while the list is
+       still busy and is deferred behind it, so the list never empties.
+   * - ``no_LOAD_CORRECT``
+     - 47,160
+     - 2 s
+     - ``returned head loaded over its port's cap``. One line is held and
+       the returned head is granted in t, taking the second. In t+2 the
+       register is empty, ``port_room_o`` still shows one free line, and the
+       next front is loaded although the cap is full.
+   * - ``zero_cap``
+     - 309
+     - <1 s
+     - ``all requests granted and their lines taken``. With a cap of zero a
+       read is deferred and never returns. This build leaves out the drain
+       bound, which would fail first.
+
+The ``no_DRAIN_WAIT`` build still fails with the bound raised to 40 cycles
+(1,044,336 states, 29 s on one thread), so without the rule the list does not
+drain late, it never drains. With the rule the longest time the list stayed
+busy while the port took a line in every cycle was 11 cycles, for three
+requests that had been deferred while the port was stalled: two cycles until
+the cap room freed by the port shows in ``port_room_o``, then three cycles
+for each return (load, grant, register emptied). A bound of 11 cycles fails
+and 12 passes.
+
+What the model found
+^^^^^^^^^^^^^^^^^^^^
+
+The model found no counterexample to the plan at these sizes, and it confirms
+the stated drain bound of 4n cycles for a port that takes its lines. Its first
+version let a master issue reads of one ID into both classes, and a read of
+ID 0 in class 1 was granted while an older one of ID 0 waited at the head of
+class 0 for the cap. That is the ordinary class rule of the ingress (a burst
+takes the class of older bursts of its port, ID and direction that are not
+yet answered), which the deferral engine relies on, because it keeps the
+order of one ID only within one class list and the port list. The model
+applies that rule to every queued request.
+
+Decisions made for the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* The request queue registers each grant and acts on it in the next cycle:
+  it pops the class list, appends a deferral and empties the returned-head
+  register. Its flags to the scheduler show its state at the start of the
+  cycle, so a deferral is seen as busy from two cycles after it was made and
+  is forwarded by the scheduler until then.
+* The forwarding of a returned grant only stops the scheduler from granting
+  the same head again. ``port_busy_o`` is one bit for the list and the
+  register together, so the scheduler cannot tell that the grant in flight
+  leaves the port idle, and a head that arrives in the next two cycles is
+  deferred onto an empty list. That costs one return and never breaks order.
+* ``port_room_o`` is the tracker's cap counter registered once, without the
+  link stage. The request queue then takes off the returned grants of the
+  last two cycles. Class grants of the port never need taking off, because no
+  class head is granted while its port is busy or a deferral of the port is
+  in flight, and the load check in the model counts every grant.
+* A head that reached PORT_WAIT while its list drains waits like a new head
+  and is not deferred.
+* ``port_drain_o`` is set while the list is empty and only the returned-head
+  register holds a request of the port, so heads wait for that request to be
+  granted instead of being deferred behind it.
+* A head is held by its port when its corrected cap flag is clear, and the
+  count goes on in a cycle in which ``refill_req_o`` stops class grants.
+* ``refill_req_o`` is set in the cycle after a load that leaves requests on
+  the list, and the link RAM read of the new list head is in the cycle after
+  that, whose class pop slot is free. A load never waits for it, because the
+  register cannot be empty again before then.
+* An enqueue waits in the cycle of an append, as the plan says, and a
+  deferral always finds the append slot free.
+* Among deferrals that are due, and among class heads that fit, the choice
+  is free. A class head that fits is always granted when nothing above it
+  goes, so the scheduler never idles while it has work.
+
+What the model leaves out
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* Other ports, and so the isolation itself, the round robin of the loads
+  over the eight lists and the other ports' use of the returned-head register.
+  With one port the register can only be held by the port's own request.
+* Writes, atomics, write tags and the write list of the port.
+* Block-wide resources: read tags, the shared and streaming buffers, and the
+  hold that a returned head waiting for them takes, as an expired class does.
+* Peer lists, congestion control, the watchdog and min-rate levels and DRR
+  order, which only choose among heads that the model already lets the
+  scheduler choose freely.
+* Reads of more than one line, the memory latency and out-of-order
+  responses. A line is at the port from the cycle after its link stage.
+* The header caps at the handshake, other than as the number of requests
+  the port can have queued, cap changes by register and link down.
+
+Tests to write
+^^^^^^^^^^^^^^
+
+Each counterexample becomes a directed test of the scheduler and request
+queue unit testbench, or at the top level where noted. All use one port whose
+PORT_CAP is set to two 64-byte lines, PORT_WAIT to 2 and R under the test's
+control.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Stimulus
+     - Expected
+   * - ``no_FORWARD_DEFER_BUSY``
+     - two reads of ID 0 fill the cap with R low, then reads A and B of ID 0
+       in one class; R is raised for one cycle in the cycle after A is
+       deferred
+     - B is deferred behind A, and A is granted first
+   * - ``no_FORWARD_RETURN``
+     - a read deferred with R low, then R high so that it returns, with a
+       free line in the cycle after its returned grant
+     - the returned head is granted once, and ``ret_head_o`` is not granted in
+       the cycle after its grant
+   * - ``no_INFLIGHT_CAP``
+     - three reads of one class issued back to back with R low
+     - two are granted, the third waits, and the port never holds more than
+       two lines
+   * - ``no_DRAIN_WAIT``
+     - three reads deferred with R low, then R high for good while the master
+       issues a read in every cycle that the port has a free header (top
+       level, at the reset PORT_WAIT and caps as well)
+     - the list and the register are empty within 4n cycles and the next reads
+       are granted from their class lists
+   * - ``no_LOAD_CORRECT``
+     - one line held with R low and two reads deferred, then R high for one
+       cycle so that the first returns and is granted
+     - the second front is not loaded until the cap has a line free counting
+       that grant, checked against the tracker's count in every cycle
