@@ -707,9 +707,10 @@ clears one switch and must end in the check named.
      - 3,167
      - <1 s
      - ``ID order broken``. Two reads of ID 0 have filled the cap, and reads
-       A and B of ID 0 wait in class 0. A is held for PORT_WAIT and deferred
-       in cycle t. In t+1 B is the head, ``port_busy_o`` does not show A yet,
-       the port has just freed a line, and B is granted ahead of A.
+       A and B of ID 0 wait in class 0. The port takes one line in t-1, and A,
+       held for PORT_WAIT, is deferred in t. In t+1 B is the head,
+       ``port_busy_o`` does not show A yet, the freed line shows in the cap
+       flags, and B is granted ahead of A.
    * - ``no_FORWARD_RETURN``
      - 28,465
      - 1 s
@@ -832,8 +833,8 @@ control.
      - Expected
    * - ``no_FORWARD_DEFER_BUSY``
      - two reads of ID 0 fill the cap with R low, then reads A and B of ID 0
-       in one class; R is raised for one cycle in the cycle after A is
-       deferred
+       in one class; R is raised for one cycle, one cycle before A reaches
+       PORT_WAIT
      - B is deferred behind A, and A is granted first
    * - ``no_FORWARD_RETURN``
      - a read deferred with R low, then R high so that it returns, with a
