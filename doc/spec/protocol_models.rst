@@ -833,8 +833,8 @@ control.
      - Expected
    * - ``no_FORWARD_DEFER_BUSY``
      - two reads of ID 0 fill the cap with R low, then reads A and B of ID 0
-       in one class; R is raised for one cycle, one cycle before A reaches
-       PORT_WAIT
+       in one class; R is raised for one cycle, the cycle in which A's count
+       reaches PORT_WAIT
      - B is deferred behind A, and A is granted first
    * - ``no_FORWARD_RETURN``
      - a read deferred with R low, then R high so that it returns, with a

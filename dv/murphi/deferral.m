@@ -265,12 +265,12 @@ end;
 ruleset pick : class_choice_t; issue : class_choice_t; issue_id : id_t; port_ready : boolean do
 rule "cycle"
   pick_ok(pick) &
-  (issue = NUM_CLASSES | (free_entry() < HDR_CAP & !append.valid & class_allowed(issue, issue_id))) &
+  (issue = NUM_CLASSES |
+   (free_entry() < HDR_CAP & !append.valid & class_allowed(issue, issue_id))) &
   (issue != NUM_CLASSES | issue_id = 0)
 ==>
 var
   old_inflight : grant_t;
-  old_returned : holder_t;
   old_cap_used : lines_t;
   old_lines_ready : lines_t;
   old_busy : boolean;
@@ -283,7 +283,6 @@ var
   grant_lines : 0..1;
 begin
   old_inflight := inflight;
-  old_returned := returned;
   old_cap_used := cap_used;
   old_lines_ready := lines_ready;
   old_busy := port_busy();
