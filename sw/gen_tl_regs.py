@@ -9,8 +9,10 @@ RW, RO, W1C = "RW", "RO", "W1C"
 NUM_PORTS = 4
 NUM_CLASSES = 8
 
-# name, offset, count, access, live, fields (name, lsb, width, reset)
-# A live register mirrors unit state and has no fixed reset value.
+# name, offset, count, access, live, fields (name, lsb, width, reset[, floor, ceiling])
+# A live register mirrors unit state and has no fixed reset value. A write that would leave a
+# field under its floor or over its ceiling stores that limit. A ceiling of None is the
+# field's largest value.
 REGISTERS = [
     ("LINK_CTRL", 0x000, 1, RW, False, [
         ("ENABLE", 0, 1, 1),
@@ -56,12 +58,25 @@ REGISTERS = [
     ("APERTURE_MASK_LO", 0x110, 1, RW, False, [("ADDR", 0, 32, 0)]),
     ("APERTURE_MASK_HI", 0x114, 1, RW, False, [("ADDR", 0, 16, 0)]),
     ("NODE_FIELD", 0x118, 1, RW, False, [("LSB", 0, 6, 38)]),
-    ("PORT_CAP", 0x120, NUM_PORTS, RW, False, [("LINES", 0, 9, 64)]),
+    ("PORT_CAP", 0x120, NUM_PORTS, RW, False, [("LINES", 0, 9, 64, 4, None)]),
     ("LOCAL_ERRORS", 0x130, NUM_PORTS, RO, False, [("COUNT", 0, 32, 0)]),
     ("RQ_MIN", 0x140, NUM_CLASSES, RW, False, [
         ("HEADERS", 0, 9, 16),
         ("BLOCKS", 12, 7, 4),
         ("WRITE_HEADERS", 20, 9, 4),
+    ]),
+    ("PORT_HDR_CAP", 0x160, NUM_PORTS, RW, False, [
+        ("READS", 0, 10, 64, 16, 512),
+        ("WRITES", 16, 10, 64, 16, 512),
+    ]),
+    ("PORT_LIMIT", 0x170, NUM_PORTS, RW, False, [
+        ("BLOCKS", 0, 8, 32, 16, 128),
+        ("WRITE_TAGS", 16, 8, 32, 1, 128),
+    ]),
+    ("PORT_WAIT", 0x180, 1, RW, False, [("CYCLES", 0, 16, 1024, 16, None)]),
+    ("DEFER_STATUS", 0x184, 1, RO, True, [
+        ("PORT_BUSY", 0, 8, 0),
+        ("RETURNED", 8, 1, 0),
     ]),
 
     ("SCHED_MODE", 0x200, 1, RW, False, [("MODE", 0, 2, 0)]),
@@ -102,7 +117,10 @@ REGISTERS = [
     ("TGT_NODE_ERRORS", 0x480, 1, RO, False, [("COUNT", 0, 32, 0)]),
     ("TGT_POISON", 0x484, 1, RO, False, [("COUNT", 0, 32, 0)]),
     ("TGT_MARKS", 0x488, 1, RO, False, [("COUNT", 0, 32, 0)]),
+    ("DEFERRALS", 0x490, NUM_CLASSES, RO, False, [("COUNT", 0, 32, 0)]),
 ]
+
+APB_BYTES = 4096
 
 ACCESS_CODE = {RW: 0, RO: 1, W1C: 2}
 
@@ -111,32 +129,51 @@ def field_mask(width):
     return (1 << width) - 1
 
 
+def limits(field):
+    """Floor and ceiling of a field, or None."""
+    return field[4:6] if len(field) == 6 else None
+
+
 def register_mask(fields):
     mask = 0
-    for _, lsb, width, _ in fields:
+    for _, lsb, width, *_ in fields:
         mask |= field_mask(width) << lsb
     return mask
 
 
 def register_reset(fields):
     value = 0
-    for _, lsb, width, reset in fields:
-        value |= (reset & field_mask(width)) << lsb
+    for _, lsb, width, reset, *_ in fields:
+        value |= reset << lsb
     return value
 
 
 def check_table():
     words = {}
     for name, offset, count, _, _, fields in REGISTERS:
-        if register_mask(fields) != sum(field_mask(w) << l for _, l, w, _ in fields):
+        if register_mask(fields) != sum(field_mask(f[2]) << f[1] for f in fields):
             sys.exit(f"{name}: fields overlap")
         if register_mask(fields) >> 32:
             sys.exit(f"{name}: fields pass bit 31")
+        for field in fields:
+            if len(field) not in (4, 6):
+                sys.exit(f"{name}.{field[0]}: a field has a reset and optionally a floor and a ceiling")
+            field_name, _, width, reset = field[:4]
+            if reset > field_mask(width):
+                sys.exit(f"{name}.{field_name}: reset {reset} does not fit {width} bits")
+            if limits(field):
+                floor, ceiling = limits(field)
+                if not floor <= reset <= (ceiling or reset) <= field_mask(width):
+                    sys.exit(f"{name}.{field_name}: reset, floor and ceiling out of order")
+
+        # Every element of an array has an address of its own
         for i in range(count):
             address = offset + 4 * i
+            if address % 4 or address >= APB_BYTES:
+                sys.exit(f"{name}[{i}]: offset {address:#x} is not a word of the APB window")
             if address in words:
                 sys.exit(f"{name}: offset {address:#x} also used by {words[address]}")
-            words[address] = name
+            words[address] = name if count == 1 else f"{name}[{i}]"
 
 
 def header_text():
@@ -168,9 +205,15 @@ def header_text():
             lines.append(f"#define {prefix}_LIVE 1")
         else:
             lines.append(f"#define {prefix}_RESET 0x{register_reset(fields):08x}u")
-        for field, lsb, width, _ in fields:
-            lines.append(f"#define {prefix}_{field}_SHIFT {lsb}")
-            lines.append(f"#define {prefix}_{field}_MASK 0x{field_mask(width):x}u")
+        for field in fields:
+            field_name, lsb, width = field[:3]
+            lines.append(f"#define {prefix}_{field_name}_SHIFT {lsb}")
+            lines.append(f"#define {prefix}_{field_name}_MASK 0x{field_mask(width):x}u")
+            if limits(field):
+                floor, ceiling = limits(field)
+                lines.append(f"#define {prefix}_{field_name}_MIN {floor}u")
+                if ceiling is not None:
+                    lines.append(f"#define {prefix}_{field_name}_MAX {ceiling}u")
     lines += ["", "#endif /* TL_REGS_H */", ""]
     return "\n".join(lines)
 
