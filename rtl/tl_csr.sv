@@ -32,6 +32,7 @@ module tl_csr
     output cfg_trk_t     cfg_trk_o,
     output cfg_link_t    cfg_link_o,
     output cfg_tgt_t     cfg_tgt_o,
+    output cfg_defer_t   cfg_defer_o,
     input  logic         sched_applied_i,
 
     // Status and events
@@ -42,6 +43,7 @@ module tl_csr
     input link_status_t                   link_status_i,
     input retry_status_t                  retry_status_i,
     input tgt_status_t                    tgt_status_i,
+    input defer_status_t                  defer_status_i,
 
     output logic irq_o
 );
@@ -78,6 +80,10 @@ module tl_csr
   localparam logic [ApbAddrWidth-1:0] AddrPortCap = 12'h120;
   localparam logic [ApbAddrWidth-1:0] AddrLocalErrors = 12'h130;
   localparam logic [ApbAddrWidth-1:0] AddrRqMin = 12'h140;
+  localparam logic [ApbAddrWidth-1:0] AddrPortHdrCap = 12'h160;
+  localparam logic [ApbAddrWidth-1:0] AddrPortLimit = 12'h170;
+  localparam logic [ApbAddrWidth-1:0] AddrPortWait = 12'h180;
+  localparam logic [ApbAddrWidth-1:0] AddrDeferStatus = 12'h184;
 
   // Scheduler shadow registers
   localparam logic [ApbAddrWidth-1:0] AddrSchedMode = 12'h200;
@@ -101,6 +107,7 @@ module tl_csr
   localparam logic [ApbAddrWidth-1:0] AddrWdExpiries = 12'h440;
   localparam logic [ApbAddrWidth-1:0] AddrCcMarks = 12'h460;
   localparam logic [ApbAddrWidth-1:0] AddrTgtCounters = 12'h480;
+  localparam logic [ApbAddrWidth-1:0] AddrDeferrals = 12'h490;
 
   // Read-write word indices
   localparam int unsigned RwLinkCtrl = 0;
@@ -117,7 +124,10 @@ module tl_csr
   localparam int unsigned RwNodeField = 11;
   localparam int unsigned RwPortCap = 12;
   localparam int unsigned RwRqMin = RwPortCap + NumPorts;
-  localparam int unsigned RwSchedMode = RwRqMin + NumClasses;
+  localparam int unsigned RwPortHdrCap = RwRqMin + NumClasses;
+  localparam int unsigned RwPortLimit = RwPortHdrCap + NumPorts;
+  localparam int unsigned RwPortWait = RwPortLimit + NumPorts;
+  localparam int unsigned RwSchedMode = RwPortWait + 1;
   localparam int unsigned RwQuantum0 = RwSchedMode + 1;
   localparam int unsigned RwQuantum1 = RwSchedMode + 2;
   localparam int unsigned RwGroup = RwSchedMode + 3;
@@ -145,7 +155,8 @@ module tl_csr
   localparam int unsigned CntTgtNodeErrors = CntCcMarks + NumClasses;
   localparam int unsigned CntTgtPoison = CntTgtNodeErrors + 1;
   localparam int unsigned CntTgtMarks = CntTgtNodeErrors + 2;
-  localparam int unsigned NumCounters = CntTgtMarks + 1;
+  localparam int unsigned CntDeferrals = CntTgtMarks + 1;
+  localparam int unsigned NumCounters = CntDeferrals + NumClasses;
 
   // Interrupt bits
   localparam int unsigned IntrLinkDown = 0;
@@ -166,6 +177,10 @@ module tl_csr
   localparam int unsigned ResetMinHeaders = 16;
   localparam int unsigned ResetMinBlocks = 4;
   localparam int unsigned ResetMinWriteHeaders = 4;
+  localparam int unsigned ResetPortHeaders = RqEntries / NumPortLists;
+  localparam int unsigned ResetPortBlocks = RqBlocks / NumPorts;
+  localparam int unsigned ResetPortWriteTags = NumWriteTags / NumPorts;
+  localparam int unsigned ResetPortWait = 1024;
   localparam int unsigned ResetQuantum = 4;
   localparam int unsigned ResetCcShift = 1;
   localparam int unsigned ResetCcWindow = 256;
@@ -190,6 +205,10 @@ module tl_csr
       word = word_of(AddrRqMin) + word_t'(index - RwRqMin);
     end else if (index >= RwPortCap && index < RwPortCap + NumPorts) begin
       word = word_of(AddrPortCap) + word_t'(index - RwPortCap);
+    end else if (index >= RwPortHdrCap && index < RwPortHdrCap + NumPorts) begin
+      word = word_of(AddrPortHdrCap) + word_t'(index - RwPortHdrCap);
+    end else if (index >= RwPortLimit && index < RwPortLimit + NumPorts) begin
+      word = word_of(AddrPortLimit) + word_t'(index - RwPortLimit);
     end else begin
       case (index)
         RwLinkCtrl:       word = word_of(AddrLinkCtrl);
@@ -204,6 +223,7 @@ module tl_csr
         RwApertureMaskLo: word = word_of(AddrApertureMaskLo);
         RwApertureMaskHi: word = word_of(AddrApertureMaskHi);
         RwNodeField:      word = word_of(AddrNodeField);
+        RwPortWait:       word = word_of(AddrPortWait);
         RwSchedMode:      word = word_of(AddrSchedMode);
         RwQuantum0:       word = word_of(AddrQuantum0);
         RwQuantum1:       word = word_of(AddrQuantum1);
@@ -226,6 +246,10 @@ module tl_csr
       mask = 32'h1FF7_F1FF;
     end else if (index >= RwPortCap && index < RwPortCap + NumPorts) begin
       mask = data_t'((1 << (RspBufLineWidth + 1)) - 1);
+    end else if (index >= RwPortHdrCap && index < RwPortHdrCap + NumPorts) begin
+      mask = 32'h03FF_03FF;
+    end else if (index >= RwPortLimit && index < RwPortLimit + NumPorts) begin
+      mask = 32'h00FF_00FF;
     end else begin
       case (index)
         RwLinkCtrl:       mask = 32'h003F_0331;
@@ -240,6 +264,7 @@ module tl_csr
         RwApertureMaskLo: mask = 32'hFFFF_FFFF;
         RwApertureMaskHi: mask = 32'h0000_FFFF;
         RwNodeField:      mask = 32'h0000_003F;
+        RwPortWait:       mask = 32'h0000_FFFF;
         RwSchedMode:      mask = 32'h0000_0003;
         RwQuantum0:       mask = 32'hFFFF_FFFF;
         RwQuantum1:       mask = 32'hFFFF_FFFF;
@@ -262,6 +287,10 @@ module tl_csr
           | (data_t'(ResetMinWriteHeaders) << 20);
     end else if (index >= RwPortCap && index < RwPortCap + NumPorts) begin
       value = data_t'(ResetPortCap);
+    end else if (index >= RwPortHdrCap && index < RwPortHdrCap + NumPorts) begin
+      value = data_t'(ResetPortHeaders) | (data_t'(ResetPortHeaders) << 16);
+    end else if (index >= RwPortLimit && index < RwPortLimit + NumPorts) begin
+      value = data_t'(ResetPortBlocks) | (data_t'(ResetPortWriteTags) << 16);
     end else begin
       case (index)
         RwLinkCtrl:
@@ -271,6 +300,7 @@ module tl_csr
         RwWdThreshold: value = data_t'(ResetWdThreshold);
         RwClassMap0, RwClassMap1, RwGroup: value = ResetNibbleIndex;
         RwNodeField: value = data_t'(ResetNodeLsb);
+        RwPortWait: value = data_t'(ResetPortWait);
         RwSchedMode: value = data_t'(SchedDrr);
         RwQuantum0, RwQuantum1: value = {4{8'(ResetQuantum)}};
         RwCcCtrl: value = data_t'(ResetCcShift) << 4;
@@ -285,7 +315,9 @@ module tl_csr
 
   function automatic word_t counter_word(int unsigned index);
     word_t word;
-    if (index >= CntTgtNodeErrors) begin
+    if (index >= CntDeferrals) begin
+      word = word_of(AddrDeferrals) + word_t'(index - CntDeferrals);
+    end else if (index >= CntTgtNodeErrors) begin
       word = word_of(AddrTgtCounters) + word_t'(index - CntTgtNodeErrors);
     end else if (index >= CntCcMarks) begin
       word = word_of(AddrCcMarks) + word_t'(index - CntCcMarks);
@@ -363,6 +395,9 @@ module tl_csr
       status_value[NumClasses-1:0] = wd_status_i.expired;
     end else if (word == word_of(AddrSchedStatus)) begin
       status_value[0] = sched_pending_q;
+    end else if (word == word_of(AddrDeferStatus)) begin
+      status_value[NumPortLists-1:0] = defer_status_i.port_busy;
+      status_value[NumPortLists] = defer_status_i.returned;
     end else if (word >= word_of(
             AddrCcClassRate
         ) && word < word_of(
@@ -428,6 +463,25 @@ module tl_csr
   // ---------------------------------------------------------------------
 
   localparam int unsigned MinPortCap = LinesPerBlock;
+  localparam int unsigned MinPortHeaders = RsvMax;
+  localparam int unsigned MinPortBlocks = RsvMax;
+  localparam int unsigned MinPortWriteTags = 1;
+  localparam int unsigned MinPortWait = 16;
+  localparam int unsigned MaxPortWait = (1 << CycleCountWidth) - 1;
+
+  // Fields that fill at most one half of their word
+  typedef logic [ApbDataWidth/2-1:0] half_t;
+
+  function automatic half_t limit_half(half_t value, half_t floor, half_t ceiling);
+    half_t result;
+    result = value;
+    if (value < floor) begin
+      result = floor;
+    end else if (value > ceiling) begin
+      result = ceiling;
+    end
+    return result;
+  endfunction
 
   data_t [NumRw-1:0] rw_d;
 
@@ -443,6 +497,23 @@ module tl_csr
         rw_d[RwPortCap+p] = data_t'(MinPortCap);
       end
     end
+
+    // A header or block cap under 16 could never take a 4 KiB burst of the port, so it is
+    // raised to 16. A cap above the size of its pool is stored as that size, so it reads back
+    // as the request queue and the tracker use it.
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rw_d[RwPortHdrCap+p] = {
+        limit_half(rw_d[RwPortHdrCap+p][31:16], half_t'(MinPortHeaders), half_t'(RqEntries)),
+        limit_half(rw_d[RwPortHdrCap+p][15:0], half_t'(MinPortHeaders), half_t'(RqEntries))
+      };
+      rw_d[RwPortLimit+p] = {
+        limit_half(rw_d[RwPortLimit+p][31:16], half_t'(MinPortWriteTags), half_t'(NumWriteTags)),
+        limit_half(rw_d[RwPortLimit+p][15:0], half_t'(MinPortBlocks), half_t'(RqBlocks))
+      };
+    end
+
+    rw_d[RwPortWait][15:0] =
+        limit_half(rw_d[RwPortWait][15:0], half_t'(MinPortWait), half_t'(MaxPortWait));
   end
 
   for (genvar i = 0; i < NumRw; i++) begin : g_rw
@@ -507,6 +578,9 @@ module tl_csr
       counter_add[CntWdExpiries+c] = CostWidth'(wd_status_i.expire_evt[c]);
       if (cc_status_i.mark_evt && cc_status_i.mark_cls == ClassWidth'(c)) begin
         counter_add[CntCcMarks+c] = CostWidth'(1);
+      end
+      if (sched_status_i.defer && sched_status_i.cls == ClassWidth'(c)) begin
+        counter_add[CntDeferrals+c] = CostWidth'(1);
       end
     end
     counter_add[CntTgtNodeErrors] = CostWidth'(tgt_status_i.node_error_evt);
@@ -601,6 +675,11 @@ module tl_csr
       cfg_rq_o.min_blocks[c] = rw_q[RwRqMin+c][12+:RqBlockWidth];
       cfg_rq_o.min_write_headers[c] = rw_q[RwRqMin+c][20+:RqEntryWidth];
     end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      cfg_rq_o.port_read_headers[p] = rw_q[RwPortHdrCap+p][RqEntryWidth:0];
+      cfg_rq_o.port_write_headers[p] = rw_q[RwPortHdrCap+p][16+:RqEntryWidth+1];
+      cfg_rq_o.port_blocks[p] = rw_q[RwPortLimit+p][RqBlockWidth:0];
+    end
   end
 
   always_comb begin
@@ -628,8 +707,11 @@ module tl_csr
     cfg_trk_o.node_id = node_id;
     for (int unsigned p = 0; p < NumPorts; p++) begin
       cfg_trk_o.port_cap[p] = rw_q[RwPortCap+p][RspBufLineWidth:0];
+      cfg_trk_o.port_write_tags[p] = rw_q[RwPortLimit+p][16+:TagWidth];
     end
   end
+
+  assign cfg_defer_o.port_wait = rw_q[RwPortWait][CycleCountWidth-1:0];
 
   assign cfg_link_o.node_id = node_id;
   assign cfg_link_o.enable = link_ctrl[0];
@@ -658,7 +740,20 @@ module tl_csr
   `TL_ASSERT(OneWordHit_A, $onehot0({rw_hit, counter_hit}))
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_cap_assert
     `TL_ASSERT(PortCapFloor_A, int'(cfg_trk_o.port_cap[p]) >= int'(MinPortCap))
+    `TL_ASSERT(PortReadHeadersRange_A,
+               int'(cfg_rq_o.port_read_headers[p]) >= int'(MinPortHeaders)
+               && int'(cfg_rq_o.port_read_headers[p]) <= int'(RqEntries))
+    `TL_ASSERT(PortWriteHeadersRange_A,
+               int'(cfg_rq_o.port_write_headers[p]) >= int'(MinPortHeaders)
+               && int'(cfg_rq_o.port_write_headers[p]) <= int'(RqEntries))
+    `TL_ASSERT(PortBlocksRange_A,
+               int'(cfg_rq_o.port_blocks[p]) >= int'(MinPortBlocks)
+               && int'(cfg_rq_o.port_blocks[p]) <= int'(RqBlocks))
+    `TL_ASSERT(PortWriteTagsRange_A,
+               int'(cfg_trk_o.port_write_tags[p]) >= int'(MinPortWriteTags)
+               && int'(cfg_trk_o.port_write_tags[p]) <= int'(NumWriteTags))
   end
+  `TL_ASSERT(PortWaitFloor_A, int'(cfg_defer_o.port_wait) >= int'(MinPortWait))
   `TL_ASSERT_KNOWN(IrqKnown_A, irq_o)
 
 endmodule

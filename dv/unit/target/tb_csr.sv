@@ -11,6 +11,13 @@ module tb_csr;
   localparam int unsigned AccessW1c = 2;
   localparam int unsigned NumIntr = 6;
   localparam int unsigned MinPortCap = 4;
+  localparam int unsigned MinPortHeaders = 16;
+  localparam int unsigned MaxPortHeaders = 512;
+  localparam int unsigned MinPortBlocks = 16;
+  localparam int unsigned MaxPortBlocks = 128;
+  localparam int unsigned MinPortWriteTags = 1;
+  localparam int unsigned MaxPortWriteTags = 128;
+  localparam int unsigned MinPortWait = 16;
 
   // Offsets from the register description, for the directed checks
   localparam logic [11:0] OffNodeId = 12'h004;
@@ -21,6 +28,10 @@ module tb_csr;
   localparam logic [11:0] OffCrcErrors = 12'h020;
   localparam logic [11:0] OffPortCap = 12'h120;
   localparam logic [11:0] OffLocalErrors = 12'h130;
+  localparam logic [11:0] OffPortHdrCap = 12'h160;
+  localparam logic [11:0] OffPortLimit = 12'h170;
+  localparam logic [11:0] OffPortWait = 12'h180;
+  localparam logic [11:0] OffDeferStatus = 12'h184;
   localparam logic [11:0] OffSchedStatus = 12'h204;
   localparam logic [11:0] OffQuantum0 = 12'h208;
   localparam logic [11:0] OffCcClassRate = 12'h320;
@@ -29,6 +40,7 @@ module tb_csr;
   localparam logic [11:0] OffWdExpiries = 12'h440;
   localparam logic [11:0] OffCcMarks = 12'h460;
   localparam logic [11:0] OffTgtCounters = 12'h480;
+  localparam logic [11:0] OffDeferrals = 12'h490;
 
   logic clk;
   logic rst_n;
@@ -51,6 +63,7 @@ module tb_csr;
   cfg_trk_t cfg_trk;
   cfg_link_t cfg_link;
   cfg_tgt_t cfg_tgt;
+  cfg_defer_t cfg_defer;
   logic sched_applied;
 
   ingress_status_t [NumPorts-1:0] ingress_status;
@@ -60,6 +73,7 @@ module tb_csr;
   link_status_t link_status;
   retry_status_t retry_status;
   tgt_status_t tgt_status;
+  defer_status_t defer_status;
   logic irq;
 
   int unsigned errors;
@@ -96,6 +110,7 @@ module tb_csr;
       .cfg_trk_o       (cfg_trk),
       .cfg_link_o      (cfg_link),
       .cfg_tgt_o       (cfg_tgt),
+      .cfg_defer_o     (cfg_defer),
       .sched_applied_i (sched_applied),
       .ingress_status_i(ingress_status),
       .sched_status_i  (sched_status),
@@ -104,6 +119,7 @@ module tb_csr;
       .link_status_i   (link_status),
       .retry_status_i  (retry_status),
       .tgt_status_i    (tgt_status),
+      .defer_status_i  (defer_status),
       .irq_o           (irq)
   );
 
@@ -181,10 +197,32 @@ module tb_csr;
     return value;
   endfunction
 
-  // PORT_CAP takes a value under the largest read as that read's size
+  function automatic logic [15:0] limit(logic [15:0] value, int unsigned floor,
+                                        int unsigned ceiling);
+    if (value < floor) return 16'(floor);
+    if (value > ceiling) return 16'(ceiling);
+    return value;
+  endfunction
+
+  function automatic bit in_array(logic [11:0] offset, logic [11:0] base, int unsigned count);
+    return offset >= base && offset < base + 12'(4 * count);
+  endfunction
+
+  // The value a masked write leaves in a register with floors and ceilings
   function automatic logic [31:0] stored_value(logic [11:0] offset, logic [31:0] value);
-    if (offset >= OffPortCap && offset < OffPortCap + 12'(4 * NumPorts) && value < MinPortCap) begin
+    if (in_array(offset, OffPortCap, NumPorts) && value < MinPortCap) begin
       return MinPortCap;
+    end
+    if (in_array(offset, OffPortHdrCap, NumPorts)) begin
+      return {limit(value[31:16], MinPortHeaders, MaxPortHeaders),
+              limit(value[15:0], MinPortHeaders, MaxPortHeaders)};
+    end
+    if (in_array(offset, OffPortLimit, NumPorts)) begin
+      return {limit(value[31:16], MinPortWriteTags, MaxPortWriteTags),
+              limit(value[15:0], MinPortBlocks, MaxPortBlocks)};
+    end
+    if (offset == OffPortWait) begin
+      return 32'(limit(value[15:0], MinPortWait, 16'hFFFF));
     end
     return value;
   endfunction
@@ -262,9 +300,10 @@ module tb_csr;
     for (int i = 0; i < int'(num_regs); i++) begin
       if (reg_access[i] != AccessRw) continue;
       apb_write(reg_offset[i], '1, 4'hF, error);
-      expect_read(reg_offset[i], reg_mask[i], {"all ones in ", reg_name[i]});
+      expected = stored_value(reg_offset[i], reg_mask[i]);
+      expect_read(reg_offset[i], expected, {"all ones in ", reg_name[i]});
       apb_write(reg_offset[i], '0, 4'h0, error);
-      expect_read(reg_offset[i], reg_mask[i], {"zero strobes on ", reg_name[i]});
+      expect_read(reg_offset[i], expected, {"zero strobes on ", reg_name[i]});
       apb_write(reg_offset[i], reg_reset[i], 4'hF, error);
       mirror[i] = reg_reset[i];
     end
@@ -361,6 +400,7 @@ module tb_csr;
     int unsigned grant_bytes[NumClasses];
     int unsigned expiries[NumClasses];
     int unsigned marks[NumClasses];
+    int unsigned deferrals[NumClasses];
     int unsigned local_errors[NumPorts];
     int unsigned link_events[7];
     int unsigned target_events[3];
@@ -385,6 +425,7 @@ module tb_csr;
       grants[c] = 0;
       grant_bytes[c] = 0;
       marks[c] = 0;
+      deferrals[c] = 0;
     end
     for (int p = 0; p < NumPorts; p++) local_errors[p] = 0;
     for (int k = 0; k < 7; k++) link_events[k] = 0;
@@ -404,6 +445,7 @@ module tb_csr;
         ingress_status[p].local_error_evt = 1'($urandom_range(0, 3) == 0);
       end
       sched_status.valid = 1'($urandom_range(0, 1));
+      sched_status.defer = 1'($urandom_range(0, 2) == 0);
       sched_status.cls = class_t'($urandom());
       sched_status.dir = dir_e'($urandom_range(0, 1));
       sched_status.bytes = cost_t'($urandom());
@@ -426,6 +468,7 @@ module tb_csr;
         grants[sched_status.cls]++;
         grant_bytes[sched_status.cls] += sched_status.bytes;
       end
+      if (sched_status.defer) deferrals[sched_status.cls]++;
       for (int c = 0; c < NumClasses; c++) expiries[c] += wd_status.expire_evt[c];
       if (cc_status.mark_evt) marks[cc_status.mark_cls]++;
       target_events[0] += tgt_status.node_error_evt;
@@ -453,6 +496,7 @@ module tb_csr;
       expect_read(OffGrantBytes + 12'(4 * c), grant_bytes[c], "grant bytes");
       expect_read(OffWdExpiries + 12'(4 * c), expiries[c], "watchdog expiries");
       expect_read(OffCcMarks + 12'(4 * c), marks[c], "congestion marks");
+      expect_read(OffDeferrals + 12'(4 * c), deferrals[c], "deferrals");
     end
     for (int k = 0; k < 3; k++) begin
       expect_read(OffTgtCounters + 12'(4 * k), target_events[k], "target counter");
@@ -469,10 +513,14 @@ module tb_csr;
       link_status.peer_node = node_t'($urandom());
       wd_status.expired = 8'($urandom());
       for (int c = 0; c < NumClasses; c++) cc_status.rate[c] = rate_t'($urandom());
+      defer_status.port_busy = NumPortLists'($urandom());
+      defer_status.returned = 1'($urandom());
       expected = 32'(link_status.state) | (32'(link_status.width) << 4) |
           (32'(link_status.peer_node) << 16);
       expect_read(OffLinkStatus, expected, "link status");
       expect_read(OffWdExpired, 32'(wd_status.expired), "watchdog expired");
+      expect_read(OffDeferStatus, 32'(defer_status.port_busy) | (32'(defer_status.returned) << 8),
+                  "deferral status");
       for (int c = 0; c < NumClasses; c++) begin
         expect_read(OffCcClassRate + 12'(4 * c), 32'(cc_status.rate[c]), "class rate");
       end
@@ -558,6 +606,86 @@ module tb_csr;
     end
   endtask
 
+  task automatic expect_port_limits(input int port, input logic [15:0] read_headers,
+                                    input logic [15:0] write_headers, input logic [15:0] blocks,
+                                    input logic [15:0] write_tags, input string what);
+    expect_read(OffPortHdrCap + 12'(4 * port), {write_headers, read_headers}, what);
+    expect_read(OffPortLimit + 12'(4 * port), {write_tags, blocks}, what);
+    check(32'(cfg_rq.port_read_headers[port]) == 32'(read_headers) &&
+          32'(cfg_rq.port_write_headers[port]) == 32'(write_headers) &&
+          32'(cfg_rq.port_blocks[port]) == 32'(blocks) &&
+          32'(cfg_trk.port_write_tags[port]) == 32'(write_tags),
+          $sformatf("%s: port %0d cap outputs", what, port));
+  endtask
+
+  task automatic test_port_limits();
+    logic [11:0] header_offset;
+    logic [11:0] limit_offset;
+    logic error;
+    for (int port = 0; port < NumPorts; port++) begin
+      header_offset = OffPortHdrCap + 12'(4 * port);
+      limit_offset = OffPortLimit + 12'(4 * port);
+
+      // Floors
+      apb_write(header_offset, 32'h0000_0000, 4'hF, error);
+      check(!error, "write of zero header caps gave PSLVERR");
+      apb_write(limit_offset, 32'h0000_0000, 4'hF, error);
+      check(!error, "write of zero port limits gave PSLVERR");
+      expect_port_limits(port, 16, 16, 16, 1, "caps written as zero");
+      apb_write(header_offset, 32'h000F_000F, 4'hF, error);
+      apb_write(limit_offset, 32'h0001_000F, 4'hF, error);
+      expect_port_limits(port, 16, 16, 16, 1, "caps just under the floor");
+      apb_write(header_offset, 32'h0011_0010, 4'hF, error);
+      apb_write(limit_offset, 32'h0002_0011, 4'hF, error);
+      expect_port_limits(port, 16, 17, 17, 2, "caps at and above the floor");
+
+      // Ceilings
+      apb_write(header_offset, 32'h0201_0200, 4'hF, error);
+      apb_write(limit_offset, 32'h0080_0081, 4'hF, error);
+      expect_port_limits(port, 512, 512, 128, 128, "caps at and above the ceiling");
+      apb_write(header_offset, 32'hFFFF_FFFF, 4'hF, error);
+      apb_write(limit_offset, 32'hFFFF_FFFF, 4'hF, error);
+      expect_port_limits(port, 512, 512, 128, 128, "caps written as all ones");
+      apb_write(header_offset, 32'h01FF_0100, 4'hF, error);
+      apb_write(limit_offset, 32'h007F_0040, 4'hF, error);
+      expect_port_limits(port, 256, 511, 64, 127, "caps inside their range");
+
+      // Limits apply per field to the merged word
+      apb_write(header_offset, 32'h0000_0000, 4'b0011, error);
+      expect_port_limits(port, 16, 511, 64, 127, "read header cap cleared by its bytes");
+      apb_write(header_offset, 32'h0000_0008, 4'b0001, error);
+      expect_port_limits(port, 16, 511, 64, 127, "low byte of the read header cap only");
+      apb_write(header_offset, 32'h0000_0300, 4'b0010, error);
+      expect_port_limits(port, 512, 511, 64, 127, "high byte of the read header cap only");
+      apb_write(limit_offset, 32'h0000_0000, 4'b0100, error);
+      expect_port_limits(port, 512, 511, 64, 1, "write tag cap cleared by its byte");
+      apb_write(limit_offset, 32'h0000_0000, 4'h0, error);
+      expect_port_limits(port, 512, 511, 64, 1, "limits after a write without strobes");
+
+      apb_write(header_offset, reg_reset[find_reg(header_offset)], 4'hF, error);
+      apb_write(limit_offset, reg_reset[find_reg(limit_offset)], 4'hF, error);
+      expect_port_limits(port, 64, 64, 32, 32, "caps back at their reset values");
+    end
+
+    // PORT_WAIT has a floor only
+    for (int value = 0; value < int'(MinPortWait); value++) begin
+      apb_write(OffPortWait, 32'(value), 4'hF, error);
+      expect_read(OffPortWait, MinPortWait, $sformatf("PORT_WAIT written as %0d", value));
+      check(32'(cfg_defer.port_wait) == MinPortWait, "PORT_WAIT output at its floor");
+    end
+    apb_write(OffPortWait, 32'(MinPortWait + 1), 4'hF, error);
+    expect_read(OffPortWait, MinPortWait + 1, "PORT_WAIT just above the floor");
+    apb_write(OffPortWait, 32'hFFFF_FFFF, 4'hF, error);
+    expect_read(OffPortWait, 32'h0000_FFFF, "PORT_WAIT written as all ones");
+    check(cfg_defer.port_wait == 16'hFFFF, "largest PORT_WAIT output");
+    apb_write(OffPortWait, 32'h0000_0000, 4'b0010, error);
+    expect_read(OffPortWait, 32'h0000_00FF, "PORT_WAIT whose high byte was cleared");
+    apb_write(OffPortWait, 32'h0000_0000, 4'b0001, error);
+    expect_read(OffPortWait, MinPortWait, "PORT_WAIT cleared byte by byte");
+    apb_write(OffPortWait, reg_reset[find_reg(OffPortWait)], 4'hF, error);
+    expect_read(OffPortWait, 32'h0000_0400, "PORT_WAIT back at its reset value");
+  endtask
+
   // Configuration outputs against the mirror, field positions as documented
   function automatic logic [31:0] mirror_at(logic [11:0] offset);
     int index;
@@ -593,8 +721,17 @@ module tb_csr;
           "aperture mask");
     check(cfg_ingress.node_lsb == mirror_at(12'h118)[5:0], "node field");
     for (int p = 0; p < NumPorts; p++) begin
+      logic [31:0] header_caps;
+      logic [31:0] limits;
+      header_caps = mirror_at(OffPortHdrCap + 12'(4 * p));
+      limits = mirror_at(OffPortLimit + 12'(4 * p));
       check(32'(cfg_trk.port_cap[p]) == mirror_at(12'h120 + 12'(4 * p)), "port cap");
+      check(32'(cfg_rq.port_read_headers[p]) == 32'(header_caps[9:0]), "port read header cap");
+      check(32'(cfg_rq.port_write_headers[p]) == 32'(header_caps[25:16]), "port write header cap");
+      check(32'(cfg_rq.port_blocks[p]) == 32'(limits[7:0]), "port block cap");
+      check(32'(cfg_trk.port_write_tags[p]) == 32'(limits[23:16]), "port write tag cap");
     end
+    check(32'(cfg_defer.port_wait) == mirror_at(OffPortWait), "port wait");
     for (int c = 0; c < NumClasses; c++) begin
       logic [31:0] rq_min;
       logic [31:0] rate;
@@ -653,6 +790,7 @@ module tb_csr;
     link_status = '0;
     retry_status = '0;
     tgt_status = '0;
+    defer_status = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -667,6 +805,7 @@ module tb_csr;
     test_sched_shadow();
     test_read_write();
     test_port_cap_floor();
+    test_port_limits();
     test_read_only();
     test_unmapped();
     test_interrupts();
