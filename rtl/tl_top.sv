@@ -118,6 +118,7 @@ module tl_top
   cfg_trk_t                                  cfg_trk;
   cfg_link_t                                 cfg_link;
   cfg_tgt_t                                  cfg_tgt;
+  cfg_defer_t                                cfg_defer;
   logic                                      sched_applied;
 
   // Status
@@ -128,6 +129,7 @@ module tl_top
   link_status_t                              link_status;
   retry_status_t                             retry_status;
   tgt_status_t                               tgt_status;
+  defer_status_t                             defer_status;
 
   // Ingress to request queue
   logic            [      NumPorts-1:0]      rq_req_valid;
@@ -168,6 +170,17 @@ module tl_top
   logic                                      flush_free_valid;
   logic                                      flush_free_ready;
   rq_block_t                                 flush_free_block;
+
+  // Port deferral
+  rq_ret_head_t                              ret_head;
+  rq_ret_head_t                              ret_if_kept;
+  head_fit_t                                 ret_fit;
+  port_room_t      [      NumPorts-1:0]      port_room;
+  logic            [    NumClasses-1:0]      class_limited;
+  logic            [  NumPortLists-1:0]      port_busy;
+  logic            [  NumPortLists-1:0]      port_drain;
+  logic                                      defer_ok;
+  logic                                      refill_req;
 
   // Request VC into the packer
   logic                                      req_msg_valid;
@@ -329,25 +342,42 @@ module tl_top
       .pack_free_block_i (pack_free_block),
       .flush_free_valid_i(flush_free_valid),
       .flush_free_ready_o(flush_free_ready),
-      .flush_free_block_i(flush_free_block)
+      .flush_free_block_i(flush_free_block),
+      .port_room_i       (port_room),
+      .class_limited_i   (class_limited),
+      .ret_head_o        (ret_head),
+      .ret_if_kept_o     (ret_if_kept),
+      .port_busy_o       (port_busy),
+      .port_drain_o      (port_drain),
+      .defer_ok_o        (defer_ok),
+      .refill_req_o      (refill_req),
+      .defer_status_o    (defer_status)
   );
 
   tl_sched u_sched (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_sched),
-      .cfg_applied_o(sched_applied),
-      .link_active_i(link_active),
-      .link_width_i (link_width),
-      .head_i       (rq_head),
-      .head_next_i  (rq_head_next),
-      .head_fit_i   (head_fit),
-      .tags_free_i  (tags_free),
-      .trk_ready_i  (trk_ready),
-      .wd_expired_i (wd_expired),
-      .cc_rate_i    (cc_rate),
-      .grant_o      (grant),
-      .status_o     (sched_status)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_sched),
+      .cfg_applied_o  (sched_applied),
+      .link_active_i  (link_active),
+      .link_width_i   (link_width),
+      .head_i         (rq_head),
+      .head_next_i    (rq_head_next),
+      .head_fit_i     (head_fit),
+      .tags_free_i    (tags_free),
+      .trk_ready_i    (trk_ready),
+      .wd_expired_i   (wd_expired),
+      .cc_rate_i      (cc_rate),
+      .cfg_defer_i    (cfg_defer),
+      .ret_head_i     (ret_head),
+      .ret_fit_i      (ret_fit),
+      .port_busy_i    (port_busy),
+      .port_drain_i   (port_drain),
+      .defer_ok_i     (defer_ok),
+      .refill_req_i   (refill_req),
+      .class_limited_o(class_limited),
+      .grant_o        (grant),
+      .status_o       (sched_status)
   );
 
   tl_watchdog u_watchdog (
@@ -369,6 +399,8 @@ module tl_top
       .head_next_i     (rq_head_next),
       .head_if_kept_i  (rq_head_if_kept),
       .head_if_popped_i(rq_head_if_popped),
+      .ret_if_kept_i   (ret_if_kept),
+      .ret_head_i      (ret_head),
       .grant_i         (grant)
   );
 `endif
@@ -418,7 +450,10 @@ module tl_top
       .rd_line_o         (rd_line),
       .wr_done_valid_o   (wr_done_valid),
       .wr_done_ready_i   (wr_done_ready),
-      .wr_done_o         (wr_done)
+      .wr_done_o         (wr_done),
+      .ret_if_kept_i     (ret_if_kept),
+      .ret_fit_o         (ret_fit),
+      .port_room_o       (port_room)
   );
 
   // ---------------------------------------------------------------------
@@ -614,6 +649,7 @@ module tl_top
       .cfg_trk_o       (cfg_trk),
       .cfg_link_o      (cfg_link),
       .cfg_tgt_o       (cfg_tgt),
+      .cfg_defer_o     (cfg_defer),
       .sched_applied_i (sched_applied),
       .ingress_status_i(ingress_status),
       .sched_status_i  (sched_status),
@@ -622,6 +658,7 @@ module tl_top
       .link_status_i   (link_status),
       .retry_status_i  (retry_status),
       .tgt_status_i    (tgt_status),
+      .defer_status_i  (defer_status),
       .irq_o           (irq_o)
   );
 

@@ -12,6 +12,7 @@ module grant_path_units
     input cfg_wd_t     cfg_wd_i,
     input cfg_cc_t     cfg_cc_i,
     input cfg_trk_t    cfg_trk_i,
+    input cfg_defer_t  cfg_defer_i,
     input logic        link_active_i,
     input logic        link_flush_i,
     input link_width_e link_width_i,
@@ -84,12 +85,22 @@ module grant_path_units
   rq_block_t flush_free_block;
   logic mark_valid;
   class_t mark_cls;
+  rq_ret_head_t ret_head;
+  rq_ret_head_t ret_if_kept;
+  head_fit_t ret_fit;
+  port_room_t [NumPorts-1:0] port_room;
+  logic [NumClasses-1:0] class_limited;
+  logic [NumPortLists-1:0] port_busy;
+  logic [NumPortLists-1:0] port_drain;
+  logic defer_ok;
+  logic refill_req;
 
   // Status outputs go to the register block, which is not part of this harness
   /* verilator lint_off UNUSEDSIGNAL */
   sched_status_t sched_status;
   wd_status_t wd_status;
   cc_status_t cc_status;
+  defer_status_t defer_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tl_req_queue u_req_queue (
@@ -123,25 +134,42 @@ module grant_path_units
       .pack_free_block_i (pack_free_block_i),
       .flush_free_valid_i(flush_free_valid),
       .flush_free_ready_o(flush_free_ready),
-      .flush_free_block_i(flush_free_block)
+      .flush_free_block_i(flush_free_block),
+      .port_room_i       (port_room),
+      .class_limited_i   (class_limited),
+      .ret_head_o        (ret_head),
+      .ret_if_kept_o     (ret_if_kept),
+      .port_busy_o       (port_busy),
+      .port_drain_o      (port_drain),
+      .defer_ok_o        (defer_ok),
+      .refill_req_o      (refill_req),
+      .defer_status_o    (defer_status)
   );
 
   tl_sched u_sched (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_sched_i),
-      .cfg_applied_o(cfg_applied_o),
-      .link_active_i(link_active_i),
-      .link_width_i (link_width_i),
-      .head_i       (head),
-      .head_next_i  (head_next),
-      .head_fit_i   (head_fit),
-      .tags_free_i  (tags_free),
-      .trk_ready_i  (trk_ready),
-      .wd_expired_i (wd_expired),
-      .cc_rate_i    (cc_rate),
-      .grant_o      (grant),
-      .status_o     (sched_status)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_sched_i),
+      .cfg_applied_o  (cfg_applied_o),
+      .link_active_i  (link_active_i),
+      .link_width_i   (link_width_i),
+      .head_i         (head),
+      .head_next_i    (head_next),
+      .head_fit_i     (head_fit),
+      .tags_free_i    (tags_free),
+      .trk_ready_i    (trk_ready),
+      .wd_expired_i   (wd_expired),
+      .cc_rate_i      (cc_rate),
+      .cfg_defer_i    (cfg_defer_i),
+      .ret_head_i     (ret_head),
+      .ret_fit_i      (ret_fit),
+      .port_busy_i    (port_busy),
+      .port_drain_i   (port_drain),
+      .defer_ok_i     (defer_ok),
+      .refill_req_i   (refill_req),
+      .class_limited_o(class_limited),
+      .grant_o        (grant),
+      .status_o       (sched_status)
   );
 
   tl_watchdog u_watchdog (
@@ -200,7 +228,10 @@ module grant_path_units
       .rd_line_o         (rd_line_o),
       .wr_done_valid_o   (wr_done_valid_o),
       .wr_done_ready_i   (wr_done_ready_i),
-      .wr_done_o         (wr_done_o)
+      .wr_done_o         (wr_done_o),
+      .ret_if_kept_i     (ret_if_kept),
+      .ret_fit_o         (ret_fit),
+      .port_room_o       (port_room)
   );
 
 endmodule
