@@ -821,11 +821,42 @@ task automatic test_write_fraction();
   wait fork;
 endtask
 
+localparam logic [ApbAddrWidth-1:0] RegPortHdrCap = 12'h160;
+localparam logic [ApbAddrWidth-1:0] RegPortLimit = 12'h170;
+localparam logic [ApbAddrWidth-1:0] RegPortWait = 12'h180;
+localparam logic [ApbAddrWidth-1:0] RegDeferStatus = 12'h184;
+localparam logic [ApbAddrWidth-1:0] RegDeferrals = 12'h490;
+
+task automatic csr_write_expect(int inst, logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] written,
+                                logic [ApbDataWidth-1:0] expected);
+  logic [ApbDataWidth-1:0] data;
+  csr_write(inst, addr, written);
+  csr_read(inst, addr, data);
+  if (data !== expected)
+    tb_error($sformatf("apb %0d: register %h reads %h after a write of %h, expected %h", inst, addr, data,
+                       written, expected));
+endtask
+
+// Floors and ceilings of the port caps and PORT_WAIT seen through the top, left at reset values
+task automatic check_port_limits(int inst);
+  for (int port = 0; port < NumPorts; port++) begin
+    csr_write_expect(inst, RegPortHdrCap + 12'(4 * port), 32'h0, 32'h0010_0010);
+    csr_write_expect(inst, RegPortHdrCap + 12'(4 * port), 32'hFFFF_FFFF, 32'h0200_0200);
+    csr_write_expect(inst, RegPortHdrCap + 12'(4 * port), 32'h0040_0040, 32'h0040_0040);
+    csr_write_expect(inst, RegPortLimit + 12'(4 * port), 32'h0, 32'h0001_0010);
+    csr_write_expect(inst, RegPortLimit + 12'(4 * port), 32'hFFFF_FFFF, 32'h0080_0080);
+    csr_write_expect(inst, RegPortLimit + 12'(4 * port), 32'h0020_0020, 32'h0020_0020);
+  end
+  csr_write_expect(inst, RegPortWait, 32'h0, 32'h0000_0010);
+  csr_write_expect(inst, RegPortWait, 32'h0000_0400, 32'h0000_0400);
+endtask
+
 // Register port at the top: reset values, strobes and refused accesses,
 // then traffic with a changed quantum
 task automatic test_csr_access();
   logic [ApbDataWidth-1:0] data;
   for (int inst = 0; inst < NumInst; inst++) begin
+    check_port_limits(inst);
     csr_read(inst, RegWdThreshold, data);
     if (data != 32'h0000_1000) tb_error($sformatf("apb %0d: watchdog threshold %h after reset", inst, data));
     csr_read(inst, RegQuantum0, data);
@@ -838,10 +869,14 @@ task automatic test_csr_access();
       g_inst[0].u_apb.expect_error(0, RegUnmapped);
       g_inst[0].u_apb.expect_error(1, RegUnmapped);
       g_inst[0].u_apb.expect_error(1, RegLinkStatus);
+      g_inst[0].u_apb.expect_error(1, RegDeferStatus);
+      g_inst[0].u_apb.expect_error(1, RegDeferrals + 12'h01c);
     end else begin
       g_inst[1].u_apb.expect_error(0, RegUnmapped);
       g_inst[1].u_apb.expect_error(1, RegUnmapped);
       g_inst[1].u_apb.expect_error(1, RegLinkStatus);
+      g_inst[1].u_apb.expect_error(1, RegDeferStatus);
+      g_inst[1].u_apb.expect_error(1, RegDeferrals + 12'h01c);
     end
   end
   random_traffic(60);

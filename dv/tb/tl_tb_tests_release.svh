@@ -671,6 +671,11 @@ function automatic void reset_table(ref reset_value_t registers[$]);
   for (int i = 0; i < NumClasses; i++) begin
     entry.addr = 12'h140 + 12'(4 * i); entry.value = 32'h0040_4010; registers.push_back(entry);
   end
+  for (int i = 0; i < NumPorts; i++) begin
+    entry.addr = 12'h160 + 12'(4 * i); entry.value = 32'h0040_0040; registers.push_back(entry);
+    entry.addr = 12'h170 + 12'(4 * i); entry.value = 32'h0020_0020; registers.push_back(entry);
+  end
+  entry.addr = 12'h180; entry.value = 32'h0000_0400; registers.push_back(entry);
   entry.addr = 12'h200; entry.value = 32'h0; registers.push_back(entry);
   entry.addr = 12'h208; entry.value = 32'h0404_0404; registers.push_back(entry);
   entry.addr = 12'h20c; entry.value = 32'h0404_0404; registers.push_back(entry);
@@ -683,10 +688,14 @@ function automatic void reset_table(ref reset_value_t registers[$]);
   entry.addr = 12'h308; entry.value = 32'h0040_0010; registers.push_back(entry);
   entry.addr = 12'h30c; entry.value = 32'h0030_00c0; registers.push_back(entry);
 
-  // Read-only: counters from zero, no class expired, rates at full
+  // Read-only: counters from zero, no class expired, nothing deferred, rates at full
   entry.read_only = 1;
   entry.value = 32'h0;
   entry.addr = 12'h01c; registers.push_back(entry);
+  entry.addr = 12'h184; registers.push_back(entry);
+  for (int i = 0; i < NumClasses; i++) begin
+    entry.addr = 12'h490 + 12'(4 * i); registers.push_back(entry);
+  end
   for (int i = 0; i < 7; i++) begin
     entry.addr = 12'h020 + 12'(4 * i); registers.push_back(entry);
   end
