@@ -21,11 +21,12 @@ reset, and the first transfer can be accepted in the first cycle after
 reset (see `Acceptance on AW and AR`_).
 
 A reset of one endpoint alone loses everything that endpoint held: requests in
-its queues, outstanding requests and their responses, and the link state. The
-peer sees the reset as a link down (see `Link down`_) and completes its own
-outstanding requests with SLVERR. Requests that the reset endpoint had accepted
-on its AXI4 ports get no response after the reset, because the AXI4 masters
-that issued them share the reset.
+its queues (deferred ones included), outstanding requests and their
+responses, and the link state. The peer sees the reset as a link down (see
+`Link down`_) and completes its own outstanding requests with SLVERR.
+Requests that the reset endpoint had accepted on its AXI4 ports get no
+response after the reset, because the AXI4 masters that issued them share the
+reset.
 
 Ports
 -----
@@ -235,6 +236,10 @@ AWREADY and ARREADY are driven from registers. Each is low:
 * while the two bursts that the port holds ahead of splitting for that
   channel have not started, for example behind an atomic that waits for the
   older requests of its ID,
+* while the burst would take its port over the port's header cap of that
+  direction (PORT_HDR_CAP), or a write over the port's block cap
+  (PORT_LIMIT.BLOCKS). The port's count goes down as its pieces are granted
+  and its blocks come back,
 * for at most three cycles after a write to RQ_MIN.
 
 A burst that does not fit holds back the bursts behind it on its channel, but
@@ -246,6 +251,36 @@ channel, and AWREADY and ARREADY are often high before the master raises
 valid. When space runs short, a channel may take a burst only every third
 cycle, and a class that still has its own minimums while another class holds
 all of the shared space only about every fourth cycle.
+
+Stalled ports
+~~~~~~~~~~~~~
+
+A port whose master stops taking R or B, for however long and while it keeps
+issuing, holds up only its own traffic. Its requests stop at per-port caps on
+every resource they hold while they wait for the port (see the Tartu-LSL
+Register Map, Port caps). With the reset caps, a port whose R channel is
+stalled stops accepting reads once 64 headers of its reads are queued, and
+ARREADY then stays low. Its AW channel keeps working, because reads and writes
+have separate header caps, and the other ports are not affected.
+
+A request of the stalled port that reaches the head of its class and cannot
+be granted for its port's caps stays there until it has been passed over for
+PORT_WAIT cycles (1,024 after reset) in which its class would have been
+served. It is then deferred, that is moved off its class to a list of its
+port and direction, and while that list holds requests every later request of
+the same port and direction joins it at once. The other ports' requests of
+every class keep flowing, with the resources that the stalled port's caps
+leave them. Once the master takes responses again, the deferred requests are
+sent in list order and the port's requests go by their classes again. The
+Tartu-LSL Specification, Port isolation and deferral, gives the bound on how
+long the list takes to empty.
+
+Deferral keeps the AXI order. Requests of one port, ID and direction are sent
+and answered in request order across a deferral and the return. The order
+between a deferred request and the requests of other ports is free, so a
+later request of another port can be performed at the peer before it.
+DEFER_STATUS shows which port lists hold requests, and DEFERRALS counts the
+deferrals of each class.
 
 Local errors
 ~~~~~~~~~~~~
@@ -326,6 +361,10 @@ Where requests can meet on one address or resource, the outcome is as follows.
    * - requests of one ID across a link down
      - every outstanding one completes with SLVERR in per-ID order, and
        younger queued ones are sent after the link is back
+   * - a deferred request and requests of other ports
+     - order free: requests of other ports can be performed before it
+   * - requests of one port, ID and direction, one of them deferred
+     - performed and answered in request order
 
 A read that overlaps a write of the same port and ID is not ordered against it,
 because AXI does not order the read and write channels.
@@ -338,9 +377,11 @@ retrain that keeps link up only loses flits, and the retry recovers them. Every 
 completed is answered with SLVERR, exactly once and in per-ID order. A write
 answered this way may or may not have been performed at the peer, and an
 atomic likewise. A read has no effect on memory. Requests still in the request
-queue stay there and are sent once the link is active again. At the target
-side, transactions already on the AXI5 master complete to memory and their
-responses are dropped, and requests still in the inbound queue are dropped
+queue stay there and are sent once the link is active again. Deferred
+requests are queued requests as well. They stay on their port lists and wait
+for the link, also when the link goes down because the peer was reset. At the
+target side, transactions already on the AXI5 master complete to memory and
+their responses are dropped, and requests still in the inbound queue are dropped
 without a memory access.
 
 After a reset or a link down the endpoint waits for the quiet time set in the

@@ -16,12 +16,15 @@ after reset and wraps.
 The C header ``sw/tl_regs.h`` gives each register's offset, access type,
 implemented bits, reset value and field positions. It is written by
 ``sw/gen_tl_regs.py`` from the table in that script, which must be kept equal
-to this document. The register test reads the header and checks every reset
-value, access type and write-one-to-clear bit against the RTL over APB.
+to this document. The script stops with an error when two registers, or two
+elements of a register array, share an offset. For a field with a floor or a
+ceiling the header also gives them (``_MIN`` and ``_MAX``). The register test
+reads the header and checks every reset value, access type and
+write-one-to-clear bit against the RTL over APB.
 
 With the reset values the link comes up between two nodes that both have
-node ID 0 and addresses below 2^38, at width x4, with DRR over equal quanta and
-congestion control off.
+node ID 0 and addresses below 2^38, at width x4, with DRR over equal quanta,
+congestion control off and port caps that suit four busy ports.
 
 Link and interrupts
 -------------------
@@ -204,6 +207,26 @@ Requester
      - RW
      - 0x00404010
      - HEADERS [8:0], BLOCKS [18:12], WRITE_HEADERS [28:20]
+   * - 0x160 + 4i
+     - PORT_HDR_CAP[i], i < 4
+     - RW
+     - 0x00400040
+     - READS [9:0], WRITES [25:16]
+   * - 0x170 + 4i
+     - PORT_LIMIT[i], i < 4
+     - RW
+     - 0x00200020
+     - BLOCKS [7:0], WRITE_TAGS [23:16]
+   * - 0x180
+     - PORT_WAIT
+     - RW
+     - 0x00000400
+     - CYCLES [15:0]
+   * - 0x184
+     - DEFER_STATUS
+     - RO
+     - live
+     - PORT_BUSY [7:0], RETURNED [8]
 
 The class of an AXI request is CLASS_MAP[QoS]. The reset table maps QoS q to
 class q mod 8. A request is inside the aperture when
@@ -240,6 +263,91 @@ pool takes nothing, while every class can still fill its own minimum from free
 space.
 
 LOCAL_ERRORS counts the requests each port answered locally.
+
+Port caps
+~~~~~~~~~
+
+A port whose R or B channel stalls keeps everything its requests have taken,
+for as long as the stall lasts. We therefore cap, per port, every resource
+that such requests hold while they wait for their port. PORT_CAP covers the
+shared response buffer, and PORT_HDR_CAP and PORT_LIMIT cover the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Field
+     - Resource
+     - Taken at
+     - Given back at
+   * - PORT_HDR_CAP.READS
+     - request queue headers of reads
+     - AR handshake
+     - grant of the piece
+   * - PORT_HDR_CAP.WRITES
+     - request queue headers of writes and atomics
+     - AW handshake
+     - grant of the piece
+   * - PORT_LIMIT.BLOCKS
+     - write data blocks
+     - AW handshake
+     - return of the block by the packer or by a link down flush
+   * - PORT_LIMIT.WRITE_TAGS
+     - write tags
+     - grant of a write or atomic
+     - its B (or an atomic's R) handed to the port
+   * - PORT_CAP.LINES
+     - shared response buffer lines
+     - grant of a read that does not stream
+     - its last line handed to the port
+
+The header and block caps are checked at the AW and AR handshake beside the
+class minimums, counting pieces as RQ_MIN does. A burst is accepted only when
+the port's count plus the burst's pieces stays within the cap, and a burst
+taken on an open grant counts as 16 pieces, as it does for the class pools. Reads and
+writes have separate header caps, so deferred reads never stop the port's own
+writes, and the reverse. Read tags have no cap, because the streaming buffer
+and PORT_CAP already bound the reads that a stalled port holds.
+
+The reset values give each of the four ports a quarter of every resource.
+The read and write header caps of the four ports add up to the 512 headers,
+and the block and write tag caps to the 128 blocks and 128 write tags. This
+protects four busy ports from each other. A system that uses a single port
+reaches the reads and writes in flight given in the Tartu-LSL interface
+specification (Performance) only with the caps raised, for example to 512
+headers of each direction, 128 blocks, 128 write tags and 256 lines. With the
+reset caps one port alone keeps 32 writes of 256 bytes (8 KiB) in flight,
+which is about half of the round trip at x4.
+
+A cap of zero would stop its port for good. After PSTRB has merged the written
+bytes, a READS, WRITES or BLOCKS under 16 is stored as 16, because a 4 KiB
+burst has 16 pieces and must always fit, and a WRITE_TAGS of 0 is stored as 1.
+The fields are wider than their pools, and a value above the pool (512
+headers, 128 blocks or 128 write tags) is stored as the pool size. No PSLVERR
+is given, and the register reads back the value in force. For example, a
+write of 0 to PORT_LIMIT[0] reads back as 0x00010010, and a write of
+0xFFFFFFFF to PORT_HDR_CAP[0] as 0x02000200. A new cap is in force within five
+cycles. A lowered cap takes nothing back. It only stops new reservations or
+grants of the port until the port's count is below it.
+
+Port wait and deferral
+~~~~~~~~~~~~~~~~~~~~~~
+
+When a class list head has been held by its own port's caps for PORT_WAIT
+cycles, in cycles in which its class would otherwise be served, the scheduler
+moves it to the deferred list of its port and direction, where it waits
+without holding back other ports. The reset value of 1,024 cycles is longer
+than a round trip plus the memory latency, so ordinary saturation never
+reaches it and heads are not taken out of DRR order. A PORT_WAIT under 16 is
+stored as 16. PORT_WAIT is not a shadow register and applies without waiting
+for a round boundary. The Tartu-LSL Specification, Port isolation and
+deferral, describes the lists and how deferred requests return.
+
+DEFER_STATUS shows the eight port lists. Bit 2p + d of PORT_BUSY is set while
+the list of port p and direction d (0 for reads, 1 for writes and atomics)
+holds requests, or while the returned-head register holds one of its
+requests. RETURNED is set while the returned-head register holds a request.
+Both read as zero after reset.
 
 Scheduler
 ---------
@@ -392,9 +500,16 @@ Counters
      - RO
      - 0x00000000
      - COUNT [31:0]
+   * - 0x490 + 4i
+     - DEFERRALS[i], i < 8
+     - RO
+     - 0x00000000
+     - COUNT [31:0]
 
 GRANTS and GRANT_BYTES count the scheduler's grants of each class and the
 bytes charged for them. WD_EXPIRIES counts watchdog expiries per class and
 CC_MARKS the marked responses received per class. The target counters count
 requests answered for another node, error responses from memory and requests
-that left the inbound queue marked.
+that left the inbound queue marked. DEFERRALS counts per class the class list
+heads moved to a port list. A deferred request is counted in GRANTS and
+GRANT_BYTES once, when it is granted from the returned-head register.
