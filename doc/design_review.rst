@@ -524,3 +524,128 @@ grant. The review of that plan found the cases below.
      - ``grant_room_forward`` (ports 0 and 1 at their caps, 4-line reads back
        to back), ``grant_atomics``, ``grant_cap_lowered`` (cap of two cycles
        before), ``gp_backpressure``, ``gp_backpressure_reads``
+
+Port isolation review
+---------------------
+
+The plan for port isolation was reviewed twice. The first review, of the
+architecture, had the requirements and the plan and found cases 18 to 22
+below. The second had the requirements, the architecture, the earlier cases,
+the design chapters and the detailed plan in the Port isolation and deferral
+chapter, and no RTL, and found the rest. Each fix is in that chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Per-peer mode with one peer list shared by two ports. Port 0 stalls
+       after its reads were deferred to the peer, its front is loaded, refused
+       and pushed back again, and port 1 hangs behind it.
+     - critical
+     - A front is loaded only when its port can take it, and a peer-list
+       front that its port cannot take moves to its port list.
+     - Not covered yet. The loading rule is built and tested for port lists
+       (``tb_isolation_two_stalled``, ``rq_defer``), but peer lists come with
+       per-peer congestion control.
+   * - A copy engine whose R waits for its own AW fills one header cap with
+       deferred reads, and that cap then refuses its next AW. The mirror case
+       is a stalled B channel refusing the port's own AR.
+     - critical
+     - Separate header caps per port for reads and for writes.
+     - ``tb_isolation_copy_engine``, ``tb_isolation_b_stall`` (the stalled
+       port's own reads finish)
+   * - A port kept at its cap by small reads of one class. A large read of
+       another class is deferred, and every freed line goes to the small
+       reads, so the deferred read waits without bound.
+     - major
+     - A port list returns its front only when it fits, and while the list
+       is busy every head of its port and direction follows it onto the list.
+     - ``tb_isolation_deferred_wait``
+   * - DRR shares from a single port at its caps. Ordinary saturation would
+       defer every head on its turn and return it above DRR.
+     - major
+     - A head is deferred for its port only after PORT_WAIT cycles, above a
+       round trip and the memory latency.
+     - ``tb_drr_shares_one_port``, ``sched_drr_room_mixed`` unchanged
+   * - One port alone at the reset caps cannot keep a round trip of reads or
+       writes in flight, and caps high enough for that leave the other ports
+       nothing behind a stalled port.
+     - major
+     - The reset caps protect four busy ports, and the specification gives the
+       single-port figures with raised caps.
+     - ``tb_single_port_figures``
+   * - The new registers were placed on top of RQ_MIN[4] to RQ_MIN[7].
+     - major
+     - The registers start at 0x160, and the header generator refuses two
+       registers at one offset.
+     - ``csr_regs``, ``tb_csr_access``, ``tb_csr_reset``, the generator's
+       offset check
+   * - At the reset caps the shared buffer is full whenever three ports sit at
+       their caps. A stalled port's head then also lacks shared room, never
+       counts as held by its port, and is deferred only long after its class
+       expired, while the expired hold keeps every port's shared room.
+     - major
+     - A head is held by its port whenever it lacks room under its port's cap,
+       whatever block-wide resource it also lacks.
+     - ``tb_review_held_at_shared_full``, ``sched_port_wait``
+   * - R taken in short bursts. The stalled port's next head lacks only its
+       cap, takes the DRR turn, holds shared room for every class and keeps
+       the round from ending, and each short burst grants it, so PORT_WAIT is
+       never reached and the other ports idle.
+     - critical
+     - A head held by its port holds room only against its own port and does
+       not keep the round from ending. Its PORT_WAIT count is kept while the
+       next head of the same port replaces it.
+     - ``tb_review_bursty_r``, ``sched_port_hold``
+   * - Strict priority with a busy port that never stalls. A high-group
+       class's head counts to PORT_WAIT while it is not due, and from then on
+       every read of the port goes through its list.
+     - major
+     - A cycle counts toward PORT_WAIT only when the head's class would
+       otherwise be served.
+     - ``tb_review_strict_busy_port``, ``sched_port_wait``
+   * - A head waiting for its port list to drain takes the DRR turn and
+       expires, and both holds keep shared room from the returned read that
+       the drain waits for.
+     - critical
+     - A head that waits for its list to drain takes no turn, forms no hold
+       and does not keep the round from ending.
+     - ``tb_review_drain_wait``
+   * - A cap lowered below the use of a port whose front is in the returned
+       register keeps the register for good, and every other port list
+       waits.
+     - critical
+     - Caps are checked when a front is loaded, and the returned head is
+       granted on the block-wide flags alone.
+     - ``tb_review_cap_lowered``
+   * - Deferred requests of a capped class return above DRR at up to one in
+       four cycles, far above the class's cap.
+     - major
+     - A front is loaded only while its class is under its cap and congestion
+       limit.
+     - ``tb_review_capped_class_return``
+   * - Eight loadable lists share one returned-head register, so the stated
+       drain bound of 4n cycles is wrong.
+     - major
+     - The bound is max(4, 2k) x n cycles for k loadable lists.
+     - ``tb_review_all_lists_drain``
+   * - Sixteen PORT_WAIT counts of 11 bits never reach a PORT_WAIT above
+       2,047.
+     - minor
+     - The counts have 16 bits.
+     - ``tb_review_port_wait_large``
+   * - A stalled port keeps up to 80 read tags of 64-byte reads, so three
+       busy ports of 64-byte reads reach 90% only over a short round trip.
+     - minor
+     - No read tag cap. The specification states the three-port figure.
+     - ``tb_review_three_ports_64b``
+   * - Read headers of two stalled ports at a cap of 128 each could take every
+       header of a class.
+     - critical
+     - Header caps of 64 for reads and for writes, so the four ports' caps add
+       up to the 512 headers.
+     - ``tb_isolation_two_stalled``, ``tb_review_held_at_shared_full``
