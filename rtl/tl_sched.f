@@ -2,4 +2,5 @@
 rtl/tl_pkg.sv
 rtl/tl_sched_rates.sv
 rtl/tl_sched_heads.sv
+rtl/tl_sched_defer.sv
 rtl/tl_sched.sv

@@ -1,9 +1,10 @@
-// QoS scheduler. Each cycle we grant at most one class head to the tracker: a class whose
-// watchdog expired first, then a class holding min-rate tokens, then deficit round robin
-// among the classes under their rate cap and congestion limit. Strict-priority mode runs
-// the round robin inside the lowest busy group, and FIFO mode grants the oldest head.
-// Every input comes from a register, and we take our own grant of the last cycle off the
-// heads and the tracker's fit flags ourselves, so one list can be granted in every cycle.
+// QoS scheduler. Each cycle the grant slot goes to at most one request: a class whose watchdog
+// expired first, then the returned head, then a deferral of a head to its port list, then a
+// class holding min-rate tokens, then deficit round robin among the classes under their rate cap
+// and congestion limit. Strict-priority mode runs the round robin inside the lowest busy group,
+// and FIFO mode grants the oldest head. Every input comes from a register, and we take our own
+// grant of the last cycle off the heads and the tracker's fit flags ourselves, so one list can
+// be granted in every cycle.
 
 `include "tl_assert.svh"
 
@@ -14,6 +15,7 @@ module tl_sched
     input  logic        rst_ni,
     input  cfg_sched_t  cfg_i,
     output logic        cfg_applied_o,
+    input  cfg_defer_t  cfg_defer_i,
     input  logic        link_active_i,
     input  link_width_e link_width_i,
 
@@ -25,8 +27,16 @@ module tl_sched
     input logic       [NumClasses-1:0]      wd_expired_i,
     input rate_t      [NumClasses-1:0]      cc_rate_i,
 
-    output grant_t        grant_o,
-    output sched_status_t status_o
+    input rq_ret_head_t                    ret_head_i,
+    input head_fit_t                       ret_fit_i,
+    input logic         [NumPortLists-1:0] port_busy_i,
+    input logic         [NumPortLists-1:0] port_drain_i,
+    input logic                            defer_ok_i,
+    input logic                            refill_req_i,
+
+    output grant_t                         grant_o,
+    output sched_status_t                  status_o,
+    output logic          [NumClasses-1:0] class_limited_o
 );
 
   localparam int unsigned NumDirs = 2;
@@ -46,10 +56,14 @@ module tl_sched
   typedef logic [NumClasses-1:0] class_mask_t;
   typedef logic [LinesWidth-1:0] lines_t;
 
-  // The grant of the previous cycle. lines is what it takes from the buffer of its home: the
-  // lines of a read, one for an atomic.
+  // The grant of the previous cycle. valid says it took tags or room (a class head or the
+  // returned head), pop that it pops a class list (a class head or a deferral). lines is what
+  // it takes from the buffer of its home: the lines of a read, one for an atomic.
   typedef struct packed {
     logic    valid;
+    logic    pop;
+    logic    defer;
+    logic    ret;
     class_t  cls;
     dir_e    dir;
     logic    stream;
@@ -58,11 +72,13 @@ module tl_sched
     lines_t  lines;
   } inflight_t;
 
-  typedef enum logic [1:0] {
-    LevelWatchdog = 2'd0,
-    LevelMinRate  = 2'd1,
-    LevelDrr      = 2'd2,
-    LevelFifo     = 2'd3
+  typedef enum logic [2:0] {
+    LevelWatchdog = 3'd0,
+    LevelMinRate  = 3'd1,
+    LevelDrr      = 3'd2,
+    LevelFifo     = 3'd3,
+    LevelReturn   = 3'd4,
+    LevelDefer    = 3'd5
   } grant_level_e;
 
   // Lowest set bit, as a one-hot mask
@@ -168,7 +184,13 @@ module tl_sched
   class_mask_t min_tokens;
   class_mask_t under_max;
   class_mask_t under_cc;
+  // The valid bit and the sequence number of the granted head serve only the checks
+  /* verilator lint_off UNUSEDSIGNAL */
   rq_head_t grant_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic charge_valid;
+
+  assign charge_valid = grant_o.valid && grant_o.kind != GrantDefer;
 
   tl_sched_rates u_rates (
       .clk_i         (clk_i),
@@ -177,7 +199,7 @@ module tl_sched
       .min_rate_i    (min_rate_q),
       .max_rate_i    (max_rate_q),
       .cc_rate_i     (cc_rate_i),
-      .charge_valid_i(grant_o.valid),
+      .charge_valid_i(charge_valid),
       .charge_cls_i  (grant_o.cls),
       .charge_bytes_i(grant_head.cost),
       .min_tokens_o  (min_tokens),
@@ -211,6 +233,24 @@ module tl_sched
   class_mask_t eligible;
   dir_e [NumClasses-1:0] pick_dir;
   class_mask_t pick_covered;
+  logic [NumClasses-1:0][NumDirs-1:0] live;
+  logic [NumClasses-1:0][NumDirs-1:0] head_busy;
+  logic [NumClasses-1:0][NumDirs-1:0] port_held;
+  class_mask_t active;
+  class_mask_t class_held;
+  logic [NumPortLists-1:0] defer_sent;
+  rq_ret_head_t ret_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_status_t ret_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ret_stream;
+  logic ret_eligible;
+
+  // The request queue clears the returned head at the end of the cycle of its grant
+  always_comb begin
+    ret_head = ret_head_i;
+    ret_head.head.valid = ret_head_i.head.valid && !inflight_q.ret;
+  end
 
   tl_sched_heads u_heads (
       .clk_i            (clk_i),
@@ -221,6 +261,7 @@ module tl_sched
       .tags_free_i      (tags_free_i),
       .wd_expired_i     (wd_expired_i),
       .inflight_valid_i (inflight_q.valid),
+      .inflight_pop_i   (inflight_q.pop),
       .inflight_cls_i   (inflight_q.cls),
       .inflight_dir_i   (inflight_q.dir),
       .inflight_stream_i(inflight_q.stream),
@@ -230,6 +271,12 @@ module tl_sched
       .deficit_i        (deficit_q),
       .turn_valid_i     (turn_valid_q),
       .turn_cls_i       (turn_cls_q),
+      .port_busy_i      (port_busy_i),
+      .port_drain_i     (port_drain_i),
+      .defer_sent_i     (defer_sent),
+      .ret_head_i       (ret_head.head),
+      .ret_dir_i        (ret_head.dir),
+      .ret_fit_i        (ret_fit_i),
       .use_next_o       (use_next),
       .head_o           (head),
       .head_status_o    (head_status),
@@ -241,7 +288,15 @@ module tl_sched
       .head_eligible_o  (head_eligible),
       .eligible_o       (eligible),
       .pick_dir_o       (pick_dir),
-      .pick_covered_o   (pick_covered)
+      .pick_covered_o   (pick_covered),
+      .live_o           (live),
+      .port_busy_o      (head_busy),
+      .port_held_o      (port_held),
+      .active_o         (active),
+      .class_held_o     (class_held),
+      .ret_status_o     (ret_status),
+      .ret_stream_o     (ret_stream),
+      .ret_eligible_o   (ret_eligible)
   );
 
   logic strict_mode;
@@ -297,6 +352,64 @@ module tl_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Returned head and deferrals
+  // ---------------------------------------------------------------------------
+
+  // The returned head needs the link and the tracker, a deferral neither. A refill request of
+  // the request queue stops class grants and deferrals, but not the returned head, which pops
+  // no class list.
+  logic can_link;
+  logic can_grant;
+  logic watchdog_go;
+  logic ret_go;
+  logic defer_found;
+  logic defer_go;
+  logic side_go;
+  logic [NumClasses-1:0][NumDirs-1:0] deferrable;
+  class_t defer_cls;
+  dir_e defer_dir;
+  rq_head_t defer_head;
+
+  assign can_link = link_active_i && trk_ready;
+  assign can_grant = can_link && !refill_req_i;
+  assign watchdog_go = can_grant && watchdog_req != '0;
+  assign ret_go = can_link && ret_eligible && !watchdog_go;
+  assign defer_go = defer_ok_i && !refill_req_i && defer_found && !watchdog_go && !ret_go;
+  assign side_go = ret_go || defer_go;
+
+  tl_sched_defer u_defer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_defer_i),
+      .fifo_mode_i     (fifo_mode),
+      .strict_mode_i   (strict_mode),
+      .lower_groups_i  (lower_groups),
+      .same_group_i    (same_group),
+      .wd_expired_i    (wd_expired_i),
+      .eligible_i      (eligible),
+      .class_held_i    (class_held),
+      .covers_i        (covers),
+      .live_i          (live),
+      .ahead_of_i      (ahead_of),
+      .head_i          (head),
+      .use_next_i      (use_next),
+      .inflight_defer_i(inflight_q.defer),
+      .inflight_port_i (inflight_q.port),
+      .port_held_i     (port_held),
+      .head_busy_i     (head_busy),
+      .defer_go_i      (defer_go),
+      .under_max_i     (under_max),
+      .under_cc_i      (under_cc),
+      .deferrable_o    (deferrable),
+      .found_o         (defer_found),
+      .cls_o           (defer_cls),
+      .dir_o           (defer_dir),
+      .head_o          (defer_head),
+      .sent_o          (defer_sent),
+      .class_limited_o (class_limited_o)
+  );
+
+  // ---------------------------------------------------------------------------
   // Round end
   // ---------------------------------------------------------------------------
 
@@ -310,7 +423,6 @@ module tl_sched
   //
   // The round-end cycle grants too, among the classes whose refilled deficit covers their
   // head, unless new quanta are applied in it.
-  logic can_grant;
   logic update_pending;
   logic round_gate;
   deficit_t [NumClasses-1:0] refill_active;
@@ -319,7 +431,6 @@ module tl_sched
   logic round_grant_on;
   class_mask_t deficit_left;
 
-  assign can_grant = link_active_i && trk_ready;
   assign update_pending = cfg_i.update && !applied_q;
 
   always_comb begin
@@ -335,11 +446,12 @@ module tl_sched
     end
   end
 
-  assign deficit_left = backlogged & under_max & under_cc & drr_scope & pick_covered &
-      ~turn_passed_q;
+  // Classes held by their port, or whose heads wait for their port lists, do not hold the round
+  assign deficit_left = active & under_max & under_cc & drr_scope & pick_covered &
+      ~turn_passed_q & ~class_held;
 
-  assign round_gate = can_grant && !fifo_mode && watchdog_req == '0 && min_rate_req == '0 &&
-      drr_req == '0 && deficit_left == '0;
+  assign round_gate = can_grant && !side_go && !fifo_mode && watchdog_req == '0 &&
+      min_rate_req == '0 && drr_req == '0 && deficit_left == '0;
   assign round_end = round_gate && (contender & drr_scope) != '0;
   assign round_grant_on = round_end && !update_pending;
 
@@ -379,6 +491,7 @@ module tl_sched
   class_t drr_arb_cls;
   grant_level_e level;
   logic grant_valid;
+  logic head_grant;
   class_t grant_cls;
 
   assign watchdog_onehot = rr_onehot(watchdog_req, watchdog_above_q);
@@ -403,8 +516,8 @@ module tl_sched
 
   assign turn_onehot = class_mask_t'(1) << turn_cls_q;
   assign turn_ready  = turn_valid_q && (drr_req & turn_onehot) != '0;
-  assign drr_advance = can_grant && !watchdog_found && !min_rate_found && !turn_ready &&
-      drr_arb_on && drr_arb_found;
+  assign drr_advance = can_grant && !side_go && !watchdog_found && !min_rate_found &&
+      !turn_ready && drr_arb_on && drr_arb_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +528,7 @@ module tl_sched
       if (can_grant && watchdog_found) begin
         watchdog_above_q <= above_winner(watchdog_onehot);
       end
-      if (can_grant && !watchdog_found && min_rate_found) begin
+      if (can_grant && !side_go && !watchdog_found && min_rate_found) begin
         min_rate_above_q <= above_winner(min_rate_onehot);
       end
       if (drr_advance) begin
@@ -444,7 +557,14 @@ module tl_sched
     end else begin
       grant_valid = can_grant && drr_found;
     end
+    if (ret_go) begin
+      level = LevelReturn;
+    end else if (defer_go) begin
+      level = LevelDefer;
+    end
   end
+
+  assign head_grant = grant_valid && !side_go;
 
   // The head and direction go through an AND-OR select on the one-hot class, and each class
   // has its head picked ahead of the grant. That keeps the index decode and the direction
@@ -457,6 +577,7 @@ module tl_sched
   class_mask_t fifo_onehot;
   class_mask_t grant_onehot;
   rq_head_t [NumClasses-1:0] class_head;
+  rq_head_t pick_head;
   logic select_dir;
   logic select_stream;
 
@@ -487,43 +608,65 @@ module tl_sched
       class_head[cls] = head[cls][pick_dir[cls]];
     end
 
-    grant_head = '0;
+    pick_head = '0;
     select_dir = 1'b0;
     select_stream = 1'b0;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      grant_head |= grant_onehot[cls] ? class_head[cls] : '0;
+      pick_head |= grant_onehot[cls] ? class_head[cls] : '0;
       select_dir |= grant_onehot[cls] && pick_dir[cls] == DirWrite;
       select_stream |= grant_onehot[cls] && head_stream[cls][pick_dir[cls]];
     end
 
     // The oldest head in FIFO mode may be the one its class would not pick
     if (fifo_mode && !watchdog_found) begin
-      grant_head = fifo_found ? '0 : head[0][DirRead];
+      pick_head = fifo_found ? '0 : head[0][DirRead];
       for (int unsigned index = 0; index < NumHeads; index++) begin
-        grant_head |= fifo_win[index] ? head[index/NumDirs][index%NumDirs] : '0;
+        pick_head |= fifo_win[index] ? head[index/NumDirs][index%NumDirs] : '0;
       end
       select_dir = fifo_dir == DirWrite;
       select_stream = (fifo_win & head_stream) != '0;
     end
   end
 
-  assign grant_o.valid = grant_valid;
-  assign grant_o.cls = grant_cls;
-  assign grant_o.dir = select_dir ? DirWrite : DirRead;
-  assign grant_o.stream = select_stream;
+  // The returned head and the deferral are known early, so they only pass the last select
+  always_comb begin
+    grant_o.valid  = grant_valid || side_go;
+    grant_o.kind   = GrantHead;
+    grant_o.cls    = grant_cls;
+    grant_o.dir    = select_dir ? DirWrite : DirRead;
+    grant_o.stream = select_stream;
+    grant_head     = pick_head;
+    if (ret_go) begin
+      grant_o.kind   = GrantReturn;
+      grant_o.cls    = ret_head.cls;
+      grant_o.dir    = ret_head.dir;
+      grant_o.stream = ret_stream;
+      grant_head     = ret_head.head;
+    end else if (defer_go) begin
+      grant_o.kind   = GrantDefer;
+      grant_o.cls    = defer_cls;
+      grant_o.dir    = defer_dir;
+      grant_o.stream = 1'b0;
+      grant_head     = defer_head;
+    end
+  end
 
   // The granted head is kept for the corrections of the next cycle, the status and the buckets
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q <= '0;
     end else begin
-      inflight_q.valid  <= grant_valid;
-      inflight_q.cls    <= grant_cls;
+      inflight_q.valid  <= head_grant || ret_go;
+      inflight_q.pop    <= head_grant || defer_go;
+      inflight_q.defer  <= defer_go;
+      inflight_q.ret    <= ret_go;
+      inflight_q.cls    <= grant_o.cls;
       inflight_q.dir    <= grant_o.dir;
-      inflight_q.stream <= select_stream;
+      inflight_q.stream <= grant_o.stream;
       inflight_q.port   <= grant_head.port;
       inflight_q.id     <= grant_head.id;
-      inflight_q.lines  <= select_dir ? lines_t'(1) : lines_t'(grant_head.lines_m1) + 1'b1;
+      inflight_q.lines  <= grant_o.dir == DirWrite ? lines_t'(1) :
+          lines_t'(grant_head.lines_m1) + 1'b1;
     end
   end
 
@@ -532,6 +675,13 @@ module tl_sched
   // ---------------------------------------------------------------------------
 
   deficit_t [NumClasses-1:0] deficit_d;
+  deficit_t ret_deficit;
+  deficit_t ret_charged;
+
+  // A returned grant charges its class as far as zero
+  assign ret_deficit = deficit_q[ret_head.cls];
+  assign ret_charged = ret_deficit > deficit_t'(ret_head.head.cost) ?
+      ret_deficit - deficit_t'(ret_head.head.cost) : '0;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
@@ -569,7 +719,9 @@ module tl_sched
       deficit_d[cls] = deficit_q[cls];
       if (!backlogged[cls]) begin
         deficit_d[cls] = '0;
-      end else if (grant_valid && grant_onehot[cls] && !fifo_mode) begin
+      end else if (ret_go && ret_head.cls == class_t'(cls) && !fifo_mode) begin
+        deficit_d[cls] = ret_charged;
+      end else if (head_grant && grant_onehot[cls] && !fifo_mode) begin
         deficit_d[cls] = round_end ? refill_charged : charged;
       end else if (round_end && drr_scope[cls] && !pick_covered[cls]) begin
         deficit_d[cls] = apply ? refill_shadow : refill_active[cls];
@@ -604,12 +756,19 @@ module tl_sched
   logic [TurnWaitWidth-1:0] turn_wait_q;
   logic turn_timeout;
 
-  assign turn_timeout = turn_valid_q && int'(turn_wait_q) == TurnWaitCycles;
+  // A turn holder held by its own port keeps the turn until its head is granted or deferred,
+  // which PORT_WAIT bounds.
+  logic turn_served;
+
+  assign turn_timeout = turn_valid_q && int'(turn_wait_q) == TurnWaitCycles &&
+      !class_held[turn_cls_q];
   assign turn_candidates = fifo_mode ? '0 :
-      backlogged & under_max & under_cc & drr_scope & pick_covered & ~eligible & ~turn_passed_q;
+      active & under_max & under_cc & drr_scope & pick_covered & ~eligible & ~turn_passed_q;
   assign turn_keep = turn_valid_q && !fifo_mode &&
-      (backlogged & under_max & under_cc & drr_scope & pick_covered & turn_mask) != '0 &&
+      (active & under_max & under_cc & drr_scope & pick_covered & turn_mask) != '0 &&
       !turn_timeout;
+  assign turn_served = (head_grant && (grant_onehot & turn_onehot) != '0) ||
+      (defer_go && defer_cls == turn_cls_q);
   assign turn_take = !turn_keep && turn_found;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -636,7 +795,7 @@ module tl_sched
       if (fifo_mode) begin
         turn_passed_q <= '0;
       end else begin
-        if (grant_valid) begin
+        if (head_grant) begin
           turn_passed_q <= turn_passed_q & ~grant_onehot;
         end
         if (turn_timeout) begin
@@ -645,9 +804,9 @@ module tl_sched
       end
       turn_valid_q <= turn_keep || turn_take;
       if (turn_keep) begin
-        if (grant_valid && (grant_onehot & turn_onehot) != '0) begin
+        if (turn_served) begin
           turn_wait_q <= '0;
-        end else if (!eligible[turn_cls_q]) begin
+        end else if (!eligible[turn_cls_q] && !class_held[turn_cls_q]) begin
           turn_wait_q <= turn_wait_q + 1'b1;
         end
       end else if (turn_take) begin
@@ -665,7 +824,8 @@ module tl_sched
     if (!rst_ni) begin
       status_o <= '0;
     end else begin
-      status_o.valid <= grant_o.valid;
+      status_o.valid <= grant_o.valid && grant_o.kind != GrantDefer;
+      status_o.defer <= grant_o.valid && grant_o.kind == GrantDefer;
       status_o.cls   <= grant_o.cls;
       status_o.dir   <= grant_o.dir;
       status_o.bytes <= grant_head.cost;
@@ -676,14 +836,27 @@ module tl_sched
   // Assertions
   // ---------------------------------------------------------------------------
 
+  logic class_grant_out;
+
+  assign class_grant_out = grant_o.valid && grant_o.kind == GrantHead;
+
   `TL_ASSERT_KNOWN(GrantValidKnown_A, grant_o.valid)
-  `TL_ASSERT(GrantNeedsLink_A, grant_o.valid |-> link_active_i && trk_ready)
+  `TL_ASSERT(GrantNeedsLink_A,
+             grant_o.valid && grant_o.kind != GrantDefer |-> link_active_i && trk_ready)
   `TL_ASSERT(GrantHeadValid_A, grant_o.valid |-> grant_head.valid)
   `TL_ASSERT(
       GrantHeadTaken_A,
-      grant_o.valid |-> head_status[grant_o.cls][grant_o.dir].tag_ok && head_status[grant_o.cls][grant_o.dir].room_ok)
+      class_grant_out |-> head_status[grant_o.cls][grant_o.dir].tag_ok && head_status[grant_o.cls][grant_o.dir].room_ok)
   `TL_ASSERT(GrantStreamHome_A,
-             grant_o.valid |-> grant_o.stream == head_stream[grant_o.cls][grant_o.dir])
+             class_grant_out |-> grant_o.stream == head_stream[grant_o.cls][grant_o.dir])
+  `TL_ASSERT(GrantNotBusyPort_A,
+             class_grant_out |-> !head_busy[grant_o.cls][grant_o.dir] && live[grant_o.cls][grant_o.dir])
+  `TL_ASSERT(RefillNoPop_A,
+             refill_req_i |-> !(grant_o.valid && grant_o.kind != GrantReturn))
+  `TL_ASSERT(DeferDeferrable_A, grant_o.valid && grant_o.kind == GrantDefer |->
+             deferrable[grant_o.cls][grant_o.dir] && defer_ok_i)
+  `TL_ASSERT(ReturnFits_A, grant_o.valid && grant_o.kind == GrantReturn |->
+             ret_head.head.valid && ret_status.tag_ok && ret_status.room_ok)
   `TL_ASSERT(DrrGrantCovered_A,
              grant_o.valid && level == LevelDrr |-> covers[grant_o.cls][grant_o.dir] ||
              (round_end && refill_covers[grant_o.cls][grant_o.dir]))

@@ -1,8 +1,9 @@
-// List heads as the scheduler sees them. For the list granted in the last cycle we show the
-// entry behind its head, and we take that grant off the tracker's fit flags and tag levels.
-// Each head then gets its age order and its eligibility, with room held back for an expired
-// class or the DRR turn, and each class names its candidate direction and whether its deficit
-// covers it.
+// List heads as the scheduler sees them. For the list popped in the last cycle we show the
+// entry behind its head, and we take the grant in flight off the tracker's fit flags and tag
+// levels, for the class heads and the returned head alike. Each head then gets its age order,
+// whether its own port holds it, and its eligibility, with room held back for an expired class,
+// the DRR turn or the returned head. Each class names its candidate direction and whether its
+// deficit covers it.
 
 `include "tl_assert.svh"
 
@@ -19,6 +20,7 @@ module tl_sched_heads
     input logic       [NumClasses-1:0]      wd_expired_i,
 
     input logic                            inflight_valid_i,
+    input logic                            inflight_pop_i,
     input class_t                          inflight_cls_i,
     input dir_e                            inflight_dir_i,
     input logic                            inflight_stream_i,
@@ -29,6 +31,16 @@ module tl_sched_heads
     input logic   [NumClasses-1:0][DeficitWidth-1:0] deficit_i,
     input logic                                      turn_valid_i,
     input class_t                                    turn_cls_i,
+
+    input logic         [NumPortLists-1:0] port_busy_i,
+    input logic         [NumPortLists-1:0] port_drain_i,
+    input logic         [NumPortLists-1:0] defer_sent_i,
+    // The returned head is granted without its port's caps, and its cost is charged elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rq_head_t                        ret_head_i,
+    input head_fit_t                       ret_fit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input dir_e                            ret_dir_i,
 
     output logic         [  NumClasses-1:0][             1:0] use_next_o,
     output rq_head_t     [  NumClasses-1:0][             1:0] head_o,
@@ -41,7 +53,16 @@ module tl_sched_heads
     output logic         [  NumClasses-1:0][             1:0] head_eligible_o,
     output logic         [  NumClasses-1:0]                   eligible_o,
     output dir_e         [  NumClasses-1:0]                   pick_dir_o,
-    output logic         [  NumClasses-1:0]                   pick_covered_o
+    output logic         [  NumClasses-1:0]                   pick_covered_o,
+
+    output logic         [NumClasses-1:0][1:0] live_o,
+    output logic         [NumClasses-1:0][1:0] port_busy_o,
+    output logic         [NumClasses-1:0][1:0] port_held_o,
+    output logic         [NumClasses-1:0]      active_o,
+    output logic         [NumClasses-1:0]      class_held_o,
+    output head_status_t                       ret_status_o,
+    output logic                               ret_stream_o,
+    output logic                               ret_eligible_o
 );
 
   localparam int unsigned NumDirs = 2;
@@ -76,13 +97,18 @@ module tl_sched_heads
   rq_head_t [NumClasses-1:0][NumDirs-1:0] head;
   head_status_t [NumClasses-1:0][NumDirs-1:0] head_status;
   logic [NumClasses-1:0][NumDirs-1:0] head_stream;
+  logic [NumClasses-1:0][NumDirs-1:0] live;
+  logic [NumClasses-1:0][NumDirs-1:0] port_busy;
+  logic [NumClasses-1:0][NumDirs-1:0] port_held;
   logic inflight_read;
+  logic inflight_write;
   logic inflight_shared;
   logic inflight_stream;
 
   // Everything but the port and ID compares is driven from the in-flight register, so the flags
   // only pass through the last few selects
   assign inflight_read   = inflight_valid_i && inflight_dir_i == DirRead;
+  assign inflight_write  = inflight_valid_i && inflight_dir_i == DirWrite;
   assign inflight_shared = inflight_read && !inflight_stream_i;
   assign inflight_stream = inflight_valid_i && inflight_stream_i;
 
@@ -95,12 +121,22 @@ module tl_sched_heads
         logic stream_ok;
         logic shared_ok;
         logic cap_ok;
+        logic write_cap_ok;
         logic oldest;
+        logic [$clog2(NumPortLists)-1:0] list;
 
         // The list popped at the end of this cycle shows the entry behind its head
-        use_next[cls][dir] = inflight_valid_i && inflight_cls_i == class_t'(cls) &&
+        use_next[cls][dir] = inflight_pop_i && inflight_cls_i == class_t'(cls) &&
             inflight_dir_i == dir_e'(dir);
         head[cls][dir] = use_next[cls][dir] ? head_next_i[cls][dir] : head_i[cls][dir];
+
+        // A head whose port list is busy or drains waits for the list and is not scheduled
+        list = use_next[cls][dir] ? {head_next_i[cls][dir].port, 1'(dir)} :
+            {head_i[cls][dir].port, 1'(dir)};
+        port_busy[cls][dir] = head[cls][dir].valid && (port_busy_i[list] || defer_sent_i[list]) &&
+            !port_drain_i[list];
+        live[cls][dir] = head[cls][dir].valid && !port_busy_i[list] && !defer_sent_i[list] &&
+            !port_drain_i[list];
 
         fit = head_fit_i[cls][dir];
         // Compared for the head and the entry behind it, so that only a select driven from
@@ -115,6 +151,7 @@ module tl_sched_heads
             fit.stream[0];
         shared_ok = inflight_shared ? flag_at(fit.shared, inflight_lines_i) : fit.shared[0];
         cap_ok = (inflight_shared && port_match) ? flag_at(fit.cap, inflight_lines_i) : fit.cap[0];
+        write_cap_ok = (inflight_write && port_match) ? fit.cap[1] : fit.cap[0];
         oldest = fit.idle && !same_id;
 
         if (dir_e'(dir) == DirRead) begin
@@ -123,14 +160,47 @@ module tl_sched_heads
           head_stream[cls][dir] = oldest && stream_ok;
           head_status[cls][dir].room_ok = head_stream[cls][dir] || (shared_ok && cap_ok);
           head_status[cls][dir].shared_room = !head_stream[cls][dir];
+          port_held[cls][dir] = live[cls][dir] && !head_stream[cls][dir] && !cap_ok;
         end else begin
-          head_status[cls][dir].tag_ok = (inflight_valid_i && inflight_dir_i == DirWrite) ?
-              tags_free_i.write_two : tags_free_i.write_one;
+          head_status[cls][dir].tag_ok = inflight_write ? tags_free_i.write_two :
+              tags_free_i.write_one;
           head_stream[cls][dir] = head[cls][dir].atomic;
-          head_status[cls][dir].room_ok = !head[cls][dir].atomic || stream_ok;
+          head_status[cls][dir].room_ok = write_cap_ok && (!head[cls][dir].atomic || stream_ok);
           head_status[cls][dir].shared_room = 1'b0;
+          port_held[cls][dir] = live[cls][dir] && !write_cap_ok;
         end
       end
+    end
+  end
+
+  // The returned head is never popped by a class grant. It gets the same corrections but is
+  // granted on the block-wide flags alone, because its port's caps were checked at its load.
+  head_status_t ret_status;
+  logic ret_stream;
+
+  always_comb begin
+    logic port_match;
+    logic same_id;
+    logic stream_ok;
+    logic shared_ok;
+
+    port_match = ret_head_i.port == inflight_port_i;
+    same_id = inflight_read && port_match && ret_head_i.id == inflight_id_i;
+    stream_ok = (inflight_stream && port_match) ? flag_at(ret_fit_i.stream, inflight_lines_i) :
+        ret_fit_i.stream[0];
+    shared_ok = inflight_shared ? flag_at(ret_fit_i.shared, inflight_lines_i) :
+        ret_fit_i.shared[0];
+
+    if (ret_dir_i == DirRead) begin
+      ret_status.tag_ok = inflight_read ? tags_free_i.read_two : tags_free_i.read_one;
+      ret_stream = ret_fit_i.idle && !same_id && stream_ok;
+      ret_status.room_ok = ret_stream || shared_ok;
+      ret_status.shared_room = !ret_stream;
+    end else begin
+      ret_status.tag_ok = inflight_write ? tags_free_i.write_two : tags_free_i.write_one;
+      ret_stream = ret_head_i.atomic;
+      ret_status.room_ok = !ret_head_i.atomic || stream_ok;
+      ret_status.shared_room = 1'b0;
     end
   end
 
@@ -188,7 +258,7 @@ module tl_sched_heads
   always_comb begin
     turn_live = 1'b0;
     for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-      turn_live |= head[turn_cls_i][dir].valid && covers[turn_cls_i][dir];
+      turn_live |= live[turn_cls_i][dir] && covers[turn_cls_i][dir];
     end
   end
 
@@ -196,41 +266,60 @@ module tl_sched_heads
 
   logic [NumClasses-1:0][NumDirs-1:0] head_ok;
   class_mask_t backlogged;
+  class_mask_t active;
   class_mask_t waiting;
   class_mask_t room_hold;
+  class_mask_t [NumPortLists-1:0] port_hold;
+  logic ret_ok;
+  logic ret_hold;
 
   always_comb begin
+    port_hold = '0;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        head_ok[cls][dir] = head[cls][dir].valid && head_status[cls][dir].tag_ok &&
+        head_ok[cls][dir] = live[cls][dir] && head_status[cls][dir].tag_ok &&
             head_status[cls][dir].room_ok;
       end
       backlogged[cls] = head[cls][DirRead].valid || head[cls][DirWrite].valid;
-      waiting[cls] = (wd_expired_i[cls] || turn_mask[cls]) && backlogged[cls] &&
-          head_ok[cls] == '0;
-      room_hold[cls] = waiting[cls] &&
-          ((head[cls][DirRead].valid && !head_status[cls][DirRead].room_ok) ||
-           (head[cls][DirWrite].valid && !head_status[cls][DirWrite].room_ok));
+      active[cls] = live[cls] != '0;
+      waiting[cls] = (wd_expired_i[cls] || turn_mask[cls]) && active[cls] && head_ok[cls] == '0;
+      room_hold[cls] = 1'b0;
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        room_hold[cls] |= waiting[cls] && live[cls][dir] && !port_held[cls][dir] &&
+            !head_status[cls][dir].room_ok;
+        port_hold[{head[cls][dir].port, 1'(dir)}][cls] |= waiting[cls] && port_held[cls][dir];
+      end
     end
+
+    ret_ok = ret_head_i.valid && ret_status.tag_ok && ret_status.room_ok;
+    ret_hold = ret_head_i.valid && !ret_status.room_ok;
   end
 
-  // A class may not take response buffer room that an expired class or the class whose DRR
-  // turn it is waits for. Tags need no hold of their own: every head of one direction reads
-  // the same tag level, so while a waiting class lacks a tag no other head of that direction
-  // has one either.
+  // A class may not take response buffer room that an expired class, the class whose DRR turn
+  // it is or the returned head waits for. Tags need no hold of their own: every head of one
+  // direction reads the same tag level, so while a waiting head lacks a tag no other head of
+  // that direction has one either. A head that its own port holds keeps its port's cap room
+  // and write tags only from the other heads of that port and direction.
   logic [NumClasses-1:0][NumDirs-1:0] head_eligible;
+  logic ret_eligible;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       class_mask_t others;
       logic room_blocked;
       others = ~(class_mask_t'(1) << cls);
-      room_blocked = (room_hold & others) != '0;
+      room_blocked = (room_hold & others) != '0 || ret_hold;
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        logic port_blocked;
+        logic takes_cap;
+        port_blocked = (port_hold[{head[cls][dir].port, 1'(dir)}] & others) != '0;
+        takes_cap = dir_e'(dir) == DirWrite || head_status[cls][dir].shared_room;
         head_eligible[cls][dir] = head_ok[cls][dir] &&
-            !(room_blocked && head_status[cls][dir].shared_room);
+            !(room_blocked && head_status[cls][dir].shared_room) &&
+            !(port_blocked && takes_cap);
       end
     end
+    ret_eligible = ret_ok && !(room_hold != '0 && ret_status.shared_room);
   end
 
   // ---------------------------------------------------------------------------
@@ -253,8 +342,7 @@ module tl_sched_heads
         pick_dir[cls] = DirWrite;
       end else if (head_eligible[cls][DirRead]) begin
         pick_dir[cls] = DirRead;
-      end else if (head[cls][DirWrite].valid &&
-                   (!head[cls][DirRead].valid || write_older)) begin
+      end else if (live[cls][DirWrite] && (!live[cls][DirRead] || write_older)) begin
         pick_dir[cls] = DirWrite;
       end else begin
         pick_dir[cls] = DirRead;
@@ -278,6 +366,15 @@ module tl_sched_heads
     end
   end
 
+  // A class whose candidate waits for its own port
+  class_mask_t class_held;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_held[cls] = !eligible[cls] && port_held[cls][pick_dir[cls]];
+    end
+  end
+
   // Outputs
   assign use_next_o      = use_next;
   assign head_o          = head;
@@ -291,6 +388,14 @@ module tl_sched_heads
   assign eligible_o      = eligible;
   assign pick_dir_o      = pick_dir;
   assign pick_covered_o  = pick_covered;
+  assign live_o          = live;
+  assign port_busy_o     = port_busy;
+  assign port_held_o     = port_held;
+  assign active_o        = active;
+  assign class_held_o    = class_held;
+  assign ret_status_o    = ret_status;
+  assign ret_stream_o    = ret_stream;
+  assign ret_eligible_o  = ret_eligible;
 
   // ---------------------------------------------------------------------------
   // Assertions

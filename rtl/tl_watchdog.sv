@@ -1,7 +1,8 @@
 // Starvation watchdog. Per class we count the cycles that a backlogged class has gone
-// without a grant and restart at each grant of that class. Once the count reaches the
-// threshold the class is expired until its next grant, and each expiry gives one event.
-// The list granted in the last cycle is popped a cycle late, so we look behind its head.
+// without a change of its list head and restart when a grant or a deferral pops it. Once the
+// count reaches the threshold the class is expired until its next pop, and each expiry gives
+// one event. The list popped in the last cycle is popped a cycle late, so we look behind its
+// head. A grant of the returned head pops no class list and leaves the count alone.
 
 `include "tl_assert.svh"
 
@@ -32,13 +33,16 @@ module tl_watchdog
   logic [NumClasses-1:0] granted;
   logic [NumClasses-1:0][1:0] popping_q;
   logic [NumClasses-1:0][1:0] head_valid;
+  logic pop;
+
+  assign pop = grant_i.valid && grant_i.kind != GrantReturn;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       popping_q <= '0;
     end else begin
       popping_q <= '0;
-      if (grant_i.valid) begin
+      if (pop) begin
         popping_q[grant_i.cls][grant_i.dir] <= 1'b1;
       end
     end
@@ -51,7 +55,7 @@ module tl_watchdog
             head_i[cls][dir].valid;
       end
       backlogged[cls] = head_valid[cls] != '0;
-      granted[cls] = grant_i.valid && grant_i.cls == class_t'(cls);
+      granted[cls] = pop && grant_i.cls == class_t'(cls);
 
       wait_d[cls] = '0;
       expired_d[cls] = 1'b0;
@@ -78,14 +82,14 @@ module tl_watchdog
   assign status_o.expired = expired_q;
   assign status_o.expire_evt = expire_evt_q;
 
-  `TL_ASSERT(GrantOnlyBacklogged_A, grant_i.valid |-> backlogged[grant_i.cls])
+  `TL_ASSERT(GrantOnlyBacklogged_A, pop |-> backlogged[grant_i.cls])
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
     `TL_ASSERT(
         ExpiredAfterThreshold_A,
         expired_q[cls] |-> $past(wait_q[cls]) >= $past(cfg_i.threshold) || $past(expired_q[cls]))
     `TL_ASSERT(GrantClearsExpiry_A,
-               grant_i.valid && grant_i.cls == class_t'(cls) |=> !expired_q[cls])
+               pop && grant_i.cls == class_t'(cls) |=> !expired_q[cls])
     `TL_ASSERT(EventOnRise_A, expire_evt_q[cls] |-> expired_q[cls] && !$past(expired_q[cls]))
   end
 

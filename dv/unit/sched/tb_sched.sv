@@ -12,6 +12,7 @@ module tb_sched;
   localparam real ShareTolerance = 0.03;
   localparam int unsigned TurnWaitCycles = 1023;
   localparam real LinkBytesX4 = 64.0 * 125.0 / 144.0;
+  localparam int unsigned PortWaitMax = (1 << CycleCountWidth) - 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the units under test
@@ -27,6 +28,7 @@ module tb_sched;
 
   cfg_sched_t cfg;
   logic cfg_applied;
+  cfg_defer_t defer_cfg;
   logic link_active;
   link_width_e link_width;
   rq_head_t [NumClasses-1:0][NumDirs-1:0] head;
@@ -37,27 +39,42 @@ module tb_sched;
   logic trk_ready;
   logic [NumClasses-1:0] expired;
   rate_t [NumClasses-1:0] cc_rate;
+  rq_ret_head_t ret_head;
+  head_fit_t ret_fit;
+  logic [NumPortLists-1:0] port_busy;
+  logic [NumPortLists-1:0] port_drain;
+  logic defer_ok;
+  logic refill_req;
   grant_t grant;
   sched_status_t sched_status;
+  logic [NumClasses-1:0] class_limited;
   cfg_wd_t wd_cfg;
   wd_status_t wd_status;
 
   tl_sched u_sched (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .cfg_applied_o(cfg_applied),
-      .link_active_i(link_active),
-      .link_width_i (link_width),
-      .head_i       (head),
-      .head_next_i  (head_next),
-      .head_fit_i   (head_fit),
-      .tags_free_i  (tags_free),
-      .trk_ready_i  ({trk_ready, trk_ready}),
-      .wd_expired_i (expired),
-      .cc_rate_i    (cc_rate),
-      .grant_o      (grant),
-      .status_o     (sched_status)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .cfg_applied_o  (cfg_applied),
+      .cfg_defer_i    (defer_cfg),
+      .link_active_i  (link_active),
+      .link_width_i   (link_width),
+      .head_i         (head),
+      .head_next_i    (head_next),
+      .head_fit_i     (head_fit),
+      .tags_free_i    (tags_free),
+      .trk_ready_i    ({trk_ready, trk_ready}),
+      .wd_expired_i   (expired),
+      .cc_rate_i      (cc_rate),
+      .ret_head_i     (ret_head),
+      .ret_fit_i      (ret_fit),
+      .port_busy_i    (port_busy),
+      .port_drain_i   (port_drain),
+      .defer_ok_i     (defer_ok),
+      .refill_req_i   (refill_req),
+      .grant_o        (grant),
+      .status_o       (sched_status),
+      .class_limited_o(class_limited)
   );
 
   tl_watchdog u_watchdog (
@@ -86,6 +103,7 @@ module tb_sched;
   int unsigned atomic_percent[NumClasses];
   int unsigned min_bytes[NumClasses];
   int unsigned max_bytes[NumClasses];
+  bit class_ports[NumClasses][NumPorts];
 
   // Tracker model limits
   int unsigned read_tags_total;
@@ -96,6 +114,23 @@ module tb_sched;
   int unsigned ready_percent;
   bit check_wait_bound;
 
+  // Per-port caps and stalls. A stalled port returns nothing until it runs again, and a slow
+  // port takes its own latency.
+  int unsigned port_cap_lines[NumPorts];
+  int unsigned port_write_cap[NumPorts];
+  int unsigned port_requests_max;
+  bit port_stalled[NumPorts];
+  bit port_slow[NumPorts];
+  int unsigned slow_latency_min;
+  int unsigned slow_latency_max;
+
+  // Scheduler mode as the rule model sees it
+  sched_mode_e model_mode;
+
+  // Request queue flags
+  int unsigned defer_ok_percent;
+  int unsigned refill_percent;
+
   // ---------------------------------------------------------------------------
   // Request queue model
   // ---------------------------------------------------------------------------
@@ -105,11 +140,29 @@ module tb_sched;
     longint unsigned seq;
   } entry_t;
 
+  typedef struct {
+    entry_t entry;
+    int cls;
+    int dir;
+  } parked_t;
+
   entry_t lists[NumClasses][NumDirs][$];
   longint unsigned next_seq;
 
+  // Port lists, the returned-head register and the deferral that is appended a cycle late
+  parked_t port_lists[NumPortLists][$];
+  bit ret_valid;
+  parked_t ret_entry;
+  bit append_valid;
+  parked_t append_entry;
+  int unsigned load_next;
+
   function automatic int unsigned lines_of(int unsigned offset, int unsigned bytes);
     return (offset + bytes - 1) / LineBytes - offset / LineBytes + 1;
+  endfunction
+
+  function automatic int list_of(rq_head_t entry, int dir);
+    return 2 * entry.port + dir;
   endfunction
 
   function automatic longint unsigned oldest_live();
@@ -124,6 +177,22 @@ module tb_sched;
     return oldest;
   endfunction
 
+  // Requests of a port anywhere in the queue, which its header caps bound
+  function automatic int unsigned port_requests(int port);
+    int unsigned count = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        for (int index = 0; index < lists[cls][dir].size(); index++) begin
+          count += lists[cls][dir][index].head.port == port;
+        end
+      end
+    end
+    for (int dir = 0; dir < NumDirs; dir++) count += port_lists[2*port+dir].size();
+    count += ret_valid && ret_entry.entry.head.port == port;
+    count += append_valid && append_entry.entry.head.port == port;
+    return count;
+  endfunction
+
   // One new request per class and cycle keeps an active class backlogged
   task automatic refill();
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -133,24 +202,34 @@ module tb_sched;
         int unsigned bytes;
         int unsigned offset;
         int dir;
+        int port;
+        int ports[$];
         bytes = $urandom_range(max_bytes[cls], min_bytes[cls]);
         offset = $urandom_range(BlockBytes - bytes, 0);
         dir = ($urandom_range(99, 0) < read_percent[cls]) ? DirRead : DirWrite;
-        entry.head = '0;
-        entry.head.valid = 1'b1;
-        entry.head.port = port_t'($urandom);
-        entry.head.id = axi_id_t'($urandom);
-        entry.head.lines_m1 = line_index_t'(lines_of(offset, bytes) - 1);
-        entry.head.cost = cost_t'(bytes);
-        if (dir == DirWrite && $urandom_range(99, 0) < atomic_percent[cls]) begin
-          entry.head.atomic = 1'b1;
-          entry.head.lines_m1 = '0;
-          entry.head.cost = cost_t'(2 * $urandom_range(32, 1));
+        for (int candidate = 0; candidate < NumPorts; candidate++) begin
+          if (class_ports[cls][candidate] && port_requests(candidate) < port_requests_max) begin
+            ports.push_back(candidate);
+          end
         end
-        entry.seq = next_seq;
-        entry.head.seq = enq_seq_t'(next_seq);
-        next_seq++;
-        lists[cls][dir].push_back(entry);
+        if (ports.size() != 0) begin
+          port = ports[$urandom_range(ports.size() - 1, 0)];
+          entry.head = '0;
+          entry.head.valid = 1'b1;
+          entry.head.port = port_t'(port);
+          entry.head.id = axi_id_t'($urandom);
+          entry.head.lines_m1 = line_index_t'(lines_of(offset, bytes) - 1);
+          entry.head.cost = cost_t'(bytes);
+          if (dir == DirWrite && $urandom_range(99, 0) < atomic_percent[cls]) begin
+            entry.head.atomic = 1'b1;
+            entry.head.lines_m1 = '0;
+            entry.head.cost = cost_t'(2 * $urandom_range(32, 1));
+          end
+          entry.seq = next_seq;
+          entry.head.seq = enq_seq_t'(next_seq);
+          next_seq++;
+          lists[cls][dir].push_back(entry);
+        end
       end
     end
   endtask
@@ -174,12 +253,17 @@ module tb_sched;
   int unsigned free_write_tags;
   int unsigned free_lines;
   int unsigned free_stream[NumPorts];
+  int unsigned port_lines[NumPorts];
+  int unsigned port_writes[NumPorts];
 
-  // The grant of the previous cycle, which the tracker's flags do not show yet
+  // The grant of the previous cycle, which the tracker's flags do not show yet, and the class
+  // list that the queue pops a cycle late
   bit last_valid;
+  outstanding_t last_taken;
+  bit last_pop;
+  bit last_defer;
   int last_cls;
   int last_dir;
-  outstanding_t last_taken;
   rq_head_t last_head;
 
   function automatic int unsigned room_needed(rq_head_t entry, int dir);
@@ -187,8 +271,16 @@ module tb_sched;
     return entry.atomic ? 1 : 0;
   endfunction
 
-  // Status of a head after every grant so far, as the rule model sees it
-  function automatic head_status_t exact_status(rq_head_t entry, int dir);
+  // The port's caps, after every grant so far
+  function automatic bit cap_fits(rq_head_t entry, int dir);
+    if (dir == DirRead) return port_lines[entry.port] + room_needed(entry, dir) <=
+        port_cap_lines[entry.port];
+    return port_writes[entry.port] + 1 <= port_write_cap[entry.port];
+  endfunction
+
+  // Status of a head after every grant so far, as the rule model sees it. The block-wide part
+  // alone decides for the returned head.
+  function automatic head_status_t exact_status(rq_head_t entry, int dir, bit with_caps);
     head_status_t result;
     if (dir == DirRead) begin
       result.tag_ok = free_read_tags != 0;
@@ -199,6 +291,7 @@ module tb_sched;
       result.room_ok = !entry.atomic || free_stream[entry.port] != 0;
       result.shared_room = 1'b0;
     end
+    if (with_caps) result.room_ok &= cap_fits(entry, dir);
     return result;
   endfunction
 
@@ -208,20 +301,41 @@ module tb_sched;
     head_fit_t fit;
     int unsigned shared_before;
     int unsigned stream_before;
+    int unsigned cap_before;
+    int unsigned writes_before;
     fit = '0;
     shared_before = free_lines;
     stream_before = free_stream[entry.port];
+    cap_before = port_lines[entry.port];
+    writes_before = port_writes[entry.port];
     if (last_valid && last_taken.read_tag) shared_before += last_taken.lines;
     if (last_valid && last_taken.atomic && last_taken.port == entry.port) stream_before++;
+    if (last_valid && last_taken.read_tag && last_taken.port == entry.port) begin
+      cap_before -= last_taken.lines;
+    end
+    if (last_valid && !last_taken.read_tag && last_taken.port == entry.port) writes_before--;
     for (int e = 0; e < FitWindow; e++) begin
       if (dir == DirRead) begin
         fit.shared[e] = shared_before >= room_needed(entry, dir) + e;
-        fit.cap[e] = 1'b1;
+        fit.cap[e] = cap_before + room_needed(entry, dir) + e <= port_cap_lines[entry.port];
       end else begin
         fit.stream[e] = stream_before >= 1 + e;
+        fit.cap[e] = writes_before + 1 + e <= port_write_cap[entry.port];
       end
     end
     return fit;
+  endfunction
+
+  function automatic bit is_fifo();
+    return model_mode == SchedFifo;
+  endfunction
+
+  // A port can take the front of its list under its caps, and its class is not limited
+  function automatic bit front_ready(int list);
+    parked_t front;
+    if (port_lists[list].size() == 0) return 0;
+    front = port_lists[list][0];
+    return cap_fits(front.entry.head, front.dir) && (is_fifo() || !class_limited[front.cls]);
   endfunction
 
   task automatic drive_inputs();
@@ -235,8 +349,8 @@ module tb_sched;
         rq_head_t next;
         entry = (lists[cls][dir].size() != 0) ? lists[cls][dir][0].head : '0;
         next = (lists[cls][dir].size() > 1) ? lists[cls][dir][1].head : '0;
-        // The queue pops the list of the previous grant a cycle late
-        if (last_valid && last_cls == cls && last_dir == dir) begin
+        // The queue pops the list of the previous grant or deferral a cycle late
+        if (last_pop && last_cls == cls && last_dir == dir) begin
           head[cls][dir] <= last_head;
           head_next[cls][dir] <= entry;
         end else begin
@@ -244,7 +358,7 @@ module tb_sched;
           head_next[cls][dir] <= next;
         end
         head_fit[cls][dir] <= fit_flags(entry, dir);
-        status[cls][dir] <= exact_status(entry, dir);
+        status[cls][dir] <= exact_status(entry, dir, 1);
       end
     end
     tags_free <= '{
@@ -254,6 +368,25 @@ module tb_sched;
         write_two: write_before >= 2
     };
     trk_ready <= $urandom_range(99, 0) < ready_percent;
+
+    // Busy and draining port lists, from the state after this cycle's grant and load. A list
+    // whose only request sits in the returned register drains.
+    for (int list = 0; list < NumPortLists; list++) begin
+      bit busy;
+      busy = port_lists[list].size() != 0 ||
+          (ret_valid && list_of(ret_entry.entry.head, ret_entry.dir) == list);
+      port_busy[list] <= busy;
+      port_drain[list] <= busy && (port_lists[list].size() == 0 || front_ready(list));
+    end
+    if (ret_valid) begin
+      ret_head <= '{head: ret_entry.entry.head, cls: class_t'(ret_entry.cls), dir: dir_e'(ret_entry.dir)};
+      ret_fit <= fit_flags(ret_entry.entry.head, ret_entry.dir);
+    end else begin
+      ret_head <= '0;
+      ret_fit <= '0;
+    end
+    defer_ok <= $urandom_range(99, 0) < defer_ok_percent;
+    refill_req <= $urandom_range(99, 0) < refill_percent;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -261,12 +394,25 @@ module tb_sched;
   // ---------------------------------------------------------------------------
 
   // Active configuration as the model sees it, from the scheduler's reset values
-  sched_mode_e model_mode;
   int unsigned model_quantum[NumClasses];
   int unsigned model_group[NumClasses];
   longint model_deficit[NumClasses];
   bit model_applied;
   bit expect_applied;
+
+  // PORT_WAIT counts per list head, and the pop of the previous cycle that can restart them
+  int unsigned model_count[NumClasses][NumDirs];
+  bit popped[NumClasses][NumDirs];
+  bit popped_by_defer;
+  int popped_port;
+
+  // Our own deferral of the previous cycle, which the busy flags do not show yet
+  bit sent_valid;
+  int sent_list;
+
+  // What the registered outputs must show in the next cycle
+  bit expect_limited[NumClasses];
+  sched_status_t expect_status;
 
   // Measurements
   longint unsigned class_bytes[NumClasses];
@@ -282,6 +428,15 @@ module tb_sched;
   longint unsigned empty_cycles[NumClasses];
   longint unsigned simultaneous_expiries;
   bit last_expired[NumClasses];
+  longint unsigned return_grants;
+  longint unsigned return_floor_grants;
+  longint unsigned busy_deferrals;
+  longint unsigned wait_deferrals;
+  longint unsigned exact_wait_deferrals;
+  longint unsigned class_deferrals[NumClasses];
+  longint unsigned hold_cycles;
+  longint unsigned hold_other_grants;
+  int unsigned hold_class;
 
   task automatic model_reset();
     model_mode = SchedDrr;
@@ -291,9 +446,16 @@ module tb_sched;
       model_deficit[cls] = 0;
       wait_count[cls] = 0;
       max_wait[cls] = 0;
+      expect_limited[cls] = 0;
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        model_count[cls][dir] = 0;
+        popped[cls][dir] = 0;
+      end
     end
     model_applied  = 0;
     expect_applied = 0;
+    sent_valid = 0;
+    expect_status = '0;
   endtask
 
   function automatic bit is_older(longint unsigned first, longint unsigned second);
@@ -321,32 +483,50 @@ module tb_sched;
   // Checks one cycle's grant against the rules and moves the model on
   task automatic model_cycle();
     bit valid[NumClasses][NumDirs];
+    bit live[NumClasses][NumDirs];
+    bit busy_head[NumClasses][NumDirs];
+    bit held[NumClasses][NumDirs];
     bit ok[NumClasses][NumDirs];
     bit usable[NumClasses][NumDirs];
+    bit deferrable[NumClasses][NumDirs];
+    bit restart[NumClasses][NumDirs];
+    bit due[NumClasses][NumDirs];
     bit backlogged[NumClasses];
+    bit active[NumClasses];
     bit eligible[NumClasses];
+    bit class_held[NumClasses];
     int pick[NumClasses];
     bit read_tag_wait[NumClasses];
     bit write_tag_wait[NumClasses];
     bit room_wait[NumClasses];
+    bit port_hold[NumClasses][NumPortLists];
     bit contender[NumClasses];
     bit in_scope[NumClasses];
+    bit wait_pending[NumClasses];
     bit watchdog_set[NumClasses];
     bit min_rate_set[NumClasses];
     bit ready_set[NumClasses];
     bit any_watchdog, any_min_rate, any_ready, any_contender, any_backlog, any_deficit_left;
+    bit any_deferrable, any_room_wait, any_read_tag_wait, any_write_tag_wait;
     bit round_set[NumClasses];
     bit any_round_grant;
     bit turn_valid;
     int turn_cls;
-    bit strict, fifo, can_grant, round_end, boundary, apply;
-    int scope_group, watchdog_group;
+    bit strict, fifo, can_link, can_grant, round_end, boundary, apply;
+    bit ret_live, ret_usable, ret_room_wait;
+    head_status_t ret_status;
+    bit watchdog_go, ret_go, defer_go, side_go;
+    int scope_group, watchdog_group, wait_group;
     int cls_granted, dir_granted;
+    int ret_cls_granted;
+    int deferred_cls, deferred_dir;
     longint unsigned cost;
+    longint unsigned oldest_live_seq;
 
     strict = model_mode == SchedStrict;
     fifo = model_mode == SchedFifo;
-    can_grant = link_active && trk_ready;
+    can_link = link_active && trk_ready;
+    can_grant = can_link && !refill_req;
 
     for (int cls = 0; cls < NumClasses; cls++) begin
       if (u_sched.deficit_q[cls] !== DeficitWidth'(model_deficit[cls])) begin
@@ -354,49 +534,101 @@ module tb_sched;
              "class %0d deficit %0d, model %0d", cls, u_sched.deficit_q[cls], model_deficit[cls]));
         model_deficit[cls] = u_sched.deficit_q[cls];
       end
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        if (u_sched.u_defer.count_q[NumDirs*cls+dir] !== cycles_t'(model_count[cls][dir])) begin
+          fail($sformatf("class %0d dir %0d PORT_WAIT count %0d, model %0d", cls, dir,
+                         u_sched.u_defer.count_q[NumDirs*cls+dir], model_count[cls][dir]));
+          model_count[cls][dir] = u_sched.u_defer.count_q[NumDirs*cls+dir];
+        end
+      end
+      if (class_limited[cls] !== expect_limited[cls]) begin
+        fail($sformatf("class %0d limited flag is %b", cls, class_limited[cls]));
+      end
+    end
+    if (sched_status.valid !== expect_status.valid || sched_status.defer !== expect_status.defer ||
+        ((expect_status.valid || expect_status.defer) && sched_status !== expect_status)) begin
+      fail($sformatf("status %p, expected %p", sched_status, expect_status));
     end
 
     if (cfg_applied !== expect_applied) begin
       fail($sformatf("cfg_applied_o is %b, expected %b", cfg_applied, expect_applied));
     end
 
-    // Heads the tracker can take
+    // Heads that wait for their port list, heads held by their port, heads the tracker can take
     any_backlog = 0;
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < NumDirs; dir++) begin
         valid[cls][dir] = lists[cls][dir].size() != 0;
-        ok[cls][dir] = valid[cls][dir] && status[cls][dir].tag_ok && status[cls][dir].room_ok;
+        busy_head[cls][dir] = 0;
+        live[cls][dir] = 0;
+        held[cls][dir] = 0;
+        restart[cls][dir] = !valid[cls][dir];
+        if (valid[cls][dir]) begin
+          rq_head_t entry;
+          int list;
+          bit busy;
+          entry = lists[cls][dir][0].head;
+          list = list_of(entry, dir);
+          busy = port_busy[list] || (sent_valid && sent_list == list);
+          busy_head[cls][dir] = busy && !port_drain[list];
+          live[cls][dir] = !busy && !port_drain[list];
+          held[cls][dir] = live[cls][dir] && !cap_fits(entry, dir);
+          restart[cls][dir] = popped[cls][dir] && (popped_by_defer || entry.port != popped_port);
+        end
+        ok[cls][dir] = live[cls][dir] && status[cls][dir].tag_ok && status[cls][dir].room_ok;
       end
       backlogged[cls] = valid[cls][0] || valid[cls][1];
+      active[cls] = live[cls][0] || live[cls][1];
       any_backlog |= backlogged[cls];
     end
 
+    // The returned head, on its block-wide status
+    ret_live = ret_valid;
+    ret_status = ret_valid ? exact_status(ret_entry.entry.head, ret_entry.dir, 0) : '0;
+
     // Expired classes and the class whose DRR turn it is keep what they wait for from
-    // everyone else. The turn is read from the scheduler and checked below.
+    // everyone else, a head held by its port only from its own port. The turn is read from the
+    // scheduler and checked below.
     turn_valid = u_sched.turn_valid_q;
     turn_cls = u_sched.turn_cls_q;
     if (turn_valid) begin
       bit covered = 0;
       for (int dir = 0; dir < NumDirs; dir++) begin
-        covered |= lists[turn_cls][dir].size() != 0 &&
+        covered |= live[turn_cls][dir] &&
             model_deficit[turn_cls] >= lists[turn_cls][dir][0].head.cost;
       end
       turn_valid = covered;
     end
+    any_room_wait = 0;
+    any_read_tag_wait = 0;
+    any_write_tag_wait = 0;
     for (int cls = 0; cls < NumClasses; cls++) begin
       bit waits;
-      waits = (expired[cls] || (turn_valid && cls == turn_cls)) && backlogged[cls] &&
+      waits = (expired[cls] || (turn_valid && cls == turn_cls)) && active[cls] &&
           !ok[cls][0] && !ok[cls][1];
-      read_tag_wait[cls] = waits && valid[cls][DirRead] && !status[cls][DirRead].tag_ok;
-      write_tag_wait[cls] = waits && valid[cls][DirWrite] && !status[cls][DirWrite].tag_ok;
-      room_wait[cls] = waits && ((valid[cls][DirRead] && !status[cls][DirRead].room_ok) ||
-                                 (valid[cls][DirWrite] && !status[cls][DirWrite].room_ok));
+      read_tag_wait[cls] = waits && live[cls][DirRead] && !status[cls][DirRead].tag_ok;
+      write_tag_wait[cls] = waits && live[cls][DirWrite] && !status[cls][DirWrite].tag_ok;
+      room_wait[cls] = 0;
+      for (int list = 0; list < NumPortLists; list++) port_hold[cls][list] = 0;
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        if (waits && held[cls][dir]) begin
+          port_hold[cls][list_of(lists[cls][dir][0].head, dir)] = 1;
+        end else if (waits && live[cls][dir] && !status[cls][dir].room_ok) begin
+          room_wait[cls] = 1;
+        end
+      end
+      any_room_wait |= room_wait[cls];
+      any_read_tag_wait |= read_tag_wait[cls];
+      any_write_tag_wait |= write_tag_wait[cls];
     end
+    ret_room_wait = ret_live && !ret_status.room_ok;
+    ret_usable = ret_live && ret_status.tag_ok && ret_status.room_ok &&
+        !(any_room_wait && ret_status.shared_room);
     for (int cls = 0; cls < NumClasses; cls++) begin
       bit other_read_tag, other_write_tag, other_room;
-      other_read_tag = 0;
-      other_write_tag = 0;
-      other_room = 0;
+      other_read_tag = ret_live && ret_entry.dir == DirRead && !ret_status.tag_ok;
+      other_write_tag = ret_live && ret_entry.dir == DirWrite && !ret_status.tag_ok;
+      other_room = ret_room_wait;
       for (int other = 0; other < NumClasses; other++) begin
         if (other != cls) begin
           other_read_tag |= read_tag_wait[other];
@@ -404,22 +636,30 @@ module tb_sched;
           other_room |= room_wait[other];
         end
       end
-      usable[cls][DirRead] = ok[cls][DirRead] && !other_read_tag &&
-          !(other_room && status[cls][DirRead].shared_room);
-      usable[cls][DirWrite] = ok[cls][DirWrite] && !other_write_tag &&
-          !(other_room && status[cls][DirWrite].shared_room);
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        bit port_blocked = 0;
+        if (live[cls][dir]) begin
+          for (int other = 0; other < NumClasses; other++) begin
+            port_blocked |= other != cls && port_hold[other][list_of(lists[cls][dir][0].head, dir)];
+          end
+        end
+        usable[cls][dir] = ok[cls][dir] && !(dir == DirRead ? other_read_tag : other_write_tag) &&
+            !(other_room && status[cls][dir].shared_room) &&
+            !(port_blocked && (dir == DirWrite || status[cls][dir].shared_room));
+      end
       eligible[cls] = usable[cls][DirRead] || usable[cls][DirWrite];
       if (usable[cls][DirRead] && usable[cls][DirWrite]) begin
         pick[cls] = is_older(entry_seq(cls, DirWrite), entry_seq(cls, DirRead)) ? DirWrite :
             DirRead;
       end else if (usable[cls][DirRead] || usable[cls][DirWrite]) begin
         pick[cls] = usable[cls][DirWrite] ? DirWrite : DirRead;
-      end else if (valid[cls][DirRead] && valid[cls][DirWrite]) begin
+      end else if (live[cls][DirRead] && live[cls][DirWrite]) begin
         pick[cls] = is_older(entry_seq(cls, DirWrite), entry_seq(cls, DirRead)) ? DirWrite :
             DirRead;
       end else begin
-        pick[cls] = valid[cls][DirWrite] ? DirWrite : DirRead;
+        pick[cls] = live[cls][DirWrite] ? DirWrite : DirRead;
       end
+      class_held[cls] = !eligible[cls] && held[cls][pick[cls]];
     end
 
     // Candidate sets. The bucket flags are taken from the scheduler's rate unit, whose
@@ -427,9 +667,12 @@ module tb_sched;
     for (int cls = 0; cls < NumClasses; cls++) begin
       contender[cls] = eligible[cls] && u_sched.under_max[cls] && u_sched.under_cc[cls];
       watchdog_set[cls] = expired[cls] && eligible[cls];
+      wait_pending[cls] = u_sched.under_max[cls] && u_sched.under_cc[cls] &&
+          (eligible[cls] || class_held[cls]);
     end
     watchdog_group = lowest_group_of(watchdog_set);
     scope_group = lowest_group_of(contender);
+    wait_group = lowest_group_of(wait_pending);
     any_watchdog = 0;
     any_min_rate = 0;
     any_ready = 0;
@@ -438,7 +681,7 @@ module tb_sched;
       if (strict && model_group[cls] != watchdog_group) watchdog_set[cls] = 0;
       in_scope[cls] = !strict || model_group[cls] == scope_group;
       min_rate_set[cls] = !fifo && contender[cls] && u_sched.min_tokens[cls];
-      ready_set[cls] = !fifo && contender[cls] && in_scope[cls] && backlogged[cls] &&
+      ready_set[cls] = !fifo && contender[cls] && in_scope[cls] &&
           model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
       any_watchdog |= watchdog_set[cls];
       any_min_rate |= min_rate_set[cls];
@@ -446,14 +689,43 @@ module tb_sched;
       any_contender |= contender[cls] && in_scope[cls];
     end
 
+    // Heads whose class is due, and the deferrable heads
+    oldest_live_seq = next_seq;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        if (live[cls][dir] && entry_seq(cls, dir) < oldest_live_seq) begin
+          oldest_live_seq = entry_seq(cls, dir);
+        end
+      end
+    end
+    any_deferrable = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        due[cls][dir] = expired[cls] || (fifo ?
+            live[cls][dir] && entry_seq(cls, dir) == oldest_live_seq :
+            (!strict || model_group[cls] == wait_group) && u_sched.under_max[cls] &&
+            u_sched.under_cc[cls] && live[cls][dir] &&
+            model_deficit[cls] >= lists[cls][dir][0].head.cost);
+        deferrable[cls][dir] = busy_head[cls][dir] ||
+            (held[cls][dir] && !restart[cls][dir] && model_count[cls][dir] >= defer_cfg.port_wait);
+        any_deferrable |= deferrable[cls][dir];
+      end
+    end
+
+    // The levels ahead of min rate and DRR
+    watchdog_go = can_grant && any_watchdog;
+    ret_go = can_link && ret_usable && !watchdog_go;
+    defer_go = defer_ok && !refill_req && any_deferrable && !watchdog_go && !ret_go;
+    side_go = ret_go || defer_go;
+
     // Round end and shadow apply, the round waiting for classes with deficit left
     any_deficit_left = 0;
     for (int cls = 0; cls < NumClasses; cls++) begin
-      any_deficit_left |= backlogged[cls] && in_scope[cls] && u_sched.under_max[cls] &&
-          u_sched.under_cc[cls] && !u_sched.turn_passed_q[cls] &&
+      any_deficit_left |= active[cls] && !class_held[cls] && in_scope[cls] &&
+          u_sched.under_max[cls] && u_sched.under_cc[cls] && !u_sched.turn_passed_q[cls] &&
           model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
     end
-    round_end = can_grant && !fifo && !any_watchdog && !any_min_rate && !any_ready &&
+    round_end = can_grant && !side_go && !fifo && !any_watchdog && !any_min_rate && !any_ready &&
         any_contender && !any_deficit_left;
     boundary = round_end || !any_backlog || !link_active || fifo;
     apply = cfg.update && boundary && !model_applied;
@@ -474,10 +746,44 @@ module tb_sched;
     // The grant
     cls_granted = -1;
     dir_granted = -1;
-    if (grant.valid === 1'b1) begin
+    ret_cls_granted = -1;
+    deferred_cls = -1;
+    deferred_dir = -1;
+    if (grant.valid === 1'b1 && grant.kind == GrantReturn) begin
+      if (!ret_go) fail("returned grant out of its level");
+      if (!ret_live) begin
+        fail("returned grant without a returned head");
+      end else begin
+        if (grant.cls != ret_entry.cls || grant.dir != ret_entry.dir) fail("returned grant names another list");
+        if (u_sched.grant_head !== ret_entry.entry.head) fail("returned head differs");
+        if (grant.stream !== (ret_entry.dir == DirWrite && ret_entry.entry.head.atomic)) begin
+          fail("returned grant home differs");
+        end
+        ret_cls_granted = ret_entry.cls;
+      end
+    end else if (grant.valid === 1'b1 && grant.kind == GrantDefer) begin
+      if (!defer_go) fail("deferral out of its level");
+      if (!deferrable[grant.cls][grant.dir]) begin
+        fail($sformatf("deferral of class %0d dir %0d, which is not deferrable", grant.cls,
+                       grant.dir));
+      end else begin
+        if (u_sched.grant_head !== lists[grant.cls][grant.dir][0].head) fail("deferred head differs");
+        deferred_cls = grant.cls;
+        deferred_dir = grant.dir;
+        if (busy_head[grant.cls][grant.dir]) begin
+          busy_deferrals++;
+        end else begin
+          wait_deferrals++;
+          exact_wait_deferrals += model_count[grant.cls][grant.dir] == defer_cfg.port_wait;
+        end
+        class_deferrals[grant.cls]++;
+      end
+    end else if (grant.valid === 1'b1) begin
       cls_granted = grant.cls;
       dir_granted = grant.dir;
-      if (!can_grant) fail("grant without link or tracker");
+      if (grant.kind != GrantHead) fail("grant of an unknown kind");
+      if (!can_grant) fail("grant without link, tracker or slot");
+      if (side_go) fail("class grant while the returned head or a deferral goes first");
       if (!usable[cls_granted][dir_granted]) begin
         fail($sformatf("grant of class %0d dir %0d, which is not eligible", cls_granted, dir_granted
              ));
@@ -499,9 +805,11 @@ module tb_sched;
       end
     end else if (grant.valid !== 1'b0) begin
       fail("grant valid unknown");
+    end else if (side_go) begin
+      fail("no grant, but the returned head or a deferral can go");
     end
 
-    if (can_grant && cls_granted >= 0) begin
+    if (can_grant && !side_go && cls_granted >= 0) begin
       if (any_watchdog) begin
         if (!watchdog_set[cls_granted]) begin
           fail($sformatf("class %0d granted while an expired class waits", cls_granted));
@@ -543,18 +851,32 @@ module tb_sched;
       end
     end
 
-    taken_valid = can_grant && cls_granted >= 0;
-    taken_cls = cls_granted;
-    taken_dir = dir_granted;
+    taken_valid = grant.valid === 1'b1 && (cls_granted >= 0 || ret_cls_granted >= 0 ||
+                                            deferred_cls >= 0);
+    taken_kind = grant.kind;
+    taken_cls = grant.cls;
+    taken_dir = grant.dir;
 
     // Work conservation
-    if (can_grant && cls_granted < 0) begin
+    if (can_grant && !side_go && cls_granted < 0) begin
       bit fifo_any = 0;
       for (int cls = 0; cls < NumClasses; cls++) fifo_any |= fifo && eligible[cls];
       if (any_watchdog || any_min_rate || any_ready || fifo_any || any_round_grant)
         fail("no grant, but a class can go");
     end
 
+    // Registered outputs of the next cycle
+    expect_status = '0;
+    if (grant.valid === 1'b1) begin
+      expect_status.valid = grant.kind != GrantDefer;
+      expect_status.defer = grant.kind == GrantDefer;
+      expect_status.cls = grant.cls;
+      expect_status.dir = grant.dir;
+      expect_status.bytes = u_sched.grant_head.cost;
+    end
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      expect_limited[cls] = !fifo && !(u_sched.under_max[cls] && u_sched.under_cc[cls]);
+    end
 
     // Deficits
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -564,6 +886,12 @@ module tb_sched;
       limit   = cfg.quantum[cls] * QuantumUnitBytes + DeficitSlackBytes;
       if (!backlogged[cls]) begin
         model_deficit[cls] = 0;
+      end else if (cls == ret_cls_granted && !fifo) begin
+        cost = ret_entry.entry.head.cost;
+        if (measuring) begin
+          return_floor_grants += model_deficit[cls] < cost;
+        end
+        model_deficit[cls] = (model_deficit[cls] > cost) ? model_deficit[cls] - cost : 0;
       end else if (cls == cls_granted && !fifo) begin
         cost = lists[cls_granted][dir_granted][0].head.cost;
         if (round_end) model_deficit[cls] += quantum * QuantumUnitBytes;
@@ -585,7 +913,27 @@ module tb_sched;
       end
     end
 
-    // Head waits, counted like the watchdog does
+    // PORT_WAIT counts, which pause while the head fits or its class is not due
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        if (restart[cls][dir]) begin
+          model_count[cls][dir] = 0;
+        end else if (held[cls][dir] && due[cls][dir] && model_count[cls][dir] < PortWaitMax) begin
+          model_count[cls][dir]++;
+        end
+      end
+    end
+
+    // The hold of an expired class held by its port, against service of the other ports
+    if (measuring && expired[hold_class] && held[hold_class][DirRead] && !ok[hold_class][DirWrite]) begin
+      hold_cycles++;
+      if (cls_granted >= 0 && cls_granted != hold_class && dir_granted == DirRead &&
+          lists[cls_granted][dir_granted][0].head.port != lists[hold_class][DirRead][0].head.port) begin
+        hold_other_grants++;
+      end
+    end
+
+    // Head waits, counted like the watchdog does. A returned grant leaves the class list alone.
     simultaneous_expiries += $countones(wd_status.expire_evt) >= 2;
     for (int cls = 0; cls < NumClasses; cls++) begin
       bit expect_expired;
@@ -602,7 +950,7 @@ module tb_sched;
         fail($sformatf("class %0d expiry event is %b", cls, wd_status.expire_evt[cls]));
       end
       last_expired[cls] = expect_expired;
-      if (!backlogged[cls] || cls == cls_granted) begin
+      if (!backlogged[cls] || cls == cls_granted || cls == deferred_cls) begin
         wait_count[cls] = 0;
       end else begin
         wait_count[cls]++;
@@ -624,53 +972,115 @@ module tb_sched;
       class_bytes[cls_granted] += lists[cls_granted][dir_granted][0].head.cost;
       class_grants[cls_granted]++;
     end
+    if (measuring && ret_cls_granted >= 0) begin
+      class_bytes[ret_cls_granted] += ret_entry.entry.head.cost;
+      class_grants[ret_cls_granted]++;
+      return_grants++;
+    end
   endtask
 
   // Queue pops and tracker debits of the grant just made, and releases
   // The grant as the rule model saw it in the middle of the cycle, before the edge moved the
   // scheduler's registers
   bit taken_valid;
+  grant_kind_e taken_kind;
   int taken_cls;
   int taken_dir;
 
-  task automatic apply_grant();
+  task automatic take_resources(rq_head_t granted, int dir);
     outstanding_t entry;
+    int unsigned latency;
+    latency = port_slow[granted.port] ? $urandom_range(slow_latency_max, slow_latency_min) :
+        $urandom_range(latency_max, latency_min);
+    entry.release_cycle = cycle + latency;
+    entry.read_tag = dir == DirRead;
+    entry.atomic = granted.atomic && !entry.read_tag;
+    entry.port = granted.port;
+    entry.lines = room_needed(granted, dir);
+    if (entry.read_tag) begin
+      free_read_tags--;
+      free_lines -= entry.lines;
+      port_lines[entry.port] += entry.lines;
+    end else begin
+      free_write_tags--;
+      port_writes[entry.port]++;
+      if (entry.atomic) free_stream[entry.port]--;
+    end
+    outstanding.push_back(entry);
+    last_valid = 1;
+    last_taken = entry;
+  endtask
+
+  // The returned register is loaded, round robin, with the front of a list whose port can take it
+  task automatic load_returned();
+    for (int step = 0; step < NumPortLists; step++) begin
+      int list;
+      list = (load_next + step) % NumPortLists;
+      if (front_ready(list)) begin
+        ret_entry = port_lists[list].pop_front();
+        ret_valid = 1;
+        load_next = list + 1;
+        break;
+      end
+    end
+  endtask
+
+  task automatic apply_grant();
+    bit ret_was_empty;
     last_valid = 0;
+    last_pop = 0;
+    last_defer = 0;
+    sent_valid = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) popped[cls][dir] = 0;
+    end
+    ret_was_empty = !ret_valid;
+    if (append_valid) begin
+      port_lists[list_of(append_entry.entry.head, append_entry.dir)].push_back(append_entry);
+      append_valid = 0;
+    end
     if (taken_valid) begin
       rq_head_t granted;
-      granted = lists[taken_cls][taken_dir][0].head;
-      void'(lists[taken_cls][taken_dir].pop_front());
-      entry.release_cycle = cycle + $urandom_range(latency_max, latency_min);
-      entry.read_tag = taken_dir == DirRead;
-      entry.atomic = granted.atomic && !entry.read_tag;
-      entry.port = granted.port;
-      entry.lines = room_needed(granted, taken_dir);
-      if (entry.read_tag) begin
-        free_read_tags--;
-        free_lines -= entry.lines;
+      if (taken_kind == GrantReturn) begin
+        take_resources(ret_entry.entry.head, taken_dir);
+        ret_valid = 0;
       end else begin
-        free_write_tags--;
-        if (entry.atomic) free_stream[entry.port]--;
+        granted = lists[taken_cls][taken_dir][0].head;
+        append_entry = '{entry: lists[taken_cls][taken_dir][0], cls: taken_cls, dir: taken_dir};
+        void'(lists[taken_cls][taken_dir].pop_front());
+        if (taken_kind == GrantDefer) begin
+          append_valid = 1;
+          last_defer = 1;
+          sent_valid = 1;
+          sent_list = list_of(granted, taken_dir);
+        end else begin
+          take_resources(granted, taken_dir);
+        end
+        last_pop = 1;
+        last_cls = taken_cls;
+        last_dir = taken_dir;
+        last_head = granted;
+        popped[taken_cls][taken_dir] = 1;
+        popped_by_defer = taken_kind == GrantDefer;
+        popped_port = granted.port;
       end
-      outstanding.push_back(entry);
-      last_valid = 1;
-      last_cls = taken_cls;
-      last_dir = taken_dir;
-      last_taken = entry;
-      last_head = granted;
     end
+    taken_valid = 0;
     for (int index = outstanding.size() - 1; index >= 0; index--) begin
-      if (outstanding[index].release_cycle <= cycle) begin
+      if (outstanding[index].release_cycle <= cycle && !port_stalled[outstanding[index].port]) begin
         if (outstanding[index].read_tag) begin
           free_read_tags++;
           free_lines += outstanding[index].lines;
+          port_lines[outstanding[index].port] -= outstanding[index].lines;
         end else begin
           free_write_tags++;
+          port_writes[outstanding[index].port]--;
           if (outstanding[index].atomic) free_stream[outstanding[index].port]++;
         end
         outstanding.delete(index);
       end
     end
+    if (ret_was_empty) load_returned();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -723,6 +1133,14 @@ module tb_sched;
     measured_cycles = 0;
     watchdog_grants = 0;
     min_rate_grants = 0;
+    return_grants = 0;
+    return_floor_grants = 0;
+    busy_deferrals = 0;
+    wait_deferrals = 0;
+    exact_wait_deferrals = 0;
+    hold_cycles = 0;
+    hold_other_grants = 0;
+    for (int cls = 0; cls < NumClasses; cls++) class_deferrals[cls] = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -947,7 +1365,9 @@ module tb_sched;
   endfunction
 
   always @(negedge clk) begin
-    if (running && grant.valid === 1'b1 && link_active && trk_ready) grants_seen[grant.cls]++;
+    if (running && grant.valid === 1'b1 && grant.kind != GrantDefer && link_active && trk_ready) begin
+      grants_seen[grant.cls]++;
+    end
   end
 
   // One class needs four response buffer lines while the others take single lines
@@ -1046,6 +1466,145 @@ module tb_sched;
     if (min_rate_grants == 0) fail("no min-rate grant");
   endtask
 
+  // Requests of port 0 hit its caps while the port is stalled. Its first held head is deferred
+  // exactly at PORT_WAIT and the heads behind it follow onto the port list at once, in DRR,
+  // strict-priority and FIFO mode. The port runs again between the modes, so its lists drain.
+  task automatic report_deferrals(string label);
+    $display("DEFER %s: %0d at PORT_WAIT (%0d exactly), %0d behind a busy list, %0d returned, %0d grants in %0d cycles",
+             label, wait_deferrals, exact_wait_deferrals, busy_deferrals, return_grants,
+             total_grants(), measured_cycles);
+  endtask
+
+  task automatic check_port_deferrals(string label);
+    report_deferrals(label);
+    if (exact_wait_deferrals == 0) fail($sformatf("%s: no head deferred at PORT_WAIT", label));
+    if (busy_deferrals == 0) fail($sformatf("%s: no head deferred behind a busy list", label));
+    if (total_grants() < measured_cycles / 2) fail($sformatf("%s: the other ports stalled", label));
+  endtask
+
+  task automatic test_port_wait();
+    cfg_sched_t next;
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    defer_cfg.port_wait = cycles_t'(300);
+    port_cap_lines[0] = 8;
+    port_write_cap[0] = 4;
+    port_requests_max = 24;
+    latency_min = 20;
+    latency_max = 60;
+    next = weights_cfg(weights_8421, 4);
+    for (int mode = 0; mode < 3; mode++) begin
+      next.mode = (mode == 0) ? SchedDrr : (mode == 1) ? SchedStrict : SchedFifo;
+      program_cfg(next);
+      port_stalled[0] = 1;
+      clear_counts();
+      measuring = 1;
+      run_cycles(12000);
+      measuring = 0;
+      check_port_deferrals(next.mode.name());
+      port_stalled[0] = 0;
+      run_cycles(3000);
+    end
+
+    // Strict priority with class 6 alone on port 0. It counts while it is the lowest group that
+    // could go, and pauses for good once class 0 has work on the other ports.
+    next.mode = SchedStrict;
+    program_cfg(next);
+    defer_cfg.port_wait = '1;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      traffic_on[cls] = cls >= 6;
+      for (int port = 0; port < NumPorts; port++) class_ports[cls][port] = (cls == 6) == (port == 0);
+    end
+    read_percent[6] = 100;
+    port_stalled[0] = 1;
+    run_cycles(3000);
+    begin
+      cycles_t counted;
+      counted = u_sched.u_defer.count_q[NumDirs*6+DirRead];
+      $display("WAIT class 6 counted %0d cycles while due", counted);
+      if (counted == 0) fail("class 6 never counted while it was due");
+      traffic_on[0] = 1;
+      run_cycles(3000);
+      if (u_sched.u_defer.count_q[NumDirs*6+DirRead] > counted + 2) begin
+        fail($sformatf("class 6 counted on to %0d while class 0 was in scope",
+                       u_sched.u_defer.count_q[NumDirs*6+DirRead]));
+      end
+      if (grants_seen[0] == 0) fail("class 0 never granted");
+    end
+  endtask
+
+  // Class 7 sends 256-byte reads to port 0 only, which is slow and whose cap is eight lines,
+  // while the other classes send small reads to every port. Once class 7 expires, its held head
+  // keeps port 0's freed lines from the other classes' port 0 reads, and the reads of ports 1 to
+  // 3 go on.
+  task automatic test_port_hold();
+    check_wait_bound = 0;
+    wd_cfg.threshold = cycles_t'(300);
+    defer_cfg.port_wait = '1;
+    port_cap_lines[0] = 8;
+    port_slow[0] = 1;
+    slow_latency_min = 400;
+    slow_latency_max = 800;
+    latency_min = 20;
+    latency_max = 60;
+    hold_class = 7;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      read_percent[cls] = 100;
+      min_bytes[cls] = (cls == 7) ? BlockBytes : 1;
+      max_bytes[cls] = (cls == 7) ? BlockBytes : LineBytes;
+      list_depth[cls] = (cls == 7) ? 1 : ListDepth;
+      for (int port = 0; port < NumPorts; port++) class_ports[cls][port] = cls != 7 || port == 0;
+    end
+    program_cfg(weights_cfg(weights_8421, 4));
+    run_cycles(2000);
+    clear_counts();
+    measuring = 1;
+    run_cycles(40000);
+    measuring = 0;
+    $display("HOLD class 7 held by port 0 and expired for %0d cycles, %0d reads of other ports granted meanwhile, class 7 granted %0d times",
+             hold_cycles, hold_other_grants, class_grants[7]);
+    if (hold_cycles == 0) fail("class 7 was never expired and held by its port");
+    if (hold_other_grants * 2 < hold_cycles) fail("other ports lost their service to the hold");
+    if (class_grants[7] < 10) fail("class 7 never collected its port's lines");
+  endtask
+
+  // Port 0 stalls and recovers in turns, with deferral slots and refill requests of the queue
+  // at random. Its deferred requests come back through the returned head, which is granted at
+  // its own level and charges its class's deficit only down to zero.
+  task automatic test_returned();
+    cfg_sched_t next;
+    check_wait_bound = 0;
+    wd_cfg.threshold = cycles_t'(2000);
+    defer_cfg.port_wait = cycles_t'(100);
+    port_cap_lines[0] = 8;
+    port_write_cap[0] = 4;
+    port_requests_max = 24;
+    latency_min = 20;
+    latency_max = 80;
+    defer_ok_percent = 90;
+    refill_percent = 5;
+    next = weights_cfg(weights_8421, 1);
+    for (int mode = 0; mode < 2; mode++) begin
+      next.mode = (mode == 0) ? SchedDrr : SchedFifo;
+      program_cfg(next);
+      clear_counts();
+      measuring = 1;
+      repeat (6) begin
+        port_stalled[0] = 1;
+        run_cycles(2000);
+        port_stalled[0] = 0;
+        run_cycles(2000);
+      end
+      measuring = 0;
+      report_deferrals(next.mode.name());
+      $display("RETURN %0d returned grants, %0d charged down to zero", return_grants,
+               return_floor_grants);
+      if (return_grants < 50) fail("few returned grants");
+      if (busy_deferrals == 0 || wait_deferrals == 0) fail("no deferrals of both kinds");
+      if (mode == 0 && return_floor_grants == 0) fail("no returned grant above its deficit");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1057,6 +1616,13 @@ module tb_sched;
     next_seq = 0;
     cfg = '0;
     wd_cfg.threshold = cycles_t'(4096);
+    defer_cfg.port_wait = cycles_t'(1024);
+    ret_head = '0;
+    ret_fit = '0;
+    port_busy = '0;
+    port_drain = '0;
+    defer_ok = 1'b0;
+    refill_req = 1'b0;
     link_active = 1'b1;
     link_width = WidthX4;
     cc_rate = {NumClasses{rate_t'(RateOne)}};
@@ -1073,7 +1639,25 @@ module tb_sched;
       atomic_percent[cls] = 5;
       min_bytes[cls] = 1;
       max_bytes[cls] = BlockBytes;
+      for (int port = 0; port < NumPorts; port++) class_ports[cls][port] = 1;
     end
+    for (int port = 0; port < NumPorts; port++) begin
+      port_cap_lines[port] = RspBufLines;
+      port_write_cap[port] = NumWriteTags;
+      port_stalled[port] = 0;
+      port_slow[port] = 0;
+      port_lines[port] = 0;
+      port_writes[port] = 0;
+    end
+    port_requests_max = RqEntries;
+    slow_latency_min = 1000;
+    slow_latency_max = 2000;
+    defer_ok_percent = 100;
+    refill_percent = 0;
+    ret_valid = 0;
+    append_valid = 0;
+    load_next = 0;
+    hold_class = 0;
     read_tags_total = NumReadTags;
     write_tags_total = NumWriteTags;
     room_lines_total = RspBufLines;
@@ -1092,6 +1676,7 @@ module tb_sched;
     free_lines = room_lines_total;
     for (int port = 0; port < NumPorts; port++) free_stream[port] = StreamBufLines;
     last_valid = 0;
+    last_pop = 0;
     running = 1;
 
     case (test_name)
@@ -1106,6 +1691,9 @@ module tb_sched;
       "fifo": test_fifo();
       "min_rate": test_min_rate();
       "turn_unfit": test_turn_unfit();
+      "port_wait": test_port_wait();
+      "port_hold": test_port_hold();
+      "returned": test_returned();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
