@@ -389,6 +389,7 @@ module tl_sched
       .eligible_i      (eligible),
       .class_held_i    (class_held),
       .covers_i        (covers),
+      .drr_scope_i     (drr_scope),
       .live_i          (live),
       .ahead_of_i      (ahead_of),
       .head_i          (head),

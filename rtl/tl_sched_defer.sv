@@ -21,6 +21,7 @@ module tl_sched_defer
     input logic [NumClasses-1:0]                 eligible_i,
     input logic [NumClasses-1:0]                 class_held_i,
     input logic [NumClasses-1:0][1:0]            covers_i,
+    input logic [NumClasses-1:0]                 drr_scope_i,
     input logic [NumClasses-1:0][1:0]            live_i,
     input logic [2*NumClasses-1:0][2*NumClasses-1:0] ahead_of_i,
 
@@ -70,7 +71,8 @@ module tl_sched_defer
   // is in scope, under its limits and its deficit covers the head, or in FIFO mode the head is
   // the oldest live head. In strict priority the scope counts classes held by their port as
   // well, or a held class of the lowest group would leave the scope to a higher group and never
-  // count.
+  // count. Such a class is outside the DRR scope, whose round ends give it no quantum, so there
+  // we leave its deficit out.
   class_mask_t limits_ok;
   class_mask_t wait_scope;
   head_mask_t oldest_live;
@@ -99,7 +101,7 @@ module tl_sched_defer
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
         due[cls][dir] = wd_expired_i[cls] || (fifo_mode_i ? oldest_live[NumDirs*cls+dir] :
-            wait_scope[cls] && limits_ok[cls] && covers_i[cls][dir]);
+            wait_scope[cls] && limits_ok[cls] && (covers_i[cls][dir] || !drr_scope_i[cls]));
       end
     end
   end

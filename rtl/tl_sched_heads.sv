@@ -301,6 +301,7 @@ module tl_sched_heads
   // that direction has one either. A head that its own port holds keeps its port's cap room
   // and write tags only from the other heads of that port and direction.
   logic [NumClasses-1:0][NumDirs-1:0] head_eligible;
+  logic [NumClasses-1:0][NumDirs-1:0] port_blocked;
   logic ret_eligible;
 
   always_comb begin
@@ -310,13 +311,12 @@ module tl_sched_heads
       others = ~(class_mask_t'(1) << cls);
       room_blocked = (room_hold & others) != '0 || ret_hold;
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        logic port_blocked;
         logic takes_cap;
-        port_blocked = (port_hold[{head[cls][dir].port, 1'(dir)}] & others) != '0;
         takes_cap = dir_e'(dir) == DirWrite || head_status[cls][dir].shared_room;
-        head_eligible[cls][dir] = head_ok[cls][dir] &&
-            !(room_blocked && head_status[cls][dir].shared_room) &&
-            !(port_blocked && takes_cap);
+        port_blocked[cls][dir] = head_ok[cls][dir] && takes_cap &&
+            (port_hold[{head[cls][dir].port, 1'(dir)}] & others) != '0;
+        head_eligible[cls][dir] = head_ok[cls][dir] && !port_blocked[cls][dir] &&
+            !(room_blocked && head_status[cls][dir].shared_room);
       end
     end
     ret_eligible = ret_ok && !(room_hold != '0 && ret_status.shared_room);
@@ -366,12 +366,14 @@ module tl_sched_heads
     end
   end
 
-  // A class whose candidate waits for its own port
+  // A class whose candidate waits for its own port, either at its cap or behind the hold of
+  // another class on that port. Neither may keep the DRR round of the other ports from ending.
   class_mask_t class_held;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_held[cls] = !eligible[cls] && port_held[cls][pick_dir[cls]];
+      class_held[cls] = !eligible[cls] &&
+          (port_held[cls][pick_dir[cls]] || port_blocked[cls][pick_dir[cls]]);
     end
   end
 

@@ -488,6 +488,7 @@ module tb_sched;
     bit held[NumClasses][NumDirs];
     bit ok[NumClasses][NumDirs];
     bit usable[NumClasses][NumDirs];
+    bit port_blocked[NumClasses][NumDirs];
     bit deferrable[NumClasses][NumDirs];
     bit restart[NumClasses][NumDirs];
     bit due[NumClasses][NumDirs];
@@ -637,15 +638,15 @@ module tb_sched;
         end
       end
       for (int dir = 0; dir < NumDirs; dir++) begin
-        bit port_blocked = 0;
-        if (live[cls][dir]) begin
+        port_blocked[cls][dir] = 0;
+        if (ok[cls][dir] && (dir == DirWrite || status[cls][dir].shared_room)) begin
           for (int other = 0; other < NumClasses; other++) begin
-            port_blocked |= other != cls && port_hold[other][list_of(lists[cls][dir][0].head, dir)];
+            port_blocked[cls][dir] |= other != cls &&
+                port_hold[other][list_of(lists[cls][dir][0].head, dir)];
           end
         end
         usable[cls][dir] = ok[cls][dir] && !(dir == DirRead ? other_read_tag : other_write_tag) &&
-            !(other_room && status[cls][dir].shared_room) &&
-            !(port_blocked && (dir == DirWrite || status[cls][dir].shared_room));
+            !(other_room && status[cls][dir].shared_room) && !port_blocked[cls][dir];
       end
       eligible[cls] = usable[cls][DirRead] || usable[cls][DirWrite];
       if (usable[cls][DirRead] && usable[cls][DirWrite]) begin
@@ -659,7 +660,7 @@ module tb_sched;
       end else begin
         pick[cls] = live[cls][DirWrite] ? DirWrite : DirRead;
       end
-      class_held[cls] = !eligible[cls] && held[cls][pick[cls]];
+      class_held[cls] = !eligible[cls] && (held[cls][pick[cls]] || port_blocked[cls][pick[cls]]);
     end
 
     // Candidate sets. The bucket flags are taken from the scheduler's rate unit, whose
@@ -705,7 +706,8 @@ module tb_sched;
             live[cls][dir] && entry_seq(cls, dir) == oldest_live_seq :
             (!strict || model_group[cls] == wait_group) && u_sched.under_max[cls] &&
             u_sched.under_cc[cls] && live[cls][dir] &&
-            model_deficit[cls] >= lists[cls][dir][0].head.cost);
+            (model_deficit[cls] >= lists[cls][dir][0].head.cost ||
+             (strict && model_group[cls] != scope_group)));
         deferrable[cls][dir] = busy_head[cls][dir] ||
             (held[cls][dir] && !restart[cls][dir] && model_count[cls][dir] >= defer_cfg.port_wait);
         any_deferrable |= deferrable[cls][dir];
@@ -1482,6 +1484,27 @@ module tb_sched;
     if (total_grants() < measured_cycles / 2) fail($sformatf("%s: the other ports stalled", label));
   endtask
 
+  // Once its port runs again and its master stops issuing, every port list drains. At full
+  // rate a port whose own returned reads keep it at its cap goes on deferring behind its list.
+  task automatic wait_lists_empty();
+    int unsigned waited = 0;
+    bit busy = 1;
+    bit saved[NumClasses];
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      saved[cls] = class_ports[cls][0];
+      class_ports[cls][0] = 0;
+    end
+    while (busy && waited < 20000) begin
+      busy = ret_valid || append_valid;
+      for (int list = 0; list < NumPortLists; list++) busy |= port_lists[list].size() != 0;
+      run_cycles(1);
+      waited++;
+    end
+    $display("DRAIN port lists empty after %0d cycles", waited);
+    if (busy) fail("the port lists did not drain");
+    for (int cls = 0; cls < NumClasses; cls++) class_ports[cls][0] = saved[cls];
+  endtask
+
   task automatic test_port_wait();
     cfg_sched_t next;
     check_wait_bound = 0;
@@ -1493,6 +1516,7 @@ module tb_sched;
     latency_min = 20;
     latency_max = 60;
     next = weights_cfg(weights_8421, 4);
+    for (int cls = 0; cls < NumClasses; cls++) next.group[cls] = group_t'(cls / 2);
     for (int mode = 0; mode < 3; mode++) begin
       next.mode = (mode == 0) ? SchedDrr : (mode == 1) ? SchedStrict : SchedFifo;
       program_cfg(next);
@@ -1503,20 +1527,25 @@ module tb_sched;
       measuring = 0;
       check_port_deferrals(next.mode.name());
       port_stalled[0] = 0;
-      run_cycles(3000);
+      wait_lists_empty();
     end
 
-    // Strict priority with class 6 alone on port 0. It counts while it is the lowest group that
-    // could go, and pauses for good once class 0 has work on the other ports.
+    // Strict priority with class 6 alone on port 0 in group 3. It counts while it is the lowest
+    // group that could go, and pauses for good once class 0 of group 0 has work on the other
+    // ports.
+    // Every list drains first, so that class 6 starts its count from zero and no held head of a
+    // lower group keeps it out of scope.
     next.mode = SchedStrict;
     program_cfg(next);
     defer_cfg.port_wait = '1;
     for (int cls = 0; cls < NumClasses; cls++) begin
-      traffic_on[cls] = cls >= 6;
+      traffic_on[cls] = cls == 7;
       for (int port = 0; port < NumPorts; port++) class_ports[cls][port] = (cls == 6) == (port == 0);
     end
     read_percent[6] = 100;
+    run_cycles(2000);
     port_stalled[0] = 1;
+    traffic_on[6] = 1;
     run_cycles(3000);
     begin
       cycles_t counted;
@@ -1533,14 +1562,14 @@ module tb_sched;
     end
   endtask
 
-  // Class 7 sends 256-byte reads to port 0 only, which is slow and whose cap is eight lines,
-  // while the other classes send small reads to every port. Once class 7 expires, its held head
-  // keeps port 0's freed lines from the other classes' port 0 reads, and the reads of ports 1 to
-  // 3 go on.
+  // Class 7 sends 256-byte reads to port 0 only, which is slow and whose cap is eight lines.
+  // Class 6 sends small reads to every port and the other classes small reads to ports 1 to 3.
+  // Once class 7 expires, its held head keeps port 0's freed lines from class 6, and the reads
+  // of ports 1 to 3 go on. PORT_WAIT is long enough that class 7 mostly collects its lines.
   task automatic test_port_hold();
     check_wait_bound = 0;
     wd_cfg.threshold = cycles_t'(300);
-    defer_cfg.port_wait = '1;
+    defer_cfg.port_wait = cycles_t'(2000);
     port_cap_lines[0] = 8;
     port_slow[0] = 1;
     slow_latency_min = 400;
@@ -1553,7 +1582,9 @@ module tb_sched;
       min_bytes[cls] = (cls == 7) ? BlockBytes : 1;
       max_bytes[cls] = (cls == 7) ? BlockBytes : LineBytes;
       list_depth[cls] = (cls == 7) ? 1 : ListDepth;
-      for (int port = 0; port < NumPorts; port++) class_ports[cls][port] = cls != 7 || port == 0;
+      for (int port = 0; port < NumPorts; port++) begin
+        class_ports[cls][port] = (cls == 7) ? port == 0 : cls == 6 || port != 0;
+      end
     end
     program_cfg(weights_cfg(weights_8421, 4));
     run_cycles(2000);
