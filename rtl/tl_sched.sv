@@ -630,25 +630,28 @@ module tl_sched
   end
 
   // The returned head and the deferral are known early, so they only pass the last select
+  grant_t side_grant;
+  rq_head_t side_head;
+
   always_comb begin
-    grant_o.valid  = grant_valid || side_go;
+    side_grant.valid = 1'b1;
+    side_grant.kind = ret_go ? GrantReturn : GrantDefer;
+    side_grant.cls = ret_go ? ret_head.cls : defer_cls;
+    side_grant.dir = ret_go ? ret_head.dir : defer_dir;
+    side_grant.stream = ret_go && ret_stream;
+    side_head = ret_go ? ret_head.head : defer_head;
+  end
+
+  always_comb begin
+    grant_o.valid  = grant_valid;
     grant_o.kind   = GrantHead;
     grant_o.cls    = grant_cls;
     grant_o.dir    = select_dir ? DirWrite : DirRead;
     grant_o.stream = select_stream;
     grant_head     = pick_head;
-    if (ret_go) begin
-      grant_o.kind   = GrantReturn;
-      grant_o.cls    = ret_head.cls;
-      grant_o.dir    = ret_head.dir;
-      grant_o.stream = ret_stream;
-      grant_head     = ret_head.head;
-    end else if (defer_go) begin
-      grant_o.kind   = GrantDefer;
-      grant_o.cls    = defer_cls;
-      grant_o.dir    = defer_dir;
-      grant_o.stream = 1'b0;
-      grant_head     = defer_head;
+    if (side_go) begin
+      grant_o    = side_grant;
+      grant_head = side_head;
     end
   end
 

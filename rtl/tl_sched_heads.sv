@@ -269,12 +269,11 @@ module tl_sched_heads
   class_mask_t active;
   class_mask_t waiting;
   class_mask_t room_hold;
-  class_mask_t [NumPortLists-1:0] port_hold;
+  logic [NumClasses-1:0][NumDirs-1:0] port_hold;
   logic ret_ok;
   logic ret_hold;
 
   always_comb begin
-    port_hold = '0;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
         head_ok[cls][dir] = live[cls][dir] && head_status[cls][dir].tag_ok &&
@@ -287,12 +286,25 @@ module tl_sched_heads
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
         room_hold[cls] |= waiting[cls] && live[cls][dir] && !port_held[cls][dir] &&
             !head_status[cls][dir].room_ok;
-        port_hold[{head[cls][dir].port, 1'(dir)}][cls] |= waiting[cls] && port_held[cls][dir];
+        port_hold[cls][dir] = waiting[cls] && port_held[cls][dir];
       end
     end
 
     ret_ok = ret_head_i.valid && ret_status.tag_ok && ret_status.room_ok;
     ret_hold = ret_head_i.valid && !ret_status.room_ok;
+  end
+
+  // Head pairs of one direction and port, compared from the head registers ahead of the holds
+  logic [NumClasses-1:0][NumDirs-1:0][NumClasses-1:0] same_port;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        for (int unsigned other = 0; other < NumClasses; other++) begin
+          same_port[cls][dir][other] = other != cls && head[other][dir].port == head[cls][dir].port;
+        end
+      end
+    end
   end
 
   // A class may not take response buffer room that an expired class, the class whose DRR turn
@@ -313,8 +325,11 @@ module tl_sched_heads
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
         logic takes_cap;
         takes_cap = dir_e'(dir) == DirWrite || head_status[cls][dir].shared_room;
-        port_blocked[cls][dir] = head_ok[cls][dir] && takes_cap &&
-            (port_hold[{head[cls][dir].port, 1'(dir)}] & others) != '0;
+        port_blocked[cls][dir] = 1'b0;
+        for (int unsigned other = 0; other < NumClasses; other++) begin
+          port_blocked[cls][dir] |= same_port[cls][dir][other] && port_hold[other][dir];
+        end
+        port_blocked[cls][dir] &= head_ok[cls][dir] && takes_cap;
         head_eligible[cls][dir] = head_ok[cls][dir] && !port_blocked[cls][dir] &&
             !(room_blocked && head_status[cls][dir].shared_room);
       end

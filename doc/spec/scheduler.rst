@@ -4,7 +4,9 @@ Scheduler, watchdog and congestion control
 The scheduler picks at most one request per cycle from the sixteen list heads
 of the request queue (a read list and a write list for each of the eight
 classes) and hands it to the tracker. It is ``tl_sched``, with its rate
-buckets in ``tl_sched_rates``. The view of the heads is placed in
+buckets in ``tl_sched_rates`` and its share of port isolation (the PORT_WAIT
+counts and the choice of a deferral) in ``tl_sched_defer``. The view of the
+heads is placed in
 ``tl_sched_heads``, which corrects the heads and their status for the grant
 in flight, orders them by age, works out which can be granted and names the
 candidate of each class. Two small units feed the scheduler: the starvation
@@ -46,7 +48,9 @@ write its data bytes and an atomic both.
 Grant order
 -----------
 
-Every cycle the first level that has a candidate makes the grant.
+Every cycle the first level that has a candidate takes the grant slot. The
+returned head and the deferrals are described in the section on port
+isolation below.
 
 .. list-table::
    :header-rows: 1
@@ -61,19 +65,30 @@ Every cycle the first level that has a candidate makes the grant.
      - round robin; in strict-priority mode only the lowest group among the
        expired classes takes part
      - as far as zero
-   * - 2, min rate
+   * - 2, returned head
+     - the returned head of the request queue, when it fits by the
+       block-wide flags
+     - the only one
+     - as far as zero
+   * - 3, deferral
+     - a deferrable class list head (not a grant, nothing reaches the
+       tracker)
+     - round robin over the sixteen list heads
+     - none
+   * - 4, min rate
      - a class holding min-rate tokens that is under its cap and congestion
        limit
      - round robin
      - as far as zero
-   * - 3, DRR
+   * - 5, DRR
      - a ready class (see below); in strict-priority mode only classes of the
        lowest group that has a class under its limits
      - round robin
      - full cost
 
 Each level has its own round-robin pointer, which moves only when that level
-makes the grant.
+makes the grant. In FIFO mode the oldest eligible head takes the place of
+levels 4 and 5.
 
 Deficit round robin
 -------------------
@@ -227,8 +242,9 @@ Watchdog
 --------
 
 For each class the watchdog counts the cycles in which the class is
-backlogged (either head valid) without being granted. A grant of the class or
-an empty class restarts the count. In the cycle after the count reaches
+backlogged (either head valid) without a change of its list heads. A grant or
+a deferral of one of its heads, or an empty class, restarts the count. A grant
+of the returned head does not, because no class list moves. In the cycle after the count reaches
 ``threshold`` the class is expired, and it stays expired until it is granted.
 Each expiry gives one pulse on ``status_o.expire_evt`` for the counters and
 the interrupt. The count saturates at its 16-bit maximum.
@@ -253,6 +269,176 @@ expired class ahead of it in the round robin.
 The watchdog looks at the class as a whole. A read head that waits for room
 while younger writes of the same class keep being granted does not expire its
 class.
+
+Port isolation
+--------------
+
+A port whose R or B channel stalls must hold up only its own traffic. The
+scheduler's part in this is to notice a class list head that its own port
+holds, to take such a head off its class list after PORT_WAIT cycles (a
+deferral), to send every later head of that port and direction after it, and
+to grant the returned head that the request queue brings back from the port
+lists. The lists themselves, and the choice of the returned head, belong to
+the request queue.
+
+Heads held by their port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A head is held by its port when it lacks room under one of its port's caps,
+whatever block-wide resource it lacks as well. For a read this is a read that
+cannot stream and whose cap flag is clear. For a write or an atomic it is the
+write cap flag, which the tracker now sets when the port's write tags in use
+plus one plus e stay within its WRITE_TAGS cap. A write or atomic of the same
+port in flight selects flag 1, as a read in flight selects the read cap flag
+by its lines. The write cap flag is now part of a write head's ``room_ok``.
+
+A head held by its port holds only against its own port. When its class is
+expired or holds the DRR turn, no other class gets a head of that port and
+direction that would take the same cap (a read with ``shared_room`` set, or
+any write), and the heads of the other ports go on as usual. The hold is
+formed from pairs of heads whose ports match, compared from the head
+registers, so only the waiting flags pass through it late in the cycle.
+
+A class whose candidate is held by its port, or is kept back only by such a
+hold of another class, does not keep the DRR round from ending. Without the
+second case one class with a small read on a held port kept the round, and
+with it every other port, waiting (``sched_port_hold`` found this). A turn
+holder whose candidate is held by its port keeps the turn without counting
+towards ``TurnWaitCycles``, until the head is granted or deferred.
+
+Busy and draining port lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The request queue registers ``port_busy_i`` and ``port_drain_i`` per port
+list (index 2 x port + direction, reads 0). A deferral of cycle t shows in
+``port_busy_i`` only in t + 2, so the scheduler keeps its own deferrals for
+one cycle (``sent_q``) and counts that list as busy in t + 1. A head whose
+list is busy and not draining is deferrable at once. A head whose list drains
+waits: it is neither granted nor deferred, takes no turn, forms no hold and
+does not keep the round from ending. We call the other valid heads live.
+
+PORT_WAIT
+~~~~~~~~~
+
+Each of the sixteen list heads has a 16-bit count. It counts in every cycle
+in which the head is held by its port and its class is due, and pauses in
+other cycles. A class is due when it is expired, or when it is in scope,
+under its max-rate cap and congestion limit and its deficit covers the head,
+or, in FIFO mode, when the head is the oldest live head. In strict priority
+the scope for the count is the lowest group with a class under its limits
+that is either eligible or held by its port, because a held class of the
+lowest group is never in the DRR scope. Such a class, outside the DRR scope,
+counts without the deficit test, since no round end of another group gives it
+a quantum.
+
+The count goes on when the head is granted and the next head is of the same
+port. It restarts when the list empties, when the next head is of another
+port, and after a deferral of the list, because the port list then carries
+the wait. The comparison with PORT_WAIT is registered, so a head that was held
+for PORT_WAIT counted cycles becomes deferrable in the next cycle. For
+example, with PORT_WAIT at 300, a read held from cycle 100 on in a class that
+stays due is deferred in cycle 400, provided no higher level takes that slot.
+
+Note that the count adds up the held cycles of every head of one port until
+the list empties. A class that sends to a single port which sits at its cap
+under ordinary saturation therefore reaches PORT_WAIT in time.
+
+Deferrals
+~~~~~~~~~
+
+A head is deferrable when its list is busy and not draining, or when its count
+has reached PORT_WAIT and it is still held by its port. At most one head is
+deferred per cycle, round robin over the sixteen heads. A deferral is made
+only with ``defer_ok_i`` set and ``refill_req_i`` clear, and only when no
+watchdog grant and no returned grant takes the slot. It is driven on
+``grant_o`` with ``kind`` set to ``GrantDefer`` and ``stream`` clear. It needs
+neither the link nor the tracker, charges no deficit and no rate bucket,
+restarts the class's watchdog and ends no DRR round. ``status_o.defer``
+repeats it for the DEFERRALS counters. All of this holds in every mode, FIFO
+included.
+
+With ``refill_req_i`` set the scheduler makes no class grant and no deferral
+in that cycle. The returned head may still be granted.
+
+The returned head
+~~~~~~~~~~~~~~~~~
+
+``ret_head_i`` and its fit flags ``ret_fit_i`` get the same corrections for
+the grant in flight as the class heads, but the head is granted on the
+block-wide flags alone: the tag level, the streaming flags and the shared
+flags, with both cap flags ignored. The request queue loaded it only when its
+port could take it, and a cap lowered after the load must not keep the
+register. When it fits, the link is active and the tracker is ready, and no
+watchdog grant is made, it is granted with ``kind`` set to ``GrantReturn``
+and its own class and direction. In the cycle after its grant the scheduler
+treats the returned head as empty, because the request queue clears it at
+the end of the grant cycle.
+
+A returned grant charges its class's deficit only as far as zero (not in FIFO
+mode) and the rate buckets in full, counts as a grant in ``status_o`` and
+does not restart the watchdog. A returned head that lacks room holds it as an
+expired class does: no class head with ``shared_room`` set is granted. In turn
+a room hold of an expired class or the turn holder keeps a returned read back.
+No DRR round ends in a cycle taken by a returned grant.
+
+Assertions in the scheduler check that no head of a busy or draining port
+list is granted, that a deferral is made only of a deferrable head with
+``defer_ok_i`` set, that no class grant or deferral is made with
+``refill_req_i`` set, and that the returned head is granted only when its
+corrected block-wide status fits.
+
+The scheduler registers ``class_limited_o`` per class, set while the class is
+over its max-rate cap or congestion limit and clear in FIFO mode, for the
+request queue's loads.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``cfg_defer_i``
+     - ``cfg_defer_t``
+     - PORT_WAIT, at least 16 by the registers
+   * - ``ret_head_i``
+     - ``rq_ret_head_t``
+     - the returned head with its class and direction, registered
+   * - ``ret_fit_i``
+     - ``head_fit_t``
+     - fit flags of the returned head, registered by the tracker
+   * - ``port_busy_i``, ``port_drain_i``
+     - 8
+     - per port list: busy, and busy with a front its port can take
+   * - ``defer_ok_i``
+     - 1
+     - a deferral in this cycle finds the append slot free
+   * - ``refill_req_i``
+     - 1
+     - no class grant and no deferral in this cycle
+   * - ``class_limited_o``
+     - 8
+     - per class, over its cap or congestion limit, registered
+   * - ``grant_o.kind``
+     - ``grant_kind_e``
+     - ``GrantHead``, ``GrantDefer`` or ``GrantReturn``
+
+The PORT_WAIT counts and their registered comparisons, the deferral pointer,
+the deferral in flight, the class limit flags and three bits more in
+``inflight_q`` add 308 flip-flops to the unit (1,341 to 1,649 in a generic
+synthesis of ``tl_sched`` alone). ``make flops`` was not run, because the
+top level is not yet wired to the new ports.
+
+The unit synthesis (``make tools-pnr-synth-tl_sched``) estimates that the
+clock is missed by 149 ps after layout, against 63 ps for the scheduler
+before this change by the same estimate. The latest path still starts at a
+list head and ends at ``grant_o.dir``. The per-port holds, the class held
+test of the round end and the last select of the returned head and the
+deferral lengthen it. The deferrable mask, the busy and draining heads and the
+returned head's status are all formed from registers beside that path.
 
 Congestion controller
 ---------------------
@@ -289,7 +475,9 @@ Status
 ------
 
 ``status_o`` repeats every grant (class, direction and cost) one cycle after
-it, for the grant and byte counters.
+it, for the grant and byte counters. A grant of the returned head counts like
+any other. A deferral sets ``defer`` in place of ``valid``, for the DEFERRALS
+counters.
 
 Grant pipeline
 --------------
@@ -747,6 +935,46 @@ checks ``tl_cc`` against a cycle model.
 
 The rule model reads the turn holder from the scheduler and applies its hold
 and its priority like those of an expired class.
+
+For port isolation the testbench gives each port a read cap and a write tag
+cap and can stall a port (nothing of it is released) or slow it. The queue
+model keeps the eight port lists, appends a deferral a cycle late, loads the
+returned head round robin with a front that fits its port's caps and whose
+class is not limited, and drives ``port_busy_i``, ``port_drain_i``,
+``defer_ok_i`` and ``refill_req_i`` with the agreed latencies. A list whose
+only request is in the returned register counts as draining. The rule model
+checks in every cycle that a deferral is of a deferrable head and a returned
+grant fits by the block-wide status, that the levels come in their order, that
+no head of a busy or draining list is granted, that the per-port holds keep
+their port's heads back and no others, that the returned head is charged only
+down to zero, and that each PORT_WAIT count equals its own count. It also
+checks ``status_o`` and ``class_limited_o``. The port tests do not check the
+wait bound of the watchdog, because a head may wait for its port list to
+drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Setup
+     - Result (seed 1)
+   * - ``sched_port_wait``
+     - port 0 stalled at caps of 8 lines and 4 write tags, PORT_WAIT 300,
+       12,000 cycles each in DRR, strict priority and FIFO mode, then class
+       6 alone on port 0 in group 3 while class 0 of group 0 starts
+     - first head deferred at exactly PORT_WAIT in each mode (22, 15 and 22
+       more behind the busy list), the other ports granted in over 97% of
+       the cycles, class 6 counts 2,993 cycles and then stops
+   * - ``sched_port_hold``
+     - port 0 slow with a cap of 8 lines, class 7 sends 256-byte reads to
+       port 0 only, watchdog 300
+     - while class 7 is expired and held (328 cycles), a read of another
+       port is granted in every one of them, class 7 granted 129 times
+   * - ``sched_returned``
+     - port 0 stalls and recovers every 2,000 cycles, PORT_WAIT 100,
+       ``defer_ok_i`` at 90% and ``refill_req_i`` at 5%, DRR and FIFO mode
+     - 692 returned grants in DRR mode, 280 of them charged down to zero,
+       and 587 in FIFO mode
 
 The testbench keeps the live sequence numbers within half their range, as the
 wrap-around compare needs, by holding back new requests. With starved classes
