@@ -3,7 +3,8 @@
 // chained per class and direction through a link RAM that also holds the summary of the entry
 // each pointer leads to, so one link read refills a head. The pop is registered, and every list
 // is kept as three part lists used in turn, which gives each pointer chase enough cycles while
-// one list is granted every cycle.
+// one list is granted every cycle. A class head can instead be deferred to the list of its port
+// and direction, from which it comes back through the returned-head register.
 
 `include "tl_assert.svh"
 
@@ -37,10 +38,22 @@ module tl_req_queue
     output rq_head_t [NumClasses-1:0][1:0] head_if_kept_o,
     output rq_head_t [NumClasses-1:0][1:0] head_if_popped_o,
 
-    // Dequeue, and the popped entry in grant order
+    // Dequeue, deferral or returned grant, and the popped entry in grant order
     input  grant_t  pop_i,
     output logic    pop_valid_o,
     output rq_pop_t pop_o,
+
+    // Port deferral: the returned head, the one the scheduler sees next if it is not granted,
+    // the state of the eight port lists (2 * port + direction), and the slots of the link RAM
+    input  port_room_t    [  NumPorts-1:0] port_room_i,
+    input  logic          [NumClasses-1:0] class_limited_i,
+    output rq_ret_head_t                   ret_head_o,
+    output rq_ret_head_t                   ret_if_kept_o,
+    output logic          [NumPortLists-1:0] port_busy_o,
+    output logic          [NumPortLists-1:0] port_drain_o,
+    output logic                           defer_ok_o,
+    output logic                           refill_req_o,
+    output defer_status_t                  defer_status_o,
 
     // Write data reads from the packer
     input  logic        data_rd_en_i,
@@ -158,7 +171,9 @@ module tl_req_queue
 
   // Block returns, packer first
   class_t block_class_q[RqBlocks];
+  port_t block_port_q[RqBlocks];
   class_t blk_free_cls;
+  port_t blk_free_port;
   logic blk_return;
   logic blk_return_q;
   rq_block_t blk_return_block_q;
@@ -186,12 +201,14 @@ module tl_req_queue
   assign blk_free_push  = blk_return_q;
   assign blk_free_block = blk_return_block_q;
   assign blk_free_cls   = block_class_q[blk_free_block];
+  assign blk_free_port  = block_port_q[blk_free_block];
 
   // ---------------------------------------------------------------------------------------------
   // Enqueue
   // ---------------------------------------------------------------------------------------------
 
   logic commit_now;
+  logic append_stall;
   logic [NumPorts-1:0] enq_eligible;
   logic [NumPorts-1:0] enq_grant;
   logic [PortWidth-1:0] enq_port;
@@ -199,13 +216,13 @@ module tl_req_queue
 
   // Every piece comes with space its port reserved for the whole burst, so only the free lists
   // can hold it back. A read joins its list at once, so it is held back in the cycle a write
-  // commits and takes the single append slot.
+  // commits and takes the single append slot, and while a deferral holds the append pipeline.
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       logic is_write;
       is_write = req_i[p].dir == DirWrite;
       enq_eligible[p] = req_valid_i[p] && running && entry_available &&
-          (!is_write || block_available) && (is_write || !commit_now);
+          (!is_write || block_available) && (is_write || (!commit_now && !append_stall));
     end
   end
 
@@ -228,6 +245,7 @@ module tl_req_queue
   always_ff @(posedge clk_i) begin
     if (enq_fire && enq_write) begin
       block_class_q[alloc_block_o] <= enq_req.cls;
+      block_port_q[alloc_block_o]  <= port_t'(enq_port);
     end
   end
 
@@ -236,33 +254,67 @@ module tl_req_queue
   // ---------------------------------------------------------------------------------------------
 
   logic pop_fire;
+  rq_entry_t pop_entry;
+  append_t append2_q;
+  grant_kind_e pop_kind_q;
   list_t pop_list_q;
+  logic class_pop;
+  logic defer_fire;
+  logic hdr_pop;
+  rq_entry_t hdr_pop_entry;
+  port_t hdr_pop_port;
+  rq_entry_t ret_entry;
+  rq_entry_t ret_pop_entry_q;
+  port_t ret_pop_port_q;
+  head_info_t pop_info;
   logic pop1_valid_q;
   rq_entry_t pop1_entry_q;
   logic pop1_sparse_q;
+  logic defer_ok_q;
 
   // The grant comes late in the cycle, so it is registered before anything uses it, and the
   // list is popped one cycle later. Until then the entry still counts as held, which keeps the
-  // reservations safe, and the scheduler looks behind the head itself.
+  // reservations safe, and the scheduler looks behind the head itself. A deferral pops its class
+  // list the same way, and a returned grant reads the header of the returned entry, which the
+  // register gives up at the end of the grant cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_fire <= 1'b0;
+      pop_fire   <= 1'b0;
+      pop_kind_q <= GrantHead;
     end else begin
-      pop_fire <= pop_i.valid;
+      pop_fire   <= pop_i.valid;
+      pop_kind_q <= pop_i.kind;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pop_i.valid) begin
-      pop_list_q <= list_index(pop_i.cls, pop_i.dir);
+      pop_list_q      <= list_index(pop_i.cls, pop_i.dir);
+      ret_pop_entry_q <= ret_entry;
+      ret_pop_port_q  <= ret_head_o.head.port;
     end
   end
 
-  // Only the list of a grant matters here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_grant_stream;
-  assign unused_grant_stream = pop_i.stream;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign class_pop = pop_fire && (pop_kind_q != GrantReturn);
+  assign defer_fire = pop_fire && (pop_kind_q == GrantDefer);
+  assign hdr_pop = pop_fire && (pop_kind_q != GrantDefer);
+  assign hdr_pop_entry = (pop_kind_q == GrantReturn) ? ret_pop_entry_q : pop_entry;
+  assign hdr_pop_port = (pop_kind_q == GrantReturn) ? ret_pop_port_q : pop_info.summary.port;
+
+  // A deferral takes the append slot of its pop cycle, and the appends in the pipeline wait for
+  // it. An append that waited gets the slot of the cycle after next, so the scheduler is told
+  // not to defer in the cycle after.
+  assign append_stall = defer_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_ok_q <= 1'b0;
+    end else begin
+      defer_ok_q <= running && !(append_stall && append2_q.valid);
+    end
+  end
+
+  assign defer_ok_o = defer_ok_q;
 
   tl_req_queue_space u_space (
       .clk_i      (clk_i),
@@ -274,11 +326,14 @@ module tl_req_queue
       .enq_fire_i (enq_fire),
       .enq_cls_i  (enq_req.cls),
       .enq_write_i(enq_write),
-      .pop_fire_i (pop_fire),
+      .enq_port_i (port_t'(enq_port)),
+      .pop_fire_i (hdr_pop),
       .pop_cls_i  (class_t'(pop_list_q >> 1)),
       .pop_write_i(dir_e'(pop_list_q[0]) == DirWrite),
+      .pop_port_i (hdr_pop_port),
       .free_fire_i(blk_free_push),
       .free_cls_i (blk_free_cls),
+      .free_port_i(blk_free_port),
       .running_o  (running)
   );
 
@@ -290,7 +345,6 @@ module tl_req_queue
   header_t header_rd;
   summary_t enq_summary;
   summary_t summary_rd;
-  rq_entry_t pop_entry;
   logic [NumPorts-1:0] wdata_grant;
   logic wdata_fire;
   logic wdata_take;
@@ -315,8 +369,8 @@ module tl_req_queue
       .wr_en_i  (enq_fire),
       .wr_addr_i(alloc_entry_o),
       .wr_data_i(header_wr),
-      .rd_en_i  (pop_fire),
-      .rd_addr_i(pop_entry),
+      .rd_en_i  (hdr_pop),
+      .rd_addr_i(hdr_pop_entry),
       .rd_data_o(header_rd)
   );
 
@@ -334,12 +388,21 @@ module tl_req_queue
       .rd_data_o(summary_rd)
   );
 
+  // A line that commits a write waits while a deferral holds the append pipeline
+  logic [NumPorts-1:0] wdata_req;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      wdata_req[p] = wdata_valid_i[p] && !(append_stall && wdata_i[p].last);
+    end
+  end
+
   tl_rr_arb #(
       .N(NumPorts)
   ) u_wdata_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (wdata_valid_i),
+      .req_i      (wdata_req),
       .advance_i  (1'b1),
       .gnt_o      (wdata_grant),
       .gnt_valid_o(wdata_fire),
@@ -417,12 +480,12 @@ module tl_req_queue
   // ---------------------------------------------------------------------------------------------
 
   // Reads enter at enqueue and writes at commit. A write's summary is read back from the summary
-  // RAM, so both kinds are delayed by two cycles to meet in one append slot.
+  // RAM, so both kinds are delayed by two cycles to meet in one append slot. While a deferral
+  // takes the slot the pipeline holds, and nothing enters it, so the summary RAM output holds too.
   append_t append_in;
   logic append_from_ram;
   logic append1_from_ram_q;
   append_t append1_q;
-  append_t append2_q;
   enq_seq_t seq_q;
 
   always_comb begin
@@ -448,14 +511,16 @@ module tl_req_queue
       append2_q          <= '0;
       seq_q              <= '0;
     end else begin
-      append1_q          <= append_in;
-      append1_from_ram_q <= append_from_ram;
-      append2_q          <= append1_q;
-      if (append1_from_ram_q) begin
-        append2_q.summary <= summary_rd;
-      end
-      if (append2_q.valid) begin
-        seq_q <= seq_q + 1'b1;
+      if (!append_stall) begin
+        append1_q          <= append_in;
+        append1_from_ram_q <= append_from_ram;
+        append2_q          <= append1_q;
+        if (append1_from_ram_q) begin
+          append2_q.summary <= summary_rd;
+        end
+        if (append2_q.valid) begin
+          seq_q <= seq_q + 1'b1;
+        end
       end
     end
   end
@@ -464,16 +529,32 @@ module tl_req_queue
   // Lists
   // ---------------------------------------------------------------------------------------------
 
+  logic port_wr_en;
+  rq_entry_t port_wr_addr;
+  link_t port_wr_link;
+  logic port_rd_en;
+  rq_entry_t port_rd_addr;
+  logic class_rd_en;
+  link_t link_rd;
+
   tl_req_queue_lists u_lists (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .append_valid_i(append2_q.valid),
+      .append_valid_i(append2_q.valid && !append_stall),
       .append_entry_i(append2_q.entry),
       .append_list_i (append2_q.list),
       .append_info_i ('{summary: append2_q.summary, seq: seq_q}),
-      .pop_valid_i     (pop_fire),
+      .pop_valid_i     (class_pop),
       .pop_list_i      (pop_list_q),
       .pop_entry_o     (pop_entry),
+      .pop_info_o      (pop_info),
+      .port_wr_en_i    (port_wr_en),
+      .port_wr_addr_i  (port_wr_addr),
+      .port_wr_link_i  (port_wr_link),
+      .port_rd_en_i    (port_rd_en),
+      .port_rd_addr_i  (port_rd_addr),
+      .class_rd_en_o   (class_rd_en),
+      .link_rd_o       (link_rd),
       .head_o          (head_o),
       .head_next_o     (head_next_o),
       .head_if_kept_o  (head_if_kept_o),
@@ -481,26 +562,57 @@ module tl_req_queue
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Port lists and the returned head
+  // ---------------------------------------------------------------------------------------------
+
+  tl_req_queue_defer u_defer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .running_i      (running),
+      .grant_i        (pop_i),
+      .defer_i        (defer_fire),
+      .defer_entry_i  (pop_entry),
+      .defer_info_i   (pop_info),
+      .defer_list_i   (pop_list_q),
+      .port_room_i    (port_room_i),
+      .class_limited_i(class_limited_i),
+      .port_wr_en_o   (port_wr_en),
+      .port_wr_addr_o (port_wr_addr),
+      .port_wr_link_o (port_wr_link),
+      .port_rd_en_o   (port_rd_en),
+      .port_rd_addr_o (port_rd_addr),
+      .class_rd_en_i  (class_rd_en),
+      .link_rd_i      (link_rd),
+      .ret_head_o     (ret_head_o),
+      .ret_if_kept_o  (ret_if_kept_o),
+      .ret_entry_o    (ret_entry),
+      .port_busy_o    (port_busy_o),
+      .port_drain_o   (port_drain_o),
+      .refill_req_o   (refill_req_o),
+      .defer_status_o (defer_status_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Popped entries
   // ---------------------------------------------------------------------------------------------
 
   // The header RAM is read in the cycle of the pop, and its output goes out as it is, which keeps
-  // the popped entry at PopLatency cycles after the grant.
-  assign hdr_free_push  = pop_fire;
-  assign hdr_free_entry = pop_entry;
+  // the popped entry at PopLatency cycles after the grant. A deferral pops no header.
+  assign hdr_free_push  = hdr_pop;
+  assign hdr_free_entry = hdr_pop_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop1_valid_q <= 1'b0;
     end else begin
-      pop1_valid_q <= pop_fire;
+      pop1_valid_q <= hdr_pop;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pop_fire) begin
-      pop1_entry_q  <= pop_entry;
-      pop1_sparse_q <= sparse_q[pop_entry];
+    if (hdr_pop) begin
+      pop1_entry_q  <= hdr_pop_entry;
+      pop1_sparse_q <= sparse_q[hdr_pop_entry];
     end
   end
 
@@ -518,28 +630,53 @@ module tl_req_queue
   // ---------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Shadow state for the checks only
+  // Shadow state for the checks only. Each linked entry has one owner: a class list (0 to 15),
+  // a port list (16 to 23) or the returned-head register (24).
+  localparam int OwnerNone = -1;
+  localparam int OwnerPort = NumLists;
+  localparam int OwnerReturned = NumLists + NumPortLists;
   logic [RqEntries-1:0] entry_held_q;
   logic [RqEntries-1:0] entry_linked_q;
   logic [ RqBlocks-1:0] block_held_q;
+  int owner_q[RqEntries];
+  port_list_t defer_target;
+  logic ret_load;
+  rq_entry_t ret_load_entry;
+
+  assign defer_target = port_list_index(pop_info.summary.port, dir_e'(pop_list_q[0]));
+  assign ret_load = u_defer.load;
+  assign ret_load_entry = u_defer.pl_head_q[u_defer.load_list];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_held_q   <= '0;
       entry_linked_q <= '0;
       block_held_q   <= '0;
+      for (int e = 0; e < RqEntries; e++) owner_q[e] <= OwnerNone;
     end else begin
-      if (pop_fire) begin
+      if (class_pop && !defer_fire) begin
         entry_linked_q[pop_entry] <= 1'b0;
+        owner_q[pop_entry] <= OwnerNone;
       end
-      if (pop_fire) begin
-        entry_held_q[pop_entry] <= 1'b0;
+      if (defer_fire) begin
+        owner_q[pop_entry] <= OwnerPort + int'(defer_target);
+      end
+      if (ret_load) begin
+        owner_q[ret_load_entry] <= OwnerReturned;
+      end
+      if (hdr_pop && pop_kind_q == GrantReturn) begin
+        entry_linked_q[ret_pop_entry_q] <= 1'b0;
+        owner_q[ret_pop_entry_q] <= OwnerNone;
+      end
+      if (hdr_pop) begin
+        entry_held_q[hdr_pop_entry] <= 1'b0;
       end
       if (enq_fire) begin
         entry_held_q[alloc_entry_o] <= 1'b1;
       end
-      if (append2_q.valid) begin
+      if (append2_q.valid && !append_stall) begin
         entry_linked_q[append2_q.entry] <= 1'b1;
+        owner_q[append2_q.entry] <= int'(append2_q.list);
       end
       if (blk_free_push) begin
         block_held_q[blk_free_block] <= 1'b0;
@@ -558,17 +695,37 @@ module tl_req_queue
   `TL_ASSERT(AllocEntryFree_A, enq_fire |-> !entry_held_q[alloc_entry_o])
   `TL_ASSERT(AllocBlockFree_A, enq_fire && enq_write |-> !block_held_q[alloc_block_o])
   `TL_ASSERT(FreeBlockHeld_A, blk_free_push |-> block_held_q[blk_free_block])
-  `TL_ASSERT(LinkOnce_A,
-             append2_q.valid |-> entry_held_q[append2_q.entry] && !entry_linked_q[append2_q.entry])
-  `TL_ASSERT(PopLinked_A, pop_fire |-> entry_linked_q[pop_entry])
+  `TL_ASSERT(LinkOnce_A, append2_q.valid && !append_stall |->
+             entry_held_q[append2_q.entry] && !entry_linked_q[append2_q.entry] &&
+             owner_q[append2_q.entry] == OwnerNone)
+  `TL_ASSERT(PopLinked_A, class_pop |-> entry_linked_q[pop_entry])
   `TL_ASSERT(CommitAfterEnqueue_A, commit_now && enq_fire |-> alloc_entry_o != wdata.entry)
   `TL_ASSERT(FlushFreeHeld_A, flush_free_valid_i && !flush_free_ready_o |=> flush_free_valid_i)
   `TL_ASSERT_KNOWN(HeadValidKnown_A, head_o[0][0].valid)
-  `TL_ASSERT(PopHeadValid_A, pop_fire |-> head_o[pop_list_q>>1][pop_list_q[0]].valid)
+  `TL_ASSERT(PopHeadValid_A, class_pop |-> head_o[pop_list_q>>1][pop_list_q[0]].valid)
   `TL_ASSERT(GrantHeadValid_A,
-             pop_i.valid |-> (pop_fire && list_index(pop_i.cls, pop_i.dir) == pop_list_q) ?
+             pop_i.valid && pop_i.kind != GrantReturn |->
+             (class_pop && list_index(pop_i.cls, pop_i.dir) == pop_list_q) ?
              head_next_o[pop_i.cls][pop_i.dir].valid : head_o[pop_i.cls][pop_i.dir].valid)
   `TL_ASSERT(ReadPopDense_A, pop_valid_o && pop_o.req.dir == DirRead |-> !pop_o.sparse)
+
+  // Ownership: a request is in exactly one class list, port list or the returned register, and
+  // moves only from the place it is taken from
+  `TL_ASSERT(PopOwner_A, class_pop |-> owner_q[pop_entry] == int'(pop_list_q))
+  `TL_ASSERT(LoadOwner_A,
+             ret_load |-> owner_q[ret_load_entry] == OwnerPort + int'(u_defer.load_list))
+  `TL_ASSERT(ReturnOwner_A,
+             hdr_pop && pop_kind_q == GrantReturn |-> owner_q[ret_pop_entry_q] == OwnerReturned)
+  `TL_ASSERT(ReturnedOwner_A, ret_head_o.head.valid |-> owner_q[ret_entry] == OwnerReturned)
+
+  // The scheduler's side of the slots: a deferral only when the append slot is free, no class
+  // pop while a refill asks for the read port, and one append and one class pop read at most
+  `TL_ASSERT(DeferWhenOk_A, pop_i.valid && pop_i.kind == GrantDefer |-> defer_ok_o)
+  `TL_ASSERT(NoClassGrantOnRefill_A,
+             pop_i.valid && pop_i.kind != GrantReturn |-> !refill_req_o)
+  `TL_ASSERT(DeferNoAppend_A, defer_fire |-> !(append2_q.valid && !append_stall))
+  `TL_ASSERT(ReturnedGrantValid_A, pop_i.valid && pop_i.kind == GrantReturn |->
+             ret_head_o.head.valid)
 
 `endif
 

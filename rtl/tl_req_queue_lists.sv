@@ -2,7 +2,8 @@
 // of every part in flip-flops. A pop arrives a cycle after its grant and shows the next part's
 // head, while the link RAM, read at the popped entry, refills the popped part a cycle later.
 // Besides the head we offer the entry behind it and, for the tracker, both heads that the
-// scheduler can see in the next cycle.
+// scheduler can see in the next cycle. The port deferral lists share the link RAM: they write it
+// only in a cycle without a class append and read it only in a cycle without a class pop read.
 
 `include "tl_assert.svh"
 
@@ -20,20 +21,25 @@ module tl_req_queue_lists
     input head_info_t append_info_i,
 
     // Pop of a list head, at the end of the cycle
-    input  logic      pop_valid_i,
-    input  list_t     pop_list_i,
-    output rq_entry_t pop_entry_o,
+    input  logic       pop_valid_i,
+    input  list_t      pop_list_i,
+    output rq_entry_t  pop_entry_o,
+    output head_info_t pop_info_o,
+
+    // Link RAM accesses of the port lists, and the read port use of the class lists
+    input  logic      port_wr_en_i,
+    input  rq_entry_t port_wr_addr_i,
+    input  link_t     port_wr_link_i,
+    input  logic      port_rd_en_i,
+    input  rq_entry_t port_rd_addr_i,
+    output logic      class_rd_en_o,
+    output link_t     link_rd_o,
 
     output rq_head_t [NumClasses-1:0][1:0] head_o,
     output rq_head_t [NumClasses-1:0][1:0] head_next_o,
     output rq_head_t [NumClasses-1:0][1:0] head_if_kept_o,
     output rq_head_t [NumClasses-1:0][1:0] head_if_popped_o
 );
-
-  typedef struct packed {
-    rq_entry_t  next;
-    head_info_t info;
-  } link_t;
 
   function automatic part_t part_after(part_t part);
     return (part == part_t'(NumParts - 1)) ? '0 : part + 1'b1;
@@ -111,6 +117,7 @@ module tl_req_queue_lists
 
   assign pop_part = deq_part_q[pop_list_i];
   assign pop_entry_o = entry_in(part_head_q[pop_list_i], pop_part);
+  assign pop_info_o = info_in(part_info_q[pop_list_i], pop_part);
   assign pop_single = pop_entry_o == entry_in(part_tail_q[pop_list_i], pop_part);
   assign append_part = enq_part_q[append_list_i];
   assign link_rd_en = pop_valid_i && !pop_single;
@@ -129,7 +136,12 @@ module tl_req_queue_lists
     deq_part_d = deq_part_q;
     link_wr_en = 1'b0;
     link_wr_addr = entry_in(part_tail_q[append_list_i], append_part);
-    link_wr = '{next: append_entry_i, info: append_info_i};
+    link_wr = '{
+        next: append_entry_i,
+        info: append_info_i,
+        cls: class_t'(append_list_i >> 1),
+        dir: dir_e'(append_list_i[0])
+    };
 
     // Head refill from the link RAM
     if (fetch_valid_q) begin
@@ -188,18 +200,22 @@ module tl_req_queue_lists
     part_tail_q <= part_tail_d;
   end
 
+  // One write and one read per cycle, the class lists' or the port lists'
   tl_ram_1r1w #(
       .Width($bits(link_t)),
       .Depth(RqEntries)
   ) u_link_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (link_wr_en),
-      .wr_addr_i(link_wr_addr),
-      .wr_data_i(link_wr),
-      .rd_en_i  (link_rd_en),
-      .rd_addr_i(pop_entry_o),
+      .wr_en_i  (link_wr_en || port_wr_en_i),
+      .wr_addr_i(port_wr_en_i ? port_wr_addr_i : link_wr_addr),
+      .wr_data_i(port_wr_en_i ? port_wr_link_i : link_wr),
+      .rd_en_i  (link_rd_en || port_rd_en_i),
+      .rd_addr_i(link_rd_en ? pop_entry_o : port_rd_addr_i),
       .rd_data_o(link_rd)
   );
+
+  assign class_rd_en_o = link_rd_en;
+  assign link_rd_o = link_rd;
 
   // Heads. The scheduler takes the entry behind the head for the list of its grant in flight,
   // which is the one popped at the end of this cycle. The two heads it can see in the next
@@ -234,6 +250,8 @@ module tl_req_queue_lists
     end
   end
 
+  `TL_ASSERT(OneLinkWrite_A, !(link_wr_en && port_wr_en_i))
+  `TL_ASSERT(OneLinkRead_A, !(link_rd_en && port_rd_en_i))
   `TL_ASSERT(PopHeadValid_A,
              pop_valid_i |-> bit_in(part_busy_q[pop_list_i], pop_part) && !bit_in(part_fetch_q[pop_list_i], pop_part))
 

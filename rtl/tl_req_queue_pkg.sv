@@ -29,6 +29,23 @@ package tl_req_queue_pkg;
     enq_seq_t seq;
   } head_info_t;
 
+  // A link RAM word: the entry that follows, what the scheduler sees of it, and its class and
+  // direction, so that a port list can hold entries of every class
+  typedef struct packed {
+    rq_entry_t  next;
+    head_info_t info;
+    class_t     cls;
+    dir_e       dir;
+  } link_t;
+
+  // Port deferral lists, numbered 2 * port + direction
+  localparam int unsigned PortListWidth = $clog2(NumPortLists);
+  typedef logic [PortListWidth-1:0] port_list_t;
+
+  function automatic port_list_t port_list_index(port_t port, dir_e dir);
+    return {port, dir};
+  endfunction
+
   function automatic list_t list_index(class_t cls, dir_e dir);
     return {cls, dir};
   endfunction

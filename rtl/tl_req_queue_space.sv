@@ -3,6 +3,8 @@
 // reservation. While the shared pool can cover the worst case, a port gets an open grant, good
 // for any one burst of up to 16 pieces, and otherwise a grant for the one burst it holds.
 // Per class we count headers, writes and blocks from reservation until grant or block return.
+// Per port we count the headers of reads, the headers of writes and the blocks the same way, and
+// a port side is granted only while its count plus the pieces stays within the port's cap.
 
 `include "tl_assert.svh"
 
@@ -23,11 +25,14 @@ module tl_req_queue_space
     input logic   enq_fire_i,
     input class_t enq_cls_i,
     input logic   enq_write_i,
+    input port_t  enq_port_i,
     input logic   pop_fire_i,
     input class_t pop_cls_i,
     input logic   pop_write_i,
+    input port_t  pop_port_i,
     input logic   free_fire_i,
     input class_t free_cls_i,
+    input port_t  free_port_i,
 
     output logic running_o
 );
@@ -53,6 +58,7 @@ module tl_req_queue_space
   typedef struct packed {
     logic       valid;
     logic       write;
+    port_t      port;
     class_t     cls;
     rsv_count_t count;
   } charge_t;
@@ -255,6 +261,50 @@ module tl_req_queue_space
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Per-port counts
+  // ---------------------------------------------------------------------------------------------
+
+  // Per port the headers of reads, the headers of writes and the blocks, reserved or in the
+  // queue, deferred or returned, charged as the class counts are and released at grant and at
+  // block return. A lowered cap takes nothing back, so a count may lie above its cap.
+  hdr_count_t [NumPorts-1:0][1:0] port_hdr_q;
+  hdr_count_t [NumPorts-1:0][1:0] port_hdr_d;
+  blk_count_t [NumPorts-1:0] port_blk_q;
+  blk_count_t [NumPorts-1:0] port_blk_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned d = 0; d < 2; d++) begin
+        int unsigned k;
+        logic granted;
+        logic pop_p;
+        k = 2 * p + d;
+        granted = grant_charge_q.valid && grant_charge_q.port == port_t'(p) &&
+            grant_charge_q.write == (d == int'(DirWrite));
+        pop_p = pop_fire_i && pop_port_i == port_t'(p) && pop_write_i == (d == int'(DirWrite));
+        port_hdr_d[p][d] = port_hdr_q[p][d] +
+            (granted ? hdr_count_t'(grant_charge_q.count) : '0) +
+            (rsv[k].taken ? hdr_count_t'(rsv[k].count) : '0) - hdr_count_t'(pop_p);
+      end
+      port_blk_d[p] = port_blk_q[p] +
+          ((grant_charge_q.valid && grant_charge_q.write && grant_charge_q.port == port_t'(p)) ?
+           blk_count_t'(grant_charge_q.count) : '0) +
+          (rsv[2*p+int'(DirWrite)].taken ? blk_count_t'(rsv[2*p+int'(DirWrite)].count) : '0) -
+          blk_count_t'(free_fire_i && free_port_i == port_t'(p));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_hdr_q <= '0;
+      port_blk_q <= '0;
+    end else begin
+      port_hdr_q <= port_hdr_d;
+      port_blk_q <= port_blk_d;
+    end
+  end
+
   // Unused minimums of each class
   hdr_count_t [NumClasses-1:0] own_read;
   hdr_count_t [NumClasses-1:0] own_write;
@@ -381,6 +431,47 @@ module tl_req_queue_space
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Port caps
+  // ---------------------------------------------------------------------------------------------
+
+  // What each side may still reserve under its port's caps: the cap less the count, the burst
+  // granted in the cycle before and the open grant of this cycle, each counted at 16 pieces
+  // until the port reports the burst. The burst taken on an open grant in the last cycle comes
+  // from the port registers and is compared last. An open grant needs 16 pieces more, a grant
+  // for one burst its own pieces.
+  typedef logic signed [HdrCountWidth+1:0] cap_room_t;
+
+  cap_room_t [NumRsv-1:0] side_room_hdr;
+  cap_room_t [NumRsv-1:0] side_room_blk;
+  logic [NumRsv-1:0] port_open_ok;
+  logic [NumRsv-1:0] port_grant_ok;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      int unsigned p;
+      logic write;
+      cap_room_t charged;
+      cap_room_t cap_hdr;
+      cap_room_t taken;
+      p = k / 2;
+      write = is_write(k);
+      charged = (grant_charge_q.valid && grant_charge_q.port == port_t'(p) &&
+                 grant_charge_q.write == write) ? cap_room_t'(grant_charge_q.count) : '0;
+      cap_hdr = write ? cap_room_t'(cfg_q.port_write_headers[p]) :
+          cap_room_t'(cfg_q.port_read_headers[p]);
+      side_room_hdr[k] = cap_hdr - cap_room_t'(port_hdr_q[p][k%2]) - charged -
+          (open_q[k] ? cap_room_t'(RsvMax) : '0);
+      side_room_blk[k] = cap_room_t'(cfg_q.port_blocks[p]) - cap_room_t'(port_blk_q[p]) -
+          charged - (open_q[k] ? cap_room_t'(RsvMax) : '0);
+      taken = rsv[k].taken ? cap_room_t'(rsv[k].count) : '0;
+      port_open_ok[k] = (taken + cap_room_t'(RsvMax) <= side_room_hdr[k]) &&
+          (!write || (taken + cap_room_t'(RsvMax) <= side_room_blk[k]));
+      port_grant_ok[k] = (taken + cap_room_t'(rsv[k].count) <= side_room_hdr[k]) &&
+          (!write || (taken + cap_room_t'(rsv[k].count) <= side_room_blk[k]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Open grants
   // ---------------------------------------------------------------------------------------------
 
@@ -395,12 +486,28 @@ module tl_req_queue_space
   logic [RsvIndexWidth-1:0] turn_q;
   token_t tokens_hdr;
   token_t tokens_blk;
+  token_t used_hdr;
+  token_t used_blk;
 
+  // Only the sides within their port caps take open grants, so only they go ahead of others, and
+  // the open grants of a cycle use at most as many tokens as there are such sides
   always_comb begin
     logic [NumRsv-1:0][RsvIndexWidth:0] place;
+    token_t able_all;
+    token_t able_writes;
 
     tokens_hdr = tokens_of(budget_hdr, token_t'(NumRsv));
     tokens_blk = tokens_of(budget_blk, token_t'(NumPorts));
+    able_all = '0;
+    able_writes = '0;
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      able_all = able_all + token_t'(port_open_ok[k]);
+      if (is_write(k)) begin
+        able_writes = able_writes + token_t'(port_open_ok[k]);
+      end
+    end
+    used_hdr = (able_all < tokens_hdr) ? able_all : tokens_hdr;
+    used_blk = (able_writes < tokens_blk) ? able_writes : tokens_blk;
 
     for (int unsigned k = 0; k < NumRsv; k++) begin
       active[k] = rsv[k].offer || rsv[k].taken;
@@ -413,14 +520,14 @@ module tl_req_queue_space
       ahead_all = '0;
       ahead_writes = '0;
       for (int unsigned j = 0; j < NumRsv; j++) begin
-        if (place[j] < place[k]) begin
+        if (port_open_ok[j] && place[j] < place[k]) begin
           ahead_all = ahead_all + 1'b1;
           if (is_write(j)) begin
             ahead_writes = ahead_writes + 1'b1;
           end
         end
       end
-      open_d[k] = !hold && (ahead_all < tokens_hdr) &&
+      open_d[k] = !hold && port_open_ok[k] && (ahead_all < tokens_hdr) &&
           (!is_write(k) || (ahead_writes < tokens_blk));
     end
   end
@@ -443,11 +550,12 @@ module tl_req_queue_space
     budget_t left_room_hdr;
     budget_t left_room_blk;
 
-    // Every port takes part in the open grants, so they use every whole 16 of the budget
-    left_free_hdr = free_hdr - (budget_t'(tokens_hdr) <<< RsvShift);
-    left_room_hdr = room_hdr - (budget_t'(tokens_hdr) <<< RsvShift);
-    left_free_blk = free_blk - (budget_t'(tokens_blk) <<< RsvShift);
-    left_room_blk = room_blk - (budget_t'(tokens_blk) <<< RsvShift);
+    // Every side within its port caps takes part in the open grants, so they use every whole 16
+    // of the budget up to one for each such side
+    left_free_hdr = free_hdr - (budget_t'(used_hdr) <<< RsvShift);
+    left_room_hdr = room_hdr - (budget_t'(used_hdr) <<< RsvShift);
+    left_free_blk = free_blk - (budget_t'(used_blk) <<< RsvShift);
+    left_room_blk = room_blk - (budget_t'(used_blk) <<< RsvShift);
 
     for (int unsigned k = 0; k < NumRsv; k++) begin
       class_t cls;
@@ -472,7 +580,7 @@ module tl_req_queue_space
                       (budget_t'(count) <= left_room_blk)));
       // A local error needs nothing and is never held back
       eligible[k] = !hold && rsv[k].offer && !open_q[k] && !open_d[k] && !grant_q[k] &&
-          ((count == '0) || fits);
+          ((count == '0) || (fits && port_grant_ok[k]));
     end
   end
 
@@ -491,6 +599,7 @@ module tl_req_queue_space
   assign grant_charge_d = '{
           valid: grant_valid,
           write: grant_index[0],
+          port: port_t'(grant_index >> 1),
           cls: rsv[grant_index].cls,
           count: rsv[grant_index].count
       };
@@ -633,6 +742,28 @@ module tl_req_queue_space
   `TL_ASSERT(GrantOnlyOffer_A, grant_valid |-> rsv[grant_index].offer)
   `TL_ASSERT(NoPopEmpty_A, pop_fire_i |-> headers_q[pop_cls_i] != '0)
   `TL_ASSERT(NoFreeEmpty_A, free_fire_i |-> blocks_q[free_cls_i] != '0)
+
+  // Per-port counts never go below zero. Above its cap a count only arises from a cap lowered
+  // later, so once every charge in flight was decided under the caps in force, a count never
+  // grows above its cap: it is within the cap, or no larger than in the cycle before.
+  `TL_ASSERT(NoPortPopEmpty_A, pop_fire_i |-> port_hdr_q[pop_port_i][pop_write_i] != '0)
+  `TL_ASSERT(NoPortFreeEmpty_A, free_fire_i |-> port_blk_q[free_port_i] != '0)
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_checks
+    `TL_ASSERT(PortReadsWithinCap_A, !hold && steady_cycles >= 4 |->
+               port_hdr_q[p][DirRead] <= hdr_count_t'(cfg_q.port_read_headers[p]) ||
+               port_hdr_q[p][DirRead] <= $past(port_hdr_q[p][DirRead]))
+    `TL_ASSERT(PortWritesWithinCap_A, !hold && steady_cycles >= 4 |->
+               port_hdr_q[p][DirWrite] <= hdr_count_t'(cfg_q.port_write_headers[p]) ||
+               port_hdr_q[p][DirWrite] <= $past(port_hdr_q[p][DirWrite]))
+    `TL_ASSERT(PortBlocksWithinCap_A, !hold && steady_cycles >= 4 |->
+               port_blk_q[p] <= blk_count_t'(cfg_q.port_blocks[p]) ||
+               port_blk_q[p] <= $past(port_blk_q[p]))
+    `TL_ASSERT(PortWithinPool_A, port_hdr_q[p][0] + port_hdr_q[p][1] <= hdr_count_t'(RqEntries) &&
+               port_blk_q[p] <= blk_count_t'(RqBlocks))
+  end
+  // The unused enqueue port is kept for symmetry with the class events
+  logic unused_enq_port;
+  assign unused_enq_port = ^enq_port_i;
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ module tb_req_queue;
 
   localparam int unsigned NumLists = 2 * NumClasses;
   localparam int unsigned AppendLatency = 3;
+  localparam int unsigned LevelMax = (1 << RoomLevelWidth) - 1;
 
   logic clk;
   logic rst_n;
@@ -39,6 +40,15 @@ module tb_req_queue;
   logic flush_free_valid;
   logic flush_free_ready;
   rq_block_t flush_free_block;
+  port_room_t [NumPorts-1:0] port_room;
+  logic [NumClasses-1:0] class_limited;
+  rq_ret_head_t ret_head;
+  rq_ret_head_t ret_if_kept;
+  logic [NumPortLists-1:0] port_busy;
+  logic [NumPortLists-1:0] port_drain;
+  logic defer_ok;
+  logic refill_req;
+  defer_status_t defer_status;
 
   tl_req_queue u_dut (
       .clk_i             (clk),
@@ -71,7 +81,16 @@ module tb_req_queue;
       .pack_free_block_i (pack_free_block),
       .flush_free_valid_i(flush_free_valid),
       .flush_free_ready_o(flush_free_ready),
-      .flush_free_block_i(flush_free_block)
+      .flush_free_block_i(flush_free_block),
+      .port_room_i       (port_room),
+      .class_limited_i   (class_limited),
+      .ret_head_o        (ret_head),
+      .ret_if_kept_o     (ret_if_kept),
+      .port_busy_o       (port_busy),
+      .port_drain_o      (port_drain),
+      .defer_ok_o        (defer_ok),
+      .refill_req_o      (refill_req),
+      .defer_status_o    (defer_status)
   );
 
   initial begin
@@ -85,6 +104,7 @@ module tb_req_queue;
 
   int unsigned cycle;
   int unsigned errors;
+  bit debug;
 
   // Per entry
   rq_req_t entry_req[RqEntries];
@@ -105,6 +125,31 @@ module tb_req_queue;
   // Lists in append order
   int lists[NumLists][$];
 
+  // Port lists, the returned register (-1 when empty) and the deferrals on their way to the
+  // port lists, which the queue appends a cycle after the grant
+  int plists[NumPortLists][$];
+  int ret_entry;
+  int defer_landing[$];
+  class_t entry_class[RqEntries];
+  int unsigned entry_order[RqEntries];
+  int unsigned append_order;
+  int unsigned defer_grants;
+  int unsigned defer_grants_start;
+  int unsigned entry_defers0[RqEntries];
+  int unsigned deferrals;
+  int unsigned returns;
+  int unsigned loads;
+
+  // Per port, reads and writes headers and blocks as the port caps count them
+  int port_hdr[NumPorts][2];
+  int port_blk[NumPorts];
+  port_t block_port[RqBlocks];
+  cfg_rq_t cfg_before;
+  int unsigned cfg_changed;
+
+  // Grant order per class, port and direction, for the scheduler that follows the port rules
+  int unsigned last_order[NumClasses][NumPorts][2];
+
   // Occupancy per class as the reservation rule counts it, reserved or in the queue, and the
   // part still reserved for pieces to come
   int reads_held[NumClasses];
@@ -124,7 +169,7 @@ module tb_req_queue;
   } pop_due_t;
   pop_due_t pops_due[$];
 
-  // New minimums are in force this many cycles after the register write
+  // New minimums and caps are in force this many cycles after the register write
   localparam int unsigned MinChangeCycles = 5;
 
   // Stimulus knobs
@@ -139,6 +184,15 @@ module tb_req_queue;
   int class_hi;
   int long_percent;
   int room_percent;
+  int defer_percent;
+  int return_percent;
+  int limit_percent;
+  int stall_percent;
+  bit follow_rule;
+  bit defer_only;
+  bit room_all;
+  int unsigned grants_port[NumPorts];
+  bit [NumPorts-1:0] port_stalled;
   bit grant_one_list;
   int grant_list;
   bit flush_all;
@@ -308,6 +362,22 @@ module tb_req_queue;
   int last_pop_list;
   rq_head_t expected_view[NumLists];
   bit expected_known;
+  int own_defer_last;
+
+  // What the queue saw in the cycle before, for the checks of its loads and flags
+  port_room_t room_before[NumPorts];
+  logic [NumClasses-1:0] limited_before;
+  bit rg_valid;
+  bit rg_valid_before;
+  int rg_entry;
+  int rg_entry_before;
+  bit rg_stream;
+  bit rg_stream_before;
+  bit ret_cleared;
+  rq_ret_head_t ret_expected;
+  bit ret_expected_known;
+  logic [NumPortLists-1:0] busy_expected;
+  bit busy_expected_known;
 
   function automatic rq_head_t view(int l);
     return (l == last_pop_list) ? head_next[l/2][l%2] : head[l/2][l%2];
@@ -381,19 +451,81 @@ module tb_req_queue;
       end
     end
 
-    // Grants from the current heads
+    // Port levels and class limits, as the tracker and the scheduler register them
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_stalled[p]) begin
+        port_room[p] = '0;
+      end else if (room_all) begin
+        port_room[p] = '{cap_lines: LevelMax, stream_lines: LevelMax, write_tag: 1'b1};
+      end else if ($urandom_range(99) < 60) begin
+        port_room[p] = '{cap_lines: LevelMax, stream_lines: LevelMax, write_tag: 1'b1};
+      end else begin
+        port_room[p].cap_lines = RoomLevelWidth'($urandom_range(LinesPerBlock));
+        port_room[p].stream_lines = RoomLevelWidth'($urandom_range(LinesPerBlock));
+        port_room[p].write_tag = logic'($urandom_range(1));
+      end
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      class_limited[c] = $urandom_range(99) < limit_percent;
+    end
+
+    // Grants from the current heads. The returned head goes first when it is taken. A class
+    // head is granted or deferred, but not while the queue asks for the link RAM's read port,
+    // and deferred only when the append slot is free. Under the port rules a head whose port
+    // list is busy is deferred behind it, or waits while the list drains, and the scheduler
+    // counts its own deferral of the cycle before as busy.
     pop = '0;
     if ($urandom_range(99) < grant_percent) begin
       int candidates[$];
-      for (int l = 0; l < NumLists; l++) begin
-        if (view(l).valid && (!grant_one_list || l == grant_list)) begin
-          candidates.push_back(l);
+      grant_kind_e kinds[$];
+      if (ret_head.head.valid && $urandom_range(99) < return_percent) begin
+        pop.valid = 1'b1;
+        pop.kind = GrantReturn;
+        pop.cls = ret_head.cls;
+        pop.dir = ret_head.dir;
+        pop.stream = ret_head.head.atomic ||
+            (ret_head.dir == DirRead && logic'($urandom_range(1)));
+      end else if (!refill_req) begin
+        for (int l = 0; l < NumLists; l++) begin
+          rq_head_t h;
+          h = view(l);
+          if (h.valid && (!grant_one_list || l == grant_list)) begin
+            int pl;
+            bit busy;
+            bit may_defer;
+            pl = 2 * int'(h.port) + (l % 2);
+            busy = port_busy[pl] || own_defer_last == pl;
+            may_defer = defer_ok && $urandom_range(99) < defer_percent;
+            if (defer_only) begin
+              if (defer_ok) begin
+                candidates.push_back(l);
+                kinds.push_back(GrantDefer);
+              end
+            end else if (follow_rule && port_stalled[h.port]) begin
+              // Held by its port: deferred, never granted
+              if (defer_ok && defer_percent > 0) begin
+                candidates.push_back(l);
+                kinds.push_back(GrantDefer);
+              end
+            end else if (follow_rule && busy) begin
+              if (!(port_drain[pl] && own_defer_last != pl) && defer_ok && defer_percent > 0) begin
+                candidates.push_back(l);
+                kinds.push_back(GrantDefer);
+              end
+            end else begin
+              candidates.push_back(l);
+              kinds.push_back(may_defer ? GrantDefer : GrantHead);
+            end
+          end
         end
       end
       if (candidates.size() > 0) begin
+        int i;
         int l;
-        l = candidates[$urandom_range(candidates.size()-1)];
+        i = $urandom_range(candidates.size()-1);
+        l = candidates[i];
         pop.valid = 1'b1;
+        pop.kind = kinds[i];
         pop.cls = class_t'(l / 2);
         pop.dir = dir_e'(l % 2);
       end
@@ -435,6 +567,169 @@ module tb_req_queue;
     end
     block_held[block] = 1'b0;
     blocks_held[block_class[block]]--;
+    port_blk[block_port[block]]--;
+  endtask
+
+  // Caps of a port side, the larger of the old and the new value while a change takes effect
+  function automatic int cap_of(cfg_rq_t c, int p, int d, bit blocks);
+    if (blocks) return int'(c.port_blocks[p]);
+    return (d == int'(DirWrite)) ? int'(c.port_write_headers[p]) : int'(c.port_read_headers[p]);
+  endfunction
+
+  function automatic int cap_now(int p, int d, bit blocks);
+    if (cycle < cfg_changed + MinChangeCycles) begin
+      return max_int(cap_of(cfg, p, d, blocks), cap_of(cfg_before, p, d, blocks));
+    end
+    return cap_of(cfg, p, d, blocks);
+  endfunction
+
+  function automatic int lines_of(int e);
+    return entry_req[e].atomic ? 1 : int'(entry_req[e].lines_m1) + 1;
+  endfunction
+
+  // The rule for loading a port list's front: its port can take it by the levels of the load
+  // cycle, less the returned grant of the cycle before, and its class is not limited
+  function automatic bit port_takes(int e, port_room_t room, bit rgv, int rg_port, dir_e rg_dir,
+                                    int rg_lines, bit rg_atomic, bit rg_stream);
+    int cap_lines;
+    int stream_lines;
+    bit write_tag;
+    cap_lines = int'(room.cap_lines);
+    stream_lines = int'(room.stream_lines);
+    write_tag = room.write_tag;
+    if (rgv && rg_port == int'(entry_port[e])) begin
+      if (rg_dir == DirRead) begin
+        if (rg_stream) stream_lines = max_int(0, stream_lines - rg_lines);
+        else cap_lines = max_int(0, cap_lines - rg_lines);
+      end else begin
+        write_tag = 1'b0;
+        if (rg_atomic) stream_lines = max_int(0, stream_lines - 1);
+      end
+    end
+    if (entry_req[e].dir == DirRead) return int'(entry_req[e].lines_m1) + 1 <= cap_lines;
+    return write_tag && (!entry_req[e].atomic || stream_lines > 0);
+  endfunction
+
+  // The returned grant of each of the last two cycles
+  int rg_port[3];
+  dir_e rg_dir[3];
+  int rg_lines[3];
+  bit rg_atomic[3];
+  bit rg_stream_q[3];
+  bit rg_v[3];
+
+  // Per class, port and direction, grants come in append order while the scheduler keeps the
+  // port rules
+  task automatic check_order(int e);
+    int c;
+    int p;
+    int d;
+    c = int'(entry_class[e]);
+    p = int'(entry_port[e]);
+    d = int'(entry_req[e].dir);
+    if (follow_rule && entry_order[e] <= last_order[c][p][d]) begin
+      fail($sformatf("entry %0d of class %0d port %0d dir %0d granted out of order", e, c, p, d));
+    end
+    last_order[c][p][d] = entry_order[e];
+  endtask
+
+  task automatic release_header(int e);
+    entry_held[e] = 1'b0;
+    if (entry_req[e].dir == DirWrite) begin
+      writes_held[entry_class[e]]--;
+    end else begin
+      reads_held[entry_class[e]]--;
+    end
+    port_hdr[entry_port[e]][entry_req[e].dir]--;
+    grants_port[entry_port[e]]++;
+    pops_due.push_back('{due: cycle + PopLatency, entry: e, req: entry_req[e],
+                       port: entry_port[e], block: entry_block[e], sparse: entry_sparse[e]});
+    grants++;
+  endtask
+
+  // The port lists and the returned register: deferrals land a cycle after their grant, a load
+  // shows a cycle after it is made and must take a port list's front that fits, and the
+  // register holds its head until its grant and is empty in the cycle after
+  task automatic sample_defer();
+    for (int l = 0; l < NumPortLists; l++) begin
+      if (busy_expected_known && port_busy[l] !== busy_expected[l]) begin
+        fail($sformatf("port list %0d busy %0d, expected %0d", l, port_busy[l],
+                       busy_expected[l]));
+      end
+      if (port_drain[l] && !port_busy[l]) begin
+        fail($sformatf("port list %0d drains but is not busy", l));
+      end
+    end
+    if (defer_status.port_busy !== port_busy || defer_status.returned !== ret_head.head.valid) begin
+      fail("deferral status does not match the flags");
+    end
+    if (ret_expected_known && (ret_head.head.valid !== ret_expected.head.valid ||
+                               (ret_head.head.valid && ret_head !== ret_expected))) begin
+      fail("returned head is not the one offered as kept");
+    end
+    if (ret_cleared && ret_head.head.valid) begin
+      fail("returned register loaded in the cycle after its grant");
+    end
+    if (ret_entry >= 0) begin
+      if (!ret_head.head.valid || ret_head.head.seq !== entry_seq[ret_entry]) begin
+        fail($sformatf("returned register lost entry %0d", ret_entry));
+      end
+    end else if (ret_head.head.valid) begin
+      int l;
+      l = 2 * int'(ret_head.head.port) + int'(ret_head.dir);
+      if (plists[l].size() == 0) begin
+        fail($sformatf("returned head loaded from empty port list %0d", l));
+      end else begin
+        int e;
+        e = plists[l].pop_front();
+        if (ret_head.head.seq !== entry_seq[e] || ret_head.head.id !== entry_req[e].id ||
+            ret_head.head.cost !== entry_req[e].cost ||
+            ret_head.head.lines_m1 !== entry_req[e].lines_m1 ||
+            ret_head.head.atomic !== entry_req[e].atomic || ret_head.cls !== entry_class[e] ||
+            ret_head.dir !== entry_req[e].dir) begin
+          fail($sformatf("returned head is not the front %0d of port list %0d", e, l));
+        end
+        if (!port_takes(e, room_before[entry_port[e]], rg_v[2], rg_port[2], rg_dir[2],
+                        rg_lines[2], rg_atomic[2], rg_stream_q[2])) begin
+          fail($sformatf("entry %0d loaded while its port could not take it", e));
+        end
+        if (limited_before[entry_class[e]]) begin
+          fail($sformatf("entry %0d loaded while its class was limited", e));
+        end
+        ret_entry = e;
+        loads++;
+      end
+    end
+
+    // Deferrals of the cycle before join their port lists now
+    while (defer_landing.size() > 0) begin
+      int e;
+      e = defer_landing.pop_front();
+      plists[2 * int'(entry_port[e]) + int'(entry_req[e].dir)].push_back(e);
+    end
+  endtask
+
+  // State the checks of the next cycle compare with
+  task automatic sample_defer_after();
+    ret_cleared = pop.valid && pop.kind == GrantReturn;
+    ret_expected = ret_if_kept;
+    ret_expected_known = !ret_cleared;
+    for (int l = 0; l < NumPortLists; l++) begin
+      busy_expected[l] = plists[l].size() > 0 ||
+          (ret_entry >= 0 && 2 * int'(entry_port[ret_entry]) + int'(entry_req[ret_entry].dir) == l);
+    end
+    busy_expected_known = 1;
+    for (int p = 0; p < NumPorts; p++) room_before[p] = port_room[p];
+    limited_before = class_limited;
+    for (int i = 2; i > 0; i--) begin
+      rg_v[i] = rg_v[i-1];
+      rg_port[i] = rg_port[i-1];
+      rg_dir[i] = rg_dir[i-1];
+      rg_lines[i] = rg_lines[i-1];
+      rg_atomic[i] = rg_atomic[i-1];
+      rg_stream_q[i] = rg_stream_q[i-1];
+    end
+    rg_v[0] = 0;
   endtask
 
   // A reservation counts in full from the cycle it is made
@@ -446,6 +741,8 @@ module tb_req_queue;
       reads_held[b.cls] += b.count;
     end
     reserved[b.cls][b.dir] += b.count;
+    port_hdr[p][b.dir] += b.count;
+    if (b.dir == DirWrite) port_blk[p] += b.count;
     if (b.count > 0) taken[p].push_back(b);
     taken_count[p][b.dir]++;
     taken_cycle[p][b.dir] = cycle;
@@ -463,7 +760,11 @@ module tb_req_queue;
     int cap_blk;
     int total_hdr;
     int total_blk;
+    int port_hdr_before[NumPorts][2];
+    int port_blk_before[NumPorts];
     shared_use(hdr_before, blk_before, cap_hdr, cap_blk);
+    port_hdr_before = port_hdr;
+    port_blk_before = port_blk;
 
     for (int p = 0; p < NumPorts; p++) begin
       for (int d = 0; d < 2; d++) begin
@@ -521,6 +822,19 @@ module tb_req_queue;
     if (blk_after > max_int(cap_blk, blk_before)) begin
       fail($sformatf("shared blocks %0d after reservations, cap %0d", blk_after, cap_blk));
     end
+
+    // A reservation keeps its port side within the caps in force
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        if (port_hdr[p][d] > port_hdr_before[p][d] && port_hdr[p][d] > cap_now(p, d, 0)) begin
+          fail($sformatf("port %0d direction %0d holds %0d headers, cap %0d", p, d,
+                         port_hdr[p][d], cap_now(p, d, 0)));
+        end
+      end
+      if (port_blk[p] > port_blk_before[p] && port_blk[p] > cap_now(p, 1, 1)) begin
+        fail($sformatf("port %0d holds %0d blocks, cap %0d", p, port_blk[p], cap_now(p, 1, 1)));
+      end
+    end
   endtask
 
   task automatic sample ();
@@ -546,7 +860,8 @@ module tb_req_queue;
           end
         end
       end else if (lists[l].size() > 0 &&
-                   cycle >= entry_appended[lists[l][0]] + AppendLatency) begin
+                   cycle >= entry_appended[lists[l][0]] + AppendLatency +
+                   (defer_grants - entry_defers0[lists[l][0]])) begin
         fail($sformatf("list %0d head missing for entry %0d", l, lists[l][0]));
       end
     end
@@ -560,14 +875,46 @@ module tb_req_queue;
       end
     end
 
-    // Heads of the next cycle, and the grant
-    for (int l = 0; l < NumLists; l++) begin
-      expected_view[l] = (pop.valid && l == list_of(pop.cls, pop.dir)) ?
-          head_if_popped[l/2][l%2] : head_if_kept[l/2][l%2];
+    defer_grants_start = defer_grants;
+    if (debug) begin
+      $display("%0d: pop %0d kind %0d list %0d | dut pop_fire %0d kind %0d stall %0d a1 %0d/%0d a2 %0d/%0d l%0d | ready %b ret %0d seq %0d busy %b refill %0d ok %0d",
+               cycle, pop.valid, pop.kind, list_of(pop.cls, pop.dir), u_dut.pop_fire,
+               u_dut.pop_kind_q, u_dut.append_stall, u_dut.append1_q.valid, u_dut.append1_q.entry,
+               u_dut.append2_q.valid, u_dut.append2_q.entry, u_dut.append2_q.list, req_ready,
+               ret_head.head.valid, ret_head.head.seq, port_busy, refill_req, defer_ok);
     end
-    expected_known = 1;
-    last_pop_list = pop.valid ? list_of(pop.cls, pop.dir) : -1;
-    if (pop.valid) begin
+    sample_defer();
+
+    // Heads of the next cycle, and the grant. A returned grant pops no class list.
+    begin
+      bit class_pop;
+      class_pop = pop.valid && pop.kind != GrantReturn;
+      for (int l = 0; l < NumLists; l++) begin
+        expected_view[l] = (class_pop && l == list_of(pop.cls, pop.dir)) ?
+            head_if_popped[l/2][l%2] : head_if_kept[l/2][l%2];
+      end
+      expected_known = 1;
+      last_pop_list = class_pop ? list_of(pop.cls, pop.dir) : -1;
+    end
+    own_defer_last = -1;
+    if (pop.valid && pop.kind == GrantReturn) begin
+      if (ret_entry < 0) begin
+        fail("returned grant with an empty register");
+      end else begin
+        int e;
+        e = ret_entry;
+        check_order(e);
+        release_header(e);
+        rg_v[0] = 1;
+        rg_port[0] = int'(entry_port[e]);
+        rg_dir[0] = entry_req[e].dir;
+        rg_lines[0] = int'(entry_req[e].lines_m1) + 1;
+        rg_atomic[0] = entry_req[e].atomic;
+        rg_stream_q[0] = pop.stream;
+        ret_entry = -1;
+        returns++;
+      end
+    end else if (pop.valid) begin
       int l;
       l = list_of(pop.cls, pop.dir);
       if (lists[l].size() == 0) begin
@@ -575,15 +922,15 @@ module tb_req_queue;
       end else begin
         int e;
         e = lists[l].pop_front();
-        pops_due.push_back('{due: cycle + PopLatency, entry: e, req: entry_req[e],
-                           port: entry_port[e], block: entry_block[e], sparse: entry_sparse[e]});
-        entry_held[e] = 1'b0;
-        if (pop.dir == DirWrite) begin
-          writes_held[pop.cls]--;
+        if (pop.kind == GrantDefer) begin
+          defer_landing.push_back(e);
+          own_defer_last = 2 * int'(entry_port[e]) + int'(pop.dir);
+          defer_grants++;
+          deferrals++;
         end else begin
-          reads_held[pop.cls]--;
+          check_order(e);
+          release_header(e);
         end
-        grants++;
       end
     end
 
@@ -632,6 +979,7 @@ module tb_req_queue;
         entry_held[e]  = 1'b1;
         entry_req[e]   = req[p];
         entry_port[e]  = port_t'(p);
+        entry_class[e] = req[p].cls;
         req_pending[p] = 1'b0;
         enqueues++;
         if (req[p].dir == DirWrite) begin
@@ -640,6 +988,7 @@ module tb_req_queue;
           end
           block_held[alloc_block]  = 1'b1;
           block_class[alloc_block] = req[p].cls;
+          block_port[alloc_block]  = port_t'(p);
           entry_block[e] = alloc_block;
           wjobs[p].push_back('{entry: e, block: alloc_block, cls: req[p].cls,
                              first_line: int'(req[p].addr[7:6]),
@@ -647,8 +996,11 @@ module tb_req_queue;
                              line: int'(req[p].addr[7:6]), sparse: logic'($urandom_range(1))});
         end else begin
           entry_appended[e] = cycle;
+          entry_defers0[e] = defer_grants_start;
           entry_seq[e] = next_seq;
           next_seq++;
+          append_order++;
+          entry_order[e] = append_order;
           lists[list_of(req[p].cls, DirRead)].push_back(e);
         end
       end
@@ -668,8 +1020,11 @@ module tb_req_queue;
           void'(wjobs[p].pop_front());
           entry_sparse[job.entry] = job.sparse;
           entry_appended[job.entry] = cycle;
+          entry_defers0[job.entry] = defer_grants_start;
           entry_seq[job.entry] = next_seq;
           next_seq++;
+          append_order++;
+          entry_order[job.entry] = append_order;
           lists[list_of(job.cls, DirWrite)].push_back(job.entry);
         end else begin
           wjobs[p][0].line++;
@@ -710,6 +1065,7 @@ module tb_req_queue;
     end
 
     sample_reservations();
+    sample_defer_after();
     cycle++;
   endtask
 
@@ -723,6 +1079,10 @@ module tb_req_queue;
 
   always begin
     @(negedge clk);
+    if (cfg != cfg_in) begin
+      cfg_before = cfg_in;
+      cfg_changed = cycle;
+    end
     cfg_in = cfg;
     if (loop_on) begin
       drive();
@@ -745,6 +1105,25 @@ module tb_req_queue;
   task automatic reset_model();
     last_pop_list = -1;
     expected_known = 0;
+    own_defer_last = -1;
+    ret_entry = -1;
+    defer_landing.delete();
+    for (int l = 0; l < NumPortLists; l++) plists[l].delete();
+    ret_expected_known = 0;
+    busy_expected_known = 0;
+    ret_cleared = 0;
+    rg_v = '{0, 0, 0};
+    for (int p = 0; p < NumPorts; p++) begin
+      port_hdr[p] = '{0, 0};
+      port_blk[p] = 0;
+      room_before[p] = '0;
+    end
+    limited_before = '0;
+    port_room = '0;
+    class_limited = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int p = 0; p < NumPorts; p++) last_order[c][p] = '{0, 0};
+    end
     for (int e = 0; e < RqEntries; e++) begin
       entry_held[e] = 1'b0;
     end
@@ -835,6 +1214,10 @@ module tb_req_queue;
     for (int l = 0; l < NumLists; l++) begin
       n += lists[l].size();
     end
+    for (int l = 0; l < NumPortLists; l++) begin
+      n += plists[l].size();
+    end
+    n += int'(ret_entry >= 0) + defer_landing.size();
     return n;
   endfunction
 
@@ -848,6 +1231,12 @@ module tb_req_queue;
     grant_one_list = 1'b0;
     wdata_percent = 100;
     packer_percent = 100;
+    defer_percent = 0;
+    defer_only = 1'b0;
+    return_percent = 100;
+    limit_percent = 0;
+    room_all = 1'b1;
+    port_stalled = '0;
     limit = 0;
     do begin
       step(1);
@@ -877,6 +1266,17 @@ module tb_req_queue;
       fail($sformatf("%0d headers and %0d blocks still counted in the queue after the drain",
                      u_dut.u_space.hdr_total_q, u_dut.u_space.blk_total_q));
     end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_hdr[p][0] != 0 || port_hdr[p][1] != 0 || port_blk[p] != 0) begin
+        fail($sformatf("port %0d still counted in the model after the drain", p));
+      end
+      if (u_dut.u_space.port_hdr_q[p] != '0 || u_dut.u_space.port_blk_q[p] != '0) begin
+        fail($sformatf("port %0d still counted in the queue after the drain", p));
+      end
+    end
+    if (port_busy != '0 || ret_head.head.valid) begin
+      fail("port lists or the returned register busy after the drain");
+    end
   endtask
 
   task automatic set_reservations(int headers, int write_headers, int blocks);
@@ -884,6 +1284,49 @@ module tb_req_queue;
       cfg.min_headers[c] = RqEntryWidth'(headers);
       cfg.min_write_headers[c] = RqEntryWidth'(write_headers);
       cfg.min_blocks[c] = RqBlockWidth'(blocks);
+    end
+  endtask
+
+  task automatic set_port_caps(int reads, int writes, int blocks);
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg.port_read_headers[p] = (RqEntryWidth + 1)'(reads);
+      cfg.port_write_headers[p] = (RqEntryWidth + 1)'(writes);
+      cfg.port_blocks[p] = (RqBlockWidth + 1)'(blocks);
+    end
+  endtask
+
+  // Wait for new settings to be in force, which must take at most MinChangeCycles
+  task automatic settle_check(string what);
+    int unsigned written;
+    written = cycle;
+    while (u_dut.u_space.cfg_q != cfg || u_dut.u_space.settle_q != 2'd3) begin
+      step(1);
+      if (cycle - written > MinChangeCycles) break;
+    end
+    if (cycle - written > MinChangeCycles) begin
+      fail($sformatf("%s not in force within %0d cycles", what, MinChangeCycles));
+    end
+  endtask
+
+  // Deferrals and returns under random port levels and class limits, by the port rules
+  task automatic defer_traffic();
+    follow_rule = 1'b1;
+    defer_percent = 30;
+    return_percent = 60;
+    limit_percent = 10;
+    room_all = 1'b0;
+  endtask
+
+  // The queue's per-port counts against the model's, once nothing is in flight
+  task automatic check_port_counts(string what);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (int'(u_dut.u_space.port_hdr_q[p][0]) != port_hdr[p][0] ||
+          int'(u_dut.u_space.port_hdr_q[p][1]) != port_hdr[p][1] ||
+          int'(u_dut.u_space.port_blk_q[p]) != port_blk[p]) begin
+        fail($sformatf("%s: port %0d counts %0d %0d %0d, expected %0d %0d %0d", what, p,
+                       u_dut.u_space.port_hdr_q[p][0], u_dut.u_space.port_hdr_q[p][1],
+                       u_dut.u_space.port_blk_q[p], port_hdr[p][0], port_hdr[p][1], port_blk[p]));
+      end
     end
   endtask
 
@@ -1167,6 +1610,200 @@ module tb_req_queue;
     drain();
   endtask
 
+  // Random deferral and return against the model. The scheduler keeps the port rules, so grants
+  // of every class, port and direction come in append order across the port lists.
+  task automatic defer_test();
+    int unsigned start_grants[NumPorts];
+    int unsigned rate_before[NumPorts];
+    set_reservations(4, 2, 2);
+    set_port_caps(64, 64, 32);
+    step(8);
+    for (int round = 0; round < 4; round++) begin
+      random_traffic(0);
+      defer_traffic();
+      if (round == 1) begin
+        // Short bursts of deferrals: the append slot, the refill requests and the loads all
+        // meet often
+        defer_percent = 80;
+        return_percent = 90;
+      end
+      if (round == 3) begin
+        // Grants starved, so the lists grow long and the caps bind
+        grant_percent = 20;
+      end
+      for (int phase = 0; phase < 6; phase++) begin
+        for (int p = 0; p < NumPorts; p++) port_stalled[p] = $urandom_range(99) < 25;
+        step(800);
+      end
+      drain();
+    end
+
+    // Port 0 stalls while every port keeps issuing: its heads go to its port lists and it holds
+    // only its caps, while the other ports keep being granted
+    random_traffic(0);
+    defer_traffic();
+    limit_percent = 0;
+    room_all = 1'b1;
+    step(500);
+    start_grants = grants_port;
+    step(3000);
+    for (int p = 1; p < NumPorts; p++) begin
+      $display("defer: port %0d granted %0d requests in 3000 cycles before port 0 stalls", p,
+               grants_port[p] - start_grants[p]);
+    end
+    for (int p = 1; p < NumPorts; p++) rate_before[p] = grants_port[p] - start_grants[p];
+    port_stalled = 4'b0001;
+    step(500);
+    start_grants = grants_port;
+    step(3000);
+    if (grants_port[0] != start_grants[0]) begin
+      fail($sformatf("stalled port 0 was granted %0d requests", grants_port[0] - start_grants[0]));
+    end
+    for (int p = 1; p < NumPorts; p++) begin
+      if (2 * (grants_port[p] - start_grants[p]) < rate_before[p]) begin
+        fail($sformatf("port %0d granted only %0d requests beside a stalled port 0", p,
+                       grants_port[p] - start_grants[p]));
+      end else begin
+        $display("defer: port %0d granted %0d requests beside a stalled port 0", p,
+                 grants_port[p] - start_grants[p]);
+      end
+    end
+    if (port_hdr[0][0] > 64 || port_hdr[0][1] > 64 || port_blk[0] > 32) begin
+      fail("stalled port 0 holds more than its caps");
+    end
+    $display("defer: stalled port 0 holds %0d reads, %0d writes, %0d blocks", port_hdr[0][0],
+             port_hdr[0][1], port_blk[0]);
+    port_stalled = '0;
+    step(1000);
+    drain();
+    $display("defer: %0d deferred, %0d loaded, %0d returned", deferrals, loads, returns);
+    if (deferrals < 1000 || returns != deferrals) begin
+      fail($sformatf("%0d deferrals and %0d returns", deferrals, returns));
+    end
+  endtask
+
+  // Exact counts at the port caps, release at grant and return, deferred entries counting, a
+  // lowered cap that takes nothing back, and caps changed under traffic
+  task automatic port_caps_test();
+    int got;
+    bit ok;
+    int unsigned freed;
+    set_reservations(0, 0, 0);
+    set_port_caps(RqEntries, RqEntries, RqBlocks);
+    cfg.port_read_headers[0] = 20;
+    cfg.port_write_headers[0] = 18;
+    cfg.port_write_headers[1] = 40;
+    cfg.port_blocks[1] = 24;
+    cfg.port_write_headers[2] = 17;
+    cfg.port_blocks[2] = 64;
+    cfg.port_read_headers[3] = 33;
+    step(8);
+    fill_count(1, DirRead, 1, 0, got);
+    check_count("port 0 reads at a cap of 20", got, 20);
+    fill_count(2, DirWrite, 1, 0, got);
+    check_count("port 0 writes at a cap of 18 beside its full reads", got, 18);
+    fill_count(3, DirWrite, 1, 1, got);
+    check_count("port 1 writes at caps of 40 headers and 24 blocks", got, 24);
+    fill_count(4, DirWrite, 1, 2, got);
+    check_count("port 2 writes at caps of 17 headers and 64 blocks", got, 17);
+    fill_count(5, DirRead, 5, 3, got);
+    check_count("port 3 reads of 5 pieces at a cap of 33", got, 6);
+    fill_count(6, DirRead, 1, 3, got);
+    check_count("port 3 reads of 1 piece after them", got, 3);
+    wdata_percent = 100;
+    step(100);
+    wdata_percent = 0;
+    check_port_counts("full ports");
+
+    // A granted header comes back to its port, and not before the grant
+    try_burst(0, 1, DirRead, 1, 50, ok);
+    if (ok) fail("port 0 read taken at its cap");
+    freed = cycle;
+    free_one(1, DirRead);
+    step(20);
+    if (shown[0][DirRead]) begin
+      fail("port 0 read not taken after a grant of port 0");
+    end else if (taken_cycle[0][DirRead] <= freed) begin
+      fail("port 0 read taken before the grant");
+    end
+
+    // A deferred entry keeps counting, and a returned grant releases it
+    return_percent = 0;
+    defer_only = 1'b1;
+    free_one(1, DirRead);
+    defer_only = 1'b0;
+    step(10);
+    if (!ret_head.head.valid) fail("deferred read not loaded into the returned register");
+    try_burst(0, 1, DirRead, 1, 50, ok);
+    if (ok) fail("port 0 read taken while its deferred read still counts");
+    return_percent = 100;
+    grant_percent = 100;
+    grant_one_list = 1'b1;
+    grant_list = -1;
+    step(1);
+    grant_percent = 0;
+    grant_one_list = 1'b0;
+    step(20);
+    if (shown[0][DirRead]) fail("port 0 read not taken after its deferred read was returned");
+    check_port_counts("after the return");
+
+    // A lowered cap takes nothing back: port 0 holds 20 reads, and with a cap of 16 takes the
+    // next read only once 5 are granted
+    cfg.port_read_headers[0] = 16;
+    settle_check("lowered cap");
+    step(2);
+    if (port_hdr[0][DirRead] != 20) fail("lowered cap changed the count");
+    check_port_counts("after the lowered cap");
+    show(0, '{cls: class_t'(1), dir: DirRead, count: 1, atomic: 1'b0});
+    for (int n = 0; n < 4; n++) free_one(1, DirRead);
+    step(30);
+    if (!shown[0][DirRead]) fail("port 0 read taken with 16 held at a cap of 16");
+    free_one(1, DirRead);
+    step(30);
+    if (shown[0][DirRead]) fail("port 0 read not taken with 15 held at a cap of 16");
+    withdraw_ports = '1;
+    step(2);
+    drain();
+
+    // Caps changed under traffic, with deferrals: every reservation keeps the caps in force
+    // within five cycles of the write, a lowered cap drains by grants
+    set_reservations(4, 2, 2);
+    set_port_caps(64, 64, 32);
+    step(8);
+    random_traffic(0);
+    defer_traffic();
+    long_percent = 40;
+    for (int round = 0; round < 12; round++) begin
+      int p;
+      step(400);
+      p = $urandom_range(NumPorts - 1);
+      cfg.port_read_headers[p] = (RqEntryWidth + 1)'($urandom_range(80, 16));
+      cfg.port_write_headers[p] = (RqEntryWidth + 1)'($urandom_range(80, 16));
+      cfg.port_blocks[p] = (RqBlockWidth + 1)'($urandom_range(40, 16));
+      settle_check("new port caps");
+      if (round % 4 == 3) begin
+        for (int q = 0; q < NumPorts; q++) port_stalled[q] = $urandom_range(99) < 30;
+      end
+    end
+    step(400);
+    drain();
+
+    // After the changes each port again gets exactly its caps
+    set_reservations(0, 0, 0);
+    set_port_caps(30, 19, 21);
+    step(8);
+    for (int p = 0; p < NumPorts; p++) begin
+      fill_count(p, DirRead, 1, p, got);
+      check_count($sformatf("port %0d reads at a cap of 30", p), got, 30);
+      fill_count(p, DirWrite, 1, p, got);
+      check_count($sformatf("port %0d writes at caps of 19 headers and 21 blocks", p), got, 19);
+    end
+    wdata_percent = 100;
+    step(100);
+    check_port_counts("every port full");
+    drain();
+  endtask
+
   initial begin
     int got;
     int unsigned seed;
@@ -1177,12 +1814,30 @@ module tb_req_queue;
     enqueues = 0;
     bursts_taken = 0;
     flush_all = 1'b0;
+    debug = $test$plusargs("DEBUG");
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
     void'($urandom(seed));
     cfg = '0;
     set_reservations(4, 2, 2);
+    // Port caps as large as the queue, so that only the class reservations bind
+    set_port_caps(RqEntries, RqEntries, RqBlocks);
+    cfg_before = cfg;
+    cfg_changed = 0;
+    defer_percent = 0;
+    defer_only = 1'b0;
+    return_percent = 100;
+    limit_percent = 0;
+    follow_rule = 1'b0;
+    room_all = 1'b1;
+    port_stalled = '0;
+    deferrals = 0;
+    returns = 0;
+    loads = 0;
+    defer_grants = 0;
+    append_order = 0;
+    for (int p = 0; p < NumPorts; p++) grants_port[p] = 0;
     read_percent = 50;
     long_percent = 25;
     room_percent = 100;
@@ -1341,8 +1996,17 @@ module tb_req_queue;
       drain();
     end
 
+    if (test == "all" || test == "defer") begin
+      defer_test();
+    end
+
+    if (test == "all" || test == "port_caps") begin
+      port_caps_test();
+    end
+
     if (errors == 0) begin
       $display("%0d bursts taken, %0d enqueued, %0d granted", bursts_taken, enqueues, grants);
+      $display("%0d deferred, %0d loaded, %0d returned", deferrals, loads, returns);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
