@@ -139,6 +139,10 @@ module tb_req_queue;
   int unsigned deferrals;
   int unsigned returns;
   int unsigned loads;
+  int unsigned refill_cycles;
+  int unsigned defer_held_cycles;
+  int unsigned direct_after_load;
+  int unsigned link_writes;
 
   // Per port, reads and writes headers and blocks as the port caps count them
   int port_hdr[NumPorts][2];
@@ -876,6 +880,11 @@ module tb_req_queue;
     end
 
     defer_grants_start = defer_grants;
+    refill_cycles += refill_req;
+    defer_held_cycles += !defer_ok && u_dut.running;
+    direct_after_load += u_dut.u_defer.defer_i && u_dut.u_defer.defer_direct &&
+        u_dut.u_defer.pl_busy_q[u_dut.u_defer.defer_target];
+    link_writes += u_dut.u_defer.port_wr_en_o;
     if (debug) begin
       $display("%0d: pop %0d kind %0d list %0d | dut pop_fire %0d kind %0d stall %0d a1 %0d/%0d a2 %0d/%0d l%0d | ready %b ret %0d seq %0d busy %b refill %0d ok %0d",
                cycle, pop.valid, pop.kind, list_of(pop.cls, pop.dir), u_dut.pop_fire,
@@ -1835,6 +1844,10 @@ module tb_req_queue;
     deferrals = 0;
     returns = 0;
     loads = 0;
+    refill_cycles = 0;
+    defer_held_cycles = 0;
+    direct_after_load = 0;
+    link_writes = 0;
     defer_grants = 0;
     append_order = 0;
     for (int p = 0; p < NumPorts; p++) grants_port[p] = 0;
@@ -2007,6 +2020,8 @@ module tb_req_queue;
     if (errors == 0) begin
       $display("%0d bursts taken, %0d enqueued, %0d granted", bursts_taken, enqueues, grants);
       $display("%0d deferred, %0d loaded, %0d returned", deferrals, loads, returns);
+      $display("%0d cycles asking for a refill, %0d with deferrals held back, %0d deferrals to a list whose only entry was loaded at once, %0d deferrals linked in the RAM",
+               refill_cycles, defer_held_cycles, direct_after_load, link_writes);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
