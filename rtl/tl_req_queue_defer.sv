@@ -1,9 +1,8 @@
-// Port deferral lists and the returned-head register. A deferred class head is appended to the
-// list of its port and direction in the cycle of its class pop. The lists are linked through the
-// class lists' link RAM, with head, summary, class and tail of each list in flip-flops. In a
-// cycle in which the returned-head register is empty, it is loaded with the front of a list
-// whose port can take it and whose class is not limited, round robin over the eight lists, and
-// the list's next head is read from the link RAM in a later cycle without a class pop read.
+// Port deferral lists and the returned-head register. A deferred class head joins the list of
+// its port and direction in the cycle of its class pop, linked through the class lists' link RAM,
+// with each list's head and tail in flip-flops. An empty register takes the front of a list whose
+// port can take it and whose class is not limited, round robin over the eight lists, and the
+// list's next head is read from the link RAM in a later cycle that has no class pop read.
 
 `include "tl_assert.svh"
 
@@ -15,21 +14,20 @@ module tl_req_queue_defer
     input logic rst_ni,
     input logic running_i,
 
-    // The grant of this cycle. It arrives late, so it only selects in front of flip-flops.
+    // Late, so it only selects in front of flip-flops
     input grant_t grant_i,
 
-    // A deferral whose class pop is in this cycle, with the popped head and its class list
+    // Deferral popping its class head now
     input logic       defer_i,
     input rq_entry_t  defer_entry_i,
     input head_info_t defer_info_i,
     input list_t      defer_list_i,
 
-    // What each port can take, registered by the tracker, and the class limits, registered by
-    // the scheduler
+    // Port levels and class limits
     input port_room_t [  NumPorts-1:0] port_room_i,
     input logic       [NumClasses-1:0] class_limited_i,
 
-    // Link RAM accesses, and whether the class lists read it in this cycle
+    // Link RAM
     output logic      port_wr_en_o,
     output rq_entry_t port_wr_addr_o,
     output link_t     port_wr_link_o,
@@ -38,7 +36,7 @@ module tl_req_queue_defer
     input  logic      class_rd_en_i,
     input  link_t     link_rd_i,
 
-    // The returned head, registered, and the one the scheduler sees next if it is not granted
+    // Returned head
     output rq_ret_head_t ret_head_o,
     output rq_ret_head_t ret_if_kept_o,
     output rq_entry_t    ret_entry_o,
@@ -65,8 +63,7 @@ module tl_req_queue_defer
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A read needs its lines within the port's free cap lines, a write a write tag below the
-  // port's cap, and an atomic a streaming line as well
+  // Whether a port can take a list front
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic port_takes(head_info_t info, dir_e dir, port_room_t room);
     level_t lines;
@@ -94,8 +91,7 @@ module tl_req_queue_defer
   // State
   // ---------------------------------------------------------------------------------------------
 
-  // A list is busy while it holds entries. Its head waits for a refill from the link RAM after a
-  // load (pend) until the read is made, and in the cycle after the read (fetch).
+  // A head loaded away waits for its refill read (pend), then for the RAM output (fetch)
   logic       [NumPortLists-1:0] pl_busy_q;
   logic       [NumPortLists-1:0] pl_busy_d;
   logic       [NumPortLists-1:0] pl_pend_q;
@@ -118,7 +114,7 @@ module tl_req_queue_defer
   class_t                        ret_cls_q;
   port_list_t                    ret_list_q;
 
-  // The returned grant of the cycle before, which the tracker's port levels do not show yet
+  // Returned grant of the cycle before
   logic                          ret_grant;
   logic                          rg_valid_q;
   port_t                         rg_port_q;
@@ -137,8 +133,10 @@ module tl_req_queue_defer
   assign ret_grant = grant_i.valid && (grant_i.kind == GrantReturn);
 
   // ---------------------------------------------------------------------------------------------
-  // Port room, less the returned grant of the cycle before
+  // Port room
   // ---------------------------------------------------------------------------------------------
+
+  // The tracker's levels miss our returned grant of the cycle before, so we take it off here
 
   port_room_t [NumPorts-1:0] room;
 
@@ -153,7 +151,7 @@ module tl_req_queue_defer
             room[p].cap_lines = level_less(port_room_i[p].cap_lines, rg_lines_q);
           end
         end else begin
-          // One more write tag may reach the cap, so the flag can't be trusted for a cycle
+          // One more write tag may reach the cap
           room[p].write_tag = 1'b0;
           if (rg_atomic_q) begin
             room[p].stream_lines = level_less(port_room_i[p].stream_lines, level_t'(1));
@@ -164,7 +162,7 @@ module tl_req_queue_defer
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Loads of the returned-head register
+  // Loads
   // ---------------------------------------------------------------------------------------------
 
   logic [NumPortLists-1:0] head_valid;
@@ -205,8 +203,10 @@ module tl_req_queue_defer
   assign load_single = pl_head_q[load_list] == pl_tail_q[load_list];
 
   // ---------------------------------------------------------------------------------------------
-  // Refills of list heads, one per cycle in which the class lists leave the read port free
+  // Head refills
   // ---------------------------------------------------------------------------------------------
+
+  // One per cycle in which the class lists leave the read port free
 
   logic refill_any;
   port_list_t refill_list;
@@ -227,7 +227,7 @@ module tl_req_queue_defer
   assign port_rd_addr_o = pl_head_q[refill_list];
 
   // ---------------------------------------------------------------------------------------------
-  // Next state of the lists
+  // Lists
   // ---------------------------------------------------------------------------------------------
 
   port_list_t defer_target;
@@ -254,7 +254,7 @@ module tl_req_queue_defer
     port_wr_addr_o = pl_tail_q[defer_target];
     port_wr_link_o = '{next: defer_entry_i, info: defer_info_i, cls: defer_cls, dir: defer_dir};
 
-    // Refill from the link RAM
+    // Refill
     if (fetch_valid_q) begin
       pl_head_d[fetch_list_q] = link_rd_i.next;
       pl_info_d[fetch_list_q] = link_rd_i.info;
@@ -264,7 +264,7 @@ module tl_req_queue_defer
       pl_pend_d[refill_list] = 1'b0;
     end
 
-    // Load into the returned-head register
+    // Load
     if (load) begin
       if (load_single) begin
         pl_busy_d[load_list] = 1'b0;
@@ -312,7 +312,7 @@ module tl_req_queue_defer
   // Returned-head register
   // ---------------------------------------------------------------------------------------------
 
-  // Loaded only while empty, and cleared at the end of the cycle of its grant
+  // Loaded only while empty, cleared by its grant
   assign ret_valid_d = load || (ret_valid_q && !ret_grant);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,7 +348,7 @@ module tl_req_queue_defer
       };
   assign ret_entry_o = ret_entry_q;
 
-  // Without a returned grant the register keeps its head, or takes the one loaded now
+  // Next state without a returned grant
   always_comb begin
     if (ret_valid_q) begin
       ret_if_kept_o = ret_head_o;
@@ -365,9 +365,8 @@ module tl_req_queue_defer
   // Flags to the scheduler
   // ---------------------------------------------------------------------------------------------
 
-  // Busy and draining are registered from the next state. A list drains while its port can take
-  // its front, or while only the returned register holds a request of it. While its next head is
-  // still on its way from the link RAM, a list keeps the flag of its last front.
+  // Registered from the next state. While a list's next head is still on its way from the link
+  // RAM, it keeps the drain flag of its last front.
   always_comb begin
     for (int unsigned l = 0; l < NumPortLists; l++) begin
       logic returned;
@@ -384,8 +383,8 @@ module tl_req_queue_defer
     end
   end
 
-  // The read port is free in the next cycle unless the class lists pop, that is unless a class
-  // head is granted or deferred now. Only then is the scheduler asked to leave a cycle free.
+  // The read port is free in the next cycle unless a class head is granted or deferred now, so
+  // only then do we ask the scheduler to leave a cycle free
   assign refill_req_d = (pl_pend_d != '0) && grant_i.valid && (grant_i.kind != GrantReturn);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -410,7 +409,7 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Entries per list, for the checks only
+  // Entries per list
   int unsigned pl_count_q[NumPortLists];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -427,8 +426,7 @@ module tl_req_queue_defer
   for (genvar l = 0; l < NumPortLists; l++) begin : g_list_checks
     `TL_ASSERT(BusyMatchesCount_A, pl_busy_q[l] == (pl_count_q[l] != 0))
     `TL_ASSERT(SingleMatchesCount_A, pl_busy_q[l] && !pl_pend_q[l] && !(fetch_valid_q && fetch_list_q == port_list_t'(l)) |-> (pl_head_q[l] == pl_tail_q[l]) == (pl_count_q[l] == 1))
-    // A port list holds only requests of its own port (the direction is that of the deferred
-    // class list, checked at the append)
+    // Own port only (the direction is checked at the append)
     `TL_ASSERT(OwnPort_A, head_valid[l] |-> pl_info_q[l].summary.port == port_of(port_list_t'(l)))
     `TL_ASSERT(PendNotFetch_A, !(pl_pend_q[l] && fetch_valid_q && fetch_list_q == port_list_t'(l)))
     `TL_ASSERT(PendBusy_A, pl_pend_q[l] |-> pl_busy_q[l])

@@ -7,9 +7,12 @@ ingress ports and the scheduler. All ports and classes share one header RAM of
 are chained into sixteen lists, a read list and a write list for each of the
 eight classes, and the scheduler sees only the head of each list. A port takes
 a burst on AW or AR only once the queue has reserved the headers and blocks
-of all its pieces, so a sub-request never waits for space. The lists live in
-``tl_req_queue_lists`` and the per-class space accounting, with the
-reservations, in ``tl_req_queue_space``.
+of all its pieces, so a sub-request never waits for space. A class head that
+its port holds up can be deferred to one of eight port lists, from which it
+comes back through a returned-head register (see Port isolation and deferral).
+The class lists live in ``tl_req_queue_lists``, the port lists and the
+returned head in ``tl_req_queue_defer``, and the space accounting per class
+and per port, with the reservations, in ``tl_req_queue_space``.
 
 Interfaces
 ----------
@@ -39,7 +42,9 @@ Interfaces
        granted in this one
    * - ``pop_i``
      - scheduler
-     - grant, registered, pops that head at the end of the next cycle
+     - grant (``grant_t``), registered. A head grant or a deferral pops its
+       class list at the end of the next cycle, a returned grant frees the
+       returned-head register at the end of its own cycle
    * - ``pop_valid_o``, ``pop_o``
      - tracker
      - the popped entry, ``PopLatency`` cycles after the grant
@@ -49,9 +54,34 @@ Interfaces
    * - ``pack_free_*``, ``flush_free_*``
      - packer, tracker
      - block returns
+   * - ``port_room_i``
+     - tracker
+     - per port, free cap lines, free streaming lines and a write tag below the
+       cap, registered
+   * - ``class_limited_i``
+     - scheduler
+     - per class, over its max-rate cap or congestion limit, registered
+   * - ``ret_head_o``
+     - scheduler
+     - the returned head with its class and direction, registered
+   * - ``ret_if_kept_o``
+     - tracker
+     - the returned head of the next cycle if it is not granted in this one
+   * - ``port_busy_o``, ``port_drain_o``
+     - scheduler
+     - per port list (2 * port + direction), registered
+   * - ``defer_ok_o``, ``refill_req_o``
+     - scheduler
+     - a deferral may be made, no class grant or deferral may be made,
+       registered
+   * - ``defer_status_o``
+     - registers
+     - PORT_BUSY and RETURNED of DEFER_STATUS, registered
 
 The minimums come from the registers ``RQ_MIN[i]`` (fields HEADERS,
-WRITE_HEADERS and BLOCKS, one register per class).
+WRITE_HEADERS and BLOCKS, one register per class), and the port caps from
+``PORT_HDR_CAP[i]`` and ``PORT_LIMIT[i]`` (``cfg_rq_t``). The register block
+applies the floors of the caps.
 
 Storage
 -------
@@ -72,9 +102,11 @@ Storage
      - at enqueue of a write
      - at the write's commit
    * - Link RAM
-     - 512 x (next entry, summary and sequence number of that entry)
-     - when an entry is appended behind a list tail
-     - at grant, to refill the head
+     - 512 x (next entry, and the summary, sequence number, class and
+       direction of that entry)
+     - when an entry is appended behind a list tail, class or port list
+     - at grant or deferral, to refill a class head, and to refill a port
+       list head
    * - Data RAM, strobe RAM
      - 512 x 512 bits, 512 x 64 bits
      - one W line per cycle
@@ -92,7 +124,7 @@ All RAMs go through ``tl_ram_1r1w``. After reset the free lists are empty and
 entries and blocks are handed out from two counters in index order, so no RAM
 has to be filled. Once a counter has run through its range, everything comes
 from the free list. Per entry we also keep the ``sparse`` flag of a write in
-512 flip-flops and per block its class in 128 x 3 flip-flops. The flag is
+512 flip-flops and per block its class and port in 128 x 5 flip-flops. The flag is
 cleared when the entry is handed out and set by the commit of a sparse write,
 so a read always pops with ``sparse`` clear. Without the clear, a read would
 show whatever an earlier write or the power-up state left there, and that bit
@@ -181,6 +213,94 @@ appears on ``pop_o``. The header read is already done by then, so the popped
 contents are those of the old request. The entry on ``pop_o`` carries the
 header, the port, the block and the ``sparse`` flag, and comes straight from
 the header RAM output.
+
+Port lists and the returned head
+--------------------------------
+
+A deferral pops its class list like a head grant, one cycle after the grant,
+but the entry goes to the port list of its port and direction (list
+2 * port + direction) instead of the tracker. It is appended in the same cycle
+as the pop, from the class head registers, and its class and direction go with
+its summary into the link RAM word, so one port list holds entries of every
+class. The entry keeps its headers counted and its enqueue sequence number.
+
+The append takes the single append slot of its cycle. The two-stage append
+pipeline holds for that cycle, and no read is enqueued and no write committed
+in it, so the summary RAM output holds as well. ``defer_ok_o`` is set unless
+an append waited in the cycle before and would meet a second deferral, so
+while deferrals come in every cycle the waiting appends get every other slot.
+Without deferrals nothing changes, and one enqueue and one grant per cycle are
+kept as before.
+
+Each port list keeps its head entry, summary and class and its tail entry in
+flip-flops. Appending to an empty list, or to one whose only entry is loaded
+in the same cycle, writes the head registers directly. Any other append writes
+the link RAM word of the tail.
+
+In a cycle in which the returned-head register is empty, it is loaded with
+the front of a port list, round robin over the lists that qualify:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Front
+     - Port can take it when
+   * - read
+     - ``lines_m1`` + 1 is within ``cap_lines``
+   * - write
+     - ``write_tag`` is set
+   * - atomic
+     - ``write_tag`` is set and ``stream_lines`` is not zero
+
+The front's class must also be clear in ``class_limited_i``. The levels of
+``port_room_i`` miss the returned grant of the cycle before, so we take it off
+them for its port. A streamed read takes its lines off ``stream_lines`` and a
+read in the shared buffer off ``cap_lines``. A write clears ``write_tag`` for
+that cycle, and an atomic also takes one streaming line. A returned grant in
+the load cycle itself needs no correction, because the register is not empty
+then.
+
+A load copies the head from flip-flops. If the list held more than that
+entry, its new head must come from the link RAM word of the loaded entry. We
+read it in the first cycle in which the class lists do not read the RAM,
+round robin over the lists that wait, and the head is valid two cycles after
+the read. When a list waits and a class head is granted or deferred in the
+cycle, the class pop of the next cycle will use the read port, so we set
+``refill_req_o`` for that next cycle. The scheduler then makes no class grant
+or deferral in it, and the read goes out in the cycle after. A list therefore
+returns an entry at most every three cycles, or four with a refill request,
+and the register takes a new entry at most every two cycles.
+
+A returned grant clears the register at the end of its cycle. In the next
+cycle the header RAM is read at the returned entry, the entry is pushed to the
+header free list and its header is released for its class and port, exactly
+as for a head grant, so the entry reaches ``pop_o`` after ``PopLatency``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle t
+     - Visible at
+   * - deferral
+     - appended in t + 1, ``port_busy_o`` in t + 2
+   * - load
+     - ``ret_if_kept_o`` in t, ``ret_head_o`` in t + 1
+   * - returned grant
+     - ``ret_head_o`` empty and ``port_busy_o`` updated in t + 1, entry on
+       ``pop_o`` in t + 2
+   * - a port list waits for its refill read, and a class head is granted
+       or deferred
+     - ``refill_req_o`` in t + 1, refill read in t + 2 at the latest
+   * - a deferral meets an append that waits
+     - ``defer_ok_o`` clear in t + 1
+
+``port_busy_o`` is set for a list that holds entries or whose port and
+direction the returned register holds. ``port_drain_o`` is set for a busy
+list whose front its port can take under the rules above and whose class is
+not limited, or which is busy only through the returned register. While a
+list's next head is on its way from the link RAM it keeps its last drain
+flag. Both are registered from the next state, and ``defer_status_o`` carries
+``port_busy_o`` and the register's valid flag.
 
 Write data and blocks
 ---------------------
@@ -325,12 +445,43 @@ pool takes nothing until 34 of them have been granted. In ``rq_min_change``
 the write, and the 99 to 106 headers and blocks over the new cap drained
 within 189 to 223 cycles at a grant rate of one half.
 
+Port caps
+~~~~~~~~~
+
+Per port we count the headers of reads, the headers of writes and the blocks,
+reserved or in the queue, the same way as the class counts. A header is
+released at its grant, a head grant or a returned grant, and not at a
+deferral, so deferred entries keep counting against their port. A block is
+released at its return, by the port we keep for each block.
+
+An open grant of a side is given only while the port's count of that side,
+plus the burst granted in the cycle before, the burst just taken on an open
+grant and the open grant in force, each counted at 16 pieces until reported,
+leaves 16 more pieces within the cap. A grant for one burst needs the burst's
+own pieces within it. An AW side checks the header and the block cap. The open
+grants of a cycle take 16 of the shared budgets only for sides that are within
+their port caps, so a port at its cap does not hold back grants for one burst
+of other ports.
+
+A new cap goes through the same settling as new minimums, so it is in force
+within five cycles of the write. A lowered cap takes nothing back. The port
+simply gets nothing on that side until its count is below the new cap by the
+pieces it asks for.
+
+For example, with a read cap of 20 and nothing granted, a port takes exactly
+20 reads of one piece. With a read cap of 33 it takes six reads of five
+pieces and then three of one piece. With a write header cap of 40 and a block
+cap of 24 it takes 24 writes.
+
 Size and timing
 ---------------
 
 Synthesized alone at the slow corner with the unit constraints (every port
-delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz with 55 ps
-beyond the 222 ps margin (``make tools-pnr-synth-tl_req_queue``).
+delayed by 30% of the 2.22 ns cycle), the queue meets 450 MHz with 39 ps
+beyond the 222 ps margin (``make tools-pnr-synth-tl_req_queue``). The latest
+path runs from ``rsv_i`` through the reservation budgets to the registered
+grant charge. Without the port lists and caps the same target gave 34,674
+cells, 6,400 flip-flops and 45 ps.
 
 .. list-table::
    :header-rows: 1
@@ -338,14 +489,36 @@ beyond the 222 ps margin (``make tools-pnr-synth-tl_req_queue``).
    * - Figure
      - Value
    * - cells
-     - 34,274
+     - 42,767
    * - flip-flops
-     - 6,288
+     - 7,379
    * - register-file macros (128 x 64)
      - 60: data 32, strobes 4, headers 12, summaries 4, links 4, free list 4
 
 The flip-flops are mostly the heads and tails of the 48 part lists, the
-``sparse`` flags, the block free list and the class of each block.
+``sparse`` flags, the block free list and the class of each block. The port
+isolation added 979 of them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Flip-flops
+   * - eight port lists: head entry, summary and class, tail entry, busy and
+       refill flags, refill stage
+     - 500
+   * - returned-head register and its returned grant of the cycle before
+     - 64
+   * - per-port counts (12 counters) and the port of each block (128 x 2)
+     - 368
+   * - flags to the scheduler, pop stage of the returned grant, round robin
+       pointers of the loads and refills
+     - 47
+
+``ret_if_kept_o`` is the one new output that is not a register. It runs from
+the head registers of the port lists, ``port_room_i`` and ``class_limited_i``
+through the fit compares and the round robin of the loads. ``make flops``
+was not run, because the top level does not yet connect the new ports.
 
 Checks
 ------
@@ -355,6 +528,16 @@ free list counts plus the held entries and blocks always match what the
 counters have handed out, that no entry or block is handed out while held,
 that no entry is linked twice or popped unlinked, that a grant only pops a
 valid head and never a part that is being refilled.
+
+For the port lists we keep, for the checks only, the owner of every linked
+entry (one class list, one port list or the returned register) and the length
+of every port list. A pop, a deferral, a load and a returned grant must each
+take the entry from the place it is recorded in, so an entry is always in
+exactly one place. A port list holds only heads of its own port and, by its
+append, its own direction. The link RAM has at most one write and one read
+per cycle, a deferral or a class grant is made only when the flags allow it,
+a deferral pops only a valid head, the register is loaded only while empty
+and granted only while valid, and it holds its entry until the grant.
 
 The space accounting keeps, for the checks only, the reserved and the queued
 entries and blocks of every class apart. Its assertions hold that a piece is
@@ -367,6 +550,11 @@ force, and that with the pool within its cap every class's unused minimum is
 free. No grant is made in reset or while new settings are taken over, a port
 never has an open grant and a grant for its burst at once, and a grant goes
 only to a burst on offer.
+
+No per-port count is released below zero. A count may lie above its cap only
+after the cap was lowered, so the cap assertions are made once every charge
+in flight was decided under the caps in force. From then on a count is within
+its cap or no larger than in the cycle before.
 
 Verification
 ------------
@@ -384,6 +572,25 @@ caps. Once a test drains, the model and the queue must count nothing. The
 tests start from random register state. Every input of the queue, the
 settings included, changes at the falling clock edge, because a change at the
 rising edge would race with the queue's own registers.
+
+The scheduler model also defers class heads and grants the returned head, and
+drives ``port_room_i`` and ``class_limited_i`` at random, with some ports
+stalled (no room at all) for a while. It defers only when ``defer_ok_o`` is
+set and makes no class grant or deferral while ``refill_req_o`` is set. In
+the deferral tests it keeps the port rules of the scheduler chapter: a head of
+a stalled port is only deferred, a head whose port list is busy (by
+``port_busy_o`` or by the model's own deferral of the cycle before) is
+deferred, or waits while the list drains. The model keeps the port lists and
+the returned register. Every load must take the front of a port list whose
+port could take it by the levels of the load cycle, less the returned grant
+of the cycle before, and whose class was not limited. The register must keep
+its entry until its grant, be empty in the cycle after, and show what
+``ret_if_kept_o`` offered. ``port_busy_o`` and ``defer_status_o`` are compared
+with the model every cycle. Under the port rules every class, port and
+direction must be granted in append order. The model also counts headers and
+blocks per port and checks that no reservation takes a port side past its cap,
+where a changed cap counts at the larger of the old and the new value for
+five cycles after the write.
 
 .. list-table::
    :header-rows: 1
@@ -428,3 +635,20 @@ rising edge would race with the queue's own registers.
        shared use above the new cap drains, the reservation rule holds on
        every reservation, and with the shared pool filled by class 1, class 0
        still gets exactly the headers left of its new minimum
+   * - ``rq_defer``
+     - four rounds of 4,800 cycles of random traffic with deferrals, returns,
+       random port levels and class limits and randomly stalled ports, one of
+       them with dense deferrals and one with grants starved, each followed by
+       a drain. Then port 0 stalls for 3,500 cycles while every port keeps
+       issuing: port 0 gets no grant and holds no more than its caps, and
+       every other port keeps at least half the grant rate it had before.
+       Checks the load rule, the register, the flags, append order per class,
+       port and direction, and the per-port caps
+   * - ``rq_port_caps``
+     - exact counts at the port caps when nothing is granted (reads, writes
+       bound by headers or by blocks, bursts of five), a read taken only
+       after a grant of its port, a deferred read still counted until its
+       returned grant, a lowered cap that takes nothing back and admits the
+       next read only below it, 5,200 cycles of traffic with deferrals in
+       which one port's caps change every 400 cycles, and the exact counts
+       again after the drain
