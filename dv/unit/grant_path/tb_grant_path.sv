@@ -928,6 +928,12 @@ module tb_grant_path;
       cfg_rq.min_blocks[c] = RqBlockWidth'(4);
       cfg_rq.min_write_headers[c] = RqEntryWidth'(4);
     end
+    // Port caps raised to the queue's size, which the single-port rates need
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      cfg_rq.port_read_headers[p] = (RqEntryWidth + 1)'(RqEntries);
+      cfg_rq.port_write_headers[p] = (RqEntryWidth + 1)'(RqEntries);
+      cfg_rq.port_blocks[p] = (RqBlockWidth + 1)'(RqBlocks);
+    end
     cfg_sched = '0;
     cfg_sched.update = 1'b1;
     cfg_sched.mode = (mode == "fifo") ? SchedFifo : SchedDrr;

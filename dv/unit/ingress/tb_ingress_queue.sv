@@ -649,6 +649,12 @@ module tb_ingress_queue;
       cfg_rq.min_write_headers[c] = RqEntryWidth'(4);
       cfg_rq.min_blocks[c] = RqBlockWidth'(4);
     end
+    // Port caps as large as the queue, so that only the class minimums bind
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg_rq.port_read_headers[p] = (RqEntryWidth + 1)'(RqEntries);
+      cfg_rq.port_write_headers[p] = (RqEntryWidth + 1)'(RqEntries);
+      cfg_rq.port_blocks[p] = (RqBlockWidth + 1)'(RqBlocks);
+    end
     next_write_page = WriteBase;
     awvalid = '0;
     arvalid = '0;
