@@ -19,12 +19,15 @@ module tl_tracker
     input logic     link_flush_i,
 
     // Request queue and scheduler
-    input  rq_head_t   [NumClasses-1:0][1:0] head_if_kept_i,
-    input  rq_head_t   [NumClasses-1:0][1:0] head_if_popped_i,
-    output head_fit_t  [NumClasses-1:0][1:0] head_fit_o,
-    output tags_free_t                       tags_free_o,
-    output logic       [           1:0]      ready_o,
-    input  grant_t                           grant_i,
+    input  rq_head_t     [NumClasses-1:0][1:0] head_if_kept_i,
+    input  rq_head_t     [NumClasses-1:0][1:0] head_if_popped_i,
+    output head_fit_t    [NumClasses-1:0][1:0] head_fit_o,
+    output tags_free_t                         tags_free_o,
+    output logic         [           1:0]      ready_o,
+    input  grant_t                             grant_i,
+    input  rq_ret_head_t                       ret_if_kept_i,
+    output head_fit_t                          ret_fit_o,
+    output port_room_t   [  NumPorts-1:0]      port_room_o,
 
     // Popped entries from the request queue. The queue frees the header entry itself.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -207,14 +210,19 @@ module tl_tracker
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .port_cap_i             (cfg_i.port_cap),
+      .port_write_tags_i      (cfg_i.port_write_tags),
       .head_if_kept_i         (head_if_kept_i),
       .head_if_popped_i       (head_if_popped_i),
       .head_fit_o             (head_fit_o),
       .tags_free_o            (tags_free_o),
       .ready_o                (ready_o),
       .grant_i                (grant_i),
+      .ret_if_kept_i          (ret_if_kept_i),
+      .ret_fit_o              (ret_fit_o),
+      .port_room_o            (port_room_o),
       .queue_room_i           (queue_room),
       .flush_idle_next_i      (flush_idle_next),
+      .grant_valid_o          (grant),
       .grant_read_o           (grant_read),
       .grant_stream_o         (grant_stream),
       .grant_index_o          (grant_index),
@@ -225,7 +233,7 @@ module tl_tracker
       .read_link_valid_i      (read_link_valid),
       .read_link_index_i      (read_link_index),
       .read_retire_i          (read_retire_valid),
-      .write_retire_i         (port_write_retire_ack != '0),
+      .write_retire_i         (port_write_retire_ack),
       .shared_credit_i        (shared_credit),
       .shared_credit_port_i   (shared_credit_port),
       .port_stream_credit_i   (port_stream_credit),
@@ -233,8 +241,6 @@ module tl_tracker
       .drop_credit_i          (drop_credit),
       .atomic_credit_i        (write_atomic_credit)
   );
-
-  assign grant = grant_i.valid;
 
   // ---------------------------------------------------------------------
   // Chains
@@ -581,7 +587,7 @@ module tl_tracker
   // ---------------------------------------------------------------------
 
   `TL_ASSERT_INIT(IdFits_A, AxiIdWidth <= MaxAxiIdWidth)
-  `TL_ASSERT(GrantWhenActive_A, grant_i.valid |-> link_active_i)
+  `TL_ASSERT(GrantWhenActive_A, grant |-> link_active_i)
   `TL_ASSERT(OneTableReadPerCycle_A, !(read_table_a_rd_en && write_table_rd_en))
   `TL_ASSERT(OneTableWritePerCycle_A, !(read_table_wr_en && write_table_wr_en))
 

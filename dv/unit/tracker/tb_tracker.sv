@@ -6,6 +6,10 @@ module tb_tracker;
   localparam int unsigned AxiIdWidth = 4;
   localparam int unsigned NumIds = 1 << AxiIdWidth;
   localparam int unsigned MaxRequests = 1 << 20;
+  // With returned heads on, this class shows a copy of the returned head and is never granted
+  localparam int unsigned MirrorClass = NumClasses - 1;
+  // Cap values of this cycle and the two before it
+  localparam int unsigned CapHistory = 3;
 
   typedef enum int {
     RspNone,
@@ -80,6 +84,12 @@ module tb_tracker;
   logic [NumPorts-1:0] wr_done_valid;
   logic [NumPorts-1:0] wr_done_ready;
   wr_done_t [NumPorts-1:0] wr_done;
+  rq_ret_head_t ret_if_kept;
+  rq_ret_head_t ret_head;
+  rq_ret_head_t ret_after_grant;
+  head_fit_t ret_fit;
+  head_status_t ret_status;
+  port_room_t [NumPorts-1:0] port_room;
 
   initial begin
     clk = 1'b0;
@@ -100,6 +110,9 @@ module tb_tracker;
       .tags_free_o       (tags_free),
       .ready_o           (ready_levels),
       .grant_i           (grant),
+      .ret_if_kept_i     (ret_if_kept),
+      .ret_fit_o         (ret_fit),
+      .port_room_o       (port_room),
       .pop_valid_i       (pop_valid),
       .pop_i             (pop),
       .flush_free_valid_o(flush_free_valid),
@@ -122,6 +135,19 @@ module tb_tracker;
       .wr_done_valid_o   (wr_done_valid),
       .wr_done_ready_i   (wr_done_ready),
       .wr_done_o         (wr_done)
+  );
+
+  // The heads shown here already include the pop of the list granted in the cycle before
+  tl_fit_check u_fit_check (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .head_i          (head),
+      .head_next_i     (head),
+      .head_if_kept_i  (head_if_kept),
+      .head_if_popped_i(head_if_popped),
+      .ret_if_kept_i   (ret_if_kept),
+      .ret_head_i      (ret_head),
+      .grant_i         (grant)
   );
 
   // ---------------------------------------------------------------------
@@ -153,6 +179,17 @@ module tb_tracker;
   int unsigned stream_committed[NumPorts];
   int unsigned shared_unarrived;
   int unsigned shared_unarrived_port[NumPorts];
+
+  // Write tags of each port from the grant until the B is handed out
+  int unsigned write_held[NumPorts];
+
+  // Caps by cycle, entry 0 for the current one
+  int unsigned cap_history[CapHistory][NumPorts];
+  int unsigned write_cap_history[CapHistory][NumPorts];
+
+  // The returned head and the caps of the port room it was loaded against
+  int unsigned ret_load_cap;
+  int unsigned ret_load_write_cap;
 
   // Blocks of granted writes not taken by the packer
   int unsigned blocks_waiting[RqBlocks];
@@ -194,6 +231,16 @@ module tb_tracker;
   int unsigned atomics;
   int unsigned flushed_lines;
   int unsigned flushed_writes;
+  int unsigned return_grants;
+  int unsigned returns_over_cap;
+  int unsigned deferrals;
+  int unsigned ret_loads;
+  int unsigned write_cap_checks;
+  int unsigned room_checks;
+  int unsigned room_cap_seen[LinesPerBlock+1];
+  int unsigned room_stream_seen[LinesPerBlock+1];
+  int unsigned room_write_seen[2];
+  int unsigned dones_handed_port[NumPorts];
 
   logic running;
   logic flush_request;
@@ -212,6 +259,16 @@ module tb_tracker;
   logic [NumPorts-1:0] force_ready;
   logic force_done_ready_valid;
   logic [NumPorts-1:0] force_done_ready;
+
+  // Returned heads, deferrals and exact checks
+  logic read_heads;
+  logic ret_enable;
+  int unsigned ret_load_percent;
+  int unsigned ret_grant_percent;
+  int unsigned defer_percent;
+  logic write_cap_exact;
+  port_t write_cap_port;
+  logic room_exact;
 
   // Line and write done rate checks on port 0
   logic rate_check;
@@ -287,14 +344,16 @@ module tb_tracker;
 
   last_grant_t last_grant;
 
+  // The returned head is granted on the block-wide flags alone, so its cap flags are ignored
   function automatic head_status_t corrected_status(rq_head_t candidate, int unsigned dir,
-                                                    head_fit_t fit);
+                                                    head_fit_t fit, logic returned);
     head_status_t status;
     logic same_port;
     logic read_in_flight;
     int unsigned stream_extra;
     int unsigned shared_extra;
     int unsigned cap_extra;
+    int unsigned write_extra;
     logic oldest;
     logic streams;
     same_port = last_grant.valid && last_grant.port == candidate.port;
@@ -302,27 +361,35 @@ module tb_tracker;
     stream_extra = (same_port && last_grant.stream) ? last_grant.lines : 0;
     shared_extra = (read_in_flight && !last_grant.stream) ? last_grant.lines : 0;
     cap_extra = (same_port && read_in_flight && !last_grant.stream) ? last_grant.lines : 0;
+    write_extra = (same_port && last_grant.dir == DirWrite) ? 1 : 0;
     if (dir == 0) begin
       oldest = fit.idle && !(read_in_flight && same_port && last_grant.id == candidate.id);
       streams = oldest && fit.stream[stream_extra];
       status.tag_ok = read_in_flight ? tags_free.read_two : tags_free.read_one;
-      status.room_ok = streams || (fit.shared[shared_extra] && fit.cap[cap_extra]);
+      status.room_ok = streams || (fit.shared[shared_extra] && (returned || fit.cap[cap_extra]));
       status.shared_room = !streams;
     end else begin
       status.tag_ok = (last_grant.valid && last_grant.dir == DirWrite) ? tags_free.write_two :
           tags_free.write_one;
-      status.room_ok = !candidate.atomic || fit.stream[stream_extra];
+      status.room_ok = (!candidate.atomic || fit.stream[stream_extra]) &&
+          (returned || fit.cap[write_extra]);
       status.shared_room = 1'b0;
     end
     return status;
   endfunction
 
-  // Checks of the head status that follow from the rules alone
-  task automatic check_status(rq_head_t candidate, int unsigned dir, head_status_t status);
+  // Checks of the head status that follow from the rules alone. A class head sees the caps of
+  // two cycles before, the returned head the caps that it was loaded against.
+  task automatic check_status(rq_head_t candidate, int unsigned dir, head_status_t status,
+                              logic returned);
     int unsigned lines;
     int unsigned id;
+    int unsigned cap;
+    int unsigned write_cap;
     lines = int'(candidate.lines_m1) + 1;
     id = int'(candidate.id);
+    cap = returned ? ret_load_cap : cap_history[2][candidate.port];
+    write_cap = returned ? ret_load_write_cap : write_cap_history[2][candidate.port];
     if (dir == 0) begin
       if (reads_outstanding >= NumReadTags && status.tag_ok) begin
         fail("read tag_ok with every read tag outstanding");
@@ -339,7 +406,7 @@ module tb_tracker;
         if (shared_unarrived + lines > RspBufLines) begin
           fail("response buffer over-committed");
         end
-        if (shared_unarrived_port[candidate.port] + lines > cfg.port_cap[candidate.port]) begin
+        if (shared_unarrived_port[candidate.port] + lines > cap) begin
           fail($sformatf("port %0d over its response buffer cap", candidate.port));
         end
       end
@@ -354,6 +421,102 @@ module tb_tracker;
           stream_committed[candidate.port] + 1 > StreamBufLines) begin
         fail("atomic admitted to a full streaming buffer");
       end
+      if (status.room_ok && write_held[candidate.port] + 1 > write_cap) begin
+        fail($sformatf("port %0d over its write tag cap", candidate.port));
+      end
+    end
+  endtask
+
+  // What the grant of the cycle before took that the tracker's registers do not show yet
+  function automatic int unsigned late_shared(port_t port);
+    return (last_grant.valid && last_grant.port == port && last_grant.dir == DirRead &&
+            !last_grant.stream) ? last_grant.lines : 0;
+  endfunction
+
+  function automatic int unsigned late_stream(port_t port);
+    return (last_grant.valid && last_grant.port == port && last_grant.stream) ?
+        last_grant.lines : 0;
+  endfunction
+
+  function automatic int unsigned late_write(port_t port);
+    return (last_grant.valid && last_grant.port == port && last_grant.dir == DirWrite) ? 1 : 0;
+  endfunction
+
+  // Cap flags of a write head of a port that returns nothing, so the model count is exact
+  task automatic check_write_cap_exact(rq_head_t candidate, head_fit_t fit, string what);
+    int unsigned used;
+    logic [FitWindow-1:0] expected;
+    used = write_held[candidate.port] - late_write(candidate.port);
+    for (int unsigned extra = 0; extra < FitWindow; extra++) begin
+      expected[extra] = used + 1 + extra <= write_cap_history[2][candidate.port];
+    end
+    write_cap_checks++;
+    if (fit.cap != expected) begin
+      fail($sformatf("%s of port %0d: cap flags %b, expected %b (%0d held, cap %0d)", what,
+                     candidate.port, fit.cap, expected, used,
+                     write_cap_history[2][candidate.port]));
+    end
+  endtask
+
+  // Port room holds the grants up to two cycles before and the caps of the cycle before. The
+  // model frees room no later than the tracker, so outside exact phases it is an upper bound.
+  task automatic check_port_room();
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      int unsigned shared_used;
+      int unsigned stream_used;
+      int unsigned write_used;
+      int unsigned cap_lines;
+      int unsigned stream_lines;
+      logic write_tag;
+      port_room_t expected;
+      shared_used = shared_unarrived_port[port] - late_shared(port_t'(port));
+      stream_used = stream_committed[port] - late_stream(port_t'(port));
+      write_used = write_held[port] - late_write(port_t'(port));
+      cap_lines = (cap_history[1][port] > shared_used) ? cap_history[1][port] - shared_used : 0;
+      cap_lines = (cap_lines > LinesPerBlock) ? LinesPerBlock : cap_lines;
+      stream_lines = StreamBufLines - stream_used;
+      stream_lines = (stream_lines > LinesPerBlock) ? LinesPerBlock : stream_lines;
+      write_tag = write_used < write_cap_history[1][port];
+      expected.cap_lines = RoomLevelWidth'(cap_lines);
+      expected.stream_lines = RoomLevelWidth'(stream_lines);
+      expected.write_tag = write_tag;
+      if (room_exact) begin
+        room_checks++;
+        room_cap_seen[port_room[port].cap_lines]++;
+        room_stream_seen[port_room[port].stream_lines]++;
+        room_write_seen[port_room[port].write_tag]++;
+        if (port_room[port] != expected) begin
+          fail($sformatf("port %0d room %0d %0d %b, expected %0d %0d %b", port,
+                         port_room[port].cap_lines, port_room[port].stream_lines,
+                         port_room[port].write_tag, cap_lines, stream_lines, write_tag));
+        end
+      end else if (int'(port_room[port].cap_lines) > cap_lines ||
+                   int'(port_room[port].stream_lines) > stream_lines ||
+                   (port_room[port].write_tag && !write_tag)) begin
+        fail($sformatf("port %0d room %0d %0d %b above the model's %0d %0d %b", port,
+                       port_room[port].cap_lines, port_room[port].stream_lines,
+                       port_room[port].write_tag, cap_lines, stream_lines, write_tag));
+      end
+    end
+  endtask
+
+  // The head that the tracker keeps for each list and for the returned head
+  task automatic check_shown();
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < 2; dir++) begin
+        if (head[cls][dir].valid && (u_dut.u_grant.shown_q[2*cls+dir].port != head[cls][dir].port ||
+            u_dut.u_grant.shown_q[2*cls+dir].id != head[cls][dir].id[AxiIdWidth-1:0] ||
+            u_dut.u_grant.shown_q[2*cls+dir].lines_m1 != head[cls][dir].lines_m1 ||
+            u_dut.u_grant.shown_q[2*cls+dir].atomic != head[cls][dir].atomic)) begin
+          fail($sformatf("class %0d dir %0d: the tracker keeps another head", cls, dir));
+        end
+      end
+    end
+    if (ret_head.head.valid && (u_dut.u_grant.ret_shown_q.port != ret_head.head.port ||
+        u_dut.u_grant.ret_shown_q.id != ret_head.head.id[AxiIdWidth-1:0] ||
+        u_dut.u_grant.ret_shown_q.lines_m1 != ret_head.head.lines_m1 ||
+        u_dut.u_grant.ret_shown_q.atomic != ret_head.head.atomic)) begin
+      fail("the tracker keeps another returned head");
     end
   endtask
 
@@ -407,6 +570,9 @@ module tb_tracker;
     request_count++;
     granted.push_back(index);
 
+    if (dir == 1) begin
+      write_held[request.port]++;
+    end
     if (dir == 0) begin
       read_queue[request.port][request.id].push_back(index);
       reads_outstanding++;
@@ -563,6 +729,7 @@ module tb_tracker;
     end
     requests[index].write_done = 1'b1;
     writes_outstanding--;
+    write_held[port]--;
     if (requests[index].taken) begin
       write_tag_owner[requests[index].tag] = -1;
     end
@@ -691,17 +858,39 @@ module tb_tracker;
     // The heads shown now were offered in the cycle before
     grant = '0;
     head  = head_after_grant;
+    ret_head = ret_after_grant;
     #1;
     ready = last_grant.valid ? ready_levels[1] : ready_levels[0];
 
     // Status checks on every valid head
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < 2; dir++) begin
-        head_status[cls][dir] = corrected_status(head[cls][dir], dir, head_fit[cls][dir]);
+        head_status[cls][dir] = corrected_status(head[cls][dir], dir, head_fit[cls][dir], 1'b0);
         if (head[cls][dir].valid) begin
-          check_status(head[cls][dir], dir, head_status[cls][dir]);
+          check_status(head[cls][dir], dir, head_status[cls][dir], 1'b0);
+          if (write_cap_exact && dir == 1 && head[cls][dir].port == write_cap_port) begin
+            check_write_cap_exact(head[cls][dir], head_fit[cls][dir], "class head");
+          end
         end
       end
+    end
+    check_shown();
+    check_port_room();
+
+    // The returned head, whose flags must be those of the same head in the mirror class
+    ret_status = corrected_status(ret_head.head, (ret_head.dir == DirRead) ? 0 : 1, ret_fit, 1'b1);
+    if (ret_head.head.valid) begin
+      check_status(ret_head.head, (ret_head.dir == DirRead) ? 0 : 1, ret_status, 1'b1);
+      if (ret_enable && (head[MirrorClass][ret_head.dir] != ret_head.head ||
+                         ret_fit != head_fit[MirrorClass][ret_head.dir])) begin
+        fail($sformatf("returned head flags %h, the same head as a class head %h", ret_fit,
+                       head_fit[MirrorClass][ret_head.dir]));
+      end
+      if (write_cap_exact && ret_head.dir == DirWrite && ret_head.head.port == write_cap_port) begin
+        check_write_cap_exact(ret_head.head, ret_fit, "returned head");
+      end
+    end else if (ret_fit != '0) begin
+      fail($sformatf("flags %h with no returned head", ret_fit));
     end
 
     if (forced_valid && !forced_granted) begin
@@ -742,10 +931,51 @@ module tb_tracker;
       return;
     end
 
+    // A deferral needs neither the link nor the tracker, and the tracker must ignore it
+    if (generate_random && defer_percent != 0 && $urandom_range(99) < defer_percent) begin
+      start = $urandom_range(2 * NumClasses - 1);
+      for (int unsigned step = 0; step < 2 * NumClasses && !grant.valid; step++) begin
+        int unsigned slot;
+        slot = (start + step) % (2 * NumClasses);
+        if (head[slot/2][slot%2].valid && !(ret_enable && slot / 2 == MirrorClass)) begin
+          grant.valid = 1'b1;
+          grant.kind = GrantDefer;
+          grant.cls = class_t'(slot / 2);
+          grant.dir = dir_e'(slot % 2);
+          deferrals++;
+        end
+      end
+      offer_heads();
+      return;
+    end
+
     if (!generate_random || !link_active || !ready || $urandom_range(99) >= grant_percent) begin
       offer_heads();
       return;
     end
+
+    if (ret_head.head.valid && ret_status.tag_ok && ret_status.room_ok &&
+        ingress_allows(ret_head.head, (ret_head.dir == DirRead) ? 0 : 1) &&
+        $urandom_range(99) < ret_grant_percent) begin
+      rq_head_t returned;
+      returned = ret_head.head;
+      if (ret_head.dir == DirRead ? ret_status.shared_room &&
+          shared_unarrived_port[returned.port] + int'(returned.lines_m1) + 1 >
+          cap_history[0][returned.port] :
+          write_held[returned.port] + 1 > write_cap_history[0][returned.port]) begin
+        returns_over_cap++;
+      end
+      grant.valid = 1'b1;
+      grant.kind = GrantReturn;
+      grant.cls = ret_head.cls;
+      grant.dir = ret_head.dir;
+      grant.stream = ret_head.dir == DirRead ? !ret_status.shared_room : returned.atomic;
+      record_grant(returned, (ret_head.dir == DirRead) ? 0 : 1, ret_status);
+      return_grants++;
+      offer_heads();
+      return;
+    end
+
     chosen = 1'b0;
     start  = $urandom_range(2 * NumClasses - 1);
     for (int unsigned step = 0; step < 2 * NumClasses && !chosen; step++) begin
@@ -754,11 +984,14 @@ module tb_tracker;
       chosen_class = slot / 2;
       chosen_dir = slot % 2;
       candidate = head[chosen_class][chosen_dir];
+      // Heads of the returned head's port and direction wait behind it
       if (candidate.valid && head_status[chosen_class][chosen_dir].tag_ok &&
           head_status[chosen_class][chosen_dir].room_ok &&
           ingress_allows(
               candidate, chosen_dir
-          )) begin
+          ) && !(ret_enable && chosen_class == MirrorClass) &&
+          !(ret_head.head.valid && candidate.port == ret_head.head.port &&
+            chosen_dir == int'(ret_head.dir))) begin
         chosen = 1'b1;
       end
     end
@@ -776,10 +1009,12 @@ module tb_tracker;
   // Heads of the next cycle: each list offers one if it is kept and another if it is granted
   task automatic offer_heads();
     int unsigned forced_class;
-    last_grant.valid = grant.valid;
-    if (grant.valid) begin
+    last_grant_t previous;
+    previous = last_grant;
+    last_grant.valid = grant.valid && grant.kind != GrantDefer;
+    if (last_grant.valid) begin
       rq_head_t granted_head;
-      granted_head = head[grant.cls][grant.dir];
+      granted_head = (grant.kind == GrantReturn) ? ret_head.head : head[grant.cls][grant.dir];
       last_grant.dir = grant.dir;
       last_grant.stream = grant.stream;
       last_grant.port = granted_head.port;
@@ -804,23 +1039,96 @@ module tb_tracker;
     end else if (generate_random) begin
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         for (int unsigned dir = 0; dir < 2; dir++) begin
-          if (dir == 0 || $urandom_range(99) < write_percent) begin
+          if (ret_enable && cls == MirrorClass) continue;
+          if (dir == 0 ? read_heads : $urandom_range(99) < write_percent) begin
             head_if_kept[cls][dir] = random_head(dir);
           end
-          if (dir == 0 || $urandom_range(99) < write_percent) begin
+          if (dir == 0 ? read_heads : $urandom_range(99) < write_percent) begin
             head_if_popped[cls][dir] = random_head(dir);
           end
         end
       end
     end
+
+    // The returned register keeps its head until the head is granted, and is loaded only when
+    // empty
+    ret_if_kept = '0;
+    if (ret_head.head.valid) begin
+      ret_if_kept = ret_head;
+    end else if (ret_enable && generate_random && $urandom_range(99) < ret_load_percent) begin
+      ret_if_kept = load_candidate(previous);
+      if (ret_if_kept.head.valid) begin
+        ret_loads++;
+        ret_load_cap = cap_history[1][ret_if_kept.head.port];
+        ret_load_write_cap = write_cap_history[1][ret_if_kept.head.port];
+      end
+    end
+    ret_after_grant = (grant.valid && grant.kind == GrantReturn) ? '0 : ret_if_kept;
+    offer_mirror();
+
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < 2; dir++) begin
-        head_after_grant[cls][dir] = (grant.valid && grant.cls == class_t'(cls) &&
-                                      grant.dir == dir_e'(dir)) ?
+        head_after_grant[cls][dir] = (grant.valid && grant.kind != GrantReturn &&
+                                      grant.cls == class_t'(cls) && grant.dir == dir_e'(dir)) ?
             head_if_popped[cls][dir] : head_if_kept[cls][dir];
       end
     end
   endtask
+
+  task automatic offer_mirror();
+    if (ret_enable) begin
+      head_if_kept[MirrorClass] = '0;
+      head_if_popped[MirrorClass] = '0;
+      if (ret_after_grant.head.valid) begin
+        head_if_kept[MirrorClass][ret_after_grant.dir] = ret_after_grant.head;
+        head_if_popped[MirrorClass][ret_after_grant.dir] = ret_after_grant.head;
+      end
+    end
+  endtask
+
+  // A front of a port list is loaded only when it fits the port room, less what the grants of
+  // this cycle and the one before took from the port, which the room does not show yet
+  function automatic rq_ret_head_t load_candidate(last_grant_t previous);
+    rq_ret_head_t loaded;
+    int unsigned dir;
+    int unsigned shared_taken;
+    int unsigned stream_taken;
+    int unsigned write_taken;
+    last_grant_t late[2];
+    port_room_t room_port;
+    logic fits;
+    dir = (read_heads && $urandom_range(1) == 0) ? 0 : 1;
+    loaded = '0;
+    loaded.head = random_head(dir);
+    loaded.head.valid = 1'b1;
+    loaded.cls = class_t'($urandom_range(NumClasses - 1));
+    loaded.dir = dir_e'(dir);
+    shared_taken = 0;
+    stream_taken = 0;
+    write_taken = 0;
+    late[0] = previous;
+    late[1] = last_grant;
+    for (int unsigned stage = 0; stage < 2; stage++) begin
+      if (late[stage].valid && late[stage].port == loaded.head.port) begin
+        if (late[stage].stream) begin
+          stream_taken += late[stage].lines;
+        end else if (late[stage].dir == DirRead) begin
+          shared_taken += late[stage].lines;
+        end
+        if (late[stage].dir == DirWrite) begin
+          write_taken++;
+        end
+      end
+    end
+    room_port = port_room[loaded.head.port];
+    if (dir == 0) begin
+      fits = int'(loaded.head.lines_m1) + 1 + shared_taken <= int'(room_port.cap_lines);
+    end else begin
+      fits = room_port.write_tag && write_taken == 0 &&
+          (!loaded.head.atomic || stream_taken + 1 <= int'(room_port.stream_lines));
+    end
+    return fits ? loaded : '0;
+  endfunction
 
   task automatic drive_pop();
     pop_valid = pop_pipe_valid[PopLatency-1];
@@ -965,6 +1273,7 @@ module tb_tracker;
       end
       if (wr_done_valid[port] && wr_done_ready[port]) begin
         check_done(port, wr_done[port]);
+        dones_handed_port[port]++;
       end
     end
     if (req_msg_valid && req_msg_ready) begin
@@ -1012,7 +1321,7 @@ module tb_tracker;
       pop_pipe[stage] = pop_pipe[stage-1];
       pop_pipe_valid[stage] = pop_pipe_valid[stage-1];
     end
-    pop_pipe_valid[0] = grant.valid;
+    pop_pipe_valid[0] = grant.valid && grant.kind != GrantDefer;
     pop_pipe[0] = request_count - 1;
   endtask
 
@@ -1021,6 +1330,14 @@ module tb_tracker;
   // clock cycles. This keeps the simulator from copying the whole environment into every
   // place that waits.
   always @(negedge clk) begin
+    for (int unsigned stage = CapHistory - 1; stage > 0; stage--) begin
+      cap_history[stage] = cap_history[stage-1];
+      write_cap_history[stage] = write_cap_history[stage-1];
+    end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      cap_history[0][port] = int'(cfg.port_cap[port]);
+      write_cap_history[0][port] = int'(cfg.port_write_tags[port]);
+    end
     if (running) begin
       link_flush = 1'b0;
       if (flush_request) begin
@@ -1033,12 +1350,16 @@ module tb_tracker;
       drive_readies();
       drive_pop();
       drive_responses();
+      // The returned head stays in its register over a flush
       if (link_flush) begin
         grant = '0;
-        head  = '0;
+        head = head_after_grant;
+        ret_head = ret_after_grant;
         head_if_kept = '0;
         head_if_popped = '0;
-        head_after_grant = '0;
+        ret_if_kept = ret_head;
+        offer_mirror();
+        head_after_grant = head_if_kept;
         last_grant.valid = 1'b0;
       end else begin
         drive_heads();
@@ -1184,12 +1505,16 @@ module tb_tracker;
       end
       stream_committed[port] = 0;
       shared_unarrived_port[port] = 0;
+      write_held[port] = 0;
       open_piece[port] = -1;
     end
     for (int unsigned tag = 0; tag < NumReadTags; tag++) read_tag_owner[tag] = -1;
     for (int unsigned tag = 0; tag < NumWriteTags; tag++) write_tag_owner[tag] = -1;
     for (int unsigned block = 0; block < RqBlocks; block++) blocks_waiting[block] = 0;
     for (int unsigned stage = 0; stage < PopLatency; stage++) pop_pipe_valid[stage] = 1'b0;
+    ret_head = '0;
+    ret_if_kept = '0;
+    ret_after_grant = '0;
     granted.delete();
     awaiting.delete();
     marks_expected.delete();
@@ -1211,6 +1536,9 @@ module tb_tracker;
     head_if_kept = '0;
     head_if_popped = '0;
     head_after_grant = '0;
+    ret_head = '0;
+    ret_if_kept = '0;
+    ret_after_grant = '0;
     last_grant.valid = 1'b0;
     pop_valid = 1'b0;
     rsp_hdr_valid = 1'b0;
@@ -1595,6 +1923,170 @@ module tb_tracker;
     drain(20000);
   endtask
 
+  // Writes only, with port 0's BREADY held low: port 0 must stop at its write tag cap while the
+  // other ports' writes go on, and its cap flags are checked exactly. Then port 1's cap is
+  // lowered under its use and raised again, and port 0 is let go.
+  task automatic run_write_cap(int unsigned cycles, int unsigned flushes);
+    int unsigned dones_before[NumPorts];
+    int unsigned port_zero_dones;
+    read_heads = 1'b0;
+    write_percent = 100;
+    for (int unsigned round = 0; round < 3; round++) begin
+      drain(20000);
+      repeat (8) step();
+      for (int unsigned port = 1; port < NumPorts; port++) begin
+        cfg.port_write_tags[port] = TagWidth'(12 + $urandom_range(4));
+      end
+      cfg.port_write_tags[0] = TagWidth'(3 + 4 * round);
+      force_done_ready_valid = 1'b1;
+      force_done_ready = 4'b1110;
+      repeat (3) step();
+      write_cap_exact = 1'b1;
+      write_cap_port = 0;
+      dones_before = dones_handed_port;
+      generate_random = 1'b1;
+      repeat (400) step();
+      if (write_held[0] != int'(cfg.port_write_tags[0])) begin
+        fail($sformatf("port 0 holds %0d write tags with BREADY low, cap %0d", write_held[0],
+                       cfg.port_write_tags[0]));
+      end
+      for (int unsigned port = 1; port < NumPorts; port++) begin
+        if (dones_handed_port[port] - dones_before[port] < 40) begin
+          fail($sformatf("port %0d completed %0d writes while port 0 was stalled", port,
+                         dones_handed_port[port] - dones_before[port]));
+        end
+      end
+
+      cfg.port_write_tags[1] = 1;
+      repeat (60) step();
+      cfg.port_write_tags[1] = 12;
+      repeat (60) step();
+
+      write_cap_exact = 1'b0;
+      port_zero_dones = dones_handed_port[0];
+      force_done_ready_valid = 1'b0;
+      repeat (200) step();
+      if (dones_handed_port[0] - port_zero_dones <= int'(cfg.port_write_tags[0])) begin
+        fail("port 0 did not go on after its B was taken again");
+      end
+    end
+    read_heads = 1'b1;
+    write_percent = 60;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      cfg.port_write_tags[port] = TagWidth'(4 + 2 * port);
+    end
+    run_random(cycles, flushes);
+    if (write_cap_checks == 0) begin
+      fail("no exact check of the write cap flags");
+    end
+  endtask
+
+  // Port room against the exact model while nothing comes back: random traffic under small,
+  // changing caps, and then reads of all 16 IDs of port 0 that fill its streaming buffer to
+  // 4 to 0 free lines. Random traffic with responses and flushes follows, with the model as
+  // an upper bound.
+  task automatic run_port_room(int unsigned cycles, int unsigned flushes);
+    for (int unsigned round = 0; round < 4; round++) begin
+      drain(20000);
+      repeat (10) step();
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        cfg.port_cap[port] = (RspBufLineWidth + 1)'($urandom_range(2, 40));
+        cfg.port_write_tags[port] = TagWidth'($urandom_range(1, 12));
+      end
+      hold_responses = 1'b1;
+      force_ready_valid = 1'b1;
+      force_ready = '0;
+      force_done_ready_valid = 1'b1;
+      force_done_ready = '0;
+      room_exact = 1'b1;
+      generate_random = 1'b1;
+      for (int unsigned count = 0; count < 300; count++) begin
+        step();
+        if (count % 25 == 24) begin
+          int unsigned port;
+          port = $urandom_range(NumPorts - 1);
+          cfg.port_cap[port] = (RspBufLineWidth + 1)'($urandom_range(48));
+          cfg.port_write_tags[port] = TagWidth'($urandom_range(1, 12));
+        end
+      end
+      room_exact = 1'b0;
+      drain(20000);
+    end
+
+    for (int unsigned round = 0; round < LinesPerBlock; round++) begin
+      repeat (10) step();
+      hold_responses = 1'b1;
+      force_ready_valid = 1'b1;
+      force_ready = '0;
+      room_exact = 1'b1;
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        grant_forced(DirRead, 0, id, line_index_t'((id == NumIds - 1) ? round :
+                                                   LinesPerBlock - 1));
+        if (!requests[request_count-1].stream) begin
+          fail($sformatf("read of ID %0d did not stream", id));
+        end
+      end
+      repeat (5) step();
+      room_exact = 1'b0;
+      drain(20000);
+    end
+
+    for (int unsigned level = 0; level <= LinesPerBlock; level++) begin
+      if (room_cap_seen[level] == 0 || room_stream_seen[level] == 0) begin
+        fail($sformatf("port room level %0d never checked", level));
+      end
+    end
+    if (room_write_seen[0] == 0 || room_write_seen[1] == 0) begin
+      fail("port room write tag bit not checked both ways");
+    end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      cfg.port_cap[port] = (RspBufLineWidth + 1)'(RspBufLines / 2);
+      cfg.port_write_tags[port] = TagWidth'(8);
+    end
+    run_random(cycles, flushes);
+  endtask
+
+  // Random traffic with a returned head and deferrals. The cap of the returned head's port is
+  // lowered now and then while the head waits, and raised again later.
+  task automatic run_returned(int unsigned cycles, int unsigned flushes);
+    int unsigned flush_gap;
+    int unsigned lowered_at;
+    port_t lowered_port;
+    flush_gap = (flushes == 0) ? cycles + 1 : cycles / (flushes + 1);
+    ret_enable = 1'b1;
+    defer_percent = 10;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      cfg.port_cap[port] = (RspBufLineWidth + 1)'(32);
+      cfg.port_write_tags[port] = TagWidth'(8);
+    end
+    lowered_at = 0;
+    lowered_port = '0;
+    generate_random = 1'b1;
+    for (int unsigned count = 1; count <= cycles; count++) begin
+      step();
+      if (lowered_at == 0 && count % 97 == 0 && ret_head.head.valid) begin
+        lowered_port = ret_head.head.port;
+        lowered_at = count;
+        cfg.port_cap[lowered_port] = (RspBufLineWidth + 1)'(1);
+        cfg.port_write_tags[lowered_port] = TagWidth'(1);
+      end
+      if (lowered_at != 0 && count == lowered_at + 40) begin
+        cfg.port_cap[lowered_port] = (RspBufLineWidth + 1)'(32);
+        cfg.port_write_tags[lowered_port] = TagWidth'(8);
+        lowered_at = 0;
+      end
+      if (count % flush_gap == 0) begin
+        flush_link(20 + $urandom_range(40));
+      end
+    end
+    drain(20000);
+    $display("%0d returned heads loaded, %0d granted, %0d of them over a lowered cap, %0d deferrals",
+             ret_loads, return_grants, returns_over_cap, deferrals);
+    if (return_grants == 0 || returns_over_cap == 0 || deferrals == 0) begin
+      fail("returned grants, returns over a lowered cap or deferrals missing");
+    end
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -1626,6 +2118,17 @@ module tb_tracker;
     atomics = 0;
     flushed_lines = 0;
     flushed_writes = 0;
+    return_grants = 0;
+    returns_over_cap = 0;
+    deferrals = 0;
+    ret_loads = 0;
+    write_cap_checks = 0;
+    room_checks = 0;
+    room_cap_seen = '{default: 0};
+    room_stream_seen = '{default: 0};
+    room_write_seen = '{default: 0};
+    ret_load_cap = 0;
+    ret_load_write_cap = 0;
     for (int unsigned tag = 0; tag < NumReadTags; tag++) read_tag_owner[tag] = -1;
     for (int unsigned tag = 0; tag < NumWriteTags; tag++) write_tag_owner[tag] = -1;
     for (int unsigned block = 0; block < RqBlocks; block++) blocks_waiting[block] = 0;
@@ -1634,6 +2137,8 @@ module tb_tracker;
       shared_unarrived_port[port] = 0;
       open_piece[port] = -1;
       lines_handed_port[port] = 0;
+      dones_handed_port[port] = 0;
+      write_held[port] = 0;
       ready_percent[port] = 80;
     end
     for (int unsigned stage = 0; stage < PopLatency; stage++) pop_pipe_valid[stage] = 1'b0;
@@ -1667,11 +2172,24 @@ module tb_tracker;
     done_rate_check = 1'b0;
     done_rate_left = 0;
     done_rate_bubbles = 0;
+    read_heads = 1'b1;
+    ret_enable = 1'b0;
+    ret_load_percent = 30;
+    ret_grant_percent = 50;
+    defer_percent = 0;
+    write_cap_exact = 1'b0;
+    write_cap_port = '0;
+    room_exact = 1'b0;
 
     cfg = '0;
     cfg.node_id = node_t'(10'h2a5);
     for (int unsigned port = 0; port < NumPorts; port++) begin
       cfg.port_cap[port] = (RspBufLineWidth + 1)'(RspBufLines / 2);
+      cfg.port_write_tags[port] = TagWidth'(NumWriteTags / NumPorts);
+      for (int unsigned stage = 0; stage < CapHistory; stage++) begin
+        cap_history[stage][port] = int'(cfg.port_cap[port]);
+        write_cap_history[stage][port] = int'(cfg.port_write_tags[port]);
+      end
     end
     link_active = 1'b0;
     link_flush = 1'b0;
@@ -1679,6 +2197,9 @@ module tb_tracker;
     head_if_kept = '0;
     head_if_popped = '0;
     head_after_grant = '0;
+    ret_head = '0;
+    ret_if_kept = '0;
+    ret_after_grant = '0;
     last_grant.valid = 1'b0;
     grant = '0;
     pop_valid = 1'b0;
@@ -1723,6 +2244,9 @@ module tb_tracker;
       "line_rate": run_line_rate();
       "chain_rate": run_chain_rate();
       "done_rate": run_done_rate();
+      "write_cap": run_write_cap(cycles, flushes);
+      "port_room": run_port_room(cycles, flushes);
+      "returned": run_returned(cycles, flushes);
       "after_flush": begin
         int unsigned rounds;
         if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
