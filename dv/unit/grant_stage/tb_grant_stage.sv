@@ -32,6 +32,7 @@ module tb_grant_stage;
   tags_free_t tags_free;
   logic [1:0] ready;
   grant_t grant;
+  grant_t head_grant;
   logic pop_valid;
   rq_pop_t pop;
 
@@ -67,7 +68,10 @@ module tb_grant_stage;
       .head_fit_o        (head_fit),
       .tags_free_o       (tags_free),
       .ready_o           (ready),
-      .grant_i           (grant),
+      .grant_i           (head_grant),
+      .ret_if_kept_i     ('0),
+      .ret_fit_o         (),
+      .port_room_o       (),
       .pop_valid_i       (pop_valid),
       .pop_i             (pop),
       .flush_free_valid_o(),
@@ -92,6 +96,12 @@ module tb_grant_stage;
       .wr_done_o         ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Nothing is deferred or returned here, so every grant is a head grant
+  always_comb begin
+    head_grant = grant;
+    head_grant.kind = GrantHead;
+  end
 
   // Every list repeats one entry, so the entry behind a head is the head itself. An offer shows
   // in the cycle after it is made, as the tracker expects.
@@ -329,6 +339,7 @@ module tb_grant_stage;
     cfg = '0;
     for (int port = 0; port < NumPorts; port++) begin
       cfg.port_cap[port] = (RspBufLineWidth + 1)'(RspBufLines);
+      cfg.port_write_tags[port] = TagWidth'(NumWriteTags);
       for (int stage = 0; stage <= CapDelay; stage++) cap_history[stage][port] = RspBufLines;
     end
     cfg_sched = '0;
