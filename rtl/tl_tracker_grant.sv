@@ -332,16 +332,18 @@ module tl_tracker_grant
   // Port room
   // ---------------------------------------------------------------------------
 
-  // Free cap and streaming lines, saturating at the largest read, from the same counts as the
-  // levels. The write tag bit is level 1 of the write tags.
+  // Free cap and streaming lines, saturating at the largest read. We take the counts before the
+  // room returned in this cycle, which comes late from the release and the ports, and so keep
+  // these registers off that path. Returned room then shows one cycle later, which only ever
+  // holds back a load. The write tag bit is level 1 of the write tags.
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       room_cap_lines[port] = '0;
       room_stream_lines[port] = '0;
       for (int unsigned level = 1; level <= LinesPerBlock; level++) begin
-        room_cap_lines[port] += RoomLevelWidth'(int'(used_base[port]) + int'(level) <=
+        room_cap_lines[port] += RoomLevelWidth'(int'(shared_used_now[port]) + int'(level) <=
                                                 int'(port_cap_i[port]));
-        room_stream_lines[port] += RoomLevelWidth'(int'(stream_base[port]) >= int'(level));
+        room_stream_lines[port] += RoomLevelWidth'(int'(stream_free_now[port]) >= int'(level));
       end
     end
   end
@@ -584,8 +586,7 @@ module tl_tracker_grant
       ReturnWithinLoadWriteCap_A,
       link_q.valid && link_returned_q && !link_q.read |-> int'(write_used_now[link_q.port]) <= int'(link_load_write_cap_q))
   `TL_ASSERT(GrantStreamOldest_A,
-             link_q.valid && link_q.read && link_q.stream |-> read_busy_i[index_of(
-             link_q.port, link_q.id)] == 1'b0)
+             link_q.valid && link_q.read && link_q.stream |-> read_busy_i[index_of(link_q.port, link_q.id)] == 1'b0)
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_room_checks
     `TL_ASSERT(GrantStreamFree_A, int'(stream_free_q[port]) >= int'(stream_debit[port]))

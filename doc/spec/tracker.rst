@@ -27,8 +27,9 @@ The unit is split into these modules:
      - the tag tables, the line map and the shared response buffer, and the
        connections between the modules below
    * - ``tl_tracker_grant``
-     - head fit flags, the registered head of each list, grant stage, room
-       counters and room levels, free tag and ready levels
+     - head fit flags, the registered head of each list and of the returned
+       head, grant stage, room counters and room levels, write tags per port,
+       port room, free tag and ready levels
    * - ``tl_tracker_send``
      - link and send stages, tag table entries, request message queue, and
        dropping of queued messages during a flush
@@ -85,6 +86,16 @@ response room in the next one.
        grant). The request message is written into the message FIFO, and both
        copies of the read tag table, or the write tag table, are written. The
        write tag table lives in the first copy's RAM, above the read tags.
+
+The grant also names its kind. A head grant (``GrantHead``) and a returned
+grant (``GrantReturn``) go through all three stages, and the request queue
+pops their entry on ``pop_valid_i`` and ``pop_i`` as before. A returned grant
+takes its head from the registers of the returned head instead of those of a
+class list, and ``grant_i.cls`` and ``grant_i.dir`` are the returned head's
+own. A deferral (``GrantDefer``) is no grant for the tracker. It takes no tag
+and no room, enters no stage and is followed by no pop. It does pop its class
+list in the request queue, though, so for that list we register the flags of
+the popped head, as after a head grant.
 
 A tag retires in a cycle R when its last line (or its write completion) has
 been handed to the port. The retirement frees the tag, and if the tag has a
@@ -143,6 +154,14 @@ port 0 in L, a 1-line read of port 0 has stream flag 0 set (level 5) and
 flags 1 to 4 clear. It streams only if the scheduler has nothing in flight
 that took streaming lines of port 0.
 
+The cap field of a write head (a write or an atomic) holds the port's write
+tag cap. Flag e is set when the write tags that the port holds, plus one,
+plus e, stay within ``cfg_i.port_write_tags`` of the port. The scheduler uses
+e = 1 when its grant in flight is a write or atomic of the same port. The
+count is forwarded from the link stage like the room, with its own levels
+(see Write tags and port room). The stream field of a write head is used for
+atomics only, and its idle and shared fields are clear.
+
 The cap is compared as ``used + k <= cap``, without a subtraction that would
 wrap when a lowered cap falls under what a port already holds. A new PORT_CAP
 reaches the levels one cycle after the register and the flags one cycle
@@ -157,6 +176,17 @@ use, with the model following the cap of two cycles before.
 ``grant_atomics`` grants atomics of one port back to back until its
 streaming buffer is full.
 
+The returned head is handled like one more list. ``ret_if_kept_i`` is the
+returned head that the scheduler sees in the next cycle if it is not granted
+in this one. We work out its flags with the same function as a class head of
+its direction, with the same forwarding of the link stage, and register them
+on ``ret_fit_o`` together with its port, ID, atomic flag and ``lines_m1``. A returned grant takes its head from these registers. In the
+cycle of a returned grant, and whenever ``ret_if_kept_i`` holds no head, the
+flags are registered clear, because the request queue empties its register
+at the end of that cycle. The scheduler ignores the cap flags of the
+returned head. We still work them out, so that the returned head and a class
+head with the same fields get the same flags.
+
 ``tags_free_o`` says whether at least one and at least two tags of each kind
 are free. It is registered from a copy of the free tag counts that is debited
 by the grant in the L stage, so like the flags it shows the grants up to two
@@ -170,6 +200,89 @@ packer takes in the same cycle is not counted, so the tracker can refuse a
 grant one cycle early. ``ready_o`` is low in reset and in the first cycle after
 it. A reset clears every tag, chain and counter, so requests outstanding at
 that moment are forgotten and their responses must not arrive afterwards.
+
+Write tags and port room
+------------------------
+
+Each port has a count of the write tags its writes and atomics hold. A grant
+adds to it in the link stage, and the tag leaves it when it retires, that is
+when its port's write retirement is acknowledged, one cycle or more after the
+B has been handed out. An atomic gives its tag back with its B, whether or
+not its R line has been handed out yet, since its streaming line is counted
+apart. A cap lowered below the count takes nothing back. It only stops new
+grants until enough tags have retired. The per-port counts and the free
+write tag count always add up to 128, which an assertion checks.
+
+The counts feed six registered levels per port, built like the room levels:
+level k is set when the count plus k stays within the cap. Six levels cover
+the link stage debit, the head itself and the window of five flags. Level 1
+also gives the write tag bit of the port room.
+
+``port_room_o`` tells the request queue what each port can still take under
+its caps, so that it loads only a port list front that fits. It is
+registered at the end of each cycle from the same counts as the levels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field of ``port_room_t``
+     - Meaning
+   * - ``cap_lines``
+     - PORT_CAP of the port minus the shared lines the port holds, counting
+       the link stage debit, saturating at 4 (zero when the cap is at or
+       below the use)
+   * - ``stream_lines``
+     - free lines of the port's streaming buffer, saturating at 4
+   * - ``write_tag``
+     - the port's write tags in use are below its write tag cap
+
+``port_room_o`` in cycle t includes every grant of cycle t-2 and earlier
+(the grant of t-2 through the link stage debit), the room returned and the
+write tags retired in cycle t-1 and earlier, and the caps of cycle t-1. It
+does not include the grants of cycles t-1 and t, so the request queue takes
+its own returned grant of t-1 off it. For example, with a PORT_CAP of 10 and
+port 2 holding 7 shared lines, a two-line shared read of port 2 granted in
+cycle 5 shows in ``port_room_o`` in cycle 7, where ``cap_lines`` goes from 3
+to 1.
+
+The new ports of the unit are the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``ret_if_kept_i``
+     - ``rq_ret_head_t``
+     - the returned head that the scheduler sees in the next cycle if it is
+       not granted in this one
+   * - ``ret_fit_o``
+     - ``head_fit_t``
+     - flags of the returned head, registered, clear when it holds no head
+   * - ``port_room_o``
+     - ``port_room_t [NumPorts]``
+     - room of each port under its caps, registered
+   * - ``cfg_i.port_write_tags``
+     - ``cfg_trk_t`` field
+     - write tag cap of each port (the register block keeps it at 1 or
+       more)
+
+The tracker checks every grant against its own counts. A head grant of a
+shared read must leave the port's shared lines within the PORT_CAP of two
+cycles before the grant (``GrantWithinCap_A``), and a head grant of a write
+or atomic must leave the port's write tags within the cap of two cycles
+before (``GrantWithinWriteCap_A``), since its flags were built from that cap.
+A returned grant ignores the caps, and a cap lowered after the head was
+loaded can leave the port over the new cap by that request. For a returned
+grant we therefore check the port against the cap from which the port room
+of its load cycle was built, that is the cap of the cycle before the load
+(``ReturnWithinLoadCap_A`` and ``ReturnWithinLoadWriteCap_A``). This holds
+because no other request of the port and direction is granted between the
+load and the grant (see Port isolation and deferral, Return). The caps and
+the cap of each load are kept in simulation only.
 
 Responses
 ---------
@@ -363,9 +476,35 @@ Storage
      - 4 x 2 x 555 bits
      - flip-flops
 
-The tracker has 16,507 flip-flops by ``make flops``, which gives each
+The tracker had 16,507 flip-flops by ``make flops``, which gives each
 unit's share of a generic synthesis of the whole block with the PDK macros as
-black boxes. Returning one line and one B per cycle per port made the release
+black boxes. Port isolation adds 144, by the same generic synthesis run on the
+tracker alone, which gives 16,507 before the change and 16,651 after it.
+``make flops`` has not been run again since. The added state is the
+following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - State
+     - Flip-flops
+   * - write tag count per port (4 x 8 bits)
+     - 32
+   * - write tag levels (4 x 6)
+     - 24
+   * - cap flags of the eight write lists, constant before
+     - 40
+   * - returned-head flags (16) and its port, ID and ``lines_m1`` (8)
+     - 24
+   * - port room line fields (4 x 2 x 3 bits)
+     - 24
+
+The atomic flag of the returned head, like that of the class heads, serves
+only the checks and is dropped by synthesis. The top bit of each ``cap_lines``
+and ``stream_lines`` field equals level 4 of the port's cap or streaming
+levels, and the unit synthesis for layout merges the two, which leaves it 136
+more registers than before. Returning one line and one B per cycle per port made the release
 lists hold whole reads and added the completion lists, about 500 flip-flops.
 About as many were saved because the release pick no longer needs the length
 of every read tag, which had been kept as 256 x 2 bits. Grouped by register
@@ -485,6 +624,42 @@ latency, with poison and marks, and every ready is random.
    * - ``tracker_after_flush``
      - random traffic cut by a link flush, then a read answered at once with
        its lines directly behind the header, 40 rounds, seeds 1 and 2
+   * - ``trk_write_cap``
+     - writes only, with BREADY of port 0 held low. Port 0 must stop exactly
+       at its write tag cap while the other ports complete at least 40
+       writes each in 400 cycles, and the cap flags of every port 0 write
+       head are checked exactly. The cap of port 1 is then lowered under its
+       use and raised again, and port 0 must go on once its B is taken. Three
+       rounds with port 0 caps of 3, 7 and 11, then 5,000 cycles of random
+       traffic under small caps with two flushes, seeds 1 and 2
+   * - ``trk_port_room``
+     - ``port_room_o`` checked exactly in every cycle while no response
+       comes back, under small caps that change every 25 cycles, then reads
+       of all 16 IDs of port 0 that leave 4 down to 0 free streaming lines.
+       Every value of both line fields and both values of the write tag bit
+       must be seen. 5,000 cycles of random traffic with two flushes follow,
+       seeds 1 and 2
+   * - ``trk_returned``
+     - random traffic with a returned head and deferrals (one grant slot in
+       ten), 20,000 cycles, four flushes, seeds 1 to 3. The cap of the
+       returned head's port is lowered to one line and one write tag while
+       the head waits, and raised 40 cycles later. Returned grants, returns
+       over a lowered cap and deferrals must all occur
+
+The testbench also plays the request queue for the returned head. It loads a
+head only when it fits ``port_room_o``, less what the grants of the current
+and the previous cycle took from the port, and grants no other head of the
+port and direction while the head is loaded. The returned head is copied into
+a class list that is never granted, and its flags must equal that list's in
+every cycle. Heads of the returned head's port are checked against the caps
+of its load, the class heads against the caps of two cycles before. The
+scheduler's status of every write head includes its cap flag, and
+``port_room_o`` is checked against the model in every test, exactly in the
+phases of ``trk_port_room`` and as an upper bound elsewhere, because the
+model frees room and write tags no later than the tracker. The head that the
+tracker keeps for each list and for the returned head is compared with the
+head shown, and the fit check of the top level (``tl_fit_check``) runs
+beside the tracker.
 
 Every test starts the tracker from random register values and runs with
 assertions on. The assertions cover the tag tables (no double allocation,
@@ -494,8 +669,13 @@ retirement only of a chain head, consistent free count), the room counters
 Results
 ~~~~~~~
 
-All eighteen runs of the table above pass in the simulator, with random start
-state and assertions on. Between them they grant about 49,000 requests,
+All 25 runs of the table above pass in the simulator, with random start
+state and assertions on. The seven runs of ``trk_write_cap``,
+``trk_port_room`` and ``trk_returned`` grant about 32,600 requests between
+them. The three ``trk_returned`` runs load about 2,070 returned heads and
+grant all but one per run, 46 of them past a lowered cap, and make about
+6,050 deferrals. The figures below are from the eighteen runs of the
+tests before them. Between them they grant about 49,000 requests,
 including about 630 atomics, and complete about 11,500 lines and 2,500 write
 pieces with SLVERR after link flushes. Before each flush the packer stalls for
 a few cycles and the returned blocks are held back, so the flush finds
@@ -525,6 +705,24 @@ Deliberate faults, each applied to a copy of the RTL, were caught as follows:
      - ``tracker_chain_rate`` (154 cycles without a line while RREADY was
        high, in one round) and ``tracker_done_rate`` (62 cycles without a B
        while BREADY was high, in one round)
+   * - a deferral taken as a grant
+     - ``trk_returned``
+   * - returned-head flags kept in the cycle of its grant
+     - ``trk_returned``
+   * - a deferral that does not pop its class list in the flag select
+     - ``trk_returned``
+   * - a returned grant that takes the head of its class list
+     - ``trk_returned``
+   * - write cap flags without the link stage debit
+     - ``trk_write_cap``
+   * - ``cap_lines`` built without the link stage debit
+     - ``trk_port_room``
+   * - ``stream_lines`` one cycle late
+     - ``trk_port_room``
+   * - a testbench that loads the returned head without looking at
+       ``port_room_o``
+     - ``trk_returned`` (``ReturnWithinLoadCap_A`` and
+       ``ReturnWithinLoadWriteCap_A``)
 
 The same testbench runs in Verilator for line and branch coverage
 (``dv/coverage/run.py``, which ``make coverage`` runs over every test, here
@@ -533,7 +731,14 @@ branch points of the tracker's own modules.
 
 Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) meets
-450 MHz at the slow corner. Its figures after synthesis and layout are in
+450 MHz at the slow corner. With port isolation, the unit synthesis for
+layout (``make tools-pnr-synth-tl_tracker``) estimates 12 ps of slack at
+2.22 ns, against 3 ps before the change, when the latest path ran from
+``rd_line_ready_i`` to the cap levels. Its latest path now runs from the
+write tag allocation flags to the port and ID read for an atomic response.
+The write tag counts take their retirements from a register, and the port
+room uses the counts that the levels already use, so the new logic stays
+out of the release path. ``make synth`` and the layout were not run again. Its figures after synthesis and layout are in
 the table of routed units in the README (``make pnr``). Paths to watch are the
 registered fit flags of the offered heads, the round robin over 128 write
 tags, the follow of the successor of a released read, which reads the next

@@ -2270,6 +2270,10 @@ module tb_tracker;
     $display(
         "%0d streamed and %0d reserved reads, %0d atomics, %0d flushed lines, %0d flushed writes",
         stream_reads, shared_reads, atomics, flushed_lines, flushed_writes);
+    if (write_cap_checks != 0 || room_checks != 0) begin
+      $display("%0d exact checks of write cap flags, %0d of port room", write_cap_checks,
+               room_checks);
+    end
 
     $display("%s: %0d requests, %0d responses, %0d cycles, %0d errors", test, request_count,
              headers_sent, cycle, errors);
