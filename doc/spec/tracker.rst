@@ -180,10 +180,13 @@ The returned head is handled like one more list. ``ret_if_kept_i`` is the
 returned head that the scheduler sees in the next cycle if it is not granted
 in this one. We work out its flags with the same function as a class head of
 its direction, with the same forwarding of the link stage, and register them
-on ``ret_fit_o`` together with its port, ID, atomic flag and ``lines_m1``. A returned grant takes its head from these registers. In the
-cycle of a returned grant, and whenever ``ret_if_kept_i`` holds no head, the
-flags are registered clear, because the request queue empties its register
-at the end of that cycle. The scheduler ignores the cap flags of the
+on ``ret_fit_o`` together with its port, ID, atomic flag and ``lines_m1``. A
+returned grant takes its head from these registers. Like ``head_fit_o``,
+``ret_fit_o`` in cycle t shows every grant of cycle t-2 and earlier, and the
+scheduler corrects it for its grant of t-1. In the cycle of a returned
+grant, and whenever ``ret_if_kept_i`` holds no head, the flags are registered
+clear, because the request queue empties its register at the end of that
+cycle. The scheduler ignores the cap flags of the
 returned head. We still work them out, so that the returned head and a class
 head with the same fields get the same flags.
 
@@ -220,7 +223,11 @@ also gives the write tag bit of the port room.
 
 ``port_room_o`` tells the request queue what each port can still take under
 its caps, so that it loads only a port list front that fits. It is
-registered at the end of each cycle from the same counts as the levels.
+registered at the end of each cycle from the room counts with the link stage
+debit, but before the room returned in that cycle. The returned room comes
+late, from the release and the ports, and leaving it out keeps these
+registers off the tracker's latest path. It can only hold a load back by a
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -238,13 +245,13 @@ registered at the end of each cycle from the same counts as the levels.
      - the port's write tags in use are below its write tag cap
 
 ``port_room_o`` in cycle t includes every grant of cycle t-2 and earlier
-(the grant of t-2 through the link stage debit), the room returned and the
-write tags retired in cycle t-1 and earlier, and the caps of cycle t-1. It
-does not include the grants of cycles t-1 and t, so the request queue takes
-its own returned grant of t-1 off it. For example, with a PORT_CAP of 10 and
-port 2 holding 7 shared lines, a two-line shared read of port 2 granted in
-cycle 5 shows in ``port_room_o`` in cycle 7, where ``cap_lines`` goes from 3
-to 1.
+(the grant of t-2 through the link stage debit), the write tags retired in
+cycle t-1 and earlier, the lines returned in cycle t-2 and earlier, and the
+caps of cycle t-1. It does not include the grants of cycles t-1 and t, so
+the request queue takes its own returned grant of t-1 off it. For example,
+with a PORT_CAP of 10 and port 2 holding 7 shared lines, a two-line shared
+read of port 2 granted in cycle 5 shows in ``port_room_o`` in cycle 7, where
+``cap_lines`` goes from 3 to 1.
 
 The new ports of the unit are the following.
 
@@ -476,18 +483,26 @@ Storage
      - 4 x 2 x 555 bits
      - flip-flops
 
-The tracker had 16,507 flip-flops by ``make flops``, which gives each
-unit's share of a generic synthesis of the whole block with the PDK macros as
-black boxes. Port isolation adds 144, by the same generic synthesis run on the
-tracker alone, which gives 16,507 before the change and 16,651 after it.
-``make flops`` has not been run again since. The added state is the
-following.
+The tracker had 16,507 flip-flops by ``make flops`` before port isolation.
+``make flops`` gives each unit's share of a generic synthesis of the whole
+block with the PDK macros as black boxes. Returning one line and one B per
+cycle per port made the release lists hold whole reads and added the
+completion lists, about 500 flip-flops. About as many were saved because the
+release pick no longer needs the length of every read tag, which had been
+kept as 256 x 2 bits. Grouped by register name, the largest parts are the
+per-tag chain state and ID tables of reads and of writes with their
+completion fields, and the output FIFOs (4,456). The response arrival keeps a
+busy flag for each of the 256 shared buffer lines.
+
+Port isolation adds 144 flip-flops. We counted them with the same generic
+synthesis run on the tracker alone, which gives 16,507 before the change and
+16,651 after it. ``make flops`` has not been run again since.
 
 .. list-table::
    :header-rows: 1
    :widths: 70 30
 
-   * - State
+   * - Added state
      - Flip-flops
    * - write tag count per port (4 x 8 bits)
      - 32
@@ -501,16 +516,7 @@ following.
      - 24
 
 The atomic flag of the returned head, like that of the class heads, serves
-only the checks and is dropped by synthesis. The top bit of each ``cap_lines``
-and ``stream_lines`` field equals level 4 of the port's cap or streaming
-levels, and the unit synthesis for layout merges the two, which leaves it 136
-more registers than before. Returning one line and one B per cycle per port made the release
-lists hold whole reads and added the completion lists, about 500 flip-flops.
-About as many were saved because the release pick no longer needs the length
-of every read tag, which had been kept as 256 x 2 bits. Grouped by register
-name, the largest parts are the per-tag chain state and ID tables of reads
-and of writes with their completion fields, and the output FIFOs (4,456). The
-response arrival keeps a busy flag for each of the 256 shared buffer lines.
+only the checks and is dropped by synthesis.
 
 The output FIFOs used to hold three lines per port, and the arrival delayed
 every header and line by two cycles, which cost 3,337 flip-flops more. Two
@@ -672,9 +678,11 @@ Results
 All 25 runs of the table above pass in the simulator, with random start
 state and assertions on. The seven runs of ``trk_write_cap``,
 ``trk_port_room`` and ``trk_returned`` grant about 32,600 requests between
-them. The three ``trk_returned`` runs load about 2,070 returned heads and
-grant all but one per run, 46 of them past a lowered cap, and make about
-6,050 deferrals. The figures below are from the eighteen runs of the
+them. The three ``trk_returned`` runs load 1,913 returned heads and grant
+all but the last of each run, 41 of them past a lowered cap, and make 6,005
+deferrals. ``trk_write_cap`` checks the cap flags of about 2,100 write heads
+exactly in each run, and ``trk_port_room`` checks 5,392 port room values
+exactly. The figures below are from the eighteen runs of the
 tests before them. Between them they grant about 49,000 requests,
 including about 630 atomics, and complete about 11,500 lines and 2,500 write
 pieces with SLVERR after link flushes. Before each flush the packer stalls for
@@ -717,7 +725,7 @@ Deliberate faults, each applied to a copy of the RTL, were caught as follows:
      - ``trk_write_cap``
    * - ``cap_lines`` built without the link stage debit
      - ``trk_port_room``
-   * - ``stream_lines`` one cycle late
+   * - ``stream_lines`` built without the link stage debit
      - ``trk_port_room``
    * - a testbench that loads the returned head without looking at
        ``port_room_o``
@@ -726,20 +734,21 @@ Deliberate faults, each applied to a copy of the RTL, were caught as follows:
 
 The same testbench runs in Verilator for line and branch coverage
 (``dv/coverage/run.py``, which ``make coverage`` runs over every test, here
-limited to the eighteen runs with ``--only``). They reach all 473 line and
-branch points of the tracker's own modules.
+limited to the 25 runs with ``--only``). All 25 pass there as well, and they
+reach all 556 line and branch points of the tracker's own modules (473 before
+port isolation) and all 20 of ``tl_fit_check``.
 
 Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) meets
-450 MHz at the slow corner. With port isolation, the unit synthesis for
-layout (``make tools-pnr-synth-tl_tracker``) estimates 12 ps of slack at
-2.22 ns, against 3 ps before the change, when the latest path ran from
-``rd_line_ready_i`` to the cap levels. Its latest path now runs from the
-write tag allocation flags to the port and ID read for an atomic response.
-The write tag counts take their retirements from a register, and the port
-room uses the counts that the levels already use, so the new logic stays
-out of the release path. ``make synth`` and the layout were not run again. Its figures after synthesis and layout are in
-the table of routed units in the README (``make pnr``). Paths to watch are the
+450 MHz at the slow corner. Its figures after synthesis and layout are in
+the table of routed units in the README (``make pnr``). Neither was run
+again for port isolation. The unit synthesis for layout
+(``make tools-pnr-synth-tl_tracker``) was run, and its estimate meets the
+2.22 ns clock with 35 ps to spare after the change (3 ps before it, with
+16,651 registers against 16,507). Its latest path is the same in both runs,
+from ``rd_line_ready_i`` to the cap levels. The write tag counts take their
+retirements from a register, and the port room is built before the returned
+room, so the new logic stays off that path. Paths to watch are the
 registered fit flags of the offered heads, the round robin over 128 write
 tags, the follow of the successor of a released read, which reads the next
 pointer and the done flag behind the first stage, the find-first of a free tag
