@@ -12,6 +12,7 @@ rtl/tl_req_queue_defer.sv
 rtl/tl_req_queue.sv
 rtl/tl_sched_rates.sv
 rtl/tl_sched_heads.sv
+rtl/tl_sched_defer.sv
 rtl/tl_sched.sv
 rtl/tl_watchdog.sv
 rtl/tl_cc.sv
