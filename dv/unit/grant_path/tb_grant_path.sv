@@ -8,6 +8,8 @@ bind grant_path_units tl_fit_check u_fit_check (
     .head_next_i     (head_next),
     .head_if_kept_i  (head_if_kept),
     .head_if_popped_i(head_if_popped),
+    .ret_if_kept_i   (ret_if_kept),
+    .ret_head_i      (ret_head),
     .grant_i         (grant)
 );
 
@@ -59,6 +61,7 @@ module tb_grant_path;
   cfg_wd_t cfg_wd;
   cfg_cc_t cfg_cc;
   cfg_trk_t cfg_trk;
+  cfg_defer_t cfg_defer;
   logic link_active;
   logic cfg_applied;
 
@@ -114,6 +117,7 @@ module tb_grant_path;
       .cfg_wd_i         (cfg_wd),
       .cfg_cc_i         (cfg_cc),
       .cfg_trk_i        (cfg_trk),
+      .cfg_defer_i      (cfg_defer),
       .link_active_i    (link_active),
       .link_flush_i     (1'b0),
       .link_width_i     (WidthX4),
@@ -955,7 +959,9 @@ module tb_grant_path;
     cfg_trk.node_id = node_t'(10'h2a5);
     for (int unsigned port = 0; port < NumPorts; port++) begin
       cfg_trk.port_cap[port] = (RspBufLineWidth + 1)'(PortCapReset);
+      cfg_trk.port_write_tags[port] = TagWidth'(NumWriteTags);
     end
+    cfg_defer.port_wait = cycles_t'(1024);
 
     link_active = 1'b0;
     rsv = '0;
