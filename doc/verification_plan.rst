@@ -311,6 +311,40 @@ time works. Two plusargs change the link setup:
    * - ``copy_engine``
      - a port that accepts read data only while it has few writes outstanding
        and writes back what it read
+   * - ``isolation_r_stall``
+     - port 0 of endpoint 0 holds R low while its master issues reads of 64
+       bytes to 1 KiB on all IDs until ARREADY stays low for 2,048 cycles,
+       and ports 1 to 3 keep 24 reads and writes of 256 bytes outstanding in
+       the same classes. Their bytes per cycle over 20,000 cycles, taken
+       3,000 cycles after port 0's read list shows busy in DEFER_STATUS, must
+       be at least 90% of the same window with port 0 idle. After R is
+       released with 64 more reads issued, the list must be empty within 4n
+       cycles plus one latency of the measured traffic per PORT_CAP of lines
+       still needed, n counted by DEFERRALS
+   * - ``isolation_b_stall``
+     - the same with B held low and writes issued until AWREADY stays low.
+       Port 0 also sends 32 reads of 256 bytes, which must be answered while
+       B is still held, and the tracker time counts one latency per
+       WRITE_TAGS cap of pieces
+   * - ``isolation_copy_engine``
+     - at the reset caps, which are read back first, port 0 reads 96 bursts
+       of 1 KiB back to back and writes each one elsewhere once it has
+       arrived, taking R only while every write it has made has been accepted
+       on AW
+   * - ``isolation_two_stalled``
+     - port 0 holds R and port 1 holds B, both with the ingress stopped and
+       their lists busy, while ports 2 and 3 each complete 400 reads and
+       writes of 256 bytes in the same classes. Both lists must empty after
+       the release
+   * - ``isolation_link_down``
+     - port 0 holds R until its read list is busy, with ports 1 to 3
+       running, and the link goes down for 500 cycles. The list must still
+       be busy once the link is back, and empty after R is released. Then
+       every port takes a 4 KiB burst of each direction within 32 cycles
+       with PORT_HDR_CAP and PORT_LIMIT.BLOCKS at 16, and a second burst on
+       the same ID behind each completes with PORT_CAP at 4 and
+       PORT_LIMIT.WRITE_TAGS at 1, which holds only with every count of
+       the port back at zero
    * - ``width_change``
      - x4 to x2 by register write under full traffic, lane rate checked after
        the change
