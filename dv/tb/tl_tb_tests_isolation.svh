@@ -560,7 +560,7 @@ task automatic test_isolation_link_down();
   iso_source_left[0] = IsoReleaseBursts;
   hold_channel(0, KindRead, 0);
   iso_wait_list(0, KindRead, 0, IsoDrainLimit, emptied);
-  if (emptied == 0) tb_error("port 0: read list still busy after R was released");
+  if (emptied == 0) tb_error("port 0: read list not seen empty after R was released");
   iso_wait_source_done(0);
   iso_others_on = 0;
   wait_drain();
