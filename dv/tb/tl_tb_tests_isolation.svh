@@ -1,15 +1,15 @@
 // Port isolation: stalled R and B channels, port lists and their return
 
-localparam logic [ApbAddrWidth-1:0] RegPortHdrCap = 12'h150;
-localparam logic [ApbAddrWidth-1:0] RegPortLimit = 12'h160;
-localparam logic [ApbAddrWidth-1:0] RegPortWait = 12'h170;
-localparam logic [ApbAddrWidth-1:0] RegDeferStatus = 12'h174;
+localparam logic [ApbAddrWidth-1:0] RegPortHdrCap = 12'h160;
+localparam logic [ApbAddrWidth-1:0] RegPortLimit = 12'h170;
+localparam logic [ApbAddrWidth-1:0] RegPortWait = 12'h180;
+localparam logic [ApbAddrWidth-1:0] RegDeferStatus = 12'h184;
 localparam logic [ApbAddrWidth-1:0] RegDeferrals = 12'h490;
 
 localparam int unsigned DeferBusyBits = 2 * NumPorts;
 
 // Reset caps and their floors
-localparam logic [ApbDataWidth-1:0] PortHdrCapReset = 32'h0080_0080;
+localparam logic [ApbDataWidth-1:0] PortHdrCapReset = 32'h0040_0040;
 localparam logic [ApbDataWidth-1:0] PortLimitReset = 32'h0020_0020;
 localparam logic [ApbDataWidth-1:0] PortWaitReset = 32'h0000_0400;
 localparam int unsigned IsoPortWait = 1024;
