@@ -313,5 +313,6 @@ module tl_tb_top;
   `include "tl_tb_tests_space.svh"
   `include "tl_tb_tests_retrain.svh"
   `include "tl_tb_tests_retry.svh"
+  `include "tl_tb_tests_isolation_modes.svh"
 
 endmodule
