@@ -59,6 +59,10 @@ Testbench
    * - ``dv/tb/tl_tb_tests_retrain.svh``
      - the retrain count under isolated flit errors and under a lane that
        corrupts every flit
+   * - ``dv/tb/tl_tb_tests_isolation_modes.svh``
+     - port isolation in each scheduler mode and with congestion control,
+       the wait of a deferred read, DRR shares from one port and the
+       single-port figures at both cap settings
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
 quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
@@ -495,6 +499,37 @@ time works. Two plusargs change the link setup:
        with the NAK or timeout that reaches the count (within 16 cycles, with
        TIMEOUTS polled over APB), and the writes and then random traffic on
        both endpoints must complete
+   * - ``isolation_modes_drr``, ``_strict``, ``_fifo``, ``_cc``
+     - port 0 holds R low and then B low while its master keeps a request
+       waiting, and ports 1 to 3 send 256-byte reads and writes of every
+       class, in DRR, strict priority, FIFO and DRR with per-class congestion
+       control. In each 15,000-cycle window the other ports must move at
+       least 90% of the bytes per cycle they move with port 0 idle in the
+       same run, every class of theirs must be served, and port 0 must hold
+       more than its 32 response homes or write tags
+   * - ``isolation_watchdog``
+     - the same with a watchdog threshold of 256 and port 0 stalled on R with
+       class 2 alone. Once the stalled head has been deferred, class 2 of the
+       other ports keeps 90% of its bytes, and no class of the other ports
+       waits past 320 cycles between being backlogged and its next request
+       on the wire
+   * - ``drr_shares_one_port``
+     - 256-byte reads of every class from port 0 alone at the reset caps,
+       weights 8:4:2:1:1:1:1:1, 100,000 cycles. Each class within 3% of its
+       weight share at the peer memory and in GRANT_BYTES
+   * - ``isolation_deferred_wait``
+     - FIFO mode, class 0 keeps port 0 at its PORT_CAP with 64-byte reads on
+       ID 6, and a 256-byte read of class 3 waits behind an older read of ID
+       5. It must be deferred PORT_WAIT cycles after it is accepted, and
+       granted within 4 cycles plus 64 of slack after port 0 has freed four
+       shared lines. DEFERRALS of class 3 must read 1 and DEFER_STATUS 0 at
+       the end
+   * - ``single_port_figures``
+     - from port 0 alone: 384 reads of 64 bytes against a 4,000-cycle
+       memory, then backlogged 256-byte reads and writes, first at the reset
+       caps and then with the caps raised. With raised caps 256 reads must be
+       in flight and at least 75% of the flit rate must carry write data.
+       The reset-cap figures are printed only
 
 Grant path unit test
 --------------------
@@ -923,6 +958,9 @@ at the end of each test.
 * a congestion mark followed by recovery, and marks with congestion control
   off;
 * each link width;
+* a port stalled on R and on B while the other ports keep their service, in
+  every scheduler mode and with congestion control, a deferred read granted
+  within its bound, and the single-port figures with raised caps;
 * each scheduler mode taken by the scheduler, a min rate that lifts its class
   above its weight share, a cap and a congestion limit that hold their class
   below it, x2 and x1 with classes capped, and two watchdogs that fire in the

@@ -990,6 +990,8 @@ task automatic test_watchdog_bound();
   longint unsigned longest = 0;
   int waits = 0;
 
+  // Class 0 fills the link from port 0 alone, which needs the raised caps
+  raise_port_caps();
   csr_write(0, RegWdThreshold, 32'(threshold));
   csr_write(0, RegSchedMode, 32'(SchedStrict));
   for (int port = 0; port < NumPorts; port++) begin

@@ -496,6 +496,8 @@ task automatic test_sched_fifo();
   mem_stall_percent[1] = 0;
   rready_percent[0][0] = 100;
   wait_link_up();
+  // Over 512 reads wait on port 0 alone, above its reset header cap
+  raise_port_caps();
   csr_write(0, RegPortCap, 32'(WholeBufferLines));
   sched_program(model);
 
@@ -610,6 +612,8 @@ task automatic test_sched_watchdog_pair();
   longint unsigned longest = 0;
   int waits = 0;
 
+  // Class 0 fills the link from port 0 alone, which needs the raised caps
+  raise_port_caps();
   model.mode = SchedStrict;
   sched_start(0, 1, 0, queued);
   wait_link_up();
