@@ -460,8 +460,9 @@ localparam int unsigned DeferListLength = 1;
 localparam int unsigned DeferSlack = 64;
 
 bit defer_small_on;
+tl_txn small_reads[$];
 
-task automatic defer_small_source(ref tl_txn small_reads[$]);
+task automatic defer_small_source();
   int n = 0;
   while (defer_small_on && !hung()) begin
     if (port_kind_outstanding(0, KindRead) < DeferSmallOutstanding && ar_fifo[0][0].size() < 2) begin
@@ -479,7 +480,6 @@ task automatic defer_small_source(ref tl_txn small_reads[$]);
 endtask
 
 task automatic test_isolation_deferred_wait();
-  tl_txn small_reads[$];
   tl_txn first;
   tl_txn large_read;
   logic [ApbDataWidth-1:0] data;
@@ -506,7 +506,7 @@ task automatic test_isolation_deferred_wait();
   // Class 0 fills the port's cap, and one more read streams
   defer_small_on = 1;
   fork
-    defer_small_source(small_reads);
+    defer_small_source();
   join_none
   while (u_flits.class_messages[0][DeferSmallClass] < ResetPortCapLines + 1 && !hung()) @(posedge clk);
   wait_cycles(20);
@@ -579,8 +579,8 @@ task automatic single_reads_in_flight(output int unsigned peak);
   longint unsigned requests = u_flits.tx_messages[0];
   longint unsigned responses = u_flits.tx_messages[1];
   bit sampling = 1;
+  int unsigned highest = 0;
 
-  peak = 0;
   mem_latency[1] = SingleMemLatency;
   mem_jitter[1] = 0;
   mem_stall_percent[1] = 0;
@@ -592,12 +592,13 @@ task automatic single_reads_in_flight(output int unsigned peak);
       int unsigned on_wire;
       @(posedge clk);
       on_wire = int'((u_flits.tx_messages[0] - requests) - (u_flits.tx_messages[1] - responses));
-      if (on_wire > peak) peak = on_wire;
+      if (on_wire > highest) highest = on_wire;
     end
   join_none
   wait_drain();
   sampling = 0;
   wait_cycles(2);
+  peak = highest;
   mem_latency[1] = 20;
   mem_jitter[1] = 8;
   mem_stall_percent[1] = 10;
