@@ -540,7 +540,7 @@ task automatic test_isolation_deferred_wait();
     end
   end
 
-  tb_info($sformatf("large_read read accepted at %0d, deferred by %0d, granted at %0d, room for it at %0d",
+  tb_info($sformatf("large read accepted at %0d, deferred by %0d, granted at %0d, room for it at %0d",
                     large_read.accept_cycle, deferred_at, granted_at, fit_at));
   if (deferred_at == 0) begin
     tb_error($sformatf("DEFERRALS of class %0d stayed zero for %0d cycles after the read was accepted",
