@@ -1,9 +1,9 @@
 // Port isolation in every scheduler mode, deferral and single-port figures
 
-localparam logic [ApbAddrWidth-1:0] IsolationPortHdrCap = 12'h150;
-localparam logic [ApbAddrWidth-1:0] IsolationPortLimit = 12'h160;
-localparam logic [ApbAddrWidth-1:0] IsolationPortWait = 12'h170;
-localparam logic [ApbAddrWidth-1:0] IsolationDeferStatus = 12'h174;
+localparam logic [ApbAddrWidth-1:0] IsolationPortHdrCap = 12'h160;
+localparam logic [ApbAddrWidth-1:0] IsolationPortLimit = 12'h170;
+localparam logic [ApbAddrWidth-1:0] IsolationPortWait = 12'h180;
+localparam logic [ApbAddrWidth-1:0] IsolationDeferStatus = 12'h184;
 localparam logic [ApbAddrWidth-1:0] IsolationDeferrals = 12'h490;
 
 // Raised caps: the whole response buffer, every header of the queue for
