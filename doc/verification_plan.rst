@@ -63,6 +63,10 @@ Testbench
      - port isolation in each scheduler mode and with congestion control,
        the wait of a deferred read, DRR shares from one port and the
        single-port figures at both cap settings
+   * - ``dv/tb/tl_tb_tests_isolation_review.svh``
+     - port isolation with the shared buffer or the write tags full, bursty
+       and busy ports, drains, lowered caps, limited classes and a large
+       PORT_WAIT
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
 quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
@@ -564,6 +568,68 @@ time works. Two plusargs change the link setup:
        caps and then with the caps raised. With raised caps 256 reads must be
        in flight and at least 75% of the flit rate must carry write data.
        The reset-cap figures are printed only
+   * - ``review_held_at_shared_full``
+     - DRR at the reset caps. Ports 1 to 3 keep 48 reads of 256 bytes in
+       every class outstanding, so the shared buffer is full with port 0 at
+       its cap, and port 0 holds R low while it reads in every class. No
+       class may send nothing for more than PORT_WAIT plus 128 cycles, one
+       class must wait at least PORT_WAIT (the held head), DEFERRALS must
+       rise and WD_EXPIRIES must not. Then the same with writes and B held,
+       where the four ports use all 128 write tags
+   * - ``review_bursty_r``
+     - port 0 reads 256 bytes of class 3 with R low for 1,000 cycles and
+       high for 30, while ports 1 to 3 send 256-byte reads and writes of
+       every class. A class 3 read must be deferred within two such periods,
+       and each of ports 1 to 3 must move within 10% of its bytes per cycle
+       with port 0 idle over 15,000 cycles
+   * - ``review_strict_busy_port``
+     - port 0 never stalls R. Class 0 keeps it at its PORT_CAP with 64-byte
+       reads on all IDs, and class 3 sends 256-byte reads on ID 15. In strict
+       priority, class 0 must keep 97% of its bytes per cycle without class
+       3 and never expire. With ``+REVIEW_DRR`` and quanta 255 and 1, class
+       3's share of the bytes sent between its own grants must be within 3%
+       of 1/256. DEFERRALS must stay zero and GRANTS and GRANT_BYTES must
+       match the requests
+   * - ``review_drain_wait``
+     - DRR with WD_THRESHOLD 512, and 4,096 with ``+REVIEW_WD=4096``. Port 0
+       holds R with 65 one-line reads of class 3 on ID 0 sent and two more
+       deferred, then takes three R beats, which frees two shared lines, and
+       issues a 256-byte read of class 0. The two deferred reads must be sent
+       within 256 cycles and the class 0 read deferred between PORT_WAIT and
+       PORT_WAIT plus 128 cycles after it was accepted. Ports 1 to 3 must
+       keep 90% of their read bytes per cycle meanwhile. Class 0 must expire
+       at 512 and nothing at 4,096, and DEFERRALS must end at 2 and 1
+   * - ``review_cap_lowered``
+     - ports 0 and 3 have twice the reset WRITE_TAGS and PORT_CAP and keep
+       every tag or shared line busy, and ports 1 and 2 hold B with their
+       lists busy. Port 1 takes one burst at a time until its list returns a
+       request, and its WRITE_TAGS is then lowered to 8. Port 2 is released
+       and its list must empty and 32 more bursts complete within 20,000
+       cycles, and port 1 may send at most one request after the new cap is
+       in force. Then the same with reads, R held and PORT_CAP lowered to 16
+   * - ``review_capped_class_return``
+     - class 7 with MAX_RATE 64 and port 0 holding R with its class 7 reads
+       deferred until AR stays low. Over 30,000 cycles after R is released,
+       GRANT_BYTES of class 7 must be within 0.2% of the bucket fill plus
+       1,024 bytes (a full bucket at the start and a level down to -512 at
+       the end). Then the same under the congestion limit, with every
+       response marked by the target and CC_STEP at STEP 0 and MIN_RATE 64
+   * - ``review_all_lists_drain``
+     - every port holds R and B with bursts of 64 bytes to 1 KiB until no
+       address channel takes more, list p, d carrying class 2p + d alone.
+       After all are released at once, each list must be empty within 16n
+       cycles (n from DEFERRALS of its class) plus one latency of that kind
+       with no port stalled per cap of units still needed
+   * - ``review_port_wait_large``
+     - FIFO mode, port 0 alone with R held. With PORT_WAIT 4,096 its held
+       read must be deferred between 4,096 and 4,160 cycles after it was
+       accepted. With ``+PORT_WAIT=65535`` the register must read back and
+       nothing may be deferred in the first 4,160 cycles
+   * - ``review_three_ports_64b``
+     - ports 1 to 3 keep 160 reads of 64 bytes outstanding, and port 0
+       holds R with the same traffic. Over 10,000 cycles they must keep 90%
+       of their bytes per cycle without the stall at a memory latency of 24
+       cycles and 70% at 100 cycles
 
 Grant path unit test
 --------------------

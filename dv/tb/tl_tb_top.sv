@@ -315,5 +315,6 @@ module tl_tb_top;
   `include "tl_tb_tests_retry.svh"
   `include "tl_tb_tests_isolation.svh"
   `include "tl_tb_tests_isolation_modes.svh"
+  `include "tl_tb_tests_isolation_review.svh"
 
 endmodule
