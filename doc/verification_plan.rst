@@ -584,7 +584,7 @@ time works. Two plusargs change the link setup:
        with port 0 idle over 15,000 cycles
    * - ``review_strict_busy_port``
      - port 0 never stalls R. Class 0 keeps it at its PORT_CAP with 64-byte
-       reads on all IDs, and class 3 sends 256-byte reads on ID 15. In strict
+       reads on IDs 0 to 14, and class 3 sends 256-byte reads on ID 15. In strict
        priority, class 0 must keep 97% of its bytes per cycle without class
        3 and never expire. With ``+REVIEW_DRR`` and quanta 255 and 1, class
        3's share of the bytes sent between its own grants must be within 3%
@@ -593,8 +593,9 @@ time works. Two plusargs change the link setup:
    * - ``review_drain_wait``
      - DRR with WD_THRESHOLD 512, and 4,096 with ``+REVIEW_WD=4096``. Port 0
        holds R with 65 one-line reads of class 3 on ID 0 sent and two more
-       deferred, then takes three R beats, which frees two shared lines, and
-       issues a 256-byte read of class 0. The two deferred reads must be sent
+       deferred, then takes three R beats, which frees two shared lines. It
+       then issues a one-line read of class 0 on ID 1, which streams, and a
+       256-byte read of class 0 behind it. The two deferred reads must be sent
        within 256 cycles and the class 0 read deferred between PORT_WAIT and
        PORT_WAIT plus 128 cycles after it was accepted. Ports 1 to 3 must
        keep 90% of their read bytes per cycle meanwhile. Class 0 must expire

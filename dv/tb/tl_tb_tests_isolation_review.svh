@@ -152,7 +152,7 @@ tl_txn review_txns[NumPorts][$];
 // mask. Class c uses IDs c and c + 8, so no ID ever changes class. Reads
 // use the lower half of the port region and may overlap, writes the upper
 // half. Bursts are kept in review_txns while review_recording is set.
-task automatic review_busy(int port, txn_kind_e kind, int beats, int outstanding,
+task automatic review_busy(int port, txn_kind_e kind, int beats, int depth,
                            logic [NumClasses-1:0] mask);
   int n = 0;
   int cls = 0;
@@ -161,7 +161,7 @@ task automatic review_busy(int port, txn_kind_e kind, int beats, int outstanding
   addr_t base = region_base(port) + (kind == KindWrite ? addr_t'(RegionBytes / 2) : 0);
   while (review_busy_on[port][kind_index(kind)] && !hung()) begin
     int waiting = kind == KindRead ? ar_fifo[0][port].size() : aw_fifo[0][port].size();
-    if (waiting < 2 && port_kind_outstanding(port, kind) < outstanding) begin
+    if (waiting < 2 && port_kind_outstanding(port, kind) < depth) begin
       int id;
       tl_txn txn;
       while (!mask[cls]) cls = (cls + 1) % NumClasses;
@@ -179,14 +179,14 @@ task automatic review_busy(int port, txn_kind_e kind, int beats, int outstanding
   end
 endtask
 
-task automatic review_start(int port, txn_kind_e kind, int beats, int outstanding,
+task automatic review_start(int port, txn_kind_e kind, int beats, int depth,
                             logic [NumClasses-1:0] mask);
   review_busy_on[port][kind_index(kind)] = 1;
   fork
     automatic int p = port;
     automatic txn_kind_e k = kind;
     automatic int b = beats;
-    automatic int o = outstanding;
+    automatic int o = depth;
     automatic logic [NumClasses-1:0] m = mask;
     review_busy(p, k, b, o, m);
   join_none
@@ -388,9 +388,9 @@ endtask
 // ---------------------------------------------------------------------
 
 // Class 0 keeps port 0 at its PORT_CAP with 64-byte reads, and class 3
-// sends 256-byte reads on one ID of the same port. Class 0 skips that ID
-// while a class 3 read is outstanding on it, so the two classes never wait
-// for each other's data.
+// sends 256-byte reads on ID 15 of the same port. Class 0 keeps off ID 15,
+// because a request joins the class of the older requests of its ID that
+// are still outstanding, and a shared ID would fold class 3 into class 0.
 localparam int unsigned BusyLowClass = 3;
 localparam int unsigned BusyLowId = 15;
 localparam int unsigned BusyHighOutstanding = 120;
@@ -406,10 +406,8 @@ task automatic busy_high_source();
   int n = 0;
   while (busy_high_on && !hung()) begin
     if (port_kind_outstanding(0, KindRead) < BusyHighOutstanding && ar_fifo[0][0].size() < 2) begin
-      int id = n % NumIds;
-      if (id == BusyLowId && read_queue[0][0][BusyLowId].size() != 0) id = 0;
-      sched_submit(make_txn(0, 0, KindRead, id, sched_base(0) + addr_t'(LineBytes) * addr_t'(n % 4096), 0, 6,
-                            BurstIncr, 0));
+      sched_submit(make_txn(0, 0, KindRead, n % BusyLowId, sched_base(0) + addr_t'(LineBytes) * addr_t'(n % 4096),
+                            0, 6, BurstIncr, 0));
       n++;
     end
     @(posedge clk);
@@ -488,6 +486,8 @@ task automatic busy_drr();
   real measured;
   real off;
 
+  // The watchdog is kept out of the way, since class 3 waits four rounds
+  model.wd_threshold = MaxThreshold;
   model.quantum[0] = 255;
   model.quantum[BusyLowClass] = 1;
   model.backlogged[0] = 1;
@@ -546,9 +546,11 @@ endtask
 // A held head while its port's list drains
 // ---------------------------------------------------------------------
 
-// All of port 0's reads use ID 0, so only the first streams and every later
-// one takes shared lines in order: 65 one-line reads fill the port, and R
-// beats 2 and 3 free two shared lines.
+// Port 0's reads of class 3 use ID 0, so only the first streams and every
+// later one takes shared lines in order: 65 one-line reads fill the port,
+// and R beats 2 and 3 free two shared lines. The class 0 reads use ID 1. A
+// one-line read streams first and stays outstanding, so the 256-byte read
+// behind it needs four shared lines.
 localparam int unsigned DrainFillReads = IsoLineCap + 1;
 localparam int unsigned DrainListReads = 2;
 localparam int unsigned DrainSmallClass = 3;
@@ -603,7 +605,9 @@ task automatic test_review_drain_wait();
   // Two shared lines free, and the large read comes in behind the list
   read_class_counters(RegWdExpiries, expiries_start);
   review_hand(0, KindRead, DrainBeats, IsoStallLimit);
-  large_read = make_txn(0, 0, KindRead, 0, region_base(0) + addr_t'(BlockBytes) * 64, 3, 6, BurstIncr,
+  submit(make_txn(0, 0, KindRead, 1, region_base(0) + addr_t'(BlockBytes) * 63, 0, 6, BurstIncr,
+                  DrainLargeClass));
+  large_read = make_txn(0, 0, KindRead, 1, region_base(0) + addr_t'(BlockBytes) * 64, 3, 6, BurstIncr,
                         DrainLargeClass);
   submit(large_read);
   base_cycles = cycle;
@@ -620,6 +624,8 @@ task automatic test_review_drain_wait();
   held_rate = real'(held_bytes) / real'(cycle - base_cycles);
   read_class_counters(RegWdExpiries, expiries_end);
 
+  $display("MEASURE review_drain_wait threshold %0d port 0 sent %0d reads of class 3 and %0d of class 0",
+           threshold, review_sent(0, DrainSmallClass), review_sent(0, DrainLargeClass));
   $display("MEASURE review_drain_wait threshold %0d returned reads granted after %0d cycles, large read deferred %0d cycles after it was accepted, bound %0d to %0d",
            threshold, returned_at == 0 ? 0 : returned_at - base_cycles,
            deferred_at == 0 ? 0 : deferred_at - large_read.accept_cycle, IsoPortWait,
@@ -628,14 +634,16 @@ task automatic test_review_drain_wait();
            threshold, held_rate, base_rate, counter_delta(expiries_end[DrainLargeClass], expiries_start[DrainLargeClass]));
 
   if (returned_at == 0)
-    tb_error($sformatf("port 0 sent %0d of its %0d returned reads within %0d cycles",
-                       review_sent(0, DrainSmallClass) - DrainFillReads, DrainListReads, DrainReturnLimit));
+    tb_error($sformatf("port 0 sent %0d reads of class 3 by %0d cycles after R ran, %0d expected",
+                       review_sent(0, DrainSmallClass), DrainReturnLimit, DrainFillReads + DrainListReads));
   if (deferred_at == 0)
     tb_error($sformatf("the class 0 read not deferred within PORT_WAIT and %0d cycles", ReviewHeadMargin));
   else if (deferred_at - large_read.accept_cycle < IsoPortWait)
     tb_error($sformatf("the class 0 read deferred %0d cycles after it was accepted, before PORT_WAIT",
                        deferred_at - large_read.accept_cycle));
-  if (review_sent(0, DrainLargeClass) != 0) tb_error("the class 0 read was sent with port 0 at its cap");
+  if (review_sent(0, DrainLargeClass) != 1)
+    tb_error($sformatf("port 0 sent %0d reads of class 0 with R held, only the streamed one fits",
+                       review_sent(0, DrainLargeClass)));
   if (held_rate < DrainFloor * base_rate)
     tb_error($sformatf("ports 1 to 3 moved %.3f bytes per cycle while port 0's read was held, %.3f before",
                        held_rate, base_rate));
@@ -797,6 +805,7 @@ task automatic capped_window(string name);
   longint unsigned wire_start;
   longint unsigned deferred_at;
   longint unsigned granted;
+  longint unsigned limit;
   real fill = bucket_fill(CappedRate, WidthX4);
   real expected;
   real allowed;
@@ -806,7 +815,8 @@ task automatic capped_window(string name);
   review_start(0, KindRead, LinesPerBlock, ReviewStallOutstanding, 8'(1) << CappedClass);
   review_wait_deferrals(CappedClass, 1, cycle + 2 * ReviewListLimit, deferred_at);
   if (deferred_at == 0) tb_error($sformatf("%s: no class 7 read deferred with R held", name));
-  while (iso_ar_blocked[0] < IsoStallCycles && cycle < deferred_at + IsoStallLimit && !hung()) @(posedge clk);
+  limit = cycle + IsoStallLimit;
+  while (iso_ar_blocked[0] < IsoStallCycles && cycle < limit && !hung()) @(posedge clk);
   if (iso_ar_blocked[0] < IsoStallCycles) tb_error($sformatf("%s: port 0 still took reads with R held", name));
 
   hold_channel(0, KindRead, 0);
