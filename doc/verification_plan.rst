@@ -59,6 +59,14 @@ Testbench
    * - ``dv/tb/tl_tb_tests_retrain.svh``
      - the retrain count under isolated flit errors and under a lane that
        corrupts every flit
+   * - ``dv/tb/tl_tb_tests_isolation_modes.svh``
+     - port isolation in each scheduler mode and with congestion control,
+       the wait of a deferred read, DRR shares from one port and the
+       single-port figures at both cap settings
+   * - ``dv/tb/tl_tb_tests_isolation_review.svh``
+     - port isolation with the shared buffer or the write tags full, bursty
+       and busy ports, drains, lowered caps, limited classes and a large
+       PORT_WAIT
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
 quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
@@ -311,6 +319,40 @@ time works. Two plusargs change the link setup:
    * - ``copy_engine``
      - a port that accepts read data only while it has few writes outstanding
        and writes back what it read
+   * - ``isolation_r_stall``
+     - port 0 of endpoint 0 holds R low while its master issues reads of 64
+       bytes to 1 KiB on all IDs until ARREADY stays low for 2,048 cycles,
+       and ports 1 to 3 keep 24 reads and writes of 256 bytes outstanding in
+       the same classes. Their bytes per cycle over 20,000 cycles, taken
+       3,000 cycles after port 0's read list shows busy in DEFER_STATUS, must
+       be at least 90% of the same window with port 0 idle. After R is
+       released with 64 more reads issued, the list must be empty within 4n
+       cycles plus one latency of the measured traffic per PORT_CAP of lines
+       still needed, n counted by DEFERRALS
+   * - ``isolation_b_stall``
+     - the same with B held low and writes issued until AWREADY stays low.
+       Port 0 also sends 32 reads of 256 bytes, which must be answered while
+       B is still held, and the tracker time counts one latency per
+       WRITE_TAGS cap of pieces
+   * - ``isolation_copy_engine``
+     - at the reset caps, which are read back first, port 0 reads 96 bursts
+       of 1 KiB back to back and writes each one elsewhere once it has
+       arrived, taking R only while every write it has made has been accepted
+       on AW
+   * - ``isolation_two_stalled``
+     - port 0 holds R and port 1 holds B, both with the ingress stopped and
+       their lists busy, while ports 2 and 3 each complete 400 reads and
+       writes of 256 bytes in the same classes. Both lists must empty after
+       the release
+   * - ``isolation_link_down``
+     - port 0 holds R until its read list is busy, with ports 1 to 3
+       running, and the link goes down for 500 cycles. The list must still
+       be busy once the link is back, and empty after R is released. Then
+       every port takes a 4 KiB burst of each direction within 32 cycles
+       with PORT_HDR_CAP and PORT_LIMIT.BLOCKS at 16, and a second burst on
+       the same ID behind each completes with PORT_CAP at 4 and
+       PORT_LIMIT.WRITE_TAGS at 1, which holds only with every count of
+       the port back at zero
    * - ``width_change``
      - x4 to x2 by register write under full traffic, lane rate checked after
        the change
@@ -495,6 +537,100 @@ time works. Two plusargs change the link setup:
        with the NAK or timeout that reaches the count (within 16 cycles, with
        TIMEOUTS polled over APB), and the writes and then random traffic on
        both endpoints must complete
+   * - ``isolation_modes_drr``, ``_strict``, ``_fifo``, ``_cc``
+     - port 0 holds R low and then B low while its master keeps a request
+       waiting, and ports 1 to 3 send 256-byte reads and writes of every
+       class, in DRR, strict priority, FIFO and DRR with per-class congestion
+       control. In each 15,000-cycle window the other ports must move at
+       least 90% of the bytes per cycle they move with port 0 idle in the
+       same run, every class of theirs must be served, and port 0 must hold
+       more than its 32 response homes or write tags
+   * - ``isolation_watchdog``
+     - the same with a watchdog threshold of 256 and port 0 stalled on R with
+       class 2 alone. Once the stalled head has been deferred, class 2 of the
+       other ports keeps 90% of its bytes, and no class of the other ports
+       waits past 320 cycles between being backlogged and its next request
+       on the wire
+   * - ``drr_shares_one_port``
+     - 256-byte reads of every class from port 0 alone at the reset caps,
+       weights 8:4:2:1:1:1:1:1, 100,000 cycles. Each class within 3% of its
+       weight share at the peer memory and in GRANT_BYTES
+   * - ``isolation_deferred_wait``
+     - FIFO mode, class 0 keeps port 0 at its PORT_CAP with 64-byte reads on
+       ID 6, and a 256-byte read of class 3 waits behind an older read of ID
+       5. It must be deferred PORT_WAIT cycles after it is accepted, and
+       granted within 4 cycles plus 64 of slack after port 0 has freed four
+       shared lines. DEFERRALS of class 3 must read 1 and DEFER_STATUS 0 at
+       the end
+   * - ``single_port_figures``
+     - from port 0 alone: 384 reads of 64 bytes against a 4,000-cycle
+       memory, then backlogged 256-byte reads and writes, first at the reset
+       caps and then with the caps raised. With raised caps 256 reads must be
+       in flight and at least 75% of the flit rate must carry write data.
+       The reset-cap figures are printed only
+   * - ``review_held_at_shared_full``
+     - DRR at the reset caps. Ports 1 to 3 keep 48 reads of 256 bytes in
+       every class outstanding, so the shared buffer is full with port 0 at
+       its cap, and port 0 holds R low while it reads in every class. No
+       class may send nothing for more than PORT_WAIT plus 128 cycles, one
+       class must wait at least PORT_WAIT (the held head), DEFERRALS must
+       rise and WD_EXPIRIES must not. Then the same with writes and B held,
+       where the four ports use all 128 write tags
+   * - ``review_bursty_r``
+     - port 0 reads 256 bytes of class 3 with R low for 1,000 cycles and
+       high for 30, while ports 1 to 3 send 256-byte reads and writes of
+       every class. A class 3 read must be deferred within two such periods,
+       and each of ports 1 to 3 must move within 10% of its bytes per cycle
+       with port 0 idle over 15,000 cycles
+   * - ``review_strict_busy_port``
+     - port 0 never stalls R. Class 0 keeps it at its PORT_CAP with 64-byte
+       reads on IDs 0 to 14, and class 3 sends 256-byte reads on ID 15. In strict
+       priority, class 0 must keep 97% of its bytes per cycle without class
+       3 and never expire. With ``+REVIEW_DRR`` and quanta 255 and 1, class
+       3's share of the bytes sent between its own grants must be within 3%
+       of 1/256. DEFERRALS must stay zero and GRANTS and GRANT_BYTES must
+       match the requests
+   * - ``review_drain_wait``
+     - DRR with WD_THRESHOLD 512, and 4,096 with ``+REVIEW_WD=4096``. Port 0
+       holds R with 65 one-line reads of class 3 on ID 0 sent and two more
+       deferred, then takes three R beats, which frees two shared lines. It
+       then issues a one-line read of class 0 on ID 1, which streams, and a
+       256-byte read of class 0 behind it. The two deferred reads must be sent
+       within 256 cycles and the class 0 read deferred between PORT_WAIT and
+       PORT_WAIT plus 128 cycles after it was accepted. Ports 1 to 3 must
+       keep 90% of their read bytes per cycle meanwhile. Class 0 must expire
+       at 512 and nothing at 4,096, and DEFERRALS must end at 2 and 1
+   * - ``review_cap_lowered``
+     - ports 0 and 3 have twice the reset WRITE_TAGS and PORT_CAP and keep
+       every tag or shared line busy, and ports 1 and 2 hold B with their
+       lists busy. Port 1 takes one burst at a time until its list returns a
+       request, and its WRITE_TAGS is then lowered to 8. Port 2 is released
+       and its list must empty and 32 more bursts complete within 20,000
+       cycles, and port 1 may send at most one request after the new cap is
+       in force. Then the same with reads, R held and PORT_CAP lowered to 16
+   * - ``review_capped_class_return``
+     - class 7 with MAX_RATE 64 and port 0 holding R with its class 7 reads
+       deferred until AR stays low. Over 30,000 cycles after R is released,
+       GRANT_BYTES of class 7 must be within 0.2% of the bucket fill plus
+       1,024 bytes (a full bucket at the start and a level down to -512 at
+       the end). Then the same under the congestion limit, with every
+       response marked by the target and CC_STEP at STEP 0 and MIN_RATE 64
+   * - ``review_all_lists_drain``
+     - every port holds R and B with bursts of 64 bytes to 1 KiB until no
+       address channel takes more, list p, d carrying class 2p + d alone.
+       After all are released at once, each list must be empty within 16n
+       cycles (n from DEFERRALS of its class) plus one latency of that kind
+       with no port stalled per cap of units still needed
+   * - ``review_port_wait_large``
+     - FIFO mode, port 0 alone with R held. With PORT_WAIT 4,096 its held
+       read must be deferred between 4,096 and 4,160 cycles after it was
+       accepted. With ``+PORT_WAIT=65535`` the register must read back and
+       nothing may be deferred in the first 4,160 cycles
+   * - ``review_three_ports_64b``
+     - ports 1 to 3 keep 160 reads of 64 bytes outstanding, and port 0
+       holds R with the same traffic. Over 10,000 cycles they must keep 90%
+       of their bytes per cycle without the stall at a memory latency of 24
+       cycles and 70% at 100 cycles
 
 Grant path unit test
 --------------------
@@ -923,6 +1059,9 @@ at the end of each test.
 * a congestion mark followed by recovery, and marks with congestion control
   off;
 * each link width;
+* a port stalled on R and on B while the other ports keep their service, in
+  every scheduler mode and with congestion control, a deferred read granted
+  within its bound, and the single-port figures with raised caps;
 * each scheduler mode taken by the scheduler, a min rate that lifts its class
   above its weight share, a cap and a congestion limit that hold their class
   below it, x2 and x1 with classes capped, and two watchdogs that fire in the

@@ -313,5 +313,8 @@ module tl_tb_top;
   `include "tl_tb_tests_space.svh"
   `include "tl_tb_tests_retrain.svh"
   `include "tl_tb_tests_retry.svh"
+  `include "tl_tb_tests_isolation.svh"
+  `include "tl_tb_tests_isolation_modes.svh"
+  `include "tl_tb_tests_isolation_review.svh"
 
 endmodule
