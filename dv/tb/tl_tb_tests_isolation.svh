@@ -1,10 +1,5 @@
 // Port isolation: stalled R and B channels, port lists and their return
 
-localparam logic [ApbAddrWidth-1:0] RegPortHdrCap = 12'h160;
-localparam logic [ApbAddrWidth-1:0] RegPortLimit = 12'h170;
-localparam logic [ApbAddrWidth-1:0] RegPortWait = 12'h180;
-localparam logic [ApbAddrWidth-1:0] RegDeferStatus = 12'h184;
-localparam logic [ApbAddrWidth-1:0] RegDeferrals = 12'h490;
 
 localparam int unsigned DeferBusyBits = 2 * NumPorts;
 
