@@ -207,19 +207,21 @@ task automatic review_stop_all();
 endtask
 
 // Hands exactly count R beats or B responses to a port whose channel is
-// held. The ready knob is changed on the falling edge, so the master model
-// raises ready for one cycle at a time.
+// held. The master model registers ready from the knob, so a knob opened for
+// one falling edge gives one cycle of ready. The count is read on the falling
+// edge, because at the rising edge the observer may not have counted the
+// last beat yet and another cycle of ready would follow.
 task automatic review_hand(int port, txn_kind_e kind, int count, int limit);
   longint unsigned target = (kind == KindRead ? review_r_beats[port] : review_b_count[port]) +
       longint'(count);
   longint unsigned stop = cycle + longint'(limit);
+  @(negedge clk);
   while ((kind == KindRead ? review_r_beats[port] : review_b_count[port]) < target && cycle < stop &&
          !hung()) begin
-    @(negedge clk);
     hold_channel(port, kind, 0);
     @(negedge clk);
     hold_channel(port, kind, 1);
-    @(posedge clk);
+    @(negedge clk);
   end
   wait_cycles(2);
   if ((kind == KindRead ? review_r_beats[port] : review_b_count[port]) != target)
