@@ -380,6 +380,9 @@ task automatic test_rq_reserve();
       ((NumClasses - 1) * RqResetMinBlocks + RqGuestBlocks);
   logic [ApbDataWidth-1:0] minimum = (32'(RqGuestBlocks) << 20) | (32'(RqGuestBlocks) << 12) | 32'd16;
 
+  // Port caps at the queue's size, so only the class reservations limit
+  raise_port_caps();
+
   csr_write(0, RegRqMin + 12'(4 * RqGuestClass), minimum);
   csr_expect(0, RegRqMin + 12'(4 * RqGuestClass), minimum, $sformatf("RQ_MIN[%0d]", RqGuestClass));
   for (int port = 0; port < NumPorts; port++) wvalid_percent[0][port] = 100;
@@ -605,6 +608,9 @@ task automatic test_rq_headers();
   int unsigned accepted = 0;
   longint unsigned held;
   logic [ApbDataWidth-1:0] minimum = (32'd4 << 12) | 32'd16;
+
+  // Port caps at the queue's size, so only the class reservations limit
+  raise_port_caps();
 
   for (int cls = 0; cls < NumClasses; cls++) csr_write(0, RegRqMin + 12'(4 * cls), minimum);
   mem_latency[1] = RqSlowMemory;

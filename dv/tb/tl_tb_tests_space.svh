@@ -174,6 +174,9 @@ task automatic test_rq_accept_writes();
   int guest_expected;
   int reader_expected;
 
+  // Port caps at the queue's size, so only the class reservations limit
+  raise_port_caps();
+
   space_hold_link();
 
   for (int n = 0; n < SpaceWriteFillPerPort; n++)
@@ -236,6 +239,9 @@ task automatic test_rq_accept_reads();
   int own_expected;
   int write_expected;
   addr_t base = region_base(SpaceGuestPort);
+
+  // Port caps at the queue's size, so only the class reservations limit
+  raise_port_caps();
 
   space_hold_link();
 
