@@ -473,7 +473,9 @@ time works. Two plusargs change the link setup:
        port of both endpoints. Every AW and AR at the peer's memory must carry
        the AxPROT of its request
    * - ``rq_reserve``
-     - RQ_MIN of class 1 at 12 blocks and 12 write headers, then 288 writes
+     - every port cap is raised to the queue's size, so only the class
+       reservations limit. RQ_MIN of class 1 at 12 blocks and 12 write
+       headers, then 288 writes
        of 256 bytes in class 0 on ports 0 to 2 while the peer's memory holds
        every B. Once class 0 fills the queue and has writes refused, it must
        hold exactly its 4 blocks and the 88 shared ones at the requester, and
@@ -482,7 +484,8 @@ time works. Two plusargs change the link setup:
        only after the release
    * - ``rq_headers``
      - 896 reads of 64 bytes in all classes against an 8,000-cycle peer
-       memory, with no headers kept for writes. After the 256 reads that the
+       memory, with no headers kept for writes and every port cap raised to
+       the queue's size. After the 256 reads that the
        tracker holds, exactly 512 must be accepted and held, one for each
        header of the queue
    * - ``writes_in_flight``
@@ -504,8 +507,9 @@ time works. Two plusargs change the link setup:
        cycles of corrupted flits at 2 give a retrain. Every write must
        complete, and RETRAINS must match the requests seen at the PCS port
    * - ``rq_accept_writes``
-     - endpoint 0 keeps its link disabled, so nothing is granted, and every
-       RQ_MIN is 16 headers, 4 blocks and 4 write headers. Class 0 sends 120
+     - endpoint 0 keeps its link disabled, so nothing is granted, every
+       RQ_MIN is 16 headers, 4 blocks and 4 write headers, and every port cap
+       is raised to the queue's size. Class 0 sends 120
        writes of 256 bytes on ports 0 to 2, and exactly 100 must be accepted
        (its own 4 blocks and the 96 shared ones). On port 3 a class 1 write
        of 768 bytes must then be accepted from the class's own blocks and the
