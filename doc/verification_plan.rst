@@ -562,7 +562,11 @@ time works. Two plusargs change the link setup:
    * - ``isolation_deferred_wait``
      - FIFO mode, class 0 keeps port 0 at its PORT_CAP with 64-byte reads on
        ID 6, and a 256-byte read of class 3 waits behind an older read of ID
-       5. It must be deferred PORT_WAIT cycles after it is accepted, and
+       5. It must be deferred at most PORT_WAIT plus 64 cycles after it is
+       accepted, but not before PORT_WAIT cycles have passed since the read
+       that filled the cap was accepted. The held class 0 heads count
+       towards PORT_WAIT as well, so class 0 can be deferred first and the
+       large read then follows it onto the busy list at once. It must be
        granted within 4 cycles plus 64 of slack after port 0 has freed four
        shared lines. DEFERRALS of class 3 must read 1 and DEFER_STATUS 0 at
        the end

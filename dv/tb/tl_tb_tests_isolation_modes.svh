@@ -443,6 +443,13 @@ endtask
 // of the way. The memory answers the small reads after 2,500 cycles, so no
 // line frees before the deferral, and the older read of ID 5 after 9,000,
 // so the large read cannot wait for it to retire and then stream.
+//
+// The class 0 heads behind the cap are held as well, and their list's count
+// runs on from one head of port 0 to the next, so class 0 can be deferred
+// first. The large read then follows it onto the busy list at once, less
+// than PORT_WAIT after its own acceptance. Its lower bound is therefore
+// taken from the acceptance of the read that filled the cap, since no read
+// of port 0 is held before that read's grant.
 localparam int unsigned DeferSmallClass = 0;
 localparam int unsigned DeferSmallId = 6;
 localparam int unsigned DeferLargeClass = 3;
@@ -486,6 +493,7 @@ task automatic test_isolation_deferred_wait();
   longint unsigned deferred_at = 0;
   longint unsigned granted_at = 0;
   longint unsigned fit_at = 0;
+  longint unsigned cap_full_at;
   longint unsigned limit;
   int freed = 0;
 
@@ -509,6 +517,7 @@ task automatic test_isolation_deferred_wait();
     defer_small_source();
   join_none
   while (u_flits.class_messages[0][DeferSmallClass] < ResetPortCapLines + 1 && !hung()) @(posedge clk);
+  cap_full_at = small_reads[ResetPortCapLines].accept_cycle;
   wait_cycles(20);
 
   large_read = make_txn(0, 0, KindRead, DeferLargeId, region_base(0) + addr_t'(BlockBytes), 3, 6, BurstIncr,
@@ -549,9 +558,12 @@ task automatic test_isolation_deferred_wait();
     longint unsigned held = deferred_at - large_read.accept_cycle;
     longint unsigned waited = granted_at - deferred_at;
     longint unsigned bound = fit_at - deferred_at + 4 * DeferListLength + DeferSlack;
-    $display("MEASURE isolation_deferred_wait %0d bound %0d, port room after %0d, held %0d before the deferral, PORT_WAIT %0d",
-             waited, bound, fit_at - deferred_at, held, ResetPortWait);
-    if (held < ResetPortWait || held > ResetPortWait + DeferSlack)
+    $display("MEASURE isolation_deferred_wait %0d bound %0d, port room after %0d, held %0d before the deferral, %0d after the cap filled, PORT_WAIT %0d",
+             waited, bound, fit_at - deferred_at, held, deferred_at - cap_full_at, ResetPortWait);
+    if (deferred_at < cap_full_at + ResetPortWait)
+      tb_error($sformatf("the read was deferred %0d cycles after port 0 filled its cap, PORT_WAIT is %0d",
+                         deferred_at - cap_full_at, ResetPortWait));
+    if (held > ResetPortWait + DeferSlack)
       tb_error($sformatf("the read was deferred %0d cycles after it was accepted, PORT_WAIT is %0d", held,
                          ResetPortWait));
     if (fit_at == 0) tb_error("the port never freed room for the deferred read");
