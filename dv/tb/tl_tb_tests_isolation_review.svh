@@ -583,8 +583,10 @@ task automatic test_review_drain_wait();
   iso_setup();
   wait_link_up();
   csr_write(0, RegWdThreshold, 32'(threshold));
+  // Ports 1 to 3 stay out of class 0, so the large read reaches its class head as it is accepted
   for (int port = 1; port < NumPorts; port++)
-    review_start(port, KindRead, LinesPerBlock, ReviewBusyOutstanding, ReviewAllClasses);
+    review_start(port, KindRead, LinesPerBlock, ReviewBusyOutstanding,
+                 ReviewAllClasses & ~(NumClasses'(1) << DrainLargeClass));
   wait_cycles(ReviewSettleCycles);
   base_cycles = cycle;
   base_bytes = review_port_bytes(1, NumPorts - 1);
