@@ -422,6 +422,9 @@ module tl_sched
   // such skips cost a class several percent of its share. A class that passed its turn on
   // no longer holds the round.
   //
+  // A class whose heads all wait for their port lists takes no quantum. Its candidate is then
+  // no live head, and refilling against it would raise the deficit at every round end.
+  //
   // The round-end cycle grants too, among the classes whose refilled deficit covers their
   // head, unless new quanta are applied in it.
   logic update_pending;
@@ -727,7 +730,7 @@ module tl_sched
         deficit_d[cls] = ret_charged;
       end else if (head_grant && grant_onehot[cls] && !fifo_mode) begin
         deficit_d[cls] = round_end ? refill_charged : charged;
-      end else if (round_end && drr_scope[cls] && !pick_covered[cls]) begin
+      end else if (round_end && drr_scope[cls] && active[cls] && !pick_covered[cls]) begin
         deficit_d[cls] = apply ? refill_shadow : refill_active[cls];
       end else if (apply && deficit_q[cls] > limit) begin
         deficit_d[cls] = limit;

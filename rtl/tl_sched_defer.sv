@@ -110,44 +110,73 @@ module tl_sched_defer
   // PORT_WAIT counts
   // ---------------------------------------------------------------------------
 
-  // A count goes on across a pop when the next head is of the same port. It restarts when the
-  // list empties, when the next head belongs to another port, and after a deferral, whose port
-  // list then carries the wait.
+  // A count goes on across a grant when the next head is of the same port and the granted head
+  // was held for at least PORT_WAIT/16 counted cycles. A port whose heads go quickly drains, and
+  // without that restart a busy port would add up the short waits of its heads to PORT_WAIT. The
+  // count also restarts when the list empties, when the next head belongs to another port, and
+  // after a deferral, whose port list then carries the wait.
+  localparam int unsigned QuickShift = 4;
+  localparam int unsigned HeadCountWidth = CycleCountWidth - QuickShift;
+
+  typedef logic [HeadCountWidth-1:0] head_count_t;
+
   cycles_t [NumHeads-1:0] count_q;
   cycles_t [NumHeads-1:0] count_d;
+  head_count_t [NumHeads-1:0] head_count_q;
+  head_count_t [NumHeads-1:0] head_count_d;
   head_mask_t reached_q;
   head_mask_t reached_d;
+  head_mask_t quick_q;
+  head_mask_t quick_d;
   head_mask_t restart;
   head_mask_t reached;
+  head_count_t quick_limit;
+
+  assign quick_limit = head_count_t'(cfg_i.port_wait >> QuickShift);
 
   always_comb begin
     for (int unsigned index = 0; index < NumHeads; index++) begin
       int unsigned cls;
       int unsigned dir;
+      logic counting;
       cls = index / NumDirs;
       dir = index % NumDirs;
+      counting = port_held_i[cls][dir] && due[cls][dir];
 
       restart[index] = !head_i[cls][dir].valid || (use_next_i[cls][dir] &&
-          (inflight_defer_i || head_i[cls][dir].port != inflight_port_i));
+          (inflight_defer_i || quick_q[index] || head_i[cls][dir].port != inflight_port_i));
       reached[index] = reached_q[index] && !restart[index];
 
       count_d[index] = count_q[index];
       if (restart[index]) begin
         count_d[index] = '0;
-      end else if (port_held_i[cls][dir] && due[cls][dir] && count_q[index] != '1) begin
+      end else if (counting && count_q[index] != '1) begin
         count_d[index] = count_q[index] + 1'b1;
       end
       reached_d[index] = count_d[index] >= cfg_i.port_wait;
+
+      // Counted cycles of the head alone, which start over with every pop
+      head_count_d[index] = head_count_q[index];
+      if (!head_i[cls][dir].valid || use_next_i[cls][dir]) begin
+        head_count_d[index] = '0;
+      end else if (counting && head_count_q[index] != '1) begin
+        head_count_d[index] = head_count_q[index] + 1'b1;
+      end
+      quick_d[index] = head_count_d[index] < quick_limit;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q   <= '0;
-      reached_q <= '0;
+      count_q      <= '0;
+      head_count_q <= '0;
+      reached_q    <= '0;
+      quick_q      <= '1;
     end else begin
-      count_q   <= count_d;
-      reached_q <= reached_d;
+      count_q      <= count_d;
+      head_count_q <= head_count_d;
+      reached_q    <= reached_d;
+      quick_q      <= quick_d;
     end
   end
 

@@ -26,6 +26,7 @@ module tb_grant_stage;
 
   cfg_trk_t cfg;
   cfg_sched_t cfg_sched;
+  cfg_defer_t cfg_defer;
   rq_head_t [NumClasses-1:0][NumDirs-1:0] offer;
   rq_head_t [NumClasses-1:0][NumDirs-1:0] shown;
   head_fit_t [NumClasses-1:0][NumDirs-1:0] head_fit;
@@ -42,6 +43,7 @@ module tb_grant_stage;
       .rst_ni       (rst_n),
       .cfg_i        (cfg_sched),
       .cfg_applied_o(),
+      .cfg_defer_i  (cfg_defer),
       .link_active_i(1'b1),
       .link_width_i (WidthX4),
       .head_i       (shown),
@@ -51,8 +53,15 @@ module tb_grant_stage;
       .trk_ready_i  (ready),
       .wd_expired_i ('0),
       .cc_rate_i    ({NumClasses{rate_t'(RateOne)}}),
+      .ret_head_i   ('0),
+      .ret_fit_i    ('0),
+      .port_busy_i  ('0),
+      .port_drain_i ('0),
+      .defer_ok_i   (1'b1),
+      .refill_req_i (1'b0),
       .grant_o      (grant),
-      .status_o     ()
+      .status_o     (),
+      .class_limited_o()
   );
 
   tl_tracker #(
@@ -343,6 +352,8 @@ module tb_grant_stage;
       for (int stage = 0; stage <= CapDelay; stage++) cap_history[stage][port] = RspBufLines;
     end
     cfg_sched = '0;
+    cfg_defer = '0;
+    cfg_defer.port_wait = cycles_t'(1024);
     offer = '0;
     model_reset();
     rst_n = 1'b0;
