@@ -102,14 +102,18 @@ which that head is held by its port and its class would otherwise be served:
 the class is expired, or it is in scope (its strict-priority group) and under
 its limits with a deficit that covers the head, or, in FIFO mode, the head is
 the oldest valid head. A list's count pauses in other cycles and while its
-head fits, keeps counting when the head is granted and replaced by the next
-head of the same port, and restarts only when the head belongs to another port
-or the list empties. When the count reaches PORT_WAIT (reset 1,024 cycles, at
+head fits. When the head is granted after fewer than PORT_WAIT/16 counted
+cycles of its own, the count restarts, because a quick grant shows a port that
+drains. After a longer wait the count goes on with the next head of the same
+port. It also restarts when the head belongs to another port, when the list
+empties and after a deferral of the list. When the count reaches PORT_WAIT (reset 1,024 cycles, at
 least 16), the head is deferred: it is taken off its class list and appended to
 the deferred list of its port and direction, one of eight port lists. PORT_WAIT
 is longer than a round trip plus the memory latency, so ordinary saturation,
 where DRR collects freed room for the class whose turn it is, never reaches it
-and never takes heads out of DRR order. A class that is not due (a high group
+and never takes heads out of DRR order. A busy port held at its cap by one
+class that never stalls has every head granted quickly, so its count restarts
+with each of them. A class that is not due (a high group
 in strict priority, or a class short of deficit) never counts, so a busy but
 healthy port is not sent through its list.
 

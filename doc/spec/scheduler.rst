@@ -102,7 +102,9 @@ grant is made, at least one class is eligible and under its limits, so that it
 is short only of deficit, and no class under its limits still has deficit for
 its candidate. In that cycle every backlogged class whose
 deficit is below the cost of its head gets its quantum (the quantum register
-times 64 bytes). The same cycle grants, by the DRR round robin, among the
+times 64 bytes). A class whose heads all wait for their port lists has no live
+candidate and gets nothing, because comparing the deficit with a head that is
+not scheduled would add a quantum at every round end. The same cycle grants, by the DRR round robin, among the
 classes in scope and under their limits whose refilled deficit covers their
 candidate, and the winner's deficit becomes its refill less the cost. Only a
 round end that applies new quanta from the shadow registers grants nothing. A
@@ -331,17 +333,24 @@ lowest group is never in the DRR scope. Such a class, outside the DRR scope,
 counts without the deficit test, since no round end of another group gives it
 a quantum.
 
-The count goes on when the head is granted and the next head is of the same
-port. It restarts when the list empties, when the next head is of another
-port, and after a deferral of the list, because the port list then carries
-the wait. The comparison with PORT_WAIT is registered, so a head that was held
-for PORT_WAIT counted cycles becomes deferrable in the next cycle. For
-example, with PORT_WAIT at 300, a read held from cycle 100 on in a class that
-stays due is deferred in cycle 400, provided no higher level takes that slot.
+The count also keeps the counted cycles of the head alone. When a head is
+granted after at least PORT_WAIT/16 counted cycles and the next head is of
+the same port, the list's count goes on with that head. A grant after fewer
+counted cycles is a quick grant, and it restarts the count, because a port
+whose heads go quickly drains. The count also restarts when the list empties,
+when the next head is of another port, and after a deferral of the list,
+because the port list then carries the wait. The comparison with PORT_WAIT is
+registered, so a head that was held for PORT_WAIT counted cycles becomes
+deferrable in the next cycle. For example, with PORT_WAIT at 300, a read held
+from cycle 100 on in a class that stays due is deferred in cycle 400, provided
+no higher level takes that slot.
 
-Note that the count adds up the held cycles of every head of one port until
-the list empties. A class that sends to a single port which sits at its cap
-under ordinary saturation therefore reaches PORT_WAIT in time.
+With PORT_WAIT at 1,024 the limit for a quick grant is 64 counted cycles. A
+busy port that sits at its cap in ordinary saturation has each head granted a
+few cycles after the read ahead of it frees its lines, so its count never
+builds up. A port that stalls for longer than 64 counted cycles carries its
+count to the next head, but the first quick grant after the stall still
+restarts it.
 
 Deferrals
 ~~~~~~~~~
@@ -429,7 +438,9 @@ Ports
 The PORT_WAIT counts and their registered comparisons, the deferral pointer,
 the deferral in flight, the class limit flags and three bits more in
 ``inflight_q`` add 308 flip-flops to the unit (1,341 to 1,649 in a generic
-synthesis of ``tl_sched`` alone). ``make flops`` was not run, because the
+synthesis of ``tl_sched`` alone). The counts of the heads alone and their
+quick flags add 208 more (12 bits and a flag per head), which has not been
+synthesized yet. ``make flops`` was not run, because the
 top level is not yet wired to the new ports.
 
 The unit synthesis (``make tools-pnr-synth-tl_sched``) estimates that the
