@@ -402,8 +402,10 @@ module tb_sched;
 
   // PORT_WAIT counts per list head, and the pop of the previous cycle that can restart them
   int unsigned model_count[NumClasses][NumDirs];
+  int unsigned model_head_count[NumClasses][NumDirs];
   bit popped[NumClasses][NumDirs];
   bit popped_by_defer;
+  bit popped_quick;
   int popped_port;
 
   // Our own deferral of the previous cycle, which the busy flags do not show yet
@@ -449,6 +451,7 @@ module tb_sched;
       expect_limited[cls] = 0;
       for (int dir = 0; dir < NumDirs; dir++) begin
         model_count[cls][dir] = 0;
+        model_head_count[cls][dir] = 0;
         popped[cls][dir] = 0;
       end
     end
@@ -574,7 +577,8 @@ module tb_sched;
           busy_head[cls][dir] = busy && !port_drain[list];
           live[cls][dir] = !busy && !port_drain[list];
           held[cls][dir] = live[cls][dir] && !cap_fits(entry, dir);
-          restart[cls][dir] = popped[cls][dir] && (popped_by_defer || entry.port != popped_port);
+          restart[cls][dir] = popped[cls][dir] &&
+              (popped_by_defer || popped_quick || entry.port != popped_port);
         end
         ok[cls][dir] = live[cls][dir] && status[cls][dir].tag_ok && status[cls][dir].room_ok;
       end
@@ -898,7 +902,7 @@ module tb_sched;
         cost = lists[cls_granted][dir_granted][0].head.cost;
         if (round_end) model_deficit[cls] += quantum * QuantumUnitBytes;
         model_deficit[cls] = (model_deficit[cls] > cost) ? model_deficit[cls] - cost : 0;
-      end else if (round_end && in_scope[cls] &&
+      end else if (round_end && in_scope[cls] && active[cls] &&
                    model_deficit[cls] < lists[cls][pick[cls]][0].head.cost) begin
         model_deficit[cls] += quantum * QuantumUnitBytes;
       end else if (apply && model_deficit[cls] > limit) begin
@@ -922,6 +926,11 @@ module tb_sched;
           model_count[cls][dir] = 0;
         end else if (held[cls][dir] && due[cls][dir] && model_count[cls][dir] < PortWaitMax) begin
           model_count[cls][dir]++;
+        end
+        if (!valid[cls][dir] || popped[cls][dir]) begin
+          model_head_count[cls][dir] = 0;
+        end else if (held[cls][dir] && due[cls][dir] && model_head_count[cls][dir] < PortWaitMax / 16) begin
+          model_head_count[cls][dir]++;
         end
       end
     end
@@ -1064,6 +1073,8 @@ module tb_sched;
         last_head = granted;
         popped[taken_cls][taken_dir] = 1;
         popped_by_defer = taken_kind == GrantDefer;
+        // A grant after fewer than PORT_WAIT/16 counted cycles of the head restarts the count
+        popped_quick = model_head_count[taken_cls][taken_dir] < defer_cfg.port_wait / 16;
         popped_port = granted.port;
       end
     end
