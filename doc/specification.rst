@@ -81,6 +81,7 @@ Chapters
    spec/ingress
    spec/req_queue
    spec/scheduler
+   spec/port_isolation
    spec/tracker
    spec/link_retry
    spec/protocol_models
