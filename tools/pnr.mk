@@ -4,7 +4,14 @@ PNR_UNITS ?= tl_ingress tl_req_queue tl_sched tl_tracker tl_flit_pack tl_flit_un
   tl_target tl_csr tl_cc tl_watchdog tl_link_ctrl
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_SDC := syn/pnr/unit.sdc
-PNR_SYNTH_SDC := $(PNR_SDC) syn/pnr/unit_pre_layout.sdc
+PNR_PRE_LAYOUT_SDC := syn/pnr/unit_pre_layout.sdc
+
+# The whole block goes through the same steps, flat, with constraints and a report of its own
+PNR_TOP := tl_top
+PNR_TOP_SDC := syn/pnr/top.sdc
+PNR_DESIGNS = $(sort $(PNR_UNITS) $(PNR_TOP))
+pnr_sdc = $(if $(filter $(PNR_TOP),$(1)),$(PNR_TOP_SDC),$(PNR_SDC))
+pnr_report_script = $(abspath syn/pnr/$(if $(filter $(PNR_TOP),$(1)),top,unit)_report.tcl)
 PNR_DIR = $(abspath $(TOOLS_BUILD))/pnr
 PNR_CORES ?= 4
 PNR_FLOW_TARGET ?= finish
@@ -45,9 +52,9 @@ pnr_flow = $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CON
   OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
 
-.PHONY: tools-pnr tools-pnr-check $(addprefix tools-pnr-,$(PNR_UNITS)) \
-  $(addprefix tools-pnr-synth-,$(PNR_UNITS)) $(addprefix tools-pnr-flow-,$(PNR_UNITS)) \
-  $(addprefix tools-pnr-report-,$(PNR_UNITS)) tools-equivalence $(addprefix tools-equivalence-,$(PNR_UNITS))
+.PHONY: tools-pnr tools-pnr-check $(addprefix tools-pnr-,$(PNR_DESIGNS)) \
+  $(addprefix tools-pnr-synth-,$(PNR_DESIGNS)) $(addprefix tools-pnr-flow-,$(PNR_DESIGNS)) \
+  $(addprefix tools-pnr-report-,$(PNR_DESIGNS)) tools-equivalence $(addprefix tools-equivalence-,$(PNR_UNITS))
 
 tools-pnr-check:
 	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK); do \
@@ -57,15 +64,15 @@ tools-pnr-check:
 
 # Synthesis of one unit, as in tools-synth but with the unit constraints. DESIGN_NAME tells the
 # constraints which unit they time, as it does in the layout flow.
-$(addprefix tools-pnr-synth-,$(PNR_UNITS)): tools-pnr-synth-%: tools-pnr-check
-	@for file in $(SYNTH_MACRO_LIBS) $(PNR_SYNTH_SDC) rtl/$*.f; do \
+$(addprefix tools-pnr-synth-,$(PNR_DESIGNS)): tools-pnr-synth-%: tools-pnr-check
+	@for file in $(SYNTH_MACRO_LIBS) $(call pnr_sdc,$*) $(PNR_PRE_LAYOUT_SDC) rtl/$*.f; do \
 	  [ -f $$file ] || { echo "pnr: $$file is missing"; exit 1; }; done
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
 	@echo "pnr: synthesis of $*"
 	@DESIGN_NAME=$* $(GATESYN) --top $* \
 	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
 	  $(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)') \
-	  $(foreach sdc,$(PNR_SYNTH_SDC),--sdc $(sdc)) \
+	  $(foreach sdc,$(call pnr_sdc,$*) $(PNR_PRE_LAYOUT_SDC),--sdc $(sdc)) \
 	  --reset rst_ni --same-polarity --threads $(PNR_CORES) \
 	  --stages $(PNR_DIR)/$*/synth/stages --stat $(PNR_DIR)/$*/synth/$*_stat.txt \
 	  -o $(PNR_DIR)/$*/synth/$*.v -f rtl/$*.f > $(PNR_DIR)/$*/synth/$*.log 2>&1; \
@@ -79,10 +86,10 @@ $(addprefix tools-pnr-synth-,$(PNR_UNITS)): tools-pnr-synth-%: tools-pnr-check
 
 # Layout of one unit. The netlist and constraints are put where the flow's own synthesis would
 # leave them, and make is told they are up to date, so that no later call redoes the stages.
-$(addprefix tools-pnr-flow-,$(PNR_UNITS)): tools-pnr-flow-%: tools-pnr-synth-%
+$(addprefix tools-pnr-flow-,$(PNR_DESIGNS)): tools-pnr-flow-%: tools-pnr-synth-%
 	@mkdir -p $(call pnr_results,$*)
 	@cp -p $(PNR_DIR)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
-	@cp -p $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@cp -p $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc
 	@$(call pnr_copy_macro_libs,$*)
 	@echo "pnr: layout of $* (log in $(PNR_DIR)/$*/flow.log)"
 	@$(call pnr_flow,$*) $(PNR_FLOW_TARGET) > $(PNR_DIR)/$*/flow.log 2>&1 \
@@ -91,9 +98,9 @@ $(addprefix tools-pnr-flow-,$(PNR_UNITS)): tools-pnr-flow-%: tools-pnr-synth-%
 	  || { echo "pnr: a corner of $* was timed without one of its libraries"; exit 1; }
 
 # Figures of the routed unit, taken by the router's timer from the final database
-$(addprefix tools-pnr-report-,$(PNR_UNITS)): tools-pnr-report-%:
+$(addprefix tools-pnr-report-,$(PNR_DESIGNS)): tools-pnr-report-%:
 	@$(call pnr_copy_macro_libs,$*)
-	@$(call pnr_flow,$*) run RUN_SCRIPT=$(abspath syn/pnr/unit_report.tcl) \
+	@$(call pnr_flow,$*) run RUN_SCRIPT=$(call pnr_report_script,$*) \
 	  RUN_LOG_NAME_STEM=unit_report > $(PNR_DIR)/$*/report.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/report.log; echo "pnr: report of $* FAILED"; exit 1; }
 	@! grep -E '^(\[ERROR|Error)' $(PNR_DIR)/$*/report.log \
@@ -142,7 +149,7 @@ $(addprefix tools-equivalence-,$(PNR_UNITS)): tools-equivalence-%:
 
 tools-equivalence: $(addprefix tools-equivalence-,$(PNR_UNITS))
 
-$(addprefix tools-pnr-,$(PNR_UNITS)): tools-pnr-%: tools-pnr-flow-%
+$(addprefix tools-pnr-,$(PNR_DESIGNS)): tools-pnr-%: tools-pnr-flow-%
 	@$(MAKE) --no-print-directory tools-pnr-report-$*
 
 tools-pnr: $(addprefix tools-pnr-,$(PNR_UNITS))
