@@ -14,10 +14,10 @@ JOBS ?= $(shell nproc)
 TOOLS_BUILD := $(BUILD)
 include tools/tools.mk
 
-.PHONY: help lint test elab model formal coverage mutants flops synth pnr clean
+.PHONY: help lint test elab model formal coverage mutants flops synth pnr pnr-top clean
 
 help:
-	@echo "targets: lint test elab model formal coverage mutants flops synth pnr clean"
+	@echo "targets: lint test elab model formal coverage mutants flops synth pnr pnr-top clean"
 
 # Lint of every shipped build with Verilator and slang
 LIST_DIR ?= rtl
@@ -146,6 +146,14 @@ pnr:
 	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) tools-equivalence || status=1; \
 	$(MAKE) --no-print-directory tools-gatesim || status=1; \
 	[ $$status -eq 0 ] && echo "pnr: passed" || { echo "pnr: FAILED"; exit 1; }
+
+# Layout of the whole block, flat, from the same configuration, and its figures with the worst
+# paths between units
+pnr-top:
+	@status=0; \
+	$(MAKE) --no-print-directory tools-pnr-$(PNR_TOP) || status=1; \
+	$(PYTHON) syn/pnr/top_report.py --build $(abspath $(BUILD))/pnr || status=1; \
+	[ $$status -eq 0 ] && echo "pnr-top: passed" || { echo "pnr-top: FAILED"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -32,13 +32,11 @@ Missed targets and unmeasured figures
 
    * - Figure
      - Status
-   * - 450 MHz at the slow corner for the whole block after layout
-     - Not measured. The block is laid out unit by unit and has not been
-       assembled from its routed units, so the paths between units are timed
-       only against the port budgets of the unit constraints. The synthesis
-       estimate of the whole block (``make synth``) meets the clock with
-       300 ps to spare, 78 ps beyond the 222 ps margin that synthesis aims
-       for (286,985 cells, 54,108 registers).
+   * - equivalence of the routed netlist of the whole block (``make pnr-top``)
+     - Not run. The flat layout of the block meets 450 MHz at both corners,
+       but its routed netlist (339,260 cells) has not been compared with the
+       RTL. The check runs unit by unit on the routed units of ``make pnr``,
+       and was not tried on a design of this size.
    * - routed layout of every unit with no negative slack at either corner,
        and equivalence of each routed netlist (``make pnr``)
      - Every unit is routed with no unrouted net and no router DRC violation.

@@ -72,3 +72,15 @@ export CORE_UTILIZATION =
 export DIE_AREA = 0 0 40 40
 export CORE_AREA = 2 2 38 38
 endif
+
+# Whole block, flat: about 290,000 cells and the 206 macros of all units
+ifeq ($(PNR_UNIT),tl_top)
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/top.sdc
+# A fixed die on the 2.16 um grid, about 40 % filled by the cells and macros
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 496.8 496.8
+export CORE_AREA = 2.16 2.16 494.64 494.64
+# Columns of macros unit by unit, by hand as in the tracker
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_top_macros.tcl
+export PLACE_DENSITY = 0.55
+endif
