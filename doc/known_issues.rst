@@ -220,10 +220,9 @@ Weaknesses
 * The scheduler's round robins are written out inside ``tl_sched`` to shorten
   the grant path, and they do not carry the one-hot and only-requester
   assertions of the common arbiter.
-* ``PadOnlyAfterBoundary_A`` in the flit packer cannot fail, because a flit is
-  closed only when no message is active, and the same holds for the ready half
-  of ``NoReadWhileDraining_A``. Some ports of the split target and packer
-  modules exist only for their assertions.
+* The ready half of ``NoReadWhileDraining_A`` in the flit packer cannot fail,
+  because the ready it checks is derived from the same draining flag. Some ports
+  of the split target and packer modules exist only for their assertions.
 * The SRAM macros come with one Liberty file each, with the same figures for
   every corner. The layout reads a renamed copy per corner, so both corners
   time the macros, but at the fast corner with the figures of that one file.

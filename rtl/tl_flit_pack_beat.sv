@@ -155,6 +155,9 @@ module tl_flit_pack_beat
              tx_beat_valid_o && !tx_beat_ready_i && !link_flush_i |=> tx_beat_valid_o && $stable
              (tx_beat_o) && $stable(tx_beat_index_o))
   `TL_ASSERT(BeatsInOrder_A, beat_push && !link_flush_i |=> $past(beat_q) + 1'b1 == beat_q)
-  `TL_ASSERT(PadOnlyAfterBoundary_A, beat_push && close && !full_beat |-> !message_active_i)
+  // A beat that leaves with fewer slots than it holds starts the padding, so nothing may be
+  // active or waiting for the stream at that point
+  `TL_ASSERT(PadOnlyAfterBoundary_A,
+             beat_push && !pad_q && pop_count != need |-> !message_active_i && !message_waiting_i)
 
 endmodule
