@@ -113,7 +113,8 @@ $(addprefix tools-pnr-report-,$(PNR_DESIGNS)): tools-pnr-report-%:
 # compared at their pins. Their Liberty files stay out of the job, because eqcheck refuses a box
 # that a library also defines.
 PNR_EQ_LIBS = $(SYNTH_CELL_LIBS)
-PNR_EQ_WALL ?= 1800
+PNR_EQ_WALL ?= 3600
+PNR_EQ_THREADS ?= 2
 
 $(addprefix tools-equivalence-,$(PNR_UNITS)): tools-equivalence-%:
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "eqcheck: no routed netlist of $*"; exit 1; }
@@ -124,6 +125,12 @@ $(addprefix tools-equivalence-,$(PNR_UNITS)): tools-equivalence-%:
 	  -o $(PNR_DIR)/$*/eqcheck/in/ref.v --findings $(PNR_DIR)/$*/eqcheck/in/findings.txt \
 	  $(MACRO_MODELS) -f rtl/$*.f > $(PNR_DIR)/$*/eqcheck/ref.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/eqcheck/ref.log; echo "eqcheck: reference of $* FAILED"; exit 1; }
+	@# eqcheck drops every synthesis stage that names a module it cannot find from its hints, and
+	@# the stages name the macros without defining them. Without hints the check of tl_req_queue
+	@# ran out of time, so each copied stage gets the box declarations of the reference.
+	@if grep -q '^module' $(PNR_DIR)/$*/eqcheck/in/ref.v.boxes 2>/dev/null; then \
+	  for stage in $(PNR_DIR)/$*/eqcheck/in/stages/*.v; do \
+	    cat $(PNR_DIR)/$*/eqcheck/in/ref.v.boxes >> $$stage; done; fi
 	@# An x of the reference is allowed: under golden_x free the netlist must agree for every value of it
 	@if grep -vE '^(wire|memory|module|file|box|x) ' $(PNR_DIR)/$*/eqcheck/in/findings.txt; then \
 	  echo "eqcheck: the reference of $* has findings that the job does not cover"; exit 1; fi
@@ -138,11 +145,15 @@ $(addprefix tools-equivalence-,$(PNR_UNITS)): tools-equivalence-%:
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(PNR_EQ_THREADS)"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; } > $(PNR_DIR)/$*/eqcheck/job.yaml
 	@cd $(PNR_DIR)/$*/eqcheck && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
 	grep -h 'Verdict:' $(PNR_DIR)/$*/eqcheck/run.log | tail -n 1; \
+	if grep -q 'ladder left out' $(PNR_DIR)/$*/eqcheck/run.log; then \
+	  grep -h 'ladder left out' $(PNR_DIR)/$*/eqcheck/run.log | cut -c 1-200; \
+	  echo "eqcheck: $* was checked without some of the synthesis stages as hints"; fi; \
 	if [ $$status -ne 0 ]; then \
 	  echo "eqcheck: $* FAILED (exit $$status, $(PNR_DIR)/$*/eqcheck/run.log)"; exit 1; fi
 	@echo "eqcheck: $* routed netlist equals its RTL"
