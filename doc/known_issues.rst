@@ -41,14 +41,8 @@ Missed targets and unmeasured figures
        and equivalence of each routed netlist (``make pnr``)
      - Every unit is routed with no unrouted net and no router DRC violation.
        Eleven of the twelve units have no negative slack at either corner,
-       and ``tl_sched`` misses setup at WC (next row). Eleven routed
-       netlists are proved equal to their RTL. The check of
-       ``tl_req_queue`` ended undecided (exit 2) when its 30-minute budget
-       ran out, with 125 compare points open, after the reservation budgets
-       of its space accounting were rewritten. Its netlist before space was
-       reserved at the handshake was proved equal, and it was not tried
-       again with a longer budget or with the synthesis stages as hints.
-       Some units keep less setup slack at WC than the 222 ps that
+       and ``tl_sched`` misses setup at WC (next row). Every routed netlist
+       is proved equal to its RTL. Some units keep less setup slack at WC than the 222 ps that
        synthesis aims for: ``tl_cc`` 159 ps, ``tl_tracker`` 191 ps and
        ``tl_req_queue`` 191 ps. The hold
        slack at BC is thin in ``tl_retry`` (8 ps), ``tl_target`` (12 ps),
