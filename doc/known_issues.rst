@@ -32,25 +32,17 @@ Missed targets and unmeasured figures
 
    * - Figure
      - Status
-   * - 450 MHz at the slow corner for the whole block after layout
-     - Not measured. The block is laid out unit by unit and has not been
-       assembled from its routed units, so the paths between units are timed
-       only against the port budgets of the unit constraints. The synthesis
-       estimate of the whole block (``make synth``) meets the clock with
-       300 ps to spare, 78 ps beyond the 222 ps margin that synthesis aims
-       for (286,985 cells, 54,108 registers).
+   * - equivalence of the routed netlist of the whole block (``make pnr-top``)
+     - Not run. The flat layout of the block meets 450 MHz at both corners,
+       but its routed netlist (339,260 cells) has not been compared with the
+       RTL. The check runs unit by unit on the routed units of ``make pnr``,
+       and was not tried on a design of this size.
    * - routed layout of every unit with no negative slack at either corner,
        and equivalence of each routed netlist (``make pnr``)
      - Every unit is routed with no unrouted net and no router DRC violation.
        Eleven of the twelve units have no negative slack at either corner,
-       and ``tl_sched`` misses setup at WC (next row). Eleven routed
-       netlists are proved equal to their RTL. The check of
-       ``tl_req_queue`` ended undecided (exit 2) when its 30-minute budget
-       ran out, with 125 compare points open, after the reservation budgets
-       of its space accounting were rewritten. Its netlist before space was
-       reserved at the handshake was proved equal, and it was not tried
-       again with a longer budget or with the synthesis stages as hints.
-       Some units keep less setup slack at WC than the 222 ps that
+       and ``tl_sched`` misses setup at WC (next row). Every routed netlist
+       is proved equal to its RTL. Some units keep less setup slack at WC than the 222 ps that
        synthesis aims for: ``tl_cc`` 159 ps, ``tl_tracker`` 191 ps and
        ``tl_req_queue`` 191 ps. The hold
        slack at BC is thin in ``tl_retry`` (8 ps), ``tl_target`` (12 ps),
@@ -222,10 +214,9 @@ Weaknesses
 * The scheduler's round robins are written out inside ``tl_sched`` to shorten
   the grant path, and they do not carry the one-hot and only-requester
   assertions of the common arbiter.
-* ``PadOnlyAfterBoundary_A`` in the flit packer cannot fail, because a flit is
-  closed only when no message is active, and the same holds for the ready half
-  of ``NoReadWhileDraining_A``. Some ports of the split target and packer
-  modules exist only for their assertions.
+* The ready half of ``NoReadWhileDraining_A`` in the flit packer cannot fail,
+  because the ready it checks is derived from the same draining flag. Some ports
+  of the split target and packer modules exist only for their assertions.
 * The SRAM macros come with one Liberty file each, with the same figures for
   every corner. The layout reads a renamed copy per corner, so both corners
   time the macros, but at the fast corner with the figures of that one file.
