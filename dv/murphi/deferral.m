@@ -8,6 +8,9 @@ const
   HDR_CAP : 3;
   PORT_CAP : 2;
   PORT_WAIT : 2;
+  -- PORT_WAIT / 16, which the register floor keeps at 1 or more. A head granted after fewer
+  -- counted cycles restarts its list's count.
+  SHORT_WAIT : 1;
   SEQ_COUNT : 4;
   -- Cycles a port list may stay busy while its port takes a line in every cycle, four for
   -- each request the list can hold
@@ -16,15 +19,18 @@ const
 
   -- Forwarding and rule switches. The design has all of them set. The make rule also builds
   -- each one cleared and requires the named check to fail.
-  -- Scheduler: its deferral in flight counts as busy, its returned grant in flight empties
-  -- the returned head, and its cap flags are corrected for its read in flight
+  -- Scheduler: its deferral in flight counts as busy, and its cap flags are corrected for its
+  -- read in flight
   FORWARD_DEFER_BUSY : true;
-  FORWARD_RETURN : true;
   INFLIGHT_CAP : true;
   -- Scheduler: heads wait at their class head while the port list drains
   DRAIN_WAIT : true;
-  -- Request queue: the returned grants that the port room level misses are taken off it
+  -- Request queue: its returned grant of the last cycle, which port_room_o misses, is taken
+  -- off the room
   LOAD_CORRECT : true;
+  -- Request queue: a load sets the drain flag that the list keeps through its refill, because
+  -- the loaded front fitted
+  DRAIN_AT_LOAD : true;
 
 type
   entry_t : 0..HDR_CAP-1;
@@ -33,10 +39,10 @@ type
   id_t : 0..NUM_IDS-1;
   seq_t : 0..SEQ_COUNT-1;
   lines_t : 0..PORT_CAP;
-  level_t : 0..PORT_CAP+1;
   wait_t : 0..PORT_WAIT;
+  short_t : 0..SHORT_WAIT;
   age_t : 0..DRAIN_BOUND;
-  refill_t : 0..2;
+  refill_t : 0..3;
 
   -- Choice NUM_CLASSES means none
   class_choice_t : 0..NUM_CLASSES;
@@ -73,18 +79,19 @@ var
   port_list : queue_t;
   append : holder_t;
   returned : holder_t;
-  -- 1: refill_req_o shown, 2: link RAM read of the new list head
+  -- 1: refill_req_o shown, 2: link RAM read of the new list head, 3: read data
   refill : refill_t;
-  return_earlier : boolean;
+  drain : boolean;
 
   -- Scheduler
   waits : array [class_t] of wait_t;
+  head_counts : array [class_t] of short_t;
   inflight : grant_t;
 
-  -- Tracker and port
+  -- Tracker and port. The cap counter is also the level behind the cap flags, and port_room
+  -- holds the lines that port_room_o counts as used.
   cap_used : lines_t;
   lines_ready : lines_t;
-  cap_level : level_t;
   port_room : lines_t;
 
   -- Checker state
@@ -98,23 +105,17 @@ begin
   return port_list.fill > 0 | returned.valid;
 end;
 
-function unseen_returns() : 0..2;
-var n : 0..2;
+function port_drain() : boolean;
 begin
-  n := 0;
-  if LOAD_CORRECT & inflight.kind = GrantReturn then n := n + 1; end;
-  if LOAD_CORRECT & return_earlier then n := n + 1; end;
-  return n;
+  return drain;
 end;
 
 function front_fits() : boolean;
+var unseen : 0..1;
 begin
-  return port_room + unseen_returns() + 1 <= PORT_CAP;
-end;
-
-function port_drain() : boolean;
-begin
-  return port_busy() & (port_list.fill = 0 | front_fits());
+  unseen := 0;
+  if LOAD_CORRECT & inflight.kind = GrantReturn then unseen := 1; end;
+  return port_room + unseen + 1 <= PORT_CAP;
 end;
 
 -- Scheduler view
@@ -133,12 +134,7 @@ var e : 0..1;
 begin
   e := 0;
   if INFLIGHT_CAP & read_inflight() then e := 1; end;
-  return cap_level + e + 1 <= PORT_CAP;
-end;
-
-function return_ok() : boolean;
-begin
-  return returned.valid & !(FORWARD_RETURN & inflight.kind = GrantReturn) & cap_fit();
+  return cap_used + e + 1 <= PORT_CAP;
 end;
 
 function head_waits(c : class_t) : boolean;
@@ -146,21 +142,20 @@ begin
   return class_lists[c].fill > 0 & DRAIN_WAIT & port_drain();
 end;
 
+function held(c : class_t) : boolean;
+begin
+  return class_lists[c].fill > 0 & !busy_seen() & !cap_fit();
+end;
+
 function defer_due(c : class_t) : boolean;
 begin
   return class_lists[c].fill > 0 & refill != 1 & !head_waits(c) &
-         (busy_seen() | waits[c] = PORT_WAIT);
+         (busy_seen() | (waits[c] = PORT_WAIT & held(c)));
 end;
 
 function grant_ok(c : class_t) : boolean;
 begin
-  return class_lists[c].fill > 0 & refill != 1 & !busy_seen() & waits[c] < PORT_WAIT &
-         cap_fit();
-end;
-
-function held(c : class_t) : boolean;
-begin
-  return class_lists[c].fill > 0 & !busy_seen() & !cap_fit();
+  return class_lists[c].fill > 0 & refill != 1 & !busy_seen() & cap_fit();
 end;
 
 function any_defer() : boolean;
@@ -176,7 +171,7 @@ end;
 -- Grant levels: the returned head, then a deferral, then a class head
 function pick_ok(pick : class_choice_t) : boolean;
 begin
-  if return_ok() then
+  if returned.valid then
     return pick = NUM_CLASSES;
   elsif any_defer() then
     return pick != NUM_CLASSES & defer_due(pick);
@@ -240,6 +235,7 @@ begin
     undefine class_lists[c];
     class_lists[c].fill := 0;
     waits[c] := 0;
+    head_counts[c] := 0;
   end;
   undefine port_list;
   port_list.fill := 0;
@@ -248,12 +244,11 @@ begin
   undefine returned;
   returned.valid := false;
   refill := 0;
-  return_earlier := false;
+  drain := false;
   undefine inflight;
   inflight.kind := NoGrant;
   cap_used := 0;
   lines_ready := 0;
-  cap_level := 0;
   port_room := 0;
   for i : id_t do
     issue_seq[i] := 0;
@@ -274,12 +269,14 @@ var
   old_cap_used : lines_t;
   old_lines_ready : lines_t;
   old_busy : boolean;
+  link_debit : 0..1;
   kind : kind_t;
   entry : entry_t;
   new_entry : entry_t;
   pops : array [class_t] of boolean;
   hold : array [class_t] of boolean;
   load_valid : boolean;
+  fits : boolean;
   grant_lines : 0..1;
 begin
   old_inflight := inflight;
@@ -289,7 +286,8 @@ begin
   if issue != NUM_CLASSES then
     new_entry := free_entry();
   end;
-  load_valid := !returned.valid & port_list.fill > 0 & refill = 0 & front_fits();
+  fits := front_fits();
+  load_valid := !returned.valid & port_list.fill > 0 & refill = 0 & fits;
   for c : class_t do
     hold[c] := held(c);
     pops[c] := false;
@@ -298,7 +296,7 @@ begin
   -- Scheduler grant
   kind := NoGrant;
   grant_lines := 0;
-  if return_ok() then
+  if returned.valid then
     kind := GrantReturn;
     entry := returned.entry;
     grant_lines := 1;
@@ -314,7 +312,9 @@ begin
   end;
 
   -- Tracker: the link stage debits the cap, and the line is at the port from the next cycle
+  link_debit := 0;
   if old_inflight.kind = GrantHead | old_inflight.kind = GrantReturn then
+    link_debit := 1;
     assert cap_used < PORT_CAP "port cap overdrawn";
     cap_used := cap_used + 1;
     lines_ready := lines_ready + 1;
@@ -323,30 +323,24 @@ begin
     lines_ready := lines_ready - 1;
     cap_used := cap_used - 1;
   end;
-  cap_level := old_cap_used + ((old_inflight.kind = GrantHead | old_inflight.kind = GrantReturn) ? 1 : 0);
-  port_room := old_cap_used;
 
-  -- Request queue: the returned grant of the last cycle empties the register
-  if old_inflight.kind = GrantReturn then
-    assert returned.valid & returned.entry = old_inflight.entry "request lost or duplicated";
-    undefine returned;
-    returned.valid := false;
-  end;
+  -- The port room misses the line that the port takes in this cycle
+  port_room := old_cap_used + link_debit;
 
   -- Load of the returned head from the list front, then the refill of the list head
   if refill > 0 then
-    refill := (refill + 1) % 3;
+    refill := (refill + 1) % 4;
   end;
   if load_valid then
-    assert old_cap_used + ((old_inflight.kind = GrantHead | old_inflight.kind = GrantReturn) ? 1 : 0)
-           + grant_lines + 1 <= PORT_CAP "returned head loaded over its port's cap";
+    assert old_cap_used + link_debit + grant_lines + 1 <= PORT_CAP
+           "returned head loaded over its port's cap";
     assert requests[port_list.slots[0]].place = InPort "request lost or duplicated";
     returned.valid := true;
     returned.entry := port_list.slots[0];
     requests[port_list.slots[0]].place := Returned;
     pop_front(port_list);
     if port_list.fill > 0 then
-      refill := 1;
+      refill := (kind = GrantHead | kind = GrantDefer) ? 1 : 2;
     end;
   end;
 
@@ -359,11 +353,13 @@ begin
     append.valid := false;
   end;
 
-  -- Grant effects
+  -- Grant effects. The returned-head register is empty from the cycle after its grant.
   if kind = GrantReturn then
     assert requests[entry].place = Returned "request lost or duplicated";
     check_order(entry);
     release(entry);
+    undefine returned;
+    returned.valid := false;
   elsif kind = GrantHead then
     assert requests[entry].place = InClass "request lost or duplicated";
     check_order(entry);
@@ -376,20 +372,10 @@ begin
     append.entry := entry;
     pop_front(class_lists[pick]);
   end;
-  return_earlier := old_inflight.kind = GrantReturn;
   undefine inflight;
   inflight.kind := kind;
   if kind != NoGrant then
     inflight.entry := entry;
-  end;
-
-  -- PORT_WAIT counts
-  for c : class_t do
-    if pops[c] | !hold[c] then
-      waits[c] := 0;
-    elsif waits[c] < PORT_WAIT then
-      waits[c] := waits[c] + 1;
-    end;
   end;
 
   -- The master issues a read into a class list
@@ -402,6 +388,32 @@ begin
     push_back(class_lists[issue], new_entry);
   end;
 
+  -- PORT_WAIT counts
+  for c : class_t do
+    if class_lists[c].fill = 0 then
+      waits[c] := 0;
+      head_counts[c] := 0;
+    elsif pops[c] then
+      if kind = GrantDefer | head_counts[c] < SHORT_WAIT then
+        waits[c] := 0;
+      end;
+      head_counts[c] := 0;
+    elsif hold[c] then
+      if waits[c] < PORT_WAIT then waits[c] := waits[c] + 1; end;
+      if head_counts[c] < SHORT_WAIT then head_counts[c] := head_counts[c] + 1; end;
+    end;
+  end;
+
+  -- Drain flag of the next state. A list whose head is still on its way from the link RAM
+  -- keeps its flag.
+  if !port_busy() then
+    drain := false;
+  elsif port_list.fill = 0 then
+    drain := true;
+  elsif refill = 0 | (DRAIN_AT_LOAD & load_valid) then
+    drain := fits;
+  end;
+
   -- Drain bound while the port takes its lines
   if old_busy & port_ready & CHECK_DRAIN_BOUND then
     assert drain_age + 1 < DRAIN_BOUND "port list drain bound";
@@ -412,8 +424,7 @@ begin
 end;
 endruleset;
 
--- Every request is in exactly one place, and its place matches the lists. The returned head
--- stays in its register for a cycle after its grant.
+-- Every request is in exactly one place, and its place matches the lists
 function copies(e : entry_t) : 0..HDR_CAP * (NUM_CLASSES + 1) + 2;
 var n : 0..HDR_CAP * (NUM_CLASSES + 1) + 2;
 begin
@@ -427,10 +438,7 @@ begin
     if k < port_list.fill & port_list.slots[k] = e then n := n + 1; end;
   end;
   if append.valid & append.entry = e then n := n + 1; end;
-  if returned.valid & returned.entry = e &
-     !(inflight.kind = GrantReturn & inflight.entry = e) then
-    n := n + 1;
-  end;
+  if returned.valid & returned.entry = e then n := n + 1; end;
   return n;
 end;
 

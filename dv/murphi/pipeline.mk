@@ -21,7 +21,8 @@ murphi-pipeline:
 
 # Port deferral and return. The zero cap build shows that a port whose cap takes no line never
 # drains, which is why the cap registers have a floor. It leaves out the drain bound, which
-# would otherwise fail first.
+# would otherwise fail first. The carry build keeps the PORT_WAIT count across every grant of
+# the port, with no restart for a short head.
 DEFERRAL_RUN := bash dv/murphi/run_model.sh dv/murphi/deferral.m $(PIPELINE_BUILD)
 
 .PHONY: murphi-deferral
@@ -29,9 +30,10 @@ murphi-pipeline: murphi-deferral
 
 murphi-deferral:
 	$(DEFERRAL_RUN) deferral pass
+	$(DEFERRAL_RUN) count_carries pass SHORT_WAIT=0
 	$(DEFERRAL_RUN) no_FORWARD_DEFER_BUSY "ID order broken" FORWARD_DEFER_BUSY=false
-	$(DEFERRAL_RUN) no_FORWARD_RETURN "request lost or duplicated" FORWARD_RETURN=false
 	$(DEFERRAL_RUN) no_INFLIGHT_CAP "port cap overdrawn" INFLIGHT_CAP=false
 	$(DEFERRAL_RUN) no_DRAIN_WAIT "port list drain bound" DRAIN_WAIT=false
 	$(DEFERRAL_RUN) no_LOAD_CORRECT "returned head loaded over its port's cap" LOAD_CORRECT=false
+	$(DEFERRAL_RUN) no_DRAIN_AT_LOAD "port list drain bound" DRAIN_AT_LOAD=false
 	$(DEFERRAL_RUN) zero_cap "all requests granted" PORT_CAP=0 CHECK_DRAIN_BOUND=false
