@@ -576,43 +576,54 @@ A second model beside the first (``dv/murphi/deferral.m``) follows the
 deferral engine of the Port isolation and deferral chapter cycle by cycle,
 for the reads of one port. It has the two class lists that the port's reads
 sit in, the port's read list in the request queue with its append register
-and refill, the returned-head register, the scheduler's PORT_WAIT counts and
-its grant in flight, and the tracker's cap counter with the lines waiting for
-the port. One rule is one cycle. Its free choices are the class and ID of a
-read that the master issues (any cycle in which the port has a free header),
-the class head that the scheduler grants or defers where the plan leaves the
-choice open, and whether the port takes a line. The port can stop and start
-taking lines in any cycle, so every stall pattern of R is covered.
+and refill, the returned-head register and the drain flag, the scheduler's
+PORT_WAIT counts and its grant in flight, and the tracker's cap counter with
+the lines waiting for the port. One rule is one cycle. Its free choices are
+the class and ID of a read that the master issues (any cycle in which the
+port has a free header), the class head that the scheduler grants or defers
+where the plan leaves the choice open, and whether the port takes a line. The
+port can stop and start taking lines in any cycle, so every stall pattern of
+R is covered.
 
-In each cycle the scheduler first grants the returned head if it fits the
-cap, else makes a deferral that is due, else grants a class head that fits.
-A head is held by its port while it lacks only cap room. After PORT_WAIT such
-cycles it is deferred, and while the port is busy every head is deferred at
-once, unless the list drains, in which case the head waits. A deferral pops
-the class head and is appended to the port list one cycle later, in the
-append slot that an enqueue would otherwise use. The request queue loads the
-returned-head register from the list front when the register is empty and the
-front fits by the tracker's port room level. A grant takes its line from the
-cap in the link stage, and the line is at the port in the next cycle.
+In each cycle the scheduler first grants the returned head, else makes a
+deferral that is due, else grants a class head that fits the cap. A head is
+held by its port while it lacks only cap room, and its list's count goes up
+in each such cycle. Once the count reaches PORT_WAIT the head is deferred,
+and while the port is busy every head is deferred at once, unless the list
+drains, in which case the head waits. A deferral pops the class head and is
+appended to the port list one cycle later, in the append slot that an
+enqueue would otherwise use. The request queue loads the returned-head
+register from the list front when the register is empty and the front fits
+by the tracker's port room, and the returned head is then granted without a
+cap check. A grant takes its line from the cap in the link stage, and the
+line is at the port in the next cycle.
 
-The timing of the flags is as follows.
+The flags follow the timing of the chapter and of the unit chapters.
 
 .. list-table::
    :header-rows: 1
 
-   * - Register
+   * - Flag
      - Shows in cycle t
-   * - ``port_busy_o``, ``port_drain_o``, ``refill_req_o``
-     - the request queue's list and returned-head register at the start of t
-   * - ``ret_head_o``
-     - the returned-head register, which a returned grant of t-1 empties at
-       the end of t
-   * - cap flags of every head (``head_fit_t.cap``, ``ret_fit_o``)
-     - the cap counter of t-1 with the link stage of t-1, so every grant up
-       to t-2; the scheduler corrects them for its read in flight
+   * - ``port_busy_o``, ``ret_head_o``
+     - the lists and the returned-head register at the start of t, so a
+       returned grant of t-1 has emptied the register and a deferral of t-1
+       is not on the list yet
+   * - ``refill_req_o``
+     - set when a load of t-1 left entries on the list and a class head was
+       granted or deferred in t-1
+   * - ``port_drain_o``
+     - busy, and the front fits by ``port_room_o`` of t-1 less the returned
+       grant of t-2. It is set by a load of t-1 and otherwise kept while the
+       next head comes from the link RAM
+   * - cap flags of a class head (``head_fit_t.cap``)
+     - the cap counter at the start of t, so every grant up to t-2 and every
+       line the port took up to t-1. The scheduler corrects them for its
+       read in flight.
    * - ``port_room_o``
-     - the cap counter at the start of t-1, so every grant up to t-3; the
-       request queue takes its returned grants of t-1 and t-2 off it
+     - the cap counter at the start of t-1 with the link stage of t-1, so
+       every grant up to t-2 and every line the port took up to t-2. The
+       request queue takes its returned grant of t-1 off it.
 
 Sizes
 ^^^^^
@@ -641,6 +652,10 @@ Sizes
    * - PORT_WAIT
      - 1,024 cycles
      - 2 cycles
+   * - Counted cycles under which a granted head restarts the count
+       (PORT_WAIT / 16)
+     - 64 cycles
+     - 1 cycle
    * - Lines per read
      - 1 to 4
      - 1
@@ -650,7 +665,10 @@ a head of the other class be deferred behind the list. Three headers are the
 fewest at which a master at full rate can keep a list from emptying: one
 request is returned, one waits on the list and the third is issued again as
 soon as the first is granted. Two IDs let a request of one ID pass a deferred
-request of the other, which is allowed.
+request of the other, which is allowed. PORT_WAIT / 16 is 0 at the model's
+PORT_WAIT, so we use 1, the value at the register's floor of 16. A head
+granted without a counted cycle then restarts the count, and one granted
+after being held carries its count to the next head.
 
 Checks
 ^^^^^^
@@ -686,10 +704,13 @@ Results
 ^^^^^^^
 
 ``make murphi-pipeline`` runs ``murphi-deferral`` ahead of the first model,
-and ``make model`` runs both. The design build ran on all eight cores, which
-other jobs shared, and gave 432,720 states with no error in 34 s (29 s on one
-thread). The whole ``make murphi-pipeline`` took 2 min 28 s. Every other row
-clears one switch and must end in the check named.
+and ``make model`` runs both. All runs used rumur 2025.02.02 with the
+verifier compiled by ``cc -O2 -mcx16``, on eight cores that other jobs
+shared. The design build gave 562,048 states with no error in 41 s, and the
+whole ``make murphi-pipeline`` took 4 min 20 s. The ``count_carries`` build
+keeps the count across every grant of the port, as the Scheduler chapter
+states it, and passes as well. Every other row clears one switch and must
+end in the check named.
 
 .. list-table::
    :header-rows: 1
@@ -700,100 +721,142 @@ clears one switch and must end in the check named.
      - Time
      - Result
    * - ``deferral``
-     - 432,720
-     - 34 s
+     - 562,048
+     - 41 s
+     - no error, no deadlock, drains from every state
+   * - ``count_carries`` (``SHORT_WAIT`` 0)
+     - 555,520
+     - 38 s
      - no error, no deadlock, drains from every state
    * - ``no_FORWARD_DEFER_BUSY``
-     - 3,167
+     - 3,709
      - <1 s
      - ``ID order broken``. Two reads of ID 0 have filled the cap, and reads
-       A and B of ID 0 wait in class 0. The port takes one line in t-1, and A,
+       A and B of ID 0 wait in class 0. The port takes one line in t, and A,
        held for PORT_WAIT, is deferred in t. In t+1 B is the head,
        ``port_busy_o`` does not show A yet, the freed line shows in the cap
        flags, and B is granted ahead of A.
-   * - ``no_FORWARD_RETURN``
-     - 28,465
-     - 1 s
-     - ``request lost or duplicated``. The returned head is granted in t, and
-       in t+1 the register still shows it and the cap has room again, so it
-       is granted a second time.
    * - ``no_INFLIGHT_CAP``
-     - 160
+     - 150
      - <1 s
      - ``port cap overdrawn``. Three reads of class 0 are granted in three
        cycles in a row, and the third sees only the first in its cap flags.
    * - ``no_DRAIN_WAIT``
-     - 446,152
-     - 22 s
+     - 746,600
+     - 40 s
      - ``port list drain bound``. Three reads sit on the list. The port takes
        a line in every cycle, and each read that is returned and granted is
        issued again by the master, reaches its class head while the list is
        still busy and is deferred behind it, so the list never empties.
    * - ``no_LOAD_CORRECT``
-     - 47,160
+     - 49,752
      - 2 s
-     - ``returned head loaded over its port's cap``. One line is held and
-       the returned head is granted in t, taking the second. In t+2 the
+     - ``returned head loaded over its port's cap``. One line is held, and
+       the returned head is granted in t, taking the second. In t+1 the
        register is empty, ``port_room_o`` still shows one free line, and the
        next front is loaded although the cap is full.
+   * - ``no_DRAIN_AT_LOAD``
+     - 688,565
+     - 39 s
+     - ``port list drain bound``. Two reads are deferred while the port
+       stalls at its cap, and then the port takes a line in every cycle. The
+       front is loaded in the third cycle, but the drain flag of that cycle
+       was registered from the room of the cycle before, which showed no
+       free line, and the list keeps it through the refill. A read issued
+       just before the load and the read issued again after the first
+       returned grant are both deferred behind the list, which is still
+       busy after 12 cycles.
    * - ``zero_cap``
-     - 309
+     - 317
      - <1 s
      - ``all requests granted and their lines taken``. With a cap of zero a
        read is deferred and never returns. This build leaves out the drain
        bound, which would fail first.
 
-The ``no_DRAIN_WAIT`` build still fails with the bound raised to 40 cycles
-(1,044,336 states, 29 s on one thread), so without the rule the list does not
-drain late, it never drains. With the rule the longest time the list stayed
-busy while the port took a line in every cycle was 11 cycles, for three
-requests that had been deferred while the port was stalled: two cycles until
-the cap room freed by the port shows in ``port_room_o``, then three cycles
-for each return (load, grant, register emptied). A bound of 11 cycles fails
-and 12 passes.
+We also ran a few builds once by hand, on one thread where a counterexample
+was expected. The ``no_DRAIN_WAIT`` build still fails with the bound raised
+to 40 cycles (2,684,400 states, 159 s on one thread), so without the rule
+the list does not drain late, it never drains. With the rule the longest
+time the list stayed busy while the port took a line in every cycle was 11
+cycles, for requests that had been deferred while the port was stalled: two
+cycles until the line freed by the port shows in ``port_room_o``, then three
+cycles for each return (load, then the link RAM read of the next head and
+its data, with the grant in the cycle after the load). A bound of 11 cycles
+fails and 12 passes. With ``DRAIN_AT_LOAD`` cleared the longest time was 14
+cycles (a bound of 14 fails and 15 passes, 745,392 states in about 40 s), so that
+build drains, but late.
 
 What the model found
 ^^^^^^^^^^^^^^^^^^^^
 
-The model found no counterexample to the plan at these sizes, and it confirms
-the stated drain bound of 4n cycles for a port that takes its lines. Its first
-version let a master issue reads of one ID into both classes, and a read of
-ID 0 in class 1 was granted while an older one of ID 0 waited at the head of
-class 0 for the cap. That is the ordinary class rule of the ingress (a burst
-takes the class of older bursts of its port, ID and direction that are not
-yet answered), which the deferral engine relies on, because it keeps the
-order of one ID only within one class list and the port list. The model
-applies that rule to every queued request.
+The drain flag needs a rule that the chapters leave open. ``port_drain_o`` is
+registered, so the flag shown in the cycle of a load was worked out a cycle
+earlier from an older ``port_room_o``, and it can be clear although the load
+has just found that the port takes its front. If the list then keeps that
+clear flag through its refill, which is one reading of the Request queue
+chapter and what the request queue does now, new heads of the port are deferred behind a list that is
+draining, which is what the drain rule is there to stop. The model sets the
+flag at a load instead, and the ``no_DRAIN_AT_LOAD`` run shows the cost of
+the other reading: the list of three requests is busy for up to 14 cycles,
+against the 4n = 12 cycles that the model checks after the Return section of
+the Port isolation and deferral chapter.
+
+Its first version let a master issue reads of one ID into both classes, and
+a read of ID 0 in class 1 was granted while an older one of ID 0 waited at
+the head of class 0 for the cap. That is the ordinary class rule of the
+ingress (a burst takes the class of older bursts of its port, ID and
+direction that are not yet answered), which the deferral engine relies on,
+because it keeps the order of one ID only within one class list and the port
+list. The model applies that rule to every queued request.
 
 Decisions made for the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* The request queue registers each grant and acts on it in the next cycle:
-  it pops the class list, appends a deferral and empties the returned-head
-  register. Its flags to the scheduler show its state at the start of the
-  cycle, so a deferral is seen as busy from two cycles after it was made and
-  is forwarded by the scheduler until then.
-* The forwarding of a returned grant only stops the scheduler from granting
-  the same head again. ``port_busy_o`` is one bit for the list and the
-  register together, so the scheduler cannot tell that the grant in flight
-  leaves the port idle, and a head that arrives in the next two cycles is
-  deferred onto an empty list. That costs one return and never breaks order.
-* ``port_room_o`` is the tracker's cap counter registered once, without the
-  link stage. The request queue then takes off the returned grants of the
-  last two cycles. Class grants of the port never need taking off, because no
-  class head is granted while its port is busy or a deferral of the port is
-  in flight, and the load check in the model counts every grant.
-* A head that reached PORT_WAIT while its list drains waits like a new head
-  and is not deferred.
-* ``port_drain_o`` is set while the list is empty and only the returned-head
-  register holds a request of the port, so heads wait for that request to be
-  granted instead of being deferred behind it.
-* A head is held by its port when its corrected cap flag is clear, and the
-  count goes on in a cycle in which ``refill_req_o`` stops class grants.
-* ``refill_req_o`` is set in the cycle after a load that leaves requests on
-  the list, and the link RAM read of the new list head is in the cycle after
-  that, whose class pop slot is free. A load never waits for it, because the
-  register cannot be empty again before then.
+* The request queue clears the returned-head register at the end of the
+  cycle of its grant and registers its flags from the next state, so a
+  returned grant of t shows in t+1 and the scheduler needs no correction of
+  its own for it. An earlier version of the model emptied the register a
+  cycle later and needed one (``FORWARD_RETURN``), which this timing makes
+  meaningless, so the switch is gone.
+* A deferral of t pops its class list at once in the model and is appended
+  in t+1, so it shows in ``port_busy_o`` in t+2. The scheduler counts it as
+  busy in t+1 (``FORWARD_DEFER_BUSY``).
+* ``port_room_o`` shows every grant up to t-2 and the request queue takes
+  its returned grant of t-1 off it (``LOAD_CORRECT``). A returned grant of t
+  needs no correction, because the register is not empty in t. Class grants
+  of the port never need one either, because no class head is granted while
+  its port is busy or a deferral of the port is in flight. The load check in
+  the model counts every grant.
+* The returned head is granted without a cap check, as in the scheduler,
+  and the load check alone keeps the port under its cap. The model leaves out
+  the block-wide flags, so the returned head is granted in the cycle after
+  its load.
+* ``port_drain_o`` is registered from the next state of the list, with the
+  port room of the cycle in which it is registered, less the returned grant
+  of the cycle before that. It
+  is set while the list is empty and only the returned-head register holds a
+  request of the port, so heads wait for that request to be granted instead
+  of being deferred behind it. A load sets it (``DRAIN_AT_LOAD``), and while
+  the next head comes from the link RAM the flag is kept.
+* A list's count goes up in each cycle in which its head is held by its
+  port, and otherwise pauses. It restarts when the list is empty at the end
+  of a cycle, after a deferral of the list, and when a head is granted after
+  fewer counted cycles than ``SHORT_WAIT``, and it carries over to the next
+  head otherwise. Every head is of the one port. The model restarts the count
+  in the cycle of the grant and counts the first cycle of the next head,
+  which the scheduler does not, and that only moves the deferral a cycle
+  earlier, as a PORT_WAIT one lower would. Every class is due in every
+  cycle.
+* A head whose count reached PORT_WAIT is deferred only while it is still
+  held, and a head that fits is granted whatever its count. A head whose
+  count reached PORT_WAIT while its list drains waits like a new head.
+* The count goes on in a cycle in which ``refill_req_o`` stops class grants.
+* After a load that leaves entries on the list, the link RAM read of the new
+  head is in the next cycle, or with ``refill_req_o`` in the cycle after
+  that if a class head was granted or deferred in the load cycle, and the
+  head is valid two cycles after the read. With one port that happens only
+  when ``DRAIN_WAIT`` is cleared, because a list that loads is busy and
+  draining, so a list returns a request every three cycles.
 * An enqueue waits in the cycle of an append, as the plan says, and a
   deferral always finds the append slot free.
 * Among deferrals that are due, and among class heads that fit, the choice
@@ -807,11 +870,12 @@ What the model leaves out
   over the eight lists and the other ports' use of the returned-head register.
   With one port the register can only be held by the port's own request.
 * Writes, atomics, write tags and the write list of the port.
-* Block-wide resources: read tags, the shared and streaming buffers, and the
-  hold that a returned head waiting for them takes, as an expired class does.
-* Peer lists, congestion control, the watchdog and min-rate levels and DRR
-  order, which only choose among heads that the model already lets the
-  scheduler choose freely.
+* Block-wide resources: read tags, the shared and streaming buffers, the
+  returned head's fit flags, and the hold that a returned head waiting for
+  them takes, as an expired class does.
+* Peer lists, congestion control, class limits, the watchdog and min-rate
+  levels, DRR order and the due test of the count, which only choose among
+  heads that the model already lets the scheduler choose freely.
 * Reads of more than one line, the memory latency and out-of-order
   responses. A line is at the port from the cycle after its link stage.
 * The header caps at the handshake, other than as the number of requests
@@ -822,7 +886,7 @@ Tests to write
 
 Each counterexample becomes a directed test of the scheduler and request
 queue unit testbench, or at the top level where noted. All use one port whose
-PORT_CAP is set to two 64-byte lines, PORT_WAIT to 2 and R under the test's
+PORT_CAP is set to two 64-byte lines, PORT_WAIT to 16 and R under the test's
 control.
 
 .. list-table::
@@ -833,14 +897,9 @@ control.
      - Expected
    * - ``no_FORWARD_DEFER_BUSY``
      - two reads of ID 0 fill the cap with R low, then reads A and B of ID 0
-       in one class; R is raised for one cycle, the cycle in which A's count
-       reaches PORT_WAIT
+       in one class; R is raised for one cycle, the cycle in which A is
+       deferred
      - B is deferred behind A, and A is granted first
-   * - ``no_FORWARD_RETURN``
-     - a read deferred with R low, then R high so that it returns, with a
-       free line in the cycle after its returned grant
-     - the returned head is granted once, and ``ret_head_o`` is not granted in
-       the cycle after its grant
    * - ``no_INFLIGHT_CAP``
      - three reads of one class issued back to back with R low
      - two are granted, the third waits, and the port never holds more than
@@ -856,3 +915,9 @@ control.
        cycle so that the first returns and is granted
      - the second front is not loaded until the cap has a line free counting
        that grant, checked against the tracker's count in every cycle
+   * - ``no_DRAIN_AT_LOAD``
+     - two reads deferred with R low at the cap, then R high for good while
+       the master issues a read in every cycle that the port has a free
+       header
+     - ``port_drain_o`` is set from the cycle after each load, no read is
+       deferred while the list drains, and the list is empty within 4n cycles
