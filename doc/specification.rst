@@ -86,6 +86,7 @@ Chapters
    spec/protocol_models
    spec/target
    spec/csr
+   spec/peer_congestion
 
 Area trades
 -----------
