@@ -845,43 +845,83 @@ RAM would delay the release of the count by a cycle. It stays in flip-flops
 unless timing closure needs the 640.
 
 The unit budgets are planned again as follows. The old budgets add up to
-53,000 and no longer match the measured units after port isolation, so the
-new table starts from the units as ``make flops`` measures them now and
-adds the estimates.
+53,000 and no longer match the units after port isolation, so the new ones
+start from what ``make flops`` measures now (57,787 in all) and add the
+estimates with some rounding.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Instances
+     - Measured now
+     - Added (estimate)
      - New budget
-     - Change from this plan
    * - ``tl_tracker``
-     - as measured plus 20
-     - +20
-   * - ``tl_ingress`` (four), ``tl_target``
-     - as measured
-     - none
+     - 1
+     - 16,651
+     - 20
+     - 16,700
+   * - ``tl_ingress``
+     - 4
+     - 10,576 (2,644 each)
+     - 0
+     - 10,600
+   * - ``tl_target``
+     - 1
+     - 7,779
+     - 0
+     - 7,800
    * - ``tl_req_queue``
-     - as measured plus 420
-     - +1,300, less 880 for the block free list
-   * - ``tl_flit_pack``, ``tl_flit_unpack``, ``tl_retry``
-     - as measured
-     - none
+     - 1
+     - 7,386
+     - 420 (1,300 less 880)
+     - 7,850
+   * - ``tl_flit_pack``
+     - 1
+     - 4,410
+     - 0
+     - 4,450
+   * - ``tl_flit_unpack``
+     - 1
+     - 3,546
+     - 0
+     - 3,550
    * - ``tl_csr``
-     - as measured plus 20
-     - +15
+     - 1
+     - 2,732
+     - 15
+     - 2,760
+   * - ``tl_retry``
+     - 1
+     - 2,510
+     - 0
+     - 2,550
    * - ``tl_sched``
-     - as measured plus 60
-     - +50
+     - 1
+     - 1,649
+     - 50
+     - 1,720
    * - ``tl_cc``
-     - as measured plus 880
-     - +880
-   * - ``tl_watchdog``, ``tl_link_ctrl``
-     - as measured
-     - none
+     - 1
+     - 348
+     - 880
+     - 1,250
+   * - ``tl_watchdog``
+     - 1
+     - 160
+     - 0
+     - 160
+   * - ``tl_link_ctrl``
+     - 1
+     - 40
+     - 0
+     - 40
    * - block
-     - 59,200
-     - +1,383, leaving about 800 for timing closure
+     -
+     - 57,787
+     - 1,385
+     - 59,430, with about 570 left for timing closure
 
 Open points
 -----------
