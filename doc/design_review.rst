@@ -649,3 +649,141 @@ chapter, and no RTL, and found the rest. Each fix is in that chapter.
      - Header caps of 64 for reads and for writes, so the four ports' caps add
        up to the 512 headers.
      - ``tb_isolation_two_stalled``, ``tb_review_held_at_shared_full``
+
+Per-peer congestion control review
+----------------------------------
+
+The plan for per-peer congestion control was reviewed twice before any RTL
+was written. The review of the architecture found cases 13 to 17, the first
+five rows below. The second had the detailed plan in the Per-peer congestion
+control chapter and found the rest. Each fix is in that chapter. The feature
+is not built, so none of the tests below exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P is limited and read r1 (port 0, ID 5) is deferred to it. Software
+       turns per-peer control off or the scheduler to FIFO mode, the hold on
+       ID 5 lifts, and r2 (ID 5, to Q) is granted before r1 returns.
+     - critical
+     - In every scheduler and CC mode, heads of an ID with deferred requests
+       are deferred behind them or wait, and the returned level keeps
+       draining the lists. DEFER_STATUS reads 0 once they are empty.
+     - ``peer_mode_switch`` (planned, not written yet)
+   * - Strict priority with groups 0 to 6 busy. P's list holds a class-7
+       write ahead of class-0 reads, and returned requests granted through
+       their own class leave the reads behind a write that only the watchdog
+       serves.
+     - critical
+     - Returned heads are granted on a level of their own above min rate and
+       DRR, from one returned-head register, and charge their deficit only
+       as far as zero.
+     - ``peer_strict_low_first`` (planned, not written yet)
+   * - The new state needed about 5,700 flip-flops against 4,930 left, all in
+       arrays below the wrappers' macro threshold.
+     - major
+     - Rates and ages go into a forced register-file macro visited by a
+       sweep, one returned-head register replaces sixteen, and the unit
+       budgets are planned again before the RTL.
+     - ``make flops`` with the feature in, under 60,000 and within each
+       unit's budget (planned, not written yet)
+   * - An ID alternating between two peers was held at the ingress at each
+       switch, a round trip with no congestion at all, and a held AW stopped
+       the port's whole W channel.
+     - major
+     - No hold at the ingress. A head whose port, ID and direction has
+       deferred requests is deferred behind them.
+     - ``peer_id_alternate`` (planned, not written yet)
+   * - A deferral and a completed write append to the 1R1W link RAM in the
+       same cycle. With one peer, every request to it was deferred and
+       returned, at most one grant every other cycle.
+     - major
+     - A deferral takes its cycle's grant slot and the append slot, and a
+       head to a free peer is granted directly unless its ID has deferred
+       requests.
+     - ``rq_peer_append`` with the link RAM port assertion,
+       ``peer_one_congested`` (planned, not written yet)
+   * - A peer list's only entry is loaded, and its refill copies the stale
+       link word and returns a free or granted entry again. Or a deferral
+       appends behind an entry that leaves in its pop or append cycle and is
+       then on no list.
+     - critical
+     - The refill compares the tail RAM with the entry that left, with two
+       cycles of appends forwarded. An append whose old tail leaves writes
+       the head RAM, and the refill is dropped.
+     - ``rq_peer_append`` with loads and moves of a list's only entry, the
+       ownership assertion on (planned, not written yet)
+   * - A read moved from P's list to port list 0 while port 0 holds R low.
+       The next read of its ID waits for P's list, which drains, and holds
+       its class for every port as long as port 0 stalls.
+     - critical
+     - A head whose port list is busy without draining is deferred, not kept
+       waiting, and is moved behind its ID when staged.
+     - ``peer_moved_port_stall`` (planned, not written yet)
+   * - A port list whose front goes to a limited peer counts as draining, so
+       every read head of that port waits at its class head until the peer
+       refills, about 1,300 cycles.
+     - major
+     - While peer limits are on, a port list drains only when its front's
+       peer is not limited.
+     - ``peer_port_list_limited`` (planned, not written yet)
+   * - A peer list whose front's class is over its cap counts as draining,
+       and the next head of an ID deferred behind it stops its class until
+       the cap admits the front. The picker stages that front again and again.
+     - major
+     - The class of each peer list's front is kept in flip-flops. Such a list
+       does not drain and the picker skips it.
+     - ``peer_capped_front`` (planned, not written yet)
+   * - IDs 0 to 7 to a marked peer fill all four buckets of a port, so the
+       port's reads of IDs 8 to 15 to a free peer run at the marked peer's
+       rate.
+     - major
+     - One bit per port, direction and ID. A head is held by its bucket only
+       when its own bit is set.
+     - ``peer_two_ratio`` with split IDs on one port, ``rq_peer_id_order``
+       (planned, not written yet)
+   * - A class grant in t - 1 and a loaded front of the same port in t both
+       take the port's last free lines, and the port ends over its PORT_CAP.
+     - major
+     - A staged or loaded front counts in its port's ``port_busy`` for class
+       heads, and the load takes the class grant of t - 1 off the port's
+       room.
+     - ``rq_peer_lists``, ``trk_returned`` with peer lists and
+       ``ReturnWithinLoadCap_A`` on (planned, not written yet)
+   * - A stalled port's read to a limited peer reaches PORT_WAIT and goes to
+       the peer's list, since the grant carries no reason. Every later read
+       of the port then waits another PORT_WAIT.
+     - major
+     - A deferral for the port is granted as ``GrantDeferPort`` and goes to
+       the port list.
+     - ``sched_port_wait`` in per-peer mode (planned, not written yet)
+   * - MODE set in the first cycle after reset. The sweep reads unwritten
+       entries of the peer macro, and a rate above full or an X limited flag
+       follows.
+     - major
+     - The first epoch after reset and after every entry into per-peer mode
+       writes every entry, with marks and limits off.
+     - ``cc_peer_aimd`` from random macro contents (planned, not written yet)
+   * - A WINDOW or PERIOD above 65,472 cycles rounds up to 1,024 epochs,
+       which a 10-bit age never reaches.
+     - minor
+     - The epoch counts are clamped to 1,023.
+     - ``cc_peer_aimd`` at 0xFFFF (planned, not written yet)
+   * - A committed write has no peer for its list entry, because the summary
+       RAM and the append pipeline do not carry one.
+     - minor
+     - Six bits more in the summary RAM and the append pipeline.
+     - ``rq_peer_lists`` with writes (planned, not written yet)
+   * - The wait bound's example took STEP for the reset floor, and the
+       controller's registers and the macro area of the budget moves were
+       underestimated.
+     - minor
+     - The example is about 530 cycles at MIN_RATE 64, ``tl_cc`` gets 1,300
+       flip-flops and the moves cost 81 um2.
+     - ``peer_strict_low_first``, ``make flops`` per unit (planned, not
+       written yet)

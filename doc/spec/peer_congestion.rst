@@ -1,6 +1,9 @@
 Per-peer congestion control
 ===========================
 
+Per-peer congestion control is not built yet, and this chapter is its plan as
+reviewed.
+
 Congestion at one peer must slow only the traffic to that peer. The
 per-class controller cannot do that, because a mark from one peer lowers the
 rate of the whole class. We add a second controller with 64 peer entries,
@@ -11,8 +14,7 @@ The parking is done by the deferral engine of port isolation, which we
 extend from eight port lists to 72 lists in the same link RAM. CC_CTRL
 selects off, per class or per peer at run time.
 
-This chapter is the plan of the change, to be reviewed before the RTL is
-written. All flip-flop and area figures in it are estimates unless a make
+Every flip-flop and area figure in this chapter is an estimate unless a make
 target is named.
 
 Peers
@@ -37,6 +39,12 @@ request already queued keeps the peer it was charged and deferred under.
    * - summary in the link RAM word (``link_t``)
      - 6, the word goes from 52 to 58 bits
      - none, the four 128 x 64 macros have the room
+   * - summary RAM, from which a write's link word is built at its commit
+     - 6, from 23 to 29 bits
+     - none, the same four macros
+   * - two-stage append pipeline of the commit
+     - 6 per stage
+     - 12 flip-flops
    * - header RAM word, for ``pop_o`` and the tracker
      - 6, from 133 to 139 bits
      - none, three columns of 64 bits
@@ -62,15 +70,18 @@ with the congestion-experienced bit set. The bit is ``ce``, bit 106 of the
 request header, taken from the reserved field (which becomes 127:107). The
 packer always sends it clear. A switch on the path may set it, and must then
 rewrite the flit CRC. In the testbench a switch stage of the lane model does
-exactly that for requests to chosen peers. The target carries ``ce`` in its
+exactly that for requests to chosen peers. The stage is placed before the
+lane model's error injection, so a flit that the injection corrupts still
+arrives with a bad CRC. The target carries ``ce`` in its
 inbound header FIFO (80 to 81 bits, still two macro columns) and ORs it into
 the mark that it already takes as the request leaves the inbound queue.
 TGT_MARKS counts both kinds.
 
 The tracker writes the peer of every granted request into the first copy of
 its tag table with the rest of the entry. A response header reads that copy
-in its arrival cycle, which it already does for reads and atomics, and now
-also for plain writes at the write tag's row. One cycle after the header is
+in its arrival cycle, which it already does for reads and atomics. Write
+responses now use the same read port at the write tag's row. The port is
+free for them, because one response header is processed per cycle. One cycle after the header is
 processed the tracker hands the controller the class, the peer and the mark
 of the response. The response's ``src_node`` is not used, because the switch
 may deliver several nodes to one target (the testbench does) and because a
@@ -122,6 +133,12 @@ cycles are 4 and 16 epochs). A mark therefore takes effect at the next visit
 of its peer, at most 64 cycles later, and a peer is cut at most once per
 window. Ages rather than stamps against a global epoch count need no wrap
 rule, and cost nothing, because the sweep writes every entry back anyway.
+
+The epoch counts of WINDOW and PERIOD are clamped to 1,023, the value at
+which the ages saturate. Without the clamp a WINDOW or PERIOD of 65,473 to
+65,535 cycles would round up to 1,024 epochs, which an age never reaches, and
+a peer would never be cut again after its first cut, or never rise. The clamp
+shortens such a window by less than one epoch.
 
 The marks of one epoch are collected in a 64-bit vector. A marked response
 sets its peer's bit. The visit of a peer takes the bit and clears it, and a
@@ -225,7 +242,16 @@ changed under traffic.
 
 Leaving per-peer mode clears every limited flag in the next cycle, and the
 visits set the rates to full rate and the levels to zero within one epoch.
-Entering it starts every peer at full rate with an empty bucket. The
+Entering it starts every peer at full rate with an empty bucket.
+
+The entry macro has no reset. After reset, and on every entry into per-peer
+mode, the sweep therefore spends one whole epoch writing full rate, saturated
+ages and a zero residue into every entry, and marks and limits stay off until
+that epoch ends (one flag, with the sweep pointer). Otherwise a MODE written
+in the first cycle after reset would let the sweep read power-up contents
+(a rate above 1,024 that no mark brings down, or X on the limited flags in
+simulation), and leaving and entering the mode within 64 cycles would keep
+the old rates of the peers not yet visited. The
 scheduler registers ``peer_limits_on`` (per-peer mode and not FIFO mode) for
 the request queue, so FIFO mode never defers for a peer and lets the peer
 lists drain.
@@ -242,30 +268,31 @@ Per-ID state
 ~~~~~~~~~~~~
 
 A deferral reorders a class list across peers and IDs, and AXI needs the
-order kept within one port, ID and direction. The request queue keeps, for
-each port, ID and direction, the number of its deferred requests (on any
-list or in the returned-head register) and the list that holds its youngest
-deferred request. The count goes up at a deferral and down at the returned
-grant.
+order kept within one port, ID and direction. The rule is that a class head
+whose port, ID and direction has deferred requests goes behind them on their
+list, whatever its own peer. A peer list may therefore hold requests to other
+peers, and they return with it. A head that has nothing deferred for its
+port, ID and direction and whose peer is not limited is granted from its
+class list as before.
 
-The rule is that a class head whose port, ID and direction has deferred
-requests goes behind them on that list, whatever its own peer. A peer list
-may therefore hold requests to other peers, and they return with it. A head
-that has nothing deferred for its port, ID and direction and whose peer is
-not limited is granted from its class list as before.
+The request queue keeps the state in two parts. There are 32 buckets,
+indexed by the port, the direction and a 2-bit hash of the ID
+(``id[1:0] ^ id[3:2]``, folded the same way from eight bits). Each bucket
+holds a 10-bit count of its deferred requests, on any list or in the
+returned-head register (up to the 512 headers), and the 7-bit number of the
+list that holds its youngest deferred request. The count goes up at a
+deferral and down at the returned grant. Beside the buckets there is one bit
+per port, direction and ID, 128 bits at AxiIdWidth 4. At eight ID bits the
+ID is folded to four bits by an XOR of its halves, so there are still 128.
+An ID's bit is set when a request of that ID is deferred and cleared when its
+bucket's count reaches zero, so it is set whenever the ID has anything
+deferred.
 
-A head whose port, ID and direction has deferred requests on a list that is
-draining waits at its class head, neither granted nor deferred, until its
-count is zero. A peer list drains while its peer is not limited, and a port
-list as in the port isolation chapter. The waiting head takes no DRR turn,
-forms no hold and does not keep the round from ending. Without this rule an
-ID that keeps issuing faster than its list returns would never get its list
-empty again, and would run at the list's return rate for good.
-
-The per-ID state is kept in 32 buckets of flip-flops, indexed by the port,
-the direction and a 2-bit hash of the ID (``id[1:0] ^ id[3:2]``, folded the
-same way from eight bits). Each bucket holds a 10-bit count (up to the 512
-headers) and a 7-bit list number.
+A head is held by its bucket only when its own bit is set. For example, port
+0 reads with IDs 0 to 7 from a marked peer A and with IDs 8 to 15 from a free
+peer B. After four deferrals to A every read bucket of port 0 names A's list,
+but the heads to B have their bits clear and are granted directly. With the
+buckets alone, B would run at A's rate.
 
 .. list-table::
    :header-rows: 1
@@ -279,18 +306,58 @@ headers) and a 7-bit list number.
    * - exact, AxiIdWidth 8
      - 4 x 2 x 256 = 2,048
      - 34,816
-   * - hashed, any ID width
-     - 32
-     - 544
+   * - 32 hashed buckets and 128 per-ID bits, any ID width
+     - 32 + 128
+     - 672
 
-The exact state at four ID bits does not fit the budget, and at eight bits
-it would be a table too large for flip-flops that 33 heads must look up in
-every cycle, which no macro can serve. The hash keeps the order, because
-every ID of a bucket is then handled as one ID. Its weakness is that an ID
-sharing a bucket with a deferred ID is deferred behind it, to a peer it may
-not use, and waits for that peer's rate. The hash sends IDs 0 to 3, and 0,
-4, 8 and 12, to different buckets, so a DMA engine with a few consecutive or
-strided IDs does not meet itself. IDs 0 and 5 share a bucket.
+Exact counts and list numbers at four ID bits do not fit the budget, and at
+eight bits they would be a table too large for flip-flops that 33 heads must
+look up in every cycle, which no macro can serve. The hash keeps the order,
+because the list choice treats every ID of a bucket as one ID. What it costs
+is that an ID deferred while another ID of its bucket has deferred requests
+goes to that ID's list, to a peer it may not use, and waits for that peer's
+rate as well. The hash sends IDs 0 to 3, and 0, 4, 8 and 12, to different
+buckets, so a DMA engine with a few consecutive or strided IDs does not meet
+itself. IDs 0 and 5 share a bucket. With 64 buckets the block would have
+about 540 flip-flops more, which it cannot spare, and the per-ID bits already
+remove the case that matters (a free peer's IDs held by a marked peer).
+
+Draining and waiting
+~~~~~~~~~~~~~~~~~~~~
+
+A list drains while its front can go:
+
+* a peer list while its peer is not limited and its front's class is not
+  limited (the class of every peer list's front is kept in flip-flops, 64 x 3
+  bits),
+* a port list as in the port isolation chapter, and while peer limits are on
+  only when its front's peer is not limited as well.
+
+A head whose bit is set and whose bucket's list drains waits at its class
+head, neither granted nor deferred, until its bit clears. The waiting head
+takes no DRR turn, forms no hold and does not keep the round from ending.
+Without this rule an ID that keeps issuing faster than its list returns would
+never get its list empty again, and would run at the list's return rate for
+good.
+
+Both conditions on the front are needed because a waiting head stops its
+whole class for every port. For example, port 0 stalls past PORT_WAIT, and
+its reads to P and Q go to port list 0. Port 0 then recovers while P is at its
+floor. If port list 0 counted as draining, every read head of port 0 would
+wait at its class head until P refills, about 1,300 cycles at the reset floor
+with a debt of 4,096 bytes, and its classes would stop for ports 1 to 3 as
+well. With the rule, those heads are deferred onto port list 0 instead. The
+same holds for a peer list whose front belongs to a class over its MAX_RATE
+cap.
+
+A head whose bit is set is deferred, not kept waiting, when its port list is
+busy and does not drain. Rule 1 below sends it to its bucket's list, and when
+it is staged it is moved to the port list behind the requests of its ID. For
+example, read r1 (port 0, ID 5, class 2) is staged from P's list while port 0
+holds R low, and is moved to port list 0. Its bucket still names P's list,
+which drains, so without this rule r2 (port 0, ID 5, class 2) would wait at
+the head of class 2 as long as port 0 stalls, and the class-2 reads of ports
+1 to 3 with it. This holds in every CC mode.
 
 Choosing the list
 ~~~~~~~~~~~~~~~~~
@@ -300,11 +367,21 @@ where it goes, at the pop, from its own state, which includes every
 deferral and returned grant before it:
 
 #. If the head's bucket has deferred requests, it goes to the bucket's list.
-#. Otherwise, if its port list is busy or the head was held by its port for
-   PORT_WAIT, it goes to its port list.
+#. Otherwise, if its port list holds requests or the grant kind is
+   ``GrantDeferPort``, it goes to its port list.
 #. Otherwise it goes to its peer's list.
 
-The deferral then records the list in the bucket and counts it.
+The deferral then records the list in the bucket, sets the ID's bit and
+counts it.
+
+The PORT_WAIT counts live in the scheduler, so it tells the request queue why
+it defers. A deferral for the port is granted as ``GrantDeferPort``, the
+fourth value of ``grant_kind_e``, when the port isolation rules defer the
+head for its port (PORT_WAIT) or its port list is busy. Every other deferral
+stays ``GrantDefer``. Without the kind a stalled port's read to a limited
+peer would go to the peer's list, the port list would stay empty, and every
+later read of that port would hold its class for another full PORT_WAIT
+before it is deferred.
 
 Deferral timing
 ~~~~~~~~~~~~~~~
@@ -315,21 +392,26 @@ cycles after its grant (one cycle later than the port lists now). The tail
 RAM is read in the pop cycle and the append writes the link RAM word of the
 old tail and the new tail in the cycle after. A second deferral to the same
 list in the next cycle takes the tail from the append in flight.
-``port_busy_o`` and the bucket flags show a deferral in t + 3, and the
+``port_busy_o`` and the head flags show a deferral in t + 3, and the
 scheduler forwards its own deferrals of the last two cycles (port list and
-bucket) instead of one.
+ID) instead of one.
 
 A deferral still takes the grant slot of its cycle and the append slot, so
 the link RAM keeps one read and one write per cycle, and while nothing is
-deferred one grant and one enqueue per cycle are kept.
+deferred one grant and one enqueue per cycle are kept. The request queue
+plans its append slots two cycles ahead, so ``defer_ok_o`` in cycle t says
+that a deferral granted in t finds the append slot of t + 2 free. An enqueue
+or commit whose append would meet that deferral waits. A move (see Return)
+that wants the same slot as a deferral waits a cycle in the staging register,
+because the scheduler cannot take a deferral back.
 
 Peer list storage
 ~~~~~~~~~~~~~~~~~
 
 A port list keeps its head in about 62 flip-flops. For 64 peer lists that
 would be about 4,000, so the head and the tail of each peer list are kept in
-two forced macros. Only two vectors of flip-flops remain per list:
-``nonempty`` and ``ready`` (the head RAM holds the valid front).
+two forced macros. Only ``nonempty``, ``ready`` (the head RAM holds the
+valid front) and the 3-bit class of the front remain in flip-flops per list.
 
 .. list-table::
    :header-rows: 1
@@ -360,11 +442,13 @@ Return
 
 The returned-head register is loaded round robin over the 72 lists. The
 port lists offer their fronts from flip-flops as now. The peer lists offer
-theirs through one staging register: a picker takes the next peer list after
-the round-robin pointer that is ``ready`` and whose peer is not limited,
-reads its head RAM, and registers the front two cycles later. The load then
-takes the first candidate from the pointer, where the staged front counts as
-the candidate of its own list. A staged front is checked as follows:
+theirs through one staging register. A picker takes the next peer list after
+the round-robin pointer that drains and is ``ready``, reads its head RAM, and
+registers the front two cycles later. It keeps at most one head RAM read in
+flight and skips the list that is staged, so one list is never staged twice.
+The load then takes the first candidate from the pointer, where the staged
+front counts as the candidate of its own list. A staged front is checked as
+follows:
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +457,7 @@ the candidate of its own list. A staged front is checked as follows:
      - Action
    * - its peer has become limited
      - dropped from the stage, the list keeps it
-   * - its port list (port and direction) is busy
+   * - its port list (port and direction) holds requests
      - moved to the port list
    * - its port cannot take it (the port isolation rules)
      - moved to the port list
@@ -392,19 +476,49 @@ is not limited, besides the port isolation conditions. It is never moved to
 a peer list, because a later request of its bucket on the port list could
 then pass it.
 
+A staged front, or a loaded one from a peer list, counts in ``port_busy`` of
+its port and direction for the class heads. Such a port drains, since a front
+that its port cannot take is moved at once, so its class heads wait the few
+cycles until the front is granted instead of taking the same cap room. At the
+load the request queue takes a class grant of t - 1 to the front's port off
+``port_room_o``, as it does for a returned grant. Without this a class read
+granted in t - 1 with exactly the port's free lines and a front of the same
+port loaded in t would both be granted, and the port would end over its
+PORT_CAP. Rule 2 and the move check look only at whether the port list holds
+requests, so two peer lists of one port that both drain never send each other
+through the port list.
+
 After a load or a move the peer list's next head is read from the link RAM
 in a cycle without a class pop, with the refill request of the port lists,
 and written to the head RAM. One peer list returns a request at most every
 six cycles (refill read, two cycles to the registered link word, the head
 RAM write, pick and stage), and the register takes one at most every two
-cycles from all lists together.
+cycles from all lists together. When the refilled list is the picker's next
+choice, the link word is written into the staging register as well, which
+saves the head RAM read and brings a lone list to about four cycles. The
+bypass costs about 60 flip-flops. The wait bound keeps six cycles, because
+the bypass helps only when no other list is picked first.
+
+The refill must know whether the entry that left was the list's last, since
+nothing in flip-flops says so. In the refill cycle the tail RAM is read,
+which is free then because a refill takes a cycle without a class pop, and
+compared with the entry that left, with the appends of that cycle and the
+cycle before forwarded. A match means the list is empty, and ``nonempty`` and
+``ready`` are cleared. An append whose old tail is loaded or moved in the
+append's pop cycle or append cycle writes the head RAM and sets ``ready``,
+as an append to an empty list does, and the refill of that list is dropped.
+Without the compare a refill would copy the stale link word of the last
+entry and return a free or granted entry a second time, and without the
+append rule a deferral would write the link word of an entry that has left
+and be on no list at all.
 
 For example, reads r1 (port 0, ID 5, peer P) and r2 (port 0, ID 5, peer Q)
 are at the heads of classes 1 and 2, with P limited and Q not. r1 is
 deferred to P's list, and its bucket records P's list. r2 is then deferred
 behind it on P's list, though Q is free. When P's bucket refills, r1 is
-staged, loaded and granted, then r2. A read r3 (port 0, ID 6, peer Q) in a
-bucket with nothing deferred is granted directly in the meantime.
+staged, loaded and granted, then r2. A read r3 (port 0, ID 0, peer Q), which
+shares r1's bucket but has its own bit clear, is granted directly in the
+meantime.
 
 Grant levels
 ------------
@@ -413,8 +527,9 @@ The scheduler's levels stay as in the port isolation chapter: watchdog,
 returned head, deferral, min rate, DRR. The request queue registers three
 flags for every head it shows (both heads of each list), from the next-head
 offers it already makes for the tracker: ``peer_limited``, ``id_deferred``
-(its bucket has deferred requests on a list that is not draining) and
-``id_waits`` (its bucket has deferred requests on a list that drains).
+and ``id_waits``. A head is ``id_waits`` when its ID's bit is set, its
+bucket's list drains, and its port list is not busy without draining. A head
+with its bit set that is not ``id_waits`` is ``id_deferred``.
 
 A head is deferrable when it is ``id_deferred``, or ``peer_limited`` with
 ``peer_limits_on``, or under the port isolation rules. It waits when it is
@@ -438,17 +553,16 @@ peer pays them back before it is free again.
 Modes and order
 ---------------
 
-Deferral never reorders requests of one bucket, so never those of one port,
-ID and direction, in any scheduler or CC mode. Per-peer limits apply only in
-per-peer mode outside FIFO mode. In the other modes no head is deferred for
-its peer, but heads of a bucket that has deferred requests are still
-deferred behind them or wait, and the returned level keeps serving the
-lists.
+Deferral never reorders requests of one port, ID and direction, in any
+scheduler or CC mode. Per-peer limits apply only in per-peer mode outside
+FIFO mode. In the other modes no head is deferred for its peer, but heads of
+an ID with deferred requests are still deferred behind them or wait, and the
+returned level keeps serving the lists.
 
 When per-peer mode is left, or the scheduler goes to FIFO mode, every peer
 list drains at once: no peer is limited, so every staged front is loaded or
-moved, and heads of buckets with deferred requests wait. CC_CTRL.DEFERRED
-reads 1 while any of the 72 lists or the returned-head register holds a
+moved, and heads of IDs with deferred requests wait. DEFER_STATUS is
+nonzero while any of the 72 lists or the returned-head register holds a
 request, and software waits for it to read 0 before it relies on the new
 mode. Going back to per-peer mode while the lists drain is allowed, and the
 lists then hold their fronts again as their peers fill.
@@ -461,8 +575,10 @@ the count, since the head changes. A head to a limited peer is deferred
 within a few cycles (the deferral level is above min rate and DRR), so a
 class rarely expires on it, and if it does its head is granted on the
 watchdog level. A waiting head is timed and can expire its class, but it is
-not granted until its bucket is clear, and its wait is then bounded by the
-drain of its list (below) rather than by the threshold.
+not granted until its ID's bit clears. The watchdog target of the threshold
+plus 64 cycles therefore does not hold for a waiting head, as it does not for
+one that waits on a port list. Its wait is bounded by the drain of its list
+(below) instead.
 
 Wait bound
 ~~~~~~~~~~
@@ -477,11 +593,12 @@ requests up to and including it, returns within
 cycles once its port can take each front, where D is P's debt when the
 request was deferred (at most 4,096 bytes), 64 is one epoch of fill, and k is
 the number of lists that can be loaded meanwhile. Grants to P by expired
-classes add their bytes to B. The tracker's time to free block-wide
+classes, and direct grants to P of IDs with nothing deferred while P is not
+limited, add their bytes to B. The tracker's time to free block-wide
 resources for each front comes on top, as for port lists. For example, with
-P at the reset floor (16, 1/64 of the link) at x4, the 16th read of 64 bytes
-on P's list with a debt of 256 bytes returns within (1,024 + 256) / 0.87 + 64
-+ 96, about 1,630 cycles.
+P at the reset floor (MIN_RATE 64, 1/16 of the link) at x4, the 16th read of
+64 bytes on P's list with a debt of 256 bytes returns within
+(1,024 + 256) / 3.47 + 64 + 96, about 530 cycles.
 
 With per-peer mode off the same bound holds with the first term dropped, so
 a list of n requests drains within max(6, 2k) x n cycles plus the tracker's
@@ -511,6 +628,13 @@ Interfaces
      - request queue to scheduler
      - per head and next head of each list: ``peer_limited``,
        ``id_deferred``, ``id_waits``, registered
+   * - ``grant_t.kind``
+     - scheduler to request queue, tracker, watchdog
+     - adds ``GrantDeferPort`` (2'd3), a deferral for the head's port
+   * - ``defer_ok_o``
+     - request queue to scheduler
+     - a deferral granted in this cycle finds the append slot two cycles
+       later free, registered
    * - ``peer_limited_i``
      - ``tl_cc`` to request queue
      - 64 limited flags, registered, two cycles after the charging grant's
@@ -535,9 +659,9 @@ Interfaces
    * - ``cc_status_t.peer_rate``, ``.peer_rate_valid``
      - ``tl_cc`` to registers
      - CC_PEER_RATE
-   * - ``defer_status_o.peer_busy``, ``.deferred``
+   * - ``defer_status_o.peer_busy``
      - request queue to registers
-     - DEFER_STATUS.PEER_BUSY, CC_CTRL.DEFERRED, registered
+     - DEFER_STATUS.PEER_BUSY, registered
 
 Registers
 ---------
@@ -564,7 +688,7 @@ Registers
      - CC_CTRL
      - RW
      - 0x00000010
-     - MODE [1:0], SHIFT [7:4], DEFERRED [8] (read only)
+     - MODE [1:0], SHIFT [7:4]
    * - 0x310
      - CC_PEER_INDEX
      - RW
@@ -577,9 +701,8 @@ Registers
      - RATE [10:0], VALID [16]
 
 A SHIFT above 4 is stored as 4, and a MODE of 3 as 2. PEER_BUSY is set while
-any peer list holds a request. DEFERRED is a read-only field of a read-write
-register, so ``sw/gen_tl_regs.py`` gets an access type per field for it.
-DEFERRALS counts per class every class list head moved to a port or peer
+any peer list holds a request, so DEFER_STATUS is nonzero whenever anything
+is deferred. CC_CTRL gets no status bit of its own. DEFERRALS counts per class every class list head moved to a port or peer
 list. Moves from a peer list to a port list are not counted.
 
 Assertions
@@ -588,30 +711,36 @@ Assertions
 The request queue asserts that an entry is in exactly one of the 72 lists, a
 class list or the returned register, with 72 list values in the ownership
 bits of the checks. A bucket's count equals its entries on lists and in the
-register. Every entry of a bucket sits on the bucket's list or on a port list
-ahead of it, and entries of one bucket are appended in sequence order. A move
-takes only a staged front whose port list is busy or whose port refuses it,
-and a load only a front whose peer and class are not limited and whose port
-can take it. The link RAM has at most one write and one read per cycle, and
-the head RAM at most one write.
+register, and an ID with any entry there has its bit set. Every entry of a
+bucket sits on the bucket's list or on a port list ahead of it, and entries
+of one bucket are appended in sequence order. A move takes only a staged
+front whose port list holds requests or whose port refuses it, and a load
+only a front whose peer and class are not limited and whose port can take
+it. A refill never reads the link word of its list's tail. The link RAM has
+at most one write and one read per cycle, and the head RAM at most one
+write.
 
 The scheduler asserts that no ``id_deferred`` or ``id_waits`` head is granted
-on any level, the watchdog included, counting its own deferrals in flight.
+on any level, the watchdog included, counting its own deferrals in flight,
+and that no head whose port list is busy without draining is kept waiting.
+A deferral is ``GrantDeferPort`` exactly when the head is deferred for its
+port.
 No ``peer_limited`` head is granted at the min-rate or DRR level while
 ``peer_limits_on`` is set, and no head is deferred for its peer without it.
 
 ``tl_cc_peer`` asserts that every level stays within -256 and 255 units, that
 an inactive bucket is at zero and no limited flag is set outside per-peer
 mode, that the rate stays between MIN_RATE and full rate in per-peer mode,
-that a peer is cut at most once in any WINDOW rounded up to epochs, and that
-the sweep visits every entry once in 64 cycles.
+that a peer is cut at most once in any WINDOW rounded up to epochs and
+clamped to 1,023, that the sweep visits every entry once in 64 cycles, and
+that no limited flag is set during the epoch that writes every entry.
 
 Tests
 -----
 
-Unit tests join the existing benches. The request queue model keeps the 72
-lists, the buckets and the staged front, and checks every return and move
-against the rules above.
+None of these tests exists yet. Unit tests join the existing benches. The
+request queue model keeps the 72 lists, the buckets, the per-ID bits and the
+staged front, and checks every return and move against the rules above.
 
 .. list-table::
    :header-rows: 1
@@ -620,29 +749,45 @@ against the rules above.
      - What it checks
    * - ``rq_peer_lists``
      - random deferrals to 64 peers with random limited flags and port
-       levels, loads, moves and refills. Checks per-bucket order, one list
-       per entry, the load and move rules and the head RAM port
+       levels, loads, moves and refills, with writes among them. Checks
+       per-bucket order, one list per entry, the load and move rules, the
+       head RAM port and the peer of every committed write head. Class
+       grants of the front's port come in the two cycles before each load,
+       and port 0 reads from P and Q with both lists draining, which must
+       send neither list through port list 0
    * - ``rq_peer_id_order``
-     - one ID alternating between a limited and a free peer, with ID 0 and 5
-       sharing a bucket. The free-peer heads follow the limited one, and an
-       ID of another bucket is granted directly
+     - one ID alternating between a limited and a free peer, with IDs 0 and
+       5 sharing a bucket and ID 0 never deferred. The free-peer heads of
+       ID 5 follow the limited one, and ID 0 is granted directly
    * - ``rq_peer_drain``
      - all limits cleared with 300 requests deferred over 20 peers. The lists
        empty in the stated bound while the ports keep issuing, and the
-       waiting heads go only after their bucket is clear
+       waiting heads go only after their bits clear
    * - ``rq_peer_append``
      - a deferral and an enqueue in the same cycle, back-to-back deferrals to
-       one peer list (tail forwarding), and a move meeting a deferral
+       one peer list (tail forwarding), a move meeting a deferral, and a load
+       and a move of a list's only entry in the pop cycle and in the append
+       cycle of a deferral to that list, with the ownership assertion on
    * - ``sched_peer_defer``
      - a limited head is deferred within three cycles while other classes
        are granted every cycle. ``id_deferred`` heads are deferred in every
        scheduler mode and ``id_waits`` heads never granted
    * - ``sched_peer_expired``
      - an expired class's head to a limited peer is granted on the watchdog
-       level, and one with its bucket deferred is not
+       level, and one whose ID has deferred requests is not
+   * - ``sched_port_wait`` in per-peer mode
+     - the stalled port's reads go to a limited peer. The first deferral is
+       ``GrantDeferPort`` and lands on the port list, and later heads follow
+       at once
+   * - ``trk_returned`` with peer lists
+     - class grants of the front's port in the two cycles before each load,
+       with ``ReturnWithinLoadCap_A`` on
    * - ``cc_peer_aimd``
      - cut, window, period and floor of one peer against a model of the
-       rules in epochs, with marks arriving in the take cycle
+       rules in epochs, with marks arriving in the take cycle. Runs from
+       random macro contents with MODE written in the first cycle after
+       reset, with per peer to off and back within one epoch, and with
+       WINDOW and PERIOD at 0xFFFF
    * - ``cc_peer_bucket``
      - fill per epoch at x4, x2 and x1, the residue, charges rounded to 16
        bytes, the cap and the floor, limited and active flags
@@ -669,9 +814,10 @@ overshoot.
      - Covers
    * - ``peer_two_ratio``
      - one class to peers A and B, in the ratios 1:1 and 9:1, with marks on
-       A. B keeps at least 90% of its rate without marks, and A stays within
-       its rate bound
-     - the feature's aim
+       A, first on separate ports and then from one port with IDs 0 to 7 to
+       A and 8 to 15 to B. B keeps at least 90% of its rate without marks,
+       and A stays within its rate bound
+     - the feature's aim, per-ID bits
    * - ``peer_many_marked``
      - 64 peers, the marked subset changing every 20,000 cycles. The rates
        follow the model and unmarked peers keep their share
@@ -683,52 +829,46 @@ overshoot.
      - review case 16
    * - ``peer_mode_switch``
      - per peer to per class, to off and back, and the scheduler to FIFO,
-       under traffic with deferred requests on shared IDs. DEFERRED goes to
-       0 within the drain bound
+       under traffic with deferred requests on shared IDs. DEFER_STATUS
+       reads 0 within the drain bound
      - review case 13
    * - ``peer_strict_low_first``
      - strict priority, groups 0 to 6 busy, a class-7 write deferred to P
-       ahead of class-0 reads. The reads return within the wait bound
-     - review case 14
+       ahead of class-0 reads, at the reset CC_STEP. The reads return within
+       the wait bound (about 530 cycles for the 16th)
+     - review case 14, the wait bound
    * - ``peer_one_congested``
      - the far target marks by its thresholds, 64-byte reads and writes to
        the single peer. The rate recovers to full and the last deferred
        request returns within the bound, with the link RAM port assertion on
      - review case 17
+   * - ``peer_moved_port_stall``
+     - a read of port 0 moved from P's list to port list 0 while port 0
+       holds R low, with the next read of its ID at the head of class 2.
+       Class-2 reads of ports 1 to 3 keep their rate, and then CC off drains
+       P's list
+     - busy port list before a waiting head
+   * - ``peer_port_list_limited``
+     - port 0 stalled past PORT_WAIT with reads to P and Q deferred, then
+       released while P is at its floor. Reads of ports 1 to 3 in the same
+       classes keep their rate
+     - port list drain with a limited front
+   * - ``peer_capped_front``
+     - class 7 capped, with its read first on P's list, a class-1 read of
+       another ID of its bucket deferred behind it, the next read of that ID
+       at the head of class 1, and fronts on ten other peer lists. Class 1's other requests and the other lists keep
+       moving
+     - peer list drain with a limited class
    * - ``peer_link_events``
      - peers limited with full lists, a link down and up, then x4 to x2.
        Nothing is lost or duplicated and the limited peers' bytes follow the
        new width within one epoch
      - link down, width change
 
+The review cases named above are those of the Design review, section
+Per-peer congestion control review, where the fix of each is summed up.
 Review case 15 (the budget) is covered by ``make flops`` with the feature in,
-which must stay under 60,000.
-
-Review cases
-------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - How the plan answers it
-   * - 13, mode switch lifts the hold on a deferred ID
-     - the bucket rule applies in every mode, and the lists drain with heads
-       of their buckets waiting. CC_CTRL.DEFERRED reports the end
-   * - 14, a low class deferred ahead of a high class
-     - returned heads go on their own level above min rate and DRR, charged
-       only as far as zero
-   * - 15, the budget
-     - rates and ages in a forced macro, peer list heads and tails in forced
-       macros, per-ID state hashed into 32 buckets, the block free list moved
-       into a macro (see Flip-flops)
-   * - 16, one ID alternating between peers
-     - no hold at the ingress. The bucket rule defers the free-peer head
-       behind the limited one, and other buckets go directly
-   * - 17, append clash and one-peer throughput
-     - a deferral takes the grant slot and the append slot. A head to a free
-       peer with nothing deferred in its bucket is granted directly, and
-       waiting heads let a draining list empty
+which must stay under 60,000 in all and within each unit's budget.
 
 Flip-flops
 ----------
@@ -748,15 +888,30 @@ limit. The new state, estimated per unit:
    * - peer in the port list heads, returned register and its stage
      - request queue
      - 64
+   * - peer in the append pipeline of the commit
+     - request queue
+     - 12
    * - ``nonempty`` and ``ready`` of 64 peer lists
      - request queue
      - 128
+   * - class of the 64 peer list fronts
+     - request queue
+     - 192
    * - peer list staging, picker, tail forwarding, list pointers
      - request queue
      - 115
+   * - refill bypass into the staging register
+     - request queue
+     - 60
+   * - class grant of t - 1 for the load check
+     - request queue
+     - 8
    * - 32 per-ID buckets
      - request queue
      - 544
+   * - 128 per-ID bits
+     - request queue
+     - 128
    * - head flags (three per shown head)
      - request queue
      - 96
@@ -769,9 +924,10 @@ limit. The new state, estimated per unit:
    * - active, limited and mark flags
      - ``tl_cc``
      - 192
-   * - sweep pipeline, charge and response registers, rate window
+   * - sweep pipeline (s1 46 bits, s2 70), charge and response registers,
+       rate window, sweep pointer, first-epoch flag
      - ``tl_cc``
-     - 110
+     - 160
    * - peer in the grant in flight and status, two-cycle deferral forwarding
      - scheduler
      - 50
@@ -783,14 +939,15 @@ limit. The new state, estimated per unit:
      - 15
    * - in all
      -
-     - 2,263
+     - 2,713
 
-That is 50 more than is left, with nothing kept for timing closure. We make
-room by moving the request queue's block free list (128 x 7 bits, now a
-flip-flop FIFO) into a RAM FIFO with a forced macro, like the header free
-list. Its output is already taken from a prefetch register, so the
-allocation path sees no change. That gives about 880 back, and the block
-comes to about 59,170, with about 830 left.
+That is 500 more than is left. We make room by moving the request queue's
+block free list (128 x 7 bits, now a flip-flop FIFO) into a RAM FIFO with a
+forced macro, like the header free list. Its output is already taken from a
+prefetch register, so the allocation path sees no change. That gives about
+880 back, and the block comes to about 59,620, with about 380 left for
+timing closure. If layout needs more, the per-block class and port map below
+is the next move, for another 640.
 
 .. list-table::
    :header-rows: 1
@@ -838,7 +995,7 @@ comes to about 59,170, with about 830 left.
      - 186.6
      - flip-flops, the next step if layout needs registers
 
-The two budget moves cost about 65 um2 of macro over the bare flip-flops and
+The two budget moves cost about 81 um2 of macro over the bare flip-flops and
 save their write enables and read multiplexers, so they are about even in
 area. The per-block class and port map is read at every block return, and a
 RAM would delay the release of the count by a cycle. It stays in flip-flops
@@ -875,8 +1032,8 @@ estimates with some rounding.
    * - ``tl_req_queue``
      - 1
      - 7,386
-     - 420 (1,300 less 880)
-     - 7,850
+     - 820 (1,700 less 880)
+     - 8,250
    * - ``tl_flit_pack``
      - 1
      - 4,410
@@ -905,8 +1062,8 @@ estimates with some rounding.
    * - ``tl_cc``
      - 1
      - 348
-     - 880
-     - 1,250
+     - 930
+     - 1,300
    * - ``tl_watchdog``
      - 1
      - 160
@@ -920,17 +1077,9 @@ estimates with some rounding.
    * - block
      -
      - 57,787
-     - 1,385
-     - 59,430, with about 570 left for timing closure
+     - 1,835
+     - 59,880
 
-Open points
------------
-
-The hash of the per-ID state trades false deferrals for about 1,600
-flip-flops. With 64 buckets (1,088 flip-flops) the block would leave about
-290 under the limit, or about 930 with the per-block map moved as well.
-
-A peer list returns at most one request every six cycles, which bounds how
-fast one peer recovers from a long list. Writing the refilled head straight
-into the staging register when its list is next would bring that to about
-four cycles for some 60 flip-flops more.
+The budgets add up to 59,880 and leave 120 of the 60,000 unassigned. The
+estimates come to about 59,620, so about 380 flip-flops are left for timing
+closure.
