@@ -87,6 +87,7 @@ Chapters
    spec/protocol_models
    spec/target
    spec/csr
+   spec/peer_congestion
 
 Area trades
 -----------

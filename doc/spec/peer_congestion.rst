@@ -1,0 +1,1085 @@
+Per-peer congestion control
+===========================
+
+Per-peer congestion control is not built yet, and this chapter is its plan as
+reviewed.
+
+Congestion at one peer must slow only the traffic to that peer. The
+per-class controller cannot do that, because a mark from one peer lowers the
+rate of the whole class. We add a second controller with 64 peer entries,
+each with its own rate and token bucket, and a head whose peer is over its
+bucket is taken off its class list and parked on a deferred list of that
+peer. The requests of the same class to other peers then keep their share.
+The parking is done by the deferral engine of port isolation, which we
+extend from eight port lists to 72 lists in the same link RAM. CC_CTRL
+selects off, per class or per peer at run time.
+
+Every flip-flop and area figure in this chapter is an estimate unless a make
+target is named.
+
+Peers
+-----
+
+A peer is a 6-bit field of the 10-bit destination node, starting at bit
+PEER_FIELD.SHIFT (0 to 4, reset 0). Nodes that differ only outside the field
+share a peer entry. This is an area trade against a map of 1,024 nodes, which
+would need a 1,024 x 6 table and 1,024 rate entries.
+
+The peer is computed once, at the request queue's enqueue, from the
+``dst_node`` of the sub-request, and travels with the entry from then on. A
+new SHIFT therefore applies to requests enqueued after the write, and a
+request already queued keeps the peer it was charged and deferred under.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the peer is kept
+     - Added bits
+     - Cost
+   * - summary in the link RAM word (``link_t``)
+     - 6, the word goes from 52 to 58 bits
+     - none, the four 128 x 64 macros have the room
+   * - summary RAM, from which a write's link word is built at its commit
+     - 6, from 23 to 29 bits
+     - none, the same four macros
+   * - two-stage append pipeline of the commit
+     - 6 per stage
+     - 12 flip-flops
+   * - header RAM word, for ``pop_o`` and the tracker
+     - 6, from 133 to 139 bits
+     - none, three columns of 64 bits
+   * - ``rq_head_t`` of the 48 class part heads
+     - 6 each
+     - 288 flip-flops
+   * - port list heads, returned-head register, returned grant stage
+     - 6 each
+     - about 60 flip-flops
+   * - scheduler grant in flight and grant status
+     - 6 each
+     - 12 flip-flops
+   * - tracker tag table, first copy (read and write tags)
+     - 6, from 34 to 40 bits
+     - none, three 128 x 64 macros
+
+Marks
+-----
+
+A response is marked when the target's inbound queue or outstanding count
+is at or above its TGT_CONG threshold, as now, or when its request arrived
+with the congestion-experienced bit set. The bit is ``ce``, bit 106 of the
+request header, taken from the reserved field (which becomes 127:107). The
+packer always sends it clear. A switch on the path may set it, and must then
+rewrite the flit CRC. In the testbench a switch stage of the lane model does
+exactly that for requests to chosen peers. The stage is placed before the
+lane model's error injection, so a flit that the injection corrupts still
+arrives with a bad CRC. The target carries ``ce`` in its
+inbound header FIFO (80 to 81 bits, still two macro columns) and ORs it into
+the mark that it already takes as the request leaves the inbound queue.
+TGT_MARKS counts both kinds.
+
+The tracker writes the peer of every granted request into the first copy of
+its tag table with the rest of the entry. A response header reads that copy
+in its arrival cycle, which it already does for reads and atomics. Write
+responses now use the same read port at the write tag's row. The port is
+free for them, because one response header is processed per cycle. One cycle after the header is
+processed the tracker hands the controller the class, the peer and the mark
+of the response. The response's ``src_node`` is not used, because the switch
+may deliver several nodes to one target (the testbench does) and because a
+SHIFT changed under traffic would credit the mark to another entry than the
+one that was charged.
+
+The controller
+--------------
+
+``tl_cc`` keeps its per-class rates unchanged and gains ``tl_cc_peer`` for the
+64 peer entries. Only the controller of the selected mode sees marks. The
+other one holds every rate at full rate.
+
+Rates
+~~~~~
+
+Each peer entry follows the per-class rules with the same registers. A mark
+lowers the rate by rate >> CC_CTRL.SHIFT, but only when the last cut is at
+least WINDOW cycles old. Every mark restarts the quiet period, and after
+PERIOD cycles without a mark the rate rises by CC_STEP.STEP, up to full rate.
+The rate never goes below CC_STEP.MIN_RATE.
+
+The 64 rates live in a register-file macro with the state that goes with
+them. A sweep visits one entry per cycle, so every entry is visited exactly
+every 64 cycles, and we call those 64 cycles an epoch. Instead of cycle
+counters each entry keeps two ages in epochs, which the visit advances:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``rate``
+     - 11
+     - current rate, ``RateOne`` (1024) is full rate
+   * - ``cut_age``
+     - 10
+     - epochs since the last cut, saturating at 1,023
+   * - ``quiet_age``
+     - 10
+     - epochs since the last mark or raise
+   * - ``residue``
+     - 8
+     - fraction of a bucket unit not yet added to the level
+
+WINDOW and PERIOD are taken in epochs, rounded up (the reset 256 and 1,024
+cycles are 4 and 16 epochs). A mark therefore takes effect at the next visit
+of its peer, at most 64 cycles later, and a peer is cut at most once per
+window. Ages rather than stamps against a global epoch count need no wrap
+rule, and cost nothing, because the sweep writes every entry back anyway.
+
+The epoch counts of WINDOW and PERIOD are clamped to 1,023, the value at
+which the ages saturate. Without the clamp a WINDOW or PERIOD of 65,473 to
+65,535 cycles would round up to 1,024 epochs, which an age never reaches, and
+a peer would never be cut again after its first cut, or never rise. The clamp
+shortens such a window by less than one epoch.
+
+The marks of one epoch are collected in a 64-bit vector. A marked response
+sets its peer's bit. The visit of a peer takes the bit and clears it, and a
+mark that arrives in the cycle of the take stays set for the next visit.
+
+The wrappers put only arrays over 4,096 bits into macros, and the 64 x 39
+bits of the peer entries are 2,496. ``tl_ram_1r1w`` gains a parameter
+``ForceMacro`` (default 0) that selects the macro tiles whatever the size.
+Here it gives one ``fakeregfile_64x64`` (234.1 um2), where flip-flops would
+take 2,535 (739.2 um2 before write enables and read multiplexers). The same
+parameter is used for the peer list RAMs and the block free list below.
+
+Buckets
+~~~~~~~
+
+Each peer has a token bucket whose level is kept in flip-flops, in units of
+16 bytes, as a 9-bit signed value (-4,096 to 4,080 bytes). A grant of any
+kind charges its peer the request's remote-memory bytes rounded up to 16
+(``ceil(cost / 16)`` units), saturating at the bottom. The visit of the peer
+adds the fill of its epoch
+
+.. code-block:: text
+
+   units = (rate * bytes_per_cycle + residue * 256) >> 16
+
+where ``bytes_per_cycle`` is the fixed-point value of the scheduler's rate
+buckets (14222, 7111 or 3555 for x4, x2 and x1) at the current width, and
+keeps bits 15:8 of the sum as the new residue. The level is capped at 255
+units. At full rate and x4 an epoch brings 222 units (3,555 bytes), so the
+cap never clips a fill. A width change reaches every peer within one epoch.
+
+A bucket is active while its rate is below full rate. An inactive bucket sits
+at zero and takes no charges, as the class buckets do. A peer is limited
+while its bucket is active and below zero, in per-peer mode only. The 64
+active flags and the 64 limited flags are registered, so the controller
+holds 192 flag bits in all with the marks.
+
+The rounding to 16 bytes overcharges requests under 16 bytes, which the
+memory serves as a full burst in any case. Requests of 64 and 256 bytes are
+charged exactly.
+
+Sweep
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - s0
+     - read the entry at the sweep pointer, take and clear its mark bit
+   * - s1
+     - the macro output is registered
+   * - s2
+     - new rate and ages, the product ``rate * bytes_per_cycle`` of the old
+       rate (one 11 x 14 bit multiplier), registered
+   * - s3
+     - fill and charge into the level, limited and active flags, write the
+       entry back
+
+The fill uses the rate that held during the epoch, and the new rate applies
+from the next one. A charge and a fill that meet on one peer in s3 are
+added together. The read in s0 and the write in s3 of one entry are 64
+cycles apart from those of the next visit, so nothing needs forwarding.
+
+Register window
+~~~~~~~~~~~~~~~
+
+Software reads one peer's rate at a time. When the sweep passes the peer in
+CC_PEER_INDEX, s2 copies its new rate into CC_PEER_RATE and sets VALID. A
+write to CC_PEER_INDEX clears VALID, and the rate of the new peer is there
+within 67 cycles. The sweep never stops for a register read, so the epochs
+stay exact.
+
+Modes
+~~~~~
+
+CC_CTRL.MODE is 0 (off), 1 (per class) or 2 (per peer). The value 1 keeps
+the meaning of the old ENABLE bit. MODE is not a shadow register and may be
+changed under traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Class rates
+     - Peer rates and buckets
+     - Peer limits
+   * - off
+     - held at full
+     - held at full, levels at zero
+     - none
+   * - per class
+     - marks apply
+     - held at full, levels at zero
+     - none
+   * - per peer
+     - held at full
+     - marks apply
+     - limited flags as above, except in FIFO scheduler mode
+
+Leaving per-peer mode clears every limited flag in the next cycle, and the
+visits set the rates to full rate and the levels to zero within one epoch.
+Entering it starts every peer at full rate with an empty bucket.
+
+The entry macro has no reset. After reset, and on every entry into per-peer
+mode, the sweep therefore spends one whole epoch writing full rate, saturated
+ages and a zero residue into every entry, and marks and limits stay off until
+that epoch ends (one flag, with the sweep pointer). Otherwise a MODE written
+in the first cycle after reset would let the sweep read power-up contents
+(a rate above 1,024 that no mark brings down, or X on the limited flags in
+simulation), and leaving and entering the mode within 64 cycles would keep
+the old rates of the peers not yet visited. The
+scheduler registers ``peer_limits_on`` (per-peer mode and not FIFO mode) for
+the request queue, so FIFO mode never defers for a peer and lets the peer
+lists drain.
+
+Deferral to a peer list
+-----------------------
+
+The deferral engine gets 64 peer lists beside the eight port lists. All 72
+are linked through the request queue's link RAM, as the class lists are, so
+one entry is on exactly one list. List numbers 0 to 7 are the port lists
+(2 x port + direction) and 8 + p is the list of peer p.
+
+Per-ID state
+~~~~~~~~~~~~
+
+A deferral reorders a class list across peers and IDs, and AXI needs the
+order kept within one port, ID and direction. The rule is that a class head
+whose port, ID and direction has deferred requests goes behind them on their
+list, whatever its own peer. A peer list may therefore hold requests to other
+peers, and they return with it. A head that has nothing deferred for its
+port, ID and direction and whose peer is not limited is granted from its
+class list as before.
+
+The request queue keeps the state in two parts. There are 32 buckets,
+indexed by the port, the direction and a 2-bit hash of the ID
+(``id[1:0] ^ id[3:2]``, folded the same way from eight bits). Each bucket
+holds a 10-bit count of its deferred requests, on any list or in the
+returned-head register (up to the 512 headers), and the 7-bit number of the
+list that holds its youngest deferred request. The count goes up at a
+deferral and down at the returned grant. Beside the buckets there is one bit
+per port, direction and ID, 128 bits at AxiIdWidth 4. At eight ID bits the
+ID is folded to four bits by an XOR of its halves, so there are still 128.
+An ID's bit is set when a request of that ID is deferred and cleared when its
+bucket's count reaches zero, so it is set whenever the ID has anything
+deferred.
+
+A head is held by its bucket only when its own bit is set. For example, port
+0 reads with IDs 0 to 7 from a marked peer A and with IDs 8 to 15 from a free
+peer B. After four deferrals to A every read bucket of port 0 names A's list,
+but the heads to B have their bits clear and are granted directly. With the
+buckets alone, B would run at A's rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per-ID state
+     - Entries
+     - Flip-flops
+   * - exact, AxiIdWidth 4
+     - 4 x 2 x 16 = 128
+     - 2,176
+   * - exact, AxiIdWidth 8
+     - 4 x 2 x 256 = 2,048
+     - 34,816
+   * - 32 hashed buckets and 128 per-ID bits, any ID width
+     - 32 + 128
+     - 672
+
+Exact counts and list numbers at four ID bits do not fit the budget, and at
+eight bits they would be a table too large for flip-flops that 33 heads must
+look up in every cycle, which no macro can serve. The hash keeps the order,
+because the list choice treats every ID of a bucket as one ID. What it costs
+is that an ID deferred while another ID of its bucket has deferred requests
+goes to that ID's list, to a peer it may not use, and waits for that peer's
+rate as well. The hash sends IDs 0 to 3, and 0, 4, 8 and 12, to different
+buckets, so a DMA engine with a few consecutive or strided IDs does not meet
+itself. IDs 0 and 5 share a bucket. With 64 buckets the block would have
+about 540 flip-flops more, which it cannot spare, and the per-ID bits already
+remove the case that matters (a free peer's IDs held by a marked peer).
+
+Draining and waiting
+~~~~~~~~~~~~~~~~~~~~
+
+A list drains while its front can go:
+
+* a peer list while its peer is not limited and its front's class is not
+  limited (the class of every peer list's front is kept in flip-flops, 64 x 3
+  bits),
+* a port list as in the port isolation chapter, and while peer limits are on
+  only when its front's peer is not limited as well.
+
+A head whose bit is set and whose bucket's list drains waits at its class
+head, neither granted nor deferred, until its bit clears. The waiting head
+takes no DRR turn, forms no hold and does not keep the round from ending.
+Without this rule an ID that keeps issuing faster than its list returns would
+never get its list empty again, and would run at the list's return rate for
+good.
+
+Both conditions on the front are needed because a waiting head stops its
+whole class for every port. For example, port 0 stalls past PORT_WAIT, and
+its reads to P and Q go to port list 0. Port 0 then recovers while P is at its
+floor. If port list 0 counted as draining, every read head of port 0 would
+wait at its class head until P refills, about 1,300 cycles at the reset floor
+with a debt of 4,096 bytes, and its classes would stop for ports 1 to 3 as
+well. With the rule, those heads are deferred onto port list 0 instead. The
+same holds for a peer list whose front belongs to a class over its MAX_RATE
+cap.
+
+A head whose bit is set is deferred, not kept waiting, when its port list is
+busy and does not drain. Rule 1 below sends it to its bucket's list, and when
+it is staged it is moved to the port list behind the requests of its ID. For
+example, read r1 (port 0, ID 5, class 2) is staged from P's list while port 0
+holds R low, and is moved to port list 0. Its bucket still names P's list,
+which drains, so without this rule r2 (port 0, ID 5, class 2) would wait at
+the head of class 2 as long as port 0 stalls, and the class-2 reads of ports
+1 to 3 with it. This holds in every CC mode.
+
+Choosing the list
+~~~~~~~~~~~~~~~~~
+
+The scheduler decides that a head is deferred, and the request queue decides
+where it goes, at the pop, from its own state, which includes every
+deferral and returned grant before it:
+
+#. If the head's bucket has deferred requests, it goes to the bucket's list.
+#. Otherwise, if its port list holds requests or the grant kind is
+   ``GrantDeferPort``, it goes to its port list.
+#. Otherwise it goes to its peer's list.
+
+The deferral then records the list in the bucket, sets the ID's bit and
+counts it.
+
+The PORT_WAIT counts live in the scheduler, so it tells the request queue why
+it defers. A deferral for the port is granted as ``GrantDeferPort``, the
+fourth value of ``grant_kind_e``, when the port isolation rules defer the
+head for its port (PORT_WAIT) or its port list is busy. Every other deferral
+stays ``GrantDefer``. Without the kind a stalled port's read to a limited
+peer would go to the peer's list, the port list would stay empty, and every
+later read of that port would hold its class for another full PORT_WAIT
+before it is deferred.
+
+Deferral timing
+~~~~~~~~~~~~~~~
+
+The peer list tails are in a RAM, and its read address is known only at the
+registered grant. Every deferral, to any list, is therefore appended two
+cycles after its grant (one cycle later than the port lists now). The tail
+RAM is read in the pop cycle and the append writes the link RAM word of the
+old tail and the new tail in the cycle after. A second deferral to the same
+list in the next cycle takes the tail from the append in flight.
+``port_busy_o`` and the head flags show a deferral in t + 3, and the
+scheduler forwards its own deferrals of the last two cycles (port list and
+ID) instead of one.
+
+A deferral still takes the grant slot of its cycle and the append slot, so
+the link RAM keeps one read and one write per cycle, and while nothing is
+deferred one grant and one enqueue per cycle are kept. The request queue
+plans its append slots two cycles ahead, so ``defer_ok_o`` in cycle t says
+that a deferral granted in t finds the append slot of t + 2 free. An enqueue
+or commit whose append would meet that deferral waits. A move (see Return)
+that wants the same slot as a deferral waits a cycle in the staging register,
+because the scheduler cannot take a deferral back.
+
+Peer list storage
+~~~~~~~~~~~~~~~~~
+
+A port list keeps its head in about 62 flip-flops. For 64 peer lists that
+would be about 4,000, so the head and the tail of each peer list are kept in
+two forced macros. Only ``nonempty``, ``ready`` (the head RAM holds the
+valid front) and the 3-bit class of the front remain in flip-flops per list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Depth x width
+     - Macro
+     - Flip-flops instead
+   * - peer list heads: entry, summary with peer, sequence, class,
+       direction
+     - 64 x 58
+     - one fakeregfile_64x64, 234.1 um2
+     - 3,770 (1,099.3 um2)
+   * - peer list tails
+     - 64 x 9
+     - one fakeregfile_64x64, 234.1 um2
+     - 585 (170.6 um2)
+
+The tail RAM uses 9 of 64 bits. It costs about as much as its flip-flops
+with their read multiplexer, and we take it for the budget. An append to an
+empty peer list writes the head RAM as well and sets ``ready``. A refill and
+an append to an empty list may both want the head RAM's write port, and the
+refill then waits a cycle in its register, since the link RAM output holds
+until the next read.
+
+Return
+------
+
+The returned-head register is loaded round robin over the 72 lists. The
+port lists offer their fronts from flip-flops as now. The peer lists offer
+theirs through one staging register. A picker takes the next peer list after
+the round-robin pointer that drains and is ``ready``, reads its head RAM, and
+registers the front two cycles later. It keeps at most one head RAM read in
+flight and skips the list that is staged, so one list is never staged twice.
+The load then takes the first candidate from the pointer, where the staged
+front counts as the candidate of its own list. A staged front is checked as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Staged front
+     - Action
+   * - its peer has become limited
+     - dropped from the stage, the list keeps it
+   * - its port list (port and direction) holds requests
+     - moved to the port list
+   * - its port cannot take it (the port isolation rules)
+     - moved to the port list
+   * - its class is limited
+     - dropped from the stage, the list keeps it
+   * - otherwise
+     - loaded when it wins the round robin and the register is empty
+
+A move is a deferral inside the request queue. It takes the append slot (an
+enqueue waits) and the refill read of the peer list, as a load does, and
+neither the grant slot nor a DEFERRALS count. Moving the front of a busy port
+list's port keeps that port and direction in order behind the port list, and
+moving a front that its port cannot take keeps a stalled port from holding a
+list that every port shares. A port list front is loaded only when its peer
+is not limited, besides the port isolation conditions. It is never moved to
+a peer list, because a later request of its bucket on the port list could
+then pass it.
+
+A staged front, or a loaded one from a peer list, counts in ``port_busy`` of
+its port and direction for the class heads. Such a port drains, since a front
+that its port cannot take is moved at once, so its class heads wait the few
+cycles until the front is granted instead of taking the same cap room. At the
+load the request queue takes a class grant of t - 1 to the front's port off
+``port_room_o``, as it does for a returned grant. Without this a class read
+granted in t - 1 with exactly the port's free lines and a front of the same
+port loaded in t would both be granted, and the port would end over its
+PORT_CAP. Rule 2 and the move check look only at whether the port list holds
+requests, so two peer lists of one port that both drain never send each other
+through the port list.
+
+After a load or a move the peer list's next head is read from the link RAM
+in a cycle without a class pop, with the refill request of the port lists,
+and written to the head RAM. One peer list returns a request at most every
+six cycles (refill read, two cycles to the registered link word, the head
+RAM write, pick and stage), and the register takes one at most every two
+cycles from all lists together. When the refilled list is the picker's next
+choice, the link word is written into the staging register as well, which
+saves the head RAM read and brings a lone list to about four cycles. The
+bypass costs about 60 flip-flops. The wait bound keeps six cycles, because
+the bypass helps only when no other list is picked first.
+
+The refill must know whether the entry that left was the list's last, since
+nothing in flip-flops says so. In the refill cycle the tail RAM is read,
+which is free then because a refill takes a cycle without a class pop, and
+compared with the entry that left, with the appends of that cycle and the
+cycle before forwarded. A match means the list is empty, and ``nonempty`` and
+``ready`` are cleared. An append whose old tail is loaded or moved in the
+append's pop cycle or append cycle writes the head RAM and sets ``ready``,
+as an append to an empty list does, and the refill of that list is dropped.
+Without the compare a refill would copy the stale link word of the last
+entry and return a free or granted entry a second time, and without the
+append rule a deferral would write the link word of an entry that has left
+and be on no list at all.
+
+For example, reads r1 (port 0, ID 5, peer P) and r2 (port 0, ID 5, peer Q)
+are at the heads of classes 1 and 2, with P limited and Q not. r1 is
+deferred to P's list, and its bucket records P's list. r2 is then deferred
+behind it on P's list, though Q is free. When P's bucket refills, r1 is
+staged, loaded and granted, then r2. A read r3 (port 0, ID 0, peer Q), which
+shares r1's bucket but has its own bit clear, is granted directly in the
+meantime.
+
+Grant levels
+------------
+
+The scheduler's levels stay as in the port isolation chapter: watchdog,
+returned head, deferral, min rate, DRR. The request queue registers three
+flags for every head it shows (both heads of each list), from the next-head
+offers it already makes for the tracker: ``peer_limited``, ``id_deferred``
+and ``id_waits``. A head is ``id_waits`` when its ID's bit is set, its
+bucket's list drains, and its port list is not busy without draining. A head
+with its bit set that is not ``id_waits`` is ``id_deferred``.
+
+A head is deferrable when it is ``id_deferred``, or ``peer_limited`` with
+``peer_limits_on``, or under the port isolation rules. It waits when it is
+``id_waits``, or under the port isolation drain rule. A head with
+``peer_limited`` set is not ready for min-rate and DRR grants, so it never
+holds its class or a DRR turn. An expired class's head is granted on the
+watchdog level whatever its peer's limit, but an ``id_deferred`` head of an
+expired class is deferred and an ``id_waits`` head waits, because the order
+of its ID comes first.
+
+The returned head's peer was not limited at its load. It is granted on the
+block-wide flags alone, as now, and a peer that becomes limited after the
+load does not hold the register. A returned grant charges its class's
+deficit only as far as zero and its peer's bucket in full.
+
+The flags are one cycle behind the head and the limited flags two more
+behind the grant, so up to four requests to a peer can be granted after its
+level went below zero. The level takes them, down to -4,096 bytes, and the
+peer pays them back before it is free again.
+
+Modes and order
+---------------
+
+Deferral never reorders requests of one port, ID and direction, in any
+scheduler or CC mode. Per-peer limits apply only in per-peer mode outside
+FIFO mode. In the other modes no head is deferred for its peer, but heads of
+an ID with deferred requests are still deferred behind them or wait, and the
+returned level keeps serving the lists.
+
+When per-peer mode is left, or the scheduler goes to FIFO mode, every peer
+list drains at once: no peer is limited, so every staged front is loaded or
+moved, and heads of IDs with deferred requests wait. DEFER_STATUS is
+nonzero while any of the 72 lists or the returned-head register holds a
+request, and software waits for it to read 0 before it relies on the new
+mode. Going back to per-peer mode while the lists drain is allowed, and the
+lists then hold their fronts again as their peers fill.
+
+Watchdog
+~~~~~~~~
+
+The watchdog times the class list head as before, and a deferral restarts
+the count, since the head changes. A head to a limited peer is deferred
+within a few cycles (the deferral level is above min rate and DRR), so a
+class rarely expires on it, and if it does its head is granted on the
+watchdog level. A waiting head is timed and can expire its class, but it is
+not granted until its ID's bit clears. The watchdog target of the threshold
+plus 64 cycles therefore does not hold for a waiting head, as it does not for
+one that waits on a port list. Its wait is bounded by the drain of its list
+(below) instead.
+
+Wait bound
+~~~~~~~~~~
+
+A deferred request at position n of peer P's list, with B bytes in the n
+requests up to and including it, returns within
+
+.. code-block:: text
+
+   (B + D) / (rate_P / 1024 * bytes_per_cycle) + 64 + max(6, 2k) * n
+
+cycles once its port can take each front, where D is P's debt when the
+request was deferred (at most 4,096 bytes), 64 is one epoch of fill, and k is
+the number of lists that can be loaded meanwhile. Grants to P by expired
+classes, and direct grants to P of IDs with nothing deferred while P is not
+limited, add their bytes to B. The tracker's time to free block-wide
+resources for each front comes on top, as for port lists. For example, with
+P at the reset floor (MIN_RATE 64, 1/16 of the link) at x4, the 16th read of
+64 bytes on P's list with a debt of 256 bytes returns within
+(1,024 + 256) / 3.47 + 64 + 96, about 530 cycles.
+
+With per-peer mode off the same bound holds with the first term dropped, so
+a list of n requests drains within max(6, 2k) x n cycles plus the tracker's
+time.
+
+Link down and width changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Deferred requests stay on their lists across a link down, as the port lists
+do, and the returned-head register keeps its request. The sweep goes on, so
+buckets fill up to their cap during the outage, and no marks come in. A
+width change reaches every bucket's fill within one epoch.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning and timing
+   * - ``rq_head_t.peer``
+     - request queue to scheduler, tracker
+     - peer of a head, registered with the head
+   * - ``head_flags_o``
+     - request queue to scheduler
+     - per head and next head of each list: ``peer_limited``,
+       ``id_deferred``, ``id_waits``, registered
+   * - ``grant_t.kind``
+     - scheduler to request queue, tracker, watchdog
+     - adds ``GrantDeferPort`` (2'd3), a deferral for the head's port
+   * - ``defer_ok_o``
+     - request queue to scheduler
+     - a deferral granted in this cycle finds the append slot two cycles
+       later free, registered
+   * - ``peer_limited_i``
+     - ``tl_cc`` to request queue
+     - 64 limited flags, registered, two cycles after the charging grant's
+       status
+   * - ``peer_limits_on_o``
+     - scheduler to request queue
+     - per-peer mode and not FIFO mode, registered
+   * - ``status_o.peer``
+     - scheduler to ``tl_cc``, counters
+     - peer of each grant, one cycle after it with class and cost
+   * - ``rsp_valid_o``, ``rsp_cls_o``, ``rsp_peer_o``, ``rsp_mark_o``
+     - tracker to ``tl_cc``
+     - every response, one cycle after its header is processed (replaces
+       ``mark_valid_o``)
+   * - ``rq_pop_t.peer``
+     - request queue to tracker
+     - peer of the popped entry, for the tag table, ``PopLatency`` after the
+       grant
+   * - ``cfg_cc_t.mode``, ``cfg_cc_t.peer_index``, ``cfg_rq_t.peer_shift``
+     - registers
+     - CC_CTRL.MODE, CC_PEER_INDEX, PEER_FIELD.SHIFT
+   * - ``cc_status_t.peer_rate``, ``.peer_rate_valid``
+     - ``tl_cc`` to registers
+     - CC_PEER_RATE
+   * - ``defer_status_o.peer_busy``
+     - request queue to registers
+     - DEFER_STATUS.PEER_BUSY, registered
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x184
+     - DEFER_STATUS
+     - RO
+     - live
+     - PORT_BUSY [7:0], RETURNED [8], PEER_BUSY [9]
+   * - 0x188
+     - PEER_FIELD
+     - RW
+     - 0x00000000
+     - SHIFT [2:0]
+   * - 0x300
+     - CC_CTRL
+     - RW
+     - 0x00000010
+     - MODE [1:0], SHIFT [7:4]
+   * - 0x310
+     - CC_PEER_INDEX
+     - RW
+     - 0x00000000
+     - PEER [5:0]
+   * - 0x314
+     - CC_PEER_RATE
+     - RO
+     - live
+     - RATE [10:0], VALID [16]
+
+A SHIFT above 4 is stored as 4, and a MODE of 3 as 2. PEER_BUSY is set while
+any peer list holds a request, so DEFER_STATUS is nonzero whenever anything
+is deferred. CC_CTRL gets no status bit of its own. DEFERRALS counts per class every class list head moved to a port or peer
+list. Moves from a peer list to a port list are not counted.
+
+Assertions
+----------
+
+The request queue asserts that an entry is in exactly one of the 72 lists, a
+class list or the returned register, with 72 list values in the ownership
+bits of the checks. A bucket's count equals its entries on lists and in the
+register, and an ID with any entry there has its bit set. Every entry of a
+bucket sits on the bucket's list or on a port list ahead of it, and entries
+of one bucket are appended in sequence order. A move takes only a staged
+front whose port list holds requests or whose port refuses it, and a load
+only a front whose peer and class are not limited and whose port can take
+it. A refill never reads the link word of its list's tail. The link RAM has
+at most one write and one read per cycle, and the head RAM at most one
+write.
+
+The scheduler asserts that no ``id_deferred`` or ``id_waits`` head is granted
+on any level, the watchdog included, counting its own deferrals in flight,
+and that no head whose port list is busy without draining is kept waiting.
+A deferral is ``GrantDeferPort`` exactly when the head is deferred for its
+port.
+No ``peer_limited`` head is granted at the min-rate or DRR level while
+``peer_limits_on`` is set, and no head is deferred for its peer without it.
+
+``tl_cc_peer`` asserts that every level stays within -256 and 255 units, that
+an inactive bucket is at zero and no limited flag is set outside per-peer
+mode, that the rate stays between MIN_RATE and full rate in per-peer mode,
+that a peer is cut at most once in any WINDOW rounded up to epochs and
+clamped to 1,023, that the sweep visits every entry once in 64 cycles, and
+that no limited flag is set during the epoch that writes every entry.
+
+Tests
+-----
+
+None of these tests exists yet. Unit tests join the existing benches. The
+request queue model keeps the 72 lists, the buckets, the per-ID bits and the
+staged front, and checks every return and move against the rules above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``rq_peer_lists``
+     - random deferrals to 64 peers with random limited flags and port
+       levels, loads, moves and refills, with writes among them. Checks
+       per-bucket order, one list per entry, the load and move rules, the
+       head RAM port and the peer of every committed write head. Class
+       grants of the front's port come in the two cycles before each load,
+       and port 0 reads from P and Q with both lists draining, which must
+       send neither list through port list 0
+   * - ``rq_peer_id_order``
+     - one ID alternating between a limited and a free peer, with IDs 0 and
+       5 sharing a bucket and ID 0 never deferred. The free-peer heads of
+       ID 5 follow the limited one, and ID 0 is granted directly
+   * - ``rq_peer_drain``
+     - all limits cleared with 300 requests deferred over 20 peers. The lists
+       empty in the stated bound while the ports keep issuing, and the
+       waiting heads go only after their bits clear
+   * - ``rq_peer_append``
+     - a deferral and an enqueue in the same cycle, back-to-back deferrals to
+       one peer list (tail forwarding), a move meeting a deferral, and a load
+       and a move of a list's only entry in the pop cycle and in the append
+       cycle of a deferral to that list, with the ownership assertion on
+   * - ``sched_peer_defer``
+     - a limited head is deferred within three cycles while other classes
+       are granted every cycle. ``id_deferred`` heads are deferred in every
+       scheduler mode and ``id_waits`` heads never granted
+   * - ``sched_peer_expired``
+     - an expired class's head to a limited peer is granted on the watchdog
+       level, and one whose ID has deferred requests is not
+   * - ``sched_port_wait`` in per-peer mode
+     - the stalled port's reads go to a limited peer. The first deferral is
+       ``GrantDeferPort`` and lands on the port list, and later heads follow
+       at once
+   * - ``trk_returned`` with peer lists
+     - class grants of the front's port in the two cycles before each load,
+       with ``ReturnWithinLoadCap_A`` on
+   * - ``cc_peer_aimd``
+     - cut, window, period and floor of one peer against a model of the
+       rules in epochs, with marks arriving in the take cycle. Runs from
+       random macro contents with MODE written in the first cycle after
+       reset, with per peer to off and back within one epoch, and with
+       WINDOW and PERIOD at 0xFFFF
+   * - ``cc_peer_bucket``
+     - fill per epoch at x4, x2 and x1, the residue, charges rounded to 16
+       bytes, the cap and the floor, limited and active flags
+   * - ``cc_peer_window``
+     - CC_PEER_INDEX and CC_PEER_RATE with VALID, under traffic
+   * - ``trk_peer_marks``
+     - class, peer and mark of every read, write and atomic response
+   * - ``target_ce_mark``
+     - ``ce`` marks a response below the thresholds, and TGT_MARKS counts it
+
+The top-level tests run in the two-instance bench. For the tests with many
+peers the lane model's switch stage rewrites the destination node of every
+request to the far instance's node and the CRC, so one target serves all 64
+peers, and it sets ``ce`` on requests to the peers a test chooses. The
+reference model checks per-ID order on every port, and a peer's bytes over
+any window against its rate with the 4,096-byte cap and four grants of
+overshoot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic and check
+     - Covers
+   * - ``peer_two_ratio``
+     - one class to peers A and B, in the ratios 1:1 and 9:1, with marks on
+       A, first on separate ports and then from one port with IDs 0 to 7 to
+       A and 8 to 15 to B. B keeps at least 90% of its rate without marks,
+       and A stays within its rate bound
+     - the feature's aim, per-ID bits
+   * - ``peer_many_marked``
+     - 64 peers, the marked subset changing every 20,000 cycles. The rates
+       follow the model and unmarked peers keep their share
+     - sweep, marks, buckets
+   * - ``peer_id_alternate``
+     - one ID alternating between a limited and a free peer, other IDs of
+       the same port to the free peer at full rate, then no marks, where the
+       alternating ID runs at line rate
+     - review case 16
+   * - ``peer_mode_switch``
+     - per peer to per class, to off and back, and the scheduler to FIFO,
+       under traffic with deferred requests on shared IDs. DEFER_STATUS
+       reads 0 within the drain bound
+     - review case 13
+   * - ``peer_strict_low_first``
+     - strict priority, groups 0 to 6 busy, a class-7 write deferred to P
+       ahead of class-0 reads, at the reset CC_STEP. The reads return within
+       the wait bound (about 530 cycles for the 16th)
+     - review case 14, the wait bound
+   * - ``peer_one_congested``
+     - the far target marks by its thresholds, 64-byte reads and writes to
+       the single peer. The rate recovers to full and the last deferred
+       request returns within the bound, with the link RAM port assertion on
+     - review case 17
+   * - ``peer_moved_port_stall``
+     - a read of port 0 moved from P's list to port list 0 while port 0
+       holds R low, with the next read of its ID at the head of class 2.
+       Class-2 reads of ports 1 to 3 keep their rate, and then CC off drains
+       P's list
+     - busy port list before a waiting head
+   * - ``peer_port_list_limited``
+     - port 0 stalled past PORT_WAIT with reads to P and Q deferred, then
+       released while P is at its floor. Reads of ports 1 to 3 in the same
+       classes keep their rate
+     - port list drain with a limited front
+   * - ``peer_capped_front``
+     - class 7 capped, with its read first on P's list, a class-1 read of
+       another ID of its bucket deferred behind it, the next read of that ID
+       at the head of class 1, and fronts on ten other peer lists. Class 1's other requests and the other lists keep
+       moving
+     - peer list drain with a limited class
+   * - ``peer_link_events``
+     - peers limited with full lists, a link down and up, then x4 to x2.
+       Nothing is lost or duplicated and the limited peers' bytes follow the
+       new width within one epoch
+     - link down, width change
+
+The review cases named above are those of the Design review, section
+Per-peer congestion control review, where the fix of each is summed up.
+Review case 15 (the budget) is covered by ``make flops`` with the feature in,
+which must stay under 60,000 in all and within each unit's budget.
+
+Flip-flops
+----------
+
+``make flops`` gives 57,787 for the block before this change, 2,213 under the
+limit. The new state, estimated per unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Unit
+     - Flip-flops
+   * - peer in the 48 class part heads
+     - request queue
+     - 288
+   * - peer in the port list heads, returned register and its stage
+     - request queue
+     - 64
+   * - peer in the append pipeline of the commit
+     - request queue
+     - 12
+   * - ``nonempty`` and ``ready`` of 64 peer lists
+     - request queue
+     - 128
+   * - class of the 64 peer list fronts
+     - request queue
+     - 192
+   * - peer list staging, picker, tail forwarding, list pointers
+     - request queue
+     - 115
+   * - refill bypass into the staging register
+     - request queue
+     - 60
+   * - class grant of t - 1 for the load check
+     - request queue
+     - 8
+   * - 32 per-ID buckets
+     - request queue
+     - 544
+   * - 128 per-ID bits
+     - request queue
+     - 128
+   * - head flags (three per shown head)
+     - request queue
+     - 96
+   * - deferral append stage (one more cycle)
+     - request queue
+     - 65
+   * - 64 bucket levels of 9 bits
+     - ``tl_cc``
+     - 576
+   * - active, limited and mark flags
+     - ``tl_cc``
+     - 192
+   * - sweep pipeline (s1 46 bits, s2 70), charge and response registers,
+       rate window, sweep pointer, first-epoch flag
+     - ``tl_cc``
+     - 160
+   * - peer in the grant in flight and status, two-cycle deferral forwarding
+     - scheduler
+     - 50
+   * - response output to the controller
+     - tracker
+     - 20
+   * - PEER_FIELD, MODE, CC_PEER_INDEX, status bits
+     - registers
+     - 15
+   * - in all
+     -
+     - 2,713
+
+That is 500 more than is left. We make room by moving the request queue's
+block free list (128 x 7 bits, now a flip-flop FIFO) into a RAM FIFO with a
+forced macro, like the header free list. Its output is already taken from a
+prefetch register, so the allocation path sees no change. That gives about
+880 back, and the block comes to about 59,620, with about 380 left for
+timing closure. If layout needs more, the per-block class and port map below
+is the next move, for another 640.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x width
+     - Macro
+     - Macro um2
+     - Flip-flops instead
+     - Their um2
+     - Decision
+   * - ``tl_cc`` peer rates, ages and residues
+     - 64 x 39
+     - one fakeregfile_64x64
+     - 234.1
+     - 2,535
+     - 739.2
+     - macro
+   * - peer list heads
+     - 64 x 58
+     - one fakeregfile_64x64
+     - 234.1
+     - 3,770
+     - 1,099.3
+     - macro
+   * - peer list tails
+     - 64 x 9
+     - one fakeregfile_64x64
+     - 234.1
+     - 585
+     - 170.6
+     - macro, for the budget
+   * - request queue block free list
+     - 128 x 7
+     - one fakeregfile_128x64
+     - 280.9
+     - 903
+     - 263.3
+     - macro, for the budget
+   * - per-block class and port (held in reserve)
+     - 128 x 5
+     - one fakeregfile_128x64
+     - 280.9
+     - 640
+     - 186.6
+     - flip-flops, the next step if layout needs registers
+
+The two budget moves cost about 81 um2 of macro over the bare flip-flops and
+save their write enables and read multiplexers, so they are about even in
+area. The per-block class and port map is read at every block return, and a
+RAM would delay the release of the count by a cycle. It stays in flip-flops
+unless timing closure needs the 640.
+
+The unit budgets are planned again as follows. The old budgets add up to
+53,000 and no longer match the units after port isolation, so the new ones
+start from what ``make flops`` measures now (57,787 in all) and add the
+estimates with some rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Measured now
+     - Added (estimate)
+     - New budget
+   * - ``tl_tracker``
+     - 1
+     - 16,651
+     - 20
+     - 16,700
+   * - ``tl_ingress``
+     - 4
+     - 10,576 (2,644 each)
+     - 0
+     - 10,600
+   * - ``tl_target``
+     - 1
+     - 7,779
+     - 0
+     - 7,800
+   * - ``tl_req_queue``
+     - 1
+     - 7,386
+     - 820 (1,700 less 880)
+     - 8,250
+   * - ``tl_flit_pack``
+     - 1
+     - 4,410
+     - 0
+     - 4,450
+   * - ``tl_flit_unpack``
+     - 1
+     - 3,546
+     - 0
+     - 3,550
+   * - ``tl_csr``
+     - 1
+     - 2,732
+     - 15
+     - 2,760
+   * - ``tl_retry``
+     - 1
+     - 2,510
+     - 0
+     - 2,550
+   * - ``tl_sched``
+     - 1
+     - 1,649
+     - 50
+     - 1,720
+   * - ``tl_cc``
+     - 1
+     - 348
+     - 930
+     - 1,300
+   * - ``tl_watchdog``
+     - 1
+     - 160
+     - 0
+     - 160
+   * - ``tl_link_ctrl``
+     - 1
+     - 40
+     - 0
+     - 40
+   * - block
+     -
+     - 57,787
+     - 1,835
+     - 59,880
+
+The budgets add up to 59,880 and leave 120 of the 60,000 unassigned. The
+estimates come to about 59,620, so about 380 flip-flops are left for timing
+closure.
