@@ -45,34 +45,9 @@ module tl_req_queue_lists
     return (part == part_t'(NumParts - 1)) ? '0 : part + 1'b1;
   endfunction
 
-  // Reads of one part of a list. The part index has room for a fourth value, which never occurs
+  // Read of one part of a list. The part index has room for a fourth value, which never occurs
   // and reads as empty.
-  function automatic logic bit_in(logic [NumParts-1:0] bits, part_t part);
-    bit_in = 1'b0;
-    for (int unsigned index = 0; index < NumParts; index++) begin
-      if (part == part_t'(index)) begin
-        bit_in = bits[index];
-      end
-    end
-  endfunction
-
-  function automatic rq_entry_t entry_in(rq_entry_t [NumParts-1:0] entries, part_t part);
-    entry_in = '0;
-    for (int unsigned index = 0; index < NumParts; index++) begin
-      if (part == part_t'(index)) begin
-        entry_in = entries[index];
-      end
-    end
-  endfunction
-
-  function automatic head_info_t info_in(head_info_t [NumParts-1:0] infos, part_t part);
-    info_in = '0;
-    for (int unsigned index = 0; index < NumParts; index++) begin
-      if (part == part_t'(index)) begin
-        info_in = infos[index];
-      end
-    end
-  endfunction
+  let part_in(parts, part) = (int'(part) < NumParts) ? parts[part] : '0;
 
   function automatic rq_head_t head_of(logic valid, head_info_t info);
     return '{
@@ -116,14 +91,14 @@ module tl_req_queue_lists
   logic link_rd_en;
 
   assign pop_part = deq_part_q[pop_list_i];
-  assign pop_entry_o = entry_in(part_head_q[pop_list_i], pop_part);
-  assign pop_info_o = info_in(part_info_q[pop_list_i], pop_part);
-  assign pop_single = pop_entry_o == entry_in(part_tail_q[pop_list_i], pop_part);
+  assign pop_entry_o = part_in(part_head_q[pop_list_i], pop_part);
+  assign pop_info_o = part_in(part_info_q[pop_list_i], pop_part);
+  assign pop_single = pop_entry_o == part_in(part_tail_q[pop_list_i], pop_part);
   assign append_part = enq_part_q[append_list_i];
   assign link_rd_en = pop_valid_i && !pop_single;
 
   // Appending to an empty part, or to one whose only entry is popped now, writes its head
-  assign append_direct = !bit_in(part_busy_q[append_list_i], append_part) ||
+  assign append_direct = !part_in(part_busy_q[append_list_i], append_part) ||
       (pop_valid_i && pop_single && pop_list_i == append_list_i && pop_part == append_part);
 
   always_comb begin
@@ -135,7 +110,7 @@ module tl_req_queue_lists
     enq_part_d = enq_part_q;
     deq_part_d = deq_part_q;
     link_wr_en = 1'b0;
-    link_wr_addr = entry_in(part_tail_q[append_list_i], append_part);
+    link_wr_addr = part_in(part_tail_q[append_list_i], append_part);
     link_wr = '{
         next: append_entry_i,
         info: append_info_i,
@@ -235,17 +210,17 @@ module tl_req_queue_lists
         kept   = (pop_valid_i && pop_list_i == list) ? behind : shown;
         popped = part_after(kept);
         head_o[c][d] = head_of(
-            bit_in(part_busy_q[list], shown) && !bit_in(part_fetch_q[list], shown),
-            info_in(part_info_q[list], shown));
+            part_in(part_busy_q[list], shown) && !part_in(part_fetch_q[list], shown),
+            part_in(part_info_q[list], shown));
         head_next_o[c][d] = head_of(
-            bit_in(part_busy_q[list], behind) && !bit_in(part_fetch_q[list], behind),
-            info_in(part_info_q[list], behind));
+            part_in(part_busy_q[list], behind) && !part_in(part_fetch_q[list], behind),
+            part_in(part_info_q[list], behind));
         head_if_kept_o[c][d] = head_of(
-            bit_in(part_busy_d[list], kept) && !bit_in(part_fetch_d[list], kept),
-            info_in(part_info_d[list], kept));
+            part_in(part_busy_d[list], kept) && !part_in(part_fetch_d[list], kept),
+            part_in(part_info_d[list], kept));
         head_if_popped_o[c][d] = head_of(
-            bit_in(part_busy_d[list], popped) && !bit_in(part_fetch_d[list], popped),
-            info_in(part_info_d[list], popped));
+            part_in(part_busy_d[list], popped) && !part_in(part_fetch_d[list], popped),
+            part_in(part_info_d[list], popped));
       end
     end
   end
@@ -253,14 +228,14 @@ module tl_req_queue_lists
   `TL_ASSERT(OneLinkWrite_A, !(link_wr_en && port_wr_en_i))
   `TL_ASSERT(OneLinkRead_A, !(link_rd_en && port_rd_en_i))
   `TL_ASSERT(PopHeadValid_A,
-             pop_valid_i |-> bit_in(part_busy_q[pop_list_i], pop_part) && !bit_in(part_fetch_q[pop_list_i], pop_part))
+             pop_valid_i |-> part_in(part_busy_q[pop_list_i], pop_part) && !part_in(part_fetch_q[pop_list_i], pop_part))
 
   for (genvar l = 0; l < NumLists; l++) begin : g_list_checks
     `TL_ASSERT(PartInRange_A, int'(deq_part_q[l]) < NumParts && int'(enq_part_q[l]) < NumParts)
     `TL_ASSERT(EmptyListPartsMatch_A,
-               !bit_in(part_busy_q[l], deq_part_q[l]) |-> enq_part_q[l] == deq_part_q[l])
-    `TL_ASSERT(HeadNeverFetching_A, !bit_in(part_fetch_q[l], deq_part_q[l]))
-    `TL_ASSERT(NextNeverFetching_A, !bit_in(part_fetch_q[l], part_after(deq_part_q[l])))
+               !part_in(part_busy_q[l], deq_part_q[l]) |-> enq_part_q[l] == deq_part_q[l])
+    `TL_ASSERT(HeadNeverFetching_A, !part_in(part_fetch_q[l], deq_part_q[l]))
+    `TL_ASSERT(NextNeverFetching_A, !part_in(part_fetch_q[l], part_after(deq_part_q[l])))
   end
 
 endmodule
