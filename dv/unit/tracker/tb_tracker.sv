@@ -272,11 +272,9 @@ module tb_tracker;
 
   // Line and write done rate checks on port 0
   logic rate_check;
-  int unsigned rate_lines_left;
+  dir_e rate_dir;
+  int unsigned rate_left;
   int unsigned rate_bubbles;
-  logic done_rate_check;
-  int unsigned done_rate_left;
-  int unsigned done_rate_bubbles;
 
   task automatic fail(string message);
     errors++;
@@ -1374,24 +1372,17 @@ module tb_tracker;
     end
   end
 
-  // Every cycle in which port 0 is ready and lines are still waiting must hand one
+  // Every cycle in which port 0 is ready and lines or completions are still waiting must hand one
   always @(posedge clk) begin
-    if (running && rate_check && rate_lines_left != 0 && rd_line_ready[0]) begin
-      if (rd_line_valid[0]) begin
-        rate_lines_left--;
+    logic ready;
+    logic valid;
+    ready = (rate_dir == DirRead) ? rd_line_ready[0] : wr_done_ready[0];
+    valid = (rate_dir == DirRead) ? rd_line_valid[0] : wr_done_valid[0];
+    if (running && rate_check && rate_left != 0 && ready) begin
+      if (valid) begin
+        rate_left--;
       end else begin
         rate_bubbles++;
-      end
-    end
-  end
-
-  // The same for write completions
-  always @(posedge clk) begin
-    if (running && done_rate_check && done_rate_left != 0 && wr_done_ready[0]) begin
-      if (wr_done_valid[0]) begin
-        done_rate_left--;
-      end else begin
-        done_rate_bubbles++;
       end
     end
   end
@@ -1728,6 +1719,33 @@ module tb_tracker;
     cfg.port_cap[1] = (RspBufLineWidth + 1)'(RspBufLines / 2);
   endtask
 
+  // Port 0 hands the waiting lines (reads) or write completions (writes) with its ready high
+  // throughout or on alternate cycles, and every ready cycle must carry one
+  task automatic measure_rate(dir_e dir, int unsigned waiting, logic alternate, string what);
+    rate_dir = dir;
+    rate_left = waiting;
+    rate_bubbles = 0;
+    rate_check = 1'b1;
+    for (int unsigned count = 0; count < 1000 && rate_left != 0; count++) begin
+      logic [NumPorts-1:0] ready;
+      ready = (!alternate || count % 2 == 0) ? NumPorts'(1) : '0;
+      if (dir == DirRead) begin
+        force_ready = ready;
+      end else begin
+        force_done_ready = ready;
+      end
+      step();
+    end
+    rate_check = 1'b0;
+    if (rate_left != 0) begin
+      fail($sformatf("%0d %s not handed", rate_left, what));
+    end
+    if (rate_bubbles != 0) begin
+      fail($sformatf("port 0 ready with %s waiting but none handed in %0d cycles", what,
+                     rate_bubbles));
+    end
+  endtask
+
   // Port 0 collects 16 streamed reads of four lines with RREADY low, then must hand one line
   // per ready cycle, with RREADY high throughout and then on alternate cycles
   task automatic run_line_rate();
@@ -1754,20 +1772,7 @@ module tb_tracker;
       end
       repeat (8) step();
 
-      rate_lines_left = NumIds * LinesPerBlock;
-      rate_bubbles = 0;
-      rate_check = 1'b1;
-      for (int unsigned count = 0; count < 1000 && rate_lines_left != 0; count++) begin
-        force_ready = (round % 2 == 0 || count % 2 == 0) ? 4'b0001 : 4'b0000;
-        step();
-      end
-      rate_check = 1'b0;
-      if (rate_lines_left != 0) begin
-        fail($sformatf("%0d lines not handed", rate_lines_left));
-      end
-      if (rate_bubbles != 0) begin
-        fail($sformatf("port 0 ready with lines waiting but no line in %0d cycles", rate_bubbles));
-      end
+      measure_rate(DirRead, NumIds * LinesPerBlock, round % 2 != 0, "lines");
       force_ready_valid = 1'b0;
       drain(2000);
     end
@@ -1831,21 +1836,7 @@ module tb_tracker;
         fail("the second read of the chain was never handed out");
       end
 
-      rate_lines_left = reserved_lines - 1;
-      rate_bubbles = 0;
-      rate_check = 1'b1;
-      for (int unsigned count = 0; count < 1000 && rate_lines_left != 0; count++) begin
-        force_ready = (round % 2 == 0 || count % 2 == 0) ? 4'b0001 : 4'b0000;
-        step();
-      end
-      rate_check = 1'b0;
-      if (rate_lines_left != 0) begin
-        fail($sformatf("%0d reserved lines not handed", rate_lines_left));
-      end
-      if (rate_bubbles != 0) begin
-        fail($sformatf("port 0 ready with reserved lines waiting but no line in %0d cycles",
-                       rate_bubbles));
-      end
+      measure_rate(DirRead, reserved_lines - 1, round % 2 != 0, "reserved lines");
       drain(2000);
     end
   endtask
@@ -1868,21 +1859,7 @@ module tb_tracker;
       wait_responses(first);
       repeat (8) step();
 
-      done_rate_left = 32;
-      done_rate_bubbles = 0;
-      done_rate_check = 1'b1;
-      for (int unsigned count = 0; count < 1000 && done_rate_left != 0; count++) begin
-        force_done_ready = (round % 2 == 0 || count % 2 == 0) ? 4'b0001 : 4'b0000;
-        step();
-      end
-      done_rate_check = 1'b0;
-      if (done_rate_left != 0) begin
-        fail($sformatf("%0d write completions not handed", done_rate_left));
-      end
-      if (done_rate_bubbles != 0) begin
-        fail($sformatf("port 0 ready with completions waiting but no B in %0d cycles",
-                       done_rate_bubbles));
-      end
+      measure_rate(DirWrite, 32, round % 2 != 0, "write completions");
       drain(2000);
     end
   endtask
@@ -2167,11 +2144,9 @@ module tb_tracker;
     force_done_ready_valid = 1'b0;
     force_done_ready = '0;
     rate_check = 1'b0;
-    rate_lines_left = 0;
+    rate_dir = DirRead;
+    rate_left = 0;
     rate_bubbles = 0;
-    done_rate_check = 1'b0;
-    done_rate_left = 0;
-    done_rate_bubbles = 0;
     read_heads = 1'b1;
     ret_enable = 1'b0;
     ret_load_percent = 30;
