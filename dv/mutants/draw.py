@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw mutant lines from one unit's committed RTL with shuf and add them to the table."""
+"""Draw mutant lines from one unit's or one file's committed RTL with shuf and add them to the table."""
 
 import argparse
 import csv
@@ -168,13 +168,44 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def line_range(text):
+    first, _, last = text.partition("-")
+    return int(first), int(last or first)
+
+
+def wanted_kind(rows, pool, args):
+    """The kind the drawn file or range lacks, else the one that keeps the table half and half."""
+    if args.file:
+        first, last = args.lines or (1, 1 << 30)
+        have = {row["kind"] for row in rows
+                if row["file"] == args.file and first <= int(row["line"]) <= last}
+        lacking = [kind for kind in ("control", "datapath")
+                   if kind not in have and any(entry.endswith("\t" + kind) for entry in pool)]
+        if len(lacking) == 1:
+            return lacking[0]
+    controls = sum(row["kind"] == "control" for row in rows)
+    return "control" if controls * 2 <= len(rows) else "datapath"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--unit", required=True, choices=UNITS)
+    parser.add_argument("--unit", choices=UNITS, help="the unit, needed unless --file names one")
+    parser.add_argument("--file", help="draw from this RTL file only, e.g. rtl/tl_tracker_grant.sv")
+    parser.add_argument("--lines", type=line_range, help="with --file, a line range such as 300-370")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="the unit's test that should catch them")
     parser.add_argument("--source", default=str(REPO / "build" / "mutants" / "random_source"))
     args = parser.parse_args()
+
+    if args.file:
+        args.unit = args.unit or unit_of(REPO / args.file)
+        files = [REPO / args.file]
+    elif args.lines:
+        parser.error("--lines needs --file")
+    else:
+        files = unit_files(args.unit) if args.unit else []
+    if not args.unit:
+        parser.error("--unit is needed for a file outside the units")
 
     rows = read_table()
     taken = taken_lines(rows)
@@ -182,22 +213,23 @@ def main():
     random_source(args.source)
 
     pool = []
-    for path in unit_files(args.unit):
+    for path in files:
         relative = str(path.relative_to(REPO))
         for number, code, kind in candidates(path):
+            if args.lines and not args.lines[0] <= number <= args.lines[1]:
+                continue
             if (relative, str(number)) not in taken:
                 pool.append(f"{relative}\t{number}\t{kind}")
     if not pool:
-        raise SystemExit(f"no candidate lines for {args.unit}")
+        raise SystemExit(f"no candidate lines for {args.file or args.unit}")
 
     shuffled = subprocess.run(["shuf", f"--random-source={args.source}"], input="\n".join(pool),
                               capture_output=True, text=True, check=True).stdout.splitlines()
 
-    # Keep the table half control and half datapath
+    # Give a drawn file both kinds where it has them, and keep the table half and half
     added = 0
     for _ in range(args.count):
-        controls = sum(row["kind"] == "control" for row in rows)
-        want = "control" if controls * 2 <= len(rows) else "datapath"
+        want = wanted_kind(rows, shuffled, args)
         pick = next((entry for entry in shuffled if entry.endswith("\t" + want)), None)
         pick = pick or (shuffled[0] if shuffled else None)
         if pick is None:

@@ -70,7 +70,8 @@ def apply(row, tree):
 def builds(row, tree):
     """Elaborate the mutated unit alone, so a build error is never read as a kill."""
     flist = tree / "rtl" / f"tl_{row['unit']}.f"
-    if not flist.exists():
+    # A file outside the unit's own list, such as a simulation check, is built with the top level
+    if not flist.exists() or row["file"] not in flist.read_text().split():
         flist = tree / "rtl" / "tl_top.f"
     top = flist.stem
     result = subprocess.run(["slang", "-q", "-f", "rtl/macros.f", "-f", str(flist.relative_to(tree)),
