@@ -382,6 +382,13 @@ module tb_req_queue;
   bit ret_expected_known;
   logic [NumPortLists-1:0] busy_expected;
   bit busy_expected_known;
+  logic [NumPortLists-1:0] drain_before;
+
+  // Drain flags kept while a port list's next head comes from the link RAM
+  int landed_before[NumPortLists];
+  int drain_hold[NumPortLists];
+  logic [NumPortLists-1:0] drain_kept;
+  int unsigned drain_holds;
 
   function automatic rq_head_t view(int l);
     return (l == last_pop_list) ? head_next[l/2][l%2] : head[l/2][l%2];
@@ -702,14 +709,38 @@ module tb_req_queue;
         end
         ret_entry = e;
         loads++;
+
+        // The next head is read from the link RAM unless the list is left empty or only holds
+        // the append of the load cycle, which goes straight to its head
+        if (plists[l].size() > landed_before[l]) begin
+          drain_hold[l] = 2;
+          drain_kept[l] = drain_before[l];
+        end
       end
+    end
+
+    // Held drain flags
+    for (int l = 0; l < NumPortLists; l++) begin
+      if (drain_hold[l] > 0) begin
+        if (port_drain[l] !== drain_kept[l]) begin
+          fail($sformatf("port list %0d drain %0d while its next head is read, expected %0d", l,
+                         port_drain[l], drain_kept[l]));
+        end
+        drain_hold[l]--;
+        drain_holds++;
+      end
+      drain_before[l] = port_drain[l];
+      landed_before[l] = 0;
     end
 
     // Deferrals of the cycle before join their port lists now
     while (defer_landing.size() > 0) begin
       int e;
+      int l;
       e = defer_landing.pop_front();
-      plists[2 * int'(entry_port[e]) + int'(entry_req[e].dir)].push_back(e);
+      l = 2 * int'(entry_port[e]) + int'(entry_req[e].dir);
+      plists[l].push_back(e);
+      landed_before[l]++;
     end
   endtask
 
@@ -1117,7 +1148,12 @@ module tb_req_queue;
     own_defer_last = -1;
     ret_entry = -1;
     defer_landing.delete();
-    for (int l = 0; l < NumPortLists; l++) plists[l].delete();
+    for (int l = 0; l < NumPortLists; l++) begin
+      plists[l].delete();
+      drain_hold[l] = 0;
+      landed_before[l] = 0;
+    end
+    drain_before = '0;
     ret_expected_known = 0;
     busy_expected_known = 0;
     ret_cleared = 0;
@@ -1685,7 +1721,8 @@ module tb_req_queue;
     port_stalled = '0;
     step(1000);
     drain();
-    $display("defer: %0d deferred, %0d loaded, %0d returned", deferrals, loads, returns);
+    $display("defer: %0d deferred, %0d loaded, %0d returned, %0d held drain flags checked",
+             deferrals, loads, returns, drain_holds);
     if (deferrals < 1000 || returns != deferrals) begin
       fail($sformatf("%0d deferrals and %0d returns", deferrals, returns));
     end
