@@ -1650,7 +1650,10 @@ module tb_tracker;
     int unsigned oldest;
     int unsigned handed;
     int unsigned idle;
+    int unsigned first;
+    int unsigned filled;
     generate_random = 1'b0;
+    first = request_count;
     cfg.port_cap[1] = (RspBufLineWidth + 1)'(RspBufLines);
 
     // Fill the response buffer from port 1, whose R channel stays stalled, until reads of
@@ -1673,6 +1676,17 @@ module tb_tracker;
       end
     end
     forced_valid = 1'b0;
+
+    // The one-line reads must take the last free line too
+    filled = 0;
+    for (int unsigned index = first; index < request_count; index++) begin
+      if (requests[index].port == 1 && requests[index].dir == DirRead && !requests[index].stream) begin
+        filled += int'(requests[index].lines_m1) + 1;
+      end
+    end
+    if (filled != RspBufLines) begin
+      fail($sformatf("port 1 filled %0d of the %0d buffer lines", filled, RspBufLines));
+    end
 
     // A full buffer takes one cycle per line to arrive, longer than the idle time above
     for (int unsigned count = 0; count < 2 * RspBufLines && shared_unarrived != 0; count++) begin
