@@ -1127,10 +1127,11 @@ that should catch it. ``make mutants`` applies every row to its own copy of
 the committed tree in the build folder and runs the row's test there, so the
 product is never changed.
 
-The lines are drawn by ``dv/mutants/draw.py``, one unit at a time. It lists
-every line of the unit that one of its fault operators can change, shuffles
-the list with ``shuf`` from a fixed random source and takes lines so that
-about half the table is control logic. The operators swap a comparison, a
+The lines are drawn by ``dv/mutants/draw.py``, one unit or one file (and
+optionally a line range of it) at a time. It lists every line that one of its
+fault operators can change, shuffles the list with ``shuf`` from a fixed
+random source and takes lines so that a drawn file gets both kinds where it
+has both, and about half the table is control logic. The operators swap a comparison, a
 logical or bitwise operator or an add and a subtract, move a constant by one,
 invert an ``if`` condition or drop the last term of a condition. Each new row
 is committed before it is first run. A row leaves the table only when its
@@ -1139,7 +1140,9 @@ numbers, so the numbers have gaps.
 
 Before the rows, every named test is run on the unchanged tree, and the rows
 of a test that fails there count as failures. A row is then found by its text
-(the match nearest its recorded line), elaborated with its unit and run. A row
+(the match nearest its recorded line), so a row whose line has only moved
+keeps its recorded number. It is elaborated with its unit, or with the top
+level when its file is not part of the unit's build, and run. A row
 is killed when its test fails, which includes an assertion in the RTL and the
 testbench's own cycle limit. A row that does not build or runs into the
 runner's wall-clock limit is not killed. A row whose test passes must either
@@ -1150,7 +1153,7 @@ be proved equivalent to the design with eqy (its job is listed in
 Outcomes
 ~~~~~~~~
 
-The table holds 30 rows, 16 in control logic and 14 in datapath logic, over
+The table holds 44 rows, 24 in control logic and 20 in datapath logic, over
 all twelve units. ``make mutants`` gives:
 
 .. list-table::
@@ -1159,7 +1162,7 @@ all twelve units. ``make mutants`` gives:
    * - Outcome
      - Rows
    * - killed by the row's test
-     - 27
+     - 41
    * - proved equivalent
      - 1 (M06)
    * - waived
@@ -1182,6 +1185,50 @@ still holds every bit of it. The waived rows are:
      - The mutant differs only when half the quiet time is one cycle
        (``QUIET_TIME`` of 2 or 3). The register rules require a quiet time
        longer than twice the round trip, so no legal setting tells it apart.
+
+Rows M36 to M49 were drawn file by file after port isolation, to cover the
+request queue's deferral, space and list modules, the tracker's grant and
+release stages, its write tag and port room levels, and the fit check. The
+deferral and list modules and the fit check have no line that the draw counts
+as datapath logic, so they hold control rows only. All fourteen are killed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Test
+   * - M36, M37
+     - deferral: head known for the drain flag, single-entry load
+     - ``rq_defer.s1``
+   * - M38 to M40
+     - space: settle count, model header count, header charge
+     - ``rq_port_caps.s1``, ``rq_random.s1``
+   * - M41
+     - lists: head kept for a list not popped
+     - ``rq_random.s1``
+   * - M42, M43, M44
+     - grant: streaming window, shared level, shared window
+     - ``tracker_chain_rate``, ``tracker_full_buffer``, ``tracker_random.s1``
+   * - M45, M46
+     - grant: write tags held per port, cap lines of the port room
+     - ``trk_write_cap.s1``, ``trk_port_room.s1``
+   * - M47, M48
+     - release: room left in a port's release list
+     - ``tracker_slow_port``
+   * - M49
+     - fit check: returned grant
+     - ``trk_returned.s1``
+
+Three rows first survived. M36 lets a port list take its drain flag from the
+old front while the next head is still read from the link RAM, and the
+request queue test now checks that the flag is kept for the two cycles after
+such a load. M43 leaves the last free line of the response buffer unused, and
+the full buffer test now checks that its one-line reads fill the buffer to
+the last line. M42 passed ``tracker_random.s1`` and is caught by
+``tracker_chain_rate``, whose first read of every chain must stream, so that
+test is named in its row. M43's row names ``tracker_full_buffer`` for the
+same reason.
 
 These rows left the table because their lines are gone:
 
