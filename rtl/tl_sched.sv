@@ -31,6 +31,7 @@ module tl_sched
     input head_fit_t                       ret_fit_i,
     input logic         [NumPortLists-1:0] port_busy_i,
     input logic         [NumPortLists-1:0] port_drain_i,
+    input logic         [NumPortLists-1:0] port_take_i,
     input logic                            defer_ok_i,
     input logic                            refill_req_i,
 
@@ -62,7 +63,6 @@ module tl_sched
   typedef struct packed {
     logic    valid;
     logic    pop;
-    logic    defer;
     logic    ret;
     class_t  cls;
     dir_e    dir;
@@ -362,7 +362,6 @@ module tl_sched
   logic can_grant;
   logic watchdog_go;
   logic ret_go;
-  logic defer_found;
   logic defer_go;
   logic side_go;
   logic [NumClasses-1:0][NumDirs-1:0] deferrable;
@@ -374,40 +373,40 @@ module tl_sched
   assign can_grant = can_link && !refill_req_i;
   assign watchdog_go = can_grant && watchdog_req != '0;
   assign ret_go = can_link && ret_eligible && !watchdog_go;
-  assign defer_go = defer_ok_i && !refill_req_i && defer_found && !watchdog_go && !ret_go;
   assign side_go = ret_go || defer_go;
 
   tl_sched_defer u_defer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg_defer_i),
-      .fifo_mode_i     (fifo_mode),
-      .strict_mode_i   (strict_mode),
-      .lower_groups_i  (lower_groups),
-      .same_group_i    (same_group),
-      .wd_expired_i    (wd_expired_i),
-      .eligible_i      (eligible),
-      .class_held_i    (class_held),
-      .covers_i        (covers),
-      .drr_scope_i     (drr_scope),
-      .live_i          (live),
-      .ahead_of_i      (ahead_of),
-      .head_i          (head),
-      .use_next_i      (use_next),
-      .inflight_defer_i(inflight_q.defer),
-      .inflight_port_i (inflight_q.port),
-      .port_held_i     (port_held),
-      .head_busy_i     (head_busy),
-      .defer_go_i      (defer_go),
-      .under_max_i     (under_max),
-      .under_cc_i      (under_cc),
-      .deferrable_o    (deferrable),
-      .found_o         (defer_found),
-      .cls_o           (defer_cls),
-      .dir_o           (defer_dir),
-      .head_o          (defer_head),
-      .sent_o          (defer_sent),
-      .class_limited_o (class_limited_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_defer_i),
+      .fifo_mode_i    (fifo_mode),
+      .strict_mode_i  (strict_mode),
+      .lower_groups_i (lower_groups),
+      .same_group_i   (same_group),
+      .wd_expired_i   (wd_expired_i),
+      .eligible_i     (eligible),
+      .class_held_i   (class_held),
+      .covers_i       (covers),
+      .drr_scope_i    (drr_scope),
+      .live_i         (live),
+      .ahead_of_i     (ahead_of),
+      .head_i         (head),
+      .port_held_i    (port_held),
+      .head_busy_i    (head_busy),
+      .port_busy_i    (port_busy_i),
+      .port_take_i    (port_take_i),
+      .defer_ok_i     (defer_ok_i),
+      .refill_req_i   (refill_req_i),
+      .slot_taken_i   (watchdog_go || ret_go),
+      .under_max_i    (under_max),
+      .under_cc_i     (under_cc),
+      .deferrable_o   (deferrable),
+      .go_o           (defer_go),
+      .cls_o          (defer_cls),
+      .dir_o          (defer_dir),
+      .head_o         (defer_head),
+      .sent_o         (defer_sent),
+      .class_limited_o(class_limited_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -665,7 +664,6 @@ module tl_sched
     end else begin
       inflight_q.valid  <= head_grant || ret_go;
       inflight_q.pop    <= head_grant || defer_go;
-      inflight_q.defer  <= defer_go;
       inflight_q.ret    <= ret_go;
       inflight_q.cls    <= grant_o.cls;
       inflight_q.dir    <= grant_o.dir;

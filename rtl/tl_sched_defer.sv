@@ -1,8 +1,8 @@
-// Deferral of class list heads to their port lists. Each of the sixteen list heads has a
-// PORT_WAIT count of the cycles in which its own port held it while its class was due, and a
-// head is deferrable once the count reaches PORT_WAIT or while its port list is busy and not
-// draining. We pick one deferrable head per cycle round robin, and we keep our own deferral for
-// the cycle before the request queue's busy flags show it.
+// Deferral of class list heads to their port lists. Each port and direction has a stall age that
+// grows while its port holds a due head and shrinks while the port takes responses, and a head
+// held by its port is deferrable once that age reaches PORT_WAIT, or at once while its port list
+// is busy and not draining. We pick one deferrable head per cycle round robin, and we keep our
+// own deferral for the cycle before the request queue's busy flags show it.
 
 `include "tl_assert.svh"
 
@@ -25,19 +25,20 @@ module tl_sched_defer
     input logic [NumClasses-1:0][1:0]            live_i,
     input logic [2*NumClasses-1:0][2*NumClasses-1:0] ahead_of_i,
 
-    input rq_head_t [NumClasses-1:0][1:0] head_i,
-    input logic     [NumClasses-1:0][1:0] use_next_i,
-    input logic                           inflight_defer_i,
-    input port_t                          inflight_port_i,
-    input logic     [NumClasses-1:0][1:0] port_held_i,
-    input logic     [NumClasses-1:0][1:0] head_busy_i,
+    input rq_head_t [  NumClasses-1:0][1:0] head_i,
+    input logic     [  NumClasses-1:0][1:0] port_held_i,
+    input logic     [  NumClasses-1:0][1:0] head_busy_i,
+    input logic     [NumPortLists-1:0]      port_busy_i,
+    input logic     [NumPortLists-1:0]      port_take_i,
 
-    input logic   defer_go_i,
-    input logic   [NumClasses-1:0] under_max_i,
-    input logic   [NumClasses-1:0] under_cc_i,
+    input logic                  defer_ok_i,
+    input logic                  refill_req_i,
+    input logic                  slot_taken_i,
+    input logic [NumClasses-1:0] under_max_i,
+    input logic [NumClasses-1:0] under_cc_i,
 
     output logic     [NumClasses-1:0][1:0] deferrable_o,
-    output logic                           found_o,
+    output logic                           go_o,
     output class_t                         cls_o,
     output dir_e                           dir_o,
     output rq_head_t                       head_o,
@@ -107,76 +108,66 @@ module tl_sched_defer
   end
 
   // ---------------------------------------------------------------------------
-  // PORT_WAIT counts
+  // Stall ages
   // ---------------------------------------------------------------------------
 
-  // A count goes on across a grant when the next head is of the same port and the granted head
-  // was held for at least PORT_WAIT/16 counted cycles. A port whose heads go quickly drains, and
-  // without that restart a busy port would add up the short waits of its heads to PORT_WAIT. The
-  // count also restarts when the list empties, when the next head belongs to another port, and
-  // after a deferral, whose port list then carries the wait.
-  localparam int unsigned QuickShift = 4;
-  localparam int unsigned HeadCountWidth = CycleCountWidth - QuickShift;
+  // An age rises by one in a cycle in which its port holds a due head, and falls by TakeDrop in
+  // a cycle in which the port took a response. A port that takes a response in at least one
+  // cycle of every nine never ages, however long its heads sit at its caps. The age restarts
+  // when the port list empties after a busy spell. We mask the registered flag in that cycle,
+  // or the first head after the drain would be deferred on the old age.
+  localparam int unsigned TakeDrop = 8;
 
-  typedef logic [HeadCountWidth-1:0] head_count_t;
+  logic [NumPortLists-1:0] sent_q;
+  logic [NumPortLists-1:0] list_busy;
+  logic [NumPortLists-1:0] busy_q;
+  logic [NumPortLists-1:0] stalled;
+  logic [NumPortLists-1:0] restart;
+  logic [NumPortLists-1:0] reached;
+  logic [NumPortLists-1:0] reached_q;
+  logic [NumPortLists-1:0] reached_d;
+  cycles_t [NumPortLists-1:0] age_q;
+  cycles_t [NumPortLists-1:0] age_d;
 
-  cycles_t [NumHeads-1:0] count_q;
-  cycles_t [NumHeads-1:0] count_d;
-  head_count_t [NumHeads-1:0] head_count_q;
-  head_count_t [NumHeads-1:0] head_count_d;
-  head_mask_t reached_q;
-  head_mask_t reached_d;
-  head_mask_t quick_q;
-  head_mask_t quick_d;
-  head_mask_t restart;
-  head_mask_t reached;
-  head_count_t quick_limit;
-
-  assign quick_limit = head_count_t'(cfg_i.port_wait >> QuickShift);
+  assign list_busy = port_busy_i | sent_q;
+  assign restart = busy_q & ~list_busy;
+  assign reached = reached_q & ~restart;
 
   always_comb begin
+    stalled = '0;
     for (int unsigned index = 0; index < NumHeads; index++) begin
       int unsigned cls;
       int unsigned dir;
-      logic counting;
       cls = index / NumDirs;
       dir = index % NumDirs;
-      counting = port_held_i[cls][dir] && due[cls][dir];
-
-      restart[index] = !head_i[cls][dir].valid || (use_next_i[cls][dir] &&
-          (inflight_defer_i || quick_q[index] || head_i[cls][dir].port != inflight_port_i));
-      reached[index] = reached_q[index] && !restart[index];
-
-      count_d[index] = count_q[index];
-      if (restart[index]) begin
-        count_d[index] = '0;
-      end else if (counting && count_q[index] != '1) begin
-        count_d[index] = count_q[index] + 1'b1;
+      if (port_held_i[cls][dir] && due[cls][dir]) begin
+        stalled[NumDirs*int'(head_i[cls][dir].port)+dir] = 1'b1;
       end
-      reached_d[index] = count_d[index] >= cfg_i.port_wait;
+    end
 
-      // Counted cycles of the head alone, which start over with every pop
-      head_count_d[index] = head_count_q[index];
-      if (!head_i[cls][dir].valid || use_next_i[cls][dir]) begin
-        head_count_d[index] = '0;
-      end else if (counting && head_count_q[index] != '1) begin
-        head_count_d[index] = head_count_q[index] + 1'b1;
+    for (int unsigned list = 0; list < NumPortLists; list++) begin
+      cycles_t risen;
+      risen = age_q[list] + cycles_t'(stalled[list] && age_q[list] != '1);
+      if (restart[list]) begin
+        age_d[list] = '0;
+      end else if (port_take_i[list]) begin
+        age_d[list] = risen > cycles_t'(TakeDrop) ? risen - cycles_t'(TakeDrop) : '0;
+      end else begin
+        age_d[list] = risen;
       end
-      quick_d[index] = head_count_d[index] < quick_limit;
+      reached_d[list] = age_d[list] >= cfg_i.port_wait;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q      <= '0;
-      head_count_q <= '0;
-      reached_q    <= '0;
-      quick_q      <= '1;
+      age_q     <= '0;
+      reached_q <= '0;
+      busy_q    <= '0;
     end else begin
-      count_q      <= count_d;
-      head_count_q <= head_count_d;
-      reached_q    <= reached_d;
-      quick_q      <= quick_d;
+      age_q     <= age_d;
+      reached_q <= reached_d;
+      busy_q    <= list_busy;
     end
   end
 
@@ -187,11 +178,16 @@ module tl_sched_defer
   head_mask_t deferrable;
   head_mask_t above_q;
   head_mask_t onehot;
+  logic go;
 
   always_comb begin
     for (int unsigned index = 0; index < NumHeads; index++) begin
-      deferrable[index] = head_busy_i[index/NumDirs][index%NumDirs] ||
-          (reached[index] && port_held_i[index/NumDirs][index%NumDirs]);
+      int unsigned cls;
+      int unsigned dir;
+      cls = index / NumDirs;
+      dir = index % NumDirs;
+      deferrable[index] = head_busy_i[cls][dir] ||
+          (port_held_i[cls][dir] && reached[NumDirs*int'(head_i[cls][dir].port)+dir]);
     end
     onehot = (deferrable & above_q) != '0 ? lowest_one(deferrable & above_q) :
         lowest_one(deferrable);
@@ -200,7 +196,7 @@ module tl_sched_defer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       above_q <= '0;
-    end else if (defer_go_i) begin
+    end else if (go) begin
       above_q <= above_winner(onehot);
     end
   end
@@ -216,17 +212,19 @@ module tl_sched_defer
     end
   end
 
+  // A deferral needs the append slot and no refill, and watchdog and returned grants go first
+  assign go = defer_ok_i && !refill_req_i && !slot_taken_i && deferrable != '0;
   assign deferrable_o = deferrable;
-  assign found_o = deferrable != '0;
+  assign go_o = go;
 
   // ---------------------------------------------------------------------------
   // Deferral in flight and class limits
   // ---------------------------------------------------------------------------
 
+  logic [NumClasses-1:0] class_limited_q;
+
   // The request queue appends a deferral in the next cycle and shows it as busy in the one
   // after, so for that one cycle we mark the port list busy ourselves.
-  logic [NumPortLists-1:0] sent_q;
-  logic [NumClasses-1:0] class_limited_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,7 +232,7 @@ module tl_sched_defer
       class_limited_q <= '0;
     end else begin
       sent_q <= '0;
-      if (defer_go_i) begin
+      if (go) begin
         sent_q[{head_o.port, dir_o}] <= 1'b1;
       end
       class_limited_q <= fifo_mode_i ? '0 : ~(under_max_i & under_cc_i);
@@ -248,8 +246,14 @@ module tl_sched_defer
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `TL_ASSERT(DeferOnlyFound_A, defer_go_i |-> found_o)
-  `TL_ASSERT(DeferHeadValid_A, defer_go_i |-> head_o.valid)
+  `TL_ASSERT(DeferHeadValid_A, go |-> head_o.valid)
   `TL_ASSERT(DeferOneHot_A, $onehot0(onehot))
+  `TL_ASSERT(DeferHeldOrBusy_A, go |-> (onehot & head_busy_i) != '0 ||
+             reached[NumDirs*int'(head_o.port)+int'(dir_o)])
+  for (genvar list = 0; list < NumPortLists; list++) begin : gen_list_assert
+    `TL_ASSERT(AgeRestart_A, restart[list] |=> age_q[list] == '0 && !reached_q[list] ||
+               cfg_i.port_wait == '0)
+    `TL_ASSERT(AgeStep_A, age_q[list] != '1 |=> age_q[list] <= $past(age_q[list]) + 1'b1)
+  end
 
 endmodule

@@ -28,6 +28,7 @@ module tl_tracker
     input  rq_ret_head_t                       ret_if_kept_i,
     output head_fit_t                          ret_fit_o,
     output port_room_t   [  NumPorts-1:0]      port_room_o,
+    output logic         [NumPortLists-1:0]    port_take_o,
 
     // Popped entries from the request queue. The queue frees the header entry itself.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -554,7 +555,8 @@ module tl_tracker
         .write_retire_next_o (port_write_retire_next[port]),
         .write_retire_tag_o  (port_write_retire_tag[port]),
         .write_retire_id_o   (port_write_retire_id[port]),
-        .write_retire_ack_i  (port_write_retire_ack[port])
+        .write_retire_ack_i  (port_write_retire_ack[port]),
+        .take_o              (port_take_o[2*port+:2])
     );
   end
 

@@ -56,7 +56,10 @@ module tl_tracker_port
     output logic       write_retire_next_o,
     output write_tag_t write_retire_tag_o,
     output axi_id_t    write_retire_id_o,
-    input  logic       write_retire_ack_i
+    input  logic       write_retire_ack_i,
+
+    // Responses taken by the port, per direction
+    output logic [1:0] take_o
 );
 
   localparam int unsigned StreamAddrWidth = $clog2(StreamBufLines);
@@ -367,6 +370,20 @@ module tl_tracker_port
   assign write_retire_valid_o = write_retire_valid_q;
   assign write_retire_tag_o = write_retire_tag_q;
   assign write_retire_id_o = write_retire_id_q;
+
+  // Responses taken. An atomic's R line completes a write.
+  logic [1:0] take_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= '0;
+    end else begin
+      take_q[DirRead]  <= hand && !rd_line_o.atomic;
+      take_q[DirWrite] <= done_hand || (hand && rd_line_o.atomic);
+    end
+  end
+
+  assign take_o = take_q;
 
   `TL_ASSERT(StreamNeverFull_A,
              stream_push_i |-> stream_count_q < StreamCountWidth'(StreamBufLines))

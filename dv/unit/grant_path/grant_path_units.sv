@@ -92,6 +92,7 @@ module grant_path_units
   logic [NumClasses-1:0] class_limited;
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
+  logic [NumPortLists-1:0] port_take;
   logic defer_ok;
   logic refill_req;
 
@@ -165,6 +166,7 @@ module grant_path_units
       .ret_fit_i      (ret_fit),
       .port_busy_i    (port_busy),
       .port_drain_i   (port_drain),
+      .port_take_i    (port_take),
       .defer_ok_i     (defer_ok),
       .refill_req_i   (refill_req),
       .class_limited_o(class_limited),
@@ -231,7 +233,8 @@ module grant_path_units
       .wr_done_o         (wr_done_o),
       .ret_if_kept_i     (ret_if_kept),
       .ret_fit_o         (ret_fit),
-      .port_room_o       (port_room)
+      .port_room_o       (port_room),
+      .port_take_o       (port_take)
   );
 
 endmodule

@@ -13,6 +13,7 @@ module tb_sched;
   localparam int unsigned TurnWaitCycles = 1023;
   localparam real LinkBytesX4 = 64.0 * 125.0 / 144.0;
   localparam int unsigned PortWaitMax = (1 << CycleCountWidth) - 1;
+  localparam int unsigned TakeDrop = 8;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the units under test
@@ -43,6 +44,7 @@ module tb_sched;
   head_fit_t ret_fit;
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
+  logic [NumPortLists-1:0] port_take;
   logic defer_ok;
   logic refill_req;
   grant_t grant;
@@ -70,6 +72,7 @@ module tb_sched;
       .ret_fit_i      (ret_fit),
       .port_busy_i    (port_busy),
       .port_drain_i   (port_drain),
+      .port_take_i    (port_take),
       .defer_ok_i     (defer_ok),
       .refill_req_i   (refill_req),
       .grant_o        (grant),
@@ -121,6 +124,7 @@ module tb_sched;
   int unsigned port_requests_max;
   bit port_stalled[NumPorts];
   bit port_slow[NumPorts];
+  int unsigned port_gap[NumPorts];
   int unsigned slow_latency_min;
   int unsigned slow_latency_max;
 
@@ -249,6 +253,8 @@ module tb_sched;
   } outstanding_t;
 
   outstanding_t outstanding[$];
+  bit take_now[NumPortLists];
+  longint unsigned last_take[NumPortLists];
   int unsigned free_read_tags;
   int unsigned free_write_tags;
   int unsigned free_lines;
@@ -385,6 +391,7 @@ module tb_sched;
       ret_head <= '0;
       ret_fit <= '0;
     end
+    for (int list = 0; list < NumPortLists; list++) port_take[list] <= take_now[list];
     defer_ok <= $urandom_range(99, 0) < defer_ok_percent;
     refill_req <= $urandom_range(99, 0) < refill_percent;
   endtask
@@ -400,13 +407,11 @@ module tb_sched;
   bit model_applied;
   bit expect_applied;
 
-  // PORT_WAIT counts per list head, and the pop of the previous cycle that can restart them
-  int unsigned model_count[NumClasses][NumDirs];
-  int unsigned model_head_count[NumClasses][NumDirs];
-  bit popped[NumClasses][NumDirs];
-  bit popped_by_defer;
-  bit popped_quick;
-  int popped_port;
+  // Stall ages per port list, their registered PORT_WAIT flags and the busy flags of the
+  // previous cycle
+  int unsigned model_age[NumPortLists];
+  bit model_reached[NumPortLists];
+  bit model_busy[NumPortLists];
 
   // Our own deferral of the previous cycle, which the busy flags do not show yet
   bit sent_valid;
@@ -439,6 +444,13 @@ module tb_sched;
   longint unsigned hold_cycles;
   longint unsigned hold_other_grants;
   int unsigned hold_class;
+  longint unsigned age_rises;
+  longint unsigned age_falls;
+  longint unsigned age_both;
+  longint unsigned age_floors;
+  longint unsigned age_restarts;
+  longint unsigned port0_stalled_cycles;
+  longint unsigned port0_age_max;
 
   task automatic model_reset();
     model_mode = SchedDrr;
@@ -449,11 +461,11 @@ module tb_sched;
       wait_count[cls] = 0;
       max_wait[cls] = 0;
       expect_limited[cls] = 0;
-      for (int dir = 0; dir < NumDirs; dir++) begin
-        model_count[cls][dir] = 0;
-        model_head_count[cls][dir] = 0;
-        popped[cls][dir] = 0;
-      end
+    end
+    for (int list = 0; list < NumPortLists; list++) begin
+      model_age[list] = 0;
+      model_reached[list] = 0;
+      model_busy[list] = 0;
     end
     model_applied  = 0;
     expect_applied = 0;
@@ -493,7 +505,10 @@ module tb_sched;
     bit usable[NumClasses][NumDirs];
     bit port_blocked[NumClasses][NumDirs];
     bit deferrable[NumClasses][NumDirs];
-    bit restart[NumClasses][NumDirs];
+    bit list_busy[NumPortLists];
+    bit restart[NumPortLists];
+    bit reached[NumPortLists];
+    bit stalled[NumPortLists];
     bit due[NumClasses][NumDirs];
     bit backlogged[NumClasses];
     bit active[NumClasses];
@@ -538,15 +553,15 @@ module tb_sched;
              "class %0d deficit %0d, model %0d", cls, u_sched.deficit_q[cls], model_deficit[cls]));
         model_deficit[cls] = u_sched.deficit_q[cls];
       end
-      for (int dir = 0; dir < NumDirs; dir++) begin
-        if (u_sched.u_defer.count_q[NumDirs*cls+dir] !== cycles_t'(model_count[cls][dir])) begin
-          fail($sformatf("class %0d dir %0d PORT_WAIT count %0d, model %0d", cls, dir,
-                         u_sched.u_defer.count_q[NumDirs*cls+dir], model_count[cls][dir]));
-          model_count[cls][dir] = u_sched.u_defer.count_q[NumDirs*cls+dir];
-        end
-      end
       if (class_limited[cls] !== expect_limited[cls]) begin
         fail($sformatf("class %0d limited flag is %b", cls, class_limited[cls]));
+      end
+    end
+    for (int list = 0; list < NumPortLists; list++) begin
+      if (u_sched.u_defer.age_q[list] !== cycles_t'(model_age[list])) begin
+        fail($sformatf("port list %0d stall age %0d, model %0d", list,
+                       u_sched.u_defer.age_q[list], model_age[list]));
+        model_age[list] = u_sched.u_defer.age_q[list];
       end
     end
     if (sched_status.valid !== expect_status.valid || sched_status.defer !== expect_status.defer ||
@@ -558,6 +573,14 @@ module tb_sched;
       fail($sformatf("cfg_applied_o is %b, expected %b", cfg_applied, expect_applied));
     end
 
+    // A port list that empties after a busy spell restarts its age, and its registered PORT_WAIT
+    // flag no longer counts
+    for (int list = 0; list < NumPortLists; list++) begin
+      list_busy[list] = port_busy[list] || (sent_valid && sent_list == list);
+      restart[list] = model_busy[list] && !list_busy[list];
+      reached[list] = model_reached[list] && !restart[list];
+    end
+
     // Heads that wait for their port list, heads held by their port, heads the tracker can take
     any_backlog = 0;
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -566,7 +589,6 @@ module tb_sched;
         busy_head[cls][dir] = 0;
         live[cls][dir] = 0;
         held[cls][dir] = 0;
-        restart[cls][dir] = !valid[cls][dir];
         if (valid[cls][dir]) begin
           rq_head_t entry;
           int list;
@@ -577,8 +599,6 @@ module tb_sched;
           busy_head[cls][dir] = busy && !port_drain[list];
           live[cls][dir] = !busy && !port_drain[list];
           held[cls][dir] = live[cls][dir] && !cap_fits(entry, dir);
-          restart[cls][dir] = popped[cls][dir] &&
-              (popped_by_defer || popped_quick || entry.port != popped_port);
         end
         ok[cls][dir] = live[cls][dir] && status[cls][dir].tag_ok && status[cls][dir].room_ok;
       end
@@ -713,7 +733,7 @@ module tb_sched;
             (model_deficit[cls] >= lists[cls][dir][0].head.cost ||
              (strict && model_group[cls] != scope_group)));
         deferrable[cls][dir] = busy_head[cls][dir] ||
-            (held[cls][dir] && !restart[cls][dir] && model_count[cls][dir] >= defer_cfg.port_wait);
+            (held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]);
         any_deferrable |= deferrable[cls][dir];
       end
     end
@@ -780,7 +800,9 @@ module tb_sched;
           busy_deferrals++;
         end else begin
           wait_deferrals++;
-          exact_wait_deferrals += model_count[grant.cls][grant.dir] == defer_cfg.port_wait;
+          exact_wait_deferrals +=
+              model_age[list_of(lists[grant.cls][grant.dir][0].head, grant.dir)] ==
+              defer_cfg.port_wait;
         end
         class_deferrals[grant.cls]++;
       end
@@ -919,20 +941,37 @@ module tb_sched;
       end
     end
 
-    // PORT_WAIT counts, which pause while the head fits or its class is not due
+    // Stall ages: one up while the port holds a due head, eight down when it took a response,
+    // both in one cycle, never below zero, and zero after the list drained
+    for (int list = 0; list < NumPortLists; list++) stalled[list] = 0;
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < NumDirs; dir++) begin
-        if (restart[cls][dir]) begin
-          model_count[cls][dir] = 0;
-        end else if (held[cls][dir] && due[cls][dir] && model_count[cls][dir] < PortWaitMax) begin
-          model_count[cls][dir]++;
-        end
-        if (!valid[cls][dir] || popped[cls][dir]) begin
-          model_head_count[cls][dir] = 0;
-        end else if (held[cls][dir] && due[cls][dir] && model_head_count[cls][dir] < PortWaitMax / 16) begin
-          model_head_count[cls][dir]++;
+        if (held[cls][dir] && due[cls][dir]) stalled[list_of(lists[cls][dir][0].head, dir)] = 1;
+      end
+    end
+    for (int list = 0; list < NumPortLists; list++) begin
+      int unsigned risen;
+      risen = model_age[list] + (stalled[list] && model_age[list] < PortWaitMax);
+      if (measuring) begin
+        age_rises += stalled[list] && !port_take[list] && !restart[list];
+        age_falls += port_take[list] && !stalled[list] && !restart[list] && risen >= TakeDrop;
+        age_both += port_take[list] && stalled[list] && !restart[list];
+        age_floors += port_take[list] && !restart[list] && risen != 0 && risen < TakeDrop;
+        age_restarts += restart[list] && model_age[list] != 0;
+        if (list == 0 || list == 1) begin
+          port0_stalled_cycles += stalled[list];
+          if (risen > port0_age_max) port0_age_max = risen;
         end
       end
+      if (restart[list]) begin
+        model_age[list] = 0;
+      end else if (port_take[list]) begin
+        model_age[list] = (risen > TakeDrop) ? risen - TakeDrop : 0;
+      end else begin
+        model_age[list] = risen;
+      end
+      model_reached[list] = model_age[list] >= defer_cfg.port_wait;
+      model_busy[list] = list_busy[list];
     end
 
     // The hold of an expired class held by its port, against service of the other ports
@@ -1042,9 +1081,6 @@ module tb_sched;
     last_pop = 0;
     last_defer = 0;
     sent_valid = 0;
-    for (int cls = 0; cls < NumClasses; cls++) begin
-      for (int dir = 0; dir < NumDirs; dir++) popped[cls][dir] = 0;
-    end
     ret_was_empty = !ret_valid;
     if (append_valid) begin
       port_lists[list_of(append_entry.entry.head, append_entry.dir)].push_back(append_entry);
@@ -1071,16 +1107,22 @@ module tb_sched;
         last_cls = taken_cls;
         last_dir = taken_dir;
         last_head = granted;
-        popped[taken_cls][taken_dir] = 1;
-        popped_by_defer = taken_kind == GrantDefer;
-        // A grant after fewer than PORT_WAIT/16 counted cycles of the head restarts the count
-        popped_quick = model_head_count[taken_cls][taken_dir] < defer_cfg.port_wait / 16;
-        popped_port = granted.port;
       end
     end
     taken_valid = 0;
+
+    // Releases, each a response taken by its port. A port with a gap takes at most one response
+    // per direction in that many cycles.
+    for (int list = 0; list < NumPortLists; list++) take_now[list] = 0;
     for (int index = outstanding.size() - 1; index >= 0; index--) begin
-      if (outstanding[index].release_cycle <= cycle && !port_stalled[outstanding[index].port]) begin
+      int list;
+      int unsigned gap;
+      list = 2 * outstanding[index].port + (outstanding[index].read_tag ? DirRead : DirWrite);
+      gap = port_gap[outstanding[index].port];
+      if (outstanding[index].release_cycle <= cycle && !port_stalled[outstanding[index].port] &&
+          (gap == 0 || (!take_now[list] && cycle >= last_take[list] + gap))) begin
+        take_now[list] = 1;
+        last_take[list] = cycle;
         if (outstanding[index].read_tag) begin
           free_read_tags++;
           free_lines += outstanding[index].lines;
@@ -1153,6 +1195,13 @@ module tb_sched;
     exact_wait_deferrals = 0;
     hold_cycles = 0;
     hold_other_grants = 0;
+    age_rises = 0;
+    age_falls = 0;
+    age_both = 0;
+    age_floors = 0;
+    age_restarts = 0;
+    port0_stalled_cycles = 0;
+    port0_age_max = 0;
     for (int cls = 0; cls < NumClasses; cls++) class_deferrals[cls] = 0;
   endtask
 
@@ -1541,11 +1590,31 @@ module tb_sched;
       wait_lists_empty();
     end
 
-    // Strict priority with class 6 alone on port 0 in group 3. It counts while it is the lowest
-    // group that could go, and pauses for good once class 0 of group 0 has work on the other
-    // ports.
-    // Every list drains first, so that class 6 starts its count from zero and no held head of a
-    // lower group keeps it out of scope.
+    // Port 0 sits at its caps but takes a response per direction in every six cycles, so its
+    // ages stay far below PORT_WAIT and nothing is deferred
+    next.mode = SchedDrr;
+    program_cfg(next);
+    port_gap[0] = 6;
+    latency_min = 4;
+    latency_max = 12;
+    clear_counts();
+    measuring = 1;
+    run_cycles(12000);
+    measuring = 0;
+    report_deferrals("slow port");
+    $display("AGE port 0 held while due in %0d list cycles of %0d, largest age %0d",
+             port0_stalled_cycles, measured_cycles, port0_age_max);
+    if (wait_deferrals + busy_deferrals != 0) fail("a port that takes responses was deferred");
+    if (port0_stalled_cycles < measured_cycles / 4) fail("port 0 was seldom held at its caps");
+    if (port0_age_max >= defer_cfg.port_wait / 4) fail("port 0 aged while taking responses");
+    port_gap[0] = 0;
+    latency_min = 20;
+    latency_max = 60;
+
+    // Strict priority with class 6 alone on port 0 in group 3. Port 0 ages while class 6 is the
+    // lowest group that could go, and stops for good once class 0 of group 0 has work on the
+    // other ports. Every list drains first, so that no held head of a lower group keeps class 6
+    // out of scope.
     next.mode = SchedStrict;
     program_cfg(next);
     defer_cfg.port_wait = '1;
@@ -1560,17 +1629,57 @@ module tb_sched;
     run_cycles(3000);
     begin
       cycles_t counted;
-      counted = u_sched.u_defer.count_q[NumDirs*6+DirRead];
-      $display("WAIT class 6 counted %0d cycles while due", counted);
-      if (counted == 0) fail("class 6 never counted while it was due");
+      counted = u_sched.u_defer.age_q[DirRead];
+      $display("WAIT port 0 aged to %0d while class 6 was due", counted);
+      if (counted == 0) fail("port 0 never aged while class 6 was due");
       traffic_on[0] = 1;
       run_cycles(3000);
-      if (u_sched.u_defer.count_q[NumDirs*6+DirRead] > counted + 2) begin
-        fail($sformatf("class 6 counted on to %0d while class 0 was in scope",
-                       u_sched.u_defer.count_q[NumDirs*6+DirRead]));
+      if (u_sched.u_defer.age_q[DirRead] > counted + 2) begin
+        fail($sformatf("port 0 aged on to %0d while class 0 was in scope",
+                       u_sched.u_defer.age_q[DirRead]));
       end
       if (grants_seen[0] == 0) fail("class 0 never granted");
     end
+  endtask
+
+  // Port 0 stalls, drains slowly once its list was deferred to, stalls for a short while and
+  // then takes a response in every six cycles. Its ages rise, fall, do both in one cycle, stop at
+  // zero and restart as the lists empty, and the model checks every step.
+  task automatic test_port_age();
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    defer_cfg.port_wait = cycles_t'(200);
+    port_cap_lines[0] = 8;
+    port_write_cap[0] = 4;
+    port_requests_max = 24;
+    latency_min = 4;
+    latency_max = 30;
+    program_cfg(weights_cfg(weights_8421, 4));
+    clear_counts();
+    measuring = 1;
+    repeat (4) begin
+      port_stalled[0] = 1;
+      run_cycles(1000);
+      port_stalled[0] = 0;
+      port_gap[0] = 3;
+      wait_lists_empty();
+      run_cycles(1000);
+      port_stalled[0] = 1;
+      run_cycles(100);
+      port_stalled[0] = 0;
+      port_gap[0] = 6;
+      run_cycles(1000);
+      port_gap[0] = 0;
+    end
+    measuring = 0;
+    report_deferrals("age");
+    $display("AGE %0d rises, %0d falls, %0d of both, %0d falls stopped at zero, %0d restarts",
+             age_rises, age_falls, age_both, age_floors, age_restarts);
+    if (age_rises == 0 || age_falls == 0 || age_both == 0 || age_floors == 0) begin
+      fail("an age step was never taken");
+    end
+    if (age_restarts == 0) fail("no age restarted as its list emptied");
+    if (exact_wait_deferrals == 0) fail("no head deferred at PORT_WAIT");
   endtask
 
   // Class 7 sends 256-byte reads to port 0 only, which is slow and whose cap is eight lines.
@@ -1663,6 +1772,7 @@ module tb_sched;
     ret_fit = '0;
     port_busy = '0;
     port_drain = '0;
+    port_take = '0;
     defer_ok = 1'b0;
     refill_req = 1'b0;
     link_active = 1'b1;
@@ -1688,6 +1798,7 @@ module tb_sched;
       port_write_cap[port] = NumWriteTags;
       port_stalled[port] = 0;
       port_slow[port] = 0;
+      port_gap[port] = 0;
       port_lines[port] = 0;
       port_writes[port] = 0;
     end
@@ -1698,6 +1809,10 @@ module tb_sched;
     refill_percent = 0;
     ret_valid = 0;
     append_valid = 0;
+    for (int list = 0; list < NumPortLists; list++) begin
+      take_now[list] = 0;
+      last_take[list] = 0;
+    end
     load_next = 0;
     hold_class = 0;
     read_tags_total = NumReadTags;
@@ -1734,6 +1849,7 @@ module tb_sched;
       "min_rate": test_min_rate();
       "turn_unfit": test_turn_unfit();
       "port_wait": test_port_wait();
+      "port_age": test_port_age();
       "port_hold": test_port_hold();
       "returned": test_returned();
       default: fail($sformatf("unknown test %s", test_name));

@@ -90,6 +90,8 @@ module tb_tracker;
   head_fit_t ret_fit;
   head_status_t ret_status;
   port_room_t [NumPorts-1:0] port_room;
+  logic [NumPortLists-1:0] port_take;
+  logic [NumPortLists-1:0] take_expected;
 
   initial begin
     clk = 1'b0;
@@ -113,6 +115,7 @@ module tb_tracker;
       .ret_if_kept_i     (ret_if_kept),
       .ret_fit_o         (ret_fit),
       .port_room_o       (port_room),
+      .port_take_o       (port_take),
       .pop_valid_i       (pop_valid),
       .pop_i             (pop),
       .flush_free_valid_o(flush_free_valid),
@@ -1267,6 +1270,19 @@ module tb_tracker;
   // ---------------------------------------------------------------------
 
   task automatic sample ();
+    // Responses taken at the last edge, which the tracker shows registered at this one
+    if (port_take !== take_expected) begin
+      fail($sformatf("port take flags %b, expected %b", port_take, take_expected));
+    end
+    take_expected = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (rd_line_valid[port] && rd_line_ready[port]) begin
+        take_expected[2*port+(rd_line[port].atomic ? 1 : 0)] = 1'b1;
+      end
+      if (wr_done_valid[port] && wr_done_ready[port]) begin
+        take_expected[2*port+1] = 1'b1;
+      end
+    end
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (rd_line_valid[port] && rd_line_ready[port]) begin
         check_line(port, rd_line[port]);
@@ -1568,6 +1584,7 @@ module tb_tracker;
     if (ready_levels != 2'b11) begin
       fail("tracker not ready in the second cycle after reset");
     end
+    take_expected = '0;
     running = 1'b1;
   endtask
 
@@ -2157,6 +2174,7 @@ module tb_tracker;
     hold_responses = 1'b0;
     lines_back_to_back = 1'b0;
     running = 1'b0;
+    take_expected = '0;
     flush_request = 1'b0;
     flush_free_hold = 0;
     forced_valid = 1'b0;
