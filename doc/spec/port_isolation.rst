@@ -97,25 +97,41 @@ head is held by its port keeps the turn (it does not pass it on after
 large read collect its port's freed lines against small reads of another class
 of the same port, without touching the other ports.
 
-The scheduler counts, for each of the sixteen class list heads, the cycles in
-which that head is held by its port and its class would otherwise be served:
-the class is expired, or it is in scope (its strict-priority group) and under
-its limits with a deficit that covers the head, or, in FIFO mode, the head is
-the oldest valid head. A list's count pauses in other cycles and while its
-head fits. When the head is granted after fewer than PORT_WAIT/16 counted
-cycles of its own, the count restarts, because a quick grant shows a port that
-drains. After a longer wait the count goes on with the next head of the same
-port. It also restarts when the head belongs to another port, when the list
-empties and after a deferral of the list. When the count reaches PORT_WAIT (reset 1,024 cycles, at
-least 16), the head is deferred: it is taken off its class list and appended to
-the deferred list of its port and direction, one of eight port lists. PORT_WAIT
-is longer than a round trip plus the memory latency, so ordinary saturation,
-where DRR collects freed room for the class whose turn it is, never reaches it
-and never takes heads out of DRR order. A busy port held at its cap by one
-class that never stalls has every head granted quickly, so its count restarts
-with each of them. A class that is not due (a high group
-in strict priority, or a class short of deficit) never counts, so a busy but
-healthy port is not sent through its list.
+The scheduler keeps a 16-bit stall age for each port and direction, eight in
+all. The age rises by one in a cycle in which some class list head of that port
+and direction is held by its port and its class would otherwise be served: the
+class is expired, or it is in scope (its strict-priority group) and under its
+limits with a deficit that covers the head, or, in FIFO mode, the head is the
+oldest valid head. The age falls by 8, but not below zero, in a cycle in which
+the port took a response of that direction. For reads this is a read line
+handed to the port, and for writes a B or an atomic's R. In a cycle with both
+the age rises by one and falls by 8, and in every other cycle it stays. A
+port that takes a response in at least one cycle of nine therefore never ages,
+and a stalled port ages by one for each cycle in which it holds a due head.
+
+Once the age of a port and direction has reached PORT_WAIT (reset 1,024
+cycles, at least 16), a head held by that port is deferred. It is taken off
+its class list and appended to the deferred list of its port and direction,
+one of eight port lists. The age restarts at zero when the port list becomes
+empty after having been busy, so a drained list starts afresh. Two examples
+show the range of the rule:
+
+* R taken in bursts, 1,000 cycles with RREADY low and then 30 cycles high.
+  The port's age gains about 715 in each stall (the cycles in which one of its
+  heads is due) and loses 240 in each burst, so it passes 1,024 during the
+  second stall and the port is deferred from then on.
+* Eight classes of 256-byte reads from one port at its caps, with R drained
+  at the link rate. The port takes a line in nearly every cycle, so its age
+  stays at zero however long each head waits for its DRR turn, and nothing is
+  deferred.
+
+A busy port held at its caps by ordinary saturation therefore never reaches
+PORT_WAIT, and heads are not taken out of DRR order. A class that is not due
+(a high group in strict priority, or a class short of deficit) never adds to
+the age, so a busy but healthy port is not sent through its list. Note that a
+port whose responses come back less often than one in nine cycles while its
+heads wait at its caps, for example behind a long memory latency, ages as well
+and is deferred like a stalled port.
 
 While a port list is busy (it holds requests, or the returned-head register
 holds one of its requests), every head of that port and direction is deferred
@@ -245,6 +261,10 @@ Interfaces
      - tracker to request queue, registered
      - per port: free PORT_CAP lines (saturating at the largest read), free
        streaming lines (saturating likewise) and write tags below the cap
+   * - ``port_take_o``
+     - tracker to scheduler, registered
+     - per port and direction (bit 2p + d): the port took a response in the
+       cycle before, a read line for reads, a B or an atomic's R for writes
    * - ``class_limited_o``
      - scheduler to request queue, registered
      - per class: over its max-rate cap or congestion limit (never set in FIFO
@@ -318,8 +338,9 @@ returned register (entry ownership bits), a port list holds only requests of
 its own port and direction, a deferral and an append never write the link RAM
 in the same cycle, no per-port count goes above its cap or below zero. In the
 scheduler: no class head of a busy, non-draining port and direction is granted,
-a deferral is made only of a head that is held for PORT_WAIT or of a busy port
-and direction, the returned head is granted only when its corrected status fits.
+a deferral is made only of a head whose port and direction has aged to
+PORT_WAIT or whose port list is busy, an age is zero after its list has
+emptied, and the returned head is granted only when its corrected status fits.
 
 Flip-flops
 ----------
@@ -339,17 +360,19 @@ Flip-flops
    * - per-port header and block counts, block port map
      - request queue
      - about 370
-   * - sixteen 16-bit PORT_WAIT counters, class limit flags
+   * - eight 16-bit stall ages with their flags, class limit flags
      - scheduler
-     - about 270
-   * - per-port write tag counts, returned-head fit flags and shown head
+     - about 150
+   * - per-port write tag counts, returned-head fit flags and shown head,
+       response taken flags
      - tracker
-     - about 80
+     - about 90
    * - caps, PORT_WAIT, DEFERRALS counters
      - registers
      - about 450
 
-The change adds about 1,800 flip-flops to the 55,828 of ``make flops``, which
-leaves about 2,500 under the limit for per-peer congestion state. The
+With port isolation ``make flops`` counts 57,666 flip-flops, about 1,840 more
+than the 55,828 before it, which leaves about 2,300 under the limit for
+per-peer congestion state. The
 per-peer plan keeps its rates and stamps in a register-file macro for that
 reason.

@@ -319,44 +319,67 @@ list is busy and not draining is deferrable at once. A head whose list drains
 waits: it is neither granted nor deferred, takes no turn, forms no hold and
 does not keep the round from ending. We call the other valid heads live.
 
-PORT_WAIT
-~~~~~~~~~
+Stall ages and PORT_WAIT
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each of the sixteen list heads has a 16-bit count. It counts in every cycle
-in which the head is held by its port and its class is due, and pauses in
-other cycles. A class is due when it is expired, or when it is in scope,
+Each port and direction has a 16-bit stall age (``age_q``, index 2 x port +
+direction, as for the port lists). The age rises by one in a cycle in which
+some live class list head of that port and direction is held by its port and
+its class is due. A class is due when it is expired, or when it is in scope,
 under its max-rate cap and congestion limit and its deficit covers the head,
 or, in FIFO mode, when the head is the oldest live head. In strict priority
-the scope for the count is the lowest group with a class under its limits
-that is either eligible or held by its port, because a held class of the
-lowest group is never in the DRR scope. Such a class, outside the DRR scope,
-counts without the deficit test, since no round end of another group gives it
-a quantum.
+the scope for the age is the lowest group with a class under its limits that
+is either eligible or held by its port, because a held class of the lowest
+group is never in the DRR scope. Such a class, outside the DRR scope, is due
+without the deficit test, since no round end of another group gives it a
+quantum.
 
-The count also keeps the counted cycles of the head alone. When a head is
-granted after at least PORT_WAIT/16 counted cycles and the next head is of
-the same port, the list's count goes on with that head. A grant after fewer
-counted cycles is a quick grant, and it restarts the count, because a port
-whose heads go quickly drains. The count also restarts when the list empties,
-when the next head is of another port, and after a deferral of the list,
-because the port list then carries the wait. The comparison with PORT_WAIT is
-registered, so a head that was held for PORT_WAIT counted cycles becomes
-deferrable in the next cycle. For example, with PORT_WAIT at 300, a read held
-from cycle 100 on in a class that stays due is deferred in cycle 400, provided
-no higher level takes that slot.
+The tracker registers ``port_take_i`` per port and direction: the port took a
+read line, or for writes a B or an atomic's R, in the cycle before. In a cycle
+with ``port_take_i`` set the age falls by 8, after the rise of the same cycle,
+and stops at zero. The age saturates at 65,535. It restarts at zero in the
+cycle in which its port list is no longer busy after having been busy, with
+our own deferral in flight (``sent_q``) counted as busy. The table gives the
+steps.
 
-With PORT_WAIT at 1,024 the limit for a quick grant is 64 counted cycles. A
-busy port that sits at its cap in ordinary saturation has each head granted a
-few cycles after the read ahead of it frees its lines, so its count never
-builds up. A port that stalls for longer than 64 counted cycles carries its
-count to the next head, but the first quick grant after the stall still
-restarts it.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycle
+     - Next age
+   * - port list emptied after a busy spell
+     - 0
+   * - held and due head, no response taken
+     - age + 1
+   * - response taken, no held and due head
+     - age - 8, at least 0
+   * - both
+     - age + 1 - 8, at least 0
+   * - neither
+     - age
+
+The comparison with PORT_WAIT is registered per port list (``reached_q``), so
+a port that held a due head for PORT_WAIT cycles without taking a response
+makes its held heads deferrable in the next cycle. For example, with PORT_WAIT
+at 300, a read held from cycle 100 on in a class that stays due, on a port
+that takes nothing, is deferred in cycle 400, provided no higher level takes
+that slot. In the cycle of a restart the registered flag is masked, because it
+still shows the age before the drain. The flag of a list is selected by the
+head's port, a 4-to-1 select from registers, so the ages themselves stay off
+the path to ``grant_o``.
+
+With eight classes sharing one port at its caps, the port takes a line in
+nearly every cycle while the heads wait their turn, so its age stays at zero.
+A port whose R is taken in bursts of 30 cycles between stalls of 1,000 gains
+about 715 per stall and loses 240 per burst, so it is deferred in its second
+stall.
 
 Deferrals
 ~~~~~~~~~
 
-A head is deferrable when its list is busy and not draining, or when its count
-has reached PORT_WAIT and it is still held by its port. At most one head is
+A head is deferrable when its list is busy and not draining, or when it is
+held by its port and the age of its port and direction has reached PORT_WAIT. At most one head is
 deferred per cycle, round robin over the sixteen heads. A deferral is made
 only with ``defer_ok_i`` set and ``refill_req_i`` clear, and only when no
 watchdog grant and no returned grant takes the slot. It is driven on
@@ -422,6 +445,10 @@ Ports
    * - ``port_busy_i``, ``port_drain_i``
      - 8
      - per port list: busy, and busy with a front its port can take
+   * - ``port_take_i``
+     - 8
+     - per port list: the port took a response of that direction, registered
+       by the tracker
    * - ``defer_ok_i``
      - 1
      - a deferral in this cycle finds the append slot free
@@ -435,13 +462,11 @@ Ports
      - ``grant_kind_e``
      - ``GrantHead``, ``GrantDefer`` or ``GrantReturn``
 
-The PORT_WAIT counts and their registered comparisons, the deferral pointer,
-the deferral in flight, the class limit flags and three bits more in
-``inflight_q`` add 308 flip-flops to the unit (1,341 to 1,649 in a generic
-synthesis of ``tl_sched`` alone). The counts of the heads alone and their
-quick flags add 208 more (12 bits and a flag per head), which has not been
-synthesized yet. ``make flops`` was not run, because the
-top level is not yet wired to the new ports.
+The stall ages, their registered PORT_WAIT flags and busy flags, the deferral
+pointer, the deferral in flight and the class limit flags hold about 180
+flip-flops. ``make flops`` counts 1,520 flip-flops in the scheduler, 337 fewer
+than with the sixteen PORT_WAIT counts and the per-head counts they replace,
+and 57,666 for the whole design.
 
 The unit synthesis (``make tools-pnr-synth-tl_sched``) estimates that the
 clock is missed by 149 ps after layout, against 63 ps for the scheduler
@@ -948,7 +973,10 @@ The rule model reads the turn holder from the scheduler and applies its hold
 and its priority like those of an expired class.
 
 For port isolation the testbench gives each port a read cap and a write tag
-cap and can stall a port (nothing of it is released) or slow it. The queue
+cap and can stall a port (nothing of it is released), slow it, or let it take
+at most one response per direction in a given number of cycles. Every release
+is a response taken, which the testbench drives on ``port_take_i`` in the
+next cycle. The queue
 model keeps the eight port lists, appends a deferral a cycle late, loads the
 returned head round robin with a front that fits its port's caps and whose
 class is not limited, and drives ``port_busy_i``, ``port_drain_i``,
@@ -958,7 +986,7 @@ checks in every cycle that a deferral is of a deferrable head and a returned
 grant fits by the block-wide status, that the levels come in their order, that
 no head of a busy or draining list is granted, that the per-port holds keep
 their port's heads back and no others, that the returned head is charged only
-down to zero, and that each PORT_WAIT count equals its own count. It also
+down to zero, and that each stall age equals its own age. It also
 checks ``status_o`` and ``class_limited_o``. The port tests do not check the
 wait bound of the watchdog, because a head may wait for its port list to
 drain.
@@ -971,21 +999,32 @@ drain.
      - Result (seed 1)
    * - ``sched_port_wait``
      - port 0 stalled at caps of 8 lines and 4 write tags, PORT_WAIT 300,
-       12,000 cycles each in DRR, strict priority and FIFO mode, then class
-       6 alone on port 0 in group 3 while class 0 of group 0 starts
-     - first head deferred at exactly PORT_WAIT in each mode (22, 15 and 22
-       more behind the busy list), the other ports granted in over 97% of
-       the cycles, class 6 counts 2,993 cycles and then stops
+       12,000 cycles each in DRR, strict priority and FIFO mode, then 12,000
+       cycles in DRR with port 0 taking a response per direction every six
+       cycles, then class 6 alone on port 0 in group 3 while class 0 of group
+       0 starts
+     - first heads deferred at exactly PORT_WAIT in each mode (22, 18 and 22
+       more behind the busy list), the other ports granted in over 95% of
+       the cycles; with responses taken no deferral, 4,370 held and due list
+       cycles, largest age 10; port 0 ages to 2,995 while class 6 is due and
+       then stops
+   * - ``sched_port_age``
+     - PORT_WAIT 200, four times: port 0 stalled for 1,000 cycles, draining
+       at one response per direction in three cycles, 1,000 cycles more,
+       stalled for 100, then one response in six for 1,000 cycles
+     - 9,049 rises, 663 falls, 213 cycles with both, 432 falls stopped at
+       zero and 8 restarts of a nonzero age as the lists emptied, all equal
+       to the model; 8 deferrals at exactly PORT_WAIT
    * - ``sched_port_hold``
      - port 0 slow with a cap of 8 lines, class 7 sends 256-byte reads to
        port 0 only, watchdog 300
-     - while class 7 is expired and held (328 cycles), a read of another
-       port is granted in every one of them, class 7 granted 129 times
+     - while class 7 is expired and held (366 cycles), a read of another
+       port is granted in 365 of them, class 7 granted 132 times
    * - ``sched_returned``
      - port 0 stalls and recovers every 2,000 cycles, PORT_WAIT 100,
        ``defer_ok_i`` at 90% and ``refill_req_i`` at 5%, DRR and FIFO mode
-     - 692 returned grants in DRR mode, 280 of them charged down to zero,
-       and 587 in FIFO mode
+     - 712 returned grants in DRR mode, 281 of them charged down to zero,
+       and 600 in FIFO mode
 
 The testbench keeps the live sequence numbers within half their range, as the
 wrap-around compare needs, by holding back new requests. With starved classes

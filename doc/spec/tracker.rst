@@ -253,6 +253,12 @@ with a PORT_CAP of 10 and port 2 holding 7 shared lines, a two-line shared
 read of port 2 granted in cycle 5 shows in ``port_room_o`` in cycle 7, where
 ``cap_lines`` goes from 3 to 1.
 
+``port_take_o`` feeds the scheduler's stall ages. Each port registers two
+bits from its own handshakes: the read bit when a read line is handed to the
+ingress (``rd_line_valid_o`` and ``rd_line_ready_i``), and the write bit when
+a write done is handed over or a line of an atomic is, because an atomic's R
+completes a write. The bits show in the cycle after the handshake.
+
 The new ports of the unit are the following.
 
 .. list-table::
@@ -272,6 +278,9 @@ The new ports of the unit are the following.
    * - ``port_room_o``
      - ``port_room_t [NumPorts]``
      - room of each port under its caps, registered
+   * - ``port_take_o``
+     - 8 (bit 2 x port + direction)
+     - the port took a response of that direction in the cycle before
    * - ``cfg_i.port_write_tags``
      - ``cfg_trk_t`` field
      - write tag cap of each port (the register block keeps it at 1 or
@@ -665,7 +674,8 @@ phases of ``trk_port_room`` and as an upper bound elsewhere, because the
 model frees room and write tags no later than the tracker. The head that the
 tracker keeps for each list and for the returned head is compared with the
 head shown, and the fit check of the top level (``tl_fit_check``) runs
-beside the tracker.
+beside the tracker. In every test ``port_take_o`` must equal the read line and
+write done handshakes of the cycle before, with atomic lines on the write bit.
 
 Every test starts the tracker from random register values and runs with
 assertions on. The assertions cover the tag tables (no double allocation,
