@@ -985,6 +985,8 @@ task automatic test_drr_shares();
 
   // The weights are written while every class is backlogged
   wait_link_up();
+  // Port 0 carries classes 0 and 4, more than a quarter of the writes
+  raise_port_caps();
   wait_cycles(9000);
   // Quanta of 4 x weight in 64-byte units
   csr_write(0, RegQuantum0, {8'(4 * weights[3]), 8'(4 * weights[2]), 8'(4 * weights[1]),

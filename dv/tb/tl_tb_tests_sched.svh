@@ -426,6 +426,8 @@ task automatic test_sched_drr(bit reads, bit writes, bit single_lines);
   sched_start(reads, writes, single_lines, queued);
   wait_link_up();
   if (reads) open_port_caps();
+  // Each class writes from one port, so a port may carry more than a quarter of the writes
+  if (writes) raise_port_caps();
   sched_program(model);
   wait_cycles(5000);
   sched_measure(100000, window);
@@ -461,6 +463,8 @@ task automatic test_sched_strict();
 
   sched_start(0, 1, 0, queued);
   wait_link_up();
+  // Each class writes from one port, so a port may carry more than a quarter of the writes
+  raise_port_caps();
   sched_program(model);
   wait_cycles(5000);
   sched_measure(100000, window);
@@ -706,6 +710,8 @@ task automatic test_sched_quantum_change();
   weighted_depths(SchedWeights, queued);
   sched_start(0, 1, 1, queued);
   wait_link_up();
+  // Each class writes from one port, so a port may carry more than a quarter of the writes
+  raise_port_caps();
   sched_program(model);
   wait_cycles(5000);
   sched_measure(50000, window);
