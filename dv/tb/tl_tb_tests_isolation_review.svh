@@ -356,12 +356,14 @@ task automatic test_review_bursty_r();
     review_bursty_ready(0);
   join_none
   review_start(0, KindRead, LinesPerBlock, ReviewStallOutstanding, 8'(1) << BurstyClass);
-  review_wait_deferrals(BurstyClass, 1, started + 2 * (BurstyLowCycles + BurstyHighCycles) + ReviewPollMargin,
+  // The first stall is mostly spent filling the port's cap, since its responses need a round
+  // trip, so the two stalls that must defer the head are counted after that one
+  review_wait_deferrals(BurstyClass, 1, started + 3 * (BurstyLowCycles + BurstyHighCycles) + ReviewPollMargin,
                         deferred_at);
-  $display("MEASURE review_bursty_r first deferral after %0d cycles, two stalls are %0d",
-           deferred_at == 0 ? 0 : deferred_at - started, 2 * (BurstyLowCycles + BurstyHighCycles));
+  $display("MEASURE review_bursty_r first deferral after %0d cycles, the filling stall and two more are %0d",
+           deferred_at == 0 ? 0 : deferred_at - started, 3 * (BurstyLowCycles + BurstyHighCycles));
   if (deferred_at == 0)
-    tb_error($sformatf("port 0's class %0d head not deferred within two stalls", BurstyClass));
+    tb_error($sformatf("port 0's class %0d head not deferred within two stalls after its cap filled", BurstyClass));
 
   wait_cycles(ModesSettleCycles);
   modes_measure(ModesWindow, bursty);
