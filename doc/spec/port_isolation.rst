@@ -2,18 +2,20 @@ Port isolation and deferral
 ===========================
 
 A port whose R or B channel stalls, for however long and while its master
-keeps issuing, must hold up only its own traffic. Before this change a stalled
-port's next read stayed at the head of its class list once the port reached its
-PORT_CAP, and every other port's request of that class waited behind it. We
-now take such a head off its class list and park it on a deferred list of its
-own port and direction, where it waits without holding anything that other
-ports need. The same lists and one returned-head register form the deferral
+keeps issuing, must hold up only its own traffic. With one list per class and
+direction, a stalled port's next read would stay at the head of its class list
+once the port reached its PORT_CAP, and every other port's request of that
+class would wait behind it. We therefore take such a head off its class list
+and park it on a deferred list of its own port and direction, where it waits
+without holding anything that other ports need. The same lists and one returned-head register form the deferral
 engine, which per-peer congestion control will use as well with a list per
 peer. A port list keeps the order of its port and direction, so with port
 lists alone no per-ID state is needed.
 
-This chapter is the plan of the change as reviewed. The unit chapters
-(request queue, scheduler, tracker) say how each part is built.
+This chapter gives the rules that the units share. The request queue,
+scheduler and tracker chapters say how each part is built, and the cases that
+broke earlier forms of these rules are in the design review (Port isolation
+review).
 
 What a stalled port holds
 -------------------------
