@@ -24,11 +24,14 @@ configuration structures of the units are wired from their fields. Bits
 outside the fields are constant zero. The node ID goes to the link, the
 tracker and the target from one register.
 
-PORT_CAP is the one field with a floor. After PSTRB has merged the written
-bytes into the old value, a cap under 4 lines is stored as 4, because the
-tracker could never give a 256-byte read of that port shared room. For
-example, clearing only the second byte of a cap of 256 leaves 4, not 0. No
-PSLVERR is given, and the register reads back what the tracker uses.
+The per-port caps and PORT_WAIT are held between a floor and the size of
+their pool. After PSTRB has merged the written bytes into the old value, a
+PORT_CAP under 4 lines is stored as 4, because the tracker could never give a
+256-byte read of that port shared room. For example, clearing only the second
+byte of a cap of 256 leaves 4, not 0. The header caps are held between 16 and
+512, BLOCKS between 16 and 128, WRITE_TAGS between 1 and 128, and PORT_WAIT
+is at least 16, so a burst of 16 pieces always fits. No PSLVERR is given, and
+each register reads back the value in force.
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +43,7 @@ PSLVERR is given, and the register reads back what the tracker uses.
      - CLASS_MAP0, CLASS_MAP1, APERTURE_BASE_LO/HI, APERTURE_MASK_LO/HI,
        NODE_FIELD
    * - ``cfg_rq_o``
-     - RQ_MIN
+     - RQ_MIN, PORT_HDR_CAP, PORT_LIMIT.BLOCKS
    * - ``cfg_sched_o``
      - SCHED_MODE, QUANTUM0, QUANTUM1, GROUP, RATE, and SCHED_STATUS.PENDING
        as ``update``
@@ -49,7 +52,9 @@ PSLVERR is given, and the register reads back what the tracker uses.
    * - ``cfg_cc_o``
      - CC_CTRL, CC_TIMING, CC_STEP
    * - ``cfg_trk_o``
-     - NODE_ID, PORT_CAP
+     - NODE_ID, PORT_CAP, PORT_LIMIT.WRITE_TAGS
+   * - ``cfg_defer_o``
+     - PORT_WAIT
    * - ``cfg_link_o``
      - NODE_ID, LINK_CTRL, LINK_TIMERS
    * - ``cfg_tgt_o``
@@ -70,7 +75,9 @@ Counters and interrupts
 -----------------------
 
 Each counter adds its event in the cycle after the event and wraps at 2^32.
-GRANT_BYTES adds the ``bytes`` field of the scheduler status. Link counters
+GRANT_BYTES adds the ``bytes`` field of the scheduler status, and DEFERRALS
+counts the scheduler status's ``defer`` pulses of each class. DEFER_STATUS
+shows ``defer_status_i`` of the request queue as it is. Link counters
 come from the retry unit (CRC errors, NAKs sent and received, replays,
 timeouts) and from link control (retrains, link downs).
 
