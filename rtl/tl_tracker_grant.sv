@@ -280,7 +280,9 @@ module tl_tracker_grant
 
   // Level k says k more lines fit. The grant of this cycle is left out, because it is the
   // debit in the link stage of the next cycle. The cap is compared without a subtraction,
-  // which would wrap once a lowered cap falls under what a port already holds.
+  // which would wrap once a lowered cap falls under what a port already holds. A cap as large
+  // as the buffer holds nothing back, so its flags stay set and the port is never taken as
+  // held by its cap.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_level_q <= '0;
@@ -292,7 +294,7 @@ module tl_tracker_grant
         for (int unsigned port = 0; port < NumPorts; port++) begin
           stream_level_q[port][level-1] <= int'(stream_base[port]) >= int'(level);
           headroom_q[port][level-1] <= int'(used_base[port]) + int'(level) <=
-              int'(port_cap_i[port]);
+              int'(port_cap_i[port]) || int'(port_cap_i[port]) >= RspBufLines;
         end
       end
     end
@@ -322,7 +324,7 @@ module tl_tracker_grant
         write_used_q[port] <= write_used_base[port];
         for (int unsigned level = 1; level <= WriteLevelCount; level++) begin
           write_level_q[port][level-1] <= int'(write_used_base[port]) + int'(level) <=
-              int'(port_write_tags_i[port]);
+              int'(port_write_tags_i[port]) || int'(port_write_tags_i[port]) >= NumWriteTags;
         end
       end
     end

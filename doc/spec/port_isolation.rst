@@ -88,7 +88,11 @@ its port's caps, whatever block-wide resource it may lack as well: a read that
 cannot stream and does not fit the port's PORT_CAP, or a write or atomic whose
 port is at its WRITE_TAGS cap. A head that waits only for a block-wide resource
 (no free tag of its kind, or a shared buffer full below the port's cap) is not
-held by its port and stays at its class head as before.
+held by its port and stays at its class head as before. A cap as large as its
+pool (PORT_CAP of 256 lines or more, WRITE_TAGS of 128) holds nothing back, so
+its cap flags stay set and no head of that port is held by it. Raising a
+port's caps to the pool sizes therefore turns deferral for that port off,
+which suits a system that uses a single port.
 
 A head held by its port holds room only against requests of its own port. When
 its class is expired or holds the DRR turn, no other request of that port takes

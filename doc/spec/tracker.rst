@@ -163,7 +163,10 @@ count is forwarded from the link stage like the room, with its own levels
 atomics only, and its idle and shared fields are clear.
 
 The cap is compared as ``used + k <= cap``, without a subtraction that would
-wrap when a lowered cap falls under what a port already holds. A new PORT_CAP
+wrap when a lowered cap falls under what a port already holds. A cap as large
+as its pool (PORT_CAP of 256 lines or more, a write tag cap of 128) holds
+nothing back, so all its flags are set, and the scheduler never takes a head
+of that port as held by its cap. A new PORT_CAP
 reaches the levels one cycle after the register and the flags one cycle
 later. The directed tests in ``dv/unit/grant_stage`` run the scheduler and the
 tracker together and check the scheduler's corrected status of every head in
