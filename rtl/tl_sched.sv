@@ -238,7 +238,9 @@ module tl_sched
   logic [NumClasses-1:0][NumDirs-1:0] port_held;
   class_mask_t active;
   class_mask_t class_held;
+  class_mask_t class_stalled;
   logic [NumPortLists-1:0] defer_sent;
+  logic [NumPortLists-1:0] port_stalling;
   rq_ret_head_t ret_head;
   /* verilator lint_off UNUSEDSIGNAL */
   head_status_t ret_status;
@@ -274,6 +276,7 @@ module tl_sched
       .port_busy_i      (port_busy_i),
       .port_drain_i     (port_drain_i),
       .defer_sent_i     (defer_sent),
+      .port_stalling_i  (port_stalling),
       .ret_head_i       (ret_head.head),
       .ret_dir_i        (ret_head.dir),
       .ret_fit_i        (ret_fit_i),
@@ -294,6 +297,7 @@ module tl_sched
       .port_held_o      (port_held),
       .active_o         (active),
       .class_held_o     (class_held),
+      .class_stalled_o  (class_stalled),
       .ret_status_o     (ret_status),
       .ret_stream_o     (ret_stream),
       .ret_eligible_o   (ret_eligible)
@@ -406,6 +410,7 @@ module tl_sched
       .dir_o          (defer_dir),
       .head_o         (defer_head),
       .sent_o         (defer_sent),
+      .stalling_o     (port_stalling),
       .class_limited_o(class_limited_o)
   );
 
@@ -417,9 +422,10 @@ module tl_sched
   // backlogged class waits for a tag or room give no quantum.
   //
   // The round also waits for every class that still has deficit for its head and only waits
-  // for a tag or room. Ending it earlier skips that class's quantum, and under a room limit
-  // such skips cost a class several percent of its share. A class that passed its turn on
-  // no longer holds the round.
+  // for a tag, room or the cap of a draining port. Ending it earlier skips that class's
+  // quantum, and under a room limit such skips cost a class several percent of its share. A
+  // class that passed its turn on no longer holds the round, and neither does one held by a
+  // stalling port, or the classes of the other ports would idle behind it.
   //
   // A class whose heads all wait for their port lists takes no quantum. Its candidate is then
   // no live head, and refilling against it would raise the deficit at every round end.
@@ -449,9 +455,10 @@ module tl_sched
     end
   end
 
-  // Classes held by their port, or whose heads wait for their port lists, do not hold the round
+  // Classes held by a stalling port, or whose heads wait for their port lists, do not hold the
+  // round
   assign deficit_left = active & under_max & under_cc & drr_scope & pick_covered &
-      ~turn_passed_q & ~class_held;
+      ~turn_passed_q & ~class_stalled;
 
   assign round_gate = can_grant && !side_go && !fifo_mode && watchdog_req == '0 &&
       min_rate_req == '0 && drr_req == '0 && deficit_left == '0;

@@ -43,6 +43,7 @@ module tl_sched_defer
     output dir_e                           dir_o,
     output rq_head_t                       head_o,
     output logic     [NumPortLists-1:0]    sent_o,
+    output logic     [NumPortLists-1:0]    stalling_o,
     output logic     [  NumClasses-1:0]    class_limited_o
 );
 
@@ -114,8 +115,12 @@ module tl_sched_defer
   // An age rises by one in a cycle in which its port holds a due head, and falls by TakeDrop in
   // a cycle in which the port took a response. A port that takes a response in at least one
   // cycle of every nine never ages, however long its heads sit at its caps. The age restarts
-  // when the port list empties after a busy spell. We mask the registered flag in that cycle,
+  // when the port list empties after a busy spell. We mask the registered flags in that cycle,
   // or the first head after the drain would be deferred on the old age.
+  //
+  // A port whose age reached a quarter of PORT_WAIT counts as stalling, and its held classes
+  // no longer keep the DRR round from ending. Both flags are registered from the next age, so
+  // the grant path only sees a flag.
   localparam int unsigned TakeDrop = 8;
 
   logic [NumPortLists-1:0] sent_q;
@@ -126,6 +131,8 @@ module tl_sched_defer
   logic [NumPortLists-1:0] reached;
   logic [NumPortLists-1:0] reached_q;
   logic [NumPortLists-1:0] reached_d;
+  logic [NumPortLists-1:0] stalling_q;
+  logic [NumPortLists-1:0] stalling_d;
   cycles_t [NumPortLists-1:0] age_q;
   cycles_t [NumPortLists-1:0] age_d;
 
@@ -156,18 +163,21 @@ module tl_sched_defer
         age_d[list] = risen;
       end
       reached_d[list] = age_d[list] >= cfg_i.port_wait;
+      stalling_d[list] = age_d[list] >= cfg_i.port_wait >> 2;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q     <= '0;
-      reached_q <= '0;
-      busy_q    <= '0;
+      age_q      <= '0;
+      reached_q  <= '0;
+      stalling_q <= '0;
+      busy_q     <= '0;
     end else begin
-      age_q     <= age_d;
-      reached_q <= reached_d;
-      busy_q    <= list_busy;
+      age_q      <= age_d;
+      reached_q  <= reached_d;
+      stalling_q <= stalling_d;
+      busy_q     <= list_busy;
     end
   end
 
@@ -240,6 +250,7 @@ module tl_sched_defer
   end
 
   assign sent_o = sent_q;
+  assign stalling_o = stalling_q & ~restart;
   assign class_limited_o = class_limited_q;
 
   // ---------------------------------------------------------------------------
@@ -253,6 +264,7 @@ module tl_sched_defer
   for (genvar list = 0; list < NumPortLists; list++) begin : gen_list_assert
     `TL_ASSERT(AgeRestart_A, restart[list] |=> age_q[list] == '0 && !reached_q[list] ||
                cfg_i.port_wait == '0)
+    `TL_ASSERT(StallingBeforeReached_A, reached_q[list] |-> stalling_q[list])
     `TL_ASSERT(AgeStep_A, age_q[list] != '1 |=> age_q[list] <= $past(age_q[list]) + 1'b1)
   end
 

@@ -35,6 +35,7 @@ module tl_sched_heads
     input logic         [NumPortLists-1:0] port_busy_i,
     input logic         [NumPortLists-1:0] port_drain_i,
     input logic         [NumPortLists-1:0] defer_sent_i,
+    input logic         [NumPortLists-1:0] port_stalling_i,
     // The returned head is granted without its port's caps, and its cost is charged elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
     input rq_head_t                        ret_head_i,
@@ -60,6 +61,7 @@ module tl_sched_heads
     output logic         [NumClasses-1:0][1:0] port_held_o,
     output logic         [NumClasses-1:0]      active_o,
     output logic         [NumClasses-1:0]      class_held_o,
+    output logic         [NumClasses-1:0]      class_stalled_o,
     output head_status_t                       ret_status_o,
     output logic                               ret_stream_o,
     output logic                               ret_eligible_o
@@ -100,6 +102,7 @@ module tl_sched_heads
   logic [NumClasses-1:0][NumDirs-1:0] live;
   logic [NumClasses-1:0][NumDirs-1:0] port_busy;
   logic [NumClasses-1:0][NumDirs-1:0] port_held;
+  logic [NumClasses-1:0][NumDirs-1:0] port_stalling;
   logic inflight_read;
   logic inflight_write;
   logic inflight_shared;
@@ -137,6 +140,7 @@ module tl_sched_heads
             !port_drain_i[list];
         live[cls][dir] = head[cls][dir].valid && !port_busy_i[list] && !defer_sent_i[list] &&
             !port_drain_i[list];
+        port_stalling[cls][dir] = port_stalling_i[list];
 
         fit = head_fit_i[cls][dir];
         // Compared for the head and the entry behind it, so that only a select driven from
@@ -382,13 +386,18 @@ module tl_sched_heads
   end
 
   // A class whose candidate waits for its own port, either at its cap or behind the hold of
-  // another class on that port. Neither may keep the DRR round of the other ports from ending.
+  // another class on that port. While the port drains, such a class keeps the DRR round open
+  // like any class short of a tag or room. Once the port is stalling it no longer does, so
+  // the round of the other ports can end.
   class_mask_t class_held;
+  class_mask_t class_stalled;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_held[cls] = !eligible[cls] &&
-          (port_held[cls][pick_dir[cls]] || port_blocked[cls][pick_dir[cls]]);
+      logic held;
+      held = port_held[cls][pick_dir[cls]] || port_blocked[cls][pick_dir[cls]];
+      class_held[cls] = !eligible[cls] && held;
+      class_stalled[cls] = !eligible[cls] && held && port_stalling[cls][pick_dir[cls]];
     end
   end
 
@@ -410,6 +419,7 @@ module tl_sched_heads
   assign port_held_o     = port_held;
   assign active_o        = active;
   assign class_held_o    = class_held;
+  assign class_stalled_o = class_stalled;
   assign ret_status_o    = ret_status;
   assign ret_stream_o    = ret_stream;
   assign ret_eligible_o  = ret_eligible;
