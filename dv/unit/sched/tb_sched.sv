@@ -407,10 +407,11 @@ module tb_sched;
   bit model_applied;
   bit expect_applied;
 
-  // Stall ages per port list, their registered PORT_WAIT flags and the busy flags of the
-  // previous cycle
+  // Stall ages per port list, their registered PORT_WAIT and PORT_WAIT/4 flags and the busy
+  // flags of the previous cycle
   int unsigned model_age[NumPortLists];
   bit model_reached[NumPortLists];
+  bit model_stalling[NumPortLists];
   bit model_busy[NumPortLists];
 
   // Our own deferral of the previous cycle, which the busy flags do not show yet
@@ -451,6 +452,8 @@ module tb_sched;
   longint unsigned age_restarts;
   longint unsigned port0_stalled_cycles;
   longint unsigned port0_age_max;
+  longint unsigned draining_kept;
+  longint unsigned stalling_ended;
 
   task automatic model_reset();
     model_mode = SchedDrr;
@@ -465,6 +468,7 @@ module tb_sched;
     for (int list = 0; list < NumPortLists; list++) begin
       model_age[list] = 0;
       model_reached[list] = 0;
+      model_stalling[list] = 0;
       model_busy[list] = 0;
     end
     model_applied  = 0;
@@ -508,12 +512,14 @@ module tb_sched;
     bit list_busy[NumPortLists];
     bit restart[NumPortLists];
     bit reached[NumPortLists];
+    bit stalling[NumPortLists];
     bit stalled[NumPortLists];
     bit due[NumClasses][NumDirs];
     bit backlogged[NumClasses];
     bit active[NumClasses];
     bit eligible[NumClasses];
     bit class_held[NumClasses];
+    bit class_stalled[NumClasses];
     int pick[NumClasses];
     bit read_tag_wait[NumClasses];
     bit write_tag_wait[NumClasses];
@@ -526,6 +532,7 @@ module tb_sched;
     bit min_rate_set[NumClasses];
     bit ready_set[NumClasses];
     bit any_watchdog, any_min_rate, any_ready, any_contender, any_backlog, any_deficit_left;
+    bit any_free_left, any_draining_left, any_stalling_left;
     bit any_deferrable, any_room_wait, any_read_tag_wait, any_write_tag_wait;
     bit round_set[NumClasses];
     bit any_round_grant;
@@ -573,12 +580,13 @@ module tb_sched;
       fail($sformatf("cfg_applied_o is %b, expected %b", cfg_applied, expect_applied));
     end
 
-    // A port list that empties after a busy spell restarts its age, and its registered PORT_WAIT
-    // flag no longer counts
+    // A port list that empties after a busy spell restarts its age, and its registered flags
+    // no longer count
     for (int list = 0; list < NumPortLists; list++) begin
       list_busy[list] = port_busy[list] || (sent_valid && sent_list == list);
       restart[list] = model_busy[list] && !list_busy[list];
       reached[list] = model_reached[list] && !restart[list];
+      stalling[list] = model_stalling[list] && !restart[list];
     end
 
     // Heads that wait for their port list, heads held by their port, heads the tracker can take
@@ -685,6 +693,8 @@ module tb_sched;
         pick[cls] = live[cls][DirWrite] ? DirWrite : DirRead;
       end
       class_held[cls] = !eligible[cls] && (held[cls][pick[cls]] || port_blocked[cls][pick[cls]]);
+      class_stalled[cls] = class_held[cls] &&
+          stalling[list_of(lists[cls][pick[cls]][0].head, pick[cls])];
     end
 
     // Candidate sets. The bucket flags are taken from the scheduler's rate unit, whose
@@ -744,15 +754,27 @@ module tb_sched;
     defer_go = defer_ok && !refill_req && any_deferrable && !watchdog_go && !ret_go;
     side_go = ret_go || defer_go;
 
-    // Round end and shadow apply, the round waiting for classes with deficit left
-    any_deficit_left = 0;
+    // Round end and shadow apply, the round waiting for classes with deficit left. A class held
+    // by its port keeps the round only while that port drains.
+    any_free_left = 0;
+    any_draining_left = 0;
+    any_stalling_left = 0;
     for (int cls = 0; cls < NumClasses; cls++) begin
-      any_deficit_left |= active[cls] && !class_held[cls] && in_scope[cls] &&
-          u_sched.under_max[cls] && u_sched.under_cc[cls] && !u_sched.turn_passed_q[cls] &&
-          model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
+      bit left;
+      left = active[cls] && in_scope[cls] && u_sched.under_max[cls] && u_sched.under_cc[cls] &&
+          !u_sched.turn_passed_q[cls] && model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
+      any_free_left |= left && !class_held[cls];
+      any_draining_left |= left && class_held[cls] && !class_stalled[cls];
+      any_stalling_left |= left && class_stalled[cls];
     end
+    any_deficit_left = any_free_left || any_draining_left;
     round_end = can_grant && !side_go && !fifo && !any_watchdog && !any_min_rate && !any_ready &&
         any_contender && !any_deficit_left;
+    if (measuring) begin
+      draining_kept += can_grant && !side_go && !fifo && !any_watchdog && !any_min_rate &&
+          !any_ready && any_contender && !any_free_left && any_draining_left;
+      stalling_ended += round_end && any_stalling_left;
+    end
     boundary = round_end || !any_backlog || !link_active || fifo;
     apply = cfg.update && boundary && !model_applied;
     model_applied = apply;
@@ -971,6 +993,7 @@ module tb_sched;
         model_age[list] = risen;
       end
       model_reached[list] = model_age[list] >= defer_cfg.port_wait;
+      model_stalling[list] = model_age[list] >= defer_cfg.port_wait / 4;
       model_busy[list] = list_busy[list];
     end
 
@@ -1202,6 +1225,8 @@ module tb_sched;
     age_restarts = 0;
     port0_stalled_cycles = 0;
     port0_age_max = 0;
+    draining_kept = 0;
+    stalling_ended = 0;
     for (int cls = 0; cls < NumClasses; cls++) class_deferrals[cls] = 0;
   endtask
 
@@ -1682,6 +1707,48 @@ module tb_sched;
     if (exact_wait_deferrals == 0) fail("no head deferred at PORT_WAIT");
   endtask
 
+  // Port 0 sits at its caps. While it takes a response per direction in every six cycles, a
+  // class it holds with deficit left keeps the DRR round open. Once it stalls and its age
+  // reaches a quarter of PORT_WAIT, such a class no longer does, and rounds end around it. The
+  // model checks every round end against the rule, and the counts show that both cases ran.
+  task automatic test_port_round();
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    defer_cfg.port_wait = cycles_t'(400);
+    port_cap_lines[0] = 8;
+    port_write_cap[0] = 4;
+    port_requests_max = 24;
+    latency_min = 4;
+    latency_max = 12;
+    port_gap[0] = 6;
+    program_cfg(weights_cfg(weights_8421, 4));
+    run_cycles(2000);
+    clear_counts();
+    measuring = 1;
+    run_cycles(12000);
+    measuring = 0;
+    $display("ROUND draining port: kept open %0d cycles by held classes, %0d ends past a held class, largest age %0d",
+             draining_kept, stalling_ended, port0_age_max);
+    if (draining_kept == 0) fail("no held class of the draining port kept the round open");
+    if (port0_age_max >= defer_cfg.port_wait / 4) fail("the draining port reached a quarter of PORT_WAIT");
+    if (stalling_ended != 0) fail("a round ended past a class held by the draining port");
+
+    port_gap[0] = 0;
+    port_stalled[0] = 1;
+    latency_min = 20;
+    latency_max = 60;
+    clear_counts();
+    measuring = 1;
+    run_cycles(12000);
+    measuring = 0;
+    $display("ROUND stalling port: %0d ends past a held class, kept open %0d cycles by held classes, %0d grants in %0d cycles",
+             stalling_ended, draining_kept, total_grants(), measured_cycles);
+    if (stalling_ended == 0) fail("no round ended past a class held by the stalling port");
+    if (total_grants() < measured_cycles / 2) fail("the other ports stalled");
+    port_stalled[0] = 0;
+    wait_lists_empty();
+  endtask
+
   // Class 7 sends 256-byte reads to port 0 only, which is slow and whose cap is eight lines.
   // Class 6 sends small reads to every port and the other classes small reads to ports 1 to 3.
   // Once class 7 expires, its held head keeps port 0's freed lines from class 6, and the reads
@@ -1850,6 +1917,7 @@ module tb_sched;
       "turn_unfit": test_turn_unfit();
       "port_wait": test_port_wait();
       "port_age": test_port_age();
+      "port_round": test_port_round();
       "port_hold": test_port_hold();
       "returned": test_returned();
       default: fail($sformatf("unknown test %s", test_name));
