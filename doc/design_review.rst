@@ -597,9 +597,10 @@ chapter, and no RTL, and found the rest. Each fix is in that chapter.
        the round from ending, and each short burst grants it, so PORT_WAIT is
        never reached and the other ports idle.
      - critical
-     - A head held by its port holds room only against its own port and does
-       not keep the round from ending. Its PORT_WAIT count is kept while the
-       next head of the same port replaces it.
+     - A head held by its port holds room only against its own port. It keeps
+       the round from ending only while its port's stall age is below
+       PORT_WAIT / 4, which a stalled port soon passes. Its PORT_WAIT count is
+       kept while the next head of the same port replaces it.
      - ``tb_review_bursty_r``, ``sched_port_hold``
    * - Strict priority with a busy port that never stalls. A high-group
        class's head counts to PORT_WAIT while it is not due, and from then on

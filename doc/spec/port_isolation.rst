@@ -91,11 +91,21 @@ held by its port and stays at its class head as before.
 A head held by its port holds room only against requests of its own port. When
 its class is expired or holds the DRR turn, no other request of that port takes
 the port's cap room or write tags, but requests of other ports go on as usual.
-Such a class does not keep the DRR round from ending, and a turn holder whose
-head is held by its port keeps the turn (it does not pass it on after
-``TurnWaitCycles``) until the head is granted or deferred. This is what lets a
-large read collect its port's freed lines against small reads of another class
-of the same port, without touching the other ports.
+A turn holder whose head is held by its port keeps the turn (it does not pass
+it on after ``TurnWaitCycles``) until the head is granted or deferred. This is
+what lets a large read collect its port's freed lines against small reads of
+another class of the same port, without touching the other ports.
+
+A class whose head is held by its port keeps the DRR round from ending, like
+any class that has deficit left but lacks a tag or room, while the stall age
+of its port and direction (below) is under PORT_WAIT / 4. A busy port that
+drains normally stays there, and its classes get their shares. If rounds
+ended past its held classes, a class of the same port with a small quantum
+would be refilled in every short round and take far more than its share. Once
+the age has reached PORT_WAIT / 4 the port is taken to be stalling and its
+held classes no longer keep the round, so the classes of the other ports do
+not idle behind it. With the reset PORT_WAIT this happens after 256 cycles in
+which the port holds a due head and takes nothing.
 
 The scheduler keeps a 16-bit stall age for each port and direction, eight in
 all. The age rises by one in a cycle in which some class list head of that port

@@ -121,9 +121,10 @@ quantum, because no class is eligible then. Without that rule a class with
 some deficit left that is blocked by the tracker would lose its share to
 classes that keep collecting quanta. For the same reason the round waits for a
 class that has deficit left but waits for a tag or room, until it is granted
-or passes its DRR turn on (see below). A class that is capped, or that passed
-its turn on, does not keep the round from ending, so the other classes never
-idle behind it for longer than one turn.
+or passes its DRR turn on (see below). The same holds for a class held by a
+draining port (see Heads held by their port). A class that is capped, or that
+passed its turn on, does not keep the round from ending, so the other classes
+never idle behind it for longer than one turn.
 
 For example, with quanta 8, 4, 2 and 1 for four backlogged classes (512, 256,
 128 and 64 bytes per round) and 256-byte requests, the fourth class is short
@@ -302,11 +303,24 @@ formed from pairs of heads whose ports match, compared from the head
 registers, so only the waiting flags pass through it late in the cycle.
 
 A class whose candidate is held by its port, or is kept back only by such a
-hold of another class, does not keep the DRR round from ending. Without the
-second case one class with a small read on a held port kept the round, and
-with it every other port, waiting (``sched_port_hold`` found this). A turn
-holder whose candidate is held by its port keeps the turn without counting
-towards ``TurnWaitCycles``, until the head is granted or deferred.
+hold of another class, keeps the DRR round from ending like any other class
+that has deficit left, as long as the stall age of that port and direction
+(see Stall ages and PORT_WAIT) is below PORT_WAIT / 4. A port that drains
+normally stays far below that, and its classes then get exactly their quanta.
+If we let the round end past them, a class of the same port with a small
+quantum would get a new quantum in every short round and take far more than
+its share. Once the age has reached PORT_WAIT / 4 the port counts as stalling,
+and its held classes no longer keep the round, so the classes of the other
+ports do not idle behind it while it ages on to PORT_WAIT. The second case
+matters there, because one class with a small read on a stalled port would
+otherwise keep the round, and with it every other port, waiting
+(``sched_port_hold`` found this). With the reset PORT_WAIT of 1,024 a port
+stops keeping the round after 256 cycles of holding a due head without taking
+a response.
+
+A turn holder whose candidate is held by its port keeps the turn without
+counting towards ``TurnWaitCycles``, until the head is granted or deferred,
+whatever its port's age.
 
 Busy and draining port lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,15 +373,17 @@ steps.
    * - neither
      - age
 
-The comparison with PORT_WAIT is registered per port list (``reached_q``), so
+The comparisons with PORT_WAIT and PORT_WAIT / 4 are registered per port list
+(``reached_q`` and ``stalling_q``). The first decides deferrals and the second
+the round end above. The PORT_WAIT comparison is such that
 a port that held a due head for PORT_WAIT cycles without taking a response
 makes its held heads deferrable in the next cycle. For example, with PORT_WAIT
 at 300, a read held from cycle 100 on in a class that stays due, on a port
 that takes nothing, is deferred in cycle 400, provided no higher level takes
-that slot. In the cycle of a restart the registered flag is masked, because it
-still shows the age before the drain. The flag of a list is selected by the
-head's port, a 4-to-1 select from registers, so the ages themselves stay off
-the path to ``grant_o``.
+that slot. In the cycle of a restart both registered flags are masked,
+because they still show the age before the drain. The flags of a list are
+selected by the head's port, a 4-to-1 select from registers, so the ages
+themselves stay off the path to ``grant_o``.
 
 With eight classes sharing one port at its caps, the port takes a line in
 nearly every cycle while the heads wait their turn, so its age stays at zero.
@@ -986,7 +1002,8 @@ checks in every cycle that a deferral is of a deferrable head and a returned
 grant fits by the block-wide status, that the levels come in their order, that
 no head of a busy or draining list is granted, that the per-port holds keep
 their port's heads back and no others, that the returned head is charged only
-down to zero, and that each stall age equals its own age. It also
+down to zero, that each stall age equals its own age, and that a round ends
+as the rule for held classes in Heads held by their port says. It also
 checks ``status_o`` and ``class_limited_o``. The port tests do not check the
 wait bound of the watchdog, because a head may wait for its port list to
 drain.
@@ -1005,26 +1022,33 @@ drain.
        0 starts
      - first heads deferred at exactly PORT_WAIT in each mode (22, 18 and 22
        more behind the busy list), the other ports granted in over 95% of
-       the cycles; with responses taken no deferral, 4,370 held and due list
-       cycles, largest age 10; port 0 ages to 2,995 while class 6 is due and
+       the cycles; with responses taken no deferral, 3,494 held and due list
+       cycles, largest age 9; port 0 ages to 3,068 while class 6 is due and
        then stops
    * - ``sched_port_age``
      - PORT_WAIT 200, four times: port 0 stalled for 1,000 cycles, draining
        at one response per direction in three cycles, 1,000 cycles more,
        stalled for 100, then one response in six for 1,000 cycles
-     - 9,049 rises, 663 falls, 213 cycles with both, 432 falls stopped at
+     - 8,209 rises, 567 falls, 172 cycles with both, 537 falls stopped at
        zero and 8 restarts of a nonzero age as the lists emptied, all equal
-       to the model; 8 deferrals at exactly PORT_WAIT
+       to the model; 8 deferrals at PORT_WAIT, 7 of them exactly at it
+   * - ``sched_port_round``
+     - PORT_WAIT 400, port 0 at caps of 8 lines and 4 write tags, 12,000
+       cycles taking a response per direction every six cycles, then 12,000
+       cycles stalled
+     - draining: held classes alone keep the round open in 177 cycles, no
+       round ends past a held class, largest age 10; stalling: 3 rounds end
+       past a held class of port 0, 11,605 grants in 12,000 cycles
    * - ``sched_port_hold``
      - port 0 slow with a cap of 8 lines, class 7 sends 256-byte reads to
        port 0 only, watchdog 300
-     - while class 7 is expired and held (366 cycles), a read of another
-       port is granted in 365 of them, class 7 granted 132 times
+     - while class 7 is expired and held (265 cycles), a read of another
+       port is granted in every one of them, class 7 granted 127 times
    * - ``sched_returned``
      - port 0 stalls and recovers every 2,000 cycles, PORT_WAIT 100,
        ``defer_ok_i`` at 90% and ``refill_req_i`` at 5%, DRR and FIFO mode
-     - 712 returned grants in DRR mode, 281 of them charged down to zero,
-       and 600 in FIFO mode
+     - 669 returned grants in DRR mode, 269 of them charged down to zero,
+       and 604 in FIFO mode
 
 The testbench keeps the live sequence numbers within half their range, as the
 wrap-around compare needs, by holding back new requests. With starved classes
