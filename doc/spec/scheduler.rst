@@ -478,11 +478,11 @@ Ports
      - ``grant_kind_e``
      - ``GrantHead``, ``GrantDefer`` or ``GrantReturn``
 
-The stall ages, their registered PORT_WAIT flags and busy flags, the deferral
-pointer, the deferral in flight and the class limit flags hold about 180
-flip-flops. ``make flops`` counts 1,520 flip-flops in the scheduler, 337 fewer
-than with the sixteen PORT_WAIT counts and the per-head counts they replace,
-and 57,666 for the whole design.
+The stall ages, their registered PORT_WAIT and PORT_WAIT / 4 flags and busy
+flags, the deferral pointer, the deferral in flight and the class limit flags
+hold about 190 flip-flops. ``make flops`` counts 1,528 flip-flops in the
+scheduler, 329 fewer than with the sixteen PORT_WAIT counts and the per-head
+counts they replace, and 57,674 for the whole design.
 
 The unit synthesis (``make tools-pnr-synth-tl_sched``) estimates that the
 clock is missed by 149 ps after layout, against 63 ps for the scheduler
