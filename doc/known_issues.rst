@@ -14,15 +14,17 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tb_rready_low``
-     - Hangs. Each endpoint holds R low on one port that has eight 1 KiB reads
-       on eight IDs, which need 96 shared response lines against that port's
-       PORT_CAP of 64 (a quarter of the 16 KiB shared buffer). The first
-       read that does not fit stays at the head of its class read list, and
-       the other ports' reads of that class wait behind it until R is taken
-       again (see the weakness on a stalled R channel below). The test passed
-       with the earlier 48 KiB buffer, where the reads fit under a cap of 192
-       lines.
+   * - ``tb_drr_shares_one_port``
+     - Eight classes of 256-byte reads from one port at the reset caps, with
+       weights 8:4:2:1:1:1:1:1. The port may hold 64 read headers, and the
+       test's classes want 97 queued, so they compete for each freed header.
+       Class 0 has nothing queued in about 6% of the cycles, its deficit drops
+       to zero each time, and it gets 3.24 bytes per cycle against the 5.10 of
+       its weight share (-36.6%), while classes 1 to 7 keep exact ratios among
+       themselves. Nothing is deferred. With every read header for the port
+       (``tb_drr_shares_one_port_headers``) all shares are within 3%. The DRR
+       shares of the requirements therefore hold from one port only with its
+       header cap raised.
 
 Missed targets and unmeasured figures
 -------------------------------------

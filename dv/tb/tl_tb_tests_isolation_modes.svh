@@ -428,11 +428,16 @@ task automatic test_drr_shares_one_port();
     join_none
   end
   wait_link_up();
+  // The variant gives port 0 every read header, so the eight classes stay backlogged at the
+  // port's line cap, which is what deferral must leave alone
+  if ($test$plusargs("ONE_PORT_HEADERS"))
+    csr_write(0, IsolationPortHdrCap, (32'd64 << 16) | 32'(RqEntries));
   sched_program(model);
   wait_cycles(5000);
   sched_measure(100000, window);
   sched_check_window("drr_one_port", model, window);
-  if (error_count == errors) cover_hit("drr_shares_one_port");
+  if (error_count == errors)
+    cover_hit($test$plusargs("ONE_PORT_HEADERS") ? "drr_shares_one_port_headers" : "drr_shares_one_port");
   sched_stop();
 endtask
 
