@@ -97,16 +97,6 @@ Weaknesses
   cycles, so a class below its own minimums gets about one burst every four
   cycles while another class holds the whole shared pool. We found this by
   reading the space accounting and have not measured it.
-* A port whose R channel is stalled holds up the reads of other ports in the
-  same class once its reads need more shared response lines than its
-  PORT_CAP allows. Its next read then stays at the head of the class read
-  list, and the reads of other ports behind it wait until the stalled port
-  takes its data. With the 16 KiB shared buffer and the reset cap of 64 lines
-  this is reached by ``rready_low``, whose stalled ports have eight 1 KiB
-  reads on eight IDs (96 shared lines), so the test hangs and is listed as a
-  failing test. It passed with the earlier 48 KiB buffer and its cap of 192
-  lines, where the same reads fit. Moving such a head off the class list, as
-  the planned deferral of heads to a limited peer will do, would remove it.
 * The W ready of every ingress port follows the request queue's W line
   arbiter in the same cycle, and a W beat is taken only once its piece has
   been accepted, because no W beat is stored at the port.
@@ -184,6 +174,42 @@ Weaknesses
   unacknowledged and no NAK. A lane that corrupts everything we send is kept
   from starting it again only by the peer's receive timeout, which takes the
   link down first while the peer's quiet time is no longer than ours.
+* Per-peer congestion control, the first of the later features of the
+  requirements, is not built. Its plan and its review are in the
+  specification (Per-peer congestion control) and the design review.
+* The reset caps protect four busy ports, so one port alone at the reset caps
+  keeps 32 writes of 256 bytes and 80 reads of 64 bytes in flight and reaches
+  22.9 bytes per cycle of writes (write data fraction 0.425) and 12.4 of
+  256-byte reads, against 45.7 and 45.5 with the caps raised to the pool sizes
+  (``tb_single_port_figures``). The write data fraction of the requirements is
+  met with four ports (``tb_write_fraction``) or with raised caps. A port that
+  carries more than about a quarter of the write bytes is held at its write
+  tag cap, so the share tests whose traffic puts two classes' writes on one
+  port raise the caps.
+* A port whose responses come back less often than one cycle in nine while
+  its heads wait at its caps (for example behind a long memory latency) ages
+  like a stalled port and is deferred after PORT_WAIT, although nothing is
+  stalled. Its requests then return above DRR one at a time. Raising its caps
+  to the pool sizes turns deferral off for that port.
+* Returned requests are granted on a level above min-rate, DRR and strict
+  priority, so while a port list drains its requests go ahead of higher
+  priority classes of other ports, at most one in every two cycles and only
+  as fast as the port takes them. While a list drains, a new head of its port
+  and direction waits at its class head and holds that class for the other
+  ports until the list is empty, within the drain bound of the specification.
+* An atomic front is loaded into the returned-head register when its port has
+  streaming room by the tracker's levels, which do not yet show a read of the
+  same port granted from a class list in the cycle before. The atomic can then
+  find no streaming room and wait in the register, and while its port's R is
+  held low no other port list returns. We found this by reading the request
+  queue and have not made a test for it.
+* The drain flag of a port list is not set by the load that takes its front,
+  so new heads of the port can be deferred onto a list that is already
+  draining. The deferral model shows the list busy up to 14 cycles for three
+  requests against 12 with the flag set at the load.
+* Three of the new modules (``tl_req_queue_defer``, ``tl_req_queue_lists`` and
+  ``tl_fit_check``) have control mutants only, because the draw script finds no
+  line in them that it classes as datapath.
 * The room check of each tracker port counts the line handed out in the same
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving
