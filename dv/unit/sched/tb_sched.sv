@@ -258,6 +258,8 @@ module tb_sched;
   int unsigned free_read_tags;
   int unsigned free_write_tags;
   int unsigned free_lines;
+  int unsigned room_limit;
+  int unsigned room_withheld;
   int unsigned free_stream[NumPorts];
   int unsigned port_lines[NumPorts];
   int unsigned port_writes[NumPorts];
@@ -438,6 +440,7 @@ module tb_sched;
   bit last_expired[NumClasses];
   longint unsigned return_grants;
   longint unsigned return_floor_grants;
+  longint unsigned room_wait_writes;
   longint unsigned busy_deferrals;
   longint unsigned wait_deferrals;
   longint unsigned exact_wait_deferrals;
@@ -844,6 +847,9 @@ module tb_sched;
         if (grant.stream !== (dir_granted == DirWrite && lists[cls_granted][dir_granted][0].head.atomic)) begin
           fail("grant home differs");
         end
+        if (measuring && dir_granted == DirWrite && (ret_room_wait || any_room_wait)) begin
+          room_wait_writes++;
+        end
         if (!fifo && dir_granted != pick[cls_granted]) begin
           fail($sformatf(
                "class %0d granted dir %0d, the older eligible head is dir %0d",
@@ -1158,6 +1164,17 @@ module tb_sched;
         outstanding.delete(index);
       end
     end
+
+    // Room past the limit, counting the lines in use, is withheld until the limit rises
+    begin
+      int unsigned room;
+      int unsigned in_use;
+      room = free_lines + room_withheld;
+      in_use = room_lines_total - room;
+      free_lines = in_use >= room_limit ? 0 : room_limit - in_use;
+      if (free_lines > room) free_lines = room;
+      room_withheld = room - free_lines;
+    end
     if (ret_was_empty) load_returned();
   endtask
 
@@ -1213,6 +1230,7 @@ module tb_sched;
     min_rate_grants = 0;
     return_grants = 0;
     return_floor_grants = 0;
+    room_wait_writes = 0;
     busy_deferrals = 0;
     wait_deferrals = 0;
     exact_wait_deferrals = 0;
@@ -1821,6 +1839,27 @@ module tb_sched;
       if (busy_deferrals == 0 || wait_deferrals == 0) fail("no deferrals of both kinds");
       if (mode == 0 && return_floor_grants == 0) fail("no returned grant above its deficit");
     end
+
+    // The response buffer shrinks to eight lines, so the returned head and the turn holder
+    // often wait for room. Writes take none and must still be granted past them.
+    next.mode = SchedDrr;
+    program_cfg(next);
+    room_limit = 8;
+    clear_counts();
+    measuring = 1;
+    repeat (3) begin
+      port_stalled[0] = 1;
+      run_cycles(2000);
+      port_stalled[0] = 0;
+      run_cycles(2000);
+    end
+    measuring = 0;
+    report_deferrals("short room");
+    $display("RETURN %0d returned grants, %0d writes granted while a head waited for room",
+             return_grants, room_wait_writes);
+    if (return_grants == 0) fail("no returned grant with little room");
+    if (room_wait_writes == 0) fail("no write granted while a head waited for room");
+    room_limit = RspBufLines;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1885,6 +1924,8 @@ module tb_sched;
     read_tags_total = NumReadTags;
     write_tags_total = NumWriteTags;
     room_lines_total = RspBufLines;
+    room_limit = RspBufLines;
+    room_withheld = 0;
     latency_min = 20;
     latency_max = 100;
     ready_percent = 100;
