@@ -1153,7 +1153,7 @@ be proved equivalent to the design with eqy (its job is listed in
 Outcomes
 ~~~~~~~~
 
-The table holds 44 rows, 24 in control logic and 20 in datapath logic, over
+The table holds 49 rows, 27 in control logic and 22 in datapath logic, over
 all twelve units. ``make mutants`` gives:
 
 .. list-table::
@@ -1162,7 +1162,7 @@ all twelve units. ``make mutants`` gives:
    * - Outcome
      - Rows
    * - killed by the row's test
-     - 41
+     - 46
    * - proved equivalent
      - 1 (M06)
    * - waived
@@ -1229,6 +1229,42 @@ the last line. M42 passed ``tracker_random.s1`` and is caught by
 ``tracker_chain_rate``, whose first read of every chain must stream, so that
 test is named in its row. M43's row names ``tracker_full_buffer`` for the
 same reason.
+
+Rows M50 to M54 cover the scheduler's port isolation. Two were drawn in each
+of the deferral and head modules, one of each kind, and one in the returned
+head and deferral section of the scheduler itself, aimed there with a line
+range. The draw counts only two lines of the deferral module and one of the
+head module as datapath logic (the reached flag, the pending classes and the
+age compare of two sequence numbers). All five are killed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Test
+   * - M50
+     - deferral: reached flag masked in the cycle the list empties
+     - ``sched_port_wait.s1``
+   * - M51
+     - deferral: a port holding a due head counts as stalled
+     - ``sched_port_wait.s1``
+   * - M52
+     - heads: age order of two sequence numbers
+     - ``sched_port_wait.s1``
+   * - M53
+     - heads: only heads that take shared room wait behind a room hold
+     - ``sched_returned.s1``
+   * - M54
+     - scheduler: a refill request stops class grants
+     - ``sched_returned.s1``
+
+M53 first survived, because the response buffer never ran short in the
+returned-head test, so no head ever waited for room. That test now ends with
+a DRR pass in which the testbench's buffer shrinks to eight lines. It checks
+that writes, which take no response buffer room, are granted while the
+returned head or the DRR turn holder waits for room, and the mutant fails the
+rule model there.
 
 These rows left the table because their lines are gone:
 
