@@ -52,19 +52,22 @@ Missed targets and unmeasured figures
        ``tl_req_queue`` (14 ps).
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
-     - Missed after two changes to the scheduler's RTL on the registered grant
-       path, which now decides from registers with every port on the default
-       budgets. The first change (the grant from registers, with the round
-       end granting too) left unit synthesis 114 ps short of its 222 ps
-       margin, and the second (one-hot round robins, compares ahead of the
-       in-flight select, the charge formed per direction) 40 ps short
-       (``make tools-pnr-synth-tl_sched``). Best figure after layout:
-       -11.12 ps at WC, on the path from a head's cost through the
-       deficit compare, the eligibility and the DRR round robin to
-       ``grant_o``, with hold, the BC corner, routing, router DRC and
-       equivalence passing (``make pnr``). Registering per-class "deficit
-       covers the head" flags a cycle ahead would need the request queue's
-       offered heads at the scheduler, which was not done.
+     - Missed. Best figure -11.12 ps at WC before port isolation. Port
+       isolation added the per-port holds, the held-by-port flags, the port
+       list masks and the returned and deferral levels to the path from a
+       head's registers to ``grant_o``, and the unit now misses by 138.04 ps
+       at WC after layout (hold, the BC corner, routing, router DRC and
+       equivalence pass). Two attempts in the RTL of the held-head logic took
+       unit synthesis from 168 ps to 149 ps short of its 222 ps margin, and a
+       third, which registered the deficit compares a cycle ahead from the
+       request queue's offered heads and the port and ID matches of the grant
+       in flight (with the grant pipeline model extended and its new switches
+       shown to fail), reached 125 ps short and was not kept, because the
+       registered matches did not predict the next heads and the grant path
+       tests failed. The latest path now starts at a head's port field and runs
+       through the per-port holds. The whole block, laid out flat, meets the
+       clock at both corners (``make pnr-top``), so the miss is that of the
+       unit's port budgets, not of the block.
    * - every cover point of the test plan hit (``make coverage``)
      - 91 of 92. The cover point ``rready_low_others_done`` is hit only by
        ``tb_rready_low``, which fails (see Failing tests), so ``make
