@@ -44,12 +44,12 @@ Missed targets and unmeasured figures
      - Every unit is routed with no unrouted net and no router DRC violation.
        Eleven of the twelve units have no negative slack at either corner,
        and ``tl_sched`` misses setup at WC (next row). Every routed netlist
-       is proved equal to its RTL. Some units keep less setup slack at WC than the 222 ps that
-       synthesis aims for: ``tl_cc`` 159 ps, ``tl_tracker`` 191 ps and
-       ``tl_req_queue`` 191 ps. The hold
-       slack at BC is thin in ``tl_retry`` (8 ps), ``tl_target`` (12 ps),
-       ``tl_tracker`` (13 ps), ``tl_flit_unpack`` (13 ps) and
-       ``tl_req_queue`` (14 ps).
+       is proved equal to its RTL. Some units keep less setup slack at WC
+       than the 222 ps that synthesis aims for: ``tl_req_queue`` 56 ps after
+       port isolation, ``tl_cc`` 159 ps and ``tl_csr`` 202 ps. The hold slack
+       at BC is thin in ``tl_retry`` (8 ps), ``tl_target`` (12 ps),
+       ``tl_flit_unpack`` (13 ps), ``tl_req_queue`` (22 ps) and
+       ``tl_tracker`` (26 ps).
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
      - Missed. Best figure -11.12 ps at WC before port isolation. Port
