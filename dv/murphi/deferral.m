@@ -1,5 +1,5 @@
 -- Tartu-LSL port deferral, cycle by cycle: the read list of one port, the returned-head
--- register, the scheduler's deferral and returned grant, and the port's cap lines
+-- register, the scheduler's stall age, deferral and returned grant, and the port's cap lines
 
 const
   NUM_CLASSES : 2;
@@ -8,13 +8,14 @@ const
   HDR_CAP : 3;
   PORT_CAP : 2;
   PORT_WAIT : 2;
-  -- PORT_WAIT / 16, which the register floor keeps at 1 or more. A head granted after fewer
-  -- counted cycles restarts its list's count.
-  SHORT_WAIT : 1;
+  -- The scheduler drops the age by 8 against a PORT_WAIT of 1,024. Scaled down, a port that
+  -- takes a line in every other cycle still never ages.
+  AGE_FALL : 2;
   SEQ_COUNT : 4;
   -- Cycles a port list may stay busy while its port takes a line in every cycle, four for
-  -- each request the list can hold
-  DRAIN_BOUND : 4 * HDR_CAP;
+  -- each request the list can hold and four more for the one that a drain flag kept through
+  -- the first refill lets in behind it
+  DRAIN_BOUND : 4 * (HDR_CAP + 1);
   CHECK_DRAIN_BOUND : true;
 
   -- Forwarding and rule switches. The design has all of them set. The make rule also builds
@@ -28,9 +29,10 @@ const
   -- Request queue: its returned grant of the last cycle, which port_room_o misses, is taken
   -- off the room
   LOAD_CORRECT : true;
-  -- Request queue: a load sets the drain flag that the list keeps through its refill, because
-  -- the loaded front fitted
-  DRAIN_AT_LOAD : true;
+
+  -- Request queue variant, not the design: a load sets the drain flag that the list keeps
+  -- through its refill, because the loaded front fitted
+  DRAIN_AT_LOAD : false;
 
 type
   entry_t : 0..HDR_CAP-1;
@@ -39,8 +41,8 @@ type
   id_t : 0..NUM_IDS-1;
   seq_t : 0..SEQ_COUNT-1;
   lines_t : 0..PORT_CAP;
-  wait_t : 0..PORT_WAIT;
-  short_t : 0..SHORT_WAIT;
+  -- One above the most the age reaches with a deferral in flight left out of busy
+  stall_age_t : 0..PORT_WAIT + 2;
   age_t : 0..DRAIN_BOUND;
   refill_t : 0..3;
 
@@ -84,8 +86,8 @@ var
   drain : boolean;
 
   -- Scheduler
-  waits : array [class_t] of wait_t;
-  head_counts : array [class_t] of short_t;
+  age : stall_age_t;
+  was_busy : boolean;
   inflight : grant_t;
 
   -- Tracker and port. The cap counter is also the level behind the cap flags, and port_room
@@ -93,11 +95,14 @@ var
   cap_used : lines_t;
   lines_ready : lines_t;
   port_room : lines_t;
+  took : boolean;
 
   -- Checker state
   issue_seq : array [id_t] of seq_t;
   grant_seq : array [id_t] of seq_t;
   drain_age : age_t;
+  -- The port has left a line waiting since the stall age was last zero
+  lagging : boolean;
 
 -- Request queue flags, registered from its next state
 function port_busy() : boolean;
@@ -147,10 +152,21 @@ begin
   return class_lists[c].fill > 0 & !busy_seen() & !cap_fit();
 end;
 
+-- The age flags are masked in the cycle in which the list is no longer busy
+function restart() : boolean;
+begin
+  return was_busy & !busy_seen();
+end;
+
+function reached() : boolean;
+begin
+  return age >= PORT_WAIT & !restart();
+end;
+
 function defer_due(c : class_t) : boolean;
 begin
   return class_lists[c].fill > 0 & refill != 1 & !head_waits(c) &
-         (busy_seen() | (waits[c] = PORT_WAIT & held(c)));
+         (busy_seen() | (reached() & held(c)));
 end;
 
 function grant_ok(c : class_t) : boolean;
@@ -234,9 +250,9 @@ begin
   for c : class_t do
     undefine class_lists[c];
     class_lists[c].fill := 0;
-    waits[c] := 0;
-    head_counts[c] := 0;
   end;
+  age := 0;
+  was_busy := false;
   undefine port_list;
   port_list.fill := 0;
   undefine append;
@@ -250,11 +266,13 @@ begin
   cap_used := 0;
   lines_ready := 0;
   port_room := 0;
+  took := false;
   for i : id_t do
     issue_seq[i] := 0;
     grant_seq[i] := 0;
   end;
   drain_age := 0;
+  lagging := false;
 end;
 
 ruleset pick : class_choice_t; issue : class_choice_t; issue_id : id_t; port_ready : boolean do
@@ -269,6 +287,10 @@ var
   old_cap_used : lines_t;
   old_lines_ready : lines_t;
   old_busy : boolean;
+  old_restart : boolean;
+  list_busy : boolean;
+  stalled : boolean;
+  risen : 0..PORT_WAIT + 3;
   link_debit : 0..1;
   kind : kind_t;
   entry : entry_t;
@@ -283,13 +305,17 @@ begin
   old_cap_used := cap_used;
   old_lines_ready := lines_ready;
   old_busy := port_busy();
+  list_busy := busy_seen();
+  old_restart := restart();
   if issue != NUM_CLASSES then
     new_entry := free_entry();
   end;
   fits := front_fits();
   load_valid := !returned.valid & port_list.fill > 0 & refill = 0 & fits;
+  stalled := false;
   for c : class_t do
     hold[c] := held(c);
+    stalled := stalled | hold[c];
     pops[c] := false;
   end;
 
@@ -388,21 +414,25 @@ begin
     push_back(class_lists[issue], new_entry);
   end;
 
-  -- PORT_WAIT counts
-  for c : class_t do
-    if class_lists[c].fill = 0 then
-      waits[c] := 0;
-      head_counts[c] := 0;
-    elsif pops[c] then
-      if kind = GrantDefer | head_counts[c] < SHORT_WAIT then
-        waits[c] := 0;
-      end;
-      head_counts[c] := 0;
-    elsif hold[c] then
-      if waits[c] < PORT_WAIT then waits[c] := waits[c] + 1; end;
-      if head_counts[c] < SHORT_WAIT then head_counts[c] := head_counts[c] + 1; end;
-    end;
+  -- Stall age. Every class is due in every cycle, and the fall uses the take of the cycle
+  -- before, as the tracker registers it.
+  risen := age;
+  if stalled then risen := risen + 1; end;
+  assert risen <= PORT_WAIT + 2 "stall age out of range";
+  if old_restart then
+    age := 0;
+  elsif took then
+    age := risen > AGE_FALL ? risen - AGE_FALL : 0;
+  else
+    age := risen;
   end;
+  was_busy := list_busy;
+  took := port_ready & old_lines_ready > 0;
+
+  -- A port that takes every line it has must never age to PORT_WAIT
+  if old_lines_ready > 0 & !port_ready then lagging := true; end;
+  if age = 0 then lagging := false; end;
+  assert age < PORT_WAIT | lagging "draining port aged to PORT_WAIT";
 
   -- Drain flag of the next state. A list whose head is still on its way from the link RAM
   -- keeps its flag.

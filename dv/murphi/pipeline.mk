@@ -19,10 +19,11 @@ murphi-pipeline:
 	$(PIPELINE_RUN) no_INFLIGHT_SHARED "shared buffer room overdrawn" INFLIGHT_SHARED=false
 	$(PIPELINE_RUN) no_INFLIGHT_ID "streamed read behind an older read of its ID" INFLIGHT_ID=false
 
-# Port deferral and return. The zero cap build shows that a port whose cap takes no line never
-# drains, which is why the cap registers have a floor. It leaves out the drain bound, which
-# would otherwise fail first. The carry build keeps the PORT_WAIT count across every grant of
-# the port, with no restart for a short head.
+# Port deferral and return. The design keeps the drain flag through a refill, as the request
+# queue does, and must drain within 4(n + 1) cycles. The tight build shows that it does need the
+# extra four less one, and the variant that sets the flag at a load meets 4n. The zero cap build
+# shows that a port whose cap takes no line never drains, which is why the cap registers have a
+# floor. It leaves out the drain bound, which would otherwise fail first.
 DEFERRAL_RUN := bash dv/murphi/run_model.sh dv/murphi/deferral.m $(PIPELINE_BUILD)
 
 .PHONY: murphi-deferral
@@ -30,10 +31,11 @@ murphi-pipeline: murphi-deferral
 
 murphi-deferral:
 	$(DEFERRAL_RUN) deferral pass
-	$(DEFERRAL_RUN) count_carries pass SHORT_WAIT=0
+	$(DEFERRAL_RUN) drain_tight "port list drain bound" DRAIN_BOUND=14
+	$(DEFERRAL_RUN) drain_at_load pass DRAIN_AT_LOAD=true DRAIN_BOUND=12
+	$(DEFERRAL_RUN) no_AGE_FALL "draining port aged to PORT_WAIT" AGE_FALL=0
 	$(DEFERRAL_RUN) no_FORWARD_DEFER_BUSY "ID order broken" FORWARD_DEFER_BUSY=false
 	$(DEFERRAL_RUN) no_INFLIGHT_CAP "port cap overdrawn" INFLIGHT_CAP=false
 	$(DEFERRAL_RUN) no_DRAIN_WAIT "port list drain bound" DRAIN_WAIT=false
 	$(DEFERRAL_RUN) no_LOAD_CORRECT "returned head loaded over its port's cap" LOAD_CORRECT=false
-	$(DEFERRAL_RUN) no_DRAIN_AT_LOAD "port list drain bound" DRAIN_AT_LOAD=false
 	$(DEFERRAL_RUN) zero_cap "all requests granted" PORT_CAP=0 CHECK_DRAIN_BOUND=false
