@@ -16,7 +16,7 @@ const
   -- each request the list can hold and four more for the one that a drain flag kept through
   -- the first refill lets in behind it
   DRAIN_BOUND : 4 * (HDR_CAP + 1);
-  CHECK_DRAIN_BOUND : true;
+  CHECK_DRAINING : true;
 
   -- Forwarding and rule switches. The design has all of them set. The make rule also builds
   -- each one cleared and requires the named check to fail.
@@ -432,7 +432,7 @@ begin
   -- A port that takes every line it has must never age to PORT_WAIT
   if old_lines_ready > 0 & !port_ready then lagging := true; end;
   if age = 0 then lagging := false; end;
-  assert age < PORT_WAIT | lagging "draining port aged to PORT_WAIT";
+  assert !CHECK_DRAINING | age < PORT_WAIT | lagging "draining port aged to PORT_WAIT";
 
   -- Drain flag of the next state. A list whose head is still on its way from the link RAM
   -- keeps its flag.
@@ -445,7 +445,7 @@ begin
   end;
 
   -- Drain bound while the port takes its lines
-  if old_busy & port_ready & CHECK_DRAIN_BOUND then
+  if old_busy & port_ready & CHECK_DRAINING then
     assert drain_age + 1 < DRAIN_BOUND "port list drain bound";
     drain_age := drain_age + 1;
   else

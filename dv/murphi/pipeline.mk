@@ -20,10 +20,10 @@ murphi-pipeline:
 	$(PIPELINE_RUN) no_INFLIGHT_ID "streamed read behind an older read of its ID" INFLIGHT_ID=false
 
 # Port deferral and return. The design keeps the drain flag through a refill, as the request
-# queue does, and must drain within 4(n + 1) cycles. The tight build shows that it does need the
-# extra four less one, and the variant that sets the flag at a load meets 4n. The zero cap build
-# shows that a port whose cap takes no line never drains, which is why the cap registers have a
-# floor. It leaves out the drain bound, which would otherwise fail first.
+# queue does, and must drain within 4(n + 1) cycles. The tight build shows that a list does stay
+# busy for 4n + 2 cycles, and the variant that sets the flag at a load meets 4n. The zero cap
+# build shows that a port whose cap takes no line never drains, which is why the cap registers
+# have a floor. It leaves out the drain checks, which would otherwise fail first.
 DEFERRAL_RUN := bash dv/murphi/run_model.sh dv/murphi/deferral.m $(PIPELINE_BUILD)
 
 .PHONY: murphi-deferral
@@ -38,4 +38,4 @@ murphi-deferral:
 	$(DEFERRAL_RUN) no_INFLIGHT_CAP "port cap overdrawn" INFLIGHT_CAP=false
 	$(DEFERRAL_RUN) no_DRAIN_WAIT "port list drain bound" DRAIN_WAIT=false
 	$(DEFERRAL_RUN) no_LOAD_CORRECT "returned head loaded over its port's cap" LOAD_CORRECT=false
-	$(DEFERRAL_RUN) zero_cap "all requests granted" PORT_CAP=0 CHECK_DRAIN_BOUND=false
+	$(DEFERRAL_RUN) zero_cap "all requests granted" PORT_CAP=0 CHECK_DRAINING=false
