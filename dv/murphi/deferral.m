@@ -8,8 +8,8 @@ const
   HDR_CAP : 3;
   PORT_CAP : 2;
   PORT_WAIT : 2;
-  -- The scheduler drops the age by 8 against a PORT_WAIT of 1,024. Scaled down, a port that
-  -- takes a line in every other cycle still never ages.
+  -- The scheduler's age falls by 8 against a PORT_WAIT of 1,024. Scaled down with it, a port
+  -- that takes a line in every other cycle still never reaches PORT_WAIT.
   AGE_FALL : 2;
   SEQ_COUNT : 4;
   -- Cycles a port list may stay busy while its port takes a line in every cycle, four for
@@ -41,7 +41,7 @@ type
   id_t : 0..NUM_IDS-1;
   seq_t : 0..SEQ_COUNT-1;
   lines_t : 0..PORT_CAP;
-  -- One above the most the age reaches with a deferral in flight left out of busy
+  -- The design reaches PORT_WAIT + 1, and one more when the deferral in flight is not busy
   stall_age_t : 0..PORT_WAIT + 2;
   age_t : 0..DRAIN_BOUND;
   refill_t : 0..3;
@@ -295,7 +295,6 @@ var
   kind : kind_t;
   entry : entry_t;
   new_entry : entry_t;
-  pops : array [class_t] of boolean;
   hold : array [class_t] of boolean;
   load_valid : boolean;
   fits : boolean;
@@ -316,7 +315,6 @@ begin
   for c : class_t do
     hold[c] := held(c);
     stalled := stalled | hold[c];
-    pops[c] := false;
   end;
 
   -- Scheduler grant
@@ -334,7 +332,6 @@ begin
       grant_lines := 1;
     end;
     entry := class_lists[pick].slots[0];
-    pops[pick] := true;
   end;
 
   -- Tracker: the link stage debits the cap, and the line is at the port from the next cycle
