@@ -222,11 +222,21 @@ the class lists.
 The wait of a deferred request is bounded. Each return holds the register for
 a load and a grant and may need one refill bubble, so one list returns a
 request at least every four cycles. With k lists loadable at once the round
-robin gives each a turn every 2k cycles. Once its port can take its front, a
-port list of n requests therefore empties within max(4, 2k) x n cycles (16n
-with all eight lists loadable), plus the time the tracker needs to free
-block-wide resources for each front. The list is at most the port's header caps
-long, 64 reads or 64 writes at the reset caps.
+robin gives each a turn every 2k cycles. A list holds at most n requests, n
+being the port's header cap of its direction (64 reads or 64 writes at the
+reset caps), but it may return one more while it drains. Its drain flag is
+registered, so in the load cycle of a port that has just started to take its
+front again the flag still shows the older room and is clear, and the list
+keeps that flag until its next head is back from the link RAM. A read of the
+port that reaches its class head in those cycles is deferred behind the list.
+Every queued read of the port already counts in n, and only the returned grant
+of those cycles frees a header, so the read that was just returned, granted
+and issued again is the one request that can be added this way. The port
+deferral model (Protocol models, Port deferral and return) finds it, with a
+list of three requests busy for 14 cycles, 4n + 2. Once its port can take its
+front, a port list therefore empties within max(4, 2k) x (n + 1) cycles
+(16(n + 1) with all eight lists loadable), plus the time the tracker needs to
+free block-wide resources for each front.
 
 Link down
 ---------

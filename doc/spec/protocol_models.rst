@@ -577,26 +577,28 @@ deferral engine of the Port isolation and deferral chapter cycle by cycle,
 for the reads of one port. It has the two class lists that the port's reads
 sit in, the port's read list in the request queue with its append register
 and refill, the returned-head register and the drain flag, the scheduler's
-PORT_WAIT counts and its grant in flight, and the tracker's cap counter with
-the lines waiting for the port. One rule is one cycle. Its free choices are
-the class and ID of a read that the master issues (any cycle in which the
-port has a free header), the class head that the scheduler grants or defers
-where the plan leaves the choice open, and whether the port takes a line. The
-port can stop and start taking lines in any cycle, so every stall pattern of
-R is covered.
+stall age for the port and its grant in flight, and the tracker's cap counter
+with the lines waiting for the port and its registered take flag. One rule is
+one cycle. Its free choices are the class and ID of a read that the master
+issues (any cycle in which the port has a free header), the class head that
+the scheduler grants or defers where the plan leaves the choice open, and
+whether the port takes a line. The port can stop and start taking lines in
+any cycle, so every stall pattern of R is covered.
 
 In each cycle the scheduler first grants the returned head, else makes a
 deferral that is due, else grants a class head that fits the cap. A head is
-held by its port while it lacks only cap room, and its list's count goes up
-in each such cycle. Once the count reaches PORT_WAIT the head is deferred,
-and while the port is busy every head is deferred at once, unless the list
-drains, in which case the head waits. A deferral pops the class head and is
-appended to the port list one cycle later, in the append slot that an
-enqueue would otherwise use. The request queue loads the returned-head
-register from the list front when the register is empty and the front fits
-by the tracker's port room, and the returned head is then granted without a
-cap check. A grant takes its line from the cap in the link stage, and the
-line is at the port in the next cycle.
+held by its port while it lacks only cap room. The port's stall age rises by
+one in a cycle in which a class head is held, and falls by ``AGE_FALL`` (not
+below zero) in the cycle after one in which the port took a line. Once the
+age has reached PORT_WAIT a held head is deferred, and while the port is busy
+every head is deferred at once, unless the list drains, in which case the
+head waits. The age restarts at zero when the list is no longer busy. A
+deferral pops the class head and is appended to the port list one cycle
+later, in the append slot that an enqueue would otherwise use. The request
+queue loads the returned-head register from the list front when the register
+is empty and the front fits by the tracker's port room, and the returned head
+is then granted without a cap check. A grant takes its line from the cap in
+the link stage, and the line is at the port in the next cycle.
 
 The flags follow the timing of the chapter and of the unit chapters.
 
@@ -614,8 +616,8 @@ The flags follow the timing of the chapter and of the unit chapters.
        granted or deferred in t-1
    * - ``port_drain_o``
      - busy, and the front fits by ``port_room_o`` of t-1 less the returned
-       grant of t-2. It is set by a load of t-1 and otherwise kept while the
-       next head comes from the link RAM
+       grant of t-2. While the next head comes from the link RAM after a
+       load, the flag shown in the load cycle is kept.
    * - cap flags of a class head (``head_fit_t.cap``)
      - the cap counter at the start of t, so every grant up to t-2 and every
        line the port took up to t-1. The scheduler corrects them for its
@@ -624,6 +626,12 @@ The flags follow the timing of the chapter and of the unit chapters.
      - the cap counter at the start of t-1 with the link stage of t-1, so
        every grant up to t-2 and every line the port took up to t-2. The
        request queue takes its returned grant of t-1 off it.
+   * - ``port_take_o``
+     - the port took a line in t-1
+   * - age reached PORT_WAIT (``reached_q``)
+     - the age at the start of t, so every held cycle up to t-1 and every
+       take up to t-2. It is masked in the cycle in which the list is no
+       longer busy.
 
 Sizes
 ^^^^^
@@ -652,10 +660,9 @@ Sizes
    * - PORT_WAIT
      - 1,024 cycles
      - 2 cycles
-   * - Counted cycles under which a granted head restarts the count
-       (PORT_WAIT / 16)
-     - 64 cycles
-     - 1 cycle
+   * - Fall of the stall age for a take
+     - 8
+     - 2 (``AGE_FALL``)
    * - Lines per read
      - 1 to 4
      - 1
@@ -665,10 +672,15 @@ a head of the other class be deferred behind the list. Three headers are the
 fewest at which a master at full rate can keep a list from emptying: one
 request is returned, one waits on the list and the third is issued again as
 soon as the first is granted. Two IDs let a request of one ID pass a deferred
-request of the other, which is allowed. PORT_WAIT / 16 is 0 at the model's
-PORT_WAIT, so we use 1, the value at the register's floor of 16. A head
-granted without a counted cycle then restarts the count, and one granted
-after being held carries its count to the next head.
+request of the other, which is allowed.
+
+PORT_WAIT and the fall are scaled together so that the age still tells a
+draining port from a stalled one. A port that takes a line in every cycle in
+which it has one gets the fall in the cycle after each held cycle, so its age
+never passes 1, and the model checks this. With a fall of 2 a port that takes
+a line in only every other cycle stays below PORT_WAIT as well, while a port
+that takes nothing is deferred after two held cycles. A fall of 1 would keep
+the first case but not the second.
 
 Checks
 ^^^^^^
@@ -691,8 +703,14 @@ Checks
        (``returned head loaded over its port's cap``)
      - assertion
    * - While the port takes a line in every cycle, its list and returned-head
-       register are empty again within 4n cycles, n being the most requests
-       the list can hold (``port list drain bound``)
+       register are empty again within 4(n + 1) cycles, n being the most
+       requests the list can hold (``port list drain bound``)
+     - assertion
+   * - A port that has taken every line it had since its age was last zero
+       never ages to PORT_WAIT (``draining port aged to PORT_WAIT``)
+     - assertion
+   * - The age stays within the model's range of PORT_WAIT + 2
+       (``stall age out of range``)
      - assertion
    * - From every state the master can stop and every request is granted
        and its line taken (``all requests granted and their lines taken``)
@@ -706,11 +724,11 @@ Results
 ``make murphi-pipeline`` runs ``murphi-deferral`` ahead of the first model,
 and ``make model`` runs both. All runs used rumur 2025.02.02 with the
 verifier compiled by ``cc -O2 -mcx16``, on eight cores that other jobs
-shared. The design build gave 562,048 states with no error in 41 s, and the
-whole ``make murphi-pipeline`` took 4 min 20 s. The ``count_carries`` build
-keeps the count across every grant of the port, as the Scheduler chapter
-states it, and passes as well. Every other row clears one switch and must
-end in the check named.
+shared. The design build gave 865,744 states with no error in 39 s, and the
+whole ``make murphi-pipeline`` took 4 min 15 s. The ``drain_tight`` build is the
+design with the bound lowered to 14 cycles, and ``drain_at_load`` is the
+variant that sets the drain flag at a load, checked against 4n. Every other
+row clears one switch or zeroes one size and must end in the check named.
 
 .. list-table::
    :header-rows: 1
@@ -721,85 +739,91 @@ end in the check named.
      - Time
      - Result
    * - ``deferral``
-     - 562,048
-     - 41 s
-     - no error, no deadlock, drains from every state
-   * - ``count_carries`` (``SHORT_WAIT`` 0)
-     - 555,520
-     - 38 s
-     - no error, no deadlock, drains from every state
-   * - ``no_FORWARD_DEFER_BUSY``
-     - 3,709
-     - <1 s
-     - ``ID order broken``. Two reads of ID 0 have filled the cap, and reads
-       A and B of ID 0 wait in class 0. The port takes one line in t, and A,
-       held for PORT_WAIT, is deferred in t. In t+1 B is the head,
-       ``port_busy_o`` does not show A yet, the freed line shows in the cap
-       flags, and B is granted ahead of A.
-   * - ``no_INFLIGHT_CAP``
-     - 150
-     - <1 s
-     - ``port cap overdrawn``. Three reads of class 0 are granted in three
-       cycles in a row, and the third sees only the first in its cap flags.
-   * - ``no_DRAIN_WAIT``
-     - 746,600
-     - 40 s
-     - ``port list drain bound``. Three reads sit on the list. The port takes
-       a line in every cycle, and each read that is returned and granted is
-       issued again by the master, reaches its class head while the list is
-       still busy and is deferred behind it, so the list never empties.
-   * - ``no_LOAD_CORRECT``
-     - 49,752
-     - 2 s
-     - ``returned head loaded over its port's cap``. One line is held, and
-       the returned head is granted in t, taking the second. In t+1 the
-       register is empty, ``port_room_o`` still shows one free line, and the
-       next front is loaded although the cap is full.
-   * - ``no_DRAIN_AT_LOAD``
-     - 688,565
+     - 865,744
      - 39 s
+     - no error, no deadlock, drains from every state
+   * - ``drain_tight`` (``DRAIN_BOUND`` 14)
+     - 825,909
+     - 40 s
      - ``port list drain bound``. Two reads are deferred while the port
        stalls at its cap, and then the port takes a line in every cycle. The
        front is loaded in the third cycle, but the drain flag of that cycle
        was registered from the room of the cycle before, which showed no
        free line, and the list keeps it through the refill. A read issued
        just before the load and the read issued again after the first
-       returned grant are both deferred behind the list, which is still
-       busy after 12 cycles.
-   * - ``zero_cap``
-     - 317
+       returned grant are both deferred behind the list, which returns four
+       requests in all and is still busy after 14 cycles.
+   * - ``drain_at_load`` (``DRAIN_AT_LOAD`` set, ``DRAIN_BOUND`` 12)
+     - 682,400
+     - 29 s
+     - no error, no deadlock, drains from every state
+   * - ``no_AGE_FALL`` (``AGE_FALL`` 0)
+     - 3,098
+     - <1 s
+     - ``draining port aged to PORT_WAIT``. Reads of one class are issued
+       at full rate, and the port takes every line in the cycle after it
+       arrives. In every third cycle the head is held for one cycle with
+       two lines out, so without a fall the age reaches 2 in the seventh
+       cycle.
+   * - ``no_FORWARD_DEFER_BUSY``
+     - 2,473
+     - <1 s
+     - ``ID order broken``. Two reads of ID 0 have filled the cap, and reads
+       A and B of ID 0 wait in class 0 while the port's age rises. The port
+       takes one line in t, and A is deferred in t on the age. In t+1 B is
+       the head, ``port_busy_o`` does not show A yet, the freed line shows in
+       the cap flags, and B is granted ahead of A.
+   * - ``no_INFLIGHT_CAP``
+     - 150
+     - <1 s
+     - ``port cap overdrawn``. Three reads of class 0 are granted in three
+       cycles in a row, and the third sees only the first in its cap flags.
+   * - ``no_DRAIN_WAIT``
+     - 1,234,648
+     - 55 s
+     - ``port list drain bound``. Three reads sit on the list. The port takes
+       a line in every cycle, and each read that is returned and granted is
+       issued again by the master, reaches its class head while the list is
+       still busy and is deferred behind it, so the list never empties.
+   * - ``no_LOAD_CORRECT``
+     - 24,992
+     - 1 s
+     - ``returned head loaded over its port's cap``. One line is held, and
+       the returned head is granted in t, taking the second. In t+1 the
+       register is empty, ``port_room_o`` still shows one free line, and the
+       next front is loaded although the cap is full.
+   * - ``zero_cap`` (``PORT_CAP`` 0)
+     - 365
      - <1 s
      - ``all requests granted and their lines taken``. With a cap of zero a
        read is deferred and never returns. This build leaves out the drain
-       bound, which would fail first.
+       bound and the draining port's age, which would fail first.
 
-We also ran a few builds once by hand, on one thread where a counterexample
-was expected. The ``no_DRAIN_WAIT`` build still fails with the bound raised
-to 40 cycles (2,684,400 states, 159 s on one thread), so without the rule
-the list does not drain late, it never drains. With the rule the longest
-time the list stayed busy while the port took a line in every cycle was 11
-cycles, for requests that had been deferred while the port was stalled: two
-cycles until the line freed by the port shows in ``port_room_o``, then three
-cycles for each return (load, then the link RAM read of the next head and
-its data, with the grant in the cycle after the load). A bound of 11 cycles
-fails and 12 passes. With ``DRAIN_AT_LOAD`` cleared the longest time was 14
-cycles (a bound of 14 fails and 15 passes, 745,392 states in about 40 s), so that
-build drains, but late.
+We also ran the design once by hand with a bound of 15 cycles (4n + 3), and
+it passed, so the longest time the list stayed busy while the port took a
+line in every cycle is 14 cycles: two until the line freed by the port shows
+in ``port_room_o``, then three for each of four returns (load, then the link
+RAM read of the next head and its data, with the grant in the cycle after the
+load). The variant that sets the flag at a load returns only the three
+requests and passed at 4n = 12 cycles, and the earlier form of this model
+found it busy for at most 11. The design with a PORT_WAIT of 3 passed as well
+(874,768 states, 47 s).
 
 What the model found
 ^^^^^^^^^^^^^^^^^^^^
 
-The drain flag needs a rule that the chapters leave open. ``port_drain_o`` is
-registered, so the flag shown in the cycle of a load was worked out a cycle
-earlier from an older ``port_room_o``, and it can be clear although the load
-has just found that the port takes its front. If the list then keeps that
-clear flag through its refill, which is one reading of the Request queue
-chapter and what the request queue does now, new heads of the port are deferred behind a list that is
-draining, which is what the drain rule is there to stop. The model sets the
-flag at a load instead, and the ``no_DRAIN_AT_LOAD`` run shows the cost of
-the other reading: the list of three requests is busy for up to 14 cycles,
-against the 4n = 12 cycles that the model checks after the Return section of
-the Port isolation and deferral chapter.
+The request queue keeps the drain flag that it showed in a load cycle until
+the list's next head is back from the link RAM. ``port_drain_o`` is
+registered, so the flag shown in the load cycle of a port that has just
+started taking lines again was worked out from an older ``port_room_o`` and
+is clear although the load has found that the port takes its front. During
+the refill, new heads of the port are deferred behind the list, which the
+drain rule is there to stop. One more request joins it this way, the read
+that is returned, granted and issued again, so the list stays busy for up to
+4n + 2 cycles, over the 4n that the Return section of the Port isolation and
+deferral chapter gave. That bound now reads max(4, 2k) x (n + 1), with the
+reason. Setting the flag at a load (``drain_at_load``) would keep 4n, at the
+cost of one more term in the flag's next state.
 
 Its first version let a master issue reads of one ID into both classes, and
 a read of ID 0 in class 1 was granted while an older one of ID 0 waited at
@@ -820,7 +844,8 @@ Decisions made for the model
   meaningless, so the switch is gone.
 * A deferral of t pops its class list at once in the model and is appended
   in t+1, so it shows in ``port_busy_o`` in t+2. The scheduler counts it as
-  busy in t+1 (``FORWARD_DEFER_BUSY``).
+  busy in t+1 (``FORWARD_DEFER_BUSY``), for the grants and for the age's
+  restart alike.
 * ``port_room_o`` shows every grant up to t-2 and the request queue takes
   its returned grant of t-1 off it (``LOAD_CORRECT``). A returned grant of t
   needs no correction, because the register is not empty in t. Class grants
@@ -833,30 +858,38 @@ Decisions made for the model
   its load.
 * ``port_drain_o`` is registered from the next state of the list, with the
   port room of the cycle in which it is registered, less the returned grant
-  of the cycle before that. It
-  is set while the list is empty and only the returned-head register holds a
-  request of the port, so heads wait for that request to be granted instead
-  of being deferred behind it. A load sets it (``DRAIN_AT_LOAD``), and while
-  the next head comes from the link RAM the flag is kept.
-* A list's count goes up in each cycle in which its head is held by its
-  port, and otherwise pauses. It restarts when the list is empty at the end
-  of a cycle, after a deferral of the list, and when a head is granted after
-  fewer counted cycles than ``SHORT_WAIT``, and it carries over to the next
-  head otherwise. Every head is of the one port. The model restarts the count
-  in the cycle of the grant and counts the first cycle of the next head,
-  which the scheduler does not, and that only moves the deferral a cycle
-  earlier, as a PORT_WAIT one lower would. Every class is due in every
-  cycle.
-* A head whose count reached PORT_WAIT is deferred only while it is still
-  held, and a head that fits is granted whatever its count. A head whose
-  count reached PORT_WAIT while its list drains waits like a new head.
-* The count goes on in a cycle in which ``refill_req_o`` stops class grants.
+  of the cycle before that. It is set while the list is empty and only the
+  returned-head register holds a request of the port, so heads wait for that
+  request to be granted instead of being deferred behind it. A load leaves
+  the flag as it was, and it is kept while the next head comes from the link
+  RAM, as in the request queue. Setting it at a load is kept as the
+  ``DRAIN_AT_LOAD`` variant. It was the design of the earlier model, which
+  ran the request queue's rule as a failing switch.
+* The stall age is the one of the port's reads. It rises in a cycle in which
+  a class head is held, falls by ``AGE_FALL`` in a cycle in which the take
+  flag is set, and gives the rise less the fall, stopped at zero, when both
+  happen. Every class is due in every cycle, so every held head counts. The
+  age restarts in the cycle in which the list, with a deferral in flight,
+  is no longer busy after a busy cycle, and in that cycle a head is not
+  deferred on the old age.
+* No head is held while the list is busy, so the age does not rise then and
+  stays within PORT_WAIT + 1 in the design. The model's range ends at
+  PORT_WAIT + 2, which the build without the forwarded deferral needs, and
+  an assertion checks that no build goes past it.
+* A held head whose port's age reached PORT_WAIT is deferred only while it
+  is still held, and a head that fits is granted whatever the age. A head
+  of a draining list waits like a new head.
+* The earlier model kept a PORT_WAIT count per class list, restarted when
+  a head was granted after fewer than PORT_WAIT / 16 counted cycles. The
+  scheduler has neither any more, so the ``SHORT_WAIT`` constant and the
+  ``count_carries`` build are gone.
 * After a load that leaves entries on the list, the link RAM read of the new
   head is in the next cycle, or with ``refill_req_o`` in the cycle after
   that if a class head was granted or deferred in the load cycle, and the
-  head is valid two cycles after the read. With one port that happens only
-  when ``DRAIN_WAIT`` is cleared, because a list that loads is busy and
-  draining, so a list returns a request every three cycles.
+  head is valid two cycles after the read. With one port a list that loads
+  is busy, so a class head is deferred in the load cycle only while the
+  drain flag lags or with ``DRAIN_WAIT`` cleared. A list returns a request
+  every three cycles otherwise.
 * An enqueue waits in the cycle of an append, as the plan says, and a
   deferral always finds the append slot free.
 * Among deferrals that are due, and among class heads that fit, the choice
@@ -869,13 +902,19 @@ What the model leaves out
 * Other ports, and so the isolation itself, the round robin of the loads
   over the eight lists and the other ports' use of the returned-head register.
   With one port the register can only be held by the port's own request.
-* Writes, atomics, write tags and the write list of the port.
+* Writes, atomics, write tags, the write list of the port and its take flag.
 * Block-wide resources: read tags, the shared and streaming buffers, the
   returned head's fit flags, and the hold that a returned head waiting for
-  them takes, as an expired class does.
+  them takes, as an expired class does. The model's cap has no pool to
+  match, so the rule that a cap as large as its pool keeps its flags set
+  changes nothing here.
 * Peer lists, congestion control, class limits, the watchdog and min-rate
-  levels, DRR order and the due test of the count, which only choose among
-  heads that the model already lets the scheduler choose freely.
+  levels, and DRR with its due test for the age. These only choose among
+  heads that the model already lets the scheduler choose freely. The rule
+  that a held class keeps the DRR round from ending while its port's age is
+  below PORT_WAIT / 4 is left out with DRR.
+* Ages above PORT_WAIT + 2, which the scheduler reaches only when its
+  deferrals are held up by other levels or other ports.
 * Reads of more than one line, the memory latency and out-of-order
   responses. A line is at the port from the cycle after its link stage.
 * The header caps at the handshake, other than as the number of requests
@@ -895,9 +934,20 @@ control.
    * - Counterexample
      - Stimulus
      - Expected
+   * - ``drain_tight``
+     - two reads deferred with R low at the cap, then R high for good while
+       the master issues a read in every cycle that the port has a free
+       header
+     - ``port_drain_o`` stays as it was in the load cycle until the next
+       head is read back, at most one read is deferred behind the draining
+       list, and the list is empty within 4(n + 1) cycles
+   * - ``no_AGE_FALL``
+     - reads of one class issued at full rate for 4,096 cycles, each line
+       handed to the port in the cycle after the link stage of its grant
+     - no read is deferred and the port's stall age never passes 1
    * - ``no_FORWARD_DEFER_BUSY``
      - two reads of ID 0 fill the cap with R low, then reads A and B of ID 0
-       in one class; R is raised for one cycle, the cycle in which A is
+       in one class, and R is raised for one cycle, the cycle in which A is
        deferred
      - B is deferred behind A, and A is granted first
    * - ``no_INFLIGHT_CAP``
@@ -908,16 +958,10 @@ control.
      - three reads deferred with R low, then R high for good while the master
        issues a read in every cycle that the port has a free header (top
        level, at the reset PORT_WAIT and caps as well)
-     - the list and the register are empty within 4n cycles and the next reads
-       are granted from their class lists
+     - the list and the register are empty within 4(n + 1) cycles and the
+       next reads are granted from their class lists
    * - ``no_LOAD_CORRECT``
      - one line held with R low and two reads deferred, then R high for one
        cycle so that the first returns and is granted
      - the second front is not loaded until the cap has a line free counting
        that grant, checked against the tracker's count in every cycle
-   * - ``no_DRAIN_AT_LOAD``
-     - two reads deferred with R low at the cap, then R high for good while
-       the master issues a read in every cycle that the port has a free
-       header
-     - ``port_drain_o`` is set from the cycle after each load, no read is
-       deferred while the list drains, and the list is empty within 4n cycles
