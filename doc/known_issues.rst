@@ -189,7 +189,7 @@ Weaknesses
   carries more than about a quarter of the write bytes is held at its write
   tag cap, so the share tests whose traffic puts two classes' writes on one
   port raise the caps.
-* A port whose responses come back less often than one cycle in nine while
+* A port whose responses come back less often than one cycle in eight while
   its heads wait at its caps (for example behind a long memory latency) ages
   like a stalled port and is deferred after PORT_WAIT, although nothing is
   stalled. Its requests then return above DRR one at a time. Raising its caps

@@ -122,7 +122,7 @@ oldest valid head. The age falls by 8, but not below zero, in a cycle in which
 the port took a response of that direction. For reads this is a read line
 handed to the port, and for writes a B or an atomic's R. In a cycle with both
 the age rises by one and falls by 8, and in every other cycle it stays. A
-port that takes a response in at least one cycle of nine therefore never ages,
+port that takes a response in at least one cycle of eight therefore never ages,
 and a stalled port ages by one for each cycle in which it holds a due head.
 
 Once the age of a port and direction has reached PORT_WAIT (reset 1,024
@@ -145,7 +145,7 @@ A busy port held at its caps by ordinary saturation therefore never reaches
 PORT_WAIT, and heads are not taken out of DRR order. A class that is not due
 (a high group in strict priority, or a class short of deficit) never adds to
 the age, so a busy but healthy port is not sent through its list. Note that a
-port whose responses come back less often than one in nine cycles while its
+port whose responses come back less often than one in eight cycles while its
 heads wait at its caps, for example behind a long memory latency, ages as well
 and is deferred like a stalled port.
 
