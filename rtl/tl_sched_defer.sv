@@ -114,7 +114,7 @@ module tl_sched_defer
 
   // An age rises by one in a cycle in which its port holds a due head, and falls by TakeDrop in
   // a cycle in which the port took a response. A port that takes a response in at least one
-  // cycle of every nine never ages, however long its heads sit at its caps. The age restarts
+  // cycle of every eight never ages, however long its heads sit at its caps. The age restarts
   // when the port list empties after a busy spell. We mask the registered flags in that cycle,
   // or the first head after the drain would be deferred on the old age.
   //
