@@ -401,16 +401,17 @@ Flip-flop budget
 ----------------
 
 The block must stay under 60,000 flip-flops outside the SRAM macros. Each unit
-has a budget, and the budgets add up to 53,000. Of the 7,000 left, about 5,000
-are kept for state still to come (see Macros or flip-flops above) and the rest
-for pipeline registers that timing closure after layout may need. The count
-comes from a generic synthesis of the whole block in which every unit keeps
-its own boundary, and ``make flops`` prints each unit's share beside the total
-and fails at 60,000 or more. The measured column is from ``make flops``, which
-gives 55,828 for the whole block, so 4,172 are left under the
-limit. The tracker is over its budget, because its per-tag arrays are small
-enough that the RAM wrappers keep them in flip-flops and they are read for all
-tags at once.
+has a budget. The budgets were planned again for port isolation and per-peer
+congestion control together, from the units as measured with port isolation
+and the estimates of the per-peer plan (see Per-peer congestion control,
+Budgets), and they add up to 59,880. The count comes from a generic synthesis
+of the whole block in which every unit keeps its own boundary, and
+``make flops`` prints each unit's share beside the total and fails at 60,000 or
+more. The measured column is from ``make flops``, which gives 57,674 for the
+whole block with port isolation, so 2,326 are left under the limit for the
+per-peer state. The tracker holds more than the other units, because its
+per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
+and they are read for all tags at once.
 
 .. list-table::
    :header-rows: 1
@@ -421,51 +422,51 @@ tags at once.
      - Measured
    * - ``tl_tracker``
      - 1
-     - 11,000
-     - 16,507
+     - 16,700
+     - 16,659
    * - ``tl_ingress``
      - 4
-     - 2,750 each, 11,000 in all
+     - 2,650 each, 10,600 in all
      - 10,576 (2,644 each)
    * - ``tl_target``
      - 1
-     - 8,000
+     - 7,800
      - 7,779
    * - ``tl_req_queue``
      - 1
-     - 5,500
-     - 6,295
+     - 8,250
+     - 7,386
    * - ``tl_flit_pack``
      - 1
-     - 5,000
+     - 4,450
      - 4,410
    * - ``tl_flit_unpack``
      - 1
-     - 3,800
+     - 3,550
      - 3,546
    * - ``tl_retry``
      - 1
-     - 3,800
+     - 2,550
      - 2,510
    * - ``tl_csr``
      - 1
-     - 2,400
-     - 2,316
+     - 2,760
+     - 2,732
    * - ``tl_sched``
      - 1
-     - 1,800
-     - 1,341
+     - 1,720
+     - 1,528
    * - ``tl_cc``
      - 1
-     - 400
+     - 1,300
      - 348
    * - ``tl_watchdog``
      - 1
-     - 200
+     - 160
      - 160
    * - ``tl_link_ctrl``
      - 1
-     - 100
+     - 40
      - 40
 
 Timing
