@@ -509,7 +509,7 @@ Worst paths
 ~~~~~~~~~~~
 
 The table gives the worst paths that ``make synth`` reports in
-``synth_estimate.txt`` for the current design (286,985 cells, 54,108
+``synth_estimate.txt`` for the current design (304,540 cells, 55,801
 registers). Synthesis lists four paths of each kind, register to register,
 input to register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will
@@ -523,61 +523,59 @@ paths that the estimate meets, so it cannot give more.
      - End
      - Slack reported
      - Slack to the edge
-   * - request queue list part (``u_lists.deq_part_q[9]``)
-     - tracker fit flags (``u_grant.head_fit_q[132]``)
-     - 78 ps
-     - 300 ps
-   * - request queue list part (``u_lists.deq_part_q[9]``)
-     - tracker fit flags (``u_grant.head_fit_q[237]``)
-     - 81 ps
-     - 303 ps
-   * - request queue list part (``u_lists.deq_part_q[9]``)
-     - tracker fit flags (``u_grant.head_fit_q[227]``)
-     - 84 ps
-     - 306 ps
-   * - request queue list part (``u_lists.deq_part_q[9]``)
-     - tracker fit flags (``u_grant.head_fit_q[106]``)
-     - 84 ps
-     - 306 ps
-   * - input ``pcs_tx_ready_i``
-     - retry TX CRC (``u_tx.crc_q[1]``)
-     - 104 ps
-     - 326 ps
-   * - input ``pcs_tx_ready_i``
-     - retry TX output line (``u_tx.out_data_q[486]``)
-     - 113 ps
-     - 335 ps
-   * - input ``pcs_tx_ready_i``
-     - retry TX output line (``u_tx.out_data_q[504]``)
-     - 115 ps
-     - 337 ps
-   * - input ``pcs_tx_ready_i``
-     - retry TX output line (``u_tx.out_data_q[503]``)
-     - 119 ps
-     - 341 ps
-   * - tracker port 1 output FIFO read pointer (``u_output.read_ptr_q``)
-     - output ``s_axi_rlast_o[1]``
-     - 210 ps
-     - 432 ps
-   * - target W output read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wstrb_o[7]``
-     - 227 ps
-     - 449 ps
-   * - target W output read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wstrb_o[47]``
-     - 228 ps
-     - 450 ps
-   * - target W output read pointer (``u_w_out.read_ptr_q[1]``)
-     - output ``m_axi_wstrb_o[18]``
-     - 229 ps
-     - 451 ps
+   * - ``u_retry.u_tx.tx_next_q[0]``
+     - ``u_retry.u_tx.out_data_q[504]``
+     - 57 ps
+     - 279 ps
+   * - ``u_sched.status_o[10]``
+     - ``u_sched.u_defer.reached_q[2]``
+     - 58 ps
+     - 280 ps
+   * - ``u_req_queue.u_space.cfg_q[171]``
+     - ``u_req_queue.u_space.grant_charge_q[4]``
+     - 63 ps
+     - 285 ps
+   * - ``u_sched.status_o[10]``
+     - ``u_sched.u_defer.stalling_q[2]``
+     - 64 ps
+     - 286 ps
+   * - input ``pcs_link_up_i``
+     - ``u_retry.u_tx.out_data_q[487]``
+     - 72 ps
+     - 294 ps
+   * - input ``pcs_link_up_i``
+     - ``u_retry.u_tx.crc_q[17]``
+     - 94 ps
+     - 316 ps
+   * - input ``pcs_link_up_i``
+     - ``u_retry.u_tx.out_data_q[482]``
+     - 99 ps
+     - 321 ps
+   * - input ``pcs_link_up_i``
+     - ``u_retry.u_tx.crc_q[16]``
+     - 103 ps
+     - 325 ps
+   * - ``u_tracker.g_port[2].u_port.u_output.read_ptr_q``
+     - output ``s_axi_rlast_o[2]``
+     - 168 ps
+     - 390 ps
+   * - ``g_ingress[0].u_ingress.u_rsp.local_show_q``
+     - output ``s_axi_rresp_o[0]``
+     - 172 ps
+     - 394 ps
+   * - ``g_ingress[0].u_ingress.u_rsp.local_show_q``
+     - output ``s_axi_rdata_o[487]``
+     - 173 ps
+     - 395 ps
+   * - ``u_tracker.g_port[2].u_port.u_output.read_ptr_q``
+     - output ``s_axi_rid_o[11]``
+     - 174 ps
+     - 396 ps
 
-The worst paths now run from the request queue's list parts, through the
-heads it offers for the next cycle, into the tracker's registered fit flags,
-with 300 ps to the edge. This is the one place where a unit's output feeds
-another unit's logic within a cycle on the grant path, and the request
-queue's side of it is only a select from its registers. The latest input
-path is the PCS ready into the retry transmitter's CRC and output line, and
-the latest outputs are R and the target's W strobes, with over 400 ps to the
-edge. Between runs the order of these paths changes by a few tens of
-picoseconds.
+The latest register paths are the retry transmitter's sequence arithmetic into
+its output line, and the scheduler's response counts into its stall ages and
+the request queue's settings into its reservation charges, all with about
+280 ps to the edge. The latest input path is the PCS link-up into the retry
+transmitter's output line and CRC, and the latest outputs are R of the ports,
+with about 390 ps to the edge. Between runs the order of these paths changes
+by a few tens of picoseconds.

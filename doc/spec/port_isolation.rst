@@ -397,7 +397,7 @@ Flip-flops
      - registers
      - about 450
 
-With port isolation ``make flops`` counts 57,666 flip-flops, about 1,840 more
+With port isolation ``make flops`` counts 57,674 flip-flops, about 1,850 more
 than the 55,828 before it, which leaves about 2,300 under the limit for
 per-peer congestion state. The
 per-peer plan keeps its rates and stamps in a register-file macro for that
