@@ -879,8 +879,9 @@ engine, and ``tl_watchdog`` (``grant_i``) with 204 ps, its latest path from
 Flip-flops
 ~~~~~~~~~~
 
-``make flops`` counts 55,828 flip-flops for the block, 4,172 below the limit
-of 60,000. The registered grant path added these:
+The registered grant path added the registers below, and ``make flops``
+counted 55,828 for the block with it, before port isolation (57,674 with port
+isolation, see the Port isolation and deferral chapter):
 
 .. list-table::
    :header-rows: 1
