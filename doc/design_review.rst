@@ -649,7 +649,10 @@ chapter, and no RTL, and found the rest. Each fix is in that chapter.
      - critical
      - Header caps of 64 for reads and for writes, so the four ports' caps add
        up to the 512 headers.
-     - ``tb_isolation_two_stalled``, ``tb_review_held_at_shared_full``
+     - In part by ``tb_isolation_two_stalled`` (one port with R and one with
+       B held, the other two finish) and ``tb_review_held_at_shared_full``.
+       Their classes are spread over the ports, and the case of all four
+       ports in one class has no test of its own.
 
 Per-peer congestion control review
 ----------------------------------
