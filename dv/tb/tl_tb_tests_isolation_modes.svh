@@ -592,11 +592,24 @@ localparam int unsigned SingleOutstanding = 192;
 localparam int unsigned SingleSettleCycles = 3000;
 localparam int unsigned SingleWindow = 10000;
 
+bit single_sampling;
+
+// Verilator copies an automatic variable that a forked block only reads, so
+// the stop flag of the sampler must live in the module.
+task automatic single_peak_on_wire(longint unsigned requests, longint unsigned responses,
+                                   output int unsigned peak);
+  peak = 0;
+  while (single_sampling) begin
+    int unsigned on_wire;
+    @(posedge clk);
+    on_wire = int'((u_flits.tx_messages[0] - requests) - (u_flits.tx_messages[1] - responses));
+    if (on_wire > peak) peak = on_wire;
+  end
+endtask
+
 task automatic single_reads_in_flight(output int unsigned peak);
   longint unsigned requests = u_flits.tx_messages[0];
   longint unsigned responses = u_flits.tx_messages[1];
-  bit sampling = 1;
-  int unsigned highest = 0;
 
   mem_latency[1] = SingleMemLatency;
   mem_jitter[1] = 0;
@@ -604,18 +617,15 @@ task automatic single_reads_in_flight(output int unsigned peak);
   for (int n = 0; n < SingleReads; n++)
     submit(make_txn(0, 0, KindRead, n % NumIds, region_base(0) + addr_t'(LineBytes) * addr_t'(n), 0, 6,
                     BurstIncr, n % NumClasses));
+  single_sampling = 1;
   fork
-    while (sampling) begin
-      int unsigned on_wire;
-      @(posedge clk);
-      on_wire = int'((u_flits.tx_messages[0] - requests) - (u_flits.tx_messages[1] - responses));
-      if (on_wire > highest) highest = on_wire;
+    single_peak_on_wire(requests, responses, peak);
+    begin
+      wait_drain();
+      single_sampling = 0;
     end
-  join_none
-  wait_drain();
-  sampling = 0;
-  wait_cycles(2);
-  peak = highest;
+  join
+
   mem_latency[1] = 20;
   mem_jitter[1] = 8;
   mem_stall_percent[1] = 10;
@@ -643,17 +653,18 @@ task automatic single_rate(txn_kind_e kind, output real rate, output real fracti
   single_running = 1;
   fork
     single_source(kind);
-  join_none
-  wait_cycles(SingleSettleCycles);
-  for (int cls = 0; cls < NumClasses; cls++) bytes -= modes_mem_bytes[0][cls];
-  flits = u_flits.tx_flits[0];
-  data_slots = u_flits.tx_write_data_slots[0];
-  wait_cycles(SingleWindow);
-  for (int cls = 0; cls < NumClasses; cls++) bytes += modes_mem_bytes[0][cls];
-  flits = u_flits.tx_flits[0] - flits;
-  data_slots = u_flits.tx_write_data_slots[0] - data_slots;
-  single_running = 0;
-  wait fork;
+    begin
+      wait_cycles(SingleSettleCycles);
+      for (int cls = 0; cls < NumClasses; cls++) bytes -= modes_mem_bytes[0][cls];
+      flits = u_flits.tx_flits[0];
+      data_slots = u_flits.tx_write_data_slots[0];
+      wait_cycles(SingleWindow);
+      for (int cls = 0; cls < NumClasses; cls++) bytes += modes_mem_bytes[0][cls];
+      flits = u_flits.tx_flits[0] - flits;
+      data_slots = u_flits.tx_write_data_slots[0] - data_slots;
+      single_running = 0;
+    end
+  join
   wait_drain();
   rate = real'(bytes) / real'(SingleWindow);
   fraction = flits == 0 ? 0.0 : real'(data_slots * SlotBytes) / real'(flits * FlitBytes);
