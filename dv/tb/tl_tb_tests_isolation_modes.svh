@@ -594,8 +594,8 @@ localparam int unsigned SingleWindow = 10000;
 
 bit single_sampling;
 
-// Verilator copies an automatic variable that a forked block only reads, so
-// the stop flag of the sampler must live in the module.
+// The sampler's stop flag is kept in the module, because Verilator copies an
+// automatic variable that a forked block only reads.
 task automatic single_peak_on_wire(longint unsigned requests, longint unsigned responses,
                                    output int unsigned peak);
   peak = 0;
