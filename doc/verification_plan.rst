@@ -626,6 +626,9 @@ time works. Two plusargs change the link setup:
    * - ``review_all_lists_drain``
      - every port holds R and B with bursts of 64 bytes to 1 KiB until no
        address channel takes more, list p, d carrying class 2p + d alone.
+       All eight lists must then be busy within WD_THRESHOLD plus PORT_WAIT
+       (5,120 cycles at reset), because a held class short of deficit only
+       ages its port once the watchdog has expired it.
        After all are released at once, each list must be empty within 16n
        cycles (n from DEFERRALS of its class) plus one latency of that kind
        with no port stalled per cap of units still needed

@@ -891,6 +891,12 @@ endtask
 localparam int unsigned AllListsLoadable = 2 * NumPorts;
 localparam int unsigned AllListsReference = 6000;
 
+// A held head whose class is short of deficit adds nothing to its port's
+// stall age until the watchdog expires the class, so a list may turn busy
+// as late as WD_THRESHOLD (reset 4,096) plus PORT_WAIT after its port stopped.
+localparam int unsigned AllListsWdThreshold = 4096;
+localparam int unsigned AllListsBusyLimit = AllListsWdThreshold + IsoPortWait + ReviewPollMargin;
+
 bit all_lists_on[NumPorts][2];
 
 function automatic int list_class(int port, txn_kind_e kind);
@@ -946,6 +952,7 @@ endtask
 task automatic test_review_all_lists_drain();
   longint unsigned reference_start;
   longint unsigned turn_cycles[2];
+  longint unsigned stopped;
   longint unsigned released;
   longint unsigned emptied[DeferBusyBits];
   longint unsigned limit;
@@ -972,9 +979,19 @@ task automatic test_review_all_lists_drain();
     iso_wait_stopped(port, KindRead);
     iso_wait_stopped(port, KindWrite);
   end
+
+  // Every list busy
+  stopped = cycle;
+  limit = cycle + AllListsBusyLimit;
   csr_read(0, RegDeferStatus, status);
+  while (status[DeferBusyBits-1:0] != '1 && cycle < limit && !hung()) begin
+    wait_cycles(IsoPollCycles);
+    csr_read(0, RegDeferStatus, status);
+  end
   if (status[DeferBusyBits-1:0] != '1)
-    tb_error($sformatf("DEFER_STATUS %h with every port stalled, expected all eight lists busy", status));
+    tb_error($sformatf("DEFER_STATUS %h %0d cycles after every port stopped, expected all eight lists busy",
+                       status, cycle - stopped));
+  else tb_info($sformatf("all eight lists busy %0d cycles after every port stopped", cycle - stopped));
 
   all_lists_stop();
   released = cycle;
