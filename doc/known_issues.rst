@@ -200,6 +200,13 @@ Weaknesses
   as fast as the port takes them. While a list drains, a new head of its port
   and direction waits at its class head and holds that class for the other
   ports until the list is empty, within the drain bound of the specification.
+* A class whose head is held by its port and is short of deficit is not due,
+  so its port does not age, and it gets a quantum only at a round end, which
+  needs some class that can go. When every other class is idle or waits on a
+  busy port list, that head is deferred only after its class expires and
+  PORT_WAIT more cycles pass (about 5,100 cycles at the reset values).
+  ``tb_review_all_lists_drain`` reaches it in Verilator, where its last list
+  turned busy 3,061 cycles after the ports stopped.
 * An atomic front is loaded into the returned-head register when its port has
   streaming room by the tracker's levels, which do not yet show a read of the
   same port granted from a class list in the cycle before. The atomic can then
