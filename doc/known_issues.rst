@@ -36,7 +36,7 @@ Missed targets and unmeasured figures
      - Status
    * - equivalence of the routed netlist of the whole block (``make pnr-top``)
      - Not run. The flat layout of the block meets 450 MHz at both corners,
-       but its routed netlist (339,260 cells) has not been compared with the
+       but its routed netlist (364,179 cells) has not been compared with the
        RTL. The check runs unit by unit on the routed units of ``make pnr``,
        and was not tried on a design of this size.
    * - routed layout of every unit with no negative slack at either corner,
@@ -50,6 +50,11 @@ Missed targets and unmeasured figures
        at BC is thin in ``tl_retry`` (8 ps), ``tl_target`` (12 ps),
        ``tl_flit_unpack`` (13 ps), ``tl_req_queue`` (22 ps) and
        ``tl_tracker`` (26 ps).
+   * - setup slack of the whole block laid out flat (``make pnr-top``)
+     - Met at both corners, but thin on the grant path: the offered heads
+       from the request queue's list parts reach the tracker's fit flags with
+       11.17 ps to spare at WC and the scheduler's in-flight register with
+       16.25 ps. Hold at BC is 12.17 ps, into the target's header FIFO.
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
      - Missed. Best figure -11.12 ps at WC before port isolation. Port
