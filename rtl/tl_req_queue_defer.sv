@@ -75,18 +75,6 @@ module tl_req_queue_defer
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic rq_head_t head_of(logic valid, head_info_t info);
-    return '{
-        valid: valid,
-        atomic: info.summary.atomic,
-        port: info.summary.port,
-        id: info.summary.id,
-        cost: info.summary.cost,
-        lines_m1: info.summary.lines_m1,
-        seq: info.seq
-    };
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------

@@ -49,18 +49,6 @@ module tl_req_queue_lists
   // and reads as empty.
   let part_in(parts, part) = (int'(part) < NumParts) ? parts[part] : '0;
 
-  function automatic rq_head_t head_of(logic valid, head_info_t info);
-    return '{
-        valid: valid,
-        atomic: info.summary.atomic,
-        port: info.summary.port,
-        id: info.summary.id,
-        cost: info.summary.cost,
-        lines_m1: info.summary.lines_m1,
-        seq: info.seq
-    };
-  endfunction
-
   // An append goes to the part after the last append and a pop takes the part after the last
   // pop, so the parts hold every third entry of the list.
   logic [NumLists-1:0][NumParts-1:0] part_busy_q;
