@@ -74,10 +74,11 @@ Missed targets and unmeasured figures
        clock at both corners (``make pnr-top``), so the miss is that of the
        unit's port budgets, not of the block.
    * - every cover point of the test plan hit (``make coverage``)
-     - 91 of 92. The cover point ``rready_low_others_done`` is hit only by
-       ``tb_rready_low``, which fails (see Failing tests), so ``make
-       coverage`` fails and is listed in ``.ci/known_target_failures``.
-       Lines and branches are at 100% and 99.5%.
+     - 123 of 124. The cover point ``drr_shares_one_port`` is hit only by
+       ``tb_drr_shares_one_port``, which fails at the reset caps (see Failing
+       tests), so ``make coverage`` fails and is listed in
+       ``.ci/known_target_failures``. Lines and branches are at 100% and
+       99.4%.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose
