@@ -175,7 +175,10 @@ Weaknesses
   minutes. With data both ways and one link down it checks safety only. The
   grant pipeline model checks one-line reads of one port only. It leaves out
   reads of more than one line, writes and atomics, the port cap, the ready
-  levels and the link flush.
+  levels and the link flush. The deferral model follows the reads of one
+  port only, so isolation between ports and the round robin of loads over
+  the lists are not model-checked, and it leaves out writes, atomics, DRR
+  and the round-end rule, the header caps, cap changes and link down.
 * The retrain count of NAKs and replay-timer expiries is left out of the
   protocol model, because the count cannot be expressed there. The retry
   unit test and the top-level ``retrain_count`` test cover it.
