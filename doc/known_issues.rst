@@ -226,6 +226,10 @@ Weaknesses
   so new heads of the port can be deferred onto a list that is already
   draining. The deferral model shows the list busy up to 14 cycles for three
   requests against 12 with the flag set at the load.
+* ``tl_sched.sv`` has grown past the split size of the house rules with the
+  returned and deferral levels (887 lines, most of them logic). The deferral
+  choice and the stall ages are in ``tl_sched_defer``, but the grant levels,
+  the holds and the round end still want a submodule of their own.
 * Three of the new modules (``tl_req_queue_defer``, ``tl_req_queue_lists`` and
   ``tl_fit_check``) have control mutants only, because the draw script finds no
   line in them that it classes as datapath.
