@@ -10,14 +10,32 @@ module tl_cc
 (
     input  logic    clk_i,
     input  logic    rst_ni,
-    input  cfg_cc_t cfg_i,
+    input  cfg_cc_t     cfg_i,
+    input  link_width_e link_width_i,
 
-    input logic   mark_valid_i,
-    input class_t mark_cls_i,
+    input logic   rsp_valid_i,
+    input class_t rsp_cls_i,
+    input peer_t  rsp_peer_i,
+    input logic   rsp_mark_i,
+
+    input sched_status_t grant_status_i,
 
     output rate_t      [NumClasses-1:0] rate_o,
+    output logic       [  NumPeers-1:0] peer_limited_o,
     output cc_status_t                  status_o
 );
+
+  logic class_mode;
+  logic mark_valid_i;
+  class_t mark_cls_i;
+
+  assign class_mode = cfg_i.mode == CcClass;
+  assign mark_valid_i = rsp_valid_i && rsp_mark_i;
+  assign mark_cls_i = rsp_cls_i;
+
+  assign peer_limited_o = '0;
+  assign status_o.peer_rate = rate_t'(RateOne);
+  assign status_o.peer_rate_valid = 1'b0;
 
   typedef logic [CycleCountWidth:0] count_t;
 
@@ -66,7 +84,7 @@ module tl_cc
       since_cut_d[cls] = (since_cut_q[cls] == '1) ? since_cut_q[cls] : since_cut_q[cls] + 1'b1;
       since_mark_d[cls] = cycles_t'(since_mark_next);
 
-      if (!cfg_i.enable) begin
+      if (!class_mode) begin
         rate_d[cls] = rate_t'(RateOne);
         since_cut_d[cls] = '1;
         since_mark_d[cls] = '0;
@@ -81,7 +99,7 @@ module tl_cc
         rate_d[cls] = (raised > count_t'(RateOne)) ? rate_t'(RateOne) : rate_t'(raised);
       end
 
-      if (cfg_i.enable && rate_d[cls] < cfg_i.min_rate) begin
+      if (class_mode && rate_d[cls] < cfg_i.min_rate) begin
         rate_d[cls] = cfg_i.min_rate;
       end
     end
@@ -107,10 +125,10 @@ module tl_cc
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
     `TL_ASSERT(RateAtMostFull_A, rate_q[cls] <= rate_t'(RateOne))
-    `TL_ASSERT(FullWhenDisabled_A, !$past(cfg_i.enable) |-> rate_q[cls] == rate_t'(RateOne))
+    `TL_ASSERT(FullWhenDisabled_A, !$past(class_mode) |-> rate_q[cls] == rate_t'(RateOne))
     `TL_ASSERT(RateAboveMinimum_A,
                $past(
-                   cfg_i.enable
+                   class_mode
                ) && $stable(
                    cfg_i.min_rate
                ) && cfg_i.min_rate <= rate_t'(RateOne) |-> rate_q[cls] >= cfg_i.min_rate)

@@ -696,7 +696,9 @@ module tl_csr
 
   assign cfg_wd_o.threshold = rw_q[RwWdThreshold][CycleCountWidth-1:0];
 
-  assign cfg_cc_o.enable = cc_ctrl[0];
+  assign cfg_cc_o.mode = cc_ctrl[0] ? CcClass : CcOff;
+  assign cfg_cc_o.peer_index = '0;
+  assign cfg_rq_o.peer_shift = '0;
   assign cfg_cc_o.shift = cc_ctrl[7:4];
   assign cfg_cc_o.window = cc_timing[15:0];
   assign cfg_cc_o.period = cc_timing[31:16];

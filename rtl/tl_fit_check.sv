@@ -31,7 +31,7 @@ module tl_fit_check
   logic returned;
 
   // A deferral pops its class list as a grant does, a returned grant pops none
-  assign class_popped = grant_i.valid && grant_i.kind != GrantReturn;
+  assign class_popped = grant_pops_class(grant_i);
   assign returned = grant_i.valid && grant_i.kind == GrantReturn;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -38,6 +38,9 @@ package tl_pkg;
   localparam int unsigned NumClasses = 8;
   localparam int unsigned ClassWidth = $clog2(NumClasses);
   localparam int unsigned NodeWidth = 10;
+  localparam int unsigned PeerWidth = 6;
+  localparam int unsigned NumPeers = 1 << PeerWidth;
+  localparam int unsigned PeerShiftMax = NodeWidth - PeerWidth;
   localparam int unsigned NumGroups = 8;
   localparam int unsigned GroupWidth = $clog2(NumGroups);
 
@@ -108,6 +111,7 @@ package tl_pkg;
   typedef logic [ClassWidth-1:0] class_t;
   typedef logic [GroupWidth-1:0] group_t;
   typedef logic [NodeWidth-1:0] node_t;
+  typedef logic [PeerWidth-1:0] peer_t;
   typedef logic [MaxAxiIdWidth-1:0] axi_id_t;
   typedef logic [AxiAddrWidth-1:0] addr_t;
   typedef logic [AxiDataWidth-1:0] line_t;
@@ -233,12 +237,15 @@ package tl_pkg;
   // A request for bytes [addr, addr + bytes_m1] inside one 256-byte block.
   // lines_m1 is the number of 64-byte data lines in the request or its
   // response, minus one. Sparse writes carry two strobe slots.
+  // ce (congestion experienced) is sent clear. A switch on the path may set it and then
+  // rewrites the flit CRC.
   localparam int unsigned ReqHdrUsed = 4 + 1 + TagWidth + ClassWidth + 2 * NodeWidth
       + AxiAddrWidth + BlockOffsetWidth + LineIndexWidth + AxiSizeWidth + AxiAtopWidth
-      + AxiProtWidth;
+      + AxiProtWidth + 1;
 
   typedef struct packed {
     logic [SlotWidth-ReqHdrUsed-1:0] reserved;
+    logic                            ce;
     axi_prot_t                       prot;
     axi_atop_t                       atop;
     axi_size_t                       size;
@@ -326,6 +333,7 @@ package tl_pkg;
     logic        atomic;
     port_t       port;
     axi_id_t     id;
+    peer_t       peer;
     cost_t       cost;
     line_index_t lines_m1;
     enq_seq_t    seq;
@@ -336,6 +344,7 @@ package tl_pkg;
     rq_entry_t entry;
     rq_block_t block;
     port_t     port;
+    peer_t     peer;
     rq_req_t   req;
     logic      sparse;
   } rq_pop_t;
@@ -344,12 +353,14 @@ package tl_pkg;
   // Scheduler and tracker
   // ---------------------------------------------------------------------
 
-  // What the grant slot of a cycle does. A deferral moves a class list head to its port list,
-  // and a return grants the returned head, whose own class and direction the grant carries.
+  // What the grant slot of a cycle does. A deferral moves a class list head to a deferred
+  // list, and GrantDeferPort says that the head is deferred for its port. A return grants the
+  // returned head, whose own class and direction the grant carries.
   typedef enum logic [1:0] {
-    GrantHead   = 2'd0,
-    GrantDefer  = 2'd1,
-    GrantReturn = 2'd2
+    GrantHead      = 2'd0,
+    GrantDefer     = 2'd1,
+    GrantReturn    = 2'd2,
+    GrantDeferPort = 2'd3
   } grant_kind_e;
 
   // stream is the home of the granted head: a read that streams, or an atomic
@@ -361,8 +372,38 @@ package tl_pkg;
     logic        stream;
   } grant_t;
 
-  // Port deferral lists, one per port and direction, numbered 2 * port + dir
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic grant_defers(grant_t grant);
+    return grant.valid && (grant.kind inside {GrantDefer, GrantDeferPort});
+  endfunction
+
+  // A head or returned grant takes a tag, charges its class and goes on the link
+  function automatic logic grant_sends(grant_t grant);
+    return grant.valid && (grant.kind inside {GrantHead, GrantReturn});
+  endfunction
+
+  // Every kind but a return takes the head of the class list
+  function automatic logic grant_pops_class(grant_t grant);
+    return grant.valid && grant.kind != GrantReturn;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Deferred lists. Lists 0 to 7 are the port lists (2 * port + dir), list 8 + p the list
+  // of peer p.
   localparam int unsigned NumPortLists = 2 * NumPorts;
+  localparam int unsigned NumDeferLists = NumPortLists + NumPeers;
+  localparam int unsigned DeferListWidth = $clog2(NumDeferLists);
+
+  typedef logic [DeferListWidth-1:0] defer_list_t;
+
+  // Deferral state of a shown head, registered by the request queue. id_deferred says that
+  // the head's port, ID and direction has deferred requests it must go behind, id_waits that
+  // their list drains and the head waits for it at its class head.
+  typedef struct packed {
+    logic peer_limited;
+    logic id_deferred;
+    logic id_waits;
+  } head_flags_t;
 
   // The returned head, with the class and direction that its list does not imply
   typedef struct packed {
@@ -466,6 +507,7 @@ package tl_pkg;
     logic [NumPorts-1:0][RqEntryWidth:0]     port_read_headers;
     logic [NumPorts-1:0][RqEntryWidth:0]     port_write_headers;
     logic [NumPorts-1:0][RqBlockWidth:0]     port_blocks;
+    logic [$clog2(PeerShiftMax+1)-1:0]       peer_shift;
   } cfg_rq_t;
 
   // Port deferral, outside the scheduler's shadow registers
@@ -484,8 +526,15 @@ package tl_pkg;
 
   typedef struct packed {cycles_t threshold;} cfg_wd_t;
 
+  typedef enum logic [1:0] {
+    CcOff   = 2'd0,
+    CcClass = 2'd1,
+    CcPeer  = 2'd2
+  } cc_mode_e;
+
   typedef struct packed {
-    logic       enable;
+    cc_mode_e   mode;
+    peer_t      peer_index;
     logic [3:0] shift;
     cycles_t    window;
     cycles_t    period;
@@ -555,18 +604,23 @@ package tl_pkg;
     logic   defer;
     class_t cls;
     dir_e   dir;
+    peer_t  peer;
     cost_t  bytes;
   } sched_status_t;
 
   typedef struct packed {
     logic [NumPortLists-1:0] port_busy;
     logic                    returned;
+    logic                    peer_busy;
   } defer_status_t;
 
+  // peer_rate is the rate of peer cfg_cc_t.peer_index, valid once the sweep has passed it
   typedef struct packed {
     logic mark_evt;
     class_t mark_cls;
     rate_t [NumClasses-1:0] rate;
+    rate_t peer_rate;
+    logic peer_rate_valid;
   } cc_status_t;
 
   typedef struct packed {

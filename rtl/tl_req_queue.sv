@@ -37,6 +37,8 @@ module tl_req_queue
     output rq_head_t [NumClasses-1:0][1:0] head_next_o,
     output rq_head_t [NumClasses-1:0][1:0] head_if_kept_o,
     output rq_head_t [NumClasses-1:0][1:0] head_if_popped_o,
+    output head_flags_t [NumClasses-1:0][1:0] head_flags_o,
+    output head_flags_t [NumClasses-1:0][1:0] head_next_flags_o,
 
     // Dequeue, deferral or returned grant, and the popped entry in grant order
     input  grant_t  pop_i,
@@ -47,6 +49,8 @@ module tl_req_queue
     // the state of the eight port lists (2 * port + direction), and the slots of the link RAM
     input  port_room_t    [  NumPorts-1:0] port_room_i,
     input  logic          [NumClasses-1:0] class_limited_i,
+    input  logic          [  NumPeers-1:0] peer_limited_i,
+    input  logic                           peer_limits_on_i,
     output rq_ret_head_t                   ret_head_o,
     output rq_ret_head_t                   ret_if_kept_o,
     output logic          [NumPortLists-1:0] port_busy_o,
@@ -296,8 +300,8 @@ module tl_req_queue
   end
 
   assign class_pop = pop_fire && (pop_kind_q != GrantReturn);
-  assign defer_fire = pop_fire && (pop_kind_q == GrantDefer);
-  assign hdr_pop = pop_fire && (pop_kind_q != GrantDefer);
+  assign defer_fire = pop_fire && (pop_kind_q inside {GrantDefer, GrantDeferPort});
+  assign hdr_pop = pop_fire && (pop_kind_q inside {GrantHead, GrantReturn});
   assign hdr_pop_entry = (pop_kind_q == GrantReturn) ? ret_pop_entry_q : pop_entry;
   assign hdr_pop_port = (pop_kind_q == GrantReturn) ? ret_pop_port_q : pop_info.summary.port;
 
@@ -621,6 +625,7 @@ module tl_req_queue
           entry: pop1_entry_q,
           block: header_rd.block,
           port: header_rd.port,
+          peer: '0,
           req: header_rd.req,
           sparse: pop1_sparse_q
       };
@@ -704,7 +709,7 @@ module tl_req_queue
   `TL_ASSERT_KNOWN(HeadValidKnown_A, head_o[0][0].valid)
   `TL_ASSERT(PopHeadValid_A, class_pop |-> head_o[pop_list_q>>1][pop_list_q[0]].valid)
   `TL_ASSERT(GrantHeadValid_A,
-             pop_i.valid && pop_i.kind != GrantReturn |->
+             grant_pops_class(pop_i) |->
              (class_pop && list_index(pop_i.cls, pop_i.dir) == pop_list_q) ?
              head_next_o[pop_i.cls][pop_i.dir].valid : head_o[pop_i.cls][pop_i.dir].valid)
   `TL_ASSERT(ReadPopDense_A, pop_valid_o && pop_o.req.dir == DirRead |-> !pop_o.sparse)
@@ -720,13 +725,16 @@ module tl_req_queue
 
   // The scheduler's side of the slots: a deferral only when the append slot is free, no class
   // pop while a refill asks for the read port, and one append and one class pop read at most
-  `TL_ASSERT(DeferWhenOk_A, pop_i.valid && pop_i.kind == GrantDefer |-> defer_ok_o)
+  `TL_ASSERT(DeferWhenOk_A, grant_defers(pop_i) |-> defer_ok_o)
   `TL_ASSERT(NoClassGrantOnRefill_A,
-             pop_i.valid && pop_i.kind != GrantReturn |-> !refill_req_o)
+             grant_pops_class(pop_i) |-> !refill_req_o)
   `TL_ASSERT(DeferNoAppend_A, defer_fire |-> !(append2_q.valid && !append_stall))
   `TL_ASSERT(ReturnedGrantValid_A, pop_i.valid && pop_i.kind == GrantReturn |->
              ret_head_o.head.valid)
 
 `endif
+
+  assign head_flags_o = '0;
+  assign head_next_flags_o = '0;
 
 endmodule

@@ -373,7 +373,7 @@ module tl_req_queue_defer
 
   // The read port is free in the next cycle unless a class head is granted or deferred now, so
   // only then do we ask the scheduler to leave a cycle free
-  assign refill_req_d = (pl_pend_d != '0) && grant_i.valid && (grant_i.kind != GrantReturn);
+  assign refill_req_d = (pl_pend_d != '0) && grant_pops_class(grant_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,7 +390,7 @@ module tl_req_queue_defer
   assign port_busy_o    = port_busy_q;
   assign port_drain_o   = port_drain_q;
   assign refill_req_o   = refill_req_q;
-  assign defer_status_o = '{port_busy: port_busy_q, returned: ret_valid_q};
+  assign defer_status_o = '{port_busy: port_busy_q, returned: ret_valid_q, peer_busy: 1'b0};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

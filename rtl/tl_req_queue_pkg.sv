@@ -57,6 +57,7 @@ package tl_req_queue_pkg;
         atomic: info.summary.atomic,
         port: info.summary.port,
         id: info.summary.id,
+        peer: '0,
         cost: info.summary.cost,
         lines_m1: info.summary.lines_m1,
         seq: info.seq

@@ -26,6 +26,9 @@ module tl_sched
     input logic       [           1:0]      trk_ready_i,
     input logic       [NumClasses-1:0]      wd_expired_i,
     input rate_t      [NumClasses-1:0]      cc_rate_i,
+    input cc_mode_e                         cc_mode_i,
+    input head_flags_t [NumClasses-1:0][1:0] head_flags_i,
+    input head_flags_t [NumClasses-1:0][1:0] head_next_flags_i,
 
     input rq_ret_head_t                    ret_head_i,
     input head_fit_t                       ret_fit_i,
@@ -37,7 +40,8 @@ module tl_sched
 
     output grant_t                         grant_o,
     output sched_status_t                  status_o,
-    output logic          [NumClasses-1:0] class_limited_o
+    output logic          [NumClasses-1:0] class_limited_o,
+    output logic                           peer_limits_on_o
 );
 
   localparam int unsigned NumDirs = 2;
@@ -190,7 +194,7 @@ module tl_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic charge_valid;
 
-  assign charge_valid = grant_o.valid && grant_o.kind != GrantDefer;
+  assign charge_valid = grant_sends(grant_o);
 
   tl_sched_rates u_rates (
       .clk_i         (clk_i),
@@ -836,8 +840,8 @@ module tl_sched
     if (!rst_ni) begin
       status_o <= '0;
     end else begin
-      status_o.valid <= grant_o.valid && grant_o.kind != GrantDefer;
-      status_o.defer <= grant_o.valid && grant_o.kind == GrantDefer;
+      status_o.valid <= grant_sends(grant_o);
+      status_o.defer <= grant_defers(grant_o);
       status_o.cls   <= grant_o.cls;
       status_o.dir   <= grant_o.dir;
       status_o.bytes <= grant_head.cost;
@@ -854,7 +858,7 @@ module tl_sched
 
   `TL_ASSERT_KNOWN(GrantValidKnown_A, grant_o.valid)
   `TL_ASSERT(GrantNeedsLink_A,
-             grant_o.valid && grant_o.kind != GrantDefer |-> link_active_i && trk_ready)
+             grant_sends(grant_o) |-> link_active_i && trk_ready)
   `TL_ASSERT(GrantHeadValid_A, grant_o.valid |-> grant_head.valid)
   `TL_ASSERT(
       GrantHeadTaken_A,
@@ -864,8 +868,8 @@ module tl_sched
   `TL_ASSERT(GrantNotBusyPort_A,
              class_grant_out |-> !head_busy[grant_o.cls][grant_o.dir] && live[grant_o.cls][grant_o.dir])
   `TL_ASSERT(RefillNoPop_A,
-             refill_req_i |-> !(grant_o.valid && grant_o.kind != GrantReturn))
-  `TL_ASSERT(DeferDeferrable_A, grant_o.valid && grant_o.kind == GrantDefer |->
+             refill_req_i |-> !grant_pops_class(grant_o))
+  `TL_ASSERT(DeferDeferrable_A, grant_defers(grant_o) |->
              deferrable[grant_o.cls][grant_o.dir] && defer_ok_i)
   `TL_ASSERT(ReturnFits_A, grant_o.valid && grant_o.kind == GrantReturn |->
              ret_head.head.valid && ret_status.tag_ok && ret_status.room_ok)
@@ -883,5 +887,7 @@ module tl_sched
     `TL_ASSERT(DeficitBound_A, deficit_q[cls] <= quantum_bytes(quantum_q[cls]
                ) + deficit_t'(DeficitSlackBytes))
   end
+
+  assign peer_limits_on_o = 1'b0;
 
 endmodule

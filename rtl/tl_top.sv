@@ -165,8 +165,14 @@ module tl_top
   rq_pop_t                                   pop;
   logic            [    NumClasses-1:0]      wd_expired;
   rate_t           [    NumClasses-1:0]      cc_rate;
-  logic                                      mark_valid;
-  class_t                                    mark_cls;
+  logic                                      trk_rsp_valid;
+  class_t                                    trk_rsp_cls;
+  peer_t                                     trk_rsp_peer;
+  logic                                      trk_rsp_mark;
+  logic            [      NumPeers-1:0]      peer_limited;
+  logic                                      peer_limits_on;
+  head_flags_t     [NumClasses-1:0][1:0]     rq_head_flags;
+  head_flags_t     [NumClasses-1:0][1:0]     rq_head_next_flags;
   logic                                      flush_free_valid;
   logic                                      flush_free_ready;
   rq_block_t                                 flush_free_block;
@@ -331,6 +337,8 @@ module tl_top
       .head_next_o       (rq_head_next),
       .head_if_kept_o    (rq_head_if_kept),
       .head_if_popped_o  (rq_head_if_popped),
+      .head_flags_o      (rq_head_flags),
+      .head_next_flags_o (rq_head_next_flags),
       .pop_i             (grant),
       .pop_valid_o       (pop_valid),
       .pop_o             (pop),
@@ -346,6 +354,8 @@ module tl_top
       .flush_free_block_i(flush_free_block),
       .port_room_i       (port_room),
       .class_limited_i   (class_limited),
+      .peer_limited_i    (peer_limited),
+      .peer_limits_on_i  (peer_limits_on),
       .ret_head_o        (ret_head),
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
@@ -369,6 +379,9 @@ module tl_top
       .trk_ready_i    (trk_ready),
       .wd_expired_i   (wd_expired),
       .cc_rate_i      (cc_rate),
+      .cc_mode_i      (cfg_cc.mode),
+      .head_flags_i   (rq_head_flags),
+      .head_next_flags_i(rq_head_next_flags),
       .cfg_defer_i    (cfg_defer),
       .ret_head_i     (ret_head),
       .ret_fit_i      (ret_fit),
@@ -378,6 +391,7 @@ module tl_top
       .defer_ok_i     (defer_ok),
       .refill_req_i   (refill_req),
       .class_limited_o(class_limited),
+      .peer_limits_on_o(peer_limits_on),
       .grant_o        (grant),
       .status_o       (sched_status)
   );
@@ -410,11 +424,16 @@ module tl_top
   tl_cc u_cc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cfg_i       (cfg_cc),
-      .mark_valid_i(mark_valid),
-      .mark_cls_i  (mark_cls),
-      .rate_o      (cc_rate),
-      .status_o    (cc_status)
+      .cfg_i         (cfg_cc),
+      .link_width_i  (link_width),
+      .rsp_valid_i   (trk_rsp_valid),
+      .rsp_cls_i     (trk_rsp_cls),
+      .rsp_peer_i    (trk_rsp_peer),
+      .rsp_mark_i    (trk_rsp_mark),
+      .grant_status_i(sched_status),
+      .rate_o        (cc_rate),
+      .peer_limited_o(peer_limited),
+      .status_o      (cc_status)
   );
 
   tl_tracker #(
@@ -445,8 +464,10 @@ module tl_top
       .rsp_line_i        (trk_line),
       .rsp_credit_o      (rsp_hdr_credit),
       .rsp_free_o        (rsp_hdr_free),
-      .mark_valid_o      (mark_valid),
-      .mark_cls_o        (mark_cls),
+      .rsp_valid_o       (trk_rsp_valid),
+      .rsp_cls_o         (trk_rsp_cls),
+      .rsp_peer_o        (trk_rsp_peer),
+      .rsp_mark_o        (trk_rsp_mark),
       .rd_line_valid_o   (rd_line_valid),
       .rd_line_ready_i   (rd_line_ready),
       .rd_line_o         (rd_line),

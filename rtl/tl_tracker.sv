@@ -55,8 +55,10 @@ module tl_tracker
     output credit_t   rsp_free_o,
 
     // Congestion marks
-    output logic   mark_valid_o,
-    output class_t mark_cls_o,
+    output logic   rsp_valid_o,
+    output class_t rsp_cls_o,
+    output peer_t  rsp_peer_o,
+    output logic   rsp_mark_o,
 
     // Responses to the ingress ports
     output logic     [NumPorts-1:0] rd_line_valid_o,
@@ -461,8 +463,8 @@ module tl_tracker
       .atomic_error_busy_o  (atomic_error_busy),
       .rsp_credit_o         (rsp_credit_o),
       .pending_headers_o    (pending_headers),
-      .mark_valid_o         (mark_valid_o),
-      .mark_cls_o           (mark_cls_o)
+      .mark_valid_o         (rsp_valid_o),
+      .mark_cls_o           (rsp_cls_o)
   );
 
   // Headers never wait, so the header buffer is only the arrival pipeline. The header whose
@@ -592,5 +594,8 @@ module tl_tracker
   `TL_ASSERT(GrantWhenActive_A, grant |-> link_active_i)
   `TL_ASSERT(OneTableReadPerCycle_A, !(read_table_a_rd_en && write_table_rd_en))
   `TL_ASSERT(OneTableWritePerCycle_A, !(read_table_wr_en && write_table_wr_en))
+
+  assign rsp_peer_o = '0;
+  assign rsp_mark_o = 1'b1;
 
 endmodule

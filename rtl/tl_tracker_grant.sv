@@ -189,13 +189,13 @@ module tl_tracker_grant
   // A deferral pops its class list like a grant but takes nothing here. A returned grant takes
   // the returned head and leaves the class lists alone.
   assign return_granted = grant_i.valid && grant_i.kind == GrantReturn;
-  assign grant_valid_o  = grant_i.valid && grant_i.kind != GrantDefer;
+  assign grant_valid_o  = grant_sends(grant_i);
 
   always_comb begin
     grant_head = '0;
     for (int unsigned list = 0; list < NumLists; list++) begin
       listed[list]  = {grant_i.cls, grant_i.dir} == ListWidth'(list);
-      granted[list] = grant_i.valid && grant_i.kind != GrantReturn && listed[list];
+      granted[list] = grant_pops_class(grant_i) && listed[list];
       grant_head |= listed[list] ? shown_q[list] : '0;
     end
     if (grant_i.kind == GrantReturn) begin
@@ -505,7 +505,7 @@ module tl_tracker_grant
 
   // Every grant against the counts themselves, which do not use the flags
   `TL_ASSERT(GrantKindKnown_A,
-             grant_i.valid |-> grant_i.kind inside {GrantHead, GrantDefer, GrantReturn})
+             grant_i.valid |-> !$isunknown(grant_i.kind))
   `TL_ASSERT(GrantWhenReady_A, grant_valid_o |-> (link_q.valid ? ready_o[1] : ready_o[0]))
   `TL_ASSERT(GrantTagFree_A, grant_valid_o |-> (grant_read_o ? read_tag_ok_i : write_tag_ok_i))
   `TL_ASSERT(ReadCountMatches_A, (read_free_now != '0) == read_tag_ok_i)

@@ -35,7 +35,7 @@ module tl_watchdog
   logic [NumClasses-1:0][1:0] head_valid;
   logic pop;
 
-  assign pop = grant_i.valid && grant_i.kind != GrantReturn;
+  assign pop = grant_pops_class(grant_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -83,8 +83,14 @@ module grant_path_units
   logic flush_free_valid;
   logic flush_free_ready;
   rq_block_t flush_free_block;
-  logic mark_valid;
-  class_t mark_cls;
+  logic rsp_valid;
+  class_t rsp_cls;
+  peer_t rsp_peer;
+  logic rsp_mark;
+  logic [NumPeers-1:0] peer_limited;
+  logic peer_limits_on;
+  head_flags_t [NumClasses-1:0][1:0] head_flags;
+  head_flags_t [NumClasses-1:0][1:0] head_next_flags;
   rq_ret_head_t ret_head;
   rq_ret_head_t ret_if_kept;
   head_fit_t ret_fit;
@@ -123,6 +129,8 @@ module grant_path_units
       .head_next_o       (head_next),
       .head_if_kept_o    (head_if_kept),
       .head_if_popped_o  (head_if_popped),
+      .head_flags_o      (head_flags),
+      .head_next_flags_o (head_next_flags),
       .pop_i             (grant),
       .pop_valid_o       (pop_valid),
       .pop_o             (pop),
@@ -138,6 +146,8 @@ module grant_path_units
       .flush_free_block_i(flush_free_block),
       .port_room_i       (port_room),
       .class_limited_i   (class_limited),
+      .peer_limited_i    (peer_limited),
+      .peer_limits_on_i  (peer_limits_on),
       .ret_head_o        (ret_head),
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
@@ -161,6 +171,9 @@ module grant_path_units
       .trk_ready_i    (trk_ready),
       .wd_expired_i   (wd_expired),
       .cc_rate_i      (cc_rate),
+      .cc_mode_i      (cfg_cc_i.mode),
+      .head_flags_i   (head_flags),
+      .head_next_flags_i(head_next_flags),
       .cfg_defer_i    (cfg_defer_i),
       .ret_head_i     (ret_head),
       .ret_fit_i      (ret_fit),
@@ -170,6 +183,7 @@ module grant_path_units
       .defer_ok_i     (defer_ok),
       .refill_req_i   (refill_req),
       .class_limited_o(class_limited),
+      .peer_limits_on_o(peer_limits_on),
       .grant_o        (grant),
       .status_o       (sched_status)
   );
@@ -188,11 +202,16 @@ module grant_path_units
   tl_cc u_cc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cfg_i       (cfg_cc_i),
-      .mark_valid_i(mark_valid),
-      .mark_cls_i  (mark_cls),
-      .rate_o      (cc_rate),
-      .status_o    (cc_status)
+      .cfg_i         (cfg_cc_i),
+      .link_width_i  (link_width_i),
+      .rsp_valid_i   (rsp_valid),
+      .rsp_cls_i     (rsp_cls),
+      .rsp_peer_i    (rsp_peer),
+      .rsp_mark_i    (rsp_mark),
+      .grant_status_i(sched_status),
+      .rate_o        (cc_rate),
+      .peer_limited_o(peer_limited),
+      .status_o      (cc_status)
   );
 
   tl_tracker #(
@@ -223,8 +242,10 @@ module grant_path_units
       .rsp_line_i        (rsp_line_i),
       .rsp_credit_o      (rsp_credit_o),
       .rsp_free_o        (rsp_free_o),
-      .mark_valid_o      (mark_valid),
-      .mark_cls_o        (mark_cls),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_cls_o         (rsp_cls),
+      .rsp_peer_o        (rsp_peer),
+      .rsp_mark_o        (rsp_mark),
       .rd_line_valid_o   (rd_line_valid_o),
       .rd_line_ready_i   (rd_line_ready_i),
       .rd_line_o         (rd_line_o),

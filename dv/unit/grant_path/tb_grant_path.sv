@@ -949,7 +949,7 @@ module tb_grant_path;
     end
     cfg_wd.threshold = cycles_t'(16'h1000);
     cfg_cc = '0;
-    cfg_cc.enable = 1'b0;
+    cfg_cc.mode = CcOff;
     cfg_cc.shift = 4'd1;
     cfg_cc.window = cycles_t'(16'h0100);
     cfg_cc.period = cycles_t'(16'h0400);

@@ -53,6 +53,9 @@ module tb_grant_stage;
       .trk_ready_i  (ready),
       .wd_expired_i ('0),
       .cc_rate_i    ({NumClasses{rate_t'(RateOne)}}),
+      .cc_mode_i    (CcOff),
+      .head_flags_i ('0),
+      .head_next_flags_i('0),
       .ret_head_i   ('0),
       .ret_fit_i    ('0),
       .port_busy_i  ('0),
@@ -62,7 +65,8 @@ module tb_grant_stage;
       .refill_req_i (1'b0),
       .grant_o      (grant),
       .status_o     (),
-      .class_limited_o()
+      .class_limited_o(),
+      .peer_limits_on_o()
   );
 
   tl_tracker #(
@@ -97,8 +101,10 @@ module tb_grant_stage;
       .rsp_line_i        ('0),
       .rsp_credit_o      (),
       .rsp_free_o        (),
-      .mark_valid_o      (),
-      .mark_cls_o        (),
+      .rsp_valid_o       (),
+      .rsp_cls_o         (),
+      .rsp_peer_o        (),
+      .rsp_mark_o        (),
       .rd_line_valid_o   (),
       .rd_line_ready_i   ('1),
       .rd_line_o         (),

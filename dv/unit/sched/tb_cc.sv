@@ -18,15 +18,22 @@ module tb_cc;
     forever #5 clk = !clk;
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   tl_cc u_cc (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .mark_valid_i(mark_valid),
-      .mark_cls_i  (mark_cls),
-      .rate_o      (rate),
-      .status_o    (status)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .link_width_i  (WidthX4),
+      .rsp_valid_i   (mark_valid),
+      .rsp_cls_i     (mark_cls),
+      .rsp_peer_i    ('0),
+      .rsp_mark_i    (1'b1),
+      .grant_status_i('0),
+      .rate_o        (rate),
+      .peer_limited_o(),
+      .status_o      (status)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Model
   int model_rate[NumClasses];
@@ -55,7 +62,7 @@ module tb_cc;
       bit marked;
       bit cut_allowed;
       marked = pending_valid && pending_cls == cls;
-      if (!cfg.enable) begin
+      if (cfg.mode != CcClass) begin
         model_rate[cls] = RateOne;
         since_cut[cls]  = CountMax;
         since_mark[cls] = 0;
@@ -124,7 +131,7 @@ module tb_cc;
     mark_valid = 1'b0;
     mark_cls = '0;
     cfg = '0;
-    cfg.enable = 1'b1;
+    cfg.mode = CcClass;
     cfg.shift = 4'd2;
     cfg.window = cycles_t'(40);
     cfg.period = cycles_t'(25);
@@ -162,9 +169,9 @@ module tb_cc;
     // Disabled means full rate, whatever the marks
     mark_percent = 30;
     run_cycles(2000);
-    cfg.enable = 1'b0;
+    cfg.mode = CcOff;
     run_cycles(2000);
-    cfg.enable = 1'b1;
+    cfg.mode = CcClass;
     cfg.period = '0;
     cfg.window = '0;
     cfg.shift  = 4'd1;

@@ -68,6 +68,9 @@ module tb_sched;
       .trk_ready_i    ({trk_ready, trk_ready}),
       .wd_expired_i   (expired),
       .cc_rate_i      (cc_rate),
+      .cc_mode_i      (CcOff),
+      .head_flags_i   ('0),
+      .head_next_flags_i('0),
       .ret_head_i     (ret_head),
       .ret_fit_i      (ret_fit),
       .port_busy_i    (port_busy),
@@ -77,7 +80,8 @@ module tb_sched;
       .refill_req_i   (refill_req),
       .grant_o        (grant),
       .status_o       (sched_status),
-      .class_limited_o(class_limited)
+      .class_limited_o(class_limited),
+      .peer_limits_on_o()
   );
 
   tl_watchdog u_watchdog (

@@ -750,7 +750,7 @@ module tb_csr;
     cc_timing = mirror_at(12'h304);
     cc_step = mirror_at(12'h308);
     cong = mirror_at(12'h30C);
-    check(cfg_cc.enable == cc_ctrl[0] && cfg_cc.shift == cc_ctrl[7:4], "congestion control");
+    check(cfg_cc.mode == (cc_ctrl[0] ? CcClass : CcOff) && cfg_cc.shift == cc_ctrl[7:4], "congestion control");
     check(cfg_cc.window == cc_timing[15:0] && cfg_cc.period == cc_timing[31:16],
           "congestion timing");
     check(cfg_cc.step == cc_step[10:0] && cfg_cc.min_rate == cc_step[26:16], "congestion step");
