@@ -157,9 +157,11 @@ module tl_req_queue
       .count_o    (hdr_free_count)
   );
 
-  tl_fifo #(
-      .T    (rq_block_t),
-      .Depth(RqBlocks)
+  // The block free list is in a macro to keep the flip-flop budget
+  tl_fifo_ram #(
+      .Width     (RqBlockWidth),
+      .Depth     (RqBlocks),
+      .ForceMacro(1'b1)
   ) u_blk_free (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -7,6 +7,7 @@
 module tl_fifo_ram #(
     parameter int unsigned Width = 64,
     parameter int unsigned Depth = 256,
+    parameter bit ForceMacro = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1),
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -114,7 +115,8 @@ module tl_fifo_ram #(
 
   tl_ram_1r1w #(
       .Width(Width),
-      .Depth(Depth)
+      .Depth(Depth),
+      .ForceMacro(ForceMacro)
   ) u_ram (
       .clk_i    (clk_i),
       .wr_en_i  (ram_write),

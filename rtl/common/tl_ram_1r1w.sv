@@ -1,13 +1,15 @@
 // RAM with one read and one write port and a read latency of one cycle. Read data stays on
 // rd_data_o until the next read. A read and a write of the same address in one cycle return
-// the old data. Arrays up to FlopBitsMax bits are flip-flops; larger ones are tiled from the
-// PDK's register-file macros, in rows by depth and columns by width.
+// the old data. Arrays up to FlopBitsMax bits are flip-flops, and larger ones, or any with
+// ForceMacro set, are tiled from the PDK's register-file macros, in rows by depth and columns
+// by width.
 
 `include "tl_assert.svh"
 
 module tl_ram_1r1w #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
+    parameter bit ForceMacro = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -20,7 +22,7 @@ module tl_ram_1r1w #(
 );
 
   localparam int unsigned FlopBitsMax = 4096;
-  localparam bit UseMacro = (Width * Depth) > FlopBitsMax;
+  localparam bit UseMacro = ForceMacro || (Width * Depth) > FlopBitsMax;
 
   if (!UseMacro) begin : g_flops
 
