@@ -39,3 +39,23 @@ murphi-deferral:
 	$(DEFERRAL_RUN) no_DRAIN_WAIT "port list drain bound" DRAIN_WAIT=false
 	$(DEFERRAL_RUN) no_LOAD_CORRECT "returned head loaded over its port's cap" LOAD_CORRECT=false
 	$(DEFERRAL_RUN) zero_cap "all requests granted" PORT_CAP=0 CHECK_DRAINING=false
+
+# Per-peer deferral and return. The design must pass in both builds, the second with a port
+# that defers reads of its own to the peer lists. Each cleared switch must break the check
+# named beside it. The two tight builds show that the drain bound is within two cycles of the
+# longest drain, and that the append rule needs the deferral's grant cycle as well.
+PEER_RUN := bash dv/murphi/run_model.sh dv/murphi/peer_deferral.m $(PIPELINE_BUILD)
+
+.PHONY: murphi-peer
+murphi-pipeline: murphi-peer
+
+murphi-peer:
+	$(PEER_RUN) peer pass
+	$(PEER_RUN) peer_other_port pass OTHER_PORT=true HDR_CAP=1
+	$(PEER_RUN) peer_drain_tight "deferral lists drain bound" DRAIN_BOUND=10
+	$(PEER_RUN) peer_window_2 "list front is not its oldest entry" OTHER_PORT=true HDR_CAP=1 LEAVE_WINDOW=2
+	$(PEER_RUN) peer_no_FORWARD_TWO "head granted past its ID's deferred requests" FORWARD_TWO=false
+	$(PEER_RUN) peer_no_TAIL_COMPARE "list front is not its oldest entry" TAIL_COMPARE=false
+	$(PEER_RUN) peer_no_APPEND_LEAVING "list front is not its oldest entry" APPEND_LEAVING=false
+	$(PEER_RUN) peer_no_ID_BIT_CHECK "head of a free ID deferred" ID_BIT_CHECK=false
+	$(PEER_RUN) peer_no_MOVE_BUSY_PORT "ID order broken" MOVE_BUSY_PORT=false

@@ -22,7 +22,9 @@ sed "${edits[@]}" "$model" > "$out_dir/$name.m"
 
 # A setting that must fail runs on one thread, so its search is breadth first and the
 # counterexample it reports is a shortest one, the same on every run.
+# MURPHI_THREADS caps the threads of the other settings on a shared machine.
 threads=()
+[ -z "${MURPHI_THREADS:-}" ] || threads=(--threads "$MURPHI_THREADS")
 [ "$expect" = pass ] || threads=(--threads 1)
 rumur --quiet --deadlock-detection stuck --value-type int32_t "${threads[@]}" \
   --output "$out_dir/$name.c" "$out_dir/$name.m"
