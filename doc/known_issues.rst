@@ -178,7 +178,11 @@ Weaknesses
   levels and the link flush. The deferral model follows the reads of one
   port only, so isolation between ports and the round robin of loads over
   the lists are not model-checked, and it leaves out writes, atomics, DRR
-  and the round-end rule, the header caps, cap changes and link down.
+  and the round-end rule, the header caps, cap changes and link down. The
+  per-peer deferral model checks one class of reads of one port at two
+  headers and two peers, and a second port that only defers to the peer
+  lists at one header. It leaves out the cap lines, writes, the watchdog,
+  the rate buckets and the refill bypass.
 * The retrain count of NAKs and replay-timer expiries is left out of the
   protocol model, because the count cannot be expressed there. The retry
   unit test and the top-level ``retrain_count`` test cover it.

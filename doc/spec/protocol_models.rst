@@ -965,3 +965,264 @@ control.
        cycle so that the first returns and is granted
      - the second front is not loaded until the cap has a line free counting
        that grant, checked against the tracker's count in every cycle
+
+Per-peer deferral and return
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A third model (``dv/murphi/peer_deferral.m``) follows the deferral engine of
+the Per-peer congestion control chapter cycle by cycle. It was written from
+the chapter, not from the RTL. It has the reads of one port in a class list,
+the port list, one peer list per peer with its head RAM, tail RAM,
+``nonempty`` and ``ready`` flags and the link words of its entries, the
+staging register with its picker, the returned-head register with the round
+robin of loads, the per-ID buckets and bits, and the scheduler's grants of
+the last two cycles. One rule is one cycle.
+
+In each cycle the scheduler grants the returned head, else makes a deferral
+that is due, else grants a class head that can go. A head is deferred when
+its ID is ``id_deferred`` (its bit set, or a deferral of its ID granted in one
+of the two cycles before), when its peer is limited, or for its port. It waits
+when it is ``id_waits`` or its port list drains. A deferral is popped in the
+cycle after its grant, where the request queue picks its list by rules 1 to
+3 and reads the tail RAM, and is appended in the cycle after that. The staged
+front is dropped, moved or loaded by the table in the Return section of the
+chapter. A load or a move starts the list's refill, which reads the link RAM
+from the next cycle on in a cycle without a class pop, compares the tail RAM
+with the entry that left, and writes the head RAM two cycles after its read.
+
+The environment can change every peer's limit, the limit of class 0 and
+whether the port takes a front, before any cycle. The scheduler sees the
+peer limits of the cycle before, as it does through the registered head
+flags, and the request queue's own steps see those of the cycle. A held head
+may be deferred for its port in any cycle, which stands for PORT_WAIT. The
+cap lines and the stall age are left to the port deferral model above.
+
+The second build adds a port that never stalls and defers one read of its
+own at a time to a limited peer, in an entry of its own. Such a read goes to
+its peer's list by rule 3 and can be loaded in the same cycle in which this
+port defers a head. With one port that cannot happen, because a staged front
+keeps its port busy and its heads wait.
+
+Sizes
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Hardware
+     - Model
+   * - Ports
+     - 4
+     - 1, and 1 that only defers in the second build
+   * - Class lists holding the port's reads
+     - 16
+     - 1
+   * - Peers, peer lists
+     - 64
+     - 2
+   * - IDs per port, per-ID buckets
+     - 16, 16 buckets for the port and direction
+     - 2, sharing 1 bucket
+   * - Read headers of the port
+     - 128
+     - 2, and 1 in the second build
+
+One class is enough because every queued read of one ID is in the same class
+list. Two IDs in one bucket give a free ID that shares a bucket with a
+deferred one. Two headers let a list hold an entry behind the one that
+leaves. At three headers and two classes the checker ran past five minutes
+on two cores.
+
+Checks
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Kind
+   * - No read of an ID is granted before an older read of the same ID
+       (``ID order broken``)
+     - assertion
+   * - No class head is granted while its ID has a request deferred
+       (``head granted past its ID's deferred requests``)
+     - assertion
+   * - Every request is in exactly one of the class list, the pop and append
+       stages, one list and the returned-head register, and every move finds
+       it where it was (``request lost or duplicated``)
+     - assertion and invariant
+   * - Every staged, loaded, moved or refilled front is the oldest entry of
+       its list (``list front is not its oldest entry``), and a refill that
+       finds its list empty finds nothing on it
+     - assertion
+   * - A head is deferred for its peer or its ID only while its peer is
+       limited or its ID has had a request deferred since its bucket was last
+       empty (``head of a free ID deferred``)
+     - assertion
+   * - While no peer or class is limited and the port takes every front,
+       nothing is deferred for more than 6n cycles in a row, n being the
+       requests that can be deferred (``deferral lists drain bound``)
+     - assertion
+   * - From every state every request can be granted
+       (``all requests granted``)
+     - liveness
+
+The drain bound is the chapter's max(6, 2k) x n with k = 3 lists. The
+ownership checks follow every list in order, so a returned entry that is
+returned again, or a deferral that ends up on no list, breaks the front
+check or the liveness check.
+
+Results
+^^^^^^^
+
+``make murphi-pipeline`` runs ``murphi-peer``, and ``make model`` runs it with
+the other models. The runs below are from ``make murphi-peer`` with
+``MURPHI_THREADS=2`` on a machine that other jobs shared, and the whole target
+took 6 min 35 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
+without it the checker takes every core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 6 60
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``peer``
+     - 2,838,080
+     - 164 s
+     - no error, drains from every state
+   * - ``peer_other_port``
+     - 360,256
+     - 17 s
+     - no error, drains from every state
+   * - ``peer_drain_tight`` (``DRAIN_BOUND`` 10)
+     - 273,050
+     - 12 s
+     - ``deferral lists drain bound``, so the bound of 12 is at most two
+       cycles above the longest drain
+   * - ``peer_window_2`` (``LEAVE_WINDOW`` 2, second build)
+     - 144,924
+     - 5 s
+     - ``list front is not its oldest entry``. Read A is alone on P's list
+       and staged. In t A is loaded, and the scheduler, which still sees P
+       limited, defers the other port's read B to P. B is popped in t+1 with
+       A as the old tail. In t+2 A has been granted, B's append writes A's
+       link word and the refill of P's list reads it in the same cycle. The
+       tail RAM, with B forwarded, does not match A, so the refill takes A's
+       old link word and stages A again.
+   * - ``peer_no_FORWARD_TWO``
+     - 4,302
+     - <1 s
+     - ``head granted past its ID's deferred requests``. Read A of ID 0 is
+       deferred to a limited peer in t. Read B of ID 0 reaches the class head
+       in t+2, when A is being appended, and is granted.
+   * - ``peer_no_TAIL_COMPARE``
+     - 97,914
+     - 3 s
+     - ``list front is not its oldest entry``. A alone on P's list is loaded,
+       and the refill reads A's link word, which was never written, and
+       stages A again.
+   * - ``peer_no_APPEND_LEAVING``
+     - 171,047
+     - 7 s
+     - ``list front is not its oldest entry``. A of ID 0 is alone on P's
+       list. B of ID 1, in A's bucket, is deferred while A is being staged
+       and goes to P's list by rule 1. A is loaded in B's pop cycle, and in
+       B's append cycle the refill reads A's link word before the append
+       writes it.
+   * - ``peer_no_ID_BIT_CHECK``
+     - 16,590
+     - 1 s
+     - ``head of a free ID deferred``. A of ID 0 is deferred to limited P,
+       and B of ID 1 to free Q waits while the port stalls. Once A's bit
+       shows, B is deferred to P's list because it shares A's bucket.
+   * - ``peer_no_MOVE_BUSY_PORT``
+     - 2,147,489
+     - 114 s
+     - ``ID order broken``. A of ID 1 is staged from P's list while the port
+       stalls and is moved to the port list. B of ID 1 follows its bucket to
+       P's list. The port recovers, B is staged and wins the round robin
+       while A still waits on the port list, so B is granted first.
+
+What the model found
+^^^^^^^^^^^^^^^^^^^^
+
+The Return section of the chapter lets an append write the head RAM when its
+old tail is loaded or moved in the append's pop cycle or append cycle. The
+``peer_window_2`` build shows that this is one cycle short. A tail that leaves
+in the deferral's grant cycle is still the tail that the pop reads, and its
+refill can fall into the append cycle, because the pop cycle is a class pop.
+The model passes when the rule also covers the grant cycle
+(``LEAVE_WINDOW`` 3), and the request queue must do the same. The case needs
+a read of another port deferred to the list in the cycle in which its front
+is loaded, which happens when the scheduler still sees the peer limited for
+one cycle. With one port it cannot happen, because a staged front keeps its
+port busy and the port's heads wait.
+
+Decisions made for the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* A deferral is counted in its bucket at the pop, so rule 1 of the next pop
+  sees it, and it sets its ID's bit at the append. The flags therefore show
+  it from t + 3, and the scheduler forwards its own deferrals of t - 1 and
+  t - 2 by port and ID.
+* A forwarded deferral of the head's ID makes the head ``id_deferred``, even
+  when its list drains. A head that is due for a deferral and whose port
+  list drains waits.
+* The refill of a peer list reads the link RAM from the cycle after the load
+  or move, in the first cycle without a class pop. While a refill waits, the
+  scheduler grants no class head, so it waits at most one cycle more. The
+  tail compare sees the append of its own cycle, and the link RAM read does
+  not.
+* A link word nothing will read again points at its own entry, and so does
+  the word of a new tail. A refill that reads a stale word therefore returns
+  the entry that left, which the front check always catches.
+* The port list keeps its order in the model directly, and its drain flag
+  uses the true front while its head is being read back.
+* The picker reads a head RAM only while the staging register is empty and
+  nothing is in flight, which is all that one staging register allows.
+
+What the model leaves out
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* More than one class, writes, the write list and DRR. Per-ID order needs
+  one class list, since every queued read of an ID is in one.
+* The cap lines, the stall age, ``port_room_o`` and the load's correction for
+  a class grant of t - 1. The port takes a front or not by a free choice.
+* The watchdog level, the rate buckets and the sweep of ``tl_cc``. Peer limits
+  are free inputs.
+* The refill bypass into the staging register, the head RAM port conflict
+  between lists other than the two, ``defer_ok_o`` (no deferral ever waits for
+  the append slot here) and link down.
+* The other port's own port list, its stalls and its order.
+
+Tests to write
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Stimulus
+     - Expected
+   * - ``peer_window_2``
+     - a read of port 1 alone on P's list and staged, P's limit cleared in
+       the load cycle while a read of port 0 to P is deferred in that cycle,
+       and a returned grant in the cycle after
+     - the deferred read is written to the head RAM and the refill dropped,
+       and the loaded read is not returned twice (``rq_peer_append``)
+   * - ``peer_no_APPEND_LEAVING``, ``peer_no_TAIL_COMPARE``
+     - a list's only entry loaded in the pop cycle of a deferral to that
+       list, and a list's only entry loaded with nothing appended
+     - one return each, the ownership assertion on (``rq_peer_append``)
+   * - ``peer_no_FORWARD_TWO``
+     - a read deferred to a limited peer and the next read of its ID at the
+       class head two cycles later
+     - the second read is deferred behind the first (``sched_peer_defer``)
+   * - ``peer_no_MOVE_BUSY_PORT``
+     - a staged read moved to the port list by a stall, the next read of its
+       ID deferred behind it, then the port released
+     - the moved read is granted first (``peer_moved_port_stall``)

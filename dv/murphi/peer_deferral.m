@@ -702,10 +702,11 @@ begin
   popping.valid := false;
   popping_port := false;
 
-  -- Refills: one link RAM read in a cycle without a class pop, the port list first
+  -- Refills: one link RAM read in a cycle without a class pop, from the cycle after the load or
+  -- move, the port list first
   if port_refill = 2 then
     port_refill := 0;
-  elsif port_refill = 1 & !link_read then
+  elsif port_refill = 1 & !link_read & !(load_valid & load = 0) then
     port_refill := 2;
     link_read := true;
   end;
@@ -720,7 +721,7 @@ begin
       refill[p].state := 0;
     elsif refill[p].state = 2 then
       refill[p].state := 3;
-    elsif refill[p].state = 1 & !link_read then
+    elsif refill[p].state = 1 & !link_read & !(left_last.valid & left_last.peer = p) then
       link_read := true;
       -- The tail RAM is read in this cycle, with this cycle's append forwarded
       tail := tail_ram[p];
