@@ -38,8 +38,28 @@ module tl_lane_model
 
   assign lose = lose_until > cycle;
 
+  // Node of each sender, from its init flits
+  node_t [NumInst-1:0] sender_node;
+
   for (genvar dir = 0; dir < NumInst; dir++) begin : g_dir
     link_width_e width;
+    logic tx_ready;
+    line_t tx_data;
+
+    tl_lane_switch #(
+        .Dir(dir)
+    ) u_switch (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni[dir]),
+        .link_up_i (link_up_o),
+        .far_node_i(sender_node[1-dir]),
+        .node_o    (sender_node[dir]),
+        .tx_valid_i(tx_valid_i[dir]),
+        .tx_ready_i(tx_ready),
+        .tx_data_i (tx_data_i[dir]),
+        .tx_sof_i  (tx_sof_i[dir]),
+        .tx_data_o (tx_data)
+    );
 
     // Each direction follows its sender's request and keeps its width while
     // the sender is in reset.
@@ -53,8 +73,8 @@ module tl_lane_model
         .width_hold_i(!rst_ni[dir]),
         .width_o     (width),
         .tx_valid_i  (tx_valid_i[dir]),
-        .tx_ready_o  (tx_ready_o[dir]),
-        .tx_data_i   (tx_data_i[dir]),
+        .tx_ready_o  (tx_ready),
+        .tx_data_i   (tx_data),
         .tx_sof_i    (tx_sof_i[dir]),
         .rx_valid_o  (rx_valid_o[1-dir]),
         .rx_data_o   (rx_data_o[1-dir]),
@@ -62,6 +82,7 @@ module tl_lane_model
     );
 
     assign width_o[dir] = width;
+    assign tx_ready_o[dir] = tx_ready;
   end
 
 endmodule

@@ -360,6 +360,12 @@ package tl_tb_pkg;
   int unsigned lane_retrain_cycles;
   int unsigned lane_retrains;
 
+  // Switch stage ahead of the error injection, indexed by sending instance
+  bit [63:0] switch_ce_peers[NumInst];
+  bit        switch_route_far;
+  int        switch_peer_shift;
+  longint    switch_ce_count[NumInst];
+
   // ---------------------------------------------------------------------
   // Reference model configuration
   // ---------------------------------------------------------------------

@@ -144,6 +144,7 @@ task automatic finish_test();
     if (u_flits.tx_replayed_flits[dir] != 0) cover_hit("flit_replayed");
   end
   if (lane_retrains != 0) cover_hit("retrain");
+  switch_check();
   foreach (cover_count[name]) $display("COVER %s %0d", name, cover_count[name]);
   if (issued_count == 0) tb_error("the test issued no request");
   if (error_count == 0) begin
