@@ -2,6 +2,7 @@
 module tl_lane_switch
   import tl_pkg::*;
   import tl_tb_pkg::*;
+  import tl_tb_peer_pkg::*;
 #(
     parameter int Dir = 0
 ) (
@@ -35,7 +36,7 @@ module tl_lane_switch
   // Settings, sampled once a cycle
   logic [NumPeers-1:0] ce_peers_q = '0;
   logic route_far_q = 1'b0;
-  int unsigned peer_shift_q = 0;
+  int peer_shift_q = 0;
 
   // Flit in progress
   int unsigned beat_q = 0;
@@ -61,6 +62,8 @@ module tl_lane_switch
   int unsigned remaining;
   logic padded;
   line_t beat_delta;
+  logic [SlotsPerBeat-1:0] beat_requests;
+  logic [SlotsPerBeat-1:0] beat_responses;
   int unsigned beat_marks;
   flit_t flit_delta;
   line_t data_out;
@@ -81,11 +84,6 @@ module tl_lane_switch
       MsgAtomicRsp: return 1 + SlotsPerLine;
       default: return 0;
     endcase
-  endfunction
-
-  function automatic peer_t peer_of(node_t node);
-    int unsigned shift = peer_shift_q > PeerShiftMax ? PeerShiftMax : peer_shift_q;
-    return peer_t'(node >> shift);
   endfunction
 
   logic [31:0] crc_table[256];
@@ -132,6 +130,8 @@ module tl_lane_switch
     // Request headers of a new flit
     beat_delta = '0;
     beat_marks = 0;
+    beat_requests = '0;
+    beat_responses = '0;
     if (mode == FlitNew) begin
       for (int unsigned index = 0; index < SlotsPerBeat; index++) begin
         automatic int unsigned slot = beat * SlotsPerBeat + index;
@@ -146,9 +146,11 @@ module tl_lane_switch
           continue;
         end
         remaining = message_slots(original) - 1;
+        beat_responses[index] = original[3:0] inside {MsgReadRsp, MsgWriteRsp, MsgAtomicRsp};
         if (original[3:0] inside {MsgRead, MsgWrite, MsgAtomic}) begin
           automatic req_hdr_t request = req_hdr_t'(original);
-          if (ce_peers_q[peer_of(request.dst_node)] && !request.ce) begin
+          beat_requests[index] = 1'b1;
+          if (ce_peers_q[peer_of_node(request.dst_node, peer_shift_q)] && !request.ce) begin
             request.ce = 1'b1;
             beat_marks++;
           end
@@ -172,7 +174,7 @@ module tl_lane_switch
   always @(posedge clk_i) begin
     ce_peers_q <= switch_ce_peers[Dir];
     route_far_q <= switch_route_far;
-    peer_shift_q <= switch_peer_shift < 0 ? 0 : switch_peer_shift;
+    peer_shift_q <= switch_peer_shift;
 
     if (!rst_ni || !link_up_i) begin
       beat_q <= 0;
@@ -203,6 +205,11 @@ module tl_lane_switch
         if (beat == 0) recorded_changed[seq] <= 1'b0;
         if (beat_delta != '0) recorded_changed[seq] <= 1'b1;
         switch_ce_count[Dir] += beat_marks;
+        for (int index = 0; index < SlotsPerBeat; index++) begin
+          if (beat_requests[index]) observe_request(Dir, req_hdr_t'(tx_data_i[SlotWidth*index+:SlotWidth]));
+          if (beat_responses[index])
+            observe_response(1 - Dir, rsp_hdr_t'(tx_data_i[SlotWidth*index+:SlotWidth]));
+        end
         if (beat == BeatsPerFlit - 1) begin
           synced_q <= 1'b1;
           next_new_q <= seq + 1'b1;

@@ -3,6 +3,7 @@
 +incdir+dv/tb
 dv/tb/tl_tb_pkg.sv
 dv/tb/tl_tb_service_pkg.sv
+dv/tb/tl_tb_peer_pkg.sv
 dv/tb/tl_lane_switch.sv
 dv/tb/tl_lane_pipe.sv
 dv/tb/tl_lane_model.sv
