@@ -103,6 +103,8 @@ package tl_tb_peer_pkg;
       origin = now;
       epoch = 0;
       running = 1;
+      pending_due.delete();
+      pending_peer.delete();
       for (int peer = 0; peer < NumPeers; peer++) begin
         rate[peer] = RateOne;
         cut_age[peer] = AgeMax;
@@ -124,8 +126,22 @@ package tl_tb_peer_pkg;
       return value;
     endfunction
 
-    function automatic void mark(peer_t peer);
-      if (running && epoch != 0) marked[peer] = 1;
+    // Marks wait in arrival order for the cycle they reach the requester
+    longint unsigned pending_due[$];
+    peer_t pending_peer[$];
+
+    function automatic void mark(peer_t peer, longint unsigned due);
+      if (!running) return;
+      pending_due.push_back(due);
+      pending_peer.push_back(peer);
+    endfunction
+
+    function automatic void take_marks(longint unsigned before);
+      while (pending_due.size() != 0 && pending_due[0] < before) begin
+        if (epoch != 0 && pending_due[0] >= origin) marked[pending_peer[0]] = 1;
+        void'(pending_due.pop_front());
+        void'(pending_peer.pop_front());
+      end
     endfunction
 
     // One visit of every peer
@@ -160,7 +176,11 @@ package tl_tb_peer_pkg;
     // Called once a cycle, after the marks of the cycle
     function automatic void advance(longint unsigned now);
       if (!running) return;
-      while (now >= origin + (epoch + 1) * EpochCycles) visit_all();
+      while (now >= origin + (epoch + 1) * EpochCycles) begin
+        take_marks(origin + (epoch + 1) * EpochCycles);
+        visit_all();
+      end
+      take_marks(now + 1);
     endfunction
 
     function automatic longint unsigned epoch_of(longint unsigned when);
@@ -239,13 +259,14 @@ package tl_tb_peer_pkg;
     if (cost > peer_largest_request[inst]) peer_largest_request[inst] = cost;
   endfunction
 
-  // inst is the requester the response goes to
+  // inst is the requester the response goes to. Its tracker sees the mark one
+  // lane delay later.
   function automatic void observe_response(int inst, rsp_hdr_t response);
     peer_t peer = tag_peer[inst][tag_space(response.op)][response.tag];
     peer_responses[inst][peer]++;
     if (!response.cmark) return;
     peer_marks[inst][peer]++;
-    if (peer_model[inst] != null) peer_model[inst].mark(peer);
+    if (peer_model[inst] != null) peer_model[inst].mark(peer, cycle + lane_delay[1-inst]);
   endfunction
 
   function automatic void clear_observations();

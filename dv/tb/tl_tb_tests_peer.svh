@@ -298,8 +298,8 @@ endtask
 
 task automatic ratio_case(bit one_port, int a_per_b);
   int port_b = one_port ? 0 : 1;
-  int interval_a = a_per_b == 1 ? 20 : 8;
-  int interval_b = a_per_b == 1 ? 20 : 72;
+  int interval_a = a_per_b == 1 ? 24 : 8;
+  int interval_b = a_per_b == 1 ? 24 : 72;
   string name = $sformatf("%s %0d:1", one_port ? "one port" : "two ports", a_per_b);
   longint unsigned clear_a, clear_b, marked_a, marked_b, class_a, class_b;
   logic [ApbDataWidth-1:0] data;
@@ -371,9 +371,13 @@ task automatic ratio_case(bit one_port, int a_per_b);
   wait_drain();
 endtask
 
+// B must never wait for response buffer lines, or its bytes would depend on
+// A's latency, so ports 0 and 1 get the whole buffer between them.
 task automatic test_peer_two_ratio();
   port_outstanding_limit = 64;
   peer_setup();
+  csr_write(0, RegPortCap, 32'(RspBufLines));
+  csr_write(0, RegPortCap + 12'd4, 32'(RspBufLines / 2));
   ratio_case(0, 1);
   ratio_case(0, 9);
   ratio_case(1, 1);
@@ -610,7 +614,7 @@ localparam int unsigned EventShift = 1;
 localparam int unsigned EventWindow = 256;
 localparam int unsigned EventPeriod = 2048;
 localparam int unsigned EventStep = 64;
-localparam int unsigned EventMinRate = 128;
+localparam int unsigned EventMinRate = 64;
 localparam int unsigned EventClass = 4;
 localparam int unsigned EventLimitedPeers = 4;
 localparam int unsigned EventFreePeer = 30;
@@ -641,7 +645,7 @@ task automatic test_peer_link_events();
     fork
       automatic int p = port;
       peer_stream(0, p, 0, 8, event_peer(p), 4, 4, EventClass, 4, 0);
-      peer_stream(0, p, 8, 8, EventFreePeer, 40, 4, EventClass, 4, 0);
+      peer_stream(0, p, 8, 8, EventFreePeer, 80, 4, EventClass, 4, 0);
     join_none
   end
 
