@@ -1,0 +1,3 @@
+-f rtl/tl_req_queue.f
+-f rtl/macros.f
+dv/unit/rq_peer/tb_rq_peer.sv

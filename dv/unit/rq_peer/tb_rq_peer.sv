@@ -1,0 +1,1816 @@
+// Request queue deferral to port and peer lists, with the testbench as the scheduler
+
+module tb_rq_peer;
+  import tl_pkg::*;
+
+  localparam int unsigned NumLists = 2 * NumClasses;
+  localparam int unsigned NumBuckets = 32;
+  localparam int unsigned NumFolds = 16;
+  localparam int unsigned AppendLatency = 3;
+  localparam int unsigned LevelMax = (1 << RoomLevelWidth) - 1;
+
+  // A deferral granted in t shows in the flags and port_busy_o from t + 3. The flags of an ID
+  // whose bucket empties at a returned grant in t may stay set up to t + 4, because the
+  // returned grant's timing into the flags is not fixed between the units.
+  localparam int unsigned ShowLatency = 3;
+  localparam int unsigned ClearLatency = 4;
+
+  // port_busy_o may stay set this long after the last request of its port and direction left,
+  // and PEER_BUSY this long after the last request left the peer lists (a peer list learns that
+  // it is empty at its refill)
+  localparam int unsigned PortBusySlack = 4;
+  localparam int unsigned PeerBusySlack = 16;
+
+  logic clk;
+  logic rst_n;
+  cfg_rq_t cfg;
+  cfg_rq_t cfg_in;
+
+  rq_rsv_t [NumPorts-1:0][1:0] rsv;
+  logic [NumPorts-1:0][1:0] rsv_open;
+  logic [NumPorts-1:0][1:0] rsv_grant;
+  logic [NumPorts-1:0] req_valid;
+  logic [NumPorts-1:0] req_ready;
+  rq_req_t [NumPorts-1:0] req;
+  rq_entry_t alloc_entry;
+  rq_block_t alloc_block;
+  logic [NumPorts-1:0] wdata_valid;
+  logic [NumPorts-1:0] wdata_ready;
+  rq_wdata_t [NumPorts-1:0] wdata;
+  rq_head_t [NumClasses-1:0][1:0] head;
+  rq_head_t [NumClasses-1:0][1:0] head_next;
+  rq_head_t [NumClasses-1:0][1:0] head_if_kept;
+  rq_head_t [NumClasses-1:0][1:0] head_if_popped;
+  head_flags_t [NumClasses-1:0][1:0] head_flags;
+  head_flags_t [NumClasses-1:0][1:0] head_next_flags;
+  grant_t pop;
+  logic pop_valid;
+  rq_pop_t pop_out;
+  logic data_rd_en;
+  rq_block_t data_rd_block;
+  line_index_t data_rd_line;
+  line_t data_rd_data;
+  strb_t data_rd_strb;
+  logic pack_free_valid;
+  rq_block_t pack_free_block;
+  logic flush_free_valid;
+  logic flush_free_ready;
+  rq_block_t flush_free_block;
+  port_room_t [NumPorts-1:0] port_room;
+  logic [NumClasses-1:0] class_limited;
+  logic [NumPeers-1:0] peer_limited;
+  logic peer_limits_on;
+  rq_ret_head_t ret_head;
+  rq_ret_head_t ret_if_kept;
+  logic [NumPortLists-1:0] port_busy;
+  logic [NumPortLists-1:0] port_drain;
+  logic defer_ok;
+  logic refill_req;
+  defer_status_t defer_status;
+
+  tl_req_queue u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg_in),
+      .rsv_i             (rsv),
+      .rsv_open_o        (rsv_open),
+      .rsv_grant_o       (rsv_grant),
+      .req_valid_i       (req_valid),
+      .req_ready_o       (req_ready),
+      .req_i             (req),
+      .alloc_entry_o     (alloc_entry),
+      .alloc_block_o     (alloc_block),
+      .wdata_valid_i     (wdata_valid),
+      .wdata_ready_o     (wdata_ready),
+      .wdata_i           (wdata),
+      .head_o            (head),
+      .head_next_o       (head_next),
+      .head_if_kept_o    (head_if_kept),
+      .head_if_popped_o  (head_if_popped),
+      .head_flags_o      (head_flags),
+      .head_next_flags_o (head_next_flags),
+      .pop_i             (pop),
+      .pop_valid_o       (pop_valid),
+      .pop_o             (pop_out),
+      .data_rd_en_i      (data_rd_en),
+      .data_rd_block_i   (data_rd_block),
+      .data_rd_line_i    (data_rd_line),
+      .data_rd_data_o    (data_rd_data),
+      .data_rd_strb_o    (data_rd_strb),
+      .pack_free_valid_i (pack_free_valid),
+      .pack_free_block_i (pack_free_block),
+      .flush_free_valid_i(flush_free_valid),
+      .flush_free_ready_o(flush_free_ready),
+      .flush_free_block_i(flush_free_block),
+      .port_room_i       (port_room),
+      .class_limited_i   (class_limited),
+      .peer_limited_i    (peer_limited),
+      .peer_limits_on_i  (peer_limits_on),
+      .ret_head_o        (ret_head),
+      .ret_if_kept_o     (ret_if_kept),
+      .port_busy_o       (port_busy),
+      .port_drain_o      (port_drain),
+      .defer_ok_o        (defer_ok),
+      .refill_req_o      (refill_req),
+      .defer_status_o    (defer_status)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------------------------
+
+  int unsigned cycle;
+  int unsigned errors;
+
+  // Per entry
+  rq_req_t entry_req[RqEntries];
+  port_t entry_port[RqEntries];
+  rq_block_t entry_block[RqEntries];
+  logic entry_sparse[RqEntries];
+  bit entry_held[RqEntries];
+  int unsigned entry_appended[RqEntries];
+  enq_seq_t entry_seq[RqEntries];
+  class_t entry_class[RqEntries];
+  int unsigned entry_order[RqEntries];
+  int unsigned entry_defers0[RqEntries];
+  int entry_peer[RqEntries];
+  enq_seq_t next_seq;
+  int unsigned append_order;
+
+  // Per block
+  bit block_held[RqBlocks];
+  class_t block_class[RqBlocks];
+  port_t block_port[RqBlocks];
+  line_t block_data[RqBlocks][LinesPerBlock];
+  strb_t block_strb[RqBlocks][LinesPerBlock];
+
+  // Class lists in append order
+  int lists[NumLists][$];
+
+  // Deferred entries until their returned grant. An entry's list is -1 while the model cannot
+  // tell between its port list and its peer list. An entry on a peer list may have been staged
+  // (and moved) once its peer was free at some time since its deferral.
+  int deferred[$];
+  bit entry_deferred[RqEntries];
+  bit entry_loaded[RqEntries];
+  int entry_list[RqEntries];
+  int unsigned entry_defer_cycle[RqEntries];
+  bit entry_may_stage[RqEntries];
+  int ret_entry;
+
+  // Buckets and per-ID bits. A bucket's queue holds its deferred entries not yet loaded, in
+  // deferral order, and known lists hold their known entries not yet loaded.
+  int bucket_count[NumBuckets];
+  int bucket_list[NumBuckets];
+  int bucket_queue[NumBuckets][$];
+  int known[NumDeferLists][$];
+  bit id_bit[NumPorts][2][NumFolds];
+  int bit_set_at[NumPorts][2][NumFolds];
+  int bit_cleared_at[NumPorts][2][NumFolds];
+
+  // Grant order per port, direction and ID
+  int unsigned last_id_order[NumPorts][2][1 << MaxAxiIdWidth];
+
+  // Per port, read and write headers and blocks as the port caps count them
+  int port_hdr[NumPorts][2];
+  int port_blk[NumPorts];
+
+  // Occupancy per class as the reservation rule counts it
+  int reads_held[NumClasses];
+  int writes_held[NumClasses];
+  int blocks_held[NumClasses];
+  int reserved[NumClasses][2];
+
+  typedef struct {
+    int unsigned due;
+    int entry;
+    rq_req_t req;
+    port_t port;
+    int peer;
+    rq_block_t block;
+    logic sparse;
+  } pop_due_t;
+  pop_due_t pops_due[$];
+
+  // Counts
+  int unsigned grants;
+  int unsigned enqueues;
+  int unsigned deferrals;
+  int unsigned port_deferrals;
+  int unsigned returns;
+  int unsigned loads;
+  int unsigned defer_grants;
+  int unsigned rule_bucket;
+  int unsigned rule_port;
+  int unsigned rule_peer;
+  int unsigned rule_unknown;
+  int unsigned loads_after_class_grant;
+  int unsigned waits_seen;
+  int unsigned id_deferred_seen;
+  int unsigned limited_seen;
+  int unsigned defer_with_enqueue;
+  int unsigned back_to_back;
+  int unsigned peer_busy_checked;
+  int unsigned port_busy_checked;
+  int last_defer_list;
+  int unsigned last_defer_cycle;
+
+  // ID 0 beside ID 5 in the ID order test
+  bit watch_id0;
+  int watch_free_peer;
+  int unsigned id0_seen;
+  int unsigned id0_waited;
+  int unsigned id5_free_deferred;
+
+  function automatic int fold_of(axi_id_t id);
+    return int'(id[3:0]) ^ int'(id[7:4]);
+  endfunction
+
+  function automatic int hash_of(axi_id_t id);
+    int fold = fold_of(id);
+    return (fold % 4) ^ (fold / 4);
+  endfunction
+
+  function automatic int bucket_of(int port, int dir, axi_id_t id);
+    return (2 * port + dir) * 4 + hash_of(id);
+  endfunction
+
+  function automatic int list_of(class_t cls, dir_e dir);
+    return 2 * int'(cls) + int'(dir);
+  endfunction
+
+  function automatic int port_list_of(int e);
+    return 2 * int'(entry_port[e]) + int'(entry_req[e].dir);
+  endfunction
+
+  function automatic int peer_of_node(node_t node, int shift);
+    return int'(node >> shift) % NumPeers;
+  endfunction
+
+  function automatic int min_int(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max_int(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Shared use and caps of the headers and blocks, straight from the reservation rule
+  function automatic void shared_use(output int shared_hdr, output int shared_blk,
+                                     output int cap_hdr, output int cap_blk);
+    int sum_hdr;
+    int sum_blk;
+    shared_hdr = 0;
+    shared_blk = 0;
+    sum_hdr = 0;
+    sum_blk = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      int rest;
+      rest = reads_held[c] + writes_held[c] -
+          min_int(writes_held[c], int'(cfg.min_write_headers[c]));
+      shared_hdr += max_int(0, rest - int'(cfg.min_headers[c]));
+      shared_blk += max_int(0, blocks_held[c] - int'(cfg.min_blocks[c]));
+      sum_hdr += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
+      sum_blk += int'(cfg.min_blocks[c]);
+    end
+    cap_hdr = max_int(0, RqEntries - sum_hdr);
+    cap_blk = max_int(0, RqBlocks - sum_blk);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------------------------
+
+  // Each port and direction shows one burst at a time and reports it as the ingress does. All
+  // pieces of a burst share its ID and peer.
+  typedef struct {
+    class_t cls;
+    dir_e dir;
+    int count;
+    bit atomic;
+    axi_id_t id;
+    int peer;
+  } burst_t;
+
+  bit shown[NumPorts][2];
+  burst_t shown_burst[NumPorts][2];
+  bit seen[NumPorts][2];
+  bit held[NumPorts][2];
+  bit taken_report[NumPorts][2];
+  burst_t taken_burst[NumPorts][2];
+  burst_t taken[NumPorts][$];
+
+  typedef struct {
+    int entry;
+    rq_block_t block;
+    class_t cls;
+    int last_line;
+    int line;
+    logic sparse;
+  } wjob_t;
+
+  wjob_t wjobs[NumPorts][$];
+  bit req_pending[NumPorts];
+  line_t wline_data[NumPorts];
+  strb_t wline_strb[NumPorts];
+
+  // Stimulus knobs
+  int grant_percent;
+  int burst_percent;
+  int req_percent;
+  int wdata_percent;
+  int read_percent;
+  int packer_percent;
+  int long_percent;
+  int room_percent;
+  int return_percent;
+  int class_limit_percent;
+  int extra_defer_percent;
+  int stall_defer_percent;
+  int wide_id_percent;
+  int id_count;
+  int peer_first;
+  int peer_count;
+  bit room_all;
+  bit [NumPorts-1:0] port_stalled;
+  bit [NumPorts-1:0] port_quiet;
+  bit [NumPorts-1:0] read_only;
+  int fixed_class;
+  int held_list;
+  int unsigned held_until;
+  bit flush_pending;
+
+  // Bursts of a script, shown in order on their port
+  burst_t script[NumPorts][$];
+
+  function automatic class_t class_of(int port, axi_id_t id);
+    if (fixed_class >= 0) return class_t'(fixed_class);
+    return class_t'((int'(id) + 3 * port) % NumClasses);
+  endfunction
+
+  function automatic burst_t random_burst(int port, dir_e dir);
+    burst_t b;
+    b.dir = dir;
+    b.id = ($urandom_range(99) < wide_id_percent) ? axi_id_t'($urandom()) :
+        axi_id_t'($urandom_range(id_count - 1));
+    b.cls = class_of(port, b.id);
+    b.peer = peer_first + $urandom_range(peer_count - 1);
+    b.count = 1;
+    if ($urandom_range(99) < long_percent) b.count = $urandom_range(4, 2);
+    b.atomic = (dir == DirWrite) && (b.count == 1) && ($urandom_range(9) == 0);
+    return b;
+  endfunction
+
+  function automatic rq_req_t random_req(burst_t b);
+    rq_req_t r;
+    int offset;
+    int bytes_m1;
+    logic [$bits(rq_req_t)-1:0] bits;
+    logic [2*NodeWidth-1:0] node;
+    for (int i = 0; i < $bits(rq_req_t); i += 32) begin
+      bits[i+:32] = $urandom();
+    end
+    r = bits;
+    r.dir = b.dir;
+    r.cls = b.cls;
+    r.id = b.id;
+    r.atomic = b.atomic;
+    node = {NodeWidth'($urandom()), NodeWidth'($urandom())};
+    node[cfg.peer_shift+:PeerWidth] = PeerWidth'(b.peer);
+    r.dst_node = node[NodeWidth-1:0];
+    offset = $urandom_range(BlockBytes - 1);
+    bytes_m1 = r.atomic ? $urandom_range(7) : $urandom_range(BlockBytes - 1 - offset);
+    if (r.atomic) offset = offset & ~(LineBytes - 1);
+    r.addr[BlockOffsetWidth-1:0] = offset[BlockOffsetWidth-1:0];
+    r.bytes_m1 = bytes_m1[BlockOffsetWidth-1:0];
+    r.lines_m1 = line_index_t'(((offset + bytes_m1) / LineBytes) - (offset / LineBytes));
+    return r;
+  endfunction
+
+  task automatic show(int p, burst_t b);
+    shown[p][b.dir] = 1'b1;
+    shown_burst[p][b.dir] = b;
+    seen[p][b.dir] = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Packer model
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    rq_block_t block;
+    int last_line;
+    int line;
+  } pjob_t;
+
+  typedef struct {
+    int unsigned due;
+    rq_block_t block;
+    int line;
+  } rd_due_t;
+
+  pjob_t pjobs[$];
+  rd_due_t reads_due[$];
+  rq_block_t frees[$];
+
+  // ---------------------------------------------------------------------------------------------
+  // Scheduler
+  // ---------------------------------------------------------------------------------------------
+
+  // The queue pops a list a cycle after its grant, so for that list we look at the entry
+  // behind the head and at its flags
+  int last_pop_list;
+  rq_head_t expected_view[NumLists];
+  bit expected_known;
+
+  // Own deferrals of the last two cycles: the port list of a deferral for the port, and the
+  // port list and folded ID of every deferral. A deferral for a peer makes no port list busy.
+  int own_busy_list[2];
+  int own_list[2];
+  int own_fold[2];
+
+  function automatic rq_head_t view(int l);
+    return (l == last_pop_list) ? head_next[l/2][l%2] : head[l/2][l%2];
+  endfunction
+
+  function automatic head_flags_t view_flags(int l);
+    return (l == last_pop_list) ? head_next_flags[l/2][l%2] : head_flags[l/2][l%2];
+  endfunction
+
+  // What the scheduler does with a class head: 0 nothing, 1 grant, 2 defer, 3 defer for port
+  function automatic int head_action(int l, rq_head_t h, head_flags_t f);
+    int port_list;
+    bit own_busy;
+    bit own_id;
+    port_list = 2 * int'(h.port) + (l % 2);
+    own_busy = own_busy_list[0] == port_list || own_busy_list[1] == port_list;
+    own_id = (own_list[0] == port_list && own_fold[0] == fold_of(h.id)) ||
+        (own_list[1] == port_list && own_fold[1] == fold_of(h.id));
+    if (f.id_waits && !own_id) return 0;
+    if (port_busy[port_list] || own_busy) begin
+      if (port_drain[port_list] && !own_busy) return (f.id_deferred || own_id) ? 2 : 0;
+      return 3;
+    end
+    if (port_stalled[h.port]) return ($urandom_range(99) < stall_defer_percent) ? 3 : 0;
+    if (f.id_deferred || own_id) return 2;
+    if (f.peer_limited && peer_limits_on) return 2;
+    if ($urandom_range(99) < extra_defer_percent) return 2;
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Drive, after the falling edge
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic drive();
+    // New bursts, from the script first
+    for (int p = 0; p < NumPorts; p++) begin
+      if (script[p].size() > 0) begin
+        if (!shown[p][script[p][0].dir]) show(p, script[p].pop_front());
+      end else if (!port_quiet[p] && $urandom_range(99) < burst_percent) begin
+        dir_e d;
+        d = (read_only[p] || $urandom_range(99) < read_percent) ? DirRead : DirWrite;
+        if (!shown[p][d]) show(p, random_burst(p, d));
+      end
+    end
+
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        burst_t b;
+        b = taken_report[p][d] ? taken_burst[p][d] : shown_burst[p][d];
+        rsv[p][d].offer = shown[p][d] && seen[p][d] && !held[p][d];
+        rsv[p][d].taken = taken_report[p][d];
+        rsv[p][d].cls = b.cls;
+        rsv[p][d].count = rsv_count_t'(b.count);
+      end
+    end
+
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!req_pending[p] && taken[p].size() > 0 && ($urandom_range(99) < req_percent)) begin
+        req[p] = random_req(taken[p][0]);
+        req_pending[p] = 1'b1;
+      end
+      req_valid[p] = req_pending[p];
+    end
+
+    for (int p = 0; p < NumPorts; p++) begin
+      wdata_valid[p] = 1'b0;
+      if (wjobs[p].size() > 0 && ($urandom_range(99) < wdata_percent)) begin
+        wjob_t job;
+        job = wjobs[p][0];
+        wdata_valid[p] = 1'b1;
+        wdata[p].entry = rq_entry_t'(job.entry);
+        wdata[p].block = job.block;
+        wdata[p].line = line_index_t'(job.line);
+        for (int i = 0; i < AxiDataWidth; i += 32) wline_data[p][i+:32] = $urandom();
+        wline_strb[p] = {$urandom(), $urandom()};
+        wdata[p].data = wline_data[p];
+        wdata[p].strb = wline_strb[p];
+        wdata[p].last = job.line == job.last_line;
+        wdata[p].sparse = job.sparse;
+        wdata[p].cls = job.cls;
+      end
+    end
+
+    // Port levels and class limits
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_stalled[p]) begin
+        port_room[p] = '0;
+      end else if (room_all || $urandom_range(99) < 60) begin
+        port_room[p] = '{cap_lines: LevelMax, stream_lines: LevelMax, write_tag: 1'b1};
+      end else begin
+        port_room[p].cap_lines = RoomLevelWidth'($urandom_range(LinesPerBlock));
+        port_room[p].stream_lines = RoomLevelWidth'($urandom_range(LinesPerBlock));
+        port_room[p].write_tag = logic'($urandom_range(1));
+      end
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      class_limited[c] = $urandom_range(99) < class_limit_percent;
+    end
+
+    // The returned head goes first when it is taken, then the class heads. No class grant or
+    // deferral while the queue asks for the link RAM, and deferrals only with defer_ok_o.
+    pop = '0;
+    if ($urandom_range(99) < grant_percent) begin
+      int candidates[$];
+      grant_kind_e kinds[$];
+      if (ret_head.head.valid && $urandom_range(99) < return_percent) begin
+        pop.valid = 1'b1;
+        pop.kind = GrantReturn;
+        pop.cls = ret_head.cls;
+        pop.dir = ret_head.dir;
+        pop.stream = ret_head.head.atomic ||
+            (ret_head.dir == DirRead && logic'($urandom_range(1)));
+      end else if (!refill_req) begin
+        for (int l = 0; l < NumLists; l++) begin
+          rq_head_t h;
+          int action;
+          h = view(l);
+          if (!h.valid || (l == held_list && cycle < held_until)) continue;
+          action = head_action(l, h, view_flags(l));
+          if (action == 1) begin
+            candidates.push_back(l);
+            kinds.push_back(GrantHead);
+          end else if (action >= 2 && defer_ok) begin
+            candidates.push_back(l);
+            kinds.push_back(action == 3 ? GrantDeferPort : GrantDefer);
+          end
+        end
+      end
+      if (candidates.size() > 0) begin
+        int i;
+        i = $urandom_range(candidates.size() - 1);
+        pop.valid = 1'b1;
+        pop.kind = kinds[i];
+        pop.cls = class_t'(candidates[i] / 2);
+        pop.dir = dir_e'(candidates[i] % 2);
+        pop.stream = view(candidates[i]).atomic ||
+            (pop.dir == DirRead && logic'($urandom_range(1)));
+      end
+    end
+
+    // Packer reads and block returns
+    data_rd_en = 1'b0;
+    if (pjobs.size() > 0 && ($urandom_range(99) < packer_percent)) begin
+      data_rd_en = 1'b1;
+      data_rd_block = pjobs[0].block;
+      data_rd_line = line_index_t'(pjobs[0].line);
+    end
+    pack_free_valid  = 1'b0;
+    flush_free_valid = flush_pending;
+    if (!flush_pending && frees.size() > 0 && ($urandom_range(99) < packer_percent)) begin
+      if ($urandom_range(99) < 20) begin
+        flush_pending = 1'b1;
+        flush_free_valid = 1'b1;
+        flush_free_block = frees.pop_front();
+      end else begin
+        pack_free_valid = 1'b1;
+        pack_free_block = frees.pop_front();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Sample, before the rising edge
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic free_block(rq_block_t block);
+    if (!block_held[block]) fail($sformatf("block %0d returned while free", block));
+    block_held[block] = 1'b0;
+    blocks_held[block_class[block]]--;
+    port_blk[block_port[block]]--;
+  endtask
+
+  // What the queue saw in the cycle before: levels, limits and the grants of the cycle before
+  // that, for the load rule
+  port_room_t room_before[NumPorts];
+  logic [NumClasses-1:0] class_limited_before;
+  logic [NumPeers-1:0] peer_limited_before;
+  logic limits_on_before;
+  grant_t grant_q[3];
+  int grant_entry_q[3];
+  bit ret_cleared;
+  rq_ret_head_t ret_expected;
+  bit ret_expected_known;
+  int unsigned last_possible_port[NumPortLists];
+  int unsigned last_possible_peer;
+
+  // The load rule: the port takes the front by the levels of the load cycle, less the returned
+  // grant and the class grant of the cycle before to that port
+  function automatic bit port_takes(int e, port_room_t room, grant_t g, int ge);
+    int cap_lines;
+    int stream_lines;
+    bit write_tag;
+    cap_lines = int'(room.cap_lines);
+    stream_lines = int'(room.stream_lines);
+    write_tag = room.write_tag;
+    if (grant_sends(g) && ge >= 0 && entry_port[ge] == entry_port[e]) begin
+      if (g.dir == DirRead) begin
+        if (g.stream) stream_lines = max_int(0, stream_lines - lines_of(ge));
+        else cap_lines = max_int(0, cap_lines - lines_of(ge));
+      end else begin
+        write_tag = 1'b0;
+        if (entry_req[ge].atomic) stream_lines = max_int(0, stream_lines - 1);
+      end
+    end
+    if (entry_req[e].dir == DirRead) return lines_of(e) <= cap_lines;
+    return write_tag && (!entry_req[e].atomic || stream_lines > 0);
+  endfunction
+
+  function automatic int lines_of(int e);
+    return int'(entry_req[e].lines_m1) + 1;
+  endfunction
+
+  function automatic bit bit_must(int port, int dir, int fold);
+    return id_bit[port][dir][fold] && int'(cycle) >= bit_set_at[port][dir][fold] + ShowLatency;
+  endfunction
+
+  function automatic bit bit_may(int port, int dir, int fold);
+    return (id_bit[port][dir][fold] && int'(cycle) >= bit_set_at[port][dir][fold] + 1) ||
+        int'(cycle) <= bit_cleared_at[port][dir][fold] + ClearLatency;
+  endfunction
+
+  // Flags of a shown head: peer_limited from the cycle before, the ID bit within its windows
+  task automatic check_flags(string what, int l, rq_head_t h, head_flags_t f);
+    bit any;
+    int port;
+    int fold;
+    if (!h.valid) begin
+      if (f !== '0) fail($sformatf("%s flags of list %0d are %b without a head", what, l, f));
+      return;
+    end
+    port = int'(h.port);
+    fold = fold_of(h.id);
+    any = f.id_waits || f.id_deferred;
+    if (f.peer_limited !== peer_limited_before[h.peer]) begin
+      fail($sformatf("%s flags of list %0d: peer_limited %b, peer %0d was %b", what, l,
+                     f.peer_limited, h.peer, peer_limited_before[h.peer]));
+    end
+    if (f.id_waits && f.id_deferred) begin
+      fail($sformatf("%s flags of list %0d: id_waits and id_deferred both set", what, l));
+    end
+    if (bit_must(port, l % 2, fold) && !any) begin
+      fail($sformatf("%s head of list %0d (port %0d ID %0h) has deferred requests, flags clear",
+                     what, l, port, h.id));
+    end
+    if (any && !bit_may(port, l % 2, fold)) begin
+      fail($sformatf("%s head of list %0d (port %0d ID %0h) flagged %b with nothing deferred",
+                     what, l, port, h.id, f));
+    end
+    waits_seen += f.id_waits;
+    id_deferred_seen += f.id_deferred;
+    limited_seen += f.peer_limited;
+  endtask
+
+  // Per port, direction and ID, grants in append order
+  task automatic check_order(int e);
+    int p;
+    int d;
+    int id;
+    p = int'(entry_port[e]);
+    d = int'(entry_req[e].dir);
+    id = int'(entry_req[e].id);
+    if (entry_order[e] <= last_id_order[p][d][id]) begin
+      fail($sformatf("entry %0d of port %0d dir %0d ID %0h granted out of order", e, p, d, id));
+    end
+    last_id_order[p][d][id] = entry_order[e];
+  endtask
+
+  task automatic release_header(int e);
+    entry_held[e] = 1'b0;
+    if (entry_req[e].dir == DirWrite) writes_held[entry_class[e]]--;
+    else reads_held[entry_class[e]]--;
+    port_hdr[entry_port[e]][entry_req[e].dir]--;
+    pops_due.push_back('{due: cycle + PopLatency, entry: e, req: entry_req[e],
+                       port: entry_port[e], peer: entry_peer[e], block: entry_block[e],
+                       sparse: entry_sparse[e]});
+    grants++;
+  endtask
+
+  // The list a deferral goes to, or -1 when the model cannot tell. Rule 1 takes the bucket's
+  // list. Rule 2 needs the port list to hold requests at the pop, which is certain with two
+  // known entries not yet loaded, because the register takes one at most every two cycles.
+  // Rule 3 needs it empty, which is certain when every request of the port and direction that
+  // is not loaded sits on a peer list and has never been free to be staged and moved.
+  function automatic int choose_list(int e, grant_kind_e kind);
+    int bucket;
+    int port_list;
+    int on_list;
+    int of_port;
+    bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    port_list = port_list_of(e);
+    if (bucket_count[bucket] > 0) begin
+      rule_bucket++;
+      return bucket_list[bucket];
+    end
+    if (kind == GrantDeferPort) begin
+      rule_port++;
+      return port_list;
+    end
+    on_list = 0;
+    of_port = 0;
+    foreach (deferred[i]) begin
+      int d;
+      d = deferred[i];
+      if (port_list_of(d) == port_list && !entry_loaded[d]) begin
+        if (entry_list[d] == port_list) on_list++;
+        if (entry_list[d] < NumPortLists || entry_may_stage[d]) of_port++;
+      end
+    end
+    if (on_list >= 2) begin
+      rule_port++;
+      return port_list;
+    end
+    if (of_port == 0) begin
+      rule_peer++;
+      return NumPortLists + entry_peer[e];
+    end
+    rule_unknown++;
+    return -1;
+  endfunction
+
+  task automatic defer_entry(int e, grant_kind_e kind);
+    int bucket;
+    int list;
+    int port;
+    int dir;
+    int fold;
+    bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    list = choose_list(e, kind);
+    port = int'(entry_port[e]);
+    dir = int'(entry_req[e].dir);
+    fold = fold_of(entry_req[e].id);
+    bucket_count[bucket]++;
+    bucket_list[bucket] = list;
+    bucket_queue[bucket].push_back(e);
+    if (!id_bit[port][dir][fold]) bit_set_at[port][dir][fold] = int'(cycle);
+    id_bit[port][dir][fold] = 1'b1;
+    entry_deferred[e] = 1'b1;
+    entry_loaded[e] = 1'b0;
+    entry_list[e] = list;
+    entry_defer_cycle[e] = cycle;
+    entry_may_stage[e] = 1'b0;
+    if (list >= 0) known[list].push_back(e);
+    if (list >= 0 && list == last_defer_list && cycle == last_defer_cycle + 1) back_to_back++;
+    last_defer_list = list;
+    last_defer_cycle = cycle;
+    if (watch_id0 && entry_req[e].id == 0) fail($sformatf("entry %0d of ID 0 deferred", e));
+    if (watch_id0 && entry_req[e].id == 5 && entry_peer[e] == watch_free_peer) id5_free_deferred++;
+    deferred.push_back(e);
+    deferrals++;
+    port_deferrals += kind == GrantDeferPort;
+  endtask
+
+  task automatic return_entry(int e);
+    int bucket;
+    int port;
+    int dir;
+    bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    port = int'(entry_port[e]);
+    dir = int'(entry_req[e].dir);
+    bucket_count[bucket]--;
+    if (bucket_count[bucket] == 0) begin
+      for (int fold = 0; fold < NumFolds; fold++) begin
+        if (((fold % 4) ^ (fold / 4)) == bucket % 4 && id_bit[port][dir][fold]) begin
+          id_bit[port][dir][fold] = 1'b0;
+          bit_cleared_at[port][dir][fold] = int'(cycle);
+        end
+      end
+    end
+    entry_deferred[e] = 1'b0;
+    foreach (deferred[i]) begin
+      if (deferred[i] == e) begin
+        deferred.delete(i);
+        break;
+      end
+    end
+    returns++;
+  endtask
+
+  // A new returned head must be the next of its bucket and of its known list for its port and
+  // direction, fit its port and have neither its class nor its peer limited
+  task automatic check_load();
+    int e;
+    int bucket;
+    int list;
+    e = -1;
+    foreach (deferred[i]) begin
+      int d;
+      d = deferred[i];
+      if (!entry_loaded[d] && entry_seq[d] == ret_head.head.seq &&
+          entry_port[d] == ret_head.head.port && entry_req[d].dir == ret_head.dir) begin
+        e = d;
+      end
+    end
+    if (e < 0) begin
+      fail($sformatf("returned head (port %0d dir %0d seq %0d) is no deferred request",
+                     ret_head.head.port, ret_head.dir, ret_head.head.seq));
+      return;
+    end
+    if (ret_head.head.id !== entry_req[e].id || ret_head.head.cost !== entry_req[e].cost ||
+        ret_head.head.lines_m1 !== entry_req[e].lines_m1 ||
+        ret_head.head.atomic !== entry_req[e].atomic ||
+        ret_head.head.peer !== peer_t'(entry_peer[e]) || ret_head.cls !== entry_class[e]) begin
+      fail($sformatf("returned head does not match entry %0d", e));
+    end
+
+    bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    if (bucket_queue[bucket][0] != e) begin
+      fail($sformatf("entry %0d returned ahead of entry %0d of its bucket %0d", e,
+                     bucket_queue[bucket][0], bucket));
+    end
+    for (int i = 0; i < bucket_queue[bucket].size(); i++) begin
+      if (bucket_queue[bucket][i] == e) begin
+        bucket_queue[bucket].delete(i);
+        break;
+      end
+    end
+
+    list = entry_list[e];
+    if (list >= 0) begin
+      for (int i = 0; i < known[list].size(); i++) begin
+        int k;
+        k = known[list][i];
+        if (k == e) begin
+          known[list].delete(i);
+          break;
+        end
+        if (port_list_of(k) == port_list_of(e)) begin
+          fail($sformatf("entry %0d returned ahead of entry %0d of list %0d", e, k, list));
+          break;
+        end
+      end
+    end
+
+    if (class_limited_before[entry_class[e]]) begin
+      fail($sformatf("entry %0d loaded while its class was limited", e));
+    end
+    if (limits_on_before && peer_limited_before[entry_peer[e]]) begin
+      fail($sformatf("entry %0d loaded while its peer %0d was limited", e, entry_peer[e]));
+    end
+    if (!port_takes(e, room_before[entry_port[e]], grant_q[1], grant_entry_q[1])) begin
+      fail($sformatf("entry %0d loaded while its port could not take it", e));
+    end
+    if (grant_q[1].valid && grant_q[1].kind == GrantHead && grant_entry_q[1] >= 0 &&
+        entry_port[grant_entry_q[1]] == entry_port[e]) begin
+      loads_after_class_grant++;
+    end
+    entry_loaded[e] = 1'b1;
+    ret_entry = e;
+    loads++;
+  endtask
+
+  task automatic sample_defer();
+    bit must_peer;
+    bit may_peer;
+
+    if (defer_status.port_busy !== port_busy || defer_status.returned !== ret_head.head.valid) begin
+      fail("deferral status does not match port_busy_o and the returned head");
+    end
+    if (ret_expected_known && (ret_head.head.valid !== ret_expected.head.valid ||
+                               (ret_head.head.valid && ret_head !== ret_expected))) begin
+      fail("returned head is not the one offered as kept");
+    end
+    if (ret_cleared && ret_head.head.valid) begin
+      fail("returned register loaded in the cycle after its grant");
+    end
+    if (ret_entry >= 0) begin
+      if (!ret_head.head.valid || ret_head.head.seq !== entry_seq[ret_entry]) begin
+        fail($sformatf("returned register lost entry %0d", ret_entry));
+      end
+    end else if (ret_head.head.valid) begin
+      check_load();
+    end
+
+    // Entries on peer lists may be staged once their peer is free
+    foreach (deferred[i]) begin
+      int e;
+      e = deferred[i];
+      if (!entry_loaded[e] && entry_list[e] != port_list_of(e) && cycle > entry_defer_cycle[e] &&
+          !(peer_limits_on && peer_limited[entry_peer[e]])) begin
+        entry_may_stage[e] = 1'b1;
+      end
+    end
+
+    // port_busy_o against what may and what must be on each port list
+    for (int l = 0; l < NumPortLists; l++) begin
+      bit must;
+      bit may;
+      must = 1'b0;
+      may = 1'b0;
+      foreach (deferred[i]) begin
+        int e;
+        e = deferred[i];
+        if (port_list_of(e) == l) begin
+          may |= entry_list[e] == l || entry_list[e] < 0 || entry_may_stage[e] || entry_loaded[e];
+          if (entry_list[e] == l && cycle >= entry_defer_cycle[e] + ShowLatency) must = 1'b1;
+        end
+      end
+      if (may) last_possible_port[l] = cycle;
+      if (port_busy[l] && cycle > last_possible_port[l] + PortBusySlack) begin
+        fail($sformatf("port list %0d busy with nothing of its port and direction", l));
+      end
+      if (must && !port_busy[l]) begin
+        fail($sformatf("port list %0d holds a deferred request but is not busy", l));
+      end
+      if (port_drain[l] && !port_busy[l]) begin
+        fail($sformatf("port list %0d drains but is not busy", l));
+      end
+      port_busy_checked += must;
+    end
+
+    // PEER_BUSY likewise
+    must_peer = 1'b0;
+    may_peer = 1'b0;
+    foreach (deferred[i]) begin
+      int e;
+      e = deferred[i];
+      if (!entry_loaded[e] && (entry_list[e] < 0 || entry_list[e] >= NumPortLists)) begin
+        may_peer = 1'b1;
+        if (entry_list[e] >= 0 && !entry_may_stage[e] &&
+            cycle >= entry_defer_cycle[e] + ShowLatency) begin
+          must_peer = 1'b1;
+        end
+      end
+    end
+    if (may_peer) last_possible_peer = cycle;
+    if (defer_status.peer_busy && cycle > last_possible_peer + PeerBusySlack) begin
+      fail("PEER_BUSY set with no request on a peer list");
+    end
+    if (must_peer && !defer_status.peer_busy) begin
+      fail("PEER_BUSY clear with a request on a peer list");
+    end
+    peer_busy_checked += must_peer;
+  endtask
+
+  // A reservation counts in full from the cycle it is made
+  task automatic reserve(int p, burst_t b);
+    if (b.dir == DirWrite) begin
+      writes_held[b.cls] += b.count;
+      blocks_held[b.cls] += b.count;
+    end else begin
+      reads_held[b.cls] += b.count;
+    end
+    reserved[b.cls][b.dir] += b.count;
+    port_hdr[p][b.dir] += b.count;
+    if (b.dir == DirWrite) port_blk[p] += b.count;
+    if (b.count > 0) taken[p].push_back(b);
+  endtask
+
+  task automatic sample_reservations();
+    int hdr_before;
+    int blk_before;
+    int hdr_after;
+    int blk_after;
+    int cap_hdr;
+    int cap_blk;
+    int port_hdr_before[NumPorts][2];
+    shared_use(hdr_before, blk_before, cap_hdr, cap_blk);
+    port_hdr_before = port_hdr;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        bit open;
+        bit grant;
+        open = rsv_open[p][d];
+        grant = rsv_grant[p][d];
+        taken_report[p][d] = 1'b0;
+        if (open && grant) begin
+          fail($sformatf("port %0d direction %0d: open and granted at once", p, d));
+        end
+        if (grant && !(shown[p][d] && seen[p][d] && !held[p][d])) begin
+          fail($sformatf("port %0d direction %0d: grant without an offer", p, d));
+        end else if (shown[p][d]) begin
+          bit room;
+          room = $urandom_range(99) < room_percent;
+          if (grant) reserve(p, shown_burst[p][d]);
+          if (room && (open || grant || held[p][d])) begin
+            if (!grant && !held[p][d]) begin
+              reserve(p, shown_burst[p][d]);
+              taken_report[p][d] = 1'b1;
+              taken_burst[p][d] = shown_burst[p][d];
+            end
+            shown[p][d] = 1'b0;
+            held[p][d] = 1'b0;
+            seen[p][d] = 1'b0;
+          end else begin
+            held[p][d] = held[p][d] || grant;
+            seen[p][d] = 1'b1;
+          end
+        end
+      end
+    end
+    shared_use(hdr_after, blk_after, cap_hdr, cap_blk);
+    if (hdr_after > max_int(cap_hdr, hdr_before) || blk_after > max_int(cap_blk, blk_before)) begin
+      fail("reservation beyond the shared pools");
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        int cap;
+        cap = (d == 0) ? int'(cfg.port_read_headers[p]) : int'(cfg.port_write_headers[p]);
+        if (port_hdr[p][d] > port_hdr_before[p][d] && port_hdr[p][d] > cap) begin
+          fail($sformatf("port %0d direction %0d holds %0d headers, cap %0d", p, d,
+                         port_hdr[p][d], cap));
+        end
+      end
+    end
+  endtask
+
+  task automatic sample();
+    int grant_entry;
+
+    // Heads against the class lists, and their flags
+    for (int l = 0; l < NumLists; l++) begin
+      rq_head_t h;
+      h = view(l);
+      if (expected_known && (h.valid !== expected_view[l].valid ||
+                             (h.valid && h !== expected_view[l]))) begin
+        fail($sformatf("list %0d shows another head than the one offered for it", l));
+      end
+      if (h.valid) begin
+        if (lists[l].size() == 0) begin
+          fail($sformatf("list %0d shows a head but is empty", l));
+        end else begin
+          int e;
+          e = lists[l][0];
+          if (h.port !== entry_port[e] || h.id !== entry_req[e].id ||
+              h.cost !== entry_req[e].cost || h.lines_m1 !== entry_req[e].lines_m1 ||
+              h.atomic !== entry_req[e].atomic || h.seq !== entry_seq[e] ||
+              h.peer !== peer_t'(entry_peer[e])) begin
+            fail($sformatf("list %0d head does not match entry %0d", l, e));
+          end
+        end
+      end else if (lists[l].size() > 0 &&
+                   cycle >= entry_appended[lists[l][0]] + AppendLatency + 2 +
+                   2 * (defer_grants - entry_defers0[lists[l][0]])) begin
+        fail($sformatf("list %0d head missing for entry %0d", l, lists[l][0]));
+      end
+      check_flags("head", l, head[l/2][l%2], head_flags[l/2][l%2]);
+      check_flags("next", l, head_next[l/2][l%2], head_next_flags[l/2][l%2]);
+    end
+    if (!$onehot0(req_ready)) fail("more than one port made ready");
+    for (int p = 0; p < NumPorts; p++) begin
+      if (req_ready[p] && !req_valid[p]) begin
+        fail($sformatf("port %0d made ready without a request", p));
+      end
+    end
+
+    sample_defer();
+
+    // ID 0 is never flagged, and its head is granted within a few cycles. It may wait while a
+    // front of its port from a peer list is staged or returned.
+    if (watch_id0) begin
+      rq_head_t h;
+      head_flags_t f;
+      h = view(list_of(3, DirRead));
+      f = view_flags(list_of(3, DirRead));
+      if (h.valid && h.id == 0) begin
+        id0_seen++;
+        if (f.id_waits || f.id_deferred) fail("head of ID 0 flagged for the deferrals of ID 5");
+        if (pop.valid && pop.kind == GrantHead && pop.cls == 3) id0_waited = 0;
+        else id0_waited++;
+        if (id0_waited > 24) fail("head of ID 0 waits");
+      end else begin
+        id0_waited = 0;
+      end
+    end
+
+    // Heads of the next cycle, and the grant
+    begin
+      bit class_pop;
+      class_pop = grant_pops_class(pop);
+      for (int l = 0; l < NumLists; l++) begin
+        expected_view[l] = (class_pop && l == list_of(pop.cls, pop.dir)) ?
+            head_if_popped[l/2][l%2] : head_if_kept[l/2][l%2];
+      end
+      expected_known = 1;
+      last_pop_list = class_pop ? list_of(pop.cls, pop.dir) : -1;
+    end
+    own_busy_list[1] = own_busy_list[0];
+    own_list[1] = own_list[0];
+    own_fold[1] = own_fold[0];
+    own_busy_list[0] = -1;
+    own_list[0] = -1;
+    grant_entry = -1;
+    if (pop.valid && pop.kind == GrantReturn) begin
+      if (ret_entry < 0) begin
+        fail("returned grant with an empty register");
+      end else begin
+        grant_entry = ret_entry;
+        check_order(ret_entry);
+        release_header(ret_entry);
+        return_entry(ret_entry);
+        ret_entry = -1;
+      end
+    end else if (pop.valid) begin
+      int l;
+      l = list_of(pop.cls, pop.dir);
+      if (lists[l].size() == 0) begin
+        fail("grant of an empty list");
+      end else begin
+        int e;
+        e = lists[l].pop_front();
+        grant_entry = e;
+        if (grant_defers(pop)) begin
+          if (!defer_ok) fail("testbench deferred without defer_ok_o");
+          defer_entry(e, pop.kind);
+          own_list[0] = port_list_of(e);
+          own_fold[0] = fold_of(entry_req[e].id);
+          if (pop.kind == GrantDeferPort) own_busy_list[0] = port_list_of(e);
+          defer_grants++;
+          if (req_valid & req_ready) defer_with_enqueue++;
+        end else begin
+          bit ahead;
+          ahead = 1'b0;
+          foreach (deferred[i]) begin
+            int d;
+            d = deferred[i];
+            ahead |= entry_port[d] == entry_port[e] && entry_req[d].dir == entry_req[e].dir &&
+                entry_req[d].id == entry_req[e].id;
+          end
+          if (ahead) fail($sformatf("entry %0d granted past a deferred request of its ID", e));
+          check_order(e);
+          release_header(e);
+        end
+      end
+    end
+    if (pop.valid && refill_req && pop.kind != GrantReturn) fail("testbench granted in a refill");
+
+    // Popped entries, exactly PopLatency after the grant
+    if (pops_due.size() > 0 && pops_due[0].due == cycle) begin
+      pop_due_t d;
+      d = pops_due.pop_front();
+      if (!pop_valid) begin
+        fail($sformatf("entry %0d not popped on time", d.entry));
+      end else if (pop_out.entry !== rq_entry_t'(d.entry) || pop_out.req !== d.req ||
+                   pop_out.port !== d.port || pop_out.peer !== peer_t'(d.peer) ||
+                   (d.req.dir == DirWrite &&
+                    (pop_out.block !== d.block || pop_out.sparse !== d.sparse))) begin
+        fail($sformatf("popped entry %0d content wrong (peer %0d, expected %0d)", d.entry,
+                       pop_out.peer, d.peer));
+      end
+      if (d.req.dir == DirWrite) begin
+        pjobs.push_back('{block: d.block, last_line: int'(d.req.addr[7:6]) + int'(d.req.lines_m1),
+                        line: int'(d.req.addr[7:6])});
+      end
+    end else if (pop_valid) begin
+      fail("unexpected pop");
+    end
+
+    // Enqueue
+    for (int p = 0; p < NumPorts; p++) begin
+      if (req_valid[p] && req_ready[p]) begin
+        int e;
+        e = int'(alloc_entry);
+        if (entry_held[e]) fail($sformatf("entry %0d handed out twice", e));
+        reserved[req[p].cls][req[p].dir]--;
+        if (reserved[req[p].cls][req[p].dir] < 0) begin
+          fail($sformatf("port %0d class %0d enqueued without a reservation", p, req[p].cls));
+        end
+        taken[p][0].count--;
+        if (taken[p][0].count == 0) void'(taken[p].pop_front());
+        entry_held[e] = 1'b1;
+        entry_req[e] = req[p];
+        entry_port[e] = port_t'(p);
+        entry_class[e] = req[p].cls;
+        entry_deferred[e] = 1'b0;
+        req_pending[p] = 1'b0;
+        enqueues++;
+        if (req[p].dir == DirWrite) begin
+          if (block_held[alloc_block]) fail($sformatf("block %0d handed out twice", alloc_block));
+          block_held[alloc_block] = 1'b1;
+          block_class[alloc_block] = req[p].cls;
+          block_port[alloc_block] = port_t'(p);
+          entry_block[e] = alloc_block;
+          wjobs[p].push_back('{entry: e, block: alloc_block, cls: req[p].cls,
+                             last_line: int'(req[p].addr[7:6]) + int'(req[p].lines_m1),
+                             line: int'(req[p].addr[7:6]), sparse: logic'($urandom_range(1))});
+        end else begin
+          entry_peer[e] = peer_of_node(req[p].dst_node, int'(cfg_in.peer_shift));
+          entry_appended[e] = cycle;
+          entry_defers0[e] = defer_grants;
+          entry_seq[e] = next_seq;
+          next_seq++;
+          append_order++;
+          entry_order[e] = append_order;
+          lists[list_of(req[p].cls, DirRead)].push_back(e);
+        end
+      end
+    end
+
+    // Write data, which commits a write with its last line
+    if (!$onehot0(wdata_ready)) fail("more than one write data port made ready");
+    for (int p = 0; p < NumPorts; p++) begin
+      if (wdata_valid[p] && wdata_ready[p]) begin
+        wjob_t job;
+        job = wjobs[p][0];
+        block_data[job.block][job.line] = wline_data[p];
+        block_strb[job.block][job.line] = wline_strb[p];
+        if (job.line == job.last_line) begin
+          void'(wjobs[p].pop_front());
+          entry_sparse[job.entry] = job.sparse;
+          entry_peer[job.entry] = peer_of_node(entry_req[job.entry].dst_node,
+                                               int'(cfg_in.peer_shift));
+          entry_appended[job.entry] = cycle;
+          entry_defers0[job.entry] = defer_grants;
+          entry_seq[job.entry] = next_seq;
+          next_seq++;
+          append_order++;
+          entry_order[job.entry] = append_order;
+          lists[list_of(job.cls, DirWrite)].push_back(job.entry);
+        end else begin
+          wjobs[p][0].line++;
+        end
+      end
+    end
+
+    // Packer reads, checked WdataRdLatency later, and block returns
+    if (reads_due.size() > 0 && reads_due[0].due == cycle) begin
+      rd_due_t d;
+      d = reads_due.pop_front();
+      if (data_rd_data !== block_data[d.block][d.line] ||
+          data_rd_strb !== block_strb[d.block][d.line]) begin
+        fail($sformatf("block %0d line %0d read back wrong", d.block, d.line));
+      end
+    end
+    if (data_rd_en) begin
+      reads_due.push_back('{due: cycle + WdataRdLatency, block: data_rd_block,
+                          line: int'(data_rd_line)});
+      if (pjobs[0].line == pjobs[0].last_line) begin
+        frees.push_back(pjobs[0].block);
+        void'(pjobs.pop_front());
+      end else begin
+        pjobs[0].line++;
+      end
+    end
+    if (pack_free_valid) free_block(pack_free_block);
+    if (flush_free_valid && flush_free_ready) begin
+      free_block(flush_free_block);
+      flush_pending = 1'b0;
+    end
+    if (pack_free_valid && flush_free_ready) fail("flush return taken beside a packer return");
+
+    sample_reservations();
+
+    // State the checks of the next cycle compare with
+    ret_cleared = pop.valid && pop.kind == GrantReturn;
+    ret_expected = ret_if_kept;
+    ret_expected_known = !ret_cleared;
+    for (int p = 0; p < NumPorts; p++) room_before[p] = port_room[p];
+    class_limited_before = class_limited;
+    peer_limited_before = peer_limited;
+    limits_on_before = peer_limits_on;
+    grant_q[2] = grant_q[1];
+    grant_entry_q[2] = grant_entry_q[1];
+    grant_q[1] = grant_q[0];
+    grant_entry_q[1] = grant_entry_q[0];
+    grant_q[0] = pop;
+    grant_entry_q[0] = grant_entry;
+    cycle++;
+  endtask
+
+  // One process drives and samples every cycle, and the phases only set its knobs
+  bit loop_on;
+  event sampled;
+
+  always begin
+    @(negedge clk);
+    cfg_in = cfg;
+    if (loop_on) drive();
+    @(posedge clk);
+    if (loop_on) sample();
+    ->sampled;
+  end
+
+  task automatic step(int unsigned cycles);
+    repeat (cycles) @(sampled);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic reset_model();
+    last_pop_list = -1;
+    expected_known = 0;
+    own_busy_list = '{-1, -1};
+    own_list = '{-1, -1};
+    own_fold = '{0, 0};
+    ret_entry = -1;
+    ret_expected_known = 0;
+    ret_cleared = 0;
+    deferred.delete();
+    foreach (bucket_count[b]) begin
+      bucket_count[b] = 0;
+      bucket_list[b] = -1;
+      bucket_queue[b].delete();
+    end
+    foreach (known[l]) known[l].delete();
+    foreach (id_bit[p, d, f]) begin
+      id_bit[p][d][f] = 1'b0;
+      bit_set_at[p][d][f] = -100;
+      bit_cleared_at[p][d][f] = -100;
+    end
+    foreach (last_id_order[p, d, i]) last_id_order[p][d][i] = 0;
+    for (int l = 0; l < NumPortLists; l++) last_possible_port[l] = 0;
+    last_possible_peer = 0;
+    for (int i = 0; i < 3; i++) begin
+      grant_q[i] = '0;
+      grant_entry_q[i] = -1;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_hdr[p] = '{0, 0};
+      port_blk[p] = 0;
+      room_before[p] = '0;
+      script[p].delete();
+    end
+    class_limited_before = '0;
+    peer_limited_before = '0;
+    limits_on_before = 1'b0;
+    port_room = '0;
+    class_limited = '0;
+    peer_limited = '0;
+    for (int e = 0; e < RqEntries; e++) begin
+      entry_held[e] = 1'b0;
+      entry_deferred[e] = 1'b0;
+    end
+    for (int b = 0; b < RqBlocks; b++) block_held[b] = 1'b0;
+    for (int l = 0; l < NumLists; l++) lists[l].delete();
+    for (int c = 0; c < NumClasses; c++) begin
+      reads_held[c] = 0;
+      writes_held[c] = 0;
+      blocks_held[c] = 0;
+      reserved[c] = '{0, 0};
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      wjobs[p].delete();
+      taken[p].delete();
+      req_pending[p] = 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        shown[p][d] = 1'b0;
+        seen[p][d] = 1'b0;
+        held[p][d] = 1'b0;
+        taken_report[p][d] = 1'b0;
+      end
+    end
+    pops_due.delete();
+    pjobs.delete();
+    reads_due.delete();
+    frees.delete();
+    next_seq = '0;
+    rsv = '0;
+    req_valid = '0;
+    wdata_valid = '0;
+    pop = '0;
+    data_rd_en = 1'b0;
+    pack_free_valid = 1'b0;
+    flush_free_valid = 1'b0;
+    flush_pending = 1'b0;
+  endtask
+
+  task automatic apply_reset();
+    loop_on = 1'b0;
+    rst_n = 1'b0;
+    reset_model();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    loop_on = 1'b1;
+  endtask
+
+  function automatic int busy();
+    int n;
+    n = pops_due.size() + pjobs.size() + frees.size() + reads_due.size() + int'(flush_pending);
+    for (int p = 0; p < NumPorts; p++) begin
+      n += wjobs[p].size() + taken[p].size() + int'(req_pending[p]) + script[p].size();
+      for (int d = 0; d < 2; d++) n += int'(shown[p][d]);
+    end
+    for (int l = 0; l < NumLists; l++) n += lists[l].size();
+    n += deferred.size();
+    return n;
+  endfunction
+
+  // Traffic of every port over all classes
+  task automatic random_traffic();
+    burst_percent = 30;
+    req_percent = 70;
+    grant_percent = 60;
+    wdata_percent = 70;
+    read_percent = 60;
+    packer_percent = 70;
+    long_percent = 20;
+    room_percent = 80;
+    return_percent = 70;
+    class_limit_percent = 5;
+    extra_defer_percent = 3;
+    stall_defer_percent = 30;
+    wide_id_percent = 10;
+    id_count = 16;
+    peer_first = 0;
+    peer_count = NumPeers;
+    room_all = 1'b0;
+    port_stalled = '0;
+    port_quiet = '0;
+    read_only = '0;
+    fixed_class = -1;
+    held_list = -1;
+  endtask
+
+  // Stop new bursts, free every peer and port, and run until everything is granted and
+  // returned. Nothing may stay deferred or busy.
+  task automatic drain(int unsigned limit);
+    int unsigned waited;
+    burst_percent = 0;
+    for (int p = 0; p < NumPorts; p++) script[p].delete();
+    req_percent = 100;
+    grant_percent = 100;
+    wdata_percent = 100;
+    packer_percent = 100;
+    return_percent = 100;
+    class_limit_percent = 0;
+    extra_defer_percent = 0;
+    room_all = 1'b1;
+    port_stalled = '0;
+    peer_limited = '0;
+    held_list = -1;
+    waited = 0;
+    while (busy() != 0 && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    if (busy() != 0) begin
+      fail($sformatf("queue did not drain in %0d cycles, %0d deferred requests left", limit,
+                     deferred.size()));
+    end
+    step(PeerBusySlack + 4);
+    if (port_busy != '0 || ret_head.head.valid || defer_status.peer_busy) begin
+      fail("deferred lists or the returned register busy after the drain");
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (reads_held[c] != 0 || writes_held[c] != 0 || blocks_held[c] != 0) begin
+        fail($sformatf("class %0d still counted in the model after the drain", c));
+      end
+    end
+  endtask
+
+  task automatic set_caps(int min_headers, int reads, int writes);
+    for (int c = 0; c < NumClasses; c++) begin
+      cfg.min_headers[c] = RqEntryWidth'(min_headers);
+      cfg.min_write_headers[c] = RqEntryWidth'(min_headers / 2);
+      cfg.min_blocks[c] = RqBlockWidth'(min_headers / 2);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg.port_read_headers[p] = (RqEntryWidth + 1)'(reads);
+      cfg.port_write_headers[p] = (RqEntryWidth + 1)'(writes);
+      cfg.port_blocks[p] = (RqBlockWidth + 1)'(RqBlocks / 4);
+    end
+  endtask
+
+  // Random limited peers: a new set every period, with single flips in between
+  task automatic shuffle_limits(int percent);
+    for (int p = 0; p < NumPeers; p++) peer_limited[p] = $urandom_range(99) < percent;
+  endtask
+
+  task automatic run_limited(int unsigned cycles, int period, int percent);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      if (n % period == 0) shuffle_limits(percent);
+      else if ($urandom_range(99) < 2) peer_limited[$urandom_range(NumPeers - 1)] ^= 1'b1;
+      step(1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic test_lists();
+    set_caps(4, 96, 64);
+    step(8);
+    for (int round = 0; round < 4; round++) begin
+      random_traffic();
+      peer_limits_on = 1'b1;
+      if (round == 1) begin
+        // Few peers and IDs, so buckets and lists are shared
+        peer_count = 6;
+        id_count = 6;
+        return_percent = 40;
+      end
+      if (round == 2) begin
+        // Stalled ports send their heads to the port lists, and peer list fronts are moved
+        for (int p = 0; p < NumPorts; p++) port_stalled[p] = $urandom_range(99) < 40;
+        class_limit_percent = 15;
+      end
+      if (round == 3) begin
+        // Port 0 reads to P and Q, both draining, beside traffic on the other ports
+        read_only[0] = 1'b1;
+        id_count = 8;
+      end
+      for (int phase = 0; phase < 4; phase++) begin
+        if (round == 2 && phase == 2) port_stalled = '0;
+        if (round == 1) peer_limits_on = phase != 2;
+        if (round == 3) begin
+          run_port0_two_peers(1500);
+        end else begin
+          run_limited(1500, 150, 30);
+        end
+      end
+      drain(20000);
+    end
+    $display("lists: %0d deferred (%0d for the port), %0d loaded, %0d returned", deferrals,
+             port_deferrals, loads, returns);
+    $display("lists: rule 1 %0d, rule 2 %0d, rule 3 %0d, not told %0d", rule_bucket, rule_port,
+             rule_peer, rule_unknown);
+    $display("lists: %0d loads after a class grant of their port, %0d deferrals with an enqueue",
+             loads_after_class_grant, defer_with_enqueue);
+    if (deferrals < 2000 || returns != deferrals || rule_bucket < 100 || rule_port < 100 ||
+        rule_peer < 100 || loads_after_class_grant < 50) begin
+      fail("too little deferral traffic to count");
+    end
+  endtask
+
+  // Port 0 reads to peers 1 and 2, limited now and then but draining most of the time
+  task automatic run_port0_two_peers(int unsigned cycles);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      if (n % 100 == 0) begin
+        shuffle_limits(30);
+        peer_limited[1] = $urandom_range(99) < 30;
+        peer_limited[2] = $urandom_range(99) < 30;
+      end
+      if (!shown[0][DirRead] && script[0].size() == 0 && $urandom_range(99) < 40) begin
+        burst_t b;
+        b = random_burst(0, DirRead);
+        b.peer = 1 + $urandom_range(1);
+        script[0].push_back(b);
+      end
+      step(1);
+    end
+  endtask
+
+  // One ID alternating between a limited peer A and a free peer B, and ID 0 (same bucket as
+  // ID 5) to B in another class, never deferred and granted directly
+  task automatic test_id_order();
+    int peer_a;
+    int peer_b;
+    peer_a = 10;
+    peer_b = 11;
+    set_caps(4, 128, 64);
+    step(8);
+    random_traffic();
+    port_quiet = 4'b1110;
+    read_only = '1;
+    peer_limits_on = 1'b1;
+    class_limit_percent = 0;
+    extra_defer_percent = 0;
+    room_all = 1'b1;
+    grant_percent = 100;
+    id0_seen = 0;
+    id0_waited = 0;
+    id5_free_deferred = 0;
+    watch_free_peer = peer_b;
+    watch_id0 = 1'b1;
+    for (int n = 0; n < 6000; n++) begin
+      // A is limited for 300 cycles out of every 400
+      peer_limited[peer_a] = (n % 400) < 300;
+      if (script[0].size() < 2 && $urandom_range(99) < 30) begin
+        burst_t b;
+        b.dir = DirRead;
+        b.count = 1;
+        b.atomic = 1'b0;
+        if ($urandom_range(2) == 0) begin
+          b.id = 0;
+          b.cls = 3;
+          b.peer = peer_b;
+        end else begin
+          b.id = 5;
+          b.cls = 2;
+          b.peer = $urandom_range(1) ? peer_a : peer_b;
+        end
+        script[0].push_back(b);
+      end
+      step(1);
+    end
+    $display("id_order: %0d deferred, %0d of ID 5 to the free peer, %0d cycles of ID 0 heads",
+             deferrals, id5_free_deferred, id0_seen);
+    if (id5_free_deferred < 20 || id0_seen < 100) fail("too little ID traffic to count");
+    drain(10000);
+    watch_id0 = 1'b0;
+  endtask
+
+  // Limited peers collect about 300 requests on 20 peer lists, then every limit is cleared
+  // while the ports keep issuing. Each list of n requests empties within max(6, 2k) * (n + 1)
+  // cycles with k lists loadable, and 32 cycles of pipeline.
+  task automatic test_drain();
+    int unsigned start;
+    int unsigned waited;
+    int unsigned bound;
+    int lengths[NumDeferLists];
+    int longest;
+    int lists_busy;
+    set_caps(0, RqEntries / 4, RqEntries / 4);
+    step(8);
+    random_traffic();
+    peer_first = 20;
+    peer_count = 20;
+    read_percent = 75;
+    class_limit_percent = 0;
+    extra_defer_percent = 0;
+    room_all = 1'b1;
+    return_percent = 100;
+    peer_limits_on = 1'b1;
+    for (int p = 0; p < NumPeers; p++) peer_limited[p] = p >= 20 && p < 40;
+    waited = 0;
+    while (deferred.size() < 300 && waited < 20000) begin
+      step(1);
+      waited++;
+    end
+    if (deferred.size() < 300) fail($sformatf("only %0d requests deferred", deferred.size()));
+
+    // Clear the limits. Heads flagged before see the change within three cycles.
+    peer_limited = '0;
+    step(ShowLatency);
+    start = cycle;
+    foreach (lengths[l]) lengths[l] = 0;
+    foreach (deferred[i]) begin
+      if (entry_list[deferred[i]] < 0) fail("drain test cannot tell a request's list");
+      else lengths[entry_list[deferred[i]]]++;
+    end
+    longest = 0;
+    lists_busy = 0;
+    foreach (lengths[l]) begin
+      longest = max_int(longest, lengths[l]);
+      lists_busy += lengths[l] > 0;
+    end
+    bound = max_int(6, 2 * lists_busy) * (longest + 1) + 32;
+    waits_seen = 0;
+    waited = 0;
+    while (deferred.size() > 0 && waited < 4 * bound) begin
+      step(1);
+      waited++;
+    end
+    $display("drain: %0d lists, longest %0d, empty after %0d cycles, bound %0d, %0d waits",
+             lists_busy, longest, cycle - start, bound, waits_seen);
+    if (deferred.size() > 0 || cycle - start > bound) begin
+      fail($sformatf("lists empty after %0d cycles, bound %0d", cycle - start, bound));
+    end
+    if (waits_seen == 0) fail("no head waited for its list");
+    drain(10000);
+  endtask
+
+  // A request on P's list is loaded, or moved with port 0 refusing it, while a request of its
+  // bucket for another peer is deferred behind it at every offset around the load or move
+  task automatic test_append();
+    int peer_p;
+    int peer_q;
+    set_caps(4, 128, 64);
+    step(8);
+    peer_p = 30;
+    peer_q = 31;
+    for (int variant = 0; variant < 2; variant++) begin
+      for (int offset = 0; offset < 12; offset++) begin
+        burst_t b;
+        random_traffic();
+        port_quiet = '1;
+        read_only = '1;
+        class_limit_percent = 0;
+        extra_defer_percent = 0;
+        room_all = 1'b1;
+        grant_percent = 100;
+        return_percent = 100;
+        peer_limits_on = 1'b1;
+        peer_limited = '0;
+        peer_limited[peer_p] = 1'b1;
+        peer_limited[peer_q] = 1'b1;
+
+        // r1 (ID 5) to P's list, then r2 (ID 0, same bucket, to Q) held at the head of class 4
+        b = '{cls: 2, dir: DirRead, count: 1, atomic: 1'b0, id: 5, peer: peer_p};
+        script[0].push_back(b);
+        step(20);
+        held_list = list_of(4, DirRead);
+        held_until = '1;
+        b = '{cls: 4, dir: DirRead, count: 1, atomic: 1'b0, id: 0, peer: peer_q};
+        script[0].push_back(b);
+        step(20);
+
+        // P is freed, and r2 is deferred offset cycles later
+        if (variant == 1) port_stalled[0] = 1'b1;
+        peer_limited[peer_p] = 1'b0;
+        held_until = cycle + offset;
+        step(30);
+        port_stalled = '0;
+        peer_limited = '0;
+        drain(2000);
+      end
+    end
+
+    // Back-to-back deferrals to one peer list from four ports, with enqueues beside them
+    random_traffic();
+    peer_limits_on = 1'b1;
+    peer_first = peer_p;
+    peer_count = 1;
+    burst_percent = 60;
+    grant_percent = 100;
+    return_percent = 20;
+    room_all = 1'b1;
+    for (int round = 0; round < 10; round++) begin
+      peer_limited[peer_p] = 1'b1;
+      step(200);
+      peer_limited[peer_p] = 1'b0;
+      step(100);
+    end
+    $display("append: %0d deferred, %0d back to back, %0d with an enqueue", deferrals,
+             back_to_back, defer_with_enqueue);
+    if (back_to_back < 50 || defer_with_enqueue < 20) fail("too few back-to-back deferrals");
+    drain(10000);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    string test;
+    errors = 0;
+    cycle = 0;
+    grants = 0;
+    enqueues = 0;
+    deferrals = 0;
+    port_deferrals = 0;
+    returns = 0;
+    loads = 0;
+    defer_grants = 0;
+    rule_bucket = 0;
+    rule_port = 0;
+    rule_peer = 0;
+    rule_unknown = 0;
+    loads_after_class_grant = 0;
+    waits_seen = 0;
+    id_deferred_seen = 0;
+    limited_seen = 0;
+    defer_with_enqueue = 0;
+    back_to_back = 0;
+    peer_busy_checked = 0;
+    port_busy_checked = 0;
+    append_order = 0;
+    last_defer_list = -1;
+    last_defer_cycle = 0;
+    watch_id0 = 1'b0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg = '0;
+    cfg.peer_shift = ($clog2(PeerShiftMax + 1))'($urandom_range(PeerShiftMax));
+    set_caps(4, 64, 64);
+    random_traffic();
+    peer_limits_on = 1'b0;
+    apply_reset();
+    step(5);
+
+    if (!$value$plusargs("TEST=%s", test)) test = "lists";
+    case (test)
+      "lists": test_lists();
+      "id_order": test_id_order();
+      "drain": test_drain();
+      "append": test_append();
+      default: fail($sformatf("no test %s", test));
+    endcase
+
+    $display("%0d enqueued, %0d granted, %0d deferred, %0d returned", enqueues, grants, deferrals,
+             returns);
+    $display("flags seen: %0d id_waits, %0d id_deferred, %0d peer_limited", waits_seen,
+             id_deferred_seen, limited_seen);
+    $display("busy checks: %0d of port lists, %0d of PEER_BUSY", port_busy_checked,
+             peer_busy_checked);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
