@@ -3,8 +3,8 @@
 // chained per class and direction through a link RAM that also holds the summary of the entry
 // each pointer leads to, so one link read refills a head. The pop is registered, and every list
 // is kept as three part lists used in turn, which gives each pointer chase enough cycles while
-// one list is granted every cycle. A class head can instead be deferred to the list of its port
-// and direction, from which it comes back through the returned-head register.
+// one list is granted every cycle. A class head can instead be deferred to its port's or its
+// peer's list, from which it comes back through the returned-head register.
 
 `include "tl_assert.svh"
 
@@ -45,8 +45,8 @@ module tl_req_queue
     output logic    pop_valid_o,
     output rq_pop_t pop_o,
 
-    // Port deferral: the returned head, the one the scheduler sees next if it is not granted,
-    // the state of the eight port lists (2 * port + direction), and the slots of the link RAM
+    // Deferral: the returned head, the one the scheduler sees next if it is not granted, the
+    // state of the eight port lists (2 * port + direction), and the slots of the link RAM
     input  port_room_t    [  NumPorts-1:0] port_room_i,
     input  logic          [NumClasses-1:0] class_limited_i,
     input  logic          [  NumPeers-1:0] peer_limited_i,
@@ -80,6 +80,7 @@ module tl_req_queue
   typedef struct packed {
     rq_block_t block;
     port_t     port;
+    peer_t     peer;
     rq_req_t   req;
   } header_t;
 
@@ -277,6 +278,9 @@ module tl_req_queue
   rq_entry_t pop1_entry_q;
   logic pop1_sparse_q;
   logic defer_ok_q;
+  logic pop_stream_q;
+  dir_e ret_pop_dir_q;
+  axi_id_t ret_pop_id_q;
 
   // The grant comes late in the cycle, so it is registered before anything uses it, and the
   // list is popped one cycle later. Until then the entry still counts as held, which keeps the
@@ -296,8 +300,11 @@ module tl_req_queue
   always_ff @(posedge clk_i) begin
     if (pop_i.valid) begin
       pop_list_q      <= list_index(pop_i.cls, pop_i.dir);
+      pop_stream_q    <= pop_i.stream;
       ret_pop_entry_q <= ret_entry;
       ret_pop_port_q  <= ret_head_o.head.port;
+      ret_pop_dir_q   <= ret_head_o.dir;
+      ret_pop_id_q    <= ret_head_o.head.id;
     end
   end
 
@@ -307,10 +314,13 @@ module tl_req_queue
   assign hdr_pop_entry = (pop_kind_q == GrantReturn) ? ret_pop_entry_q : pop_entry;
   assign hdr_pop_port = (pop_kind_q == GrantReturn) ? ret_pop_port_q : pop_info.summary.port;
 
-  // A deferral takes the append slot of its pop cycle, and the appends in the pipeline wait for
-  // it. An append that waited gets the slot of the cycle after next, so the scheduler is told
-  // not to defer in the cycle after.
-  assign append_stall = defer_fire;
+  // A deferral takes the append slot of the cycle after its pop, and a move of a staged front
+  // takes one as well. The appends in the pipeline wait for them. Once an append has waited, the
+  // scheduler is told not to defer in the cycle after, which keeps the slot two cycles later
+  // free for it.
+  logic slot_taken;
+
+  assign append_stall = slot_taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,11 +368,15 @@ module tl_req_queue
   rq_wdata_t wdata;
   logic [RqEntries-1:0] sparse_q;
 
-  assign header_wr = '{block: alloc_block_o, port: port_t'(enq_port), req: enq_req};
+  peer_t enq_peer;
+
+  assign enq_peer = peer_t'(enq_req.dst_node >> cfg_i.peer_shift);
+  assign header_wr = '{block: alloc_block_o, port: port_t'(enq_port), peer: enq_peer, req: enq_req};
   assign enq_summary = '{
           atomic: enq_req.atomic,
           port: port_t'(enq_port),
           id: enq_req.id,
+          peer: enq_peer,
           cost: enq_req.cost,
           lines_m1: enq_req.lines_m1
       };
@@ -535,11 +549,11 @@ module tl_req_queue
   // Lists
   // ---------------------------------------------------------------------------------------------
 
-  logic port_wr_en;
-  rq_entry_t port_wr_addr;
-  link_t port_wr_link;
-  logic port_rd_en;
-  rq_entry_t port_rd_addr;
+  logic defer_wr_en;
+  rq_entry_t defer_wr_addr;
+  link_t defer_wr_link;
+  logic defer_rd_en;
+  rq_entry_t defer_rd_addr;
   logic class_rd_en;
   link_t link_rd;
 
@@ -554,11 +568,11 @@ module tl_req_queue
       .pop_list_i      (pop_list_q),
       .pop_entry_o     (pop_entry),
       .pop_info_o      (pop_info),
-      .port_wr_en_i    (port_wr_en),
-      .port_wr_addr_i  (port_wr_addr),
-      .port_wr_link_i  (port_wr_link),
-      .port_rd_en_i    (port_rd_en),
-      .port_rd_addr_i  (port_rd_addr),
+      .defer_wr_en_i   (defer_wr_en),
+      .defer_wr_addr_i (defer_wr_addr),
+      .defer_wr_link_i (defer_wr_link),
+      .defer_rd_en_i   (defer_rd_en),
+      .defer_rd_addr_i (defer_rd_addr),
       .class_rd_en_o   (class_rd_en),
       .link_rd_o       (link_rd),
       .head_o          (head_o),
@@ -568,34 +582,95 @@ module tl_req_queue
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Port lists and the returned head
+  // Deferred lists and the returned head
   // ---------------------------------------------------------------------------------------------
 
+  logic choose_held;
+  defer_list_t choose_list;
+  logic defer_rec;
+  port_t defer_rec_port;
+  axi_id_t defer_rec_id;
+  dir_e defer_rec_dir;
+  defer_list_t defer_rec_list;
+  logic [NumDeferLists-1:0] list_drains;
+  logic [NumPortLists-1:0] port_stuck;
+
   tl_req_queue_defer u_defer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .running_i      (running),
-      .grant_i        (pop_i),
-      .defer_i        (defer_fire),
-      .defer_entry_i  (pop_entry),
-      .defer_info_i   (pop_info),
-      .defer_list_i   (pop_list_q),
-      .port_room_i    (port_room_i),
-      .class_limited_i(class_limited_i),
-      .port_wr_en_o   (port_wr_en),
-      .port_wr_addr_o (port_wr_addr),
-      .port_wr_link_o (port_wr_link),
-      .port_rd_en_o   (port_rd_en),
-      .port_rd_addr_o (port_rd_addr),
-      .class_rd_en_i  (class_rd_en),
-      .link_rd_i      (link_rd),
-      .ret_head_o     (ret_head_o),
-      .ret_if_kept_o  (ret_if_kept_o),
-      .ret_entry_o    (ret_entry),
-      .port_busy_o    (port_busy_o),
-      .port_drain_o   (port_drain_o),
-      .refill_req_o   (refill_req_o),
-      .defer_status_o (defer_status_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .running_i       (running),
+      .grant_i         (pop_i),
+      .pop_fire_i      (class_pop),
+      .pop_kind_i      (pop_kind_q),
+      .pop_entry_i     (pop_entry),
+      .pop_info_i      (pop_info),
+      .pop_cls_i       (class_t'(pop_list_q >> 1)),
+      .pop_dir_i       (dir_e'(pop_list_q[0])),
+      .pop_stream_i    (pop_stream_q),
+      .choose_held_i   (choose_held),
+      .choose_list_i   (choose_list),
+      .port_room_i     (port_room_i),
+      .class_limited_i (class_limited_i),
+      .peer_limited_i  (peer_limited_i),
+      .peer_limits_on_i(peer_limits_on_i),
+      .append_waiting_i(append2_q.valid),
+      .slot_taken_o    (slot_taken),
+      .defer_rec_o     (defer_rec),
+      .defer_rec_port_o(defer_rec_port),
+      .defer_rec_id_o  (defer_rec_id),
+      .defer_rec_dir_o (defer_rec_dir),
+      .defer_rec_list_o(defer_rec_list),
+      .defer_wr_en_o   (defer_wr_en),
+      .defer_wr_addr_o (defer_wr_addr),
+      .defer_wr_link_o (defer_wr_link),
+      .defer_rd_en_o   (defer_rd_en),
+      .defer_rd_addr_o (defer_rd_addr),
+      .class_rd_en_i   (class_rd_en),
+      .link_rd_i       (link_rd),
+      .ret_head_o      (ret_head_o),
+      .ret_if_kept_o   (ret_if_kept_o),
+      .ret_entry_o     (ret_entry),
+      .port_busy_o     (port_busy_o),
+      .port_drain_o    (port_drain_o),
+      .list_drains_o   (list_drains),
+      .port_stuck_o    (port_stuck),
+      .refill_req_o    (refill_req_o),
+      .defer_status_o  (defer_status_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-ID state and head flags
+  // ---------------------------------------------------------------------------------------------
+
+  // The list of a deferral is chosen in its pop cycle and recorded at its append. A returned
+  // grant is counted in its pop cycle.
+  logic any_deferred;
+
+  tl_req_queue_ids u_ids (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .defer_i       (defer_rec),
+      .defer_port_i  (defer_rec_port),
+      .defer_dir_i   (defer_rec_dir),
+      .defer_id_i    (defer_rec_id),
+      .defer_list_i  (defer_rec_list),
+      .return_i      (hdr_pop && pop_kind_q == GrantReturn),
+      .return_port_i (ret_pop_port_q),
+      .return_dir_i  (ret_pop_dir_q),
+      .return_id_i   (ret_pop_id_q),
+      .choose_port_i (pop_info.summary.port),
+      .choose_dir_i  (dir_e'(pop_list_q[0])),
+      .choose_id_i   (pop_info.summary.id),
+      .choose_held_o (choose_held),
+      .choose_list_o (choose_list),
+      .offer_i       (head_if_kept_o),
+      .offer_next_i  (head_if_popped_o),
+      .list_drains_i (list_drains),
+      .port_stuck_i  (port_stuck),
+      .peer_limited_i(peer_limited_i),
+      .flags_o       (head_flags_o),
+      .flags_next_o  (head_next_flags_o),
+      .any_deferred_o(any_deferred)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -627,7 +702,7 @@ module tl_req_queue
           entry: pop1_entry_q,
           block: header_rd.block,
           port: header_rd.port,
-          peer: '0,
+          peer: header_rd.peer,
           req: header_rd.req,
           sparse: pop1_sparse_q
       };
@@ -638,21 +713,33 @@ module tl_req_queue
 
 `ifndef SYNTHESIS
   // Shadow state for the checks only. Each linked entry has one owner: a class list (0 to 15),
-  // a port list (16 to 23) or the returned-head register (24).
+  // a deferred list (16 to 87), the returned-head register (88), or the append of a deferral or
+  // a move under way (89).
   localparam int OwnerNone = -1;
-  localparam int OwnerPort = NumLists;
-  localparam int OwnerReturned = NumLists + NumPortLists;
+  localparam int OwnerDefer = NumLists;
+  localparam int OwnerReturned = NumLists + NumDeferLists;
+  localparam int OwnerAppending = OwnerReturned + 1;
   logic [RqEntries-1:0] entry_held_q;
   logic [RqEntries-1:0] entry_linked_q;
   logic [ RqBlocks-1:0] block_held_q;
   int owner_q[RqEntries];
-  port_list_t defer_target;
   logic ret_load;
   rq_entry_t ret_load_entry;
+  logic stage_leaves;
+  rq_entry_t stage_entry;
+  logic defer_append;
+  rq_entry_t defer_append_entry;
+  logic move_append;
+  rq_entry_t move_append_entry;
 
-  assign defer_target = port_list_index(pop_info.summary.port, dir_e'(pop_list_q[0]));
   assign ret_load = u_defer.load;
-  assign ret_load_entry = u_defer.pl_head_q[u_defer.load_list];
+  assign ret_load_entry = u_defer.load_front.entry;
+  assign stage_leaves = u_defer.stage_move;
+  assign stage_entry = u_defer.stage_front.entry;
+  assign defer_append = u_defer.app_valid_q;
+  assign defer_append_entry = u_defer.app_front_q.entry;
+  assign move_append = u_defer.stage_moving;
+  assign move_append_entry = u_defer.stage_front.entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -666,7 +753,16 @@ module tl_req_queue
         owner_q[pop_entry] <= OwnerNone;
       end
       if (defer_fire) begin
-        owner_q[pop_entry] <= OwnerPort + int'(defer_target);
+        owner_q[pop_entry] <= OwnerAppending;
+      end
+      if (defer_append) begin
+        owner_q[defer_append_entry] <= OwnerDefer + int'(u_defer.app_list_q);
+      end
+      if (move_append) begin
+        owner_q[move_append_entry] <= OwnerDefer + int'(u_defer.append_target);
+      end
+      if (stage_leaves) begin
+        owner_q[stage_entry] <= OwnerAppending;
       end
       if (ret_load) begin
         owner_q[ret_load_entry] <= OwnerReturned;
@@ -716,11 +812,16 @@ module tl_req_queue
              head_next_o[pop_i.cls][pop_i.dir].valid : head_o[pop_i.cls][pop_i.dir].valid)
   `TL_ASSERT(ReadPopDense_A, pop_valid_o && pop_o.req.dir == DirRead |-> !pop_o.sparse)
 
-  // Ownership: a request is in exactly one class list, port list or the returned register, and
-  // moves only from the place it is taken from
+  // Ownership: a request is in exactly one class list, deferred list or the returned register,
+  // and moves only from the place it is taken from
   `TL_ASSERT(PopOwner_A, class_pop |-> owner_q[pop_entry] == int'(pop_list_q))
-  `TL_ASSERT(LoadOwner_A,
-             ret_load |-> owner_q[ret_load_entry] == OwnerPort + int'(u_defer.load_list))
+  `TL_ASSERT(DeferAppendOwner_A, defer_append |-> owner_q[defer_append_entry] == OwnerAppending)
+  `TL_ASSERT(MoveAppendOwner_A, move_append |-> owner_q[move_append_entry] == OwnerAppending)
+  `TL_ASSERT(LoadOwner_A, ret_load |-> owner_q[ret_load_entry] == OwnerDefer + int'(u_defer.load_index))
+  `TL_ASSERT(MoveOwner_A,
+             stage_leaves |-> owner_q[stage_entry] == OwnerDefer + int'(peer_list_index(u_defer.stage_peer)))
+  `TL_ASSERT(StagedOwner_A, u_defer.stage_valid && !u_defer.stage_moving |->
+             owner_q[stage_entry] == OwnerDefer + int'(peer_list_index(u_defer.stage_peer)))
   `TL_ASSERT(ReturnOwner_A,
              hdr_pop && pop_kind_q == GrantReturn |-> owner_q[ret_pop_entry_q] == OwnerReturned)
   `TL_ASSERT(ReturnedOwner_A, ret_head_o.head.valid |-> owner_q[ret_entry] == OwnerReturned)
@@ -730,13 +831,14 @@ module tl_req_queue
   `TL_ASSERT(DeferWhenOk_A, grant_defers(pop_i) |-> defer_ok_o)
   `TL_ASSERT(NoClassGrantOnRefill_A,
              grant_pops_class(pop_i) |-> !refill_req_o)
-  `TL_ASSERT(DeferNoAppend_A, defer_fire |-> !(append2_q.valid && !append_stall))
   `TL_ASSERT(ReturnedGrantValid_A, pop_i.valid && pop_i.kind == GrantReturn |->
              ret_head_o.head.valid)
 
-`endif
+  // A bucket with a count has its requests on a list or in the register
+  `TL_ASSERT(DeferredSomewhere_A, any_deferred && !(hdr_pop && pop_kind_q == GrantReturn) |->
+             u_defer.pl_busy_q != '0 || u_defer.u_peer.nonempty_q != '0 || u_defer.stage_valid ||
+             ret_head_o.head.valid)
 
-  assign head_flags_o = '0;
-  assign head_next_flags_o = '0;
+`endif
 
 endmodule

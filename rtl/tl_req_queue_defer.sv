@@ -1,8 +1,8 @@
-// Port deferral lists and the returned-head register. A deferred class head joins the list of
-// its port and direction in the cycle of its class pop, linked through the class lists' link RAM,
-// with each list's head and tail in flip-flops. An empty register takes the front of a list whose
-// port can take it and whose class is not limited, round robin over the eight lists, and the
-// list's next head is read from the link RAM in a later cycle that has no class pop read.
+// Deferred lists and the returned-head register. A deferred class head goes to the list of its
+// ID's bucket, to its port list or to its peer's list, decided in its pop cycle, and is appended
+// in the cycle after. The eight port lists keep their heads in flip-flops, the 64 peer lists
+// offer one staged front at a time. An empty register is loaded round robin over the 72 lists,
+// and a staged front that its port list or its port would hold back is moved to the port list.
 
 `include "tl_assert.svh"
 
@@ -17,22 +17,42 @@ module tl_req_queue_defer
     // Late, so it only selects in front of flip-flops
     input grant_t grant_i,
 
-    // Deferral popping its class head now
-    input logic       defer_i,
-    input rq_entry_t  defer_entry_i,
-    input head_info_t defer_info_i,
-    input list_t      defer_list_i,
+    // Class pop of this cycle, for a grant or a deferral made in the cycle before
+    input logic        pop_fire_i,
+    input grant_kind_e pop_kind_i,
+    input rq_entry_t   pop_entry_i,
+    input head_info_t  pop_info_i,
+    input class_t      pop_cls_i,
+    input dir_e        pop_dir_i,
+    input logic        pop_stream_i,
 
-    // Port levels and class limits
+    // Bucket of the popped head
+    input logic        choose_held_i,
+    input defer_list_t choose_list_i,
+
+    // Port levels and limits
     input port_room_t [  NumPorts-1:0] port_room_i,
     input logic       [NumClasses-1:0] class_limited_i,
+    input logic       [  NumPeers-1:0] peer_limited_i,
+    input logic                        peer_limits_on_i,
+
+    // An append waits in the class append pipeline
+    input  logic append_waiting_i,
+    output logic slot_taken_o,
+
+    // Deferral appended now, for the per-ID state
+    output logic        defer_rec_o,
+    output port_t       defer_rec_port_o,
+    output axi_id_t     defer_rec_id_o,
+    output dir_e        defer_rec_dir_o,
+    output defer_list_t defer_rec_list_o,
 
     // Link RAM
-    output logic      port_wr_en_o,
-    output rq_entry_t port_wr_addr_o,
-    output link_t     port_wr_link_o,
-    output logic      port_rd_en_o,
-    output rq_entry_t port_rd_addr_o,
+    output logic      defer_wr_en_o,
+    output rq_entry_t defer_wr_addr_o,
+    output link_t     defer_wr_link_o,
+    output logic      defer_rd_en_o,
+    output rq_entry_t defer_rd_addr_o,
     input  logic      class_rd_en_i,
     input  link_t     link_rd_i,
 
@@ -41,10 +61,12 @@ module tl_req_queue_defer
     output rq_ret_head_t ret_if_kept_o,
     output rq_entry_t    ret_entry_o,
 
-    output logic          [NumPortLists-1:0] port_busy_o,
-    output logic          [NumPortLists-1:0] port_drain_o,
-    output logic                             refill_req_o,
-    output defer_status_t                    defer_status_o
+    output logic          [ NumPortLists-1:0] port_busy_o,
+    output logic          [ NumPortLists-1:0] port_drain_o,
+    output logic          [NumDeferLists-1:0] list_drains_o,
+    output logic          [ NumPortLists-1:0] port_stuck_o,
+    output logic                              refill_req_o,
+    output defer_status_t                     defer_status_o
 );
 
   typedef logic [RoomLevelWidth-1:0] level_t;
@@ -61,10 +83,16 @@ module tl_req_queue_defer
   function automatic dir_e dir_of(port_list_t list);
     return dir_e'(list[0]);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic is_peer_list(defer_list_t list);
+    return list >= defer_list_t'(NumPortLists);
+  endfunction
+
+  function automatic peer_t peer_of(defer_list_t list);
+    return peer_t'(list - defer_list_t'(NumPortLists));
+  endfunction
 
   // Whether a port can take a list front
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic port_takes(head_info_t info, dir_e dir, port_room_t room);
     level_t lines;
     lines = level_t'(info.summary.lines_m1) + 1'b1;
@@ -73,13 +101,34 @@ module tl_req_queue_defer
     end
     return room.write_tag && (!info.summary.atomic || room.stream_lines != '0);
   endfunction
+
+  // Room left after a grant of that many lines, streamed or not, to the port
+  function automatic port_room_t room_after(port_room_t room, dir_e dir, logic atomic,
+                                            logic stream, level_t lines);
+    port_room_t after;
+    after = room;
+    if (dir == DirRead) begin
+      if (stream) begin
+        after.stream_lines = level_less(room.stream_lines, lines);
+      end else begin
+        after.cap_lines = level_less(room.cap_lines, lines);
+      end
+    end else begin
+      // One more write tag may reach the cap
+      after.write_tag = 1'b0;
+      if (atomic) begin
+        after.stream_lines = level_less(room.stream_lines, level_t'(1));
+      end
+    end
+    return after;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------
 
-  // A head loaded away waits for its refill read (pend), then for the RAM output (fetch)
+  // A port list head loaded away waits for its refill read (pend), then for the RAM output
   logic       [NumPortLists-1:0] pl_busy_q;
   logic       [NumPortLists-1:0] pl_busy_d;
   logic       [NumPortLists-1:0] pl_pend_q;
@@ -97,10 +146,13 @@ module tl_req_queue_defer
 
   logic                          ret_valid_q;
   logic                          ret_valid_d;
-  rq_entry_t                     ret_entry_q;
-  head_info_t                    ret_info_q;
-  class_t                        ret_cls_q;
-  port_list_t                    ret_list_q;
+  front_t                        ret_front_q;
+  defer_list_t                   load_ptr_q;
+
+  // Deferral between its pop and its append
+  logic                          app_valid_q;
+  defer_list_t                   app_list_q;
+  front_t                        app_front_q;
 
   // Returned grant of the cycle before
   logic                          ret_grant;
@@ -117,6 +169,25 @@ module tl_req_queue_defer
   logic       [NumPortLists-1:0] port_drain_d;
   logic                          refill_req_q;
   logic                          refill_req_d;
+  logic                          peer_busy_q;
+
+  // Peer lists
+  logic                          peer_append;
+  logic                          peer_direct;
+  rq_entry_t                     peer_tail;
+  logic                          stage_load;
+  logic                          stage_move;
+  logic                          stage_drop;
+  logic                          stage_valid;
+  logic                          stage_moving;
+  peer_t                         stage_peer;
+  front_t                        stage_front;
+  logic                          peer_refill_want;
+  rq_entry_t                     peer_refill_entry;
+  logic                          peer_refill_gnt;
+  logic                          peer_refill_busy;
+  logic                          peer_busy;
+  logic       [    NumPeers-1:0] peer_drains;
 
   assign ret_grant = grant_i.valid && (grant_i.kind == GrantReturn);
 
@@ -124,80 +195,243 @@ module tl_req_queue_defer
   // Port room
   // ---------------------------------------------------------------------------------------------
 
-  // The tracker's levels miss our returned grant of the cycle before, so we take it off here
-
+  // The tracker's levels miss our returned grant of the cycle before, so we take it off. A load
+  // also takes off the class grant of the cycle before to the front's port, because the front
+  // may have waited beside it in the staging register.
   port_room_t [NumPorts-1:0] room;
+  port_room_t [NumPorts-1:0] room_load;
+  logic class_grant;
+  port_t class_grant_port;
+
+  assign class_grant = pop_fire_i && (pop_kind_i == GrantHead);
+  assign class_grant_port = pop_info_i.summary.port;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       room[p] = port_room_i[p];
       if (rg_valid_q && rg_port_q == port_t'(p)) begin
-        if (rg_dir_q == DirRead) begin
-          if (rg_stream_q) begin
-            room[p].stream_lines = level_less(port_room_i[p].stream_lines, rg_lines_q);
-          end else begin
-            room[p].cap_lines = level_less(port_room_i[p].cap_lines, rg_lines_q);
-          end
-        end else begin
-          // One more write tag may reach the cap
-          room[p].write_tag = 1'b0;
-          if (rg_atomic_q) begin
-            room[p].stream_lines = level_less(port_room_i[p].stream_lines, level_t'(1));
-          end
-        end
+        room[p] = room_after(port_room_i[p], rg_dir_q, rg_atomic_q, rg_stream_q, rg_lines_q);
+      end
+      room_load[p] = room[p];
+      if (class_grant && class_grant_port == port_t'(p)) begin
+        room_load[p] = room_after(room[p], pop_dir_i, pop_info_i.summary.atomic, pop_stream_i,
+                                  level_t'(pop_info_i.summary.lines_m1) + 1'b1);
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
+  // List choice
+  // ---------------------------------------------------------------------------------------------
+
+  // A port list holds requests once its append is under way
+  logic [NumPortLists-1:0] port_holds;
+  logic defer_fire;
+  port_list_t pop_port_list;
+  defer_list_t defer_choice;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumPortLists; l++) begin
+      port_holds[l] = pl_busy_q[l] ||
+          (app_valid_q && app_list_q == defer_list_t'(l)) ||
+          (stage_moving && port_list_index(stage_front.info.summary.port, stage_front.dir) ==
+           port_list_t'(l));
+    end
+  end
+
+  assign defer_fire = pop_fire_i && (pop_kind_i inside {GrantDefer, GrantDeferPort});
+  assign pop_port_list = port_list_index(pop_info_i.summary.port, pop_dir_i);
+
+  always_comb begin
+    if (choose_held_i) begin
+      defer_choice = choose_list_i;
+    end else if (port_holds[pop_port_list] || pop_kind_i == GrantDeferPort) begin
+      defer_choice = defer_list_t'(pop_port_list);
+    end else begin
+      defer_choice = peer_list_index(pop_info_i.summary.peer);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      app_valid_q <= 1'b0;
+    end else begin
+      app_valid_q <= defer_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (defer_fire) begin
+      app_list_q  <= defer_choice;
+      app_front_q <= '{entry: pop_entry_i, info: pop_info_i, cls: pop_cls_i, dir: pop_dir_i};
+    end
+  end
+
+  assign defer_rec_o      = app_valid_q;
+  assign defer_rec_port_o = app_front_q.info.summary.port;
+  assign defer_rec_id_o   = app_front_q.info.summary.id;
+  assign defer_rec_dir_o  = app_front_q.dir;
+  assign defer_rec_list_o = app_list_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Staged front of the peer lists
+  // ---------------------------------------------------------------------------------------------
+
+  // Checked in this order: a limited peer drops it back to its list, a busy port list or a port
+  // that cannot take it moves it to the port list, and a limited class drops it. A move appends
+  // in the next cycle, so it waits for a deferral's append there, and for the class append
+  // pipeline when that has lost the slot of this cycle.
+  port_list_t stage_port_list;
+  logic stage_peer_held;
+  logic stage_port_held;
+  logic stage_takes;
+  logic stage_takes_load;
+  logic stage_free;
+  logic stage_loadable;
+  logic move_ok;
+
+  assign stage_port_list = port_list_index(stage_front.info.summary.port, stage_front.dir);
+  assign stage_peer_held = peer_limits_on_i &&
+      (peer_limited_i[stage_peer] || peer_limited_i[stage_front.info.summary.peer]);
+  assign stage_port_held = port_holds[stage_port_list];
+  assign stage_takes = port_takes(stage_front.info, stage_front.dir,
+                                  room[stage_front.info.summary.port]);
+  assign stage_takes_load = port_takes(stage_front.info, stage_front.dir,
+                                       room_load[stage_front.info.summary.port]);
+  assign stage_free = stage_valid && !stage_moving && !peer_refill_busy;
+  assign move_ok = !defer_fire && !(slot_taken_o && append_waiting_i);
+
+  assign stage_drop = stage_valid && !stage_moving && (stage_peer_held ||
+      (!stage_port_held && stage_takes && class_limited_i[stage_front.cls]));
+  assign stage_move = stage_free && !stage_peer_held && (stage_port_held || !stage_takes) &&
+      move_ok;
+  assign stage_loadable = running_i && stage_free && !stage_peer_held && !stage_port_held &&
+      stage_takes_load && !class_limited_i[stage_front.cls];
+
+  // ---------------------------------------------------------------------------------------------
   // Loads
   // ---------------------------------------------------------------------------------------------
 
+  // Round robin over the 72 lists from the last one loaded, where the staged front stands for its
+  // own list
   logic [NumPortLists-1:0] head_valid;
   logic [NumPortLists-1:0] load_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumPortLists-1:0] load_gnt;
-  logic [NumPortLists-1:0] refill_gnt;
-  // The direction of a refilled head is that of its list
-  logic unused_link_dir;
-  assign unused_link_dir = link_rd_i.dir;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumPortLists-1:0] port_after;
+  logic stage_req;
+  logic stage_after;
   logic load;
+  logic port_load;
   port_list_t load_list;
+  defer_list_t load_index;
   logic load_single;
+  front_t load_front;
 
   always_comb begin
     for (int unsigned l = 0; l < NumPortLists; l++) begin
       head_valid[l] = pl_busy_q[l] && !pl_pend_q[l] &&
           !(fetch_valid_q && fetch_list_q == port_list_t'(l));
       load_req[l] = running_i && !ret_valid_q && head_valid[l] &&
-          port_takes(pl_info_q[l], dir_of(port_list_t'(l)), room[port_of(port_list_t'(l))]) &&
-          !class_limited_i[pl_cls_q[l]];
+          port_takes(pl_info_q[l], dir_of(port_list_t'(l)), room_load[port_of(port_list_t'(l))]) &&
+          !class_limited_i[pl_cls_q[l]] &&
+          !(peer_limits_on_i && peer_limited_i[pl_info_q[l].summary.peer]);
+      port_after[l] = defer_list_t'(l) > load_ptr_q;
     end
   end
 
-  tl_rr_arb #(
-      .N(NumPortLists)
-  ) u_load_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (load_req),
-      .advance_i  (1'b1),
-      .gnt_o      (load_gnt),
-      .gnt_valid_o(load),
-      .gnt_idx_o  (load_list)
-  );
+  assign stage_req = stage_loadable && !ret_valid_q;
+  assign stage_after = peer_list_index(stage_peer) > load_ptr_q;
 
+  always_comb begin
+    logic [NumPortLists-1:0] first;
+    logic [NumPortLists-1:0] pick_from;
+    port_load = 1'b0;
+    load_list = '0;
+    if ((load_req & port_after) != '0) begin
+      pick_from = load_req & port_after;
+      port_load = 1'b1;
+    end else if (stage_req && stage_after) begin
+      pick_from = '0;
+    end else begin
+      pick_from = load_req;
+      port_load = load_req != '0;
+    end
+    first = pick_from & ~(pick_from - 1'b1);
+    for (int unsigned l = 0; l < NumPortLists; l++) begin
+      if (first[l]) begin
+        load_list = port_list_t'(l);
+      end
+    end
+  end
+
+  assign stage_load = stage_req && !port_load;
+  assign load = port_load || stage_load;
+  assign load_index = stage_load ? peer_list_index(stage_peer) : defer_list_t'(load_list);
   assign load_single = pl_head_q[load_list] == pl_tail_q[load_list];
+  assign load_front = stage_load ? stage_front : '{
+          entry: pl_head_q[load_list],
+          info: pl_info_q[load_list],
+          cls: pl_cls_q[load_list],
+          dir: dir_of(load_list)
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_ptr_q <= '0;
+    end else if (load) begin
+      load_ptr_q <= load_index;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Peer lists
+  // ---------------------------------------------------------------------------------------------
+
+  assign peer_append = app_valid_q && is_peer_list(app_list_q);
+
+  tl_req_queue_peer u_peer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tail_rd_en_i    (defer_fire && is_peer_list(defer_choice)),
+      .tail_rd_peer_i  (peer_of(defer_choice)),
+      .append_i        (peer_append),
+      .append_peer_i   (peer_of(app_list_q)),
+      .append_front_i  (app_front_q),
+      .append_direct_o (peer_direct),
+      .append_tail_o   (peer_tail),
+      .stage_load_i    (stage_load),
+      .stage_move_i    (stage_move),
+      .stage_drop_i    (stage_drop),
+      .stage_valid_o   (stage_valid),
+      .stage_moving_o  (stage_moving),
+      .stage_peer_o    (stage_peer),
+      .stage_front_o   (stage_front),
+      .refill_want_o   (peer_refill_want),
+      .refill_entry_o  (peer_refill_entry),
+      .refill_gnt_i    (peer_refill_gnt),
+      .link_rd_i       (link_rd_i),
+      .peer_limited_i  (peer_limited_i),
+      .peer_limits_on_i(peer_limits_on_i),
+      .class_limited_i (class_limited_i),
+      .load_ptr_i      (load_ptr_q),
+      .list_drains_o   (peer_drains),
+      .refill_busy_o   (peer_refill_busy),
+      .busy_o          (peer_busy)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Head refills
   // ---------------------------------------------------------------------------------------------
 
-  // One per cycle in which the class lists leave the read port free
-
+  // In cycles without a class pop read. A peer list refill also reads the tail RAM, which a pop
+  // may use, so it waits for a cycle without any class pop and goes first then.
   logic refill_any;
   port_list_t refill_list;
+  logic port_rd_en;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumPortLists-1:0] refill_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign peer_refill_gnt = peer_refill_want && !pop_fire_i;
 
   tl_rr_arb #(
       .N(NumPortLists)
@@ -205,31 +439,33 @@ module tl_req_queue_defer
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (pl_pend_q),
-      .advance_i  (!class_rd_en_i),
+      .advance_i  (port_rd_en),
       .gnt_o      (refill_gnt),
       .gnt_valid_o(refill_any),
       .gnt_idx_o  (refill_list)
   );
 
-  assign port_rd_en_o   = refill_any && !class_rd_en_i;
-  assign port_rd_addr_o = pl_head_q[refill_list];
+  assign port_rd_en = refill_any && !class_rd_en_i && !peer_refill_gnt;
+  assign defer_rd_en_o = port_rd_en || peer_refill_gnt;
+  assign defer_rd_addr_o = peer_refill_gnt ? peer_refill_entry : pl_head_q[refill_list];
 
   // ---------------------------------------------------------------------------------------------
-  // Lists
+  // Port lists
   // ---------------------------------------------------------------------------------------------
 
-  port_list_t defer_target;
-  class_t defer_cls;
-  dir_e defer_dir;
-  logic defer_direct;
+  // A deferral to a port list and a move never append in one cycle
+  logic port_append;
+  port_list_t append_target;
+  front_t append_front;
+  logic append_direct;
 
-  assign defer_cls = class_t'(defer_list_i >> 1);
-  assign defer_dir = dir_e'(defer_list_i[0]);
-  assign defer_target = port_list_index(defer_info_i.summary.port, defer_dir);
+  assign port_append = (app_valid_q && !is_peer_list(app_list_q)) || stage_moving;
+  assign append_target = stage_moving ? stage_port_list : port_list_t'(app_list_q);
+  assign append_front = stage_moving ? stage_front : app_front_q;
 
   // Appending to an empty list, or to one whose only entry is loaded now, writes its head
-  assign defer_direct = !pl_busy_q[defer_target] ||
-      (load && load_single && load_list == defer_target);
+  assign append_direct = !pl_busy_q[append_target] ||
+      (port_load && load_single && load_list == append_target);
 
   always_comb begin
     pl_busy_d = pl_busy_q;
@@ -238,9 +474,13 @@ module tl_req_queue_defer
     pl_info_d = pl_info_q;
     pl_cls_d = pl_cls_q;
     pl_tail_d = pl_tail_q;
-    port_wr_en_o = 1'b0;
-    port_wr_addr_o = pl_tail_q[defer_target];
-    port_wr_link_o = '{next: defer_entry_i, info: defer_info_i, cls: defer_cls, dir: defer_dir};
+    defer_wr_en_o = 1'b0;
+    defer_wr_addr_o = peer_append ? peer_tail : pl_tail_q[append_target];
+    defer_wr_link_o = peer_append ?
+        '{next: app_front_q.entry, info: app_front_q.info, cls: app_front_q.cls,
+          dir: app_front_q.dir} :
+        '{next: append_front.entry, info: append_front.info, cls: append_front.cls,
+          dir: append_front.dir};
 
     // Refill
     if (fetch_valid_q) begin
@@ -248,12 +488,12 @@ module tl_req_queue_defer
       pl_info_d[fetch_list_q] = link_rd_i.info;
       pl_cls_d[fetch_list_q]  = link_rd_i.cls;
     end
-    if (port_rd_en_o) begin
+    if (port_rd_en) begin
       pl_pend_d[refill_list] = 1'b0;
     end
 
     // Load
-    if (load) begin
+    if (port_load) begin
       if (load_single) begin
         pl_busy_d[load_list] = 1'b0;
       end else begin
@@ -261,17 +501,20 @@ module tl_req_queue_defer
       end
     end
 
-    // Deferral
-    if (defer_i) begin
-      pl_tail_d[defer_target] = defer_entry_i;
-      if (defer_direct) begin
-        pl_busy_d[defer_target] = 1'b1;
-        pl_head_d[defer_target] = defer_entry_i;
-        pl_info_d[defer_target] = defer_info_i;
-        pl_cls_d[defer_target]  = defer_cls;
+    // Append
+    if (port_append) begin
+      pl_tail_d[append_target] = append_front.entry;
+      if (append_direct) begin
+        pl_busy_d[append_target] = 1'b1;
+        pl_head_d[append_target] = append_front.entry;
+        pl_info_d[append_target] = append_front.info;
+        pl_cls_d[append_target]  = append_front.cls;
       end else begin
-        port_wr_en_o = 1'b1;
+        defer_wr_en_o = 1'b1;
       end
+    end
+    if (peer_append && !peer_direct) begin
+      defer_wr_en_o = 1'b1;
     end
   end
 
@@ -284,7 +527,7 @@ module tl_req_queue_defer
     end else begin
       pl_busy_q     <= pl_busy_d;
       pl_pend_q     <= pl_pend_d;
-      fetch_valid_q <= port_rd_en_o;
+      fetch_valid_q <= port_rd_en;
       fetch_list_q  <= refill_list;
     end
   end
@@ -296,12 +539,17 @@ module tl_req_queue_defer
     pl_tail_q <= pl_tail_d;
   end
 
+  assign slot_taken_o = app_valid_q || stage_moving;
+
   // ---------------------------------------------------------------------------------------------
   // Returned-head register
   // ---------------------------------------------------------------------------------------------
 
   // Loaded only while empty, cleared by its grant
+  port_list_t ret_port_list;
+
   assign ret_valid_d = load || (ret_valid_q && !ret_grant);
+  assign ret_port_list = port_list_index(ret_front_q.info.summary.port, ret_front_q.dir);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,26 +563,23 @@ module tl_req_queue_defer
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      ret_entry_q <= pl_head_q[load_list];
-      ret_info_q  <= pl_info_q[load_list];
-      ret_cls_q   <= pl_cls_q[load_list];
-      ret_list_q  <= load_list;
+      ret_front_q <= load_front;
     end
     if (ret_grant) begin
-      rg_port_q   <= port_of(ret_list_q);
-      rg_dir_q    <= dir_of(ret_list_q);
-      rg_atomic_q <= ret_info_q.summary.atomic;
+      rg_port_q   <= ret_front_q.info.summary.port;
+      rg_dir_q    <= ret_front_q.dir;
+      rg_atomic_q <= ret_front_q.info.summary.atomic;
       rg_stream_q <= grant_i.stream;
-      rg_lines_q  <= level_t'(ret_info_q.summary.lines_m1) + 1'b1;
+      rg_lines_q  <= level_t'(ret_front_q.info.summary.lines_m1) + 1'b1;
     end
   end
 
   assign ret_head_o = '{
-          head: head_of(ret_valid_q, ret_info_q),
-          cls: ret_cls_q,
-          dir: dir_of(ret_list_q)
+          head: head_of(ret_valid_q, ret_front_q.info),
+          cls: ret_front_q.cls,
+          dir: ret_front_q.dir
       };
-  assign ret_entry_o = ret_entry_q;
+  assign ret_entry_o = ret_front_q.entry;
 
   // Next state without a returned grant
   always_comb begin
@@ -342,9 +587,9 @@ module tl_req_queue_defer
       ret_if_kept_o = ret_head_o;
     end else begin
       ret_if_kept_o = '{
-          head: head_of(load, pl_info_q[load_list]),
-          cls: pl_cls_q[load_list],
-          dir: dir_of(load_list)
+          head: head_of(load, load_front.info),
+          cls: load_front.cls,
+          dir: load_front.dir
       };
     end
   end
@@ -354,18 +599,24 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
   // Registered from the next state. While a list's next head is still on its way from the link
-  // RAM, it keeps the drain flag of its last front.
+  // RAM, it keeps the drain flag of its last front. A staged front counts from the cycle after
+  // it is staged, and the load takes the class grant of its first cycle off the port's room.
   always_comb begin
     for (int unsigned l = 0; l < NumPortLists; l++) begin
       logic returned;
+      logic staged;
       logic head_known;
       logic front_fits;
-      returned = ret_valid_d && ((load ? load_list : ret_list_q) == port_list_t'(l));
+      returned = ret_valid_d &&
+          ((load ? port_list_index(load_front.info.summary.port, load_front.dir) :
+            ret_port_list) == port_list_t'(l));
+      staged = stage_valid && stage_port_list == port_list_t'(l);
       head_known = pl_busy_d[l] && !pl_pend_d[l] &&
-          !(port_rd_en_o && refill_list == port_list_t'(l));
+          !(port_rd_en && refill_list == port_list_t'(l));
       front_fits = port_takes(pl_info_d[l], dir_of(port_list_t'(l)),
-                              room[port_of(port_list_t'(l))]) && !class_limited_i[pl_cls_d[l]];
-      port_busy_d[l] = pl_busy_d[l] || returned;
+                              room[port_of(port_list_t'(l))]) && !class_limited_i[pl_cls_d[l]] &&
+          !(peer_limits_on_i && peer_limited_i[pl_info_d[l].summary.peer]);
+      port_busy_d[l] = pl_busy_d[l] || returned || staged;
       port_drain_d[l] = port_busy_d[l] &&
           (!pl_busy_d[l] || (head_known ? front_fits : port_drain_q[l]));
     end
@@ -373,31 +624,36 @@ module tl_req_queue_defer
 
   // The read port is free in the next cycle unless a class head is granted or deferred now, so
   // only then do we ask the scheduler to leave a cycle free
-  assign refill_req_d = (pl_pend_d != '0) && grant_pops_class(grant_i);
+  assign refill_req_d = ((pl_pend_d != '0) || peer_refill_want || stage_load || stage_move) &&
+      grant_pops_class(grant_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_busy_q  <= '0;
       port_drain_q <= '0;
       refill_req_q <= 1'b0;
+      peer_busy_q  <= 1'b0;
     end else begin
       port_busy_q  <= port_busy_d;
       port_drain_q <= port_drain_d;
       refill_req_q <= refill_req_d;
+      peer_busy_q  <= peer_busy;
     end
   end
 
   assign port_busy_o    = port_busy_q;
   assign port_drain_o   = port_drain_q;
   assign refill_req_o   = refill_req_q;
-  assign defer_status_o = '{port_busy: port_busy_q, returned: ret_valid_q, peer_busy: 1'b0};
+  assign defer_status_o = '{port_busy: port_busy_q, returned: ret_valid_q, peer_busy: peer_busy_q};
+  assign port_stuck_o   = port_busy_q & ~port_drain_q;
+  assign list_drains_o  = {peer_drains, ~port_busy_q | port_drain_q};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Entries per list
+  // Entries per port list
   int unsigned pl_count_q[NumPortLists];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -405,8 +661,8 @@ module tl_req_queue_defer
       for (int l = 0; l < NumPortLists; l++) pl_count_q[l] <= 0;
     end else begin
       for (int l = 0; l < NumPortLists; l++) begin
-        pl_count_q[l] <= pl_count_q[l] + int'(defer_i && defer_target == port_list_t'(l)) -
-            int'(load && load_list == port_list_t'(l));
+        pl_count_q[l] <= pl_count_q[l] + int'(port_append && append_target == port_list_t'(l)) -
+            int'(port_load && load_list == port_list_t'(l));
       end
     end
   end
@@ -414,21 +670,36 @@ module tl_req_queue_defer
   for (genvar l = 0; l < NumPortLists; l++) begin : g_list_checks
     `TL_ASSERT(BusyMatchesCount_A, pl_busy_q[l] == (pl_count_q[l] != 0))
     `TL_ASSERT(SingleMatchesCount_A, pl_busy_q[l] && !pl_pend_q[l] && !(fetch_valid_q && fetch_list_q == port_list_t'(l)) |-> (pl_head_q[l] == pl_tail_q[l]) == (pl_count_q[l] == 1))
-    // Own port only (the direction is checked at the append)
     `TL_ASSERT(OwnPort_A, head_valid[l] |-> pl_info_q[l].summary.port == port_of(port_list_t'(l)))
     `TL_ASSERT(PendNotFetch_A, !(pl_pend_q[l] && fetch_valid_q && fetch_list_q == port_list_t'(l)))
     `TL_ASSERT(PendBusy_A, pl_pend_q[l] |-> pl_busy_q[l])
   end
 
-  `TL_ASSERT(DeferDirection_A, defer_i |-> dir_of(defer_target) == defer_dir &&
-             port_of(defer_target) == defer_info_i.summary.port)
+  `TL_ASSERT(AppendOwnPort_A, port_append |->
+             port_of(append_target) == append_front.info.summary.port &&
+             dir_of(append_target) == append_front.dir)
+  `TL_ASSERT(OneAppend_A, !(app_valid_q && stage_moving))
+  `TL_ASSERT(OneLinkRead_A, !(port_rd_en && peer_refill_gnt))
   `TL_ASSERT(LoadWhileEmpty_A, load |-> !ret_valid_q)
   `TL_ASSERT(ReturnedGrantValid_A, ret_grant |-> ret_valid_q)
   `TL_ASSERT(ReturnedGrantOwn_A,
-             ret_grant |-> grant_i.cls == ret_cls_q && grant_i.dir == dir_of(ret_list_q))
-  `TL_ASSERT(ReturnedStable_A, ret_valid_q && !ret_grant |=> ret_valid_q && $stable(ret_entry_q))
-  `TL_ASSERT(ReturnedOwnPort_A, ret_valid_q |-> ret_info_q.summary.port == port_of(ret_list_q))
-  `TL_ASSERT(FetchReadOnce_A, port_rd_en_o |-> !class_rd_en_i)
+             ret_grant |-> grant_i.cls == ret_front_q.cls && grant_i.dir == ret_front_q.dir)
+  `TL_ASSERT(ReturnedStable_A, ret_valid_q && !ret_grant |=> ret_valid_q && $stable(ret_front_q))
+  `TL_ASSERT(FetchReadOnce_A, defer_rd_en_o |-> !class_rd_en_i)
+
+  // The load and move rules
+  `TL_ASSERT(LoadFits_A, load |->
+             port_takes(load_front.info, load_front.dir, room_load[load_front.info.summary.port]) &&
+             !class_limited_i[load_front.cls])
+  `TL_ASSERT(LoadPeerFree_A, load && peer_limits_on_i |->
+             !peer_limited_i[load_front.info.summary.peer])
+  `TL_ASSERT(LoadStagedPeerFree_A, stage_load && peer_limits_on_i |-> !peer_limited_i[stage_peer])
+  `TL_ASSERT(LoadStagedAlone_A, stage_load |-> !port_holds[stage_port_list])
+  `TL_ASSERT(MoveRule_A, stage_move |->
+             port_holds[stage_port_list] || !port_takes(stage_front.info, stage_front.dir,
+                                                        room[stage_front.info.summary.port]))
+  `TL_ASSERT(MoveSlot_A, stage_move |-> !defer_fire)
+  `TL_ASSERT(PeerLimitsOff_A, !peer_limits_on_i |-> !stage_peer_held)
 `endif
 
 endmodule

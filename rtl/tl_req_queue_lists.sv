@@ -2,8 +2,8 @@
 // of every part in flip-flops. A pop arrives a cycle after its grant and shows the next part's
 // head, while the link RAM, read at the popped entry, refills the popped part a cycle later.
 // Besides the head we offer the entry behind it and, for the tracker, both heads that the
-// scheduler can see in the next cycle. The port deferral lists share the link RAM: they write it
-// only in a cycle without a class append and read it only in a cycle without a class pop read.
+// scheduler can see in the next cycle. The deferred lists share the link RAM: they write it only
+// in a cycle without a class append and read it only in a cycle without a class pop read.
 
 `include "tl_assert.svh"
 
@@ -26,12 +26,12 @@ module tl_req_queue_lists
     output rq_entry_t  pop_entry_o,
     output head_info_t pop_info_o,
 
-    // Link RAM accesses of the port lists, and the read port use of the class lists
-    input  logic      port_wr_en_i,
-    input  rq_entry_t port_wr_addr_i,
-    input  link_t     port_wr_link_i,
-    input  logic      port_rd_en_i,
-    input  rq_entry_t port_rd_addr_i,
+    // Link RAM accesses of the deferred lists, and the read port use of the class lists
+    input  logic      defer_wr_en_i,
+    input  rq_entry_t defer_wr_addr_i,
+    input  link_t     defer_wr_link_i,
+    input  logic      defer_rd_en_i,
+    input  rq_entry_t defer_rd_addr_i,
     output logic      class_rd_en_o,
     output link_t     link_rd_o,
 
@@ -163,17 +163,17 @@ module tl_req_queue_lists
     part_tail_q <= part_tail_d;
   end
 
-  // One write and one read per cycle, the class lists' or the port lists'
+  // One write and one read per cycle, the class lists' or the deferred lists'
   tl_ram_1r1w #(
       .Width($bits(link_t)),
       .Depth(RqEntries)
   ) u_link_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (link_wr_en || port_wr_en_i),
-      .wr_addr_i(port_wr_en_i ? port_wr_addr_i : link_wr_addr),
-      .wr_data_i(port_wr_en_i ? port_wr_link_i : link_wr),
-      .rd_en_i  (link_rd_en || port_rd_en_i),
-      .rd_addr_i(link_rd_en ? pop_entry_o : port_rd_addr_i),
+      .wr_en_i  (link_wr_en || defer_wr_en_i),
+      .wr_addr_i(defer_wr_en_i ? defer_wr_addr_i : link_wr_addr),
+      .wr_data_i(defer_wr_en_i ? defer_wr_link_i : link_wr),
+      .rd_en_i  (link_rd_en || defer_rd_en_i),
+      .rd_addr_i(link_rd_en ? pop_entry_o : defer_rd_addr_i),
       .rd_data_o(link_rd)
   );
 
@@ -213,8 +213,8 @@ module tl_req_queue_lists
     end
   end
 
-  `TL_ASSERT(OneLinkWrite_A, !(link_wr_en && port_wr_en_i))
-  `TL_ASSERT(OneLinkRead_A, !(link_rd_en && port_rd_en_i))
+  `TL_ASSERT(OneLinkWrite_A, !(link_wr_en && defer_wr_en_i))
+  `TL_ASSERT(OneLinkRead_A, !(link_rd_en && defer_rd_en_i))
   `TL_ASSERT(PopHeadValid_A,
              pop_valid_i |-> part_in(part_busy_q[pop_list_i], pop_part) && !part_in(part_fetch_q[pop_list_i], pop_part))
 

@@ -20,6 +20,7 @@ package tl_req_queue_pkg;
     logic        atomic;
     port_t       port;
     axi_id_t     id;
+    peer_t       peer;
     cost_t       cost;
     line_index_t lines_m1;
   } summary_t;
@@ -38,12 +39,25 @@ package tl_req_queue_pkg;
     dir_e       dir;
   } link_t;
 
+  // Front of a deferred list as its head RAM keeps it, in the layout of a link word
+  typedef struct packed {
+    rq_entry_t  entry;
+    head_info_t info;
+    class_t     cls;
+    dir_e       dir;
+  } front_t;
+
   // Port deferral lists, numbered 2 * port + direction
   localparam int unsigned PortListWidth = $clog2(NumPortLists);
   typedef logic [PortListWidth-1:0] port_list_t;
 
   function automatic port_list_t port_list_index(port_t port, dir_e dir);
     return {port, dir};
+  endfunction
+
+  // Peer lists are the deferred lists from NumPortLists on
+  function automatic defer_list_t peer_list_index(peer_t peer);
+    return defer_list_t'(NumPortLists) + defer_list_t'(peer);
   endfunction
 
   function automatic list_t list_index(class_t cls, dir_e dir);
@@ -57,7 +71,7 @@ package tl_req_queue_pkg;
         atomic: info.summary.atomic,
         port: info.summary.port,
         id: info.summary.id,
-        peer: '0,
+        peer: info.summary.peer,
         cost: info.summary.cost,
         lines_m1: info.summary.lines_m1,
         seq: info.seq

@@ -130,15 +130,18 @@ module tb_req_queue;
   int lists[NumLists][$];
 
   // Port lists, the returned register (-1 when empty) and the deferrals on their way to the
-  // port lists, which the queue appends a cycle after the grant
+  // port lists, which the queue appends two cycles after the grant. Every deferral here is made
+  // for the port, so it goes to its port list whatever the state of its ID.
   int plists[NumPortLists][$];
   int ret_entry;
   int defer_landing[$];
+  int defer_popped[$];
   class_t entry_class[RqEntries];
   int unsigned entry_order[RqEntries];
   int unsigned append_order;
   int unsigned defer_grants;
   int unsigned defer_grants_start;
+  int unsigned defer_grants_before;
   int unsigned entry_defers0[RqEntries];
   int unsigned deferrals;
   int unsigned returns;
@@ -371,6 +374,7 @@ module tb_req_queue;
   rq_head_t expected_view[NumLists];
   bit expected_known;
   int own_defer_last;
+  int own_defer_before;
 
   // What the queue saw in the cycle before, for the checks of its loads and flags
   port_room_t room_before[NumPorts];
@@ -509,27 +513,28 @@ module tb_req_queue;
             bit busy;
             bit may_defer;
             pl = 2 * int'(h.port) + (l % 2);
-            busy = port_busy[pl] || own_defer_last == pl;
+            busy = port_busy[pl] || own_defer_last == pl || own_defer_before == pl;
             may_defer = defer_ok && $urandom_range(99) < defer_percent;
             if (defer_only) begin
               if (defer_ok) begin
                 candidates.push_back(l);
-                kinds.push_back(GrantDefer);
+                kinds.push_back(GrantDeferPort);
               end
             end else if (follow_rule && port_stalled[h.port]) begin
               // Held by its port: deferred, never granted
               if (defer_ok && defer_percent > 0) begin
                 candidates.push_back(l);
-                kinds.push_back(GrantDefer);
+                kinds.push_back(GrantDeferPort);
               end
             end else if (follow_rule && busy) begin
-              if (!(port_drain[pl] && own_defer_last != pl) && defer_ok && defer_percent > 0) begin
+              if (!(port_drain[pl] && own_defer_last != pl && own_defer_before != pl) && defer_ok &&
+                  defer_percent > 0) begin
                 candidates.push_back(l);
-                kinds.push_back(GrantDefer);
+                kinds.push_back(GrantDeferPort);
               end
             end else begin
               candidates.push_back(l);
-              kinds.push_back(may_defer ? GrantDefer : GrantHead);
+              kinds.push_back(may_defer ? GrantDeferPort : GrantHead);
             end
           end
         end
@@ -675,7 +680,8 @@ module tb_req_queue;
         fail($sformatf("port list %0d drains but is not busy", l));
       end
     end
-    if (defer_status.port_busy !== port_busy || defer_status.returned !== ret_head.head.valid) begin
+    if (defer_status.port_busy !== port_busy || defer_status.returned !== ret_head.head.valid ||
+        defer_status.peer_busy !== 1'b0) begin
       fail("deferral status does not match the flags");
     end
     if (ret_expected_known && (ret_head.head.valid !== ret_expected.head.valid ||
@@ -737,7 +743,7 @@ module tb_req_queue;
       landed_before[l] = 0;
     end
 
-    // Deferrals of the cycle before join their port lists now
+    // Deferrals granted two cycles ago join their port lists now
     while (defer_landing.size() > 0) begin
       int e;
       int l;
@@ -914,12 +920,15 @@ module tb_req_queue;
       end
     end
 
-    defer_grants_start = defer_grants;
+    // A deferral takes the append slot two cycles after its grant, so one granted in the cycle
+    // before an enqueue can still delay it
+    defer_grants_start = defer_grants_before;
+    defer_grants_before = defer_grants;
     refill_cycles += refill_req;
     defer_held_cycles += !defer_ok && u_dut.running;
-    direct_after_load += u_dut.u_defer.defer_i && u_dut.u_defer.defer_direct &&
-        u_dut.u_defer.pl_busy_q[u_dut.u_defer.defer_target];
-    link_writes += u_dut.u_defer.port_wr_en_o;
+    direct_after_load += u_dut.u_defer.port_append && u_dut.u_defer.append_direct &&
+        u_dut.u_defer.pl_busy_q[u_dut.u_defer.append_target];
+    link_writes += u_dut.u_defer.defer_wr_en_o;
     if (debug) begin
       $display("%0d: pop %0d kind %0d list %0d | dut pop_fire %0d kind %0d stall %0d a1 %0d/%0d a2 %0d/%0d l%0d | ready %b ret %0d seq %0d busy %b refill %0d ok %0d",
                cycle, pop.valid, pop.kind, list_of(pop.cls, pop.dir), u_dut.pop_fire,
@@ -940,7 +949,10 @@ module tb_req_queue;
       expected_known = 1;
       last_pop_list = class_pop ? list_of(pop.cls, pop.dir) : -1;
     end
+    own_defer_before = own_defer_last;
     own_defer_last = -1;
+    defer_landing = defer_popped;
+    defer_popped.delete();
     if (pop.valid && pop.kind == GrantReturn) begin
       if (ret_entry < 0) begin
         fail("returned grant with an empty register");
@@ -966,8 +978,8 @@ module tb_req_queue;
       end else begin
         int e;
         e = lists[l].pop_front();
-        if (pop.kind == GrantDefer) begin
-          defer_landing.push_back(e);
+        if (pop.kind == GrantDeferPort) begin
+          defer_popped.push_back(e);
           own_defer_last = 2 * int'(entry_port[e]) + int'(pop.dir);
           defer_grants++;
           deferrals++;
@@ -1150,8 +1162,10 @@ module tb_req_queue;
     last_pop_list = -1;
     expected_known = 0;
     own_defer_last = -1;
+    own_defer_before = -1;
     ret_entry = -1;
     defer_landing.delete();
+    defer_popped.delete();
     for (int l = 0; l < NumPortLists; l++) begin
       plists[l].delete();
       drain_hold[l] = 0;
@@ -1266,7 +1280,7 @@ module tb_req_queue;
     for (int l = 0; l < NumPortLists; l++) begin
       n += plists[l].size();
     end
-    n += int'(ret_entry >= 0) + defer_landing.size();
+    n += int'(ret_entry >= 0) + defer_landing.size() + defer_popped.size();
     return n;
   endfunction
 
@@ -1890,6 +1904,7 @@ module tb_req_queue;
     direct_after_load = 0;
     link_writes = 0;
     defer_grants = 0;
+    defer_grants_before = 0;
     append_order = 0;
     for (int p = 0; p < NumPorts; p++) grants_port[p] = 0;
     read_percent = 50;

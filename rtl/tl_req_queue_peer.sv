@@ -1,0 +1,345 @@
+// The 64 peer lists of the deferral engine. Their entries are linked through the class lists'
+// link RAM, while each list's front and tail sit in two RAMs and only nonempty, ready and the
+// front's class stay in flip-flops. A picker reads the front of the next draining list into one
+// staging register, and after the front leaves, a refill reads the next one from the link RAM and
+// compares the leaving entry with the list's tail to find out whether the list is now empty.
+
+`include "tl_assert.svh"
+
+module tl_req_queue_peer
+  import tl_pkg::*;
+  import tl_req_queue_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Tail read in the pop cycle of a deferral to a peer list
+    input logic  tail_rd_en_i,
+    input peer_t tail_rd_peer_i,
+
+    // Append of that deferral in the cycle after
+    input  logic      append_i,
+    input  peer_t     append_peer_i,
+    input  front_t    append_front_i,
+    output logic      append_direct_o,
+    output rq_entry_t append_tail_o,
+
+    // Staged front: loaded or moved away (it leaves its list now), or dropped back
+    input  logic   stage_load_i,
+    input  logic   stage_move_i,
+    input  logic   stage_drop_i,
+    output logic   stage_valid_o,
+    output logic   stage_moving_o,
+    output peer_t  stage_peer_o,
+    output front_t stage_front_o,
+
+    // Refill reads of the link RAM, granted in cycles without a class pop
+    output logic      refill_want_o,
+    output rq_entry_t refill_entry_o,
+    input  logic      refill_gnt_i,
+    input  link_t     link_rd_i,
+
+    input logic          [  NumPeers-1:0] peer_limited_i,
+    input logic                           peer_limits_on_i,
+    input logic          [NumClasses-1:0] class_limited_i,
+    input defer_list_t                    load_ptr_i,
+
+    output logic [NumPeers-1:0] list_drains_o,
+    output logic                refill_busy_o,
+    output logic                busy_o
+);
+
+  localparam int unsigned SearchWidth = 2 * NumPeers;
+  localparam int unsigned SearchLevels = $clog2(SearchWidth);
+
+  logic [NumPeers-1:0] nonempty_q;
+  logic [NumPeers-1:0] nonempty_d;
+  logic [NumPeers-1:0] ready_q;
+  logic [NumPeers-1:0] ready_d;
+  class_t [NumPeers-1:0] front_cls_q;
+  class_t [NumPeers-1:0] front_cls_d;
+
+  // ---------------------------------------------------------------------------------------------
+  // Draining lists
+  // ---------------------------------------------------------------------------------------------
+
+  logic [NumPeers-1:0] peer_held;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPeers; p++) begin
+      peer_held[p] = peer_limits_on_i && peer_limited_i[p];
+      list_drains_o[p] = !nonempty_q[p] || (!peer_held[p] && !class_limited_i[front_cls_q[p]]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Picker and staging register
+  // ---------------------------------------------------------------------------------------------
+
+  // The next ready list after the load pointer that drains. One head RAM read is in flight at a
+  // time and only while the register is empty, so a list is never staged twice.
+  logic pick;
+  peer_t pick_peer;
+  logic pick_q;
+  peer_t pick_peer_q;
+  logic stage_valid_q;
+  logic stage_moving_q;
+  peer_t stage_peer_q;
+  front_t stage_front_q;
+  front_t head_rd;
+
+  always_comb begin
+    logic [NumPeers-1:0] eligible;
+    logic [NumPeers-1:0] after_ptr;
+    logic [SearchWidth-1:0] found;
+    logic [SearchWidth-1:0][PeerWidth-1:0] index;
+    for (int unsigned p = 0; p < NumPeers; p++) begin
+      eligible[p]  = ready_q[p] && list_drains_o[p];
+      after_ptr[p] = peer_list_index(peer_t'(p)) > load_ptr_i;
+    end
+    found = {eligible, eligible & after_ptr};
+    for (int unsigned i = 0; i < SearchWidth; i++) begin
+      index[i] = peer_t'(i % NumPeers);
+    end
+    for (int unsigned level = 0; level < SearchLevels; level++) begin
+      for (int unsigned i = 0; i < (SearchWidth >> (level + 1)); i++) begin
+        index[i] = found[2*i] ? index[2*i] : index[2*i+1];
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    pick = found[0] && !stage_valid_q && !pick_q;
+    pick_peer = index[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q         <= 1'b0;
+      stage_valid_q  <= 1'b0;
+      stage_moving_q <= 1'b0;
+    end else begin
+      pick_q <= pick;
+      if (pick_q) begin
+        stage_valid_q <= 1'b1;
+      end else if (stage_load_i || stage_drop_i || stage_moving_q) begin
+        stage_valid_q <= 1'b0;
+      end
+      stage_moving_q <= stage_move_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      pick_peer_q <= pick_peer;
+    end
+    if (pick_q) begin
+      stage_peer_q  <= pick_peer_q;
+      stage_front_q <= head_rd;
+    end
+  end
+
+  assign stage_valid_o  = stage_valid_q;
+  assign stage_moving_o = stage_moving_q;
+  assign stage_peer_o   = stage_peer_q;
+  assign stage_front_o  = stage_front_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Appends
+  // ---------------------------------------------------------------------------------------------
+
+  // The tail RAM was read in the pop cycle. An append to the same list in that cycle had not
+  // written it yet, so its entry is taken instead.
+  logic last_append_q;
+  peer_t last_peer_q;
+  rq_entry_t last_entry_q;
+  rq_entry_t tail_rd;
+  logic stage_leaves;
+  logic refill_valid_q;
+  peer_t refill_peer_q;
+  rq_entry_t refill_entry_q;
+  logic leaving_tail;
+
+  assign append_tail_o = (last_append_q && last_peer_q == append_peer_i) ? last_entry_q : tail_rd;
+  assign stage_leaves = stage_load_i || stage_move_i;
+
+  // An old tail that has left the list, or leaves it now, means the list holds nothing else, so
+  // the append starts the list afresh and the refill of that list is dropped
+  assign leaving_tail =
+      (refill_valid_q && refill_peer_q == append_peer_i && append_tail_o == refill_entry_q) ||
+      (stage_leaves && stage_peer_q == append_peer_i && append_tail_o == stage_front_q.entry);
+  assign append_direct_o = !nonempty_q[append_peer_i] || leaving_tail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_append_q <= 1'b0;
+    end else begin
+      last_append_q <= append_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (append_i) begin
+      last_peer_q  <= append_peer_i;
+      last_entry_q <= append_front_i.entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Refills
+  // ---------------------------------------------------------------------------------------------
+
+  // The read comes back in the next cycle with the tail of the same list. A leaving entry that is
+  // still the tail empties the list. Appends of the read cycle that found it as their tail have
+  // dropped the refill already, and the read cycle has no class pop, so no deferral appends in
+  // the compare cycle.
+  logic fetch_q;
+  logic refill_done;
+  logic refill_empty;
+  logic refill_write;
+  logic direct_write;
+
+  assign refill_want_o = refill_valid_q && !fetch_q;
+  assign refill_entry_o = refill_entry_q;
+  assign direct_write = append_i && append_direct_o;
+  assign refill_empty = tail_rd == refill_entry_q;
+  assign refill_done = fetch_q && refill_valid_q;
+
+  // The head RAM has one write port, and a refill that meets an append to an empty list reads
+  // again later
+  assign refill_write = refill_done && !refill_empty && !direct_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q        <= 1'b0;
+      refill_valid_q <= 1'b0;
+    end else begin
+      fetch_q <= refill_gnt_i;
+      if (stage_leaves && !(direct_write && append_peer_i == stage_peer_q)) begin
+        refill_valid_q <= 1'b1;
+      end else if ((direct_write && refill_valid_q && append_peer_i == refill_peer_q) ||
+                   (refill_done && (refill_empty || !direct_write))) begin
+        refill_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_leaves) begin
+      refill_peer_q  <= stage_peer_q;
+      refill_entry_q <= stage_front_q.entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // List state and RAMs
+  // ---------------------------------------------------------------------------------------------
+
+  logic head_wr_en;
+  peer_t head_wr_peer;
+  front_t head_wr;
+
+  always_comb begin
+    nonempty_d = nonempty_q;
+    ready_d = ready_q;
+    front_cls_d = front_cls_q;
+    head_wr_en = 1'b0;
+    head_wr_peer = append_peer_i;
+    head_wr = append_front_i;
+
+    // Refill
+    if (refill_done && refill_empty) begin
+      nonempty_d[refill_peer_q] = 1'b0;
+    end
+    if (refill_write) begin
+      head_wr_en = 1'b1;
+      head_wr_peer = refill_peer_q;
+      head_wr = '{entry: link_rd_i.next, info: link_rd_i.info, cls: link_rd_i.cls,
+                  dir: link_rd_i.dir};
+      ready_d[refill_peer_q] = 1'b1;
+      front_cls_d[refill_peer_q] = link_rd_i.cls;
+    end
+
+    // Front leaving
+    if (stage_leaves) begin
+      ready_d[stage_peer_q] = 1'b0;
+    end
+
+    // Append to an empty list
+    if (direct_write) begin
+      head_wr_en = 1'b1;
+      head_wr_peer = append_peer_i;
+      head_wr = append_front_i;
+      nonempty_d[append_peer_i] = 1'b1;
+      ready_d[append_peer_i] = 1'b1;
+      front_cls_d[append_peer_i] = append_front_i.cls;
+    end else if (append_i) begin
+      nonempty_d[append_peer_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonempty_q <= '0;
+      ready_q    <= '0;
+    end else begin
+      nonempty_q <= nonempty_d;
+      ready_q    <= ready_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    front_cls_q <= front_cls_d;
+  end
+
+  tl_ram_1r1w #(
+      .Width     ($bits(front_t)),
+      .Depth     (NumPeers),
+      .ForceMacro(1'b1)
+  ) u_head_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (head_wr_en),
+      .wr_addr_i(head_wr_peer),
+      .wr_data_i(head_wr),
+      .rd_en_i  (pick),
+      .rd_addr_i(pick_peer),
+      .rd_data_o(head_rd)
+  );
+
+  tl_ram_1r1w #(
+      .Width     (RqEntryWidth),
+      .Depth     (NumPeers),
+      .ForceMacro(1'b1)
+  ) u_tail_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (append_i),
+      .wr_addr_i(append_peer_i),
+      .wr_data_i(append_front_i.entry),
+      .rd_en_i  (tail_rd_en_i || refill_gnt_i),
+      .rd_addr_i(refill_gnt_i ? refill_peer_q : tail_rd_peer_i),
+      .rd_data_o(tail_rd)
+  );
+
+  assign refill_busy_o = refill_valid_q;
+  assign busy_o = (nonempty_q != '0) || stage_valid_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+
+  `TL_ASSERT(OneTailRead_A, !(tail_rd_en_i && refill_gnt_i))
+  `TL_ASSERT(OneHeadWrite_A, !(refill_write && direct_write))
+  `TL_ASSERT(RefillGranted_A, refill_gnt_i |-> refill_want_o)
+  `TL_ASSERT(StageAction_A, $onehot0({stage_load_i, stage_move_i, stage_drop_i}))
+  `TL_ASSERT(StageActionValid_A,
+             stage_load_i || stage_move_i || stage_drop_i |-> stage_valid_q && !stage_moving_q)
+  `TL_ASSERT(PickWhileEmpty_A, pick |-> !stage_valid_q && !pick_q)
+  `TL_ASSERT(OneRefill_A, stage_leaves |-> !refill_valid_q)
+
+  for (genvar p = 0; p < NumPeers; p++) begin : g_list_checks
+    `TL_ASSERT(ReadyNonempty_A, ready_q[p] |-> nonempty_q[p])
+    `TL_ASSERT(StagedReady_A, stage_valid_q && stage_peer_q == peer_t'(p) && !stage_moving_q
+                                 |-> ready_q[p])
+    `TL_ASSERT(RefillNotReady_A,
+               refill_valid_q && refill_peer_q == peer_t'(p) |-> !ready_q[p] && nonempty_q[p])
+  end
+
+endmodule
