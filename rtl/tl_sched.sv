@@ -244,6 +244,11 @@ module tl_sched
   class_mask_t class_held;
   class_mask_t class_stalled;
   logic [NumPortLists-1:0] defer_sent;
+  logic [1:0] sent_valid;
+  port_t [1:0] sent_port;
+  dir_e [1:0] sent_dir;
+  axi_id_t [1:0] sent_id;
+  logic [NumClasses-1:0][NumDirs-1:0] id_held;
   logic [NumPortLists-1:0] port_stalling;
   rq_ret_head_t ret_head;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -280,6 +285,10 @@ module tl_sched
       .port_busy_i      (port_busy_i),
       .port_drain_i     (port_drain_i),
       .defer_sent_i     (defer_sent),
+      .sent_valid_i     (sent_valid),
+      .sent_port_i      (sent_port),
+      .sent_dir_i       (sent_dir),
+      .sent_id_i        (sent_id),
       .port_stalling_i  (port_stalling),
       .ret_head_i       (ret_head.head),
       .ret_dir_i        (ret_head.dir),
@@ -299,6 +308,7 @@ module tl_sched
       .live_o           (live),
       .port_busy_o      (head_busy),
       .port_held_o      (port_held),
+      .id_held_o        (id_held),
       .active_o         (active),
       .class_held_o     (class_held),
       .class_stalled_o  (class_stalled),
@@ -371,6 +381,7 @@ module tl_sched
   logic watchdog_go;
   logic ret_go;
   logic defer_go;
+  logic defer_for_port;
   logic side_go;
   logic [NumClasses-1:0][NumDirs-1:0] deferrable;
   class_t defer_cls;
@@ -401,6 +412,7 @@ module tl_sched
       .head_i         (head),
       .port_held_i    (port_held),
       .head_busy_i    (head_busy),
+      .id_held_i      (id_held),
       .port_busy_i    (port_busy_i),
       .port_take_i    (port_take_i),
       .defer_ok_i     (defer_ok_i),
@@ -410,10 +422,15 @@ module tl_sched
       .under_cc_i     (under_cc),
       .deferrable_o   (deferrable),
       .go_o           (defer_go),
+      .for_port_o     (defer_for_port),
       .cls_o          (defer_cls),
       .dir_o          (defer_dir),
       .head_o         (defer_head),
       .sent_o         (defer_sent),
+      .sent_valid_o   (sent_valid),
+      .sent_port_o    (sent_port),
+      .sent_dir_o     (sent_dir),
+      .sent_id_o      (sent_id),
       .stalling_o     (port_stalling),
       .class_limited_o(class_limited_o)
   );
@@ -648,7 +665,7 @@ module tl_sched
 
   always_comb begin
     side_grant.valid = 1'b1;
-    side_grant.kind = ret_go ? GrantReturn : GrantDefer;
+    side_grant.kind = ret_go ? GrantReturn : defer_for_port ? GrantDeferPort : GrantDefer;
     side_grant.cls = ret_go ? ret_head.cls : defer_cls;
     side_grant.dir = ret_go ? ret_head.dir : defer_dir;
     side_grant.stream = ret_go && ret_stream;

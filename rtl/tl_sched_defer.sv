@@ -1,8 +1,9 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
 // grows while its port holds a due head and shrinks while the port takes responses, and a head
 // held by its port is deferrable once that age reaches PORT_WAIT, or at once while its port list
-// is busy and not draining. We pick one deferrable head per cycle round robin, and we keep our
-// own deferral for the cycle before the request queue's busy flags show it.
+// is busy and not draining. A head that must go behind deferred requests of its ID is deferrable
+// as well. We pick one deferrable head per cycle round robin, and we keep our own deferrals of
+// the two cycles before the request queue's flags show them.
 
 `include "tl_assert.svh"
 
@@ -28,6 +29,7 @@ module tl_sched_defer
     input rq_head_t [  NumClasses-1:0][1:0] head_i,
     input logic     [  NumClasses-1:0][1:0] port_held_i,
     input logic     [  NumClasses-1:0][1:0] head_busy_i,
+    input logic     [  NumClasses-1:0][1:0] id_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
     input logic     [NumPortLists-1:0]      port_take_i,
 
@@ -39,10 +41,15 @@ module tl_sched_defer
 
     output logic     [NumClasses-1:0][1:0] deferrable_o,
     output logic                           go_o,
+    output logic                           for_port_o,
     output class_t                         cls_o,
     output dir_e                           dir_o,
     output rq_head_t                       head_o,
     output logic     [NumPortLists-1:0]    sent_o,
+    output logic     [             1:0]    sent_valid_o,
+    output port_t    [             1:0]    sent_port_o,
+    output dir_e     [             1:0]    sent_dir_o,
+    output axi_id_t  [             1:0]    sent_id_o,
     output logic     [NumPortLists-1:0]    stalling_o,
     output logic     [  NumClasses-1:0]    class_limited_o
 );
@@ -123,7 +130,7 @@ module tl_sched_defer
   // the grant path only sees a flag.
   localparam int unsigned TakeDrop = 8;
 
-  logic [NumPortLists-1:0] sent_q;
+  logic [NumPortLists-1:0] sent;
   logic [NumPortLists-1:0] list_busy;
   logic [NumPortLists-1:0] busy_q;
   logic [NumPortLists-1:0] stalled;
@@ -136,7 +143,7 @@ module tl_sched_defer
   cycles_t [NumPortLists-1:0] age_q;
   cycles_t [NumPortLists-1:0] age_d;
 
-  assign list_busy = port_busy_i | sent_q;
+  assign list_busy = port_busy_i | sent;
   assign restart = busy_q & ~list_busy;
   assign reached = reached_q & ~restart;
 
@@ -186,6 +193,7 @@ module tl_sched_defer
   // ---------------------------------------------------------------------------
 
   head_mask_t deferrable;
+  head_mask_t for_port;
   head_mask_t above_q;
   head_mask_t onehot;
   logic go;
@@ -196,8 +204,9 @@ module tl_sched_defer
       int unsigned dir;
       cls = index / NumDirs;
       dir = index % NumDirs;
-      deferrable[index] = head_busy_i[cls][dir] ||
+      for_port[index] = head_busy_i[cls][dir] ||
           (port_held_i[cls][dir] && reached[NumDirs*int'(head_i[cls][dir].port)+dir]);
+      deferrable[index] = for_port[index] || id_held_i[cls][dir];
     end
     onehot = (deferrable & above_q) != '0 ? lowest_one(deferrable & above_q) :
         lowest_one(deferrable);
@@ -226,30 +235,55 @@ module tl_sched_defer
   assign go = defer_ok_i && !refill_req_i && !slot_taken_i && deferrable != '0;
   assign deferrable_o = deferrable;
   assign go_o = go;
+  assign for_port_o = (onehot & for_port) != '0;
 
   // ---------------------------------------------------------------------------
-  // Deferral in flight and class limits
+  // Deferrals in flight and class limits
   // ---------------------------------------------------------------------------
 
+  // The request queue appends a deferral two cycles after its grant and shows it in its flags
+  // from the cycle after that. Until then we mark the port list busy ourselves for a deferral
+  // made for its port, and hold back heads of the deferred head's port, direction and ID.
+  typedef struct packed {
+    logic    valid;
+    logic    for_port;
+    port_t   port;
+    dir_e    dir;
+    axi_id_t id;
+  } sent_t;
+
+  sent_t [1:0] sent_q;
   logic [NumClasses-1:0] class_limited_q;
-
-  // The request queue appends a deferral in the next cycle and shows it as busy in the one
-  // after, so for that one cycle we mark the port list busy ourselves.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_q          <= '0;
       class_limited_q <= '0;
     end else begin
-      sent_q <= '0;
-      if (go) begin
-        sent_q[{head_o.port, dir_o}] <= 1'b1;
-      end
-      class_limited_q <= fifo_mode_i ? '0 : ~(under_max_i & under_cc_i);
+      sent_q[0].valid    <= go;
+      sent_q[0].for_port <= go && for_port_o;
+      sent_q[0].port     <= head_o.port;
+      sent_q[0].dir      <= dir_o;
+      sent_q[0].id       <= head_o.id;
+      sent_q[1]          <= sent_q[0];
+      class_limited_q    <= fifo_mode_i ? '0 : ~(under_max_i & under_cc_i);
     end
   end
 
-  assign sent_o = sent_q;
+  always_comb begin
+    sent = '0;
+    for (int unsigned stage = 0; stage < 2; stage++) begin
+      sent_valid_o[stage] = sent_q[stage].valid;
+      sent_port_o[stage]  = sent_q[stage].port;
+      sent_dir_o[stage]   = sent_q[stage].dir;
+      sent_id_o[stage]    = sent_q[stage].id;
+      if (sent_q[stage].for_port) begin
+        sent[{sent_q[stage].port, sent_q[stage].dir}] = 1'b1;
+      end
+    end
+  end
+
+  assign sent_o = sent;
   assign stalling_o = stalling_q & ~restart;
   assign class_limited_o = class_limited_q;
 
@@ -259,8 +293,9 @@ module tl_sched_defer
 
   `TL_ASSERT(DeferHeadValid_A, go |-> head_o.valid)
   `TL_ASSERT(DeferOneHot_A, $onehot0(onehot))
-  `TL_ASSERT(DeferHeldOrBusy_A, go |-> (onehot & head_busy_i) != '0 ||
+  `TL_ASSERT(DeferHeldOrBusy_A, go && for_port_o |-> (onehot & head_busy_i) != '0 ||
              reached[NumDirs*int'(head_o.port)+int'(dir_o)])
+  `TL_ASSERT(DeferForReason_A, go && !for_port_o |-> (onehot & id_held_i) != '0)
   for (genvar list = 0; list < NumPortLists; list++) begin : gen_list_assert
     `TL_ASSERT(AgeRestart_A, restart[list] |=> age_q[list] == '0 && !reached_q[list] ||
                cfg_i.port_wait == '0)

@@ -35,6 +35,10 @@ module tl_sched_heads
     input logic         [NumPortLists-1:0] port_busy_i,
     input logic         [NumPortLists-1:0] port_drain_i,
     input logic         [NumPortLists-1:0] defer_sent_i,
+    input logic         [             1:0] sent_valid_i,
+    input port_t        [             1:0] sent_port_i,
+    input dir_e         [             1:0] sent_dir_i,
+    input axi_id_t      [             1:0] sent_id_i,
     input logic         [NumPortLists-1:0] port_stalling_i,
     // The returned head is granted without its port's caps, and its cost is charged elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -59,6 +63,7 @@ module tl_sched_heads
     output logic         [NumClasses-1:0][1:0] live_o,
     output logic         [NumClasses-1:0][1:0] port_busy_o,
     output logic         [NumClasses-1:0][1:0] port_held_o,
+    output logic         [NumClasses-1:0][1:0] id_held_o,
     output logic         [NumClasses-1:0]      active_o,
     output logic         [NumClasses-1:0]      class_held_o,
     output logic         [NumClasses-1:0]      class_stalled_o,
@@ -103,6 +108,7 @@ module tl_sched_heads
   logic [NumClasses-1:0][NumDirs-1:0] port_busy;
   logic [NumClasses-1:0][NumDirs-1:0] port_held;
   logic [NumClasses-1:0][NumDirs-1:0] port_stalling;
+  logic [NumClasses-1:0][NumDirs-1:0] id_held;
   logic inflight_read;
   logic inflight_write;
   logic inflight_shared;
@@ -126,6 +132,9 @@ module tl_sched_heads
         logic cap_ok;
         logic write_cap_ok;
         logic oldest;
+        logic sent_head;
+        logic sent_next;
+        logic port_free;
         logic [$clog2(NumPortLists)-1:0] list;
 
         // The list popped at the end of this cycle shows the entry behind its head
@@ -138,8 +147,21 @@ module tl_sched_heads
             {head_i[cls][dir].port, 1'(dir)};
         port_busy[cls][dir] = head[cls][dir].valid && (port_busy_i[list] || defer_sent_i[list]) &&
             !port_drain_i[list];
-        live[cls][dir] = head[cls][dir].valid && !port_busy_i[list] && !defer_sent_i[list] &&
+
+        // Our deferrals that the flags do not show yet hold back later heads of their ID
+        sent_head = 1'b0;
+        sent_next = 1'b0;
+        for (int unsigned stage = 0; stage < 2; stage++) begin
+          sent_head |= sent_valid_i[stage] && sent_dir_i[stage] == dir_e'(dir) &&
+              head_i[cls][dir].port == sent_port_i[stage] && head_i[cls][dir].id == sent_id_i[stage];
+          sent_next |= sent_valid_i[stage] && sent_dir_i[stage] == dir_e'(dir) &&
+              head_next_i[cls][dir].port == sent_port_i[stage] &&
+              head_next_i[cls][dir].id == sent_id_i[stage];
+        end
+        port_free = head[cls][dir].valid && !port_busy_i[list] && !defer_sent_i[list] &&
             !port_drain_i[list];
+        id_held[cls][dir] = port_free && (use_next[cls][dir] ? sent_next : sent_head);
+        live[cls][dir] = port_free && !id_held[cls][dir];
         port_stalling[cls][dir] = port_stalling_i[list];
 
         fit = head_fit_i[cls][dir];
@@ -417,6 +439,7 @@ module tl_sched_heads
   assign live_o          = live;
   assign port_busy_o     = port_busy;
   assign port_held_o     = port_held;
+  assign id_held_o       = id_held;
   assign active_o        = active;
   assign class_held_o    = class_held;
   assign class_stalled_o = class_stalled;

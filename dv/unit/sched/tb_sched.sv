@@ -157,12 +157,12 @@ module tb_sched;
   entry_t lists[NumClasses][NumDirs][$];
   longint unsigned next_seq;
 
-  // Port lists, the returned-head register and the deferral that is appended a cycle late
+  // Port lists, the returned-head register and the deferrals that are appended two cycles late
   parked_t port_lists[NumPortLists][$];
   bit ret_valid;
   parked_t ret_entry;
-  bit append_valid;
-  parked_t append_entry;
+  bit append_valid[2];
+  parked_t append_entry[2];
   int unsigned load_next;
 
   function automatic int unsigned lines_of(int unsigned offset, int unsigned bytes);
@@ -197,7 +197,9 @@ module tb_sched;
     end
     for (int dir = 0; dir < NumDirs; dir++) count += port_lists[2*port+dir].size();
     count += ret_valid && ret_entry.entry.head.port == port;
-    count += append_valid && append_entry.entry.head.port == port;
+    for (int stage = 0; stage < 2; stage++) begin
+      count += append_valid[stage] && append_entry[stage].entry.head.port == port;
+    end
     return count;
   endfunction
 
@@ -420,9 +422,31 @@ module tb_sched;
   bit model_stalling[NumPortLists];
   bit model_busy[NumPortLists];
 
-  // Our own deferral of the previous cycle, which the busy flags do not show yet
-  bit sent_valid;
-  int sent_list;
+  // Our own deferrals of the two cycles before, which the busy flags do not show yet. Stage 0
+  // is the deferral of the previous cycle.
+  typedef struct {
+    bit valid;
+    bit for_port;
+    int list;
+    port_t port;
+    int dir;
+    axi_id_t id;
+  } sent_t;
+
+  sent_t sent[2];
+
+  function automatic bit sent_busy(int list);
+    return (sent[0].for_port && sent[0].list == list) || (sent[1].for_port && sent[1].list == list);
+  endfunction
+
+  function automatic bit sent_id_match(rq_head_t entry, int dir);
+    bit match = 0;
+    for (int stage = 0; stage < 2; stage++) begin
+      match |= sent[stage].valid && sent[stage].dir == dir && sent[stage].port == entry.port &&
+          sent[stage].id == entry.id;
+    end
+    return match;
+  endfunction
 
   // What the registered outputs must show in the next cycle
   bit expect_limited[NumClasses];
@@ -446,6 +470,7 @@ module tb_sched;
   longint unsigned return_floor_grants;
   longint unsigned room_wait_writes;
   longint unsigned busy_deferrals;
+  longint unsigned id_deferrals;
   longint unsigned wait_deferrals;
   longint unsigned exact_wait_deferrals;
   longint unsigned class_deferrals[NumClasses];
@@ -480,7 +505,8 @@ module tb_sched;
     end
     model_applied  = 0;
     expect_applied = 0;
-    sent_valid = 0;
+    sent[0] = '{default: 0};
+    sent[1] = '{default: 0};
     expect_status = '0;
   endtask
 
@@ -511,6 +537,8 @@ module tb_sched;
     bit valid[NumClasses][NumDirs];
     bit live[NumClasses][NumDirs];
     bit busy_head[NumClasses][NumDirs];
+    bit id_held[NumClasses][NumDirs];
+    bit for_port[NumClasses][NumDirs];
     bit held[NumClasses][NumDirs];
     bit ok[NumClasses][NumDirs];
     bit usable[NumClasses][NumDirs];
@@ -590,7 +618,7 @@ module tb_sched;
     // A port list that empties after a busy spell restarts its age, and its registered flags
     // no longer count
     for (int list = 0; list < NumPortLists; list++) begin
-      list_busy[list] = port_busy[list] || (sent_valid && sent_list == list);
+      list_busy[list] = port_busy[list] || sent_busy(list);
       restart[list] = model_busy[list] && !list_busy[list];
       reached[list] = model_reached[list] && !restart[list];
       stalling[list] = model_stalling[list] && !restart[list];
@@ -602,6 +630,7 @@ module tb_sched;
       for (int dir = 0; dir < NumDirs; dir++) begin
         valid[cls][dir] = lists[cls][dir].size() != 0;
         busy_head[cls][dir] = 0;
+        id_held[cls][dir] = 0;
         live[cls][dir] = 0;
         held[cls][dir] = 0;
         if (valid[cls][dir]) begin
@@ -610,9 +639,10 @@ module tb_sched;
           bit busy;
           entry = lists[cls][dir][0].head;
           list = list_of(entry, dir);
-          busy = port_busy[list] || (sent_valid && sent_list == list);
+          busy = port_busy[list] || sent_busy(list);
           busy_head[cls][dir] = busy && !port_drain[list];
-          live[cls][dir] = !busy && !port_drain[list];
+          id_held[cls][dir] = !busy && !port_drain[list] && sent_id_match(entry, dir);
+          live[cls][dir] = !busy && !port_drain[list] && !id_held[cls][dir];
           held[cls][dir] = live[cls][dir] && !cap_fits(entry, dir);
         end
         ok[cls][dir] = live[cls][dir] && status[cls][dir].tag_ok && status[cls][dir].room_ok;
@@ -749,8 +779,9 @@ module tb_sched;
             u_sched.under_cc[cls] && live[cls][dir] &&
             (model_deficit[cls] >= lists[cls][dir][0].head.cost ||
              (strict && model_group[cls] != scope_group)));
-        deferrable[cls][dir] = busy_head[cls][dir] ||
+        for_port[cls][dir] = busy_head[cls][dir] ||
             (held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]);
+        deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir];
         any_deferrable |= deferrable[cls][dir];
       end
     end
@@ -816,17 +847,23 @@ module tb_sched;
         end
         ret_cls_granted = ret_entry.cls;
       end
-    end else if (grant.valid === 1'b1 && grant.kind == GrantDefer) begin
+    end else if (grant_defers(grant) === 1'b1) begin
       if (!defer_go) fail("deferral out of its level");
       if (!deferrable[grant.cls][grant.dir]) begin
         fail($sformatf("deferral of class %0d dir %0d, which is not deferrable", grant.cls,
                        grant.dir));
       end else begin
+        if ((grant.kind == GrantDeferPort) != for_port[grant.cls][grant.dir]) begin
+          fail($sformatf("deferral of class %0d dir %0d as %s", grant.cls, grant.dir,
+                         grant.kind.name()));
+        end
         if (u_sched.grant_head !== lists[grant.cls][grant.dir][0].head) fail("deferred head differs");
         deferred_cls = grant.cls;
         deferred_dir = grant.dir;
         if (busy_head[grant.cls][grant.dir]) begin
           busy_deferrals++;
+        end else if (id_held[grant.cls][grant.dir]) begin
+          id_deferrals++;
         end else begin
           wait_deferrals++;
           exact_wait_deferrals +=
@@ -928,8 +965,8 @@ module tb_sched;
     // Registered outputs of the next cycle
     expect_status = '0;
     if (grant.valid === 1'b1) begin
-      expect_status.valid = grant.kind != GrantDefer;
-      expect_status.defer = grant.kind == GrantDefer;
+      expect_status.valid = grant_sends(grant);
+      expect_status.defer = grant_defers(grant);
       expect_status.cls = grant.cls;
       expect_status.dir = grant.dir;
       expect_status.bytes = u_sched.grant_head.cost;
@@ -1113,12 +1150,16 @@ module tb_sched;
     last_valid = 0;
     last_pop = 0;
     last_defer = 0;
-    sent_valid = 0;
+    sent[1] = sent[0];
+    sent[0] = '{default: 0};
     ret_was_empty = !ret_valid;
-    if (append_valid) begin
-      port_lists[list_of(append_entry.entry.head, append_entry.dir)].push_back(append_entry);
-      append_valid = 0;
+    if (append_valid[1]) begin
+      port_lists[list_of(append_entry[1].entry.head, append_entry[1].dir)].push_back(
+          append_entry[1]);
     end
+    append_valid[1] = append_valid[0];
+    append_entry[1] = append_entry[0];
+    append_valid[0] = 0;
     if (taken_valid) begin
       rq_head_t granted;
       if (taken_kind == GrantReturn) begin
@@ -1126,16 +1167,17 @@ module tb_sched;
         ret_valid = 0;
       end else begin
         granted = lists[taken_cls][taken_dir][0].head;
-        append_entry = '{entry: lists[taken_cls][taken_dir][0], cls: taken_cls, dir: taken_dir};
-        void'(lists[taken_cls][taken_dir].pop_front());
-        if (taken_kind == GrantDefer) begin
-          append_valid = 1;
+        if (taken_kind inside {GrantDefer, GrantDeferPort}) begin
+          append_valid[0] = 1;
+          append_entry[0] = '{entry: lists[taken_cls][taken_dir][0], cls: taken_cls, dir: taken_dir};
           last_defer = 1;
-          sent_valid = 1;
-          sent_list = list_of(granted, taken_dir);
+          sent[0] = '{valid: 1, for_port: taken_kind == GrantDeferPort,
+                      list: list_of(granted, taken_dir), port: granted.port, dir: taken_dir,
+                      id: granted.id};
         end else begin
           take_resources(granted, taken_dir);
         end
+        void'(lists[taken_cls][taken_dir].pop_front());
         last_pop = 1;
         last_cls = taken_cls;
         last_dir = taken_dir;
@@ -1236,6 +1278,7 @@ module tb_sched;
     return_floor_grants = 0;
     room_wait_writes = 0;
     busy_deferrals = 0;
+    id_deferrals = 0;
     wait_deferrals = 0;
     exact_wait_deferrals = 0;
     hold_cycles = 0;
@@ -1474,7 +1517,7 @@ module tb_sched;
   endfunction
 
   always @(negedge clk) begin
-    if (running && grant.valid === 1'b1 && grant.kind != GrantDefer && link_active && trk_ready) begin
+    if (running && grant.valid === 1'b1 && !grant_defers(grant) && link_active && trk_ready) begin
       grants_seen[grant.cls]++;
     end
   end
@@ -1579,9 +1622,9 @@ module tb_sched;
   // exactly at PORT_WAIT and the heads behind it follow onto the port list at once, in DRR,
   // strict-priority and FIFO mode. The port runs again between the modes, so its lists drain.
   task automatic report_deferrals(string label);
-    $display("DEFER %s: %0d at PORT_WAIT (%0d exactly), %0d behind a busy list, %0d returned, %0d grants in %0d cycles",
-             label, wait_deferrals, exact_wait_deferrals, busy_deferrals, return_grants,
-             total_grants(), measured_cycles);
+    $display("DEFER %s: %0d at PORT_WAIT (%0d exactly), %0d behind a busy list, %0d behind their ID, %0d returned, %0d grants in %0d cycles",
+             label, wait_deferrals, exact_wait_deferrals, busy_deferrals, id_deferrals,
+             return_grants, total_grants(), measured_cycles);
   endtask
 
   task automatic check_port_deferrals(string label);
@@ -1602,7 +1645,7 @@ module tb_sched;
       class_ports[cls][0] = 0;
     end
     while (busy && waited < 20000) begin
-      busy = ret_valid || append_valid;
+      busy = ret_valid || append_valid[0] || append_valid[1];
       for (int list = 0; list < NumPortLists; list++) busy |= port_lists[list].size() != 0;
       run_cycles(1);
       waited++;
@@ -1918,7 +1961,7 @@ module tb_sched;
     defer_ok_percent = 100;
     refill_percent = 0;
     ret_valid = 0;
-    append_valid = 0;
+    append_valid = '{0, 0};
     for (int list = 0; list < NumPortLists; list++) begin
       take_now[list] = 0;
       last_take[list] = 0;
