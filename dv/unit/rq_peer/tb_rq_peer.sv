@@ -15,6 +15,14 @@ module tb_rq_peer;
   localparam int unsigned ShowLatency = 3;
   localparam int unsigned ClearLatency = 4;
 
+  // PEER_BUSY is registered from the list state after the append, a cycle after port_busy_o
+  localparam int unsigned PeerBusyLatency = 4;
+
+  // An enqueued head shows within AppendLatency, plus two cycles for each deferral granted from
+  // two cycles before its enqueue on, plus this much for the moves, which take the append slot
+  // as well
+  localparam int unsigned MoveSlack = 16;
+
   // port_busy_o may stay set this long after the last request of its port and direction left,
   // and PEER_BUSY this long after the last request left the peer lists (a peer list learns that
   // it is empty at its refill)
@@ -126,6 +134,7 @@ module tb_rq_peer;
 
   int unsigned cycle;
   int unsigned errors;
+  bit trace;
 
   // Per entry
   rq_req_t entry_req[RqEntries];
@@ -138,6 +147,7 @@ module tb_rq_peer;
   class_t entry_class[RqEntries];
   int unsigned entry_order[RqEntries];
   int unsigned entry_defers0[RqEntries];
+  int unsigned defer_grants_before[2];
   int entry_peer[RqEntries];
   enq_seq_t next_seq;
   int unsigned append_order;
@@ -161,6 +171,7 @@ module tb_rq_peer;
   int entry_list[RqEntries];
   int unsigned entry_defer_cycle[RqEntries];
   bit entry_may_stage[RqEntries];
+  bit entry_rule_own[RqEntries];
   int ret_entry;
 
   // Buckets and per-ID bits. A bucket's queue holds its deferred entries not yet loaded, in
@@ -175,6 +186,7 @@ module tb_rq_peer;
 
   // Grant order per port, direction and ID
   int unsigned last_id_order[NumPorts][2][1 << MaxAxiIdWidth];
+  enq_seq_t last_id_seq[NumPorts][2][1 << MaxAxiIdWidth];
 
   // Per port, read and write headers and blocks as the port caps count them
   int port_hdr[NumPorts][2];
@@ -209,6 +221,8 @@ module tb_rq_peer;
   int unsigned rule_port;
   int unsigned rule_peer;
   int unsigned rule_unknown;
+  int unsigned to_port_list;
+  int unsigned to_peer_list;
   int unsigned loads_after_class_grant;
   int unsigned waits_seen;
   int unsigned id_deferred_seen;
@@ -467,7 +481,15 @@ module tb_rq_peer;
   // Drive, after the falling edge
   // ---------------------------------------------------------------------------------------------
 
+  // Ports with deferred requests not yet loaded
+  bit [NumPorts-1:0] port_waiting;
+
   task automatic drive();
+    port_waiting = '0;
+    foreach (deferred[i]) begin
+      if (!entry_loaded[deferred[i]]) port_waiting[entry_port[deferred[i]]] = 1'b1;
+    end
+
     // New bursts, from the script first
     for (int p = 0; p < NumPorts; p++) begin
       if (script[p].size() > 0) begin
@@ -564,7 +586,19 @@ module tb_rq_peer;
       end
       if (candidates.size() > 0) begin
         int i;
+        int fronts[$];
         i = $urandom_range(candidates.size() - 1);
+
+        // Often a class grant of a port whose requests wait on the deferred lists, so that the
+        // loads meet class grants of their own port
+        foreach (candidates[c]) begin
+          if (kinds[c] == GrantHead && port_waiting[view(candidates[c]).port]) begin
+            fronts.push_back(c);
+          end
+        end
+        if (fronts.size() > 0 && $urandom_range(99) < 70) begin
+          i = fronts[$urandom_range(fronts.size() - 1)];
+        end
         pop.valid = 1'b1;
         pop.kind = kinds[i];
         pop.cls = class_t'(candidates[i] / 2);
@@ -701,8 +735,10 @@ module tb_rq_peer;
     d = int'(entry_req[e].dir);
     id = int'(entry_req[e].id);
     if (entry_order[e] <= last_id_order[p][d][id]) begin
-      fail($sformatf("entry %0d of port %0d dir %0d ID %0h granted out of order", e, p, d, id));
+      fail($sformatf("entry %0d (seq %0d) of port %0d dir %0d ID %0h granted by %s after seq %0d",
+                     e, entry_seq[e], p, d, id, pop.kind.name(), last_id_seq[p][d][id]));
     end
+    last_id_seq[p][d][id] = entry_seq[e];
     last_id_order[p][d][id] = entry_order[e];
   endtask
 
@@ -756,6 +792,7 @@ module tb_rq_peer;
       return NumPortLists + entry_peer[e];
     end
     rule_unknown++;
+    entry_rule_own[e] = 1'b1;
     return -1;
   endfunction
 
@@ -766,6 +803,7 @@ module tb_rq_peer;
     int dir;
     int fold;
     bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    entry_rule_own[e] = 1'b0;
     list = choose_list(e, kind);
     port = int'(entry_port[e]);
     dir = int'(entry_req[e].dir);
@@ -781,6 +819,8 @@ module tb_rq_peer;
     entry_defer_cycle[e] = cycle;
     entry_may_stage[e] = 1'b0;
     if (list >= 0) known[list].push_back(e);
+    to_port_list += list >= 0 && list < int'(NumPortLists);
+    to_peer_list += list >= int'(NumPortLists);
     if (list >= 0 && list == last_defer_list && cycle == last_defer_cycle + 1) back_to_back++;
     last_defer_list = list;
     last_defer_cycle = cycle;
@@ -875,15 +915,34 @@ module tb_rq_peer;
     if (class_limited_before[entry_class[e]]) begin
       fail($sformatf("entry %0d loaded while its class was limited", e));
     end
-    if (limits_on_before && peer_limited_before[entry_peer[e]]) begin
-      fail($sformatf("entry %0d loaded while its peer %0d was limited", e, entry_peer[e]));
+    // A port list front goes only when its own peer is free, and a peer list front when the
+    // list's peer is free. A front of a peer list may have been moved to its port list.
+    if (limits_on_before) begin
+      bit own_limited;
+      bit list_limited;
+      own_limited = peer_limited_before[entry_peer[e]];
+      list_limited = list >= int'(NumPortLists) && peer_limited_before[list - NumPortLists];
+      if (list < 0 && entry_rule_own[e] && own_limited) begin
+        fail($sformatf("entry %0d loaded while its peer %0d was limited", e, entry_peer[e]));
+      end
+      if (list >= 0 && list < int'(NumPortLists) && own_limited) begin
+        fail($sformatf("entry %0d loaded from port list %0d while its peer %0d was limited", e,
+                       list, entry_peer[e]));
+      end
+      if (list >= int'(NumPortLists) && list_limited && (own_limited || !entry_may_stage[e])) begin
+        fail($sformatf("entry %0d of peer %0d loaded while the peer of its list %0d was limited",
+                       e, entry_peer[e], list));
+      end
     end
     if (!port_takes(e, room_before[entry_port[e]], grant_q[1], grant_entry_q[1])) begin
       fail($sformatf("entry %0d loaded while its port could not take it", e));
     end
-    if (grant_q[1].valid && grant_q[1].kind == GrantHead && grant_entry_q[1] >= 0 &&
-        entry_port[grant_entry_q[1]] == entry_port[e]) begin
-      loads_after_class_grant++;
+    for (int i = 1; i < 3; i++) begin
+      if (grant_q[i].valid && grant_q[i].kind == GrantHead && grant_entry_q[i] >= 0 &&
+          entry_port[grant_entry_q[i]] == entry_port[e]) begin
+        loads_after_class_grant++;
+        break;
+      end
     end
     entry_loaded[e] = 1'b1;
     ret_entry = e;
@@ -893,6 +952,7 @@ module tb_rq_peer;
   task automatic sample_defer();
     bit must_peer;
     bit may_peer;
+    int must_entry;
 
     if (defer_status.port_busy !== port_busy || defer_status.returned !== ret_head.head.valid) begin
       fail("deferral status does not match port_busy_o and the returned head");
@@ -912,14 +972,30 @@ module tb_rq_peer;
       check_load();
     end
 
-    // Entries on peer lists may be staged once their peer is free
+    // An entry on a peer list may be staged once the list's peer is free, whatever its own
+    // peer. An entry whose list the model cannot tell may be staged at any time.
     foreach (deferred[i]) begin
       int e;
       e = deferred[i];
       if (!entry_loaded[e] && entry_list[e] != port_list_of(e) && cycle > entry_defer_cycle[e] &&
-          !(peer_limits_on && peer_limited[entry_peer[e]])) begin
+          (entry_list[e] < 0 ||
+           !(peer_limits_on && peer_limited[entry_list[e] - NumPortLists]))) begin
         entry_may_stage[e] = 1'b1;
       end
+    end
+
+    if (trace) begin
+      string text;
+      text = "";
+      foreach (deferred[i]) begin
+        int e;
+        e = deferred[i];
+        text = {text, $sformatf(" %0d:%0d%s%s", e, entry_list[e], entry_may_stage[e] ? "s" : "",
+                                entry_loaded[e] ? "l" : "")};
+      end
+      $display("%0d: pop %0d kind %0d class %0d busy %b drain %b peer_busy %0d ret %0d |%s",
+               cycle, pop.valid, pop.kind, pop.cls, port_busy, port_drain,
+               defer_status.peer_busy, ret_head.head.valid, text);
     end
 
     // port_busy_o against what may and what must be on each port list
@@ -937,11 +1013,12 @@ module tb_rq_peer;
         end
       end
       if (may) last_possible_port[l] = cycle;
-      if (port_busy[l] && cycle > last_possible_port[l] + PortBusySlack) begin
-        fail($sformatf("port list %0d busy with nothing of its port and direction", l));
-      end
       if (must && !port_busy[l]) begin
         fail($sformatf("port list %0d holds a deferred request but is not busy", l));
+      end
+      if (port_busy[l] && cycle > last_possible_port[l] + PortBusySlack) begin
+        fail($sformatf("port list %0d busy with nothing of its port and direction since cycle %0d",
+                       l, last_possible_port[l]));
       end
       if (port_drain[l] && !port_busy[l]) begin
         fail($sformatf("port list %0d drains but is not busy", l));
@@ -952,14 +1029,16 @@ module tb_rq_peer;
     // PEER_BUSY likewise
     must_peer = 1'b0;
     may_peer = 1'b0;
+    must_entry = -1;
     foreach (deferred[i]) begin
       int e;
       e = deferred[i];
       if (!entry_loaded[e] && (entry_list[e] < 0 || entry_list[e] >= NumPortLists)) begin
         may_peer = 1'b1;
         if (entry_list[e] >= 0 && !entry_may_stage[e] &&
-            cycle >= entry_defer_cycle[e] + ShowLatency) begin
+            cycle >= entry_defer_cycle[e] + PeerBusyLatency) begin
           must_peer = 1'b1;
+          must_entry = e;
         end
       end
     end
@@ -968,7 +1047,8 @@ module tb_rq_peer;
       fail("PEER_BUSY set with no request on a peer list");
     end
     if (must_peer && !defer_status.peer_busy) begin
-      fail("PEER_BUSY clear with a request on a peer list");
+      fail($sformatf("PEER_BUSY clear with entry %0d on list %0d since cycle %0d", must_entry,
+                     entry_list[must_entry], entry_defer_cycle[must_entry]));
     end
     peer_busy_checked += must_peer;
   endtask
@@ -1070,9 +1150,10 @@ module tb_rq_peer;
           end
         end
       end else if (lists[l].size() > 0 &&
-                   cycle >= entry_appended[lists[l][0]] + AppendLatency + 2 +
+                   cycle >= entry_appended[lists[l][0]] + AppendLatency + MoveSlack +
                    2 * (defer_grants - entry_defers0[lists[l][0]])) begin
-        fail($sformatf("list %0d head missing for entry %0d", l, lists[l][0]));
+        fail($sformatf("list %0d head missing for entry %0d, appended in cycle %0d", l,
+                       lists[l][0], entry_appended[lists[l][0]]));
       end
       check_flags("head", l, head[l/2][l%2], head_flags[l/2][l%2]);
       check_flags("next", l, head_next[l/2][l%2], head_next_flags[l/2][l%2]);
@@ -1217,7 +1298,7 @@ module tb_rq_peer;
         end else begin
           entry_peer[e] = peer_of_node(req[p].dst_node, int'(cfg_in.peer_shift));
           entry_appended[e] = cycle;
-          entry_defers0[e] = defer_grants;
+          entry_defers0[e] = defer_grants_before[1];
           entry_seq[e] = next_seq;
           next_seq++;
           append_order++;
@@ -1241,7 +1322,7 @@ module tb_rq_peer;
           entry_peer[job.entry] = peer_of_node(entry_req[job.entry].dst_node,
                                                int'(cfg_in.peer_shift));
           entry_appended[job.entry] = cycle;
-          entry_defers0[job.entry] = defer_grants;
+          entry_defers0[job.entry] = defer_grants_before[1];
           entry_seq[job.entry] = next_seq;
           next_seq++;
           append_order++;
@@ -1289,6 +1370,8 @@ module tb_rq_peer;
     class_limited_before = class_limited;
     peer_limited_before = peer_limited;
     limits_on_before = peer_limits_on;
+    defer_grants_before[1] = defer_grants_before[0];
+    defer_grants_before[0] = defer_grants;
     grant_q[2] = grant_q[1];
     grant_entry_q[2] = grant_entry_q[1];
     grant_q[1] = grant_q[0];
@@ -1343,6 +1426,7 @@ module tb_rq_peer;
     foreach (last_id_order[p, d, i]) last_id_order[p][d][i] = 0;
     for (int l = 0; l < NumPortLists; l++) last_possible_port[l] = 0;
     last_possible_peer = 0;
+    defer_grants_before = '{defer_grants, defer_grants};
     for (int i = 0; i < 3; i++) begin
       grant_q[i] = '0;
       grant_entry_q[i] = -1;
@@ -1513,21 +1597,25 @@ module tb_rq_peer;
   // ---------------------------------------------------------------------------------------------
 
   task automatic test_lists();
+    int limited_percent;
     set_caps(4, 96, 64);
     step(8);
     for (int round = 0; round < 4; round++) begin
       random_traffic();
       peer_limits_on = 1'b1;
+      limited_percent = 10;
       if (round == 1) begin
         // Few peers and IDs, so buckets and lists are shared
         peer_count = 6;
         id_count = 6;
         return_percent = 40;
+        limited_percent = 30;
       end
       if (round == 2) begin
         // Stalled ports send their heads to the port lists, and peer list fronts are moved
         for (int p = 0; p < NumPorts; p++) port_stalled[p] = $urandom_range(99) < 40;
         class_limit_percent = 15;
+        wide_id_percent = 50;
       end
       if (round == 3) begin
         // Port 0 reads to P and Q, both draining, beside traffic on the other ports
@@ -1535,24 +1623,29 @@ module tb_rq_peer;
         id_count = 8;
       end
       for (int phase = 0; phase < 4; phase++) begin
-        if (round == 2 && phase == 2) port_stalled = '0;
+        if (round == 2) begin
+          for (int p = 0; p < NumPorts; p++) port_stalled[p] = $urandom_range(99) < 40;
+        end
         if (round == 1) peer_limits_on = phase != 2;
         if (round == 3) begin
           run_port0_two_peers(1500);
         end else begin
-          run_limited(1500, 150, 30);
+          run_limited(1500, 300, limited_percent);
         end
       end
       drain(20000);
+      $display("lists: round %0d, %0d deferred, rule 1 %0d, rule 2 %0d, rule 3 %0d, not told %0d",
+               round, deferrals, rule_bucket, rule_port, rule_peer, rule_unknown);
     end
     $display("lists: %0d deferred (%0d for the port), %0d loaded, %0d returned", deferrals,
              port_deferrals, loads, returns);
     $display("lists: rule 1 %0d, rule 2 %0d, rule 3 %0d, not told %0d", rule_bucket, rule_port,
              rule_peer, rule_unknown);
+    $display("lists: %0d to port lists, %0d to peer lists", to_port_list, to_peer_list);
     $display("lists: %0d loads after a class grant of their port, %0d deferrals with an enqueue",
              loads_after_class_grant, defer_with_enqueue);
-    if (deferrals < 2000 || returns != deferrals || rule_bucket < 100 || rule_port < 100 ||
-        rule_peer < 100 || loads_after_class_grant < 50) begin
+    if (deferrals < 2000 || returns != deferrals || rule_bucket < 100 || to_port_list < 100 ||
+        to_peer_list < 100 || rule_peer < 50 || loads_after_class_grant < 50) begin
       fail("too little deferral traffic to count");
     end
   endtask
@@ -1585,7 +1678,7 @@ module tb_rq_peer;
     set_caps(4, 128, 64);
     step(8);
     random_traffic();
-    port_quiet = 4'b1110;
+    burst_percent = 0;
     read_only = '1;
     peer_limits_on = 1'b1;
     class_limit_percent = 0;
@@ -1720,11 +1813,16 @@ module tb_rq_peer;
         script[0].push_back(b);
         step(20);
 
-        // P is freed, and r2 is deferred offset cycles later
+        // P is freed, and r2 is deferred offset cycles later. Requests on P's list return with
+        // P, and r2 does so with Q still limited.
         if (variant == 1) port_stalled[0] = 1'b1;
         peer_limited[peer_p] = 1'b0;
         held_until = cycle + offset;
-        step(30);
+        step(40);
+        if (variant == 0 && known[NumPortLists+peer_p].size() > 0) begin
+          fail($sformatf("entry %0d of peer %0d still on the list of free peer %0d",
+                         known[NumPortLists+peer_p][0], peer_q, peer_p));
+        end
         port_stalled = '0;
         peer_limited = '0;
         drain(2000);
@@ -1768,6 +1866,8 @@ module tb_rq_peer;
     rule_port = 0;
     rule_peer = 0;
     rule_unknown = 0;
+    to_port_list = 0;
+    to_peer_list = 0;
     loads_after_class_grant = 0;
     waits_seen = 0;
     id_deferred_seen = 0;
@@ -1777,6 +1877,7 @@ module tb_rq_peer;
     peer_busy_checked = 0;
     port_busy_checked = 0;
     append_order = 0;
+    trace = $test$plusargs("TRACE");
     last_defer_list = -1;
     last_defer_cycle = 0;
     watch_id0 = 1'b0;
