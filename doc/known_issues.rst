@@ -30,12 +30,12 @@ Failing tests
        A read r2 (port 0, ID 0, same bucket, peer Q) is deferred for Q, and
        rule 1 appends it to P's list behind r1. When P is freed, r1 is loaded
        and granted, but r2 is staged and dropped again every three cycles for
-       as long as Q stays limited, although P's list counts as draining. The
-       chapter on per-peer congestion control has requests on a peer list
-       return with that list (the staged front is dropped when the list's peer
-       has become limited, and the wait bound depends on P's rate alone).
-       Meanwhile the heads of the bucket's IDs are ``id_waits`` and hold their
-       classes. The test fails in 3 of its 24 offsets, those in which r2 is
+       as long as Q stays limited, although P's list counts as draining. In
+       Per-peer congestion control (sections Per-ID state, Return and Wait
+       bound) requests on a peer list return with that list, the staged front
+       is dropped when the list's peer has become limited, and the wait bound
+       depends on P's rate alone. Meanwhile the heads of the bucket's IDs are
+       ``id_waits`` and hold their classes. The test fails in 3 of its 24 offsets, those in which r2 is
        deferred before r1 is granted.
 
 Missed targets and unmeasured figures

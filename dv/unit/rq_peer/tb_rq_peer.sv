@@ -225,6 +225,7 @@ module tb_rq_peer;
   int unsigned to_peer_list;
   int unsigned loads_after_class_grant;
   int unsigned waits_seen;
+  int unsigned waits_checked;
   int unsigned id_deferred_seen;
   int unsigned limited_seen;
   int unsigned defer_with_enqueue;
@@ -650,7 +651,9 @@ module tb_rq_peer;
   port_room_t room_before[NumPorts];
   logic [NumClasses-1:0] class_limited_before;
   logic [NumPeers-1:0] peer_limited_before;
+  logic [NumPeers-1:0] peer_limited_before2;
   logic limits_on_before;
+  logic limits_on_before2;
   grant_t grant_q[3];
   int grant_entry_q[3];
   bit ret_cleared;
@@ -694,6 +697,15 @@ module tb_rq_peer;
         int'(cycle) <= bit_cleared_at[port][dir][fold] + ClearLatency;
   endfunction
 
+  function automatic bit list_holds(int list);
+    for (int i = 0; i < known[list].size(); i++) begin
+      int e;
+      e = known[list][i];
+      if (!entry_may_stage[e] && cycle >= entry_defer_cycle[e] + PeerBusyLatency) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Flags of a shown head: peer_limited from the cycle before, the ID bit within its windows
   task automatic check_flags(string what, int l, rq_head_t h, head_flags_t f);
     bit any;
@@ -720,6 +732,25 @@ module tb_rq_peer;
     if (any && !bit_may(port, l % 2, fold)) begin
       fail($sformatf("%s head of list %0d (port %0d ID %0h) flagged %b with nothing deferred",
                      what, l, port, h.id, f));
+    end
+
+    // A head cannot wait for its bucket's peer list while that list holds a request that was
+    // never free to leave and the list's peer was limited in both cycles before. An empty list
+    // counts as draining.
+    if (any) begin
+      int bucket;
+      int list;
+      bucket = bucket_of(port, l % 2, h.id);
+      list = bucket_list[bucket];
+      if (bucket_count[bucket] > 0 && list >= int'(NumPortLists) && limits_on_before &&
+          limits_on_before2 && peer_limited_before[list - NumPortLists] &&
+          peer_limited_before2[list - NumPortLists] && list_holds(list)) begin
+        waits_checked++;
+        if (f.id_waits) begin
+          fail($sformatf("%s head of list %0d (port %0d ID %0h) waits for limited list %0d",
+                         what, l, port, h.id, list));
+        end
+      end
     end
     waits_seen += f.id_waits;
     id_deferred_seen += f.id_deferred;
@@ -1368,6 +1399,8 @@ module tb_rq_peer;
     ret_expected_known = !ret_cleared;
     for (int p = 0; p < NumPorts; p++) room_before[p] = port_room[p];
     class_limited_before = class_limited;
+    peer_limited_before2 = peer_limited_before;
+    limits_on_before2 = limits_on_before;
     peer_limited_before = peer_limited;
     limits_on_before = peer_limits_on;
     defer_grants_before[1] = defer_grants_before[0];
@@ -1439,7 +1472,9 @@ module tb_rq_peer;
     end
     class_limited_before = '0;
     peer_limited_before = '0;
+    peer_limited_before2 = '0;
     limits_on_before = 1'b0;
+    limits_on_before2 = 1'b0;
     port_room = '0;
     class_limited = '0;
     peer_limited = '0;
@@ -1645,6 +1680,7 @@ module tb_rq_peer;
     $display("lists: %0d loads after a class grant of their port, %0d deferrals with an enqueue",
              loads_after_class_grant, defer_with_enqueue);
     if (deferrals < 2000 || returns != deferrals || rule_bucket < 100 || to_port_list < 100 ||
+        waits_checked < 100 ||
         to_peer_list < 100 || rule_peer < 50 || loads_after_class_grant < 50) begin
       fail("too little deferral traffic to count");
     end
@@ -1870,6 +1906,7 @@ module tb_rq_peer;
     to_peer_list = 0;
     loads_after_class_grant = 0;
     waits_seen = 0;
+    waits_checked = 0;
     id_deferred_seen = 0;
     limited_seen = 0;
     defer_with_enqueue = 0;
@@ -1904,8 +1941,8 @@ module tb_rq_peer;
              returns);
     $display("flags seen: %0d id_waits, %0d id_deferred, %0d peer_limited", waits_seen,
              id_deferred_seen, limited_seen);
-    $display("busy checks: %0d of port lists, %0d of PEER_BUSY", port_busy_checked,
-             peer_busy_checked);
+    $display("busy checks: %0d of port lists, %0d of PEER_BUSY, %0d heads behind a limited list",
+             port_busy_checked, peer_busy_checked, waits_checked);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
