@@ -34,8 +34,9 @@ Failing tests
        Per-peer congestion control (sections Per-ID state, Return and Wait
        bound) requests on a peer list return with that list, the staged front
        is dropped when the list's peer has become limited, and the wait bound
-       depends on P's rate alone. Meanwhile the heads of the bucket's IDs are
-       ``id_waits`` and hold their classes. The test fails in 3 of its 24 offsets, those in which r2 is
+       depends on P's rate alone. Because the list counts as draining, a head
+       of an ID with its bit set in that bucket would be ``id_waits`` and hold
+       its class meanwhile, which the test does not exercise. The test fails in 3 of its 24 offsets, those in which r2 is
        deferred before r1 is granted.
 
 Missed targets and unmeasured figures
