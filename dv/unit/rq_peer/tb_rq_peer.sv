@@ -164,7 +164,7 @@ module tb_rq_peer;
 
   // Deferred entries until their returned grant. An entry's list is -1 while the model cannot
   // tell between its port list and its peer list. An entry on a peer list may have been staged
-  // (and moved) once its peer was free at some time since its deferral.
+  // (and moved) once the list's peer was free at some time since its deferral.
   int deferred[$];
   bit entry_deferred[RqEntries];
   bit entry_loaded[RqEntries];
@@ -355,7 +355,6 @@ module tb_rq_peer;
   bit [NumPorts-1:0] port_stalled;
   bit [NumPorts-1:0] port_quiet;
   bit [NumPorts-1:0] read_only;
-  int fixed_class;
   int held_list;
   int unsigned held_until;
   bit flush_pending;
@@ -364,7 +363,6 @@ module tb_rq_peer;
   burst_t script[NumPorts][$];
 
   function automatic class_t class_of(int port, axi_id_t id);
-    if (fixed_class >= 0) return class_t'(fixed_class);
     return class_t'((int'(id) + 3 * port) % NumClasses);
   endfunction
 
@@ -1560,7 +1558,6 @@ module tb_rq_peer;
     port_stalled = '0;
     port_quiet = '0;
     read_only = '0;
-    fixed_class = -1;
     held_list = -1;
   endtask
 
