@@ -1,57 +1,75 @@
-// Congestion controller. Each class has an issue rate that a marked response lowers by
-// rate >> shift, at most once per window, and that rises by a step after every period
-// without a mark, up to full rate and never below the minimum. With the controller
-// disabled every class sits at full rate.
+// Congestion controller. In per-class mode each class has an issue rate that a marked response
+// lowers by rate >> shift, at most once per window, and that rises by a step after every period
+// without a mark, up to full rate and never below the minimum. Per-peer mode applies the same
+// rules to 64 peer rates in tl_cc_peer, and the mode that is not selected sits at full rate.
 
 `include "tl_assert.svh"
 
 module tl_cc
   import tl_pkg::*;
 (
-    input  logic    clk_i,
-    input  logic    rst_ni,
-    input  cfg_cc_t     cfg_i,
-    input  link_width_e link_width_i,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input cfg_cc_t     cfg_i,
+    input link_width_e link_width_i,
 
     input logic   rsp_valid_i,
     input class_t rsp_cls_i,
     input peer_t  rsp_peer_i,
     input logic   rsp_mark_i,
 
+    // Only the charge of a grant is used
+    /* verilator lint_off UNUSEDSIGNAL */
     input sched_status_t grant_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output rate_t      [NumClasses-1:0] rate_o,
     output logic       [  NumPeers-1:0] peer_limited_o,
     output cc_status_t                  status_o
 );
 
-  logic class_mode;
-  logic mark_valid_i;
+  logic   class_mode;
+  logic   mark_valid_i;
   class_t mark_cls_i;
 
-  assign class_mode = cfg_i.mode == CcClass;
+  assign class_mode   = cfg_i.mode == CcClass;
   assign mark_valid_i = rsp_valid_i && rsp_mark_i;
-  assign mark_cls_i = rsp_cls_i;
-
-  assign peer_limited_o = '0;
-  assign status_o.peer_rate = rate_t'(RateOne);
-  assign status_o.peer_rate_valid = 1'b0;
+  assign mark_cls_i   = rsp_cls_i;
 
   typedef logic [CycleCountWidth:0] count_t;
 
   // Marks are registered first so the decrease starts from flops
   logic   mark_valid_q;
   class_t mark_cls_q;
+  peer_t  mark_peer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_valid_q <= 1'b0;
       mark_cls_q   <= '0;
+      mark_peer_q  <= '0;
     end else begin
       mark_valid_q <= mark_valid_i;
       mark_cls_q   <= mark_cls_i;
+      mark_peer_q  <= rsp_peer_i;
     end
   end
+
+  // Peer rates and buckets
+  tl_cc_peer u_peer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .link_width_i     (link_width_i),
+      .mark_valid_i     (mark_valid_q),
+      .mark_peer_i      (mark_peer_q),
+      .charge_valid_i   (grant_status_i.valid),
+      .charge_peer_i    (grant_status_i.peer),
+      .charge_bytes_i   (grant_status_i.bytes),
+      .peer_limited_o   (peer_limited_o),
+      .peer_rate_o      (status_o.peer_rate),
+      .peer_rate_valid_o(status_o.peer_rate_valid)
+  );
 
   // One decrease per cycle at most, computed for the marked class only
   rate_t marked_rate;

@@ -15,6 +15,7 @@ rtl/tl_sched_heads.sv
 rtl/tl_sched_defer.sv
 rtl/tl_sched.sv
 rtl/tl_watchdog.sv
+rtl/tl_cc_peer.sv
 rtl/tl_cc.sv
 rtl/tl_tracker_pkg.sv
 rtl/tl_tracker_chain.sv

@@ -1,2 +1,3 @@
+-f rtl/macros.f
 -f rtl/tl_cc.f
 dv/unit/sched/tb_cc.sv
