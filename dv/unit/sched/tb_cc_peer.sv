@@ -569,13 +569,19 @@ module tb_cc_peer;
       end
     end
 
-    // Per peer to off and back within one epoch, and to per class and back
-    for (int round = 0; round < 4; round++) begin
-      int away = $urandom_range(Epoch - 1, 1);
+    // Per peer to off and back within one epoch, and to per class and back. In the last two
+    // rounds the other mode lasts one epoch, after which every peer must be at full rate.
+    grant_percent = 100;
+    grant_bytes_max = 1023;
+    for (int round = 0; round < 6; round++) begin
+      int away = (round >= 4) ? Epoch : $urandom_range(Epoch - 1, 1);
+      for (int i = 0; i < 4000 && limited == '0; i++) run_cycles(1);
+      if (limited == '0) fail("no peer limited before per-peer mode is left");
       set_mode(round[0] ? CcClass : CcOff);
       run_cycles(1);
       if (limited != '0) fail("limits stay on after per-peer mode is left");
-      run_cycles(away);
+      run_cycles(away - 1);
+      if (round >= 4) check_all_full("one epoch after per-peer mode was left");
       set_mode(CcPeer);
       for (int i = 0; i < Epoch + 1; i++) begin
         run_cycles(1);
@@ -585,6 +591,7 @@ module tb_cc_peer;
       check_all_full("after the first epoch");
       run_cycles(5000);
     end
+    if (class_rate != {NumClasses{rate_t'(RateOne)}}) fail("class rates cut by marks in per-peer mode");
     quiet();
   endtask
 
