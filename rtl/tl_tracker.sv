@@ -54,7 +54,7 @@ module tl_tracker
     output logic      rsp_credit_o,
     output credit_t   rsp_free_o,
 
-    // Congestion marks
+    // Responses to the congestion controller
     output logic   rsp_valid_o,
     output class_t rsp_cls_o,
     output peer_t  rsp_peer_o,
@@ -126,6 +126,7 @@ module tl_tracker
   logic read_table_a_rd_en;
   read_tag_t read_table_a_rd_addr;
   read_info_t read_table_a_rd_data;
+  tag_entry_t table_a_rd_data;
   logic read_table_b_rd_en;
   read_tag_t read_table_b_rd_addr;
   read_info_t read_table_b_rd_data;
@@ -139,7 +140,7 @@ module tl_tracker
   logic [TableAddrWidth-1:0] write_table_rd_slot;
   logic table_a_wr_en;
   logic [TableAddrWidth-1:0] table_a_wr_addr;
-  read_info_t table_a_wr_data;
+  tag_entry_t table_a_wr_data;
   logic table_a_rd_en;
   logic [TableAddrWidth-1:0] table_a_rd_addr;
   logic map_wr_en;
@@ -331,14 +332,15 @@ module tl_tracker
 
   assign table_a_wr_en = read_table_wr_en || write_table_wr_en;
   assign table_a_wr_addr = read_table_wr_en ? TableAddrWidth'(table_wr_tag) : write_table_wr_addr;
-  assign table_a_wr_data = read_table_wr_en ? read_table_wr_data :
+  assign table_a_wr_data.peer = pop_i.peer;
+  assign table_a_wr_data.info = read_table_wr_en ? read_table_wr_data :
       read_info_t'({write_table_wr_data.piece, write_table_wr_data.store});
   assign table_a_rd_en = read_table_a_rd_en || write_table_rd_en;
   assign table_a_rd_addr = read_table_a_rd_en ? TableAddrWidth'(read_table_a_rd_addr) :
       write_table_rd_slot;
 
   tl_ram_1r1w #(
-      .Width($bits(read_info_t)),
+      .Width($bits(tag_entry_t)),
       .Depth(TableDepth)
   ) u_read_table_a (
       .clk_i    (clk_i),
@@ -347,8 +349,10 @@ module tl_tracker
       .wr_data_i(table_a_wr_data),
       .rd_en_i  (table_a_rd_en),
       .rd_addr_i(table_a_rd_addr),
-      .rd_data_o(read_table_a_rd_data)
+      .rd_data_o(table_a_rd_data)
   );
+
+  assign read_table_a_rd_data = table_a_rd_data.info;
 
   tl_ram_1r1w #(
       .Width($bits(read_info_t)),
@@ -463,8 +467,11 @@ module tl_tracker
       .atomic_error_busy_o  (atomic_error_busy),
       .rsp_credit_o         (rsp_credit_o),
       .pending_headers_o    (pending_headers),
-      .mark_valid_o         (rsp_valid_o),
-      .mark_cls_o           (rsp_cls_o)
+      .table_peer_i         (table_a_rd_data.peer),
+      .rsp_valid_o          (rsp_valid_o),
+      .rsp_cls_o            (rsp_cls_o),
+      .rsp_peer_o           (rsp_peer_o),
+      .rsp_mark_o           (rsp_mark_o)
   );
 
   // Headers never wait, so the header buffer is only the arrival pipeline. The header whose
@@ -594,8 +601,5 @@ module tl_tracker
   `TL_ASSERT(GrantWhenActive_A, grant |-> link_active_i)
   `TL_ASSERT(OneTableReadPerCycle_A, !(read_table_a_rd_en && write_table_rd_en))
   `TL_ASSERT(OneTableWritePerCycle_A, !(read_table_wr_en && write_table_wr_en))
-
-  assign rsp_peer_o = '0;
-  assign rsp_mark_o = 1'b1;
 
 endmodule

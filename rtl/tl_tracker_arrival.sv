@@ -58,11 +58,16 @@ module tl_tracker_arrival
     input  write_tag_t atomic_error_tag_i,
     output logic       atomic_error_busy_o,
 
-    // Credits and marks
-    output logic rsp_credit_o,
+    // Credits
+    output logic       rsp_credit_o,
     output logic [1:0] pending_headers_o,
-    output logic mark_valid_o,
-    output class_t mark_cls_o
+
+    // Every response to the congestion controller, with the peer from the tag table
+    input  peer_t  table_peer_i,
+    output logic   rsp_valid_o,
+    output class_t rsp_cls_o,
+    output peer_t  rsp_peer_o,
+    output logic   rsp_mark_o
 );
 
   // The free line search runs over a power-of-two tree, and the leaves past the last line
@@ -116,11 +121,12 @@ module tl_tracker_arrival
   // Atomics with no response after a flush
   logic                              atomic_error1_q;
 
-  // Header lookup. After a flush the write table port also serves the atomics that still
-  // owe an R line, which is safe because no response arrives then.
+  // Header lookup. Write responses read their row only for the peer. After a flush the write
+  // table port also serves the atomics that still owe an R line, which is safe because no
+  // response arrives then.
   assign read_table_rd_en_o = rsp_hdr_valid_i && rsp_hdr_i.op == MsgReadRsp;
   assign read_table_rd_addr_o = read_tag_t'(rsp_hdr_i.tag);
-  assign write_table_rd_en_o = (rsp_hdr_valid_i && rsp_hdr_i.op == MsgAtomicRsp) ||
+  assign write_table_rd_en_o = (rsp_hdr_valid_i && rsp_hdr_i.op != MsgReadRsp) ||
       atomic_error_valid_i;
   assign write_table_rd_addr_o = atomic_error_valid_i ? atomic_error_tag_i :
       write_tag_t'(rsp_hdr_i.tag);
@@ -171,13 +177,25 @@ module tl_tracker_arrival
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_credit_o <= 1'b0;
-      mark_valid_o <= 1'b0;
-      mark_cls_o   <= '0;
     end else begin
       rsp_credit_o <= hdr1_valid_q;
-      mark_valid_o <= hdr1_valid_q && hdr1_q.cmark;
+    end
+  end
+
+  // Response event. The peer comes from the tag table and not from the source node, which
+  // a switch can rewrite.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= 1'b0;
+      rsp_cls_o   <= '0;
+      rsp_peer_o  <= '0;
+      rsp_mark_o  <= 1'b0;
+    end else begin
+      rsp_valid_o <= hdr1_valid_q;
       if (hdr1_valid_q) begin
-        mark_cls_o <= hdr1_q.cls;
+        rsp_cls_o  <= hdr1_q.cls;
+        rsp_peer_o <= table_peer_i;
+        rsp_mark_o <= hdr1_q.cmark;
       end
     end
   end
@@ -354,9 +372,9 @@ module tl_tracker_arrival
   `TL_ASSERT(ReadContextFresh_A, hdr1_valid_q && hdr1_q.op == MsgReadRsp |-> $past
                                  (read_table_rd_en_o) && $past(read_table_rd_addr_o)
                                  == read_tag_t'(hdr1_q.tag))
-  `TL_ASSERT(AtomicContextFresh_A, hdr1_valid_q && hdr1_q.op == MsgAtomicRsp |-> $past
-                                   (write_table_rd_en_o) && $past(write_table_rd_addr_o)
-                                   == write_tag_t'(hdr1_q.tag))
+  `TL_ASSERT(WriteContextFresh_A, hdr1_valid_q && hdr1_q.op != MsgReadRsp |-> $past
+                                  (write_table_rd_en_o) && $past(write_table_rd_addr_o)
+                                  == write_tag_t'(hdr1_q.tag))
   `TL_ASSERT(AtomicErrorFresh_A, atomic_error1_q |-> $past(write_table_rd_en_o) && !$past
                                  (rsp_hdr_valid_i))
 

@@ -63,6 +63,13 @@ package tl_tracker_pkg;
     logic        stream;
   } read_info_t;
 
+  // First copy of the tag table, read by every response header. Write tags keep their piece
+  // in the low bits of info.
+  typedef struct packed {
+    peer_t      peer;
+    read_info_t info;
+  } tag_entry_t;
+
   // Write tag table, read when an atomic response arrives
   typedef struct packed {
     port_t   port;

@@ -25,6 +25,7 @@ module tb_tracker;
     int unsigned id;
     line_index_t lines_m1;
     class_t      cls;
+    peer_t       peer;
     piece_t      piece;
     rq_req_t     req;
     rq_block_t   block;
@@ -42,6 +43,15 @@ module tb_tracker;
     logic        write_done;
     logic        room_released;
   } request_t;
+
+  // A response as the congestion controller must see it
+  typedef struct {
+    class_t          cls;
+    peer_t           peer;
+    logic            mark;
+    msg_op_e         op;
+    longint unsigned cycle;
+  } rsp_event_t;
 
   // ---------------------------------------------------------------------
   // Clock, reset and DUT
@@ -76,8 +86,10 @@ module tb_tracker;
   rsp_line_t rsp_line;
   logic rsp_credit;
   credit_t rsp_free;
-  logic mark_valid;
-  class_t mark_cls;
+  logic rsp_valid;
+  class_t rsp_cls;
+  peer_t rsp_peer;
+  logic rsp_mark;
   logic [NumPorts-1:0] rd_line_valid;
   logic [NumPorts-1:0] rd_line_ready;
   rd_line_t [NumPorts-1:0] rd_line;
@@ -130,10 +142,10 @@ module tb_tracker;
       .rsp_line_i        (rsp_line),
       .rsp_credit_o      (rsp_credit),
       .rsp_free_o        (rsp_free),
-      .rsp_valid_o       (mark_valid),
-      .rsp_cls_o         (mark_cls),
-      .rsp_peer_o        (),
-      .rsp_mark_o        (),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_cls_o         (rsp_cls),
+      .rsp_peer_o        (rsp_peer),
+      .rsp_mark_o        (rsp_mark),
       .rd_line_valid_o   (rd_line_valid),
       .rd_line_ready_i   (rd_line_ready),
       .rd_line_o         (rd_line),
@@ -210,7 +222,9 @@ module tb_tracker;
   int unsigned credits_returned;
   logic sample_seen;
   int sample_peak;
-  class_t marks_expected[$];
+  rsp_event_t rsp_expected[$];
+  // Response events checked, by opcode (read, write, atomic) and mark
+  int unsigned rsp_checked[3][2];
 
   // Knobs
   int unsigned grant_percent;
@@ -223,6 +237,7 @@ module tb_tracker;
   int unsigned poison_percent;
   int unsigned write_percent;
   int unsigned atomic_percent;
+  int unsigned mark_percent;
   logic generate_random;
   logic respond_random;
   logic hold_responses;
@@ -533,6 +548,7 @@ module tb_tracker;
     request.id = int'(candidate.id);
     request.lines_m1 = candidate.lines_m1;
     request.cls = class_t'($urandom());
+    request.peer = peer_t'($urandom());
     request.piece.offset = BlockOffsetWidth'($urandom());
     request.piece.size = axi_size_t'($urandom_range(6));
     request.piece.beats_m1 = AxiLenWidth'($urandom_range(15));
@@ -1142,6 +1158,7 @@ module tb_tracker;
       pop.entry = rq_entry_t'($urandom());
       pop.block = requests[index].block;
       pop.port = requests[index].port;
+      pop.peer = requests[index].peer;
       pop.req = requests[index].req;
       pop.sparse = requests[index].sparse;
     end
@@ -1209,7 +1226,7 @@ module tb_tracker;
       rsp_hdr_valid = 1'b1;
       rsp_hdr.tag = tag_t'(requests[index].tag);
       rsp_hdr.cls = requests[index].cls;
-      rsp_hdr.cmark = ($urandom_range(9) == 0);
+      rsp_hdr.cmark = ($urandom_range(99) < mark_percent);
       rsp_hdr.src_node = node_t'($urandom());
       rsp_hdr.resp = RespOkay;
       requests[index].resp = RespOkay;
@@ -1217,9 +1234,6 @@ module tb_tracker;
         rsp_hdr.poison = 1'b1;
         rsp_hdr.resp = $urandom_range(1) ? RespDecerr : RespSlverr;
         requests[index].resp = rsp_hdr.resp;
-      end
-      if (rsp_hdr.cmark) begin
-        marks_expected.push_back(requests[index].cls);
       end
       headers_sent++;
       if (requests[index].dir == DirRead) begin
@@ -1231,6 +1245,8 @@ module tb_tracker;
         rsp_hdr.op = MsgWriteRsp;
         requests[index].rsp_state = RspFull;
       end
+      rsp_expected.push_back('{cls: requests[index].cls, peer: requests[index].peer,
+                               mark: rsp_hdr.cmark, op: rsp_hdr.op, cycle: cycle});
       if (rsp_hdr.op != MsgWriteRsp) begin
         requests[index].rsp_state = RspCut;
         for (int unsigned line = 0; line < LinesPerBlock; line++) begin
@@ -1325,11 +1341,25 @@ module tb_tracker;
                        sample_peak + int'(credits_returned) - int'(headers_sent) - RspHdrEntries));
       end
     end
-    if (mark_valid) begin
-      if (marks_expected.size() == 0) begin
-        fail("congestion mark with no marked response");
-      end else if (marks_expected.pop_front() != mark_cls) begin
-        fail("congestion mark for the wrong class");
+    // Class, peer and mark of every response, two cycles after its header
+    if (rsp_valid) begin
+      if (rsp_expected.size() == 0) begin
+        fail("response event with no response header");
+      end else begin
+        rsp_event_t expected;
+        int unsigned kind;
+        expected = rsp_expected.pop_front();
+        if (cycle != expected.cycle + 2) begin
+          fail($sformatf("response event %0d cycles after its header, expected 2",
+                         cycle - expected.cycle));
+        end
+        if (rsp_cls != expected.cls || rsp_peer != expected.peer || rsp_mark != expected.mark) begin
+          fail($sformatf("%s response event: class %0d peer %0d mark %0d, expected %0d %0d %0d",
+                         expected.op.name(), rsp_cls, rsp_peer, rsp_mark, expected.cls,
+                         expected.peer, expected.mark));
+        end
+        kind = (expected.op == MsgReadRsp) ? 0 : (expected.op == MsgWriteRsp) ? 1 : 2;
+        rsp_checked[kind][expected.mark]++;
       end
     end
 
@@ -1526,7 +1556,7 @@ module tb_tracker;
     ret_after_grant = '0;
     granted.delete();
     awaiting.delete();
-    marks_expected.delete();
+    rsp_expected.delete();
     sending = 1'b0;
     reads_outstanding = 0;
     writes_outstanding = 0;
@@ -1559,7 +1589,7 @@ module tb_tracker;
     repeat (3) begin
       @(posedge clk);
       if (ready_levels != '0 || rd_line_valid != '0 || wr_done_valid != '0 || req_msg_valid ||
-          flush_free_valid || rsp_credit || mark_valid) begin
+          flush_free_valid || rsp_credit || rsp_valid) begin
         fail("tracker offers or takes a transfer in reset");
       end
     end
@@ -2097,6 +2127,24 @@ module tb_tracker;
     end
   endtask
 
+  // Random traffic with many marked responses and more atomics. Every response event is
+  // checked in sample(), and here we make sure that each opcode was seen with and without a
+  // mark.
+  task automatic run_peer_marks(int unsigned cycles, int unsigned flushes);
+    mark_percent = 40;
+    atomic_percent = 15;
+    id_range = 6;
+    run_random(cycles, flushes);
+    $display("response events checked: reads %0d/%0d, writes %0d/%0d, atomics %0d/%0d (unmarked/marked)",
+             rsp_checked[0][0], rsp_checked[0][1], rsp_checked[1][0], rsp_checked[1][1],
+             rsp_checked[2][0], rsp_checked[2][1]);
+    for (int unsigned kind = 0; kind < 3; kind++) begin
+      if (rsp_checked[kind][0] == 0 || rsp_checked[kind][1] == 0) begin
+        fail("a response kind was not seen both marked and unmarked");
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -2162,6 +2210,8 @@ module tb_tracker;
     poison_percent = 5;
     write_percent = 60;
     atomic_percent = 5;
+    mark_percent = 10;
+    rsp_checked = '{default: 0};
     generate_random = 1'b0;
     respond_random = 1'b1;
     hold_responses = 1'b0;
@@ -2256,6 +2306,7 @@ module tb_tracker;
       "write_cap": run_write_cap(cycles, flushes);
       "port_room": run_port_room(cycles, flushes);
       "returned": run_returned(cycles, flushes);
+      "peer_marks": run_peer_marks(cycles, flushes);
       "after_flush": begin
         int unsigned rounds;
         if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
@@ -2267,8 +2318,8 @@ module tb_tracker;
     if (credits_returned != headers_sent) begin
       fail($sformatf("%0d headers sent, %0d credits returned", headers_sent, credits_returned));
     end
-    if (marks_expected.size() != 0) begin
-      fail("congestion marks missing");
+    if (rsp_expected.size() != 0) begin
+      fail($sformatf("%0d response events missing", rsp_expected.size()));
     end
     if (request_count == 0) begin
       fail("no request was granted");
