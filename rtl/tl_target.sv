@@ -127,8 +127,9 @@ module tl_target
   logic        node_grant;
   logic        mark;
 
+  // Marked by the thresholds or by a switch on the path
   assign mark = (data_used >= cfg_i.cong_data_threshold) ||
-      (outstanding >= cfg_i.cong_outstanding_threshold);
+      (outstanding >= cfg_i.cong_outstanding_threshold) || (head_valid && head.ce);
 
   tl_target_issue u_issue (
       .clk_i             (clk_i),

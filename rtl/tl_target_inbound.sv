@@ -76,6 +76,7 @@ module tl_target_inbound
 
   always_comb begin
     arriving.node_error = (req_hdr_i.dst_node != node_id_i);
+    arriving.ce = req_hdr_i.ce;
     unique case (req_hdr_i.op)
       MsgWrite:  arriving.kind = KindWrite;
       MsgAtomic: arriving.kind = KindAtomic;

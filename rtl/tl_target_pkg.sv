@@ -28,9 +28,11 @@ package tl_target_pkg;
     FillZero   = 2'd2
   } rsp_fill_e;
 
-  // A request as it waits in the inbound queue
+  // A request as it waits in the inbound queue. ce is the congestion-experienced bit of its
+  // header.
   typedef struct packed {
     logic        node_error;
+    logic        ce;
     req_kind_e   kind;
     tag_t        tag;
     class_t      cls;

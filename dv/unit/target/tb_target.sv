@@ -162,6 +162,8 @@ module tb_target;
   int unsigned read_percent;
   int unsigned write_percent;
   int unsigned error_block_percent;
+  // Requests that arrive with ce set, as a switch on the path would send them
+  int unsigned ce_percent;
 
   // ---------------------------------------------------------------------
   // Reference model
@@ -189,6 +191,7 @@ module tb_target;
     int unsigned block;
     bit          marked_known;
     bit          marked;
+    bit          ce;
     int unsigned sent_cycle;
   } request_t;
 
@@ -208,6 +211,7 @@ module tb_target;
   int unsigned sent;
   int unsigned node_errors_sent;
   int unsigned marks_seen;
+  int unsigned ce_sent;
 
   function automatic int unsigned block_of(logic [47:0] addr);
     return int'((addr - BaseAddr) >> BlockOffsetWidth);
@@ -454,6 +458,7 @@ module tb_target;
     end
     request.marked_known = 1'b0;
     request.marked = 1'b0;
+    request.ce = 1'b0;
     request.op = op;
     request.tag = tag;
     request.cls = class_t'($urandom());
@@ -483,6 +488,11 @@ module tb_target;
     message.hdr.atop = (op == OpAtomic) ? atop : '0;
     message.hdr.prot = axi_prot_t'($urandom());
     message.num_lines = 0;
+    if (ce_percent != 0) begin
+      message.hdr.ce = ($urandom_range(0, 99) < ce_percent);
+      request.ce = message.hdr.ce;
+      ce_sent += int'(message.hdr.ce);
+    end
 
     for (int i = 0; i < BlockBytes; i++) begin
       block_data[i] = 8'($urandom());
@@ -662,6 +672,7 @@ module tb_target;
   bit rsp_current_read;
   bit check_marks_all;
   bit check_marks_none;
+  bit marks_from_ce;
   int unsigned marks_expected_from;
   bit marks_by_index;
   bit only_reads;
@@ -744,6 +755,10 @@ module tb_target;
         end
         if (check_marks_all) check(rsp_msg.cmark, "response not marked at threshold zero");
         if (check_marks_none) check(!rsp_msg.cmark, "response marked under the thresholds");
+        if (marks_from_ce) begin
+          check(rsp_msg.cmark == request.ce, $sformatf("mark of tag %0d is %0d with ce %0d",
+                                                       rsp_msg.tag, rsp_msg.cmark, request.ce));
+        end
         if (request.marked_known) begin
           check(rsp_msg.cmark == request.marked,
                 $sformatf("mark of tag %0d is %0d, expected %0d", rsp_msg.tag, rsp_msg.cmark,
@@ -810,6 +825,7 @@ module tb_target;
   bit r_seen[MstSlots];
   logic [3:0] atomic_hash[MstSlots];
   int unsigned status_count_node_errors;
+  int unsigned status_count_marks;
 
   always @(negedge clk) begin
     awready <= ($urandom_range(0, 99) < ready_percent);
@@ -1163,6 +1179,42 @@ module tb_target;
     cfg.cong_outstanding_threshold = '1;
   endtask
 
+  // Requests with ce set and every threshold out of reach, so exactly those are marked. Then
+  // both thresholds at zero, where every request is marked once whatever its ce.
+  task automatic ce_mark_test(input int unsigned count);
+    int unsigned marks_before;
+    int unsigned sent_before;
+    ce_percent = 30;
+    cfg.cong_data_threshold = '1;
+    cfg.cong_outstanding_threshold = '1;
+    marks_from_ce = 1'b1;
+    marks_before = status_count_marks;
+    ce_sent = 0;
+    random_traffic(count / 2, LastPlainBlock + 1);
+    wait_idle(50000, "ce marks");
+    marks_from_ce = 1'b0;
+    check(ce_sent > 0 && node_errors_sent > 0, "ce requests and node errors sent");
+    check(status_count_marks - marks_before == ce_sent,
+          $sformatf("%0d mark events for %0d requests with ce", status_count_marks - marks_before,
+                    ce_sent));
+    $display("%0d of %0d requests sent with ce", ce_sent, sent);
+
+    cfg.cong_data_threshold = '0;
+    cfg.cong_outstanding_threshold = '0;
+    check_marks_all = 1'b1;
+    marks_before = status_count_marks;
+    sent_before = sent;
+    random_traffic(count / 2, LastPlainBlock + 1);
+    wait_idle(50000, "ce and threshold marks");
+    check_marks_all = 1'b0;
+    check(status_count_marks - marks_before == sent - sent_before,
+          $sformatf("%0d mark events for %0d requests at threshold zero",
+                    status_count_marks - marks_before, sent - sent_before));
+    cfg.cong_data_threshold = '1;
+    cfg.cong_outstanding_threshold = '1;
+    ce_percent = 0;
+  endtask
+
   // Line rate at the master, from the first to the last beat of a stream
   bit rate_measure;
   int unsigned rate_r_lines;
@@ -1411,6 +1463,10 @@ module tb_target;
     only_reads = 1'b0;
     check_marks_all = 1'b0;
     check_marks_none = 1'b0;
+    marks_from_ce = 1'b0;
+    ce_percent = 0;
+    ce_sent = 0;
+    status_count_marks = 0;
     req_hdr_valid = 1'b0;
     req_line_valid = 1'b0;
     req_hdr = '0;
@@ -1485,6 +1541,10 @@ module tb_target;
         outstanding_test();
         check_credits("marks");
       end
+      "ce_mark": begin
+        ce_mark_test(count);
+        check_credits("ce marks");
+      end
       "rate": begin
         rate_test(count);
         check_credits("rate");
@@ -1536,6 +1596,7 @@ module tb_target;
   // Status events
   always @(posedge clk) begin
     if (rst_n && status.node_error_evt) status_count_node_errors++;
+    if (rst_n && status.mark_evt) status_count_marks++;
   end
 
   // Hang guard
