@@ -84,6 +84,7 @@ module tl_csr
   localparam logic [ApbAddrWidth-1:0] AddrPortLimit = 12'h170;
   localparam logic [ApbAddrWidth-1:0] AddrPortWait = 12'h180;
   localparam logic [ApbAddrWidth-1:0] AddrDeferStatus = 12'h184;
+  localparam logic [ApbAddrWidth-1:0] AddrPeerField = 12'h188;
 
   // Scheduler shadow registers
   localparam logic [ApbAddrWidth-1:0] AddrSchedMode = 12'h200;
@@ -99,6 +100,8 @@ module tl_csr
   localparam logic [ApbAddrWidth-1:0] AddrCcTiming = 12'h304;
   localparam logic [ApbAddrWidth-1:0] AddrCcStep = 12'h308;
   localparam logic [ApbAddrWidth-1:0] AddrTgtCong = 12'h30C;
+  localparam logic [ApbAddrWidth-1:0] AddrCcPeerIndex = 12'h310;
+  localparam logic [ApbAddrWidth-1:0] AddrCcPeerRate = 12'h314;
   localparam logic [ApbAddrWidth-1:0] AddrCcClassRate = 12'h320;
 
   // Per-class and target counters
@@ -127,7 +130,8 @@ module tl_csr
   localparam int unsigned RwPortHdrCap = RwRqMin + NumClasses;
   localparam int unsigned RwPortLimit = RwPortHdrCap + NumPorts;
   localparam int unsigned RwPortWait = RwPortLimit + NumPorts;
-  localparam int unsigned RwSchedMode = RwPortWait + 1;
+  localparam int unsigned RwPeerField = RwPortWait + 1;
+  localparam int unsigned RwSchedMode = RwPeerField + 1;
   localparam int unsigned RwQuantum0 = RwSchedMode + 1;
   localparam int unsigned RwQuantum1 = RwSchedMode + 2;
   localparam int unsigned RwGroup = RwSchedMode + 3;
@@ -136,7 +140,8 @@ module tl_csr
   localparam int unsigned RwCcTiming = RwCcCtrl + 1;
   localparam int unsigned RwCcStep = RwCcCtrl + 2;
   localparam int unsigned RwTgtCong = RwCcCtrl + 3;
-  localparam int unsigned NumRw = RwTgtCong + 1;
+  localparam int unsigned RwCcPeerIndex = RwCcCtrl + 4;
+  localparam int unsigned NumRw = RwCcPeerIndex + 1;
 
   // Counter indices
   localparam int unsigned CntCrcErrors = 0;
@@ -224,6 +229,7 @@ module tl_csr
         RwApertureMaskHi: word = word_of(AddrApertureMaskHi);
         RwNodeField:      word = word_of(AddrNodeField);
         RwPortWait:       word = word_of(AddrPortWait);
+        RwPeerField:      word = word_of(AddrPeerField);
         RwSchedMode:      word = word_of(AddrSchedMode);
         RwQuantum0:       word = word_of(AddrQuantum0);
         RwQuantum1:       word = word_of(AddrQuantum1);
@@ -231,6 +237,7 @@ module tl_csr
         RwCcCtrl:         word = word_of(AddrCcCtrl);
         RwCcTiming:       word = word_of(AddrCcTiming);
         RwCcStep:         word = word_of(AddrCcStep);
+        RwCcPeerIndex:    word = word_of(AddrCcPeerIndex);
         default:          word = word_of(AddrTgtCong);
       endcase
     end
@@ -265,13 +272,15 @@ module tl_csr
         RwApertureMaskHi: mask = 32'h0000_FFFF;
         RwNodeField:      mask = 32'h0000_003F;
         RwPortWait:       mask = 32'h0000_FFFF;
+        RwPeerField:      mask = 32'h0000_0007;
         RwSchedMode:      mask = 32'h0000_0003;
         RwQuantum0:       mask = 32'hFFFF_FFFF;
         RwQuantum1:       mask = 32'hFFFF_FFFF;
         RwGroup:          mask = 32'h7777_7777;
-        RwCcCtrl:         mask = 32'h0000_00F1;
+        RwCcCtrl:         mask = 32'h0000_00F3;
         RwCcTiming:       mask = 32'hFFFF_FFFF;
         RwCcStep:         mask = 32'h07FF_07FF;
+        RwCcPeerIndex:    mask = data_t'((1 << PeerWidth) - 1);
         default:          mask = 32'h007F_01FF;
       endcase
     end
@@ -398,6 +407,10 @@ module tl_csr
     end else if (word == word_of(AddrDeferStatus)) begin
       status_value[NumPortLists-1:0] = defer_status_i.port_busy;
       status_value[NumPortLists] = defer_status_i.returned;
+      status_value[NumPortLists+1] = defer_status_i.peer_busy;
+    end else if (word == word_of(AddrCcPeerRate)) begin
+      status_value[RateWidth:0] = cc_status_i.peer_rate;
+      status_value[16] = cc_status_i.peer_rate_valid;
     end else if (word >= word_of(
             AddrCcClassRate
         ) && word < word_of(
@@ -514,6 +527,14 @@ module tl_csr
 
     rw_d[RwPortWait][15:0] =
         limit_half(rw_d[RwPortWait][15:0], half_t'(MinPortWait), half_t'(MaxPortWait));
+
+    // Peer field shift and congestion mode ceilings
+    if (rw_d[RwPeerField][2:0] > 3'(PeerShiftMax)) begin
+      rw_d[RwPeerField][2:0] = 3'(PeerShiftMax);
+    end
+    if (rw_d[RwCcCtrl][1:0] == 2'd3) begin
+      rw_d[RwCcCtrl][1:0] = CcPeer;
+    end
   end
 
   for (genvar i = 0; i < NumRw; i++) begin : g_rw
@@ -696,9 +717,9 @@ module tl_csr
 
   assign cfg_wd_o.threshold = rw_q[RwWdThreshold][CycleCountWidth-1:0];
 
-  assign cfg_cc_o.mode = cc_ctrl[0] ? CcClass : CcOff;
-  assign cfg_cc_o.peer_index = '0;
-  assign cfg_rq_o.peer_shift = '0;
+  assign cfg_cc_o.mode = cc_mode_e'(cc_ctrl[1:0]);
+  assign cfg_cc_o.peer_index = rw_q[RwCcPeerIndex][PeerWidth-1:0];
+  assign cfg_rq_o.peer_shift = rw_q[RwPeerField][2:0];
   assign cfg_cc_o.shift = cc_ctrl[7:4];
   assign cfg_cc_o.window = cc_timing[15:0];
   assign cfg_cc_o.period = cc_timing[31:16];
@@ -727,9 +748,9 @@ module tl_csr
   assign cfg_tgt_o.cong_data_threshold = tgt_cong[TgtDataLineWidth:0];
   assign cfg_tgt_o.cong_outstanding_threshold = tgt_cong[16+:MstSlotWidth+1];
 
-  // Protection and the grant direction play no part here
+  // Protection and the direction and peer of a grant play no part here
   logic unused;
-  assign unused = ^{pprot_i, sched_status_i.dir};
+  assign unused = ^{pprot_i, sched_status_i.dir, sched_status_i.peer};
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -756,6 +777,8 @@ module tl_csr
                && int'(cfg_trk_o.port_write_tags[p]) <= int'(NumWriteTags))
   end
   `TL_ASSERT(PortWaitFloor_A, int'(cfg_defer_o.port_wait) >= int'(MinPortWait))
+  `TL_ASSERT(PeerShiftRange_A, int'(cfg_rq_o.peer_shift) <= int'(PeerShiftMax))
+  `TL_ASSERT(CcModeLegal_A, cfg_cc_o.mode inside {CcOff, CcClass, CcPeer})
   `TL_ASSERT_KNOWN(IrqKnown_A, irq_o)
 
 endmodule

@@ -77,7 +77,9 @@ REGISTERS = [
     ("DEFER_STATUS", 0x184, 1, RO, True, [
         ("PORT_BUSY", 0, 8, 0),
         ("RETURNED", 8, 1, 0),
+        ("PEER_BUSY", 9, 1, 0),
     ]),
+    ("PEER_FIELD", 0x188, 1, RW, False, [("SHIFT", 0, 3, 0, 0, 4)]),
 
     ("SCHED_MODE", 0x200, 1, RW, False, [("MODE", 0, 2, 0)]),
     ("SCHED_STATUS", 0x204, 1, RO, True, [("PENDING", 0, 1, 1)]),
@@ -93,7 +95,7 @@ REGISTERS = [
     ]),
 
     ("CC_CTRL", 0x300, 1, RW, False, [
-        ("ENABLE", 0, 1, 0),
+        ("MODE", 0, 2, 0, 0, 2),
         ("SHIFT", 4, 4, 1),
     ]),
     ("CC_TIMING", 0x304, 1, RW, False, [
@@ -107,6 +109,11 @@ REGISTERS = [
     ("TGT_CONG", 0x30C, 1, RW, False, [
         ("DATA_LINES", 0, 9, 192),
         ("OUTSTANDING", 16, 7, 48),
+    ]),
+    ("CC_PEER_INDEX", 0x310, 1, RW, False, [("PEER", 0, 6, 0)]),
+    ("CC_PEER_RATE", 0x314, 1, RO, True, [
+        ("RATE", 0, 11, 0),
+        ("VALID", 16, 1, 0),
     ]),
     ("CC_CLASS_RATE", 0x320, NUM_CLASSES, RO, True, [("RATE", 0, 11, 0)]),
 

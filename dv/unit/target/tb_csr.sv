@@ -18,6 +18,8 @@ module tb_csr;
   localparam int unsigned MinPortWriteTags = 1;
   localparam int unsigned MaxPortWriteTags = 128;
   localparam int unsigned MinPortWait = 16;
+  localparam int unsigned MaxPeerShift = 4;
+  localparam int unsigned MaxCcMode = 2;
 
   // Offsets from the register description, for the directed checks
   localparam logic [11:0] OffNodeId = 12'h004;
@@ -32,8 +34,12 @@ module tb_csr;
   localparam logic [11:0] OffPortLimit = 12'h170;
   localparam logic [11:0] OffPortWait = 12'h180;
   localparam logic [11:0] OffDeferStatus = 12'h184;
+  localparam logic [11:0] OffPeerField = 12'h188;
   localparam logic [11:0] OffSchedStatus = 12'h204;
   localparam logic [11:0] OffQuantum0 = 12'h208;
+  localparam logic [11:0] OffCcCtrl = 12'h300;
+  localparam logic [11:0] OffCcPeerIndex = 12'h310;
+  localparam logic [11:0] OffCcPeerRate = 12'h314;
   localparam logic [11:0] OffCcClassRate = 12'h320;
   localparam logic [11:0] OffGrants = 12'h400;
   localparam logic [11:0] OffGrantBytes = 12'h420;
@@ -223,6 +229,12 @@ module tb_csr;
     end
     if (offset == OffPortWait) begin
       return 32'(limit(value[15:0], MinPortWait, 16'hFFFF));
+    end
+    if (offset == OffPeerField && value[2:0] > MaxPeerShift) begin
+      return {value[31:3], 3'(MaxPeerShift)};
+    end
+    if (offset == OffCcCtrl && value[1:0] > MaxCcMode) begin
+      return {value[31:2], 2'(MaxCcMode)};
     end
     return value;
   endfunction
@@ -515,12 +527,17 @@ module tb_csr;
       for (int c = 0; c < NumClasses; c++) cc_status.rate[c] = rate_t'($urandom());
       defer_status.port_busy = NumPortLists'($urandom());
       defer_status.returned = 1'($urandom());
+      defer_status.peer_busy = 1'($urandom());
+      cc_status.peer_rate = rate_t'($urandom());
+      cc_status.peer_rate_valid = 1'($urandom());
       expected = 32'(link_status.state) | (32'(link_status.width) << 4) |
           (32'(link_status.peer_node) << 16);
       expect_read(OffLinkStatus, expected, "link status");
       expect_read(OffWdExpired, 32'(wd_status.expired), "watchdog expired");
-      expect_read(OffDeferStatus, 32'(defer_status.port_busy) | (32'(defer_status.returned) << 8),
-                  "deferral status");
+      expect_read(OffDeferStatus, 32'(defer_status.port_busy) | (32'(defer_status.returned) << 8) |
+                  (32'(defer_status.peer_busy) << 9), "deferral status");
+      expect_read(OffCcPeerRate, 32'(cc_status.peer_rate) | (32'(cc_status.peer_rate_valid) << 16),
+                  "peer rate");
       for (int c = 0; c < NumClasses; c++) begin
         expect_read(OffCcClassRate + 12'(4 * c), 32'(cc_status.rate[c]), "class rate");
       end
@@ -750,13 +767,78 @@ module tb_csr;
     cc_timing = mirror_at(12'h304);
     cc_step = mirror_at(12'h308);
     cong = mirror_at(12'h30C);
-    check(cfg_cc.mode == (cc_ctrl[0] ? CcClass : CcOff) && cfg_cc.shift == cc_ctrl[7:4], "congestion control");
+    check(cfg_cc.mode == cc_mode_e'(cc_ctrl[1:0]) && cfg_cc.shift == cc_ctrl[7:4],
+          "congestion control");
+    check(cfg_cc.peer_index == mirror_at(OffCcPeerIndex)[5:0], "peer index");
+    check(32'(cfg_rq.peer_shift) == mirror_at(OffPeerField), "peer field shift");
     check(cfg_cc.window == cc_timing[15:0] && cfg_cc.period == cc_timing[31:16],
           "congestion timing");
     check(cfg_cc.step == cc_step[10:0] && cfg_cc.min_rate == cc_step[26:16], "congestion step");
     check(32'(cfg_tgt.cong_data_threshold) == 32'(cong[8:0]) &&
           32'(cfg_tgt.cong_outstanding_threshold) == 32'(cong[22:16]),
           "congestion thresholds");
+  endtask
+
+  // Every value of the peer field shift, the congestion mode and the peer index, and the
+  // read-only peer rate window
+  task automatic test_peer_registers();
+    logic [31:0] value;
+    logic [31:0] rate_read;
+    logic error;
+    for (int shift = 0; shift < 8; shift++) begin
+      apb_write(OffPeerField, 32'hFFFF_FFF8 | 32'(shift), 4'hF, error);
+      check(!error, "write to PEER_FIELD gave PSLVERR");
+      value = (shift > int'(MaxPeerShift)) ? MaxPeerShift : 32'(shift);
+      expect_read(OffPeerField, value, $sformatf("PEER_FIELD written with SHIFT %0d", shift));
+      check(32'(cfg_rq.peer_shift) == value, $sformatf("peer shift output for SHIFT %0d", shift));
+    end
+    apb_write(OffPeerField, 32'h0000_0006, 4'h0, error);
+    expect_read(OffPeerField, MaxPeerShift, "PEER_FIELD after a write without strobes");
+    apb_write(OffPeerField, 32'h0, 4'hF, error);
+
+    for (int mode = 0; mode < 4; mode++) begin
+      apb_write(OffCcCtrl, 32'h0000_0050 | 32'(mode), 4'hF, error);
+      check(!error, "write to CC_CTRL gave PSLVERR");
+      value = (mode > int'(MaxCcMode)) ? MaxCcMode : 32'(mode);
+      expect_read(OffCcCtrl, 32'h0000_0050 | value, $sformatf("CC_CTRL written with MODE %0d",
+                                                              mode));
+      check(32'(cfg_cc.mode) == value && cfg_cc.shift == 4'h5,
+            $sformatf("congestion mode output for MODE %0d", mode));
+    end
+    apb_write(OffCcCtrl, 32'hFFFF_FFFF, 4'hF, error);
+    expect_read(OffCcCtrl, 32'h0000_00F2, "CC_CTRL written as all ones");
+    apb_write(OffCcCtrl, 32'h0000_0001, 4'h1, error);
+    expect_read(OffCcCtrl, 32'h0000_0001, "CC_CTRL with MODE 1, the old enable");
+    check(cfg_cc.mode == CcClass, "MODE 1 is per-class control");
+    apb_write(OffCcCtrl, reg_reset[find_reg(OffCcCtrl)], 4'hF, error);
+    expect_read(OffCcCtrl, 32'h0000_0010, "CC_CTRL back at its reset value");
+
+    for (int peer = 0; peer < NumPeers; peer++) begin
+      apb_write(OffCcPeerIndex, 32'hFFFF_FFC0 | 32'(peer), 4'hF, error);
+      check(!error, "write to CC_PEER_INDEX gave PSLVERR");
+      check(32'(cfg_cc.peer_index) == 32'(peer), $sformatf("peer index output %0d", peer));
+    end
+    expect_read(OffCcPeerIndex, 32'(NumPeers - 1), "last peer index");
+
+    // The rate window follows its inputs and ignores writes
+    @(negedge clk);
+    cc_status.peer_rate = rate_t'(RateOne);
+    cc_status.peer_rate_valid = 1'b1;
+    expect_read(OffCcPeerRate, 32'(RateOne) | 32'h0001_0000, "peer rate at full rate");
+    apb_write(OffCcPeerRate, 32'h0, 4'hF, error);
+    check(error, "write to CC_PEER_RATE gave no PSLVERR");
+    expect_read(OffCcPeerRate, 32'(RateOne) | 32'h0001_0000, "peer rate after a write");
+    expect_read(OffCcPeerIndex, 32'(NumPeers - 1), "peer index after a write to the rate");
+    @(negedge clk);
+    cc_status.peer_rate = rate_t'(37);
+    cc_status.peer_rate_valid = 1'b0;
+    apb_read(OffCcPeerRate, rate_read, error);
+    check(!error && rate_read == 32'd37, "peer rate without VALID");
+    apb_write(OffCcPeerRate, 32'hFFFF_FFFF, 4'hF, error);
+    check(error, "write of ones to CC_PEER_RATE gave no PSLVERR");
+    expect_read(OffCcPeerRate, rate_read, "peer rate unchanged by a write of ones");
+    cc_status.peer_rate = '0;
+    apb_write(OffCcPeerIndex, 32'h0, 4'hF, error);
   endtask
 
   // ---------------------------------------------------------------------
@@ -806,6 +888,7 @@ module tb_csr;
     test_read_write();
     test_port_cap_floor();
     test_port_limits();
+    test_peer_registers();
     test_read_only();
     test_unmapped();
     test_interrupts();
