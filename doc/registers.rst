@@ -226,7 +226,12 @@ Requester
      - DEFER_STATUS
      - RO
      - live
-     - PORT_BUSY [7:0], RETURNED [8]
+     - PORT_BUSY [7:0], RETURNED [8], PEER_BUSY [9]
+   * - 0x188
+     - PEER_FIELD
+     - RW
+     - 0x00000000
+     - SHIFT [2:0]
 
 The class of an AXI request is CLASS_MAP[QoS]. The reset table maps QoS q to
 class q mod 8. A request is inside the aperture when
@@ -347,7 +352,21 @@ DEFER_STATUS shows the eight port lists. Bit 2p + d of PORT_BUSY is set while
 the list of port p and direction d (0 for reads, 1 for writes and atomics)
 holds requests, or while the returned-head register holds one of its
 requests. RETURNED is set while the returned-head register holds a request.
-Both read as zero after reset.
+PEER_BUSY is set while any of the 64 peer lists of per-peer congestion control
+holds a request. With it DEFER_STATUS reads nonzero whenever anything is
+deferred, so software that leaves per-peer mode waits for DEFER_STATUS to read
+0 before it relies on the new mode. All three read as zero after reset.
+
+Peer field
+~~~~~~~~~~
+
+The peer of a request, which per-peer congestion control charges and defers
+under, is the 6-bit field of its 10-bit destination node starting at bit
+PEER_FIELD.SHIFT. A SHIFT above 4 is stored as 4, because the field must lie
+inside the node ID. The reset value 0 takes the low six bits, which tell 64
+nodes apart. The peer is computed when a request enters the request queue, so
+a new SHIFT applies to requests queued after the write. For example, with
+SHIFT 4 the nodes 0x010 and 0x01F are both peer 1.
 
 Scheduler
 ---------
@@ -419,7 +438,7 @@ Congestion
      - CC_CTRL
      - RW
      - 0x00000010
-     - ENABLE [0], SHIFT [7:4]
+     - MODE [1:0], SHIFT [7:4]
    * - 0x304
      - CC_TIMING
      - RW
@@ -435,23 +454,50 @@ Congestion
      - RW
      - 0x003000C0
      - DATA_LINES [8:0], OUTSTANDING [22:16]
+   * - 0x310
+     - CC_PEER_INDEX
+     - RW
+     - 0x00000000
+     - PEER [5:0]
+   * - 0x314
+     - CC_PEER_RATE
+     - RO
+     - live
+     - RATE [10:0], VALID [16]
    * - 0x320 + 4i
      - CC_CLASS_RATE[i], i < 8
      - RO
      - live
      - RATE [10:0]
 
-CC_CTRL.ENABLE turns the requester's rate limit on. A marked response lowers
-its class's rate by rate >> SHIFT at most once per WINDOW cycles, and every
-PERIOD cycles without a mark raise it by STEP, never below MIN_RATE. Rates use
-the same scale as the scheduler rates. CC_CLASS_RATE shows the current rate of
-each class.
+CC_CTRL.MODE selects the requester's rate limit: 0 turns it off, 1 limits per
+class and 2 per peer. A MODE of 3 is stored as 2, so the register always reads
+back the mode in force. MODE 1 is the old enable bit, and software that wrote
+1 to bit 0 gets the same behaviour as before. MODE is not a shadow register
+and can be changed under traffic. It resets to 0, so congestion control is off
+until software sets it.
+
+In per-class mode a marked response lowers its class's rate by rate >> SHIFT
+at most once per WINDOW cycles, and every PERIOD cycles without a mark raise
+it by STEP, never below MIN_RATE. Rates use the same scale as the scheduler
+rates. CC_CLASS_RATE shows the current rate of each class. In per-peer mode
+the same registers apply to each of the 64 peers instead, with WINDOW and
+PERIOD taken in epochs of 64 cycles, rounded up. The Tartu-LSL Specification,
+Per-peer congestion control, gives the rules.
+
+The 64 peer rates are read one at a time, because a register for each would
+take 64 words of the map. Software writes the peer to CC_PEER_INDEX (reset 0)
+and reads CC_PEER_RATE. A write to CC_PEER_INDEX clears VALID, and the
+controller copies the rate of the new peer and sets VALID within 67 cycles,
+when its sweep passes that peer. RATE is meaningful only while VALID is set.
 
 TGT_CONG holds the target's marking thresholds. A response is marked when, as
 its request left the inbound queue, the queue held DATA_LINES or more 64-byte
-lines, or OUTSTANDING or more transactions were open on the memory master.
-Setting a threshold above its range (511 lines or 127 transactions) turns that
-test off, and a threshold of zero marks every response.
+lines, or OUTSTANDING or more transactions were open on the memory master. It
+is also marked when its request arrived with the congestion-experienced bit
+(``ce``) set by a switch on the path, whatever the thresholds. Setting a
+threshold above its range (511 lines or 127 transactions) turns that test off,
+and a threshold of zero marks every response.
 
 Counters
 --------
@@ -508,8 +554,10 @@ Counters
 
 GRANTS and GRANT_BYTES count the scheduler's grants of each class and the
 bytes charged for them. WD_EXPIRIES counts watchdog expiries per class and
-CC_MARKS the marked responses received per class. The target counters count
-requests answered for another node, error responses from memory and requests
-that left the inbound queue marked. DEFERRALS counts per class the class list
-heads moved to a port list. A deferred request is counted in GRANTS and
+CC_MARKS the marked responses received per class. The target
+counters count requests answered for another node, error responses from memory
+and requests that left the inbound queue marked, by a threshold or by ``ce``.
+DEFERRALS counts per class the class list heads moved to a port or peer list.
+Moves from a peer list to a port list are not counted, because the request was
+already counted when it left its class list. A deferred request is counted in GRANTS and
 GRANT_BYTES once, when it is granted from the returned-head register.

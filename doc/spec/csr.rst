@@ -30,8 +30,10 @@ PORT_CAP under 4 lines is stored as 4, because the tracker could never give a
 256-byte read of that port shared room. For example, clearing only the second
 byte of a cap of 256 leaves 4, not 0. The header caps are held between 16 and
 512, BLOCKS between 16 and 128, WRITE_TAGS between 1 and 128, and PORT_WAIT
-is at least 16, so a burst of 16 pieces always fits. No PSLVERR is given, and
-each register reads back the value in force.
+is at least 16, so a burst of 16 pieces always fits. PEER_FIELD.SHIFT is held
+at 4 or below, so the 6-bit peer field stays inside the node ID, and a
+CC_CTRL.MODE of 3 is stored as 2 (per peer). No PSLVERR is given, and each
+register reads back the value in force.
 
 .. list-table::
    :header-rows: 1
@@ -43,14 +45,14 @@ each register reads back the value in force.
      - CLASS_MAP0, CLASS_MAP1, APERTURE_BASE_LO/HI, APERTURE_MASK_LO/HI,
        NODE_FIELD
    * - ``cfg_rq_o``
-     - RQ_MIN, PORT_HDR_CAP, PORT_LIMIT.BLOCKS
+     - RQ_MIN, PORT_HDR_CAP, PORT_LIMIT.BLOCKS, PEER_FIELD
    * - ``cfg_sched_o``
      - SCHED_MODE, QUANTUM0, QUANTUM1, GROUP, RATE, and SCHED_STATUS.PENDING
        as ``update``
    * - ``cfg_wd_o``
      - WD_THRESHOLD
    * - ``cfg_cc_o``
-     - CC_CTRL, CC_TIMING, CC_STEP
+     - CC_CTRL, CC_TIMING, CC_STEP, CC_PEER_INDEX
    * - ``cfg_trk_o``
      - NODE_ID, PORT_CAP, PORT_LIMIT.WRITE_TAGS
    * - ``cfg_defer_o``
@@ -77,7 +79,8 @@ Counters and interrupts
 Each counter adds its event in the cycle after the event and wraps at 2^32.
 GRANT_BYTES adds the ``bytes`` field of the scheduler status, and DEFERRALS
 counts the scheduler status's ``defer`` pulses of each class. DEFER_STATUS
-shows ``defer_status_i`` of the request queue as it is. Link counters
+shows ``defer_status_i`` of the request queue as it is, and CC_PEER_RATE shows
+``peer_rate`` and ``peer_rate_valid`` of ``cc_status_i`` in the same way. Link counters
 come from the retry unit (CRC errors, NAKs sent and received, replays,
 timeouts) and from link control (retrains, link downs).
 
