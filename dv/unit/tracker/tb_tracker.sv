@@ -255,6 +255,8 @@ module tb_tracker;
   int unsigned returns_over_cap;
   int unsigned deferrals;
   int unsigned ret_loads;
+  int unsigned loads_after_port_grants;
+  int unsigned same_port_percent;
   int unsigned write_cap_checks;
   int unsigned room_checks;
   int unsigned room_cap_seen[LinesPerBlock+1];
@@ -358,6 +360,7 @@ module tb_tracker;
     port_t port;
     axi_id_t id;
     int unsigned lines;
+    logic returned;
   } last_grant_t;
 
   last_grant_t last_grant;
@@ -873,6 +876,7 @@ module tb_tracker;
     int unsigned chosen_class;
     int unsigned chosen_dir;
     int unsigned start;
+    logic keep_port;
 
     // The heads shown now were offered in the cycle before
     grant = '0;
@@ -995,14 +999,18 @@ module tb_tracker;
       return;
     end
 
+    // The first pass may keep to the port of the last grant, so that loads of the returned
+    // register meet class grants of their port
     chosen = 1'b0;
     start  = $urandom_range(2 * NumClasses - 1);
-    for (int unsigned step = 0; step < 2 * NumClasses && !chosen; step++) begin
+    keep_port = last_grant.valid && $urandom_range(99) < same_port_percent;
+    for (int unsigned step = 0; step < 4 * NumClasses && !chosen; step++) begin
       int unsigned slot;
       slot = (start + step) % (2 * NumClasses);
       chosen_class = slot / 2;
       chosen_dir = slot % 2;
       candidate = head[chosen_class][chosen_dir];
+      if (step < 2 * NumClasses && keep_port && candidate.port != last_grant.port) continue;
       // Heads of the returned head's port and direction wait behind it
       if (candidate.valid && head_status[chosen_class][chosen_dir].tag_ok &&
           head_status[chosen_class][chosen_dir].room_ok &&
@@ -1030,9 +1038,10 @@ module tb_tracker;
     int unsigned forced_class;
     last_grant_t previous;
     previous = last_grant;
-    last_grant.valid = grant.valid && grant.kind != GrantDefer;
+    last_grant.valid = grant_sends(grant);
     if (last_grant.valid) begin
       rq_head_t granted_head;
+      last_grant.returned = grant.kind == GrantReturn;
       granted_head = (grant.kind == GrantReturn) ? ret_head.head : head[grant.cls][grant.dir];
       last_grant.dir = grant.dir;
       last_grant.stream = grant.stream;
@@ -1106,7 +1115,9 @@ module tb_tracker;
   endtask
 
   // A front of a port list is loaded only when it fits the port room, less what the grants of
-  // this cycle and the one before took from the port, which the room does not show yet
+  // this cycle and the one before took from the port, which the room does not show yet. A
+  // front from a peer list often has the port of the class grants just before it, so with
+  // same_port_percent we take the port and direction of the latest grant.
   function automatic rq_ret_head_t load_candidate(last_grant_t previous);
     rq_ret_head_t loaded;
     int unsigned dir;
@@ -1114,12 +1125,22 @@ module tb_tracker;
     int unsigned stream_taken;
     int unsigned write_taken;
     last_grant_t late[2];
+    last_grant_t follow;
     port_room_t room_port;
     logic fits;
     dir = (read_heads && $urandom_range(1) == 0) ? 0 : 1;
+    follow = last_grant.valid ? last_grant : previous;
+    if (follow.valid && $urandom_range(99) < same_port_percent) begin
+      dir = (follow.dir == DirRead) ? 0 : 1;
+    end else begin
+      follow.valid = 1'b0;
+    end
     loaded = '0;
     loaded.head = random_head(dir);
     loaded.head.valid = 1'b1;
+    if (follow.valid) begin
+      loaded.head.port = follow.port;
+    end
     loaded.cls = class_t'($urandom_range(NumClasses - 1));
     loaded.dir = dir_e'(dir);
     shared_taken = 0;
@@ -1145,6 +1166,10 @@ module tb_tracker;
     end else begin
       fits = room_port.write_tag && write_taken == 0 &&
           (!loaded.head.atomic || stream_taken + 1 <= int'(room_port.stream_lines));
+    end
+    if (fits && previous.valid && !previous.returned && previous.port == loaded.head.port &&
+        last_grant.valid && !last_grant.returned && last_grant.port == loaded.head.port) begin
+      loads_after_port_grants++;
     end
     return fits ? loaded : '0;
   endfunction
@@ -1367,7 +1392,7 @@ module tb_tracker;
       pop_pipe[stage] = pop_pipe[stage-1];
       pop_pipe_valid[stage] = pop_pipe_valid[stage-1];
     end
-    pop_pipe_valid[0] = grant.valid && grant.kind != GrantDefer;
+    pop_pipe_valid[0] = grant_sends(grant);
     pop_pipe[0] = request_count - 1;
   endtask
 
@@ -2095,6 +2120,7 @@ module tb_tracker;
     flush_gap = (flushes == 0) ? cycles + 1 : cycles / (flushes + 1);
     ret_enable = 1'b1;
     defer_percent = 10;
+    same_port_percent = 80;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       cfg.port_cap[port] = (RspBufLineWidth + 1)'(32);
       cfg.port_write_tags[port] = TagWidth'(8);
@@ -2122,8 +2148,11 @@ module tb_tracker;
     drain(20000);
     $display("%0d returned heads loaded, %0d granted, %0d of them over a lowered cap, %0d deferrals",
              ret_loads, return_grants, returns_over_cap, deferrals);
-    if (return_grants == 0 || returns_over_cap == 0 || deferrals == 0) begin
-      fail("returned grants, returns over a lowered cap or deferrals missing");
+    $display("%0d loads after class grants of their port in both cycles before",
+             loads_after_port_grants);
+    if (return_grants == 0 || returns_over_cap == 0 || deferrals == 0 ||
+        loads_after_port_grants == 0) begin
+      fail("returned grants, returns over a lowered cap, deferrals or same-port loads missing");
     end
   endtask
 
@@ -2180,6 +2209,8 @@ module tb_tracker;
     returns_over_cap = 0;
     deferrals = 0;
     ret_loads = 0;
+    loads_after_port_grants = 0;
+    same_port_percent = 0;
     write_cap_checks = 0;
     room_checks = 0;
     room_cap_seen = '{default: 0};
