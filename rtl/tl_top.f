@@ -8,13 +8,16 @@ rtl/tl_ingress.sv
 rtl/tl_req_queue_pkg.sv
 rtl/tl_req_queue_space.sv
 rtl/tl_req_queue_lists.sv
+rtl/tl_req_queue_peer.sv
 rtl/tl_req_queue_defer.sv
+rtl/tl_req_queue_ids.sv
 rtl/tl_req_queue.sv
 rtl/tl_sched_rates.sv
 rtl/tl_sched_heads.sv
 rtl/tl_sched_defer.sv
 rtl/tl_sched.sv
 rtl/tl_watchdog.sv
+rtl/tl_cc_peer.sv
 rtl/tl_cc.sv
 rtl/tl_tracker_pkg.sv
 rtl/tl_tracker_chain.sv

@@ -25,6 +25,7 @@ module tb_tracker;
     int unsigned id;
     line_index_t lines_m1;
     class_t      cls;
+    peer_t       peer;
     piece_t      piece;
     rq_req_t     req;
     rq_block_t   block;
@@ -42,6 +43,15 @@ module tb_tracker;
     logic        write_done;
     logic        room_released;
   } request_t;
+
+  // A response as the congestion controller must see it
+  typedef struct {
+    class_t          cls;
+    peer_t           peer;
+    logic            mark;
+    msg_op_e         op;
+    longint unsigned cycle;
+  } rsp_event_t;
 
   // ---------------------------------------------------------------------
   // Clock, reset and DUT
@@ -76,8 +86,10 @@ module tb_tracker;
   rsp_line_t rsp_line;
   logic rsp_credit;
   credit_t rsp_free;
-  logic mark_valid;
-  class_t mark_cls;
+  logic rsp_valid;
+  class_t rsp_cls;
+  peer_t rsp_peer;
+  logic rsp_mark;
   logic [NumPorts-1:0] rd_line_valid;
   logic [NumPorts-1:0] rd_line_ready;
   rd_line_t [NumPorts-1:0] rd_line;
@@ -130,10 +142,10 @@ module tb_tracker;
       .rsp_line_i        (rsp_line),
       .rsp_credit_o      (rsp_credit),
       .rsp_free_o        (rsp_free),
-      .rsp_valid_o       (mark_valid),
-      .rsp_cls_o         (mark_cls),
-      .rsp_peer_o        (),
-      .rsp_mark_o        (),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_cls_o         (rsp_cls),
+      .rsp_peer_o        (rsp_peer),
+      .rsp_mark_o        (rsp_mark),
       .rd_line_valid_o   (rd_line_valid),
       .rd_line_ready_i   (rd_line_ready),
       .rd_line_o         (rd_line),
@@ -210,7 +222,9 @@ module tb_tracker;
   int unsigned credits_returned;
   logic sample_seen;
   int sample_peak;
-  class_t marks_expected[$];
+  rsp_event_t rsp_expected[$];
+  // Response events checked, by opcode (read, write, atomic) and mark
+  int unsigned rsp_checked[3][2];
 
   // Knobs
   int unsigned grant_percent;
@@ -223,6 +237,7 @@ module tb_tracker;
   int unsigned poison_percent;
   int unsigned write_percent;
   int unsigned atomic_percent;
+  int unsigned mark_percent;
   logic generate_random;
   logic respond_random;
   logic hold_responses;
@@ -240,6 +255,8 @@ module tb_tracker;
   int unsigned returns_over_cap;
   int unsigned deferrals;
   int unsigned ret_loads;
+  int unsigned loads_after_port_grants;
+  int unsigned same_port_percent;
   int unsigned write_cap_checks;
   int unsigned room_checks;
   int unsigned room_cap_seen[LinesPerBlock+1];
@@ -343,6 +360,7 @@ module tb_tracker;
     port_t port;
     axi_id_t id;
     int unsigned lines;
+    logic returned;
   } last_grant_t;
 
   last_grant_t last_grant;
@@ -533,6 +551,7 @@ module tb_tracker;
     request.id = int'(candidate.id);
     request.lines_m1 = candidate.lines_m1;
     request.cls = class_t'($urandom());
+    request.peer = peer_t'($urandom());
     request.piece.offset = BlockOffsetWidth'($urandom());
     request.piece.size = axi_size_t'($urandom_range(6));
     request.piece.beats_m1 = AxiLenWidth'($urandom_range(15));
@@ -857,6 +876,7 @@ module tb_tracker;
     int unsigned chosen_class;
     int unsigned chosen_dir;
     int unsigned start;
+    logic keep_port;
 
     // The heads shown now were offered in the cycle before
     grant = '0;
@@ -979,14 +999,18 @@ module tb_tracker;
       return;
     end
 
+    // The first pass may keep to the port of the last grant, so that loads of the returned
+    // register meet class grants of their port
     chosen = 1'b0;
     start  = $urandom_range(2 * NumClasses - 1);
-    for (int unsigned step = 0; step < 2 * NumClasses && !chosen; step++) begin
+    keep_port = last_grant.valid && $urandom_range(99) < same_port_percent;
+    for (int unsigned step = 0; step < 4 * NumClasses && !chosen; step++) begin
       int unsigned slot;
       slot = (start + step) % (2 * NumClasses);
       chosen_class = slot / 2;
       chosen_dir = slot % 2;
       candidate = head[chosen_class][chosen_dir];
+      if (step < 2 * NumClasses && keep_port && candidate.port != last_grant.port) continue;
       // Heads of the returned head's port and direction wait behind it
       if (candidate.valid && head_status[chosen_class][chosen_dir].tag_ok &&
           head_status[chosen_class][chosen_dir].room_ok &&
@@ -1014,9 +1038,10 @@ module tb_tracker;
     int unsigned forced_class;
     last_grant_t previous;
     previous = last_grant;
-    last_grant.valid = grant.valid && grant.kind != GrantDefer;
+    last_grant.valid = grant_sends(grant);
     if (last_grant.valid) begin
       rq_head_t granted_head;
+      last_grant.returned = grant.kind == GrantReturn;
       granted_head = (grant.kind == GrantReturn) ? ret_head.head : head[grant.cls][grant.dir];
       last_grant.dir = grant.dir;
       last_grant.stream = grant.stream;
@@ -1090,7 +1115,9 @@ module tb_tracker;
   endtask
 
   // A front of a port list is loaded only when it fits the port room, less what the grants of
-  // this cycle and the one before took from the port, which the room does not show yet
+  // this cycle and the one before took from the port, which the room does not show yet. A
+  // front from a peer list often has the port of the class grants just before it, so with
+  // same_port_percent we take the port and direction of the latest grant.
   function automatic rq_ret_head_t load_candidate(last_grant_t previous);
     rq_ret_head_t loaded;
     int unsigned dir;
@@ -1098,12 +1125,22 @@ module tb_tracker;
     int unsigned stream_taken;
     int unsigned write_taken;
     last_grant_t late[2];
+    last_grant_t follow;
     port_room_t room_port;
     logic fits;
     dir = (read_heads && $urandom_range(1) == 0) ? 0 : 1;
+    follow = last_grant.valid ? last_grant : previous;
+    if (follow.valid && $urandom_range(99) < same_port_percent) begin
+      dir = (follow.dir == DirRead) ? 0 : 1;
+    end else begin
+      follow.valid = 1'b0;
+    end
     loaded = '0;
     loaded.head = random_head(dir);
     loaded.head.valid = 1'b1;
+    if (follow.valid) begin
+      loaded.head.port = follow.port;
+    end
     loaded.cls = class_t'($urandom_range(NumClasses - 1));
     loaded.dir = dir_e'(dir);
     shared_taken = 0;
@@ -1130,6 +1167,10 @@ module tb_tracker;
       fits = room_port.write_tag && write_taken == 0 &&
           (!loaded.head.atomic || stream_taken + 1 <= int'(room_port.stream_lines));
     end
+    if (fits && previous.valid && !previous.returned && previous.port == loaded.head.port &&
+        last_grant.valid && !last_grant.returned && last_grant.port == loaded.head.port) begin
+      loads_after_port_grants++;
+    end
     return fits ? loaded : '0;
   endfunction
 
@@ -1142,6 +1183,7 @@ module tb_tracker;
       pop.entry = rq_entry_t'($urandom());
       pop.block = requests[index].block;
       pop.port = requests[index].port;
+      pop.peer = requests[index].peer;
       pop.req = requests[index].req;
       pop.sparse = requests[index].sparse;
     end
@@ -1209,7 +1251,7 @@ module tb_tracker;
       rsp_hdr_valid = 1'b1;
       rsp_hdr.tag = tag_t'(requests[index].tag);
       rsp_hdr.cls = requests[index].cls;
-      rsp_hdr.cmark = ($urandom_range(9) == 0);
+      rsp_hdr.cmark = ($urandom_range(99) < mark_percent);
       rsp_hdr.src_node = node_t'($urandom());
       rsp_hdr.resp = RespOkay;
       requests[index].resp = RespOkay;
@@ -1217,9 +1259,6 @@ module tb_tracker;
         rsp_hdr.poison = 1'b1;
         rsp_hdr.resp = $urandom_range(1) ? RespDecerr : RespSlverr;
         requests[index].resp = rsp_hdr.resp;
-      end
-      if (rsp_hdr.cmark) begin
-        marks_expected.push_back(requests[index].cls);
       end
       headers_sent++;
       if (requests[index].dir == DirRead) begin
@@ -1231,6 +1270,8 @@ module tb_tracker;
         rsp_hdr.op = MsgWriteRsp;
         requests[index].rsp_state = RspFull;
       end
+      rsp_expected.push_back('{cls: requests[index].cls, peer: requests[index].peer,
+                               mark: rsp_hdr.cmark, op: rsp_hdr.op, cycle: cycle});
       if (rsp_hdr.op != MsgWriteRsp) begin
         requests[index].rsp_state = RspCut;
         for (int unsigned line = 0; line < LinesPerBlock; line++) begin
@@ -1325,11 +1366,25 @@ module tb_tracker;
                        sample_peak + int'(credits_returned) - int'(headers_sent) - RspHdrEntries));
       end
     end
-    if (mark_valid) begin
-      if (marks_expected.size() == 0) begin
-        fail("congestion mark with no marked response");
-      end else if (marks_expected.pop_front() != mark_cls) begin
-        fail("congestion mark for the wrong class");
+    // Class, peer and mark of every response, two cycles after its header
+    if (rsp_valid) begin
+      if (rsp_expected.size() == 0) begin
+        fail("response event with no response header");
+      end else begin
+        rsp_event_t expected;
+        int unsigned kind;
+        expected = rsp_expected.pop_front();
+        if (cycle != expected.cycle + 2) begin
+          fail($sformatf("response event %0d cycles after its header, expected 2",
+                         cycle - expected.cycle));
+        end
+        if (rsp_cls != expected.cls || rsp_peer != expected.peer || rsp_mark != expected.mark) begin
+          fail($sformatf("%s response event: class %0d peer %0d mark %0d, expected %0d %0d %0d",
+                         expected.op.name(), rsp_cls, rsp_peer, rsp_mark, expected.cls,
+                         expected.peer, expected.mark));
+        end
+        kind = (expected.op == MsgReadRsp) ? 0 : (expected.op == MsgWriteRsp) ? 1 : 2;
+        rsp_checked[kind][expected.mark]++;
       end
     end
 
@@ -1337,7 +1392,7 @@ module tb_tracker;
       pop_pipe[stage] = pop_pipe[stage-1];
       pop_pipe_valid[stage] = pop_pipe_valid[stage-1];
     end
-    pop_pipe_valid[0] = grant.valid && grant.kind != GrantDefer;
+    pop_pipe_valid[0] = grant_sends(grant);
     pop_pipe[0] = request_count - 1;
   endtask
 
@@ -1526,7 +1581,7 @@ module tb_tracker;
     ret_after_grant = '0;
     granted.delete();
     awaiting.delete();
-    marks_expected.delete();
+    rsp_expected.delete();
     sending = 1'b0;
     reads_outstanding = 0;
     writes_outstanding = 0;
@@ -1559,7 +1614,7 @@ module tb_tracker;
     repeat (3) begin
       @(posedge clk);
       if (ready_levels != '0 || rd_line_valid != '0 || wr_done_valid != '0 || req_msg_valid ||
-          flush_free_valid || rsp_credit || mark_valid) begin
+          flush_free_valid || rsp_credit || rsp_valid) begin
         fail("tracker offers or takes a transfer in reset");
       end
     end
@@ -2065,6 +2120,7 @@ module tb_tracker;
     flush_gap = (flushes == 0) ? cycles + 1 : cycles / (flushes + 1);
     ret_enable = 1'b1;
     defer_percent = 10;
+    same_port_percent = 80;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       cfg.port_cap[port] = (RspBufLineWidth + 1)'(32);
       cfg.port_write_tags[port] = TagWidth'(8);
@@ -2092,8 +2148,29 @@ module tb_tracker;
     drain(20000);
     $display("%0d returned heads loaded, %0d granted, %0d of them over a lowered cap, %0d deferrals",
              ret_loads, return_grants, returns_over_cap, deferrals);
-    if (return_grants == 0 || returns_over_cap == 0 || deferrals == 0) begin
-      fail("returned grants, returns over a lowered cap or deferrals missing");
+    $display("%0d loads after class grants of their port in both cycles before",
+             loads_after_port_grants);
+    if (return_grants == 0 || returns_over_cap == 0 || deferrals == 0 ||
+        loads_after_port_grants == 0) begin
+      fail("returned grants, returns over a lowered cap, deferrals or same-port loads missing");
+    end
+  endtask
+
+  // Random traffic with many marked responses and more atomics. Every response event is
+  // checked in sample(), and here we make sure that each opcode was seen with and without a
+  // mark.
+  task automatic run_peer_marks(int unsigned cycles, int unsigned flushes);
+    mark_percent = 40;
+    atomic_percent = 15;
+    id_range = 6;
+    run_random(cycles, flushes);
+    $display("response events checked: reads %0d/%0d, writes %0d/%0d, atomics %0d/%0d (unmarked/marked)",
+             rsp_checked[0][0], rsp_checked[0][1], rsp_checked[1][0], rsp_checked[1][1],
+             rsp_checked[2][0], rsp_checked[2][1]);
+    for (int unsigned kind = 0; kind < 3; kind++) begin
+      if (rsp_checked[kind][0] == 0 || rsp_checked[kind][1] == 0) begin
+        fail("a response kind was not seen both marked and unmarked");
+      end
     end
   endtask
 
@@ -2132,6 +2209,8 @@ module tb_tracker;
     returns_over_cap = 0;
     deferrals = 0;
     ret_loads = 0;
+    loads_after_port_grants = 0;
+    same_port_percent = 0;
     write_cap_checks = 0;
     room_checks = 0;
     room_cap_seen = '{default: 0};
@@ -2162,6 +2241,8 @@ module tb_tracker;
     poison_percent = 5;
     write_percent = 60;
     atomic_percent = 5;
+    mark_percent = 10;
+    rsp_checked = '{default: 0};
     generate_random = 1'b0;
     respond_random = 1'b1;
     hold_responses = 1'b0;
@@ -2256,6 +2337,7 @@ module tb_tracker;
       "write_cap": run_write_cap(cycles, flushes);
       "port_room": run_port_room(cycles, flushes);
       "returned": run_returned(cycles, flushes);
+      "peer_marks": run_peer_marks(cycles, flushes);
       "after_flush": begin
         int unsigned rounds;
         if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
@@ -2267,8 +2349,8 @@ module tb_tracker;
     if (credits_returned != headers_sent) begin
       fail($sformatf("%0d headers sent, %0d credits returned", headers_sent, credits_returned));
     end
-    if (marks_expected.size() != 0) begin
-      fail("congestion marks missing");
+    if (rsp_expected.size() != 0) begin
+      fail($sformatf("%0d response events missing", rsp_expected.size()));
     end
     if (request_count == 0) begin
       fail("no request was granted");
