@@ -136,8 +136,8 @@ package tl_tb_peer_pkg;
       pending_peer.push_back(peer);
     endfunction
 
-    function automatic void take_marks(longint unsigned before);
-      while (pending_due.size() != 0 && pending_due[0] < before) begin
+    function automatic void take_marks(longint unsigned limit);
+      while (pending_due.size() != 0 && pending_due[0] < limit) begin
         if (epoch != 0 && pending_due[0] >= origin) marked[pending_peer[0]] = 1;
         void'(pending_due.pop_front());
         void'(pending_peer.pop_front());
