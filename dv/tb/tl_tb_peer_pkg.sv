@@ -71,6 +71,7 @@ package tl_tb_peer_pkg;
     bit marked[NumPeers];
     int unsigned cuts[NumPeers];
     int unsigned raises[NumPeers];
+    longint unsigned last_mark_epoch[NumPeers];
     rate_change_t history[NumPeers][$];
 
     function new();
@@ -155,6 +156,7 @@ package tl_tb_peer_pkg;
         if (cut_age[peer] < AgeMax) cut_age[peer]++;
         if (quiet_age[peer] < AgeMax) quiet_age[peer]++;
         if (marked[peer]) begin
+          last_mark_epoch[peer] = epoch;
           quiet_age[peer] = 0;
           if (cut_age[peer] >= window_epochs) begin
             rate[peer] = rate[peer] - (rate[peer] >> shift);
@@ -196,6 +198,15 @@ package tl_tb_peer_pkg;
 
     function automatic int unsigned rate_at(peer_t peer, longint unsigned when);
       return rate_in_epoch(peer, epoch_of(when));
+    endfunction
+
+    function automatic string describe(peer_t peer);
+      string text = $sformatf("peer %0d epoch %0d last mark in epoch %0d, rates", peer, epoch,
+                              last_mark_epoch[peer]);
+      int first = history[peer].size() > 8 ? history[peer].size() - 8 : 0;
+      for (int i = first; i < history[peer].size(); i++)
+        text = {text, $sformatf(" %0d from %0d", history[peer][i].rate, history[peer][i].epoch)};
+      return text;
     endfunction
 
     // A read-back matches when it is a rate the model held within slack

@@ -140,18 +140,30 @@ task automatic peer_cc_program(int inst, int unsigned mode, int unsigned shift,
   peer_model[inst].start(origin);
 endtask
 
-// A read-back that the model did not hold near the time of the read
+// A read-back that the model did not hold near the time of the read. The
+// model is asked once it has run past the slack, since the design can be
+// a little ahead of it.
 task automatic check_peer_rate(int inst, int peer, output int unsigned rate);
   longint unsigned when;
+  int unsigned value;
   read_peer_rate(inst, peer, rate, when);
+  value = rate;
   peer_rate_checks++;
-  if (!peer_model[inst].rate_near(peer_t'(peer), when, rate, RateSlackEpochs))
-    tb_error($sformatf("inst %0d peer %0d: rate %0d read back, model %0d (%0d cuts, %0d raises)",
-                       inst, peer, rate, peer_model[inst].rate_at(peer_t'(peer), when),
-                       peer_model[inst].cuts[peer], peer_model[inst].raises[peer]));
+  fork
+    begin
+      tl_peer_model model = peer_model[inst];
+      wait_cycles((RateSlackEpochs + 1) * EpochCycles);
+      if (model != null && !model.rate_near(peer_t'(peer), when, value, RateSlackEpochs)) begin
+        tb_error($sformatf("inst %0d peer %0d: rate %0d read back, model %0d (%0d cuts, %0d raises)",
+                           inst, peer, value, model.rate_at(peer_t'(peer), when),
+                           model.cuts[peer], model.raises[peer]));
+        tb_info(model.describe(peer_t'(peer)));
+      end
+    end
+  join_none
 endtask
 
-// Bytes of a peer from cycle first deadline now against the model's bound.
+// Bytes of a peer from cycle first until now against the model's bound.
 // The lower bound holds only while the peer is kept backlogged.
 function automatic void check_peer_bytes(int inst, int peer, longint unsigned first,
                                          longint unsigned bytes, bit backlogged, string what);
@@ -216,10 +228,10 @@ int unsigned sampled_raises;
 int unsigned sampled_rate;
 
 task automatic peer_rate_sampler(int inst, int peer, int interval);
-  int unsigned last = RateOne;
+  int unsigned last = 0;
   sampled_cuts = 0;
   sampled_raises = 0;
-  sampled_rate = RateOne;
+  sampled_rate = 0;
   while (peer_sampling && !hung()) begin
     int unsigned rate;
     int unsigned lower;
@@ -227,7 +239,7 @@ task automatic peer_rate_sampler(int inst, int peer, int interval);
     check_peer_rate(inst, peer, rate);
     lower = last - (last >> model.shift);
     if (lower < model.min_rate) lower = model.min_rate;
-    if (rate != last) begin
+    if (last != 0 && rate != last) begin
       if (rate == lower && rate < last) sampled_cuts++;
       else if (rate == (last + model.step > RateOne ? RateOne : last + model.step)) sampled_raises++;
       else tb_error($sformatf("inst %0d peer %0d: rate went from %0d to %0d", inst, peer, last, rate));
