@@ -259,7 +259,7 @@ A port whose master stops taking R or B, for however long and while it keeps
 issuing, holds up only its own traffic. Its requests stop at per-port caps on
 every resource they hold while they wait for the port (see the Tartu-LSL
 Register Map, Port caps). With the reset caps, a port whose R channel is
-stalled stops accepting reads once 64 headers of its reads are queued, and
+stalled stops accepting reads once 128 headers of its reads are queued, and
 ARREADY then stays low. Its AW channel keeps working, because reads and writes
 have separate header caps, and the other ports are not affected.
 

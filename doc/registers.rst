@@ -210,7 +210,7 @@ Requester
    * - 0x160 + 4i
      - PORT_HDR_CAP[i], i < 4
      - RW
-     - 0x00400040
+     - 0x00400080
      - READS [9:0], WRITES [25:16]
    * - 0x170 + 4i
      - PORT_LIMIT[i], i < 4
@@ -309,10 +309,12 @@ writes have separate header caps, so deferred reads never stop the port's own
 writes, and the reverse. Read tags have no cap, because the streaming buffer
 and PORT_CAP already bound the reads that a stalled port holds.
 
-The reset values give each of the four ports a quarter of every resource.
-The read and write header caps of the four ports add up to the 512 headers,
-and the block and write tag caps to the 128 blocks and 128 write tags. This
-protects four busy ports from each other. A system that uses a single port
+The reset values give each of the four ports a quarter of the blocks, write
+tags and response lines, and 64 write headers and 128 read headers. The read
+cap is larger because one port must keep eight classes of 256-byte reads
+queued for the DRR shares, which takes about 100 read headers at weights
+8:4:2:1:1:1:1:1. A stalled port then holds at most 192 of the 512 headers,
+and the other three ports keep the rest. A system that uses a single port
 reaches the reads and writes in flight given in the Tartu-LSL interface
 specification (Performance) only with the caps raised, for example to 512
 headers of each direction, 128 blocks, 128 write tags and 256 lines. With the

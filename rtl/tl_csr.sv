@@ -177,7 +177,8 @@ module tl_csr
   localparam int unsigned ResetMinHeaders = 16;
   localparam int unsigned ResetMinBlocks = 4;
   localparam int unsigned ResetMinWriteHeaders = 4;
-  localparam int unsigned ResetPortHeaders = RqEntries / NumPortLists;
+  localparam int unsigned ResetPortReadHeaders = RqEntries / NumPorts;
+  localparam int unsigned ResetPortWriteHeaders = RqEntries / NumPortLists;
   localparam int unsigned ResetPortBlocks = RqBlocks / NumPorts;
   localparam int unsigned ResetPortWriteTags = NumWriteTags / NumPorts;
   localparam int unsigned ResetPortWait = 1024;
@@ -288,7 +289,7 @@ module tl_csr
     end else if (index >= RwPortCap && index < RwPortCap + NumPorts) begin
       value = data_t'(ResetPortCap);
     end else if (index >= RwPortHdrCap && index < RwPortHdrCap + NumPorts) begin
-      value = data_t'(ResetPortHeaders) | (data_t'(ResetPortHeaders) << 16);
+      value = data_t'(ResetPortReadHeaders) | (data_t'(ResetPortWriteHeaders) << 16);
     end else if (index >= RwPortLimit && index < RwPortLimit + NumPorts) begin
       value = data_t'(ResetPortBlocks) | (data_t'(ResetPortWriteTags) << 16);
     end else begin

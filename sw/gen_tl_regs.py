@@ -66,7 +66,7 @@ REGISTERS = [
         ("WRITE_HEADERS", 20, 9, 4),
     ]),
     ("PORT_HDR_CAP", 0x160, NUM_PORTS, RW, False, [
-        ("READS", 0, 10, 64, 16, 512),
+        ("READS", 0, 10, 128, 16, 512),
         ("WRITES", 16, 10, 64, 16, 512),
     ]),
     ("PORT_LIMIT", 0x170, NUM_PORTS, RW, False, [

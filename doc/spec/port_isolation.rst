@@ -41,7 +41,7 @@ per-port cap, set by register:
    * - request queue headers of reads
      - AR handshake (reservation)
      - grant of the piece
-     - PORT_HDR_CAP.READS, 64 of 512
+     - PORT_HDR_CAP.READS, 128 of 512
    * - request queue headers of writes and atomics
      - AW handshake (reservation)
      - grant of the piece
@@ -327,7 +327,7 @@ Registers
    * - 0x160 + 4i
      - PORT_HDR_CAP[i], i < 4
      - RW
-     - 0x00400040
+     - 0x00400080
      - READS [9:0], WRITES [25:16]
    * - 0x170 + 4i
      - PORT_LIMIT[i], i < 4
