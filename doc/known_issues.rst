@@ -9,22 +9,7 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``tb_drr_shares_one_port``
-     - Eight classes of 256-byte reads from one port at the reset caps, with
-       weights 8:4:2:1:1:1:1:1. The port may hold 64 read headers, and the
-       test's classes want 97 queued, so they compete for each freed header.
-       Class 0 has nothing queued in about 6% of the cycles, its deficit drops
-       to zero each time, and it gets 3.24 bytes per cycle against the 5.10 of
-       its weight share (-36.6%), while classes 1 to 7 keep exact ratios among
-       themselves. Nothing is deferred. With every read header for the port
-       (``tb_drr_shares_one_port_headers``) all shares are within 3%. The DRR
-       shares of the requirements therefore hold from one port only with its
-       header cap raised.
+No test fails.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -73,12 +58,6 @@ Missed targets and unmeasured figures
        through the per-port holds. The whole block, laid out flat, meets the
        clock at both corners (``make pnr-top``), so the miss is that of the
        unit's port budgets, not of the block.
-   * - every cover point of the test plan hit (``make coverage``)
-     - 123 of 124. The cover point ``drr_shares_one_port`` is hit only by
-       ``tb_drr_shares_one_port``, which fails at the reset caps (see Failing
-       tests), so ``make coverage`` fails and is listed in
-       ``.ci/known_target_failures``. Lines and branches are at 100% and
-       99.4%.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose

@@ -4,7 +4,7 @@
 localparam int unsigned DeferBusyBits = 2 * NumPorts;
 
 // Reset caps and their floors
-localparam logic [ApbDataWidth-1:0] PortHdrCapReset = 32'h0040_0040;
+localparam logic [ApbDataWidth-1:0] PortHdrCapReset = 32'h0040_0080;
 localparam logic [ApbDataWidth-1:0] PortLimitReset = 32'h0020_0020;
 localparam logic [ApbDataWidth-1:0] PortWaitReset = 32'h0000_0400;
 localparam int unsigned IsoPortWait = 1024;

@@ -21,7 +21,7 @@ localparam int unsigned ReviewPollMargin = 64;
 
 // Traffic
 localparam int unsigned ReviewBusyOutstanding = 48;
-localparam int unsigned ReviewStallOutstanding = 96;
+localparam int unsigned ReviewStallOutstanding = 160;
 localparam logic [NumClasses-1:0] ReviewAllClasses = '1;
 
 // ---------------------------------------------------------------------

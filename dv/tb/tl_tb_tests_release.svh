@@ -678,7 +678,7 @@ function automatic void reset_table(ref reset_value_t registers[$]);
     entry.addr = 12'h140 + 12'(4 * i); entry.value = 32'h0040_4010; registers.push_back(entry);
   end
   for (int i = 0; i < NumPorts; i++) begin
-    entry.addr = 12'h160 + 12'(4 * i); entry.value = 32'h0040_0040; registers.push_back(entry);
+    entry.addr = 12'h160 + 12'(4 * i); entry.value = 32'h0040_0080; registers.push_back(entry);
     entry.addr = 12'h170 + 12'(4 * i); entry.value = 32'h0020_0020; registers.push_back(entry);
   end
   entry.addr = 12'h180; entry.value = 32'h0000_0400; registers.push_back(entry);

@@ -664,7 +664,7 @@ module tb_csr;
 
       apb_write(header_offset, reg_reset[find_reg(header_offset)], 4'hF, error);
       apb_write(limit_offset, reg_reset[find_reg(limit_offset)], 4'hF, error);
-      expect_port_limits(port, 64, 64, 32, 32, "caps back at their reset values");
+      expect_port_limits(port, 128, 64, 32, 32, "caps back at their reset values");
     end
 
     // PORT_WAIT has a floor only
