@@ -33,7 +33,8 @@ The inbound queue is the request VC buffer. It holds 256 request headers in a
 RAM FIFO and 256 lines of 64 bytes with their strobes (16 KiB) in a circular
 line buffer, both in 1R1W RAMs, so one request can arrive and one can leave
 in every cycle. A header is queued as it arrives, with the node check and the
-block hash already worked out. The lines of a write follow it into the line
+block hash already worked out and its ``ce`` bit kept (81 bits, two macro
+columns). The lines of a write follow it into the line
 buffer in order.
 
 A write or an atomic may leave the queue only when all its lines are in the
@@ -242,8 +243,10 @@ Congestion marks
 A response is marked (``cmark``) when, in the cycle its request left the
 inbound queue, the line buffer held at least ``cong_data_threshold`` lines or
 at least ``cong_outstanding_threshold`` transactions were outstanding on the
-master. The mark goes back with the request's class, and TGT_MARKS counts the
-marked requests.
+master. It is marked as well when its request arrived with ``ce`` set, which a
+switch on the path sets for a congested peer. The mark goes back with the
+request's class, and TGT_MARKS counts the marked requests of both kinds, each
+once.
 
 Link down
 ---------
@@ -305,6 +308,11 @@ reused while outstanding, credit conservation, and the final memory contents.
        and 80 reads against a held memory with the outstanding threshold at
        40: exactly the 41st to 64th are marked, and at most 64 are
        outstanding
+   * - target_ce_mark
+     - random traffic with ``ce`` on 30% of the requests, node errors
+       included. Under thresholds out of reach exactly the ``ce`` requests
+       are marked and counted by ``status_o.mark_evt``, and at threshold
+       zero every request is marked and counted once
    * - target_flush
      - three link downs in mid-traffic, including inside a message, with
        credits checked after each and traffic resumed

@@ -306,8 +306,9 @@ the cap of each load are kept in simulation only.
 Responses
 ---------
 
-A response header reads the first copy of the read tag table (or, for an
-atomic, the write tag table) in the cycle it arrives. In the next cycle the
+A response header reads the first copy of the read tag table (or, for a write
+or an atomic, the write tag table) in the cycle it arrives. A write response
+needs only the peer from its row. In the next cycle the
 header is processed, and the RAM output is loaded into the context registers
 of the response. Lines are not delayed. A line always arrives at least one
 cycle after its header, so the first line may meet its context on the RAM
@@ -334,8 +335,15 @@ The lines of a response go to one of three places:
 * The line of an AtomicStore is dropped, and its streaming line is returned.
 
 A poisoned response is reported as SLVERR, or DECERR where the target
-reported DECERR. Congestion marks leave on ``mark_valid_o`` with the class of
-the response, one cycle after the header is processed.
+reported DECERR. Every response, read, write or atomic, is reported to the
+congestion controller one cycle after its header is processed, on
+``rsp_valid_o`` with its class (``rsp_cls_o``), its mark (``rsp_mark_o``, the
+header's ``cmark``) and its peer (``rsp_peer_o``). The peer is written into
+the first copy of the tag table with the rest of the entry, from the popped
+entry of the request queue, and we take it from there rather than from the
+response's ``src_node``, because a switch can deliver several nodes to one
+target and a PEER_FIELD changed under traffic would credit the response to
+another peer than the one charged.
 
 Release and ports
 -----------------
@@ -464,8 +472,8 @@ Storage
      - Size
      - Kind
    * - Read tag table, first copy, with the write tag table (piece of an
-       atomic) above the read tags
-     - 384 x 34 bits
+       atomic) above the read tags, and the peer of every tag
+     - 384 x 40 bits
      - 1R1W macros
    * - Read tag table, second copy
      - 256 x 34 bits
@@ -592,7 +600,7 @@ checks every head status against what it knows: a read may stream only when it
 has no older outstanding read of its ID, and no grant may over-commit the
 streaming buffer, the shared buffer or the port's cap, counting only room
 that must still be held. Tags in request messages must be free, header credits
-and congestion marks must all come back, and blocks of flushed writes must be
+and response events must all come back, and blocks of flushed writes must be
 returned exactly once. Responses come back in random order after a random
 latency, with poison and marks, and every ready is random.
 
@@ -661,8 +669,15 @@ latency, with poison and marks, and every ready is random.
      - random traffic with a returned head and deferrals (one grant slot in
        ten), 20,000 cycles, four flushes, seeds 1 to 3. The cap of the
        returned head's port is lowered to one line and one write tag while
-       the head waits, and raised 40 cycles later. Returned grants, returns
-       over a lowered cap and deferrals must all occur
+       the head waits, and raised 40 cycles later. Most heads are loaded with
+       the port and direction of the latest grant, and class grants keep to
+       the port of the grant before them, as for the fronts of peer lists.
+       Returned grants, returns over a lowered cap, deferrals and loads
+       after class grants of their port in both cycles before must all occur
+   * - ``trk_peer_marks``
+     - random traffic with 40% of the responses marked and 15% atomics,
+       20,000 cycles, two flushes, seeds 1 and 2. Every read, write and
+       atomic must be seen with and without a mark
 
 The testbench also plays the request queue for the returned head. It loads a
 head only when it fits ``port_room_o``, less what the grants of the current
@@ -678,7 +693,10 @@ model frees room and write tags no later than the tracker. The head that the
 tracker keeps for each list and for the returned head is compared with the
 head shown, and the fit check of the top level (``tl_fit_check``) runs
 beside the tracker. In every test ``port_take_o`` must equal the read line and
-write done handshakes of the cycle before, with atomic lines on the write bit.
+write done handshakes of the cycle before, with atomic lines on the write bit. Every granted request is given a random
+peer, and every response header must give exactly one response event, two
+cycles after the header, with the class, peer and mark that the testbench
+granted and sent.
 
 Every test starts the tracker from random register values and runs with
 assertions on. The assertions cover the tag tables (no double allocation,
@@ -688,12 +706,14 @@ retirement only of a chain head, consistent free count), the room counters
 Results
 ~~~~~~~
 
-All 25 runs of the table above pass in the simulator, with random start
+All 27 runs of the table above pass in the simulator, with random start
 state and assertions on. The seven runs of ``trk_write_cap``,
-``trk_port_room`` and ``trk_returned`` grant about 32,600 requests between
-them. The three ``trk_returned`` runs load 1,913 returned heads and grant
-all but the last of each run, 41 of them past a lowered cap, and make 6,005
-deferrals. ``trk_write_cap`` checks the cap flags of about 2,100 write heads
+``trk_port_room`` and ``trk_returned`` grant about 32,500 requests between
+them. The three ``trk_returned`` runs load 1,889 returned heads and grant
+all but the last of each run, 40 of them past a lowered cap, and make 6,048
+deferrals. 78 of the loads follow class grants of their port in both cycles
+before. The two ``trk_peer_marks`` runs check 15,545 response events, 6,179
+of them marked and 439 of them atomics. ``trk_write_cap`` checks the cap flags of about 2,100 write heads
 exactly in each run, and ``trk_port_room`` checks 5,392 port room values
 exactly. The figures below are from the eighteen runs of the
 tests before them. Between them they grant about 49,000 requests,
@@ -749,7 +769,8 @@ The same testbench runs in Verilator for line and branch coverage
 (``dv/coverage/run.py``, which ``make coverage`` runs over every test, here
 limited to the 25 runs with ``--only``). All 25 pass there as well, and they
 reach all 556 line and branch points of the tracker's own modules (473 before
-port isolation) and all 20 of ``tl_fit_check``.
+port isolation) and all 20 of ``tl_fit_check``. This run was not repeated
+after the peer was added to the tag table.
 
 Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) meets
