@@ -122,6 +122,11 @@ and the RTL are checked against each other. It checks over APB:
   with only its second byte cleared, reading back 4 at the register and at
   ``cfg_trk_o``, and 5 and small low bytes kept as written;
 - every configuration output field against the data written;
+- PEER_FIELD.SHIFT written as 0 to 7 and CC_CTRL.MODE as 0 to 3, reading back
+  and driving ``cfg_rq_o.peer_shift`` and ``cfg_cc_o.mode`` as 4 and 2 above
+  the ceilings, every CC_PEER_INDEX value at ``cfg_cc_o.peer_index``, and
+  CC_PEER_RATE following ``cc_status_i`` with and without VALID while writes
+  to it give PSLVERR and change nothing;
 - that every read-only register gives PSLVERR on a write and keeps its value;
 - PSLVERR on 64 random unmapped addresses and on unaligned accesses;
 - each interrupt bit alone, its enable, write one to clear, a clear without
@@ -133,4 +138,4 @@ and the RTL are checked against each other. It checks over APB:
   ``sched_applied_i``.
 
 It passes on two seeds in the simulator, from random register state, and in
-Verilator.
+Verilator. The Verilator run was not repeated for the per-peer registers.
