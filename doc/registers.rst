@@ -472,10 +472,10 @@ Congestion
 
 CC_CTRL.MODE selects the requester's rate limit: 0 turns it off, 1 limits per
 class and 2 per peer. A MODE of 3 is stored as 2, so the register always reads
-back the mode in force. MODE 1 is the old enable bit, and software that wrote
-1 to bit 0 gets the same behaviour as before. MODE is not a shadow register
-and can be changed under traffic. It resets to 0, so congestion control is off
-until software sets it.
+back the mode in force. A MODE of 1 sets bit 0 alone, so software written for
+a single enable bit at bit 0 still gets per-class control. MODE is not a
+shadow register and can be changed under traffic. It resets to 0, so
+congestion control is off until software sets it.
 
 In per-class mode a marked response lowers its class's rate by rate >> SHIFT
 at most once per WINDOW cycles, and every PERIOD cycles without a mark raise
