@@ -138,4 +138,4 @@ and the RTL are checked against each other. It checks over APB:
   ``sched_applied_i``.
 
 It passes on two seeds in the simulator, from random register state, and in
-Verilator. The Verilator run was not repeated for the per-peer registers.
+Verilator.

@@ -769,8 +769,10 @@ The same testbench runs in Verilator for line and branch coverage
 (``dv/coverage/run.py``, which ``make coverage`` runs over every test, here
 limited to the 25 runs with ``--only``). All 25 pass there as well, and they
 reach all 556 line and branch points of the tracker's own modules (473 before
-port isolation) and all 20 of ``tl_fit_check``. This run was not repeated
-after the peer was added to the tag table.
+port isolation) and all 20 of ``tl_fit_check``. After the peer was added to
+the tag table only ``trk_returned`` and ``trk_peer_marks`` were run there
+again. They pass and reach all line and branch points of the tracker's own
+modules between them.
 
 Synthesis of the tracker alone
 (``make synth SYNTH_TOP=tl_tracker SYNTH_LIST=rtl/tl_tracker.f``) meets
