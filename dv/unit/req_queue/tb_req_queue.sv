@@ -48,6 +48,10 @@ module tb_req_queue;
   logic [NumPortLists-1:0] port_drain;
   logic defer_ok;
   logic refill_req;
+  logic [NumPeers-1:0] peer_limited;
+  logic peer_limits_on;
+  head_flags_t [NumClasses-1:0][1:0] head_flags;
+  head_flags_t [NumClasses-1:0][1:0] head_next_flags;
   defer_status_t defer_status;
 
   tl_req_queue u_dut (
@@ -69,8 +73,8 @@ module tb_req_queue;
       .head_next_o       (head_next),
       .head_if_kept_o    (head_if_kept),
       .head_if_popped_o  (head_if_popped),
-      .head_flags_o      (),
-      .head_next_flags_o (),
+      .head_flags_o      (head_flags),
+      .head_next_flags_o (head_next_flags),
       .pop_i             (pop),
       .pop_valid_o       (pop_valid),
       .pop_o             (pop_out),
@@ -86,8 +90,8 @@ module tb_req_queue;
       .flush_free_block_i(flush_free_block),
       .port_room_i       (port_room),
       .class_limited_i   (class_limited),
-      .peer_limited_i    ('0),
-      .peer_limits_on_i  (1'b0),
+      .peer_limited_i    (peer_limited),
+      .peer_limits_on_i  (peer_limits_on),
       .ret_head_o        (ret_head),
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
@@ -175,6 +179,7 @@ module tb_req_queue;
     int entry;
     rq_req_t req;
     port_t port;
+    peer_t peer;
     rq_block_t block;
     logic sparse;
   } pop_due_t;
@@ -201,6 +206,27 @@ module tb_req_queue;
   int stall_percent;
   bit follow_rule;
   bit defer_only;
+
+  // Peer lists: heads go to a few peers with a few IDs, deferrals follow the head flags, and
+  // the model keeps the set of deferred entries rather than every list
+  bit peer_mode;
+  int peer_span;
+  int id_span;
+  int peer_flip_percent;
+  bit deferred[RqEntries];
+  int unsigned deferred_count;
+  peer_t entry_peer[RqEntries];
+  int unsigned peer_order_last[NumClasses][NumPorts][2][1<<MaxAxiIdWidth];
+  int own_port_fwd[2];
+  int own_fold_fwd[2];
+  int unsigned moves;
+  int unsigned drops;
+  int unsigned staged_loads;
+  int unsigned tail_forwards;
+  int unsigned leave_appends;
+  int unsigned leave_now_appends;
+  logic [NumPeers-1:0] peer_limited_set;
+  bit peer_limits_on_set;
   bit room_all;
   int unsigned grants_port[NumPorts];
   bit [NumPorts-1:0] port_stalled;
@@ -332,6 +358,13 @@ module tb_req_queue;
     r.addr[BlockOffsetWidth-1:0] = offset[BlockOffsetWidth-1:0];
     r.bytes_m1 = bytes_m1[BlockOffsetWidth-1:0];
     r.lines_m1 = line_index_t'(((offset + bytes_m1) / LineBytes) - (offset / LineBytes));
+    if (peer_mode) begin
+      node_t upper;
+      upper = r.dst_node;
+      r.dst_node = node_t'($urandom_range(peer_span - 1)) << cfg.peer_shift;
+      r.dst_node = r.dst_node | (upper & ~(node_t'(NumPeers - 1) << cfg.peer_shift));
+      r.id = axi_id_t'($urandom_range(id_span - 1));
+    end
     return r;
   endfunction
 
@@ -400,6 +433,38 @@ module tb_req_queue;
 
   function automatic rq_head_t view(int l);
     return (l == last_pop_list) ? head_next[l/2][l%2] : head[l/2][l%2];
+  endfunction
+
+  function automatic head_flags_t view_flags(int l);
+    return (l == last_pop_list) ? head_next_flags[l/2][l%2] : head_flags[l/2][l%2];
+  endfunction
+
+  function automatic int id_fold(axi_id_t id);
+    return int'(id[3:0] ^ id[7:4]);
+  endfunction
+
+  // The scheduler's own deferrals of the last two cycles, which the flags do not show yet
+  function automatic bit own_id_fwd(int pl, int fold);
+    for (int i = 0; i < 2; i++) begin
+      if (own_port_fwd[i] == pl && own_fold_fwd[i] == fold) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A head under the flags and the port rules: -1 waits, otherwise the grant kind
+  function automatic int peer_kind(rq_head_t h, head_flags_t f, int pl, bit busy);
+    bit fwd;
+    fwd = own_id_fwd(pl, id_fold(h.id));
+    if (f.id_waits && !fwd) return -1;
+    if (f.id_deferred || fwd) return defer_ok ? int'(GrantDefer) : -1;
+    if (busy) begin
+      if (port_drain[pl] && own_defer_last != pl && own_defer_before != pl) return -1;
+      return defer_ok ? int'(GrantDeferPort) : -1;
+    end
+    if (port_stalled[h.port]) return defer_ok ? int'(GrantDeferPort) : -1;
+    if (peer_limits_on && f.peer_limited) return defer_ok ? int'(GrantDefer) : -1;
+    if (defer_ok && $urandom_range(99) < defer_percent) return int'(GrantDefer);
+    return int'(GrantHead);
   endfunction
 
   task automatic drive();
@@ -487,6 +552,13 @@ module tb_req_queue;
     for (int c = 0; c < NumClasses; c++) begin
       class_limited[c] = $urandom_range(99) < limit_percent;
     end
+    if (peer_mode && $urandom_range(99) < peer_flip_percent) begin
+      int k;
+      k = $urandom_range(peer_span - 1);
+      peer_limited_set[k] = !peer_limited_set[k];
+    end
+    peer_limited = peer_limited_set;
+    peer_limits_on = peer_limits_on_set;
 
     // Grants from the current heads. The returned head goes first when it is taken. A class
     // head is granted or deferred, but not while the queue asks for the link RAM's read port,
@@ -515,7 +587,14 @@ module tb_req_queue;
             pl = 2 * int'(h.port) + (l % 2);
             busy = port_busy[pl] || own_defer_last == pl || own_defer_before == pl;
             may_defer = defer_ok && $urandom_range(99) < defer_percent;
-            if (defer_only) begin
+            if (peer_mode) begin
+              int kind;
+              kind = peer_kind(h, view_flags(l), pl, busy);
+              if (kind >= 0) begin
+                candidates.push_back(l);
+                kinds.push_back(grant_kind_e'(kind));
+              end
+            end else if (defer_only) begin
               if (defer_ok) begin
                 candidates.push_back(l);
                 kinds.push_back(GrantDeferPort);
@@ -638,6 +717,16 @@ module tb_req_queue;
   bit rg_stream_q[3];
   bit rg_v[3];
 
+  // The class grant of each of the last two cycles
+  int cg_port[3];
+  dir_e cg_dir[3];
+  int cg_lines[3];
+  bit cg_atomic[3];
+  bit cg_stream[3];
+  bit cg_v[3];
+  bit limits_on_before;
+  logic [NumPeers-1:0] peer_limited_before;
+
   // Per class, port and direction, grants come in append order while the scheduler keeps the
   // port rules
   task automatic check_order(int e);
@@ -647,6 +736,17 @@ module tb_req_queue;
     c = int'(entry_class[e]);
     p = int'(entry_port[e]);
     d = int'(entry_req[e].dir);
+    if (peer_mode) begin
+      // Deferral reorders a class across IDs, never within one port, ID and direction
+      int id;
+      id = int'(entry_req[e].id);
+      if (entry_order[e] <= peer_order_last[c][p][d][id]) begin
+        fail($sformatf("entry %0d of class %0d port %0d dir %0d ID %0d granted out of order", e,
+                       c, p, d, id));
+      end
+      peer_order_last[c][p][d][id] = entry_order[e];
+      return;
+    end
     if (follow_rule && entry_order[e] <= last_order[c][p][d]) begin
       fail($sformatf("entry %0d of class %0d port %0d dir %0d granted out of order", e, c, p, d));
     end
@@ -663,11 +763,74 @@ module tb_req_queue;
     port_hdr[entry_port[e]][entry_req[e].dir]--;
     grants_port[entry_port[e]]++;
     pops_due.push_back('{due: cycle + PopLatency, entry: e, req: entry_req[e],
-                       port: entry_port[e], block: entry_block[e], sparse: entry_sparse[e]});
+                       port: entry_port[e], peer: entry_peer[e], block: entry_block[e],
+                       sparse: entry_sparse[e]});
     grants++;
   endtask
 
-  // The port lists and the returned register: deferrals land a cycle after their grant, a load
+  // Room after the returned grant or the class grant of the cycle before the load
+  function automatic port_room_t room_less(port_room_t room, int port, bit v, int g_port,
+                                           dir_e g_dir, int g_lines, bit g_atomic, bit g_stream);
+    port_room_t after;
+    after = room;
+    if (!v || g_port != port) return after;
+    if (g_dir == DirRead) begin
+      if (g_stream) begin
+        after.stream_lines = RoomLevelWidth'(max_int(0, int'(room.stream_lines) - g_lines));
+      end else begin
+        after.cap_lines = RoomLevelWidth'(max_int(0, int'(room.cap_lines) - g_lines));
+      end
+    end else begin
+      after.write_tag = 1'b0;
+      if (g_atomic) begin
+        after.stream_lines = RoomLevelWidth'(max_int(0, int'(room.stream_lines) - 1));
+      end
+    end
+    return after;
+  endfunction
+
+  // A new returned head in peer mode: a deferred entry not yet returned, loaded by the rules
+  task automatic sample_peer_load();
+    int e;
+    port_room_t room;
+    e = -1;
+    for (int i = 0; i < RqEntries; i++) begin
+      if (deferred[i] && entry_seq[i] === ret_head.head.seq &&
+          entry_port[i] === ret_head.head.port && entry_req[i].id === ret_head.head.id) begin
+        e = i;
+      end
+    end
+    if (e < 0) begin
+      fail("returned head is no deferred entry");
+      return;
+    end
+    if (ret_head.head.cost !== entry_req[e].cost || ret_head.head.peer !== entry_peer[e] ||
+        ret_head.head.lines_m1 !== entry_req[e].lines_m1 ||
+        ret_head.head.atomic !== entry_req[e].atomic || ret_head.cls !== entry_class[e] ||
+        ret_head.dir !== entry_req[e].dir) begin
+      fail($sformatf("returned head does not match deferred entry %0d", e));
+    end
+    room = room_before[entry_port[e]];
+    room = room_less(room, int'(entry_port[e]), rg_v[2], rg_port[2], rg_dir[2], rg_lines[2],
+                     rg_atomic[2], rg_stream_q[2]);
+    room = room_less(room, int'(entry_port[e]), cg_v[2], cg_port[2], cg_dir[2], cg_lines[2],
+                     cg_atomic[2], cg_stream[2]);
+    if (!port_takes(e, room, 0, 0, DirRead, 0, 0, 0)) begin
+      fail($sformatf("entry %0d loaded while its port could not take it", e));
+    end
+    if (limited_before[entry_class[e]]) begin
+      fail($sformatf("entry %0d loaded while its class was limited", e));
+    end
+    if (limits_on_before && peer_limited_before[entry_peer[e]]) begin
+      fail($sformatf("entry %0d loaded while its peer %0d was limited", e, entry_peer[e]));
+    end
+    deferred[e] = 1'b0;
+    deferred_count--;
+    ret_entry = e;
+    loads++;
+  endtask
+
+  // The port lists and the returned register: deferrals land two cycles after their grant, a load
   // shows a cycle after it is made and must take a port list's front that fits, and the
   // register holds its head until its grant and is empty in the cycle after
   task automatic sample_defer();
@@ -681,7 +844,7 @@ module tb_req_queue;
       end
     end
     if (defer_status.port_busy !== port_busy || defer_status.returned !== ret_head.head.valid ||
-        defer_status.peer_busy !== 1'b0) begin
+        (!peer_mode && defer_status.peer_busy !== 1'b0)) begin
       fail("deferral status does not match the flags");
     end
     if (ret_expected_known && (ret_head.head.valid !== ret_expected.head.valid ||
@@ -695,6 +858,8 @@ module tb_req_queue;
       if (!ret_head.head.valid || ret_head.head.seq !== entry_seq[ret_entry]) begin
         fail($sformatf("returned register lost entry %0d", ret_entry));
       end
+    end else if (ret_head.head.valid && peer_mode) begin
+      sample_peer_load();
     end else if (ret_head.head.valid) begin
       int l;
       l = 2 * int'(ret_head.head.port) + int'(ret_head.dir);
@@ -730,7 +895,7 @@ module tb_req_queue;
     end
 
     // Held drain flags
-    for (int l = 0; l < NumPortLists; l++) begin
+    for (int l = 0; l < NumPortLists && !peer_mode; l++) begin
       if (drain_hold[l] > 0) begin
         if (port_drain[l] !== drain_kept[l]) begin
           fail($sformatf("port list %0d drain %0d while its next head is read, expected %0d", l,
@@ -763,10 +928,29 @@ module tb_req_queue;
       busy_expected[l] = plists[l].size() > 0 ||
           (ret_entry >= 0 && 2 * int'(entry_port[ret_entry]) + int'(entry_req[ret_entry].dir) == l);
     end
-    busy_expected_known = 1;
+    busy_expected_known = !peer_mode;
+    limits_on_before = peer_limits_on;
+    peer_limited_before = peer_limited;
+    // A move takes an append slot as a deferral does
+    moves += u_dut.u_defer.stage_move;
+    defer_grants += u_dut.u_defer.stage_move;
+    drops += u_dut.u_defer.stage_drop;
+    staged_loads += u_dut.u_defer.stage_load;
+    tail_forwards += u_dut.u_defer.u_peer.append_i && u_dut.u_defer.u_peer.last_append_q &&
+        u_dut.u_defer.u_peer.last_peer_q == u_dut.u_defer.u_peer.append_peer_i;
+    leave_appends += u_dut.u_defer.u_peer.append_i && u_dut.u_defer.u_peer.leaving_tail;
+    leave_now_appends += u_dut.u_defer.u_peer.append_i && u_dut.u_defer.u_peer.stage_leaves &&
+        u_dut.u_defer.u_peer.stage_peer_q == u_dut.u_defer.u_peer.append_peer_i &&
+        u_dut.u_defer.u_peer.append_tail_o == u_dut.u_defer.u_peer.stage_front_q.entry;
     for (int p = 0; p < NumPorts; p++) room_before[p] = port_room[p];
     limited_before = class_limited;
     for (int i = 2; i > 0; i--) begin
+      cg_v[i] = cg_v[i-1];
+      cg_port[i] = cg_port[i-1];
+      cg_dir[i] = cg_dir[i-1];
+      cg_lines[i] = cg_lines[i-1];
+      cg_atomic[i] = cg_atomic[i-1];
+      cg_stream[i] = cg_stream[i-1];
       rg_v[i] = rg_v[i-1];
       rg_port[i] = rg_port[i-1];
       rg_dir[i] = rg_dir[i-1];
@@ -775,6 +959,7 @@ module tb_req_queue;
       rg_stream_q[i] = rg_stream_q[i-1];
     end
     rg_v[0] = 0;
+    cg_v[0] = 0;
   endtask
 
   // A reservation counts in full from the cycle it is made
@@ -898,7 +1083,7 @@ module tb_req_queue;
         end else begin
           int e;
           e = lists[l][0];
-          if (h.port !== entry_port[e] || h.id !== entry_req[e].id ||
+          if (h.port !== entry_port[e] || h.id !== entry_req[e].id || h.peer !== entry_peer[e] ||
               h.cost !== entry_req[e].cost || h.lines_m1 !== entry_req[e].lines_m1 ||
               h.atomic !== entry_req[e].atomic || h.seq !== entry_seq[e]) begin
             fail($sformatf("list %0d head does not match entry %0d", l, e));
@@ -951,6 +1136,10 @@ module tb_req_queue;
     end
     own_defer_before = own_defer_last;
     own_defer_last = -1;
+    own_port_fwd[1] = own_port_fwd[0];
+    own_fold_fwd[1] = own_fold_fwd[0];
+    own_port_fwd[0] = -1;
+    own_fold_fwd[0] = -1;
     defer_landing = defer_popped;
     defer_popped.delete();
     if (pop.valid && pop.kind == GrantReturn) begin
@@ -978,7 +1167,17 @@ module tb_req_queue;
       end else begin
         int e;
         e = lists[l].pop_front();
-        if (pop.kind == GrantDeferPort) begin
+        if (peer_mode && grant_defers(pop)) begin
+          deferred[e] = 1'b1;
+          deferred_count++;
+          own_port_fwd[0] = 2 * int'(entry_port[e]) + int'(pop.dir);
+          own_fold_fwd[0] = id_fold(entry_req[e].id);
+          if (pop.kind == GrantDeferPort) begin
+            own_defer_last = 2 * int'(entry_port[e]) + int'(pop.dir);
+          end
+          defer_grants++;
+          deferrals++;
+        end else if (pop.kind == GrantDeferPort) begin
           defer_popped.push_back(e);
           own_defer_last = 2 * int'(entry_port[e]) + int'(pop.dir);
           defer_grants++;
@@ -986,6 +1185,12 @@ module tb_req_queue;
         end else begin
           check_order(e);
           release_header(e);
+          cg_v[0] = 1;
+          cg_port[0] = int'(entry_port[e]);
+          cg_dir[0] = entry_req[e].dir;
+          cg_lines[0] = int'(entry_req[e].lines_m1) + 1;
+          cg_atomic[0] = entry_req[e].atomic;
+          cg_stream[0] = pop.stream;
         end
       end
     end
@@ -1000,7 +1205,7 @@ module tb_req_queue;
       if (!pop_valid) begin
         fail($sformatf("entry %0d not popped on time", e));
       end else if (pop_out.entry !== rq_entry_t'(e) || pop_out.req !== d.req ||
-                   pop_out.port !== d.port ||
+                   pop_out.port !== d.port || pop_out.peer !== d.peer ||
                    (d.req.dir == DirWrite &&
                     (pop_out.block !== d.block || pop_out.sparse !== d.sparse))) begin
         fail($sformatf("popped entry %0d content wrong", e));
@@ -1035,6 +1240,7 @@ module tb_req_queue;
         entry_held[e]  = 1'b1;
         entry_req[e]   = req[p];
         entry_port[e]  = port_t'(p);
+        entry_peer[e]  = peer_t'(req[p].dst_node >> cfg_in.peer_shift);
         entry_class[e] = req[p].cls;
         req_pending[p] = 1'b0;
         enqueues++;
@@ -1176,6 +1382,18 @@ module tb_req_queue;
     busy_expected_known = 0;
     ret_cleared = 0;
     rg_v = '{0, 0, 0};
+    cg_v = '{0, 0, 0};
+    own_port_fwd = '{-1, -1};
+    own_fold_fwd = '{-1, -1};
+    deferred_count = 0;
+    for (int e = 0; e < RqEntries; e++) deferred[e] = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int d = 0; d < 2; d++) begin
+          for (int id = 0; id < (1 << MaxAxiIdWidth); id++) peer_order_last[c][p][d][id] = 0;
+        end
+      end
+    end
     for (int p = 0; p < NumPorts; p++) begin
       port_hdr[p] = '{0, 0};
       port_blk[p] = 0;
@@ -1280,7 +1498,7 @@ module tb_req_queue;
     for (int l = 0; l < NumPortLists; l++) begin
       n += plists[l].size();
     end
-    n += int'(ret_entry >= 0) + defer_landing.size() + defer_popped.size();
+    n += int'(ret_entry >= 0) + defer_landing.size() + defer_popped.size() + deferred_count;
     return n;
   endfunction
 
@@ -1337,8 +1555,8 @@ module tb_req_queue;
         fail($sformatf("port %0d still counted in the queue after the drain", p));
       end
     end
-    if (port_busy != '0 || ret_head.head.valid) begin
-      fail("port lists or the returned register busy after the drain");
+    if (port_busy != '0 || ret_head.head.valid || defer_status.peer_busy) begin
+      fail("deferred lists or the returned register busy after the drain");
     end
   endtask
 
@@ -1746,6 +1964,72 @@ module tb_req_queue;
     end
   endtask
 
+  // Deferrals to peer lists under random peer and class limits, stalled ports and free heads
+  // deferred at random. The scheduler here keeps the head flags and the port rules, and the
+  // model checks every load against the rules and the grant order of every port, ID and
+  // direction within a class.
+  task automatic peer_test();
+    set_reservations(4, 2, 2);
+    set_port_caps(64, 64, 32);
+    cfg.peer_shift = 3'($urandom_range(PeerShiftMax));
+    peer_mode = 1'b1;
+    step(8);
+    for (int round = 0; round < 5; round++) begin
+      random_traffic(0);
+      defer_traffic();
+      defer_percent = 5;
+      peer_span = 6;
+      id_span = 8;
+      peer_flip_percent = 2;
+      if (round == 1) begin
+        // Few IDs, so buckets and bits are shared all the time
+        id_span = 2;
+        peer_flip_percent = 20;
+      end
+      if (round == 2) begin
+        // Many peers and IDs that share buckets
+        peer_span = NumPeers;
+        id_span = 16;
+      end
+      if (round == 3) begin
+        // Every head deferred that may be, so the append slots, moves and refills meet often
+        defer_percent = 60;
+        return_percent = 90;
+      end
+      if (round == 4) begin
+        // Two peers with short lists, so deferrals often meet the leaving front of their list
+        peer_span = 2;
+        id_span = 4;
+        defer_percent = 70;
+        return_percent = 100;
+        grant_percent = 90;
+      end
+      peer_limits_on_set = 1'b1;
+      for (int phase = 0; phase < 6; phase++) begin
+        for (int p = 0; p < NumPorts; p++) port_stalled[p] = $urandom_range(99) < 15;
+        for (int k = 0; k < NumPeers; k++) peer_limited_set[k] = $urandom_range(99) < 40;
+        if (phase == 4) peer_limits_on_set = 1'b0;
+        step(800);
+      end
+      peer_flip_percent = 0;
+      peer_limited_set = '0;
+      peer_limits_on_set = 1'b0;
+      drain();
+    end
+    $display("peer: %0d deferred, %0d loaded (%0d staged), %0d moved, %0d dropped, %0d returned",
+             deferrals, loads, staged_loads, moves, drops, returns);
+    $display("peer: %0d appends with a forwarded tail, %0d onto a tail that left its list, %0d of them in the cycle it left",
+             tail_forwards, leave_appends, leave_now_appends);
+    if (deferrals < 1000 || returns != deferrals) begin
+      fail($sformatf("%0d deferrals and %0d returns", deferrals, returns));
+    end
+    if (staged_loads == 0 || moves == 0 || drops == 0 || tail_forwards == 0 ||
+        leave_appends == 0) begin
+      fail("peer lists not exercised in every case");
+    end
+    peer_mode = 1'b0;
+  endtask
+
   // Exact counts at the port caps, release at grant and return, deferred entries counting, a
   // lowered cap that takes nothing back, and caps changed under traffic
   task automatic port_caps_test();
@@ -1896,6 +2180,20 @@ module tb_req_queue;
     follow_rule = 1'b0;
     room_all = 1'b1;
     port_stalled = '0;
+    peer_mode = 1'b0;
+    peer_span = NumPeers;
+    id_span = 1 << MaxAxiIdWidth;
+    peer_flip_percent = 0;
+    peer_limited_set = '0;
+    peer_limits_on_set = 1'b0;
+    peer_limited = '0;
+    peer_limits_on = 1'b0;
+    moves = 0;
+    drops = 0;
+    staged_loads = 0;
+    tail_forwards = 0;
+    leave_appends = 0;
+    leave_now_appends = 0;
     deferrals = 0;
     returns = 0;
     loads = 0;
@@ -2071,6 +2369,10 @@ module tb_req_queue;
 
     if (test == "all" || test == "port_caps") begin
       port_caps_test();
+    end
+
+    if (test == "all" || test == "peer") begin
+      peer_test();
     end
 
     if (errors == 0) begin
