@@ -713,16 +713,20 @@ module tl_req_queue
 
 `ifndef SYNTHESIS
   // Shadow state for the checks only. Each linked entry has one owner: a class list (0 to 15),
-  // a deferred list (16 to 87), the returned-head register (88), or the append of a deferral or
-  // a move under way (89).
+  // a deferred list (16 to 87), the returned-head register (88), the append of a deferral under
+  // way (89) or that of a move (90).
   localparam int OwnerNone = -1;
   localparam int OwnerDefer = NumLists;
   localparam int OwnerReturned = NumLists + NumDeferLists;
   localparam int OwnerAppending = OwnerReturned + 1;
+  localparam int OwnerMoving = OwnerReturned + 2;
   logic [RqEntries-1:0] entry_held_q;
   logic [RqEntries-1:0] entry_linked_q;
   logic [ RqBlocks-1:0] block_held_q;
   int owner_q[RqEntries];
+  port_t shadow_port_q[RqEntries];
+  logic shadow_dir_q[RqEntries];
+  logic [3:0] shadow_fold_q[RqEntries];
   logic ret_load;
   rq_entry_t ret_load_entry;
   logic stage_leaves;
@@ -754,6 +758,9 @@ module tl_req_queue
       end
       if (defer_fire) begin
         owner_q[pop_entry] <= OwnerAppending;
+        shadow_port_q[pop_entry] <= pop_info.summary.port;
+        shadow_dir_q[pop_entry] <= pop_list_q[0];
+        shadow_fold_q[pop_entry] <= pop_info.summary.id[3:0] ^ pop_info.summary.id[7:4];
       end
       if (defer_append) begin
         owner_q[defer_append_entry] <= OwnerDefer + int'(u_defer.app_list_q);
@@ -762,7 +769,7 @@ module tl_req_queue
         owner_q[move_append_entry] <= OwnerDefer + int'(u_defer.append_target);
       end
       if (stage_leaves) begin
-        owner_q[stage_entry] <= OwnerAppending;
+        owner_q[stage_entry] <= OwnerMoving;
       end
       if (ret_load) begin
         owner_q[ret_load_entry] <= OwnerReturned;
@@ -816,7 +823,7 @@ module tl_req_queue
   // and moves only from the place it is taken from
   `TL_ASSERT(PopOwner_A, class_pop |-> owner_q[pop_entry] == int'(pop_list_q))
   `TL_ASSERT(DeferAppendOwner_A, defer_append |-> owner_q[defer_append_entry] == OwnerAppending)
-  `TL_ASSERT(MoveAppendOwner_A, move_append |-> owner_q[move_append_entry] == OwnerAppending)
+  `TL_ASSERT(MoveAppendOwner_A, move_append |-> owner_q[move_append_entry] == OwnerMoving)
   `TL_ASSERT(LoadOwner_A, ret_load |-> owner_q[ret_load_entry] == OwnerDefer + int'(u_defer.load_index))
   `TL_ASSERT(MoveOwner_A,
              stage_leaves |-> owner_q[stage_entry] == OwnerDefer + int'(peer_list_index(u_defer.stage_peer)))
@@ -833,6 +840,49 @@ module tl_req_queue
              grant_pops_class(pop_i) |-> !refill_req_o)
   `TL_ASSERT(ReturnedGrantValid_A, pop_i.valid && pop_i.kind == GrantReturn |->
              ret_head_o.head.valid)
+
+  // A bucket's count is the number of its entries on the deferred lists and in the register,
+  // and an ID with any entry there has its bit set. Entries per list, for the refill check.
+  localparam int BucketCountWidth = RqEntryWidth + 1;
+  int bucket_count[NumPorts][2][4];
+  logic [NumPorts-1:0][1:0][15:0] id_present;
+  int list_count[NumDeferLists];
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        for (int h = 0; h < 4; h++) bucket_count[p][d][h] = 0;
+      end
+    end
+    for (int l = 0; l < NumDeferLists; l++) list_count[l] = 0;
+    id_present = '0;
+    for (int e = 0; e < RqEntries; e++) begin
+      logic [3:0] fold;
+      fold = shadow_fold_q[e];
+      if (owner_q[e] >= OwnerDefer && owner_q[e] != OwnerAppending) begin
+        bucket_count[shadow_port_q[e]][shadow_dir_q[e]][fold[1:0] ^ fold[3:2]]++;
+        id_present[shadow_port_q[e]][shadow_dir_q[e]][fold] = 1'b1;
+        if (owner_q[e] < OwnerReturned) list_count[owner_q[e] - OwnerDefer]++;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_bucket_port
+    for (genvar d = 0; d < 2; d++) begin : g_bucket_dir
+      for (genvar h = 0; h < 4; h++) begin : g_bucket
+        `TL_ASSERT(BucketCount_A,
+                   u_ids.count_q[p][d][h] == BucketCountWidth'(bucket_count[p][d][h]))
+      end
+      for (genvar f = 0; f < 16; f++) begin : g_id_bit
+        `TL_ASSERT(IdBitSet_A, id_present[p][d][f] |-> u_ids.bits_q[p][d][f])
+      end
+    end
+  end
+
+  // A refill that writes a front finds its list holding entries, so it never took the link word
+  // of the list's tail
+  `TL_ASSERT(RefillNotTail_A, u_defer.u_peer.refill_write |->
+             list_count[int'(peer_list_index(u_defer.u_peer.refill_peer_q))] != 0)
 
   // A bucket with a count has its requests on a list or in the register
   `TL_ASSERT(DeferredSomewhere_A, any_deferred && !(hdr_pop && pop_kind_q == GrantReturn) |->

@@ -326,7 +326,8 @@ module tl_req_queue_peer
   // ---------------------------------------------------------------------------------------------
 
   `TL_ASSERT(OneTailRead_A, !(tail_rd_en_i && refill_gnt_i))
-  `TL_ASSERT(OneHeadWrite_A, !(refill_write && direct_write))
+  // The read cycle of a refill has no class pop, so nothing appends to its list in the compare
+  `TL_ASSERT(RefillAlone_A, refill_done |-> !(append_i && append_peer_i == refill_peer_q))
   `TL_ASSERT(RefillGranted_A, refill_gnt_i |-> refill_want_o)
   `TL_ASSERT(StageAction_A, $onehot0({stage_load_i, stage_move_i, stage_drop_i}))
   `TL_ASSERT(StageActionValid_A,
