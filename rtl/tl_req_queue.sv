@@ -847,6 +847,7 @@ module tl_req_queue
   int bucket_count[NumPorts][2][4];
   logic [NumPorts-1:0][1:0][15:0] id_present;
   int list_count[NumDeferLists];
+  logic off_bucket_list;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -856,9 +857,17 @@ module tl_req_queue
     end
     for (int l = 0; l < NumDeferLists; l++) list_count[l] = 0;
     id_present = '0;
+    off_bucket_list = 1'b0;
     for (int e = 0; e < RqEntries; e++) begin
       logic [3:0] fold;
+      int bucket_list;
       fold = shadow_fold_q[e];
+      bucket_list = OwnerDefer +
+          int'(u_ids.list_q[shadow_port_q[e]][shadow_dir_q[e]][fold[1:0] ^ fold[3:2]]);
+      if (owner_q[e] >= OwnerDefer && owner_q[e] < OwnerReturned && owner_q[e] != bucket_list &&
+          owner_q[e] != OwnerDefer + int'(port_list_index(shadow_port_q[e], dir_e'(shadow_dir_q[e])))) begin
+        off_bucket_list = 1'b1;
+      end
       if (owner_q[e] >= OwnerDefer && owner_q[e] != OwnerAppending) begin
         bucket_count[shadow_port_q[e]][shadow_dir_q[e]][fold[1:0] ^ fold[3:2]]++;
         id_present[shadow_port_q[e]][shadow_dir_q[e]][fold] = 1'b1;
@@ -878,6 +887,9 @@ module tl_req_queue
       end
     end
   end
+
+  // Every deferred entry is on its bucket's list or has gone ahead of it to its port list
+  `TL_ASSERT(OnBucketList_A, !off_bucket_list)
 
   // A refill that writes a front finds its list holding entries, so it never took the link word
   // of the list's tail
