@@ -278,9 +278,10 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
   // Checked in this order: a limited peer drops it back to its list, a busy port list or a port
-  // that cannot take it moves it to the port list, and a limited class drops it. A move appends
-  // in the next cycle, so it waits for a deferral's append there, and for the class append
-  // pipeline when that has lost the slot of this cycle.
+  // that cannot take it moves it to the port list, and a limited class drops it. The peer is the
+  // list's, because requests that their ID's order put on another peer's list return with that
+  // list. A move appends in the next cycle, so it waits for a deferral's append there, and for
+  // the class append pipeline when that has lost the slot of this cycle.
   port_list_t stage_port_list;
   logic stage_peer_held;
   logic stage_port_held;
@@ -291,8 +292,7 @@ module tl_req_queue_defer
   logic move_ok;
 
   assign stage_port_list = port_list_index(stage_front.info.summary.port, stage_front.dir);
-  assign stage_peer_held = peer_limits_on_i &&
-      (peer_limited_i[stage_peer] || peer_limited_i[stage_front.info.summary.peer]);
+  assign stage_peer_held = peer_limits_on_i && peer_limited_i[stage_peer];
   assign stage_port_held = port_holds[stage_port_list];
   assign stage_takes = port_takes(stage_front.info, stage_front.dir,
                                   room[stage_front.info.summary.port]);
@@ -691,7 +691,7 @@ module tl_req_queue_defer
   `TL_ASSERT(LoadFits_A, load |->
              port_takes(load_front.info, load_front.dir, room_load[load_front.info.summary.port]) &&
              !class_limited_i[load_front.cls])
-  `TL_ASSERT(LoadPeerFree_A, load && peer_limits_on_i |->
+  `TL_ASSERT(LoadPeerFree_A, port_load && peer_limits_on_i |->
              !peer_limited_i[load_front.info.summary.peer])
   `TL_ASSERT(LoadStagedPeerFree_A, stage_load && peer_limits_on_i |-> !peer_limited_i[stage_peer])
   `TL_ASSERT(LoadStagedAlone_A, stage_load |-> !port_holds[stage_port_list])

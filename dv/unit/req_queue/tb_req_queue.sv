@@ -216,6 +216,7 @@ module tb_req_queue;
   bit deferred[RqEntries];
   int unsigned deferred_count;
   peer_t entry_peer[RqEntries];
+  int entry_list[RqEntries];
   int unsigned peer_order_last[NumClasses][NumPorts][2][1<<MaxAxiIdWidth];
   int own_port_fwd[2];
   int own_fold_fwd[2];
@@ -821,7 +822,13 @@ module tb_req_queue;
     if (limited_before[entry_class[e]]) begin
       fail($sformatf("entry %0d loaded while its class was limited", e));
     end
-    if (limits_on_before && peer_limited_before[entry_peer[e]]) begin
+    // A peer list's front counts under the list's peer, a port list's under its own
+    if (entry_list[e] >= int'(NumPortLists)) begin
+      if (limits_on_before && peer_limited_before[entry_list[e] - int'(NumPortLists)]) begin
+        fail($sformatf("entry %0d loaded while the peer of its list %0d was limited", e,
+                       entry_list[e]));
+      end
+    end else if (limits_on_before && peer_limited_before[entry_peer[e]]) begin
       fail($sformatf("entry %0d loaded while its peer %0d was limited", e, entry_peer[e]));
     end
     deferred[e] = 1'b0;
@@ -931,6 +938,15 @@ module tb_req_queue;
     busy_expected_known = !peer_mode;
     limits_on_before = peer_limits_on;
     peer_limited_before = peer_limited;
+    // The list the queue chose at the pop, and the port list of a move. Whether the choice
+    // follows the rules is checked by the peer list bench.
+    if (u_dut.u_defer.defer_fire) begin
+      entry_list[u_dut.u_defer.pop_entry_i] = int'(u_dut.u_defer.defer_choice);
+    end
+    if (u_dut.u_defer.stage_move) begin
+      entry_list[u_dut.u_defer.stage_front.entry] = int'(u_dut.u_defer.stage_port_list);
+    end
+
     // A move takes an append slot as a deferral does
     moves += u_dut.u_defer.stage_move;
     defer_grants += u_dut.u_defer.stage_move;
