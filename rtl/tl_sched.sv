@@ -168,6 +168,22 @@ module tl_sched
 
   assign cfg_applied_o = applied_q;
 
+  // Peer limits for the request queue. The register follows a new mode a cycle late, and we
+  // mask it in that cycle ourselves because FIFO mode never defers for a peer.
+  logic peer_limits_on_q;
+  logic limits_on;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_limits_on_q <= 1'b0;
+    end else begin
+      peer_limits_on_q <= cc_mode_i == CcPeer && mode_q != SchedFifo;
+    end
+  end
+
+  assign peer_limits_on_o = peer_limits_on_q;
+  assign limits_on = peer_limits_on_q && mode_q != SchedFifo;
+
   // Per class, the classes of a lower group and of its own group
   class_mask_t [NumClasses-1:0] lower_groups;
   class_mask_t [NumClasses-1:0] same_group;
@@ -249,6 +265,9 @@ module tl_sched
   dir_e [1:0] sent_dir;
   axi_id_t [1:0] sent_id;
   logic [NumClasses-1:0][NumDirs-1:0] id_held;
+  logic [NumClasses-1:0][NumDirs-1:0] limit_held;
+  logic [NumClasses-1:0][NumDirs-1:0] id_sent;
+  head_flags_t [NumClasses-1:0][NumDirs-1:0] flags;
   logic [NumPortLists-1:0] port_stalling;
   rq_ret_head_t ret_head;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -271,6 +290,9 @@ module tl_sched
       .head_fit_i       (head_fit_i),
       .tags_free_i      (tags_free_i),
       .wd_expired_i     (wd_expired_i),
+      .head_flags_i     (head_flags_i),
+      .head_next_flags_i(head_next_flags_i),
+      .peer_limits_on_i (limits_on),
       .inflight_valid_i (inflight_q.valid),
       .inflight_pop_i   (inflight_q.pop),
       .inflight_cls_i   (inflight_q.cls),
@@ -309,6 +331,9 @@ module tl_sched
       .port_busy_o      (head_busy),
       .port_held_o      (port_held),
       .id_held_o        (id_held),
+      .limit_held_o     (limit_held),
+      .id_sent_o        (id_sent),
+      .flags_o          (flags),
       .active_o         (active),
       .class_held_o     (class_held),
       .class_stalled_o  (class_stalled),
@@ -382,6 +407,7 @@ module tl_sched
   logic ret_go;
   logic defer_go;
   logic defer_for_port;
+  logic [NumClasses-1:0][NumDirs-1:0] defer_port_heads;
   logic side_go;
   logic [NumClasses-1:0][NumDirs-1:0] deferrable;
   class_t defer_cls;
@@ -413,6 +439,7 @@ module tl_sched
       .port_held_i    (port_held),
       .head_busy_i    (head_busy),
       .id_held_i      (id_held),
+      .limit_held_i   (limit_held),
       .port_busy_i    (port_busy_i),
       .port_take_i    (port_take_i),
       .defer_ok_i     (defer_ok_i),
@@ -422,7 +449,8 @@ module tl_sched
       .under_cc_i     (under_cc),
       .deferrable_o   (deferrable),
       .go_o           (defer_go),
-      .for_port_o     (defer_for_port),
+      .for_port_o     (defer_port_heads),
+      .go_port_o      (defer_for_port),
       .cls_o          (defer_cls),
       .dir_o          (defer_dir),
       .head_o         (defer_head),
@@ -861,6 +889,7 @@ module tl_sched
       status_o.defer <= grant_defers(grant_o);
       status_o.cls   <= grant_o.cls;
       status_o.dir   <= grant_o.dir;
+      status_o.peer  <= grant_head.peer;
       status_o.bytes <= grant_head.cost;
     end
   end
@@ -888,6 +917,15 @@ module tl_sched
              refill_req_i |-> !grant_pops_class(grant_o))
   `TL_ASSERT(DeferDeferrable_A, grant_defers(grant_o) |->
              deferrable[grant_o.cls][grant_o.dir] && defer_ok_i)
+  `TL_ASSERT(DeferPortKind_A, grant_defers(grant_o) |->
+             (grant_o.kind == GrantDeferPort) == defer_port_heads[grant_o.cls][grant_o.dir])
+  `TL_ASSERT(GrantNoIdHold_A, class_grant_out |-> !flags[grant_o.cls][grant_o.dir].id_deferred &&
+             !flags[grant_o.cls][grant_o.dir].id_waits && !id_sent[grant_o.cls][grant_o.dir])
+  `TL_ASSERT(GrantNoLimitedPeer_A, class_grant_out && peer_limits_on_o &&
+             level inside {LevelMinRate, LevelDrr} |-> !flags[grant_o.cls][grant_o.dir].peer_limited)
+  `TL_ASSERT(PeerDeferLimited_A, grant_o.valid && grant_o.kind == GrantDefer &&
+             !id_held[grant_o.cls][grant_o.dir] |->
+             peer_limits_on_o && flags[grant_o.cls][grant_o.dir].peer_limited)
   `TL_ASSERT(ReturnFits_A, grant_o.valid && grant_o.kind == GrantReturn |->
              ret_head.head.valid && ret_status.tag_ok && ret_status.room_ok)
   `TL_ASSERT(DrrGrantCovered_A,
@@ -903,8 +941,9 @@ module tl_sched
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
     `TL_ASSERT(DeficitBound_A, deficit_q[cls] <= quantum_bytes(quantum_q[cls]
                ) + deficit_t'(DeficitSlackBytes))
+    for (genvar dir = 0; dir < NumDirs; dir++) begin : gen_dir_assert
+      `TL_ASSERT(BusyHeadDeferrable_A, head_busy[cls][dir] |-> deferrable[cls][dir])
+    end
   end
-
-  assign peer_limits_on_o = 1'b0;
 
 endmodule

@@ -1,9 +1,9 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
 // grows while its port holds a due head and shrinks while the port takes responses, and a head
 // held by its port is deferrable once that age reaches PORT_WAIT, or at once while its port list
-// is busy and not draining. A head that must go behind deferred requests of its ID is deferrable
-// as well. We pick one deferrable head per cycle round robin, and we keep our own deferrals of
-// the two cycles before the request queue's flags show them.
+// is busy and not draining. A head that must go behind deferred requests of its ID, or whose peer
+// is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
+// keep our own deferrals of the two cycles before the request queue's flags show them.
 
 `include "tl_assert.svh"
 
@@ -30,6 +30,7 @@ module tl_sched_defer
     input logic     [  NumClasses-1:0][1:0] port_held_i,
     input logic     [  NumClasses-1:0][1:0] head_busy_i,
     input logic     [  NumClasses-1:0][1:0] id_held_i,
+    input logic     [  NumClasses-1:0][1:0] limit_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
     input logic     [NumPortLists-1:0]      port_take_i,
 
@@ -40,8 +41,9 @@ module tl_sched_defer
     input logic [NumClasses-1:0] under_cc_i,
 
     output logic     [NumClasses-1:0][1:0] deferrable_o,
+    output logic     [NumClasses-1:0][1:0] for_port_o,
     output logic                           go_o,
-    output logic                           for_port_o,
+    output logic                           go_port_o,
     output class_t                         cls_o,
     output dir_e                           dir_o,
     output rq_head_t                       head_o,
@@ -82,6 +84,10 @@ module tl_sched_defer
   // well, or a held class of the lowest group would leave the scope to a higher group and never
   // count. Such a class is outside the DRR scope, whose round ends give it no quantum, so there
   // we leave its deficit out.
+  //
+  // A head to a limited peer that its port holds is due whatever its class, and it is not
+  // deferred for its peer. It goes to the port list at PORT_WAIT instead, because on its peer's
+  // list it would only be moved to the port list later and leave the port list empty meanwhile.
   class_mask_t limits_ok;
   class_mask_t wait_scope;
   head_mask_t oldest_live;
@@ -109,7 +115,8 @@ module tl_sched_defer
 
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        due[cls][dir] = wd_expired_i[cls] || (fifo_mode_i ? oldest_live[NumDirs*cls+dir] :
+        due[cls][dir] = wd_expired_i[cls] || limit_held_i[cls][dir] ||
+            (fifo_mode_i ? oldest_live[NumDirs*cls+dir] :
             wait_scope[cls] && limits_ok[cls] && (covers_i[cls][dir] || !drr_scope_i[cls]));
       end
     end
@@ -194,6 +201,7 @@ module tl_sched_defer
 
   head_mask_t deferrable;
   head_mask_t for_port;
+  head_mask_t for_peer;
   head_mask_t above_q;
   head_mask_t onehot;
   logic go;
@@ -206,7 +214,8 @@ module tl_sched_defer
       dir = index % NumDirs;
       for_port[index] = head_busy_i[cls][dir] ||
           (port_held_i[cls][dir] && reached[NumDirs*int'(head_i[cls][dir].port)+dir]);
-      deferrable[index] = for_port[index] || id_held_i[cls][dir];
+      for_peer[index] = limit_held_i[cls][dir] && !port_held_i[cls][dir];
+      deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];
     end
     onehot = (deferrable & above_q) != '0 ? lowest_one(deferrable & above_q) :
         lowest_one(deferrable);
@@ -235,7 +244,8 @@ module tl_sched_defer
   assign go = defer_ok_i && !refill_req_i && !slot_taken_i && deferrable != '0;
   assign deferrable_o = deferrable;
   assign go_o = go;
-  assign for_port_o = (onehot & for_port) != '0;
+  assign for_port_o = for_port;
+  assign go_port_o = (onehot & for_port) != '0;
 
   // ---------------------------------------------------------------------------
   // Deferrals in flight and class limits
@@ -261,7 +271,7 @@ module tl_sched_defer
       class_limited_q <= '0;
     end else begin
       sent_q[0].valid    <= go;
-      sent_q[0].for_port <= go && for_port_o;
+      sent_q[0].for_port <= go && go_port_o;
       sent_q[0].port     <= head_o.port;
       sent_q[0].dir      <= dir_o;
       sent_q[0].id       <= head_o.id;
@@ -293,9 +303,9 @@ module tl_sched_defer
 
   `TL_ASSERT(DeferHeadValid_A, go |-> head_o.valid)
   `TL_ASSERT(DeferOneHot_A, $onehot0(onehot))
-  `TL_ASSERT(DeferHeldOrBusy_A, go && for_port_o |-> (onehot & head_busy_i) != '0 ||
+  `TL_ASSERT(DeferHeldOrBusy_A, go && go_port_o |-> (onehot & head_busy_i) != '0 ||
              reached[NumDirs*int'(head_o.port)+int'(dir_o)])
-  `TL_ASSERT(DeferForReason_A, go && !for_port_o |-> (onehot & id_held_i) != '0)
+  `TL_ASSERT(DeferForReason_A, go && !go_port_o |-> (onehot & (id_held_i | for_peer)) != '0)
   for (genvar list = 0; list < NumPortLists; list++) begin : gen_list_assert
     `TL_ASSERT(AgeRestart_A, restart[list] |=> age_q[list] == '0 && !reached_q[list] ||
                cfg_i.port_wait == '0)

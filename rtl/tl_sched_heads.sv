@@ -18,6 +18,9 @@ module tl_sched_heads
     input head_fit_t  [NumClasses-1:0][1:0] head_fit_i,
     input tags_free_t                       tags_free_i,
     input logic       [NumClasses-1:0]      wd_expired_i,
+    input head_flags_t [NumClasses-1:0][1:0] head_flags_i,
+    input head_flags_t [NumClasses-1:0][1:0] head_next_flags_i,
+    input logic                             peer_limits_on_i,
 
     input logic                            inflight_valid_i,
     input logic                            inflight_pop_i,
@@ -64,6 +67,9 @@ module tl_sched_heads
     output logic         [NumClasses-1:0][1:0] port_busy_o,
     output logic         [NumClasses-1:0][1:0] port_held_o,
     output logic         [NumClasses-1:0][1:0] id_held_o,
+    output logic         [NumClasses-1:0][1:0] limit_held_o,
+    output logic         [NumClasses-1:0][1:0] id_sent_o,
+    output head_flags_t  [NumClasses-1:0][1:0] flags_o,
     output logic         [NumClasses-1:0]      active_o,
     output logic         [NumClasses-1:0]      class_held_o,
     output logic         [NumClasses-1:0]      class_stalled_o,
@@ -109,6 +115,10 @@ module tl_sched_heads
   logic [NumClasses-1:0][NumDirs-1:0] port_held;
   logic [NumClasses-1:0][NumDirs-1:0] port_stalling;
   logic [NumClasses-1:0][NumDirs-1:0] id_held;
+  logic [NumClasses-1:0][NumDirs-1:0] id_sent;
+  logic [NumClasses-1:0][NumDirs-1:0] limit_held;
+  logic [NumClasses-1:0][NumDirs-1:0] cap_held;
+  head_flags_t [NumClasses-1:0][NumDirs-1:0] flags;
   logic inflight_read;
   logic inflight_write;
   logic inflight_shared;
@@ -135,6 +145,7 @@ module tl_sched_heads
         logic sent_head;
         logic sent_next;
         logic port_free;
+        logic candidate;
         logic [$clog2(NumPortLists)-1:0] list;
 
         // The list popped at the end of this cycle shows the entry behind its head
@@ -158,10 +169,19 @@ module tl_sched_heads
               head_next_i[cls][dir].port == sent_port_i[stage] &&
               head_next_i[cls][dir].id == sent_id_i[stage];
         end
+        id_sent[cls][dir] = use_next[cls][dir] ? sent_next : sent_head;
+
+        // Head flags, decoded beside the port list lookup. A waiting head is neither granted
+        // nor deferred. A head to a limited peer is granted only on the watchdog level.
+        flags[cls][dir] = use_next[cls][dir] ? head_next_flags_i[cls][dir] :
+            head_flags_i[cls][dir];
         port_free = head[cls][dir].valid && !port_busy_i[list] && !defer_sent_i[list] &&
             !port_drain_i[list];
-        id_held[cls][dir] = port_free && (use_next[cls][dir] ? sent_next : sent_head);
-        live[cls][dir] = port_free && !id_held[cls][dir];
+        id_held[cls][dir] = port_free && !flags[cls][dir].id_waits &&
+            (flags[cls][dir].id_deferred || id_sent[cls][dir]);
+        candidate = port_free && !flags[cls][dir].id_waits && !id_held[cls][dir];
+        limit_held[cls][dir] = candidate && peer_limits_on_i && flags[cls][dir].peer_limited;
+        live[cls][dir] = candidate && !(limit_held[cls][dir] && !wd_expired_i[cls]);
         port_stalling[cls][dir] = port_stalling_i[list];
 
         fit = head_fit_i[cls][dir];
@@ -186,15 +206,17 @@ module tl_sched_heads
           head_stream[cls][dir] = oldest && stream_ok;
           head_status[cls][dir].room_ok = head_stream[cls][dir] || (shared_ok && cap_ok);
           head_status[cls][dir].shared_room = !head_stream[cls][dir];
-          port_held[cls][dir] = live[cls][dir] && !head_stream[cls][dir] && !cap_ok;
+          cap_held[cls][dir] = candidate && !head_stream[cls][dir] && !cap_ok;
         end else begin
           head_status[cls][dir].tag_ok = inflight_write ? tags_free_i.write_two :
               tags_free_i.write_one;
           head_stream[cls][dir] = head[cls][dir].atomic;
           head_status[cls][dir].room_ok = write_cap_ok && (!head[cls][dir].atomic || stream_ok);
           head_status[cls][dir].shared_room = 1'b0;
-          port_held[cls][dir] = live[cls][dir] && !write_cap_ok;
+          cap_held[cls][dir] = candidate && !write_cap_ok;
         end
+
+        port_held[cls][dir] = cap_held[cls][dir] && live[cls][dir];
       end
     end
   end
@@ -438,8 +460,11 @@ module tl_sched_heads
   assign pick_covered_o  = pick_covered;
   assign live_o          = live;
   assign port_busy_o     = port_busy;
-  assign port_held_o     = port_held;
+  assign port_held_o     = cap_held;
   assign id_held_o       = id_held;
+  assign limit_held_o    = limit_held;
+  assign id_sent_o       = id_sent;
+  assign flags_o         = flags;
   assign active_o        = active;
   assign class_held_o    = class_held;
   assign class_stalled_o = class_stalled;

@@ -52,6 +52,10 @@ module tb_sched;
   logic [NumClasses-1:0] class_limited;
   cfg_wd_t wd_cfg;
   wd_status_t wd_status;
+  cc_mode_e cc_mode;
+  head_flags_t [NumClasses-1:0][NumDirs-1:0] head_flags;
+  head_flags_t [NumClasses-1:0][NumDirs-1:0] head_next_flags;
+  logic peer_limits_on;
 
   tl_sched u_sched (
       .clk_i          (clk),
@@ -68,9 +72,9 @@ module tb_sched;
       .trk_ready_i    ({trk_ready, trk_ready}),
       .wd_expired_i   (expired),
       .cc_rate_i      (cc_rate),
-      .cc_mode_i      (CcOff),
-      .head_flags_i   ('0),
-      .head_next_flags_i('0),
+      .cc_mode_i      (cc_mode),
+      .head_flags_i   (head_flags),
+      .head_next_flags_i(head_next_flags),
       .ret_head_i     (ret_head),
       .ret_fit_i      (ret_fit),
       .port_busy_i    (port_busy),
@@ -81,7 +85,7 @@ module tb_sched;
       .grant_o        (grant),
       .status_o       (sched_status),
       .class_limited_o(class_limited),
-      .peer_limits_on_o()
+      .peer_limits_on_o(peer_limits_on)
   );
 
   tl_watchdog u_watchdog (
@@ -111,6 +115,17 @@ module tb_sched;
   int unsigned min_bytes[NumClasses];
   int unsigned max_bytes[NumClasses];
   bit class_ports[NumClasses][NumPorts];
+  int unsigned id_low[NumClasses];
+  int unsigned id_high[NumClasses];
+  int unsigned peer_low[NumClasses];
+  int unsigned peer_high[NumClasses];
+
+  int port_peer[NumPorts];
+
+  // Limited flags of the peer controller. While peer_lists_held is set no peer list front can go,
+  // as if the queue's staging were busy.
+  bit peer_limited[NumPeers];
+  bit peer_lists_held;
 
   // Tracker model limits
   int unsigned read_tags_total;
@@ -163,7 +178,18 @@ module tb_sched;
   parked_t ret_entry;
   bit append_valid[2];
   parked_t append_entry[2];
+  grant_kind_e append_kind[2];
   int unsigned load_next;
+
+  // Peer lists and the deferred requests of each port, direction and ID, with the list that
+  // holds the youngest of them
+  parked_t peer_lists[NumPeers][$];
+  int unsigned id_count[int];
+  int id_list[int];
+
+  function automatic int id_key(rq_head_t entry, int dir);
+    return (2 * entry.port + dir) * 256 + entry.id;
+  endfunction
 
   function automatic int unsigned lines_of(int unsigned offset, int unsigned bytes);
     return (offset + bytes - 1) / LineBytes - offset / LineBytes + 1;
@@ -196,6 +222,9 @@ module tb_sched;
       end
     end
     for (int dir = 0; dir < NumDirs; dir++) count += port_lists[2*port+dir].size();
+    for (int peer = 0; peer < NumPeers; peer++) begin
+      foreach (peer_lists[peer][index]) count += peer_lists[peer][index].entry.head.port == port;
+    end
     count += ret_valid && ret_entry.entry.head.port == port;
     for (int stage = 0; stage < 2; stage++) begin
       count += append_valid[stage] && append_entry[stage].entry.head.port == port;
@@ -227,7 +256,9 @@ module tb_sched;
           entry.head = '0;
           entry.head.valid = 1'b1;
           entry.head.port = port_t'(port);
-          entry.head.id = axi_id_t'($urandom);
+          entry.head.id = axi_id_t'($urandom_range(id_high[cls], id_low[cls]));
+          entry.head.peer = peer_t'($urandom_range(peer_high[cls], peer_low[cls]));
+          if (port_peer[port] >= 0) entry.head.peer = peer_t'(port_peer[port]);
           entry.head.lines_m1 = line_index_t'(lines_of(offset, bytes) - 1);
           entry.head.cost = cost_t'(bytes);
           if (dir == DirWrite && $urandom_range(99, 0) < atomic_percent[cls]) begin
@@ -279,6 +310,7 @@ module tb_sched;
   int last_cls;
   int last_dir;
   rq_head_t last_head;
+  head_flags_t last_flags;
 
   function automatic int unsigned room_needed(rq_head_t entry, int dir);
     if (dir == DirRead) return entry.lines_m1 + 1;
@@ -344,12 +376,51 @@ module tb_sched;
     return model_mode == SchedFifo;
   endfunction
 
-  // A port can take the front of its list under its caps, and its class is not limited
+  function automatic bit peer_held(peer_t peer);
+    return peer_limits_on && peer_limited[peer];
+  endfunction
+
+  // A port can take the front of its list under its caps, and neither its class nor its peer
+  // is limited
   function automatic bit front_ready(int list);
     parked_t front;
     if (port_lists[list].size() == 0) return 0;
     front = port_lists[list][0];
-    return cap_fits(front.entry.head, front.dir) && (is_fifo() || !class_limited[front.cls]);
+    return cap_fits(front.entry.head, front.dir) && (is_fifo() || !class_limited[front.cls]) &&
+        !peer_held(front.entry.head.peer);
+  endfunction
+
+  // The front of a peer list is loaded when its port list is empty and its port can take it,
+  // and moved to its port list when not
+  function automatic bit peer_front_free(int peer);
+    parked_t front;
+    if (peer_lists[peer].size() == 0 || peer_lists_held) return 0;
+    front = peer_lists[peer][0];
+    return !peer_held(peer_t'(peer)) && (is_fifo() || !class_limited[front.cls]);
+  endfunction
+
+  function automatic bit list_drains(int list);
+    if (list < NumPortLists) return port_lists[list].size() == 0 || front_ready(list);
+    return peer_lists[list-NumPortLists].size() == 0 || peer_front_free(list - NumPortLists);
+  endfunction
+
+  // Flags of a shown head, from the queue state after this cycle's appends and returns
+  function automatic head_flags_t flags_of(rq_head_t entry, int dir);
+    head_flags_t flags;
+    int key;
+    int list;
+    bit busy;
+    flags = '0;
+    if (!entry.valid) return flags;
+    flags.peer_limited = peer_limited[entry.peer];
+    key = id_key(entry, dir);
+    if (id_count.exists(key) && id_count[key] != 0) begin
+      list = list_of(entry, dir);
+      busy = port_lists[list].size() != 0 && !front_ready(list);
+      flags.id_waits = list_drains(id_list[key]) && !busy;
+      flags.id_deferred = !flags.id_waits;
+    end
+    return flags;
   endfunction
 
   task automatic drive_inputs();
@@ -364,12 +435,17 @@ module tb_sched;
         entry = (lists[cls][dir].size() != 0) ? lists[cls][dir][0].head : '0;
         next = (lists[cls][dir].size() > 1) ? lists[cls][dir][1].head : '0;
         // The queue pops the list of the previous grant or deferral a cycle late
+        model_flags[cls][dir] = flags_of(entry, dir);
         if (last_pop && last_cls == cls && last_dir == dir) begin
           head[cls][dir] <= last_head;
           head_next[cls][dir] <= entry;
+          head_flags[cls][dir] <= last_flags;
+          head_next_flags[cls][dir] <= model_flags[cls][dir];
         end else begin
           head[cls][dir] <= entry;
           head_next[cls][dir] <= next;
+          head_flags[cls][dir] <= model_flags[cls][dir];
+          head_next_flags[cls][dir] <= flags_of(next, dir);
         end
         head_fit[cls][dir] <= fit_flags(entry, dir);
         status[cls][dir] <= exact_status(entry, dir, 1);
@@ -448,7 +524,11 @@ module tb_sched;
     return match;
   endfunction
 
+  // Flags of every list front as driven for this cycle
+  head_flags_t model_flags[NumClasses][NumDirs];
+
   // What the registered outputs must show in the next cycle
+  bit expect_limits_on;
   bit expect_limited[NumClasses];
   sched_status_t expect_status;
 
@@ -471,6 +551,17 @@ module tb_sched;
   longint unsigned room_wait_writes;
   longint unsigned busy_deferrals;
   longint unsigned id_deferrals;
+  longint unsigned peer_deferrals;
+  longint unsigned expired_id_deferrals;
+  longint unsigned limited_watchdog_grants;
+  longint unsigned id_wait_cycles;
+  int unsigned limited_wait[NumClasses][NumDirs];
+  int unsigned limited_wait_max;
+  bit check_limited_wait;
+  longint unsigned expired_id_cycles;
+  longint unsigned port0_peer_deferrals;
+  longint unsigned port0_port_deferrals;
+  grant_kind_e port0_first_kind;
   longint unsigned wait_deferrals;
   longint unsigned exact_wait_deferrals;
   longint unsigned class_deferrals[NumClasses];
@@ -508,6 +599,13 @@ module tb_sched;
     sent[0] = '{default: 0};
     sent[1] = '{default: 0};
     expect_status = '0;
+    expect_limits_on = 0;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        model_flags[cls][dir] = '0;
+        limited_wait[cls][dir] = 0;
+      end
+    end
   endtask
 
   function automatic bit is_older(longint unsigned first, longint unsigned second);
@@ -538,7 +636,13 @@ module tb_sched;
     bit live[NumClasses][NumDirs];
     bit busy_head[NumClasses][NumDirs];
     bit id_held[NumClasses][NumDirs];
+    bit id_waiting[NumClasses][NumDirs];
+    bit limit_held[NumClasses][NumDirs];
+    bit candidate[NumClasses][NumDirs];
+    bit cap_held[NumClasses][NumDirs];
+    bit peer_only[NumClasses][NumDirs];
     bit for_port[NumClasses][NumDirs];
+    bit limits_on;
     bit held[NumClasses][NumDirs];
     bit ok[NumClasses][NumDirs];
     bit usable[NumClasses][NumDirs];
@@ -586,6 +690,11 @@ module tb_sched;
 
     strict = model_mode == SchedStrict;
     fifo = model_mode == SchedFifo;
+    if (peer_limits_on !== expect_limits_on) begin
+      fail($sformatf("peer_limits_on_o is %b, expected %b", peer_limits_on, expect_limits_on));
+    end
+    limits_on = peer_limits_on && !fifo;
+    expect_limits_on = cc_mode == CcPeer && !fifo;
     can_link = link_active && trk_ready;
     can_grant = can_link && !refill_req;
 
@@ -631,19 +740,32 @@ module tb_sched;
         valid[cls][dir] = lists[cls][dir].size() != 0;
         busy_head[cls][dir] = 0;
         id_held[cls][dir] = 0;
+        id_waiting[cls][dir] = 0;
+        limit_held[cls][dir] = 0;
+        candidate[cls][dir] = 0;
+        cap_held[cls][dir] = 0;
         live[cls][dir] = 0;
         held[cls][dir] = 0;
         if (valid[cls][dir]) begin
           rq_head_t entry;
+          head_flags_t flags;
           int list;
           bit busy;
+          bit port_free;
           entry = lists[cls][dir][0].head;
+          flags = model_flags[cls][dir];
           list = list_of(entry, dir);
           busy = port_busy[list] || sent_busy(list);
           busy_head[cls][dir] = busy && !port_drain[list];
-          id_held[cls][dir] = !busy && !port_drain[list] && sent_id_match(entry, dir);
-          live[cls][dir] = !busy && !port_drain[list] && !id_held[cls][dir];
-          held[cls][dir] = live[cls][dir] && !cap_fits(entry, dir);
+          port_free = !busy && !port_drain[list];
+          id_waiting[cls][dir] = port_free && flags.id_waits;
+          id_held[cls][dir] = port_free && !flags.id_waits &&
+              (flags.id_deferred || sent_id_match(entry, dir));
+          candidate[cls][dir] = port_free && !flags.id_waits && !id_held[cls][dir];
+          limit_held[cls][dir] = candidate[cls][dir] && limits_on && flags.peer_limited;
+          live[cls][dir] = candidate[cls][dir] && !(limit_held[cls][dir] && !expired[cls]);
+          cap_held[cls][dir] = candidate[cls][dir] && !cap_fits(entry, dir);
+          held[cls][dir] = cap_held[cls][dir] && live[cls][dir];
         end
         ok[cls][dir] = live[cls][dir] && status[cls][dir].tag_ok && status[cls][dir].room_ok;
       end
@@ -773,15 +895,16 @@ module tb_sched;
     any_deferrable = 0;
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < NumDirs; dir++) begin
-        due[cls][dir] = expired[cls] || (fifo ?
+        due[cls][dir] = expired[cls] || limit_held[cls][dir] || (fifo ?
             live[cls][dir] && entry_seq(cls, dir) == oldest_live_seq :
             (!strict || model_group[cls] == wait_group) && u_sched.under_max[cls] &&
-            u_sched.under_cc[cls] && live[cls][dir] &&
+            u_sched.under_cc[cls] && candidate[cls][dir] &&
             (model_deficit[cls] >= lists[cls][dir][0].head.cost ||
              (strict && model_group[cls] != scope_group)));
         for_port[cls][dir] = busy_head[cls][dir] ||
-            (held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]);
-        deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir];
+            (cap_held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]);
+        peer_only[cls][dir] = limit_held[cls][dir] && !cap_held[cls][dir];
+        deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir] || peer_only[cls][dir];
         any_deferrable |= deferrable[cls][dir];
       end
     end
@@ -860,10 +983,18 @@ module tb_sched;
         if (u_sched.grant_head !== lists[grant.cls][grant.dir][0].head) fail("deferred head differs");
         deferred_cls = grant.cls;
         deferred_dir = grant.dir;
+        if (expired[grant.cls] && id_held[grant.cls][grant.dir]) expired_id_deferrals++;
+        if (u_sched.grant_head.port == 0) begin
+          if (port0_peer_deferrals + port0_port_deferrals == 0) port0_first_kind = grant.kind;
+          if (grant.kind == GrantDeferPort) port0_port_deferrals++;
+          else port0_peer_deferrals++;
+        end
         if (busy_head[grant.cls][grant.dir]) begin
           busy_deferrals++;
         end else if (id_held[grant.cls][grant.dir]) begin
           id_deferrals++;
+        end else if (!for_port[grant.cls][grant.dir]) begin
+          peer_deferrals++;
         end else begin
           wait_deferrals++;
           exact_wait_deferrals +=
@@ -904,6 +1035,30 @@ module tb_sched;
       fail("grant valid unknown");
     end else if (side_go) begin
       fail("no grant, but the returned head or a deferral can go");
+    end
+
+    if (cls_granted >= 0 && limits_on && model_flags[cls_granted][dir_granted].peer_limited) begin
+      if (!any_watchdog) fail($sformatf("class %0d granted to a limited peer", cls_granted));
+      limited_watchdog_grants++;
+    end
+
+    // Limited heads whose port can take them are deferred within three cycles, and heads that
+    // wait for their ID are never granted
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        id_wait_cycles += id_waiting[cls][dir];
+        expired_id_cycles += expired[cls] && (id_held[cls][dir] || id_waiting[cls][dir]);
+        if (peer_only[cls][dir] && !(cls == deferred_cls && dir == deferred_dir)) begin
+          limited_wait[cls][dir]++;
+          if (limited_wait[cls][dir] > limited_wait_max) limited_wait_max = limited_wait[cls][dir];
+          if (check_limited_wait && limited_wait[cls][dir] > 2) begin
+            fail($sformatf("class %0d dir %0d limited head not deferred for %0d cycles", cls, dir,
+                           limited_wait[cls][dir]));
+          end
+        end else begin
+          limited_wait[cls][dir] = 0;
+        end
+      end
     end
 
     if (can_grant && !side_go && cls_granted >= 0) begin
@@ -969,6 +1124,7 @@ module tb_sched;
       expect_status.defer = grant_defers(grant);
       expect_status.cls = grant.cls;
       expect_status.dir = grant.dir;
+      expect_status.peer = u_sched.grant_head.peer;
       expect_status.bytes = u_sched.grant_head.cost;
     end
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -1015,7 +1171,9 @@ module tb_sched;
     for (int list = 0; list < NumPortLists; list++) stalled[list] = 0;
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < NumDirs; dir++) begin
-        if (held[cls][dir] && due[cls][dir]) stalled[list_of(lists[cls][dir][0].head, dir)] = 1;
+        if (cap_held[cls][dir] && due[cls][dir]) begin
+          stalled[list_of(lists[cls][dir][0].head, dir)] = 1;
+        end
       end
     end
     for (int list = 0; list < NumPortLists; list++) begin
@@ -1132,17 +1290,58 @@ module tb_sched;
   endtask
 
   // The returned register is loaded, round robin, with the front of a list whose port can take it
+  // A free peer list front goes to its port list when that holds requests or its port cannot
+  // take it, as the queue moves it
+  task automatic move_peer_fronts();
+    for (int peer = 0; peer < NumPeers; peer++) begin
+      if (peer_front_free(peer)) begin
+        parked_t front;
+        int list;
+        front = peer_lists[peer][0];
+        list = list_of(front.entry.head, front.dir);
+        if (port_lists[list].size() != 0 || !cap_fits(front.entry.head, front.dir)) begin
+          port_lists[list].push_back(peer_lists[peer].pop_front());
+        end
+      end
+    end
+  endtask
+
   task automatic load_returned();
-    for (int step = 0; step < NumPortLists; step++) begin
+    for (int step = 0; step < NumPortLists + NumPeers; step++) begin
       int list;
-      list = (load_next + step) % NumPortLists;
-      if (front_ready(list)) begin
+      list = (load_next + step) % (NumPortLists + NumPeers);
+      if (list < NumPortLists && front_ready(list)) begin
         ret_entry = port_lists[list].pop_front();
+        ret_valid = 1;
+        load_next = list + 1;
+        break;
+      end else if (list >= NumPortLists && peer_front_free(list - NumPortLists)) begin
+        ret_entry = peer_lists[list-NumPortLists].pop_front();
         ret_valid = 1;
         load_next = list + 1;
         break;
       end
     end
+  endtask
+
+  // The list of a deferral: its ID's list while that holds deferred requests, else its port list
+  // while that holds requests or the deferral is for the port, else its peer's list
+  task automatic append_deferral(parked_t entry, grant_kind_e kind);
+    int key;
+    int list;
+    key = id_key(entry.entry.head, entry.dir);
+    if (id_count.exists(key) && id_count[key] != 0) begin
+      list = id_list[key];
+    end else if (port_lists[list_of(entry.entry.head, entry.dir)].size() != 0 ||
+                 kind == GrantDeferPort) begin
+      list = list_of(entry.entry.head, entry.dir);
+    end else begin
+      list = NumPortLists + entry.entry.head.peer;
+    end
+    if (list < NumPortLists) port_lists[list].push_back(entry);
+    else peer_lists[list-NumPortLists].push_back(entry);
+    id_count[key] = (id_count.exists(key) ? id_count[key] : 0) + 1;
+    id_list[key] = list;
   endtask
 
   task automatic apply_grant();
@@ -1153,23 +1352,23 @@ module tb_sched;
     sent[1] = sent[0];
     sent[0] = '{default: 0};
     ret_was_empty = !ret_valid;
-    if (append_valid[1]) begin
-      port_lists[list_of(append_entry[1].entry.head, append_entry[1].dir)].push_back(
-          append_entry[1]);
-    end
+    if (append_valid[1]) append_deferral(append_entry[1], append_kind[1]);
     append_valid[1] = append_valid[0];
     append_entry[1] = append_entry[0];
+    append_kind[1]  = append_kind[0];
     append_valid[0] = 0;
     if (taken_valid) begin
       rq_head_t granted;
       if (taken_kind == GrantReturn) begin
         take_resources(ret_entry.entry.head, taken_dir);
+        id_count[id_key(ret_entry.entry.head, ret_entry.dir)]--;
         ret_valid = 0;
       end else begin
         granted = lists[taken_cls][taken_dir][0].head;
         if (taken_kind inside {GrantDefer, GrantDeferPort}) begin
           append_valid[0] = 1;
           append_entry[0] = '{entry: lists[taken_cls][taken_dir][0], cls: taken_cls, dir: taken_dir};
+          append_kind[0] = taken_kind;
           last_defer = 1;
           sent[0] = '{valid: 1, for_port: taken_kind == GrantDeferPort,
                       list: list_of(granted, taken_dir), port: granted.port, dir: taken_dir,
@@ -1182,6 +1381,7 @@ module tb_sched;
         last_cls = taken_cls;
         last_dir = taken_dir;
         last_head = granted;
+        last_flags = model_flags[taken_cls][taken_dir];
       end
     end
     taken_valid = 0;
@@ -1221,6 +1421,7 @@ module tb_sched;
       if (free_lines > room) free_lines = room;
       room_withheld = room - free_lines;
     end
+    move_peer_fronts();
     if (ret_was_empty) load_returned();
   endtask
 
@@ -1279,6 +1480,15 @@ module tb_sched;
     room_wait_writes = 0;
     busy_deferrals = 0;
     id_deferrals = 0;
+    peer_deferrals = 0;
+    expired_id_deferrals = 0;
+    limited_watchdog_grants = 0;
+    id_wait_cycles = 0;
+    limited_wait_max = 0;
+    expired_id_cycles = 0;
+    port0_peer_deferrals = 0;
+    port0_port_deferrals = 0;
+    port0_first_kind = GrantHead;
     wait_deferrals = 0;
     exact_wait_deferrals = 0;
     hold_cycles = 0;
@@ -1647,6 +1857,7 @@ module tb_sched;
     while (busy && waited < 20000) begin
       busy = ret_valid || append_valid[0] || append_valid[1];
       for (int list = 0; list < NumPortLists; list++) busy |= port_lists[list].size() != 0;
+      for (int peer = 0; peer < NumPeers; peer++) busy |= peer_lists[peer].size() != 0;
       run_cycles(1);
       waited++;
     end
@@ -1851,6 +2062,171 @@ module tb_sched;
     if (class_grants[7] < 10) fail("class 7 never collected its port's lines");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Per-peer limits
+  // ---------------------------------------------------------------------------
+
+  task automatic report_peer(string label);
+    $display("PEER %s: %0d deferred for the peer, %0d behind their ID, %0d for the port, %0d returned, %0d head cycles waiting for their ID, longest wait of a limited head %0d cycles, %0d grants in %0d cycles",
+             label, peer_deferrals, id_deferrals, busy_deferrals + wait_deferrals, return_grants,
+             id_wait_cycles, limited_wait_max, total_grants(), measured_cycles);
+  endtask
+
+  // Class 3 sends to peers 0 to 3 with IDs 0 to 3, and peers 0 and 1 are limited. The other
+  // classes send to peers 8 and up with IDs 4 to 15 and are granted in every other cycle. A
+  // limited head must be deferred within three cycles, and heads of an ID with requests on a
+  // limited peer's list follow them there. Once the limits clear, those heads wait for their
+  // lists. FIFO mode lifts the limits, so it starts with the lists that DRR mode filled, and
+  // they are held there to keep their IDs deferred.
+  task automatic test_peer_defer();
+    cfg_sched_t next;
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    cc_mode = CcPeer;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      id_low[cls] = (cls == 3) ? 0 : 4;
+      id_high[cls] = (cls == 3) ? 3 : 15;
+      peer_low[cls] = (cls == 3) ? 0 : 8;
+      peer_high[cls] = (cls == 3) ? 3 : NumPeers - 1;
+    end
+    // Class 3 is in the lowest group, or strict priority would starve it
+    next = weights_cfg(weights_8421, 4);
+    for (int cls = 0; cls < NumClasses; cls++) next.group[cls] = group_t'(cls == 3 ? 0 : cls / 2);
+    for (int mode = 0; mode < 3; mode++) begin
+      peer_limited[0] = 1;
+      peer_limited[1] = 1;
+      if (mode == 2) begin
+        next.mode = SchedDrr;
+        program_cfg(next);
+        run_cycles(2000);
+        peer_lists_held = 1;
+      end
+      next.mode = (mode == 0) ? SchedDrr : (mode == 1) ? SchedStrict : SchedFifo;
+      program_cfg(next);
+      run_cycles(4);
+      clear_counts();
+      measuring = 1;
+      check_limited_wait = 1;
+      run_cycles(10000);
+      check_limited_wait = 0;
+      measuring = 0;
+      report_peer({next.mode.name(), " limited"});
+      if (next.mode != SchedFifo && peer_deferrals < 10) fail("few deferrals for the peer");
+      if (next.mode == SchedFifo && peer_deferrals != 0) fail("deferral for a peer in FIFO mode");
+      if (id_deferrals == 0) fail("no head deferred behind its ID");
+      if (next.mode != SchedFifo && class_grants[3] == 0) fail("class 3 never reached its free peers");
+      if (total_grants() + peer_deferrals + id_deferrals < measured_cycles * 9 / 10) begin
+        fail("grant slots went unused");
+      end
+
+      peer_limited[0] = 0;
+      peer_limited[1] = 0;
+      peer_lists_held = 0;
+      clear_counts();
+      measuring = 1;
+      run_cycles(3000);
+      measuring = 0;
+      report_peer({next.mode.name(), " free"});
+      if (id_wait_cycles == 0) fail("no head waited for its ID's list");
+      if (return_grants == 0) fail("no deferred request came back");
+      wait_lists_empty();
+    end
+  endtask
+
+  // Class 5 sends to the limited peer 0 and to peer 1, with IDs 0 to 15. With no deferral slot
+  // its limited heads are granted once the class expires. After some deferrals, heads of the
+  // deferred IDs are never granted, expired or not, and are deferred as soon as there is a slot.
+  task automatic test_peer_expired();
+    cfg_sched_t next;
+    check_wait_bound = 0;
+    wd_cfg.threshold = cycles_t'(200);
+    cc_mode = CcPeer;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      id_low[cls] = (cls == 5) ? 0 : 16;
+      id_high[cls] = (cls == 5) ? 15 : 31;
+      peer_low[cls] = (cls == 5) ? 0 : 8;
+      peer_high[cls] = (cls == 5) ? 1 : NumPeers - 1;
+    end
+    peer_limited[0] = 1;
+    next = weights_cfg(weights_8421, 4);
+    program_cfg(next);
+
+    defer_ok_percent = 0;
+    clear_counts();
+    measuring = 1;
+    run_cycles(6000);
+    measuring = 0;
+    report_peer("no slot");
+    $display("EXPIRY %0d watchdog grants, %0d to a limited peer", watchdog_grants,
+             limited_watchdog_grants);
+    if (limited_watchdog_grants == 0) fail("no limited head granted on the watchdog level");
+
+    defer_ok_percent = 100;
+    run_cycles(300);
+    defer_ok_percent = 0;
+    clear_counts();
+    measuring = 1;
+    run_cycles(3000);
+    defer_ok_percent = 100;
+    run_cycles(1000);
+    measuring = 0;
+    report_peer("deferred IDs");
+    $display("EXPIRY %0d head cycles expired behind their ID, %0d such heads deferred, %0d limited heads granted",
+             expired_id_cycles, expired_id_deferrals, limited_watchdog_grants);
+    if (expired_id_cycles == 0) fail("no expired class waited behind its ID");
+    if (expired_id_deferrals == 0) fail("no expired head deferred behind its ID");
+  endtask
+
+  // Port 0 stalls with its reads at its line cap, and after the cap is full their peer becomes
+  // limited. Its held heads stay under the port rules: the first is deferred at PORT_WAIT for
+  // its port and lands on the port list, and the later ones follow at once. Nothing of port 0
+  // goes to the peer's list.
+  task automatic test_port_wait_peer();
+    cfg_sched_t next;
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    defer_cfg.port_wait = cycles_t'(2000);
+    cc_mode = CcPeer;
+    port_cap_lines[0] = 8;
+    port_write_cap[0] = 4;
+    port_requests_max = 24;
+    port_peer[0] = 5;
+    latency_min = 20;
+    latency_max = 60;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      read_percent[cls] = 100;
+      min_bytes[cls] = BlockBytes;
+      peer_low[cls] = 8;
+    end
+    next = weights_cfg(weights_8421, 4);
+    for (int cls = 0; cls < NumClasses; cls++) next.group[cls] = group_t'(cls / 2);
+    for (int mode = 0; mode < 2; mode++) begin
+      next.mode = (mode == 0) ? SchedDrr : SchedStrict;
+      program_cfg(next);
+      port_stalled[0] = 1;
+      clear_counts();
+      measuring = 1;
+      run_cycles(500);
+      if (port_lines[0] + BlockBytes / LineBytes <= port_cap_lines[0]) fail("port 0 is below its cap");
+      peer_limited[5] = 1;
+      run_cycles(11500);
+      measuring = 0;
+      report_deferrals(next.mode.name());
+      $display("PORT0 first deferral %s, %0d for the port, %0d for the peer, peer list %0d requests",
+               port0_first_kind.name(), port0_port_deferrals, port0_peer_deferrals,
+               peer_lists[5].size());
+      if (port0_first_kind != GrantDeferPort) fail("the first deferral of port 0 was not for its port");
+      if (exact_wait_deferrals == 0) fail("no head deferred at PORT_WAIT");
+      if (busy_deferrals == 0) fail("no head deferred behind a busy list");
+      if (port0_peer_deferrals != 0) fail("a head of the stalled port was deferred for its peer");
+      if (peer_lists[5].size() != 0) fail("requests of the stalled port on the peer's list");
+      if (total_grants() < measured_cycles / 2) fail("the other ports stalled");
+      port_stalled[0] = 0;
+      peer_limited[5] = 0;
+      wait_lists_empty();
+    end
+  endtask
+
   // Port 0 stalls and recovers in turns, with deferral slots and refill requests of the queue
   // at random. Its deferred requests come back through the returned head, which is granted at
   // its own level and charges its class's deficit only down to zero.
@@ -1945,6 +2321,10 @@ module tb_sched;
       min_bytes[cls] = 1;
       max_bytes[cls] = BlockBytes;
       for (int port = 0; port < NumPorts; port++) class_ports[cls][port] = 1;
+      id_low[cls] = 0;
+      id_high[cls] = (1 << MaxAxiIdWidth) - 1;
+      peer_low[cls] = 0;
+      peer_high[cls] = NumPeers - 1;
     end
     for (int port = 0; port < NumPorts; port++) begin
       port_cap_lines[port] = RspBufLines;
@@ -1962,6 +2342,14 @@ module tb_sched;
     refill_percent = 0;
     ret_valid = 0;
     append_valid = '{0, 0};
+    cc_mode = CcOff;
+    head_flags = '0;
+    head_next_flags = '0;
+    last_flags = '0;
+    check_limited_wait = 0;
+    peer_lists_held = 0;
+    for (int peer = 0; peer < NumPeers; peer++) peer_limited[peer] = 0;
+    for (int port = 0; port < NumPorts; port++) port_peer[port] = -1;
     for (int list = 0; list < NumPortLists; list++) begin
       take_now[list] = 0;
       last_take[list] = 0;
@@ -2008,6 +2396,9 @@ module tb_sched;
       "port_round": test_port_round();
       "port_hold": test_port_hold();
       "returned": test_returned();
+      "peer_defer": test_peer_defer();
+      "peer_expired": test_peer_expired();
+      "port_wait_peer": test_port_wait_peer();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
