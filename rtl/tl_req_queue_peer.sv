@@ -59,6 +59,12 @@ module tl_req_queue_peer
   class_t [NumPeers-1:0] front_cls_q;
   class_t [NumPeers-1:0] front_cls_d;
 
+  // Refill of the list whose front left
+  logic refill_valid_q;
+  peer_t refill_peer_q;
+  rq_entry_t refill_entry_q;
+  logic refill_write;
+
   // ---------------------------------------------------------------------------------------------
   // Draining lists
   // ---------------------------------------------------------------------------------------------
@@ -111,6 +117,11 @@ module tl_req_queue_peer
     pick_peer = index[0];
   end
 
+  // A refilled front goes straight into an empty register when no other list is picked, which
+  // saves the head RAM read
+  logic bypass;
+  link_t bypass_link;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_q         <= 1'b0;
@@ -118,7 +129,7 @@ module tl_req_queue_peer
       stage_moving_q <= 1'b0;
     end else begin
       pick_q <= pick;
-      if (pick_q) begin
+      if (pick_q || bypass) begin
         stage_valid_q <= 1'b1;
       end else if (stage_load_i || stage_drop_i || stage_moving_q) begin
         stage_valid_q <= 1'b0;
@@ -134,6 +145,10 @@ module tl_req_queue_peer
     if (pick_q) begin
       stage_peer_q  <= pick_peer_q;
       stage_front_q <= head_rd;
+    end else if (bypass) begin
+      stage_peer_q  <= refill_peer_q;
+      stage_front_q <= '{entry: bypass_link.next, info: bypass_link.info, cls: bypass_link.cls,
+                         dir: bypass_link.dir};
     end
   end
 
@@ -153,9 +168,6 @@ module tl_req_queue_peer
   rq_entry_t last_entry_q;
   rq_entry_t tail_rd;
   logic stage_leaves;
-  logic refill_valid_q;
-  peer_t refill_peer_q;
-  rq_entry_t refill_entry_q;
   logic leaving_tail;
 
   assign append_tail_o = (last_append_q && last_peer_q == append_peer_i) ? last_entry_q : tail_rd;
@@ -194,7 +206,6 @@ module tl_req_queue_peer
   logic fetch_q;
   logic refill_done;
   logic refill_empty;
-  logic refill_write;
   logic direct_write;
 
   assign refill_want_o = refill_valid_q && !fetch_q;
@@ -206,6 +217,9 @@ module tl_req_queue_peer
   // The head RAM has one write port, and a refill that meets an append to an empty list reads
   // again later
   assign refill_write = refill_done && !refill_empty && !direct_write;
+  assign bypass_link = link_rd_i;
+  assign bypass = refill_write && !stage_valid_q && !pick_q && !pick &&
+      !peer_held[refill_peer_q] && !class_limited_i[link_rd_i.cls];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,6 +347,7 @@ module tl_req_queue_peer
   `TL_ASSERT(StageActionValid_A,
              stage_load_i || stage_move_i || stage_drop_i |-> stage_valid_q && !stage_moving_q)
   `TL_ASSERT(PickWhileEmpty_A, pick |-> !stage_valid_q && !pick_q)
+  `TL_ASSERT(BypassWhileEmpty_A, bypass |-> !stage_valid_q && !pick_q && !pick)
   `TL_ASSERT(OneRefill_A, stage_leaves |-> !refill_valid_q)
 
   for (genvar p = 0; p < NumPeers; p++) begin : g_list_checks

@@ -226,6 +226,7 @@ module tb_req_queue;
   int unsigned tail_forwards;
   int unsigned leave_appends;
   int unsigned leave_now_appends;
+  int unsigned bypasses;
   logic [NumPeers-1:0] peer_limited_set;
   bit peer_limits_on_set;
   bit room_all;
@@ -955,6 +956,7 @@ module tb_req_queue;
     tail_forwards += u_dut.u_defer.u_peer.append_i && u_dut.u_defer.u_peer.last_append_q &&
         u_dut.u_defer.u_peer.last_peer_q == u_dut.u_defer.u_peer.append_peer_i;
     leave_appends += u_dut.u_defer.u_peer.append_i && u_dut.u_defer.u_peer.leaving_tail;
+    bypasses += u_dut.u_defer.u_peer.bypass;
     leave_now_appends += u_dut.u_defer.u_peer.append_i && u_dut.u_defer.u_peer.stage_leaves &&
         u_dut.u_defer.u_peer.stage_peer_q == u_dut.u_defer.u_peer.append_peer_i &&
         u_dut.u_defer.u_peer.append_tail_o == u_dut.u_defer.u_peer.stage_front_q.entry;
@@ -2034,13 +2036,13 @@ module tb_req_queue;
     end
     $display("peer: %0d deferred, %0d loaded (%0d staged), %0d moved, %0d dropped, %0d returned",
              deferrals, loads, staged_loads, moves, drops, returns);
-    $display("peer: %0d appends with a forwarded tail, %0d onto a tail that left its list, %0d of them in the cycle it left",
-             tail_forwards, leave_appends, leave_now_appends);
+    $display("peer: %0d appends with a forwarded tail, %0d onto a tail that left its list, %0d of them in the cycle it left, %0d refills staged at once",
+             tail_forwards, leave_appends, leave_now_appends, bypasses);
     if (deferrals < 1000 || returns != deferrals) begin
       fail($sformatf("%0d deferrals and %0d returns", deferrals, returns));
     end
     if (staged_loads == 0 || moves == 0 || drops == 0 || tail_forwards == 0 ||
-        leave_appends == 0) begin
+        leave_appends == 0 || bypasses == 0) begin
       fail("peer lists not exercised in every case");
     end
     peer_mode = 1'b0;
@@ -2210,6 +2212,7 @@ module tb_req_queue;
     tail_forwards = 0;
     leave_appends = 0;
     leave_now_appends = 0;
+    bypasses = 0;
     deferrals = 0;
     returns = 0;
     loads = 0;
