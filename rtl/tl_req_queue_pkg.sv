@@ -60,6 +60,62 @@ package tl_req_queue_pkg;
     return defer_list_t'(NumPortLists) + defer_list_t'(peer);
   endfunction
 
+  // Deferred list helpers
+  typedef logic [RoomLevelWidth-1:0] level_t;
+
+  function automatic level_t level_less(level_t level, level_t lines);
+    return (level > lines) ? level - lines : '0;
+  endfunction
+
+  function automatic port_t port_of(port_list_t list);
+    return port_t'(list >> 1);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dir_e dir_of(port_list_t list);
+    return dir_e'(list[0]);
+  endfunction
+
+  function automatic logic is_peer_list(defer_list_t list);
+    return list >= defer_list_t'(NumPortLists);
+  endfunction
+
+  function automatic peer_t peer_of(defer_list_t list);
+    return peer_t'(list - defer_list_t'(NumPortLists));
+  endfunction
+
+  // Whether a port can take a deferred list's front
+  function automatic logic port_takes(head_info_t info, dir_e dir, port_room_t room);
+    level_t lines;
+    lines = level_t'(info.summary.lines_m1) + 1'b1;
+    if (dir == DirRead) begin
+      return lines <= room.cap_lines;
+    end
+    return room.write_tag && (!info.summary.atomic || room.stream_lines != '0);
+  endfunction
+
+  // Room left after a grant of that many lines, streamed or not, to the port
+  function automatic port_room_t room_after(port_room_t room, dir_e dir, logic atomic,
+                                            logic stream, level_t lines);
+    port_room_t after;
+    after = room;
+    if (dir == DirRead) begin
+      if (stream) begin
+        after.stream_lines = level_less(room.stream_lines, lines);
+      end else begin
+        after.cap_lines = level_less(room.cap_lines, lines);
+      end
+    end else begin
+      // One more write tag may reach the cap
+      after.write_tag = 1'b0;
+      if (atomic) begin
+        after.stream_lines = level_less(room.stream_lines, level_t'(1));
+      end
+    end
+    return after;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic list_t list_index(class_t cls, dir_e dir);
     return {cls, dir};
   endfunction
