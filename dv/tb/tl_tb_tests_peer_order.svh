@@ -246,7 +246,7 @@ function automatic longint unsigned peer_longest(peer_stream streams[$], longint
   foreach (streams[s])
     foreach (streams[s].txns[i]) begin
       tl_txn txn = streams[s].txns[i];
-      if (txn.done_cycle < from || txn.done_cycle >= to) continue;
+      if (txn.done_cycle == 0 || txn.done_cycle < from || txn.done_cycle >= to) continue;
       if (txn.done_cycle - txn.issue_cycle > longest) longest = txn.done_cycle - txn.issue_cycle;
     end
   return longest;
@@ -1020,7 +1020,8 @@ localparam int unsigned CappedPeerP = 30;
 localparam int unsigned CappedPeerQ = 31;
 localparam int unsigned CappedOtherLists = 10;
 localparam int unsigned CappedFirstOther = 40;
-localparam int unsigned CappedFloor = 32;
+localparam int unsigned CappedFloor = 16;
+localparam int unsigned CappedListDepth = 12;
 localparam int unsigned CappedMaxRate = 8;
 localparam int unsigned CappedThreshold = 256;
 localparam int unsigned CappedFrontClass = 7;
@@ -1076,7 +1077,7 @@ task automatic test_peer_capped_front();
 
   for (int k = 0; k < CappedOtherLists; k++)
     streams.push_back(peer_new_stream(1 + k / 4, KindRead, '{k % 4}, '{CappedFirstOther + k}, CappedListClass, 1,
-                                      8));
+                                      CappedListDepth));
   for (int port = 1; port < NumPorts; port++)
     streams.push_back(peer_new_stream(port, KindRead, '{6}, '{CappedPeerQ}, CappedIdClass, LinesPerBlock, 12));
   front_class = peer_new_stream(2, KindRead, '{12}, '{CappedPeerQ}, CappedFrontClass, LinesPerBlock, 4);
