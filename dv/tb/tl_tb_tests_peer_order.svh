@@ -421,8 +421,8 @@ endtask
 localparam int unsigned AltPeerA = 1;
 localparam int unsigned AltPeerB = 2;
 localparam int unsigned AltId = 5;
-localparam int unsigned AltFloor = 32;
-localparam int unsigned AltDepth = 4;
+localparam int unsigned AltFloor = 16;
+localparam int unsigned AltDepth = 8;
 localparam int unsigned AltOthersDepth = 48;
 localparam int unsigned AltAloneDepth = 64;
 
@@ -656,7 +656,7 @@ localparam int unsigned StrictWritePort = 3;
 localparam int unsigned StrictWriteClass = 7;
 localparam int unsigned StrictBusyDepth = 96;
 localparam int unsigned StrictLowDepth = 8;
-localparam int unsigned StrictBackgroundDepth = 8;
+localparam int unsigned StrictBackgroundDepth = 16;
 localparam int unsigned StrictThreshold = 4096;
 localparam int unsigned StrictAttempts = 4;
 localparam int unsigned StrictDeferWait = 1000;
@@ -860,8 +860,16 @@ localparam int unsigned MovedClass = 2;
 localparam int unsigned MovedId = 5;
 localparam int unsigned MovedDepth = 40;
 localparam int unsigned MovedOthersDepth = 12;
-localparam int unsigned MovedBackgroundDepth = 8;
+localparam int unsigned MovedBackgroundDepth = 32;
+localparam int unsigned HealthyPortCap = 128;
 localparam int unsigned MovedPortWait = 65535;
+
+// Ports 1 to 3 get twice their share of lines, so that a background reader
+// of P beside their class traffic keeps P limited and still finds room for
+// its returned fronts. Port 0 keeps the reset cap and fills it quickly.
+task automatic raise_healthy_caps();
+  for (int port = 1; port < NumPorts; port++) csr_write(0, RegPortCap + 12'(4 * port), 32'(HealthyPortCap));
+endtask
 
 task automatic test_peer_moved_port_stall();
   peer_stream streams[$];
@@ -878,6 +886,7 @@ task automatic test_peer_moved_port_stall();
   int unsigned errors = error_count;
 
   peer_setup(0);
+  raise_healthy_caps();
   csr_write(0, RegPortWait, 32'(MovedPortWait));
   peer_program(MovedFloor, 0, PeerQuickWindow, PeerResetPeriod);
   peer_set_mode(CcPeer);
@@ -951,7 +960,7 @@ localparam int unsigned LimitedPeerP = 20;
 localparam int unsigned LimitedPeerQ = 21;
 localparam int unsigned LimitedOthersDepth = 12;
 localparam int unsigned LimitedStallDepth = 200;
-localparam int unsigned LimitedBackgroundDepth = 8;
+localparam int unsigned LimitedBackgroundDepth = 16;
 localparam logic [NumClasses-1:0] LimitedClasses = 8'h0f;
 
 task automatic test_peer_port_list_limited();
@@ -965,6 +974,7 @@ task automatic test_peer_port_list_limited();
   int unsigned errors = error_count;
 
   peer_setup(0);
+  raise_healthy_caps();
   csr_expect(0, RegPortWait, PortWaitReset, "PORT_WAIT after reset");
   peer_program(PeerResetMinRate, 0, PeerQuickWindow, PeerResetPeriod);
   peer_set_mode(CcPeer);
@@ -1153,7 +1163,7 @@ endtask
 // 0 still stalls.
 localparam int unsigned SharedPeerP = 50;
 localparam int unsigned SharedPeerQ = 51;
-localparam int unsigned SharedFloor = 32;
+localparam int unsigned SharedFloor = 16;
 localparam int unsigned SharedDepth = 8;
 localparam int unsigned SharedFillReads = 24;
 localparam int unsigned SharedFinalReads = 48;
