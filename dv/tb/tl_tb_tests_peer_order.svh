@@ -348,6 +348,25 @@ task automatic peer_deferrals(output longint unsigned total);
   iso_deferrals(total);
 endtask
 
+// Waits until DEFERRALS of the class passes count, which says that the
+// request was deferred, or until the request is answered without that
+task automatic peer_deferred_or_done(int cls, longint unsigned count, tl_txn txn, int limit,
+                                     output bit deferred);
+  longint unsigned stop = cycle + longint'(limit);
+  deferred = 0;
+  while (txn.done_cycle == 0 && cycle < stop && !hung()) begin
+    logic [ApbDataWidth-1:0] data;
+    csr_read(0, RegDeferrals + 12'(4 * cls), data);
+    if (longint'(data) > count) begin
+      deferred = 1;
+      return;
+    end
+    wait_cycles(PeerPollCycles);
+  end
+  if (txn.done_cycle == 0 && !deferred)
+    tb_error($sformatf("%s neither deferred nor answered within %0d cycles", txn.describe(), limit));
+endtask
+
 task automatic peer_expect_idle(string when);
   logic [ApbDataWidth-1:0] status;
   csr_read(0, RegDeferStatus, status);
@@ -659,7 +678,7 @@ localparam int unsigned StrictLowDepth = 8;
 localparam int unsigned StrictBackgroundDepth = 16;
 localparam int unsigned StrictThreshold = 4096;
 localparam int unsigned StrictAttempts = 4;
-localparam int unsigned StrictDeferWait = 1000;
+localparam int unsigned StrictDeferWait = 2 * StrictThreshold;
 localparam int unsigned StrictTailCycles = 2 * StrictThreshold;
 
 // The wire shows a grant after the packer, so the bound gets the 64 cycles
@@ -739,6 +758,7 @@ task automatic test_peer_strict_low_first();
   longint unsigned at = 0;
   longint unsigned start;
   longint unsigned limit;
+  bit deferred;
   real fill = bucket_fill(PeerResetMinRate, WidthX4);
   int read_index = 0;
   longint unsigned n = 0;
@@ -776,12 +796,9 @@ task automatic test_peer_strict_low_first();
     write = peer_request(StrictWritePort, KindWrite, StrictWriteId, StrictPeerP, StrictMeasuredRegion,
                          LinesPerBlock, StrictWriteClass);
     peer_submit(write);
-    while (write.accept_cycle == 0 && !hung()) @(posedge clk);
-    review_wait_deferrals(StrictWriteClass, earlier + 1, cycle + StrictDeferWait, at);
-    if (at == 0) begin
-      tb_info($sformatf("class 7 write to P not deferred on attempt %0d", attempt));
-      while (write.done_cycle == 0 && !hung()) @(posedge clk);
-    end
+    peer_deferred_or_done(StrictWriteClass, earlier, write, StrictDeferWait, deferred);
+    if (deferred) at = cycle;
+    else tb_info($sformatf("class 7 write to P not deferred on attempt %0d", attempt));
   end
   if (at == 0) begin
     tb_error($sformatf("no class 7 write to P was deferred in %0d attempts", StrictAttempts));
@@ -968,6 +985,7 @@ task automatic test_peer_port_list_limited();
   peer_stream stalled;
   longint unsigned at;
   longint unsigned deferrals;
+  logic [ApbDataWidth-1:0] status;
   int rate;
   real reference;
   real measured;
@@ -985,6 +1003,7 @@ task automatic test_peer_port_list_limited();
   streams.push_back(peer_new_stream(3, KindRead, '{9}, '{LimitedPeerP}, 6, LinesPerBlock, LimitedBackgroundDepth));
   foreach (streams[i]) peer_start(streams[i]);
   peer_wait_floor(LimitedPeerP, PeerResetMinRate, "peer_port_list_limited");
+  switch_wait_deferred("with the background reading from P");
   wait_cycles(PeerSettleCycles);
   peer_measure(1, NumPorts - 1, LimitedClasses, PeerWindow, reference);
 
@@ -1002,6 +1021,9 @@ task automatic test_peer_port_list_limited();
   // Released while P is at its floor
   peer_rate(LimitedPeerP, rate);
   if (rate != PeerResetMinRate) tb_error($sformatf("peer P at rate %0d when port 0 was released", rate));
+  csr_read(0, RegDeferStatus, status);
+  if (!status[defer_bit(0, KindRead)] || !status[PeerBusyBit])
+    tb_error($sformatf("DEFER_STATUS %h at the release, expected port list 0 and P's list busy", status));
   rready_percent[0][0] = 100;
   peer_measure(1, NumPorts - 1, LimitedClasses, PeerWindow, measured);
   if (peer_check_kept("peer_port_list_limited classes 0 to 3 of ports 1 to 3", measured, reference))
@@ -1040,20 +1062,18 @@ localparam int unsigned CappedListClass = 3;
 localparam int unsigned CappedFrontId = 0;
 localparam int unsigned CappedBucketId = 5;
 localparam int unsigned CappedAttempts = 4;
-localparam int unsigned CappedDeferWait = 1000;
+localparam int unsigned CappedDeferWait = 20000;
 
 task automatic capped_defer(int cls, int id, int peer, output tl_txn deferred);
   class_count_t deferrals;
-  longint unsigned at = 0;
+  bit was_deferred = 0;
   deferred = null;
-  for (int attempt = 0; attempt < CappedAttempts && at == 0; attempt++) begin
+  for (int attempt = 0; attempt < CappedAttempts && !was_deferred; attempt++) begin
     tl_txn txn = peer_request(0, KindRead, id, peer, 1, 1, cls);
     read_class_counters(RegDeferrals, deferrals);
     peer_submit(txn);
-    while (txn.accept_cycle == 0 && !hung()) @(posedge clk);
-    review_wait_deferrals(cls, deferrals[cls] + 1, cycle + CappedDeferWait, at);
-    if (at != 0) deferred = txn;
-    else while (txn.done_cycle == 0 && !hung()) @(posedge clk);
+    peer_deferred_or_done(cls, deferrals[cls], txn, CappedDeferWait, was_deferred);
+    if (was_deferred) deferred = txn;
   end
   if (deferred == null)
     tb_error($sformatf("no class %0d read of ID %0d to peer %0d was deferred in %0d attempts", cls, id, peer,
