@@ -1064,6 +1064,9 @@ localparam int unsigned CappedBucketId = 5;
 localparam int unsigned CappedAttempts = 4;
 localparam int unsigned CappedDeferWait = 20000;
 
+// P returns a 256-byte read about every 300 cycles at its floor
+localparam int unsigned CappedQuietCycles = 3000;
+
 task automatic capped_defer(int cls, int id, int peer, output tl_txn deferred);
   class_count_t deferrals;
   bit was_deferred = 0;
@@ -1120,13 +1123,23 @@ task automatic test_peer_capped_front();
   wait_cycles(PeerSettleCycles);
   peer_measure(1, NumPorts - 1, NumClasses'(1) << CappedIdClass, PeerWindow, reference);
 
-  // r7 first on P's list once the background's reads are gone
+  // r7 is first on P's list once the background's reads ahead of it are
+  // gone. Those deferred after it stay behind it, so we wait until the
+  // background has been answered nothing for a while.
   capped_defer(CappedFrontClass, CappedFrontId, CappedPeerP, r7);
   p_background.on = 0;
   limit = cycle + PeerFinishLimit;
-  while (peer_stream_done(p_background) != p_background.txns.size() && cycle < limit && !hung()) @(posedge clk);
-  if (peer_stream_done(p_background) != p_background.txns.size())
-    tb_error("the background reads of P did not finish");
+  begin
+    int done = peer_stream_done(p_background);
+    longint unsigned quiet_since = cycle;
+    while (cycle - quiet_since < CappedQuietCycles && cycle < limit && !hung()) begin
+      @(posedge clk);
+      if (peer_stream_done(p_background) != done) begin
+        done = peer_stream_done(p_background);
+        quiet_since = cycle;
+      end
+    end
+  end
 
   // r1 of the same bucket to a limited peer, then ID 5 to Q
   capped_defer(CappedIdClass, CappedBucketId, CappedFirstOther, r1);
