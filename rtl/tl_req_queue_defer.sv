@@ -69,61 +69,6 @@ module tl_req_queue_defer
     output defer_status_t                     defer_status_o
 );
 
-  typedef logic [RoomLevelWidth-1:0] level_t;
-
-  function automatic level_t level_less(level_t level, level_t lines);
-    return (level > lines) ? level - lines : '0;
-  endfunction
-
-  function automatic port_t port_of(port_list_t list);
-    return port_t'(list >> 1);
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic dir_e dir_of(port_list_t list);
-    return dir_e'(list[0]);
-  endfunction
-
-  function automatic logic is_peer_list(defer_list_t list);
-    return list >= defer_list_t'(NumPortLists);
-  endfunction
-
-  function automatic peer_t peer_of(defer_list_t list);
-    return peer_t'(list - defer_list_t'(NumPortLists));
-  endfunction
-
-  // Whether a port can take a list front
-  function automatic logic port_takes(head_info_t info, dir_e dir, port_room_t room);
-    level_t lines;
-    lines = level_t'(info.summary.lines_m1) + 1'b1;
-    if (dir == DirRead) begin
-      return lines <= room.cap_lines;
-    end
-    return room.write_tag && (!info.summary.atomic || room.stream_lines != '0);
-  endfunction
-
-  // Room left after a grant of that many lines, streamed or not, to the port
-  function automatic port_room_t room_after(port_room_t room, dir_e dir, logic atomic,
-                                            logic stream, level_t lines);
-    port_room_t after;
-    after = room;
-    if (dir == DirRead) begin
-      if (stream) begin
-        after.stream_lines = level_less(room.stream_lines, lines);
-      end else begin
-        after.cap_lines = level_less(room.cap_lines, lines);
-      end
-    end else begin
-      // One more write tag may reach the cap
-      after.write_tag = 1'b0;
-      if (atomic) begin
-        after.stream_lines = level_less(room.stream_lines, level_t'(1));
-      end
-    end
-    return after;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------
@@ -278,9 +223,10 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
   // Checked in this order: a limited peer drops it back to its list, a busy port list or a port
-  // that cannot take it moves it to the port list, and a limited class drops it. A move appends
-  // in the next cycle, so it waits for a deferral's append there, and for the class append
-  // pipeline when that has lost the slot of this cycle.
+  // that cannot take it moves it to the port list, and a limited class drops it. The peer is the
+  // list's, because requests that their ID's order put on another peer's list return with that
+  // list. A move appends in the next cycle, so it waits for a deferral's append there, and for
+  // the class append pipeline when that has lost the slot of this cycle.
   port_list_t stage_port_list;
   logic stage_peer_held;
   logic stage_port_held;
@@ -291,8 +237,7 @@ module tl_req_queue_defer
   logic move_ok;
 
   assign stage_port_list = port_list_index(stage_front.info.summary.port, stage_front.dir);
-  assign stage_peer_held = peer_limits_on_i &&
-      (peer_limited_i[stage_peer] || peer_limited_i[stage_front.info.summary.peer]);
+  assign stage_peer_held = peer_limits_on_i && peer_limited_i[stage_peer];
   assign stage_port_held = port_holds[stage_port_list];
   assign stage_takes = port_takes(stage_front.info, stage_front.dir,
                                   room[stage_front.info.summary.port]);
@@ -691,7 +636,7 @@ module tl_req_queue_defer
   `TL_ASSERT(LoadFits_A, load |->
              port_takes(load_front.info, load_front.dir, room_load[load_front.info.summary.port]) &&
              !class_limited_i[load_front.cls])
-  `TL_ASSERT(LoadPeerFree_A, load && peer_limits_on_i |->
+  `TL_ASSERT(LoadPeerFree_A, port_load && peer_limits_on_i |->
              !peer_limited_i[load_front.info.summary.peer])
   `TL_ASSERT(LoadStagedPeerFree_A, stage_load && peer_limits_on_i |-> !peer_limited_i[stage_peer])
   `TL_ASSERT(LoadStagedAlone_A, stage_load |-> !port_holds[stage_port_list])
