@@ -37,29 +37,23 @@ endfunction
 // Peers, registers and the model
 // ---------------------------------------------------------------------
 
-localparam logic [ApbAddrWidth-1:0] RegPeerField = 12'h188;
-localparam logic [ApbAddrWidth-1:0] RegCcPeerIndex = 12'h310;
-localparam logic [ApbAddrWidth-1:0] RegCcPeerRate = 12'h314;
-
 localparam int unsigned CcModeOff = 0;
 localparam int unsigned CcModeClass = 1;
 localparam int unsigned CcModePeer = 2;
-localparam int unsigned PeerRateValidBit = 16;
-localparam int unsigned PeerBusyBit = 9;
 
 // Addresses carry the node from bit 19 and the peer two bits higher, so
 // peer p lives at p << 21 and the port regions below stay inside one node.
-localparam int unsigned PeerNodeLsb = 19;
-localparam int unsigned PeerShift = 2;
-localparam int unsigned PeerAddrShift = PeerNodeLsb + PeerShift;
+localparam int unsigned RoutedNodeLsb = 19;
+localparam int unsigned RoutedPeerShift = 2;
+localparam int unsigned RoutedPeerAddrShift = RoutedNodeLsb + RoutedPeerShift;
 
 // A read-back may match the model up to this many epochs early or late,
-// because the model visits every peer at the epoch boundary and sees a mark
-// as the target sends it, a lane delay before the tracker does
+// because the model visits every peer at the epoch boundary and takes a mark
+// one lane delay after the target sends it, a few cycles before the tracker
 localparam int unsigned RateSlackEpochs = 3;
 localparam int unsigned PeerRatePolls = 40;
 
-bit peer_streams_on;
+bit routed_streams_on;
 int unsigned peer_rate_checks;
 
 always @(posedge clk) begin
@@ -67,24 +61,24 @@ always @(posedge clk) begin
     if (peer_model[inst] != null) peer_model[inst].advance(cycle);
 end
 
-function automatic addr_t peer_address(int peer, int port, int block);
-  return (addr_t'(peer) << PeerAddrShift) | (region_base(port) + addr_t'(BlockBytes) *
-                                             addr_t'(block % 1024));
+function automatic addr_t routed_address(int peer, int port, int block);
+  return (addr_t'(peer) << RoutedPeerAddrShift) |
+      (region_base(port) + addr_t'(BlockBytes) * addr_t'(block % 1024));
 endfunction
 
 // Node and peer fields on both ends, and a switch that sends every request
 // to the far target
-task automatic peer_setup();
-  switch_peer_shift = PeerShift;
+task automatic routed_setup();
+  switch_peer_shift = RoutedPeerShift;
   switch_route_far = 1;
   for (int inst = 0; inst < NumInst; inst++) switch_ce_peers[inst] = '0;
   clear_observations();
   wait_link_up();
   for (int inst = 0; inst < NumInst; inst++) begin
-    csr_write(inst, RegNodeField, 32'(PeerNodeLsb));
-    csr_write(inst, RegPeerField, 32'(PeerShift));
+    csr_write(inst, RegNodeField, 32'(RoutedNodeLsb));
+    csr_write(inst, RegPeerField, 32'(RoutedPeerShift));
   end
-  csr_expect(0, RegPeerField, 32'(PeerShift), "PEER_FIELD");
+  csr_expect(0, RegPeerField, 32'(RoutedPeerShift), "PEER_FIELD");
 endtask
 
 // Register accesses of the tests below that run beside each other. A rate
@@ -187,15 +181,15 @@ endfunction
 // Reads (and writes) to one peer from a range of IDs of one port, one every
 // interval cycles while its ID has fewer than limit outstanding. A negative
 // peer picks one of 16 peers by ID, peer = 16 * port + ID.
-task automatic peer_stream(int inst, int port, int first_id, int ids, int peer, int interval,
+task automatic routed_stream(int inst, int port, int first_id, int ids, int peer, int interval,
                            int limit, int qos, int lines, bit with_writes);
   int n = 0;
-  while (peer_streams_on && !hung()) begin
+  while (routed_streams_on && !hung()) begin
     int id = first_id + n % ids;
     int target = peer < 0 ? NumIds * port + id : peer;
     if (rst_n[inst] && id_outstanding(inst, port, id) < limit) begin
       txn_kind_e kind = with_writes && n % 2 == 1 ? KindWrite : KindRead;
-      tl_txn txn = make_txn(inst, port, kind, id, peer_address(target, port, n), lines - 1, 6,
+      tl_txn txn = make_txn(inst, port, kind, id, routed_address(target, port, n), lines - 1, 6,
                             BurstIncr, qos);
       if (lines_free(txn)) submit(txn);
     end
@@ -203,10 +197,6 @@ task automatic peer_stream(int inst, int port, int first_id, int ids, int peer, 
     wait_cycles(interval);
   end
 endtask
-
-function automatic longint unsigned peer_bytes_now(int inst, int peer);
-  return peer_bytes[inst][peer];
-endfunction
 
 task automatic wait_defer_clear(int inst, int limit);
   logic [ApbDataWidth-1:0] status = '1;
@@ -320,10 +310,10 @@ task automatic ratio_case(bit one_port, int a_per_b);
   real ratio;
 
   peer_cc_program(0, CcModePeer, RatioShift, RatioWindow, RatioPeriod, RatioStep, RatioMinRate);
-  peer_streams_on = 1;
+  routed_streams_on = 1;
   fork
-    peer_stream(0, 0, 0, 8, RatioPeerA, interval_a, 3, RatioClass, 4, 0);
-    peer_stream(0, port_b, 8, 8, RatioPeerB, interval_b, 4, RatioClass, 4, 0);
+    routed_stream(0, 0, 0, 8, RatioPeerA, interval_a, 3, RatioClass, 4, 0);
+    routed_stream(0, port_b, 8, 8, RatioPeerB, interval_b, 4, RatioClass, 4, 0);
   join_none
   wait_cycles(1000);
 
@@ -378,7 +368,7 @@ task automatic ratio_case(bit one_port, int a_per_b);
   switch_ce_peers[0][RatioPeerA] = 0;
   wait_class_full(0, RatioClass, (RateOne / RatioStep + 4) * RatioPeriod + RatioWindow);
 
-  peer_streams_on = 0;
+  routed_streams_on = 0;
   wait fork;
   wait_drain();
 endtask
@@ -387,7 +377,7 @@ endtask
 // A's latency, so ports 0 and 1 get the whole buffer between them.
 task automatic test_peer_two_ratio();
   port_outstanding_limit = 64;
-  peer_setup();
+  routed_setup();
   csr_write(0, RegPortCap, 32'(RspBufLines));
   csr_write(0, RegPortCap + 12'd4, 32'(RspBufLines / 2));
   ratio_case(0, 1);
@@ -445,13 +435,13 @@ task automatic test_peer_many_marked();
   logic [ApbDataWidth-1:0] deferrals;
 
   port_outstanding_limit = 64;
-  peer_setup();
+  routed_setup();
   peer_cc_program(0, CcModePeer, ManyShift, ManyWindow, ManyPeriod, ManyStep, ManyMinRate);
-  peer_streams_on = 1;
+  routed_streams_on = 1;
   for (int port = 0; port < NumPorts; port++) begin
     fork
       automatic int p = port;
-      peer_stream(0, p, 0, NumIds, -1, 2, 4, ManyClass, 1, 0);
+      routed_stream(0, p, 0, NumIds, -1, 2, 4, ManyClass, 1, 0);
     join_none
   end
   wait_cycles(1000);
@@ -506,7 +496,7 @@ task automatic test_peer_many_marked();
     if (rate != RateOne) tb_error($sformatf("peer_many_marked: peer %0d at rate %0d after the marks", peer, rate));
   end
   many_polling = 0;
-  peer_streams_on = 0;
+  routed_streams_on = 0;
   wait fork;
   wait_drain();
   wait_defer_clear(0, 4000);
@@ -553,13 +543,13 @@ task automatic test_peer_one_congested();
     bready_percent[0][port] = 100;
     rready_percent[0][port] = 100;
   end
-  peer_setup();
+  routed_setup();
   peer_cc_program(0, CcModePeer, OneShift, OneWindow, OnePeriod, OneStep, OneMinRate);
-  peer_streams_on = 1;
+  routed_streams_on = 1;
   for (int port = 0; port < NumPorts; port++) begin
     fork
       automatic int p = port;
-      peer_stream(0, p, 0, NumIds, OnePeer, 1, 2, OneClass, 1, 1);
+      routed_stream(0, p, 0, NumIds, OnePeer, 1, 2, OneClass, 1, 1);
     join_none
   end
   wait_cycles(1000);
@@ -586,7 +576,7 @@ task automatic test_peer_one_congested();
   // Recovery to full rate, then the deferred requests drain
   fork
     begin
-      while (peer_streams_on && peer_model[0].rate_at(OnePeer, cycle) < RateOne) begin
+      while (routed_streams_on && peer_model[0].rate_at(OnePeer, cycle) < RateOne) begin
         longint unsigned first = cycle;
         start = peer_bytes[0][OnePeer];
         wait_cycles(OneWindowCycles);
@@ -613,7 +603,7 @@ task automatic test_peer_one_congested();
     tb_error($sformatf("peer_one_congested: %0d bytes after recovery, %0d before the stall",
                        after_bytes, before_bytes));
   else if (peer_model[0].cuts[OnePeer] != 0) cover_hit("peer_one_congested_recovered");
-  peer_streams_on = 0;
+  routed_streams_on = 0;
   wait fork;
   wait_drain();
 endtask
@@ -649,15 +639,15 @@ task automatic test_peer_link_events();
   longint unsigned changed;
 
   port_outstanding_limit = 64;
-  peer_setup();
+  routed_setup();
   peer_cc_program(0, CcModePeer, EventShift, EventWindow, EventPeriod, EventStep, EventMinRate);
   for (int port = 0; port < EventLimitedPeers; port++) switch_ce_peers[0][event_peer(port)] = 1;
-  peer_streams_on = 1;
+  routed_streams_on = 1;
   for (int port = 0; port < NumPorts; port++) begin
     fork
       automatic int p = port;
-      peer_stream(0, p, 0, 8, event_peer(p), 4, 4, EventClass, 4, 0);
-      peer_stream(0, p, 8, 8, EventFreePeer, 80, 4, EventClass, 4, 0);
+      routed_stream(0, p, 0, 8, event_peer(p), 4, 4, EventClass, 4, 0);
+      routed_stream(0, p, 8, 8, EventFreePeer, 80, 4, EventClass, 4, 0);
     join_none
   end
 
@@ -692,7 +682,7 @@ task automatic test_peer_link_events();
   if (pcs_width[0] == WidthX2) cover_hit("peer_width_change_limited");
 
   switch_ce_peers[0] = '0;
-  peer_streams_on = 0;
+  routed_streams_on = 0;
   wait fork;
   wait_drain();
   wait_defer_clear(0, 4000);
