@@ -178,6 +178,19 @@ function automatic void check_peer_bytes(int inst, int peer, longint unsigned fi
                        what, peer, bytes, cycle - first, fill));
 endfunction
 
+// A peer's bytes in windows against the model, while its rate is below full
+task automatic check_recovery_windows(int inst, int peer, int window, string what);
+  while (routed_streams_on && !hung() && peer_model[inst] != null &&
+         peer_model[inst].rate_at(peer_t'(peer), cycle) < RateOne) begin
+    longint unsigned first = cycle;
+    longint unsigned start = peer_bytes[inst][peer];
+    tl_peer_model model = peer_model[inst];
+    wait_cycles(window);
+    if (peer_model[inst] == model)
+      check_peer_bytes(inst, peer, first, peer_bytes[inst][peer] - start, 0, what);
+  end
+endtask
+
 // Reads (and writes) to one peer from a range of IDs of one port, one every
 // interval cycles while its ID has fewer than limit outstanding. A negative
 // peer picks one of 16 peers by ID, peer = 16 * port + ID.
@@ -338,6 +351,9 @@ task automatic ratio_case(bit one_port, int a_per_b);
 
   // Marks stop
   switch_ce_peers[0][RatioPeerA] = 0;
+  fork
+    check_recovery_windows(0, RatioPeerA, RatioMeasureCycles / 4, "peer_two_ratio A recovery");
+  join_none
   wait_peer_full(0, RatioPeerA, (RateOne / RatioStep + 4) * RatioPeriod);
   peer_sampling = 0;
   wait_cycles(400);
@@ -391,10 +407,12 @@ endtask
 // 64 peers with a changing marked subset
 // ---------------------------------------------------------------------
 
-// Each port serves 16 peers, one per ID, so that no ID mixes peers and an
-// unmarked peer never waits behind a marked one. MIN_RATE is set below the
-// share of a peer among 64, or no marked peer would ever be limited.
-localparam int unsigned ManyShift = 1;
+// Each port serves 16 peers, one per ID, so that no ID mixes peers. MIN_RATE
+// is set below the share of a peer among 64, or no marked peer would ever be
+// limited. SHIFT 0 takes a marked peer straight to MIN_RATE, so its bucket
+// limits from zero on instead of first spending a full cap at the higher
+// rates on the way down.
+localparam int unsigned ManyShift = 0;
 localparam int unsigned ManyWindow = 256;
 localparam int unsigned ManyPeriod = 2048;
 localparam int unsigned ManyStep = 128;
@@ -416,11 +434,18 @@ task automatic many_poll_defer_status();
   end
 endtask
 
+// Subsets follow the per-ID buckets of the request queue (ID bits 1:0 XOR
+// bits 3:2). An ID that is deferred while another ID of its bucket has
+// deferred requests stays behind that ID's list until the bucket empties, so
+// an unmarked peer sharing a bucket with a marked one would run at the marked
+// peer's rate, as the specification accepts.
 function automatic bit many_marked(int phase, int peer);
+  int id = peer % NumIds;
+  int bucket = (id % 4) ^ (id / 4);
   case (phase)
-    0: return peer < NumPeers / 2;
-    1: return peer >= NumPeers / 2;
-    default: return peer % 2 == 0;
+    0: return bucket < 2;
+    1: return bucket >= 2;
+    default: return bucket % 2 == 0;
   endcase
 endfunction
 
@@ -575,15 +600,7 @@ task automatic test_peer_one_congested();
 
   // Recovery to full rate, then the deferred requests drain
   fork
-    begin
-      while (routed_streams_on && peer_model[0].rate_at(OnePeer, cycle) < RateOne) begin
-        longint unsigned first = cycle;
-        start = peer_bytes[0][OnePeer];
-        wait_cycles(OneWindowCycles);
-        check_peer_bytes(0, OnePeer, first, peer_bytes[0][OnePeer] - start, 0,
-                         "peer_one_congested recovery");
-      end
-    end
+    check_recovery_windows(0, OnePeer, OneWindowCycles, "peer_one_congested recovery");
   join_none
   peer_sampling = 1;
   fork
