@@ -1,15 +1,15 @@
 // Per-peer congestion control: ID order, mode changes and list drains
 
-localparam logic [ApbAddrWidth-1:0] RegPeerField = 12'h188;
-localparam logic [ApbAddrWidth-1:0] RegCcPeerIndex = 12'h310;
-localparam logic [ApbAddrWidth-1:0] RegCcPeerRate = 12'h314;
+localparam logic [ApbAddrWidth-1:0] OrderRegPeerField = 12'h188;
+localparam logic [ApbAddrWidth-1:0] OrderRegPeerIndex = 12'h310;
+localparam logic [ApbAddrWidth-1:0] OrderRegPeerRate = 12'h314;
 
-localparam int unsigned PeerBusyBit = 9;
+localparam int unsigned OrderPeerBusyBit = 9;
 localparam logic [9:0] DeferAllBits = '1;
-localparam int unsigned PeerRateValidBit = 16;
+localparam int unsigned OrderRateValidBit = 16;
 
 // The destination node sits at address bits 47:38 with the reset NODE_FIELD
-localparam int unsigned PeerNodeLsb = 38;
+localparam int unsigned OrderNodeLsb = 38;
 localparam int unsigned PeerCount = 1 << PeerWidth;
 
 // Congestion settings. STEP 0 keeps a marked peer at its floor once the
@@ -62,18 +62,18 @@ endfunction
 // Region r is address bits 20:18, as the flit monitor counts requests. A
 // region's lower half holds reads and its upper half writes, one 256-byte
 // block per request, so no two requests in flight share a line.
-function automatic addr_t peer_address(int peer, int region, txn_kind_e kind);
+function automatic addr_t order_peer_address(int peer, int region, txn_kind_e kind);
   int kind_index = peer_kind_index(kind);
   int unsigned block = peer_slot[region][kind_index] % (RegionBytes / BlockBytes / 2);
   logic [NodeWidth-1:0] node = NodeWidth'($urandom());
   node[peer_shift+:PeerWidth] = PeerWidth'(peer);
   peer_slot[region][kind_index]++;
-  return (addr_t'(node) << PeerNodeLsb) | (addr_t'(region) << PortRegionShift) |
+  return (addr_t'(node) << OrderNodeLsb) | (addr_t'(region) << PortRegionShift) |
       addr_t'(kind_index * RegionBytes / 2) | addr_t'(block * BlockBytes);
 endfunction
 
 function automatic int peer_of_address(addr_t addr);
-  logic [NodeWidth-1:0] node = NodeWidth'(addr >> PeerNodeLsb);
+  logic [NodeWidth-1:0] node = NodeWidth'(addr >> OrderNodeLsb);
   return int'(node[peer_shift+:PeerWidth]);
 endfunction
 
@@ -149,7 +149,7 @@ endtask
 
 function automatic tl_txn peer_request(int port, txn_kind_e kind, int id, int peer, int region, int beats,
                                        int cls);
-  return make_txn(0, port, kind, id, peer_address(peer, region, kind), beats - 1, 6, BurstIncr, cls);
+  return make_txn(0, port, kind, id, order_peer_address(peer, region, kind), beats - 1, 6, BurstIncr, cls);
 endfunction
 
 // ---------------------------------------------------------------------
@@ -160,7 +160,7 @@ endfunction
 // number of IDs, and each ID steps through the peers in turn, so an ID with
 // two peers alternates between them. A class below zero gives each ID the
 // class of its number.
-class peer_stream;
+class order_peer_stream;
   int port;
   txn_kind_e kind;
   int ids[$];
@@ -174,9 +174,9 @@ class peer_stream;
   tl_txn txns[$];
 endclass
 
-function automatic peer_stream peer_new_stream(int port, txn_kind_e kind, int ids[$], int peers[$], int cls,
+function automatic order_peer_stream peer_new_stream(int port, txn_kind_e kind, int ids[$], int peers[$], int cls,
                                                int beats, int depth);
-  peer_stream stream = new();
+  order_peer_stream stream = new();
   stream.port = port;
   stream.kind = kind;
   stream.ids = ids;
@@ -189,7 +189,7 @@ function automatic peer_stream peer_new_stream(int port, txn_kind_e kind, int id
   return stream;
 endfunction
 
-function automatic int peer_stream_open(peer_stream stream);
+function automatic int peer_stream_open(order_peer_stream stream);
   int count = 0;
   foreach (stream.ids[i])
     count += stream.kind == KindRead ? read_queue[0][stream.port][stream.ids[i]].size() :
@@ -197,7 +197,7 @@ function automatic int peer_stream_open(peer_stream stream);
   return count;
 endfunction
 
-task automatic peer_stream_run(peer_stream stream);
+task automatic peer_stream_run(order_peer_stream stream);
   int n = 0;
   while (stream.on && stream.left != 0 && !hung()) begin
     int queued = stream.kind == KindRead ? ar_fifo[0][stream.port].size() : aw_fifo[0][stream.port].size();
@@ -218,21 +218,21 @@ task automatic peer_stream_run(peer_stream stream);
   stream.on = 0;
 endtask
 
-task automatic peer_start(peer_stream stream);
+task automatic peer_start(order_peer_stream stream);
   stream.on = 1;
   fork
-    automatic peer_stream s = stream;
+    automatic order_peer_stream s = stream;
     peer_stream_run(s);
   join_none
 endtask
 
 // Streams see the flag at their next cycle
-task automatic peer_stop(peer_stream streams[$]);
+task automatic peer_stop(order_peer_stream streams[$]);
   foreach (streams[i]) streams[i].on = 0;
   wait_cycles(2);
 endtask
 
-function automatic int peer_stream_done(peer_stream stream);
+function automatic int peer_stream_done(order_peer_stream stream);
   int count = 0;
   foreach (stream.txns[i]) if (stream.txns[i].done_cycle != 0) count++;
   return count;
@@ -240,7 +240,7 @@ endfunction
 
 // Longest read time from submission to the last beat among the streams'
 // requests completed in a window
-function automatic longint unsigned peer_longest(peer_stream streams[$], longint unsigned from,
+function automatic longint unsigned peer_longest(order_peer_stream streams[$], longint unsigned from,
                                                  longint unsigned to);
   longint unsigned longest = 0;
   foreach (streams[s])
@@ -256,7 +256,7 @@ endfunction
 // Registers
 // ---------------------------------------------------------------------
 
-task automatic peer_setup(int shift);
+task automatic order_peer_setup(int shift);
   for (int port = 0; port < NumPorts; port++) begin
     wvalid_percent[0][port] = 100;
     bready_percent[0][port] = 100;
@@ -271,8 +271,8 @@ task automatic peer_setup(int shift);
   switch_ce_peers[1] = '0;
   peer_checking = 1;
   wait_link_up();
-  csr_write(0, RegPeerField, 32'(shift));
-  csr_expect(0, RegPeerField, 32'(shift), "PEER_FIELD");
+  csr_write(0, OrderRegPeerField, 32'(shift));
+  csr_expect(0, OrderRegPeerField, 32'(shift), "PEER_FIELD");
 endtask
 
 task automatic peer_set_mode(cc_mode_e mode);
@@ -294,13 +294,13 @@ endfunction
 task automatic peer_rate(int peer, output int rate);
   logic [ApbDataWidth-1:0] data;
   longint unsigned limit;
-  csr_write(0, RegCcPeerIndex, 32'(peer));
+  csr_write(0, OrderRegPeerIndex, 32'(peer));
   limit = cycle + PeerIndexCycles + PeerApbMargin;
   do begin
-    csr_read(0, RegCcPeerRate, data);
-  end while (!data[PeerRateValidBit] && cycle < limit);
+    csr_read(0, OrderRegPeerRate, data);
+  end while (!data[OrderRateValidBit] && cycle < limit);
   rate = int'(data[RateWidth:0]);
-  if (!data[PeerRateValidBit]) begin
+  if (!data[OrderRateValidBit]) begin
     tb_error($sformatf("CC_PEER_RATE of peer %0d not valid %0d cycles after CC_PEER_INDEX was written", peer,
                        PeerIndexCycles + PeerApbMargin));
     rate = -1;
@@ -422,7 +422,7 @@ function automatic longint unsigned peer_drain_bound(longint unsigned n, int k, 
   return per_request * n + turns * (turn + PeerLargestBeats);
 endfunction
 
-task automatic peer_finish(peer_stream streams[$], string when);
+task automatic peer_finish(order_peer_stream streams[$], string when);
   peer_stop(streams);
   wait_drain();
   peer_expect_idle(when);
@@ -446,9 +446,9 @@ localparam int unsigned AltOthersDepth = 48;
 localparam int unsigned AltAloneDepth = 64;
 
 task automatic test_peer_id_alternate();
-  peer_stream others;
-  peer_stream alternate;
-  peer_stream alone;
+  order_peer_stream others;
+  order_peer_stream alternate;
+  order_peer_stream alone;
   int other_ids[$];
   int one_peer[$] = '{AltPeerB};
   int two_peers[$] = '{AltPeerA, AltPeerB};
@@ -466,7 +466,7 @@ task automatic test_peer_id_alternate();
   int unsigned errors = error_count;
 
   for (int id = 0; id < NumIds; id++) if (id != AltId) other_ids.push_back(id);
-  peer_setup(0);
+  order_peer_setup(0);
   raise_port_caps();
   peer_program(AltFloor, 0, PeerQuickWindow, PeerResetPeriod);
   peer_set_mode(CcPeer);
@@ -553,7 +553,7 @@ localparam int unsigned SwitchFloor = 32;
 localparam int unsigned SwitchReadDepth = 12;
 localparam int unsigned SwitchWriteDepth = 6;
 
-peer_stream switch_streams[$];
+order_peer_stream switch_streams[$];
 
 task automatic switch_references(output longint unsigned turn);
   turn = peer_longest(switch_streams, 0, cycle);
@@ -562,7 +562,7 @@ endtask
 // Waits until something is deferred to a peer list in per-peer mode
 task automatic switch_wait_deferred(string when);
   longint unsigned at;
-  peer_wait_status(32'(1) << PeerBusyBit, 1, PeerBusyLimit, at);
+  peer_wait_status(32'(1) << OrderPeerBusyBit, 1, PeerBusyLimit, at);
   if (at == 0) tb_error($sformatf("no peer list busy within %0d cycles %s", PeerBusyLimit, when));
 endtask
 
@@ -613,7 +613,7 @@ task automatic test_peer_mode_switch();
   longint unsigned turn;
   int unsigned errors = error_count;
 
-  peer_setup(SwitchShift);
+  order_peer_setup(SwitchShift);
   peer_program(SwitchFloor, 0, PeerQuickWindow, PeerResetPeriod);
   for (int port = 0; port < NumPorts; port++) begin
     switch_streams.push_back(peer_new_stream(port, KindRead, '{0, 1, 2, 3, 4, 5, 6, 7}, peers, -1, LinesPerBlock,
@@ -749,8 +749,8 @@ always @(posedge clk) begin
 end
 
 task automatic test_peer_strict_low_first();
-  peer_stream busy[$];
-  peer_stream background;
+  order_peer_stream busy[$];
+  order_peer_stream background;
   tl_txn write;
   tl_txn reads[$];
   class_count_t deferrals;
@@ -765,7 +765,7 @@ task automatic test_peer_strict_low_first();
   longint unsigned bytes = 0;
   int unsigned errors = error_count;
 
-  peer_setup(0);
+  order_peer_setup(0);
   raise_port_caps();
   csr_expect(0, RegCcStep, PeerCcStepReset, "CC_STEP after reset");
   csr_expect(0, RegWdThreshold, 32'(StrictThreshold), "WD_THRESHOLD after reset");
@@ -889,9 +889,9 @@ task automatic raise_healthy_caps();
 endtask
 
 task automatic test_peer_moved_port_stall();
-  peer_stream streams[$];
-  peer_stream port0;
-  peer_stream background;
+  order_peer_stream streams[$];
+  order_peer_stream port0;
+  order_peer_stream background;
   longint unsigned at;
   longint unsigned changed;
   longint unsigned turn;
@@ -902,7 +902,7 @@ task automatic test_peer_moved_port_stall();
   real measured;
   int unsigned errors = error_count;
 
-  peer_setup(0);
+  order_peer_setup(0);
   raise_healthy_caps();
   csr_write(0, RegPortWait, 32'(MovedPortWait));
   peer_program(MovedFloor, 0, PeerQuickWindow, PeerResetPeriod);
@@ -942,7 +942,7 @@ task automatic test_peer_moved_port_stall();
   wait_cycles(2);
   changed = cycle;
   peer_set_mode(CcOff);
-  peer_wait_status(32'(1) << PeerBusyBit, 0, PeerDrainLimit, at);
+  peer_wait_status(32'(1) << OrderPeerBusyBit, 0, PeerDrainLimit, at);
   peer_deferrals(deferrals);
   begin
     longint unsigned n = deferrals - deferrals_start;
@@ -981,8 +981,8 @@ localparam int unsigned LimitedBackgroundDepth = 16;
 localparam logic [NumClasses-1:0] LimitedClasses = 8'h0f;
 
 task automatic test_peer_port_list_limited();
-  peer_stream streams[$];
-  peer_stream stalled;
+  order_peer_stream streams[$];
+  order_peer_stream stalled;
   longint unsigned at;
   longint unsigned deferrals;
   logic [ApbDataWidth-1:0] status;
@@ -991,7 +991,7 @@ task automatic test_peer_port_list_limited();
   real measured;
   int unsigned errors = error_count;
 
-  peer_setup(0);
+  order_peer_setup(0);
   raise_healthy_caps();
   csr_expect(0, RegPortWait, PortWaitReset, "PORT_WAIT after reset");
   peer_program(PeerResetMinRate, 0, PeerQuickWindow, PeerResetPeriod);
@@ -1022,7 +1022,7 @@ task automatic test_peer_port_list_limited();
   peer_rate(LimitedPeerP, rate);
   if (rate != PeerResetMinRate) tb_error($sformatf("peer P at rate %0d when port 0 was released", rate));
   csr_read(0, RegDeferStatus, status);
-  if (!status[defer_bit(0, KindRead)] || !status[PeerBusyBit])
+  if (!status[defer_bit(0, KindRead)] || !status[OrderPeerBusyBit])
     tb_error($sformatf("DEFER_STATUS %h at the release, expected port list 0 and P's list busy", status));
   rready_percent[0][0] = 100;
   peer_measure(1, NumPorts - 1, LimitedClasses, PeerWindow, measured);
@@ -1084,10 +1084,10 @@ task automatic capped_defer(int cls, int id, int peer, output tl_txn deferred);
 endtask
 
 task automatic test_peer_capped_front();
-  peer_stream streams[$];
-  peer_stream front_class;
-  peer_stream p_background;
-  peer_stream bucket_id;
+  order_peer_stream streams[$];
+  order_peer_stream front_class;
+  order_peer_stream p_background;
+  order_peer_stream bucket_id;
   tl_txn r7;
   tl_txn r1;
   logic [PeerCount-1:0] marked = PeerCount'(1) << CappedPeerP;
@@ -1099,7 +1099,7 @@ task automatic test_peer_capped_front();
   real measured;
   int unsigned errors = error_count;
 
-  peer_setup(0);
+  order_peer_setup(0);
   peer_program(CappedFloor, 0, PeerQuickWindow, PeerResetPeriod);
   csr_write(0, RegWdThreshold, 32'(CappedThreshold));
   csr_write(0, RegRate + 12'(4 * CappedFrontClass), 32'(CappedMaxRate) << 16);
@@ -1203,11 +1203,11 @@ localparam int unsigned SharedFinalReads = 48;
 localparam int unsigned SharedFillCycles = 2000;
 
 task automatic test_isolation_peer_shared();
-  peer_stream streams[$];
-  peer_stream port0;
-  peer_stream port1;
-  peer_stream fill_port0;
-  peer_stream final_port1;
+  order_peer_stream streams[$];
+  order_peer_stream port0;
+  order_peer_stream port1;
+  order_peer_stream fill_port0;
+  order_peer_stream final_port1;
   longint unsigned at;
   longint unsigned started;
   longint unsigned limit;
@@ -1218,7 +1218,7 @@ task automatic test_isolation_peer_shared();
   real bound;
   int unsigned errors = error_count;
 
-  peer_setup(0);
+  order_peer_setup(0);
   peer_program(SharedFloor, 0, PeerQuickWindow, PeerResetPeriod);
   peer_set_mode(CcPeer);
   peer_mark(PeerCount'(1) << SharedPeerP);
@@ -1271,7 +1271,7 @@ task automatic test_isolation_peer_shared();
   wait_cycles(2);
   started = cycle;
   peer_set_mode(CcOff);
-  peer_wait_status(32'(1) << PeerBusyBit, 0, PeerDrainLimit, at);
+  peer_wait_status(32'(1) << OrderPeerBusyBit, 0, PeerDrainLimit, at);
   peer_deferrals(deferrals);
   begin
     longint unsigned n = deferrals - deferrals_start;
