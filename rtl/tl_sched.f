@@ -1,6 +1,8 @@
 -f rtl/common.f
 rtl/tl_pkg.sv
+rtl/tl_sched_pkg.sv
 rtl/tl_sched_rates.sv
 rtl/tl_sched_heads.sv
 rtl/tl_sched_defer.sv
+rtl/tl_sched_drr.sv
 rtl/tl_sched.sv

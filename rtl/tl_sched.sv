@@ -1,15 +1,16 @@
 // QoS scheduler. Each cycle the grant slot goes to at most one request: a class whose watchdog
-// expired first, then the returned head, then a deferral of a head to its port list, then a
-// class holding min-rate tokens, then deficit round robin among the classes under their rate cap
-// and congestion limit. Strict-priority mode runs the round robin inside the lowest busy group,
-// and FIFO mode grants the oldest head. Every input comes from a register, and we take our own
-// grant of the last cycle off the heads and the tracker's fit flags ourselves, so one list can
-// be granted in every cycle.
+// expired first, then the returned head, then a deferral of a head for its port, its peer or
+// its ID, then a class holding min-rate tokens, then deficit round robin among the classes under
+// their rate cap and congestion limit. Strict-priority mode runs the round robin inside the
+// lowest busy group, and FIFO mode grants the oldest head. Every input comes from a register,
+// and we take our own grant of the last cycle off the heads and the tracker's fit flags
+// ourselves, so one list can be granted in every cycle.
 
 `include "tl_assert.svh"
 
 module tl_sched
   import tl_pkg::*;
+  import tl_sched_pkg::*;
 (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -44,37 +45,9 @@ module tl_sched
     output logic                           peer_limits_on_o
 );
 
-  localparam int unsigned NumDirs = 2;
-  localparam int unsigned NumHeads = NumDirs * NumClasses;
-  localparam int unsigned DeficitSlackBytes = BlockBytes;
-  // A DRR turn that waits for a tag or room passes on after this many cycles, so a head that
-  // can never fit stalls the others only for a while. It is well above a response round trip.
-  localparam int unsigned TurnWaitCycles = 1023;
-  localparam int unsigned TurnWaitWidth = $clog2(TurnWaitCycles + 1);
-  localparam int unsigned LinesWidth = $clog2(FitWindow);
-
   // Reset values of the active configuration: one block per round, a group per class, no
   // rate limits
   localparam logic [QuantumWidth-1:0] ResetQuantum = QuantumWidth'(BlockBytes >> QuantumUnitShift);
-
-  typedef logic [DeficitWidth-1:0] deficit_t;
-  typedef logic [NumClasses-1:0] class_mask_t;
-  typedef logic [LinesWidth-1:0] lines_t;
-
-  // The grant of the previous cycle. valid says it took tags or room (a class head or the
-  // returned head), pop that it pops a class list (a class head or a deferral). lines is what
-  // it takes from the buffer of its home: the lines of a read, one for an atomic.
-  typedef struct packed {
-    logic    valid;
-    logic    pop;
-    logic    ret;
-    class_t  cls;
-    dir_e    dir;
-    logic    stream;
-    port_t   port;
-    axi_id_t id;
-    lines_t  lines;
-  } inflight_t;
 
   typedef enum logic [2:0] {
     LevelWatchdog = 3'd0,
@@ -110,10 +83,6 @@ module tl_sched
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       onehot_index |= onehot[cls] ? class_t'(cls) : '0;
     end
-  endfunction
-
-  function automatic deficit_t quantum_bytes(logic [QuantumWidth-1:0] quantum);
-    quantum_bytes = deficit_t'(quantum) << QuantumUnitShift;
   endfunction
 
   // Classes of the lowest group that holds a candidate. The group compares come from
@@ -236,10 +205,9 @@ module tl_sched
 
   assign trk_ready = inflight_q.valid ? trk_ready_i[1] : trk_ready_i[0];
 
-  deficit_t [NumClasses-1:0] deficit_q;
-  class_mask_t turn_passed_q;
-  logic turn_valid_q;
-  class_t turn_cls_q;
+  deficit_t [NumClasses-1:0] deficit;
+  logic turn_valid;
+  class_t turn_cls;
 
   logic [NumClasses-1:0][NumDirs-1:0] use_next;
   rq_head_t [NumClasses-1:0][NumDirs-1:0] head;
@@ -260,10 +228,7 @@ module tl_sched
   class_mask_t class_held;
   class_mask_t class_stalled;
   logic [NumPortLists-1:0] defer_sent;
-  logic [1:0] sent_valid;
-  port_t [1:0] sent_port;
-  dir_e [1:0] sent_dir;
-  axi_id_t [1:0] sent_id;
+  sent_t [1:0] sent_heads;
   logic [NumClasses-1:0][NumDirs-1:0] id_held;
   logic [NumClasses-1:0][NumDirs-1:0] limit_held;
   logic [NumClasses-1:0][NumDirs-1:0] id_sent;
@@ -293,24 +258,14 @@ module tl_sched
       .head_flags_i     (head_flags_i),
       .head_next_flags_i(head_next_flags_i),
       .peer_limits_on_i (limits_on),
-      .inflight_valid_i (inflight_q.valid),
-      .inflight_pop_i   (inflight_q.pop),
-      .inflight_cls_i   (inflight_q.cls),
-      .inflight_dir_i   (inflight_q.dir),
-      .inflight_stream_i(inflight_q.stream),
-      .inflight_port_i  (inflight_q.port),
-      .inflight_id_i    (inflight_q.id),
-      .inflight_lines_i (inflight_q.lines),
-      .deficit_i        (deficit_q),
-      .turn_valid_i     (turn_valid_q),
-      .turn_cls_i       (turn_cls_q),
+      .inflight_i       (inflight_q),
+      .deficit_i        (deficit),
+      .turn_valid_i     (turn_valid),
+      .turn_cls_i       (turn_cls),
       .port_busy_i      (port_busy_i),
       .port_drain_i     (port_drain_i),
       .defer_sent_i     (defer_sent),
-      .sent_valid_i     (sent_valid),
-      .sent_port_i      (sent_port),
-      .sent_dir_i       (sent_dir),
-      .sent_id_i        (sent_id),
+      .sent_heads_i     (sent_heads),
       .port_stalling_i  (port_stalling),
       .ret_head_i       (ret_head.head),
       .ret_dir_i        (ret_head.dir),
@@ -455,10 +410,7 @@ module tl_sched
       .dir_o          (defer_dir),
       .head_o         (defer_head),
       .sent_o         (defer_sent),
-      .sent_valid_o   (sent_valid),
-      .sent_port_o    (sent_port),
-      .sent_dir_o     (sent_dir),
-      .sent_id_o      (sent_id),
+      .sent_heads_o   (sent_heads),
       .stalling_o     (port_stalling),
       .class_limited_o(class_limited_o)
   );
@@ -467,51 +419,27 @@ module tl_sched
   // Round end
   // ---------------------------------------------------------------------------
 
-  // A round ends only when some class could go but for its deficit. Cycles in which every
-  // backlogged class waits for a tag or room give no quantum.
-  //
-  // The round also waits for every class that still has deficit for its head and only waits
-  // for a tag, room or the cap of a draining port. Ending it earlier skips that class's
-  // quantum, and under a room limit such skips cost a class several percent of its share. A
-  // class that passed its turn on no longer holds the round, and neither does one held by a
-  // stalling port, or the classes of the other ports would idle behind it.
-  //
-  // A class whose heads all wait for their port lists takes no quantum. Its candidate is then
-  // no live head, and refilling against it would raise the deficit at every round end.
-  //
-  // The round-end cycle grants too, among the classes whose refilled deficit covers their
-  // head, unless new quanta are applied in it.
   logic update_pending;
-  logic round_gate;
-  deficit_t [NumClasses-1:0] refill_active;
-  logic [NumClasses-1:0][NumDirs-1:0] refill_covers;
-  class_mask_t round_req;
+  logic round_idle;
   logic round_grant_on;
-  class_mask_t deficit_left;
+  class_mask_t round_req;
+  logic [NumClasses-1:0][NumDirs-1:0] refill_covers;
+  cost_t [NumClasses-1:0][NumDirs-1:0] head_cost;
+  cost_t [NumClasses-1:0][NumDirs-1:0] next_cost;
 
   assign update_pending = cfg_i.update && !applied_q;
+  assign round_idle = can_grant && !side_go && !fifo_mode && watchdog_req == '0 &&
+      min_rate_req == '0 && drr_req == '0;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      refill_active[cls] = deficit_q[cls] + quantum_bytes(quantum_q[cls]);
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        refill_covers[cls][dir] = use_next[cls][dir] ?
-            refill_active[cls] >= deficit_t'(head_next_i[cls][dir].cost) :
-            refill_active[cls] >= deficit_t'(head_i[cls][dir].cost);
+        head_cost[cls][dir] = head_i[cls][dir].cost;
+        next_cost[cls][dir] = head_next_i[cls][dir].cost;
       end
-      round_req[cls] = contender[cls] && drr_scope[cls] && !pick_covered[cls] &&
-          refill_covers[cls][pick_dir[cls]];
     end
   end
 
-  // Classes held by a stalling port, or whose heads wait for their port lists, do not hold the
-  // round
-  assign deficit_left = active & under_max & under_cc & drr_scope & pick_covered &
-      ~turn_passed_q & ~class_stalled;
-
-  assign round_gate = can_grant && !side_go && !fifo_mode && watchdog_req == '0 &&
-      min_rate_req == '0 && drr_req == '0 && deficit_left == '0;
-  assign round_end = round_gate && (contender & drr_scope) != '0;
   assign round_grant_on = round_end && !update_pending;
 
   // The round-end candidates share the round robin of the ready classes. They take it whenever
@@ -573,8 +501,8 @@ module tl_sched
   class_mask_t turn_onehot;
   logic drr_advance;
 
-  assign turn_onehot = class_mask_t'(1) << turn_cls_q;
-  assign turn_ready  = turn_valid_q && (drr_req & turn_onehot) != '0;
+  assign turn_onehot = class_mask_t'(1) << turn_cls;
+  assign turn_ready  = turn_valid && (drr_req & turn_onehot) != '0;
   assign drr_advance = can_grant && !side_go && !watchdog_found && !min_rate_found &&
       !turn_ready && drr_arb_on && drr_arb_found;
 
@@ -597,7 +525,7 @@ module tl_sched
   end
 
   assign drr_found = drr_arb_found && drr_arb_on;
-  assign drr_cls = turn_ready ? turn_cls_q : drr_arb_cls;
+  assign drr_cls = turn_ready ? turn_cls : drr_arb_cls;
 
   always_comb begin
     grant_valid = can_grant;
@@ -732,150 +660,47 @@ module tl_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Deficits
+  // Deficits and DRR turn
   // ---------------------------------------------------------------------------
 
-  deficit_t [NumClasses-1:0] deficit_d;
-  deficit_t ret_deficit;
-  deficit_t ret_charged;
-
-  // A returned grant charges its class as far as zero
-  assign ret_deficit = deficit_q[ret_head.cls];
-  assign ret_charged = ret_deficit > deficit_t'(ret_head.head.cost) ?
-      ret_deficit - deficit_t'(ret_head.head.cost) : '0;
-
-  always_comb begin
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      deficit_t refill_shadow;
-      deficit_t limit;
-      deficit_t charged_read;
-      deficit_t charged_write;
-      deficit_t charged;
-      deficit_t refill_charged;
-      deficit_t refill_read;
-      deficit_t refill_write;
-      deficit_t pick_write;
-      logic short_read;
-      logic short_write;
-
-      // Both refills are summed early and apply only selects, because apply waits for the
-      // whole grant decision
-      refill_shadow = deficit_q[cls] + quantum_bytes(cfg_i.quantum[cls]);
-      limit = quantum_bytes(cfg_i.quantum[cls]) + deficit_t'(DeficitSlackBytes);
-      short_read = !covers[cls][DirRead];
-      short_write = !covers[cls][DirWrite];
-      charged_read = short_read ? '0 : deficit_q[cls] - deficit_t'(head[cls][DirRead].cost);
-      charged_write = short_write ? '0 : deficit_q[cls] - deficit_t'(head[cls][DirWrite].cost);
-      // The class's own pick is the granted direction whenever the deficit is charged, and it
-      // is known well before the grant, which keeps synthesis from sharing one subtractor
-      // behind the late select
-      refill_read = refill_active[cls] - deficit_t'(head[cls][DirRead].cost);
-      refill_write = refill_active[cls] - deficit_t'(head[cls][DirWrite].cost);
-      // An AND-OR select rather than a mux, so that synthesis does not share one subtractor
-      // behind the late pick
-      pick_write = {DeficitWidth{pick_dir[cls] == DirWrite}};
-      charged = (charged_write & pick_write) | (charged_read & ~pick_write);
-      refill_charged = (refill_write & pick_write) | (refill_read & ~pick_write);
-
-      deficit_d[cls] = deficit_q[cls];
-      if (!backlogged[cls]) begin
-        deficit_d[cls] = '0;
-      end else if (ret_go && ret_head.cls == class_t'(cls) && !fifo_mode) begin
-        deficit_d[cls] = ret_charged;
-      end else if (head_grant && grant_onehot[cls] && !fifo_mode) begin
-        deficit_d[cls] = round_end ? refill_charged : charged;
-      end else if (round_end && drr_scope[cls] && active[cls] && !pick_covered[cls]) begin
-        deficit_d[cls] = apply ? refill_shadow : refill_active[cls];
-      end else if (apply && deficit_q[cls] > limit) begin
-        deficit_d[cls] = limit;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deficit_q <= '0;
-    end else begin
-      deficit_q <= deficit_d;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // DRR turn
-  // ---------------------------------------------------------------------------
-
-  // A class that could go by its deficit and limits but waits for a tag or room takes the
-  // turn, so freed tags and room collect for it rather than going to classes whose smaller
-  // requests happen to fit. After TurnWaitCycles without a grant it passes the turn on and
-  // takes none again before its next grant, so a head that can never fit stalls the others
-  // only once. The turn gives no quantum.
-  class_mask_t turn_candidates;
-  logic turn_keep;
-  logic turn_take;
-  logic turn_found;
-  class_t turn_next_cls;
-  logic [TurnWaitWidth-1:0] turn_wait_q;
-  logic turn_timeout;
-
-  // A turn holder held by its own port keeps the turn until its head is granted or deferred,
-  // which PORT_WAIT bounds.
-  logic turn_served;
-
-  assign turn_timeout = turn_valid_q && int'(turn_wait_q) == TurnWaitCycles &&
-      !class_held[turn_cls_q];
-  assign turn_candidates = fifo_mode ? '0 :
-      active & under_max & under_cc & drr_scope & pick_covered & ~eligible & ~turn_passed_q;
-  assign turn_keep = turn_valid_q && !fifo_mode &&
-      (active & under_max & under_cc & drr_scope & pick_covered & turn_mask) != '0 &&
-      !turn_timeout;
-  assign turn_served = (head_grant && (grant_onehot & turn_onehot) != '0) ||
-      (defer_go && defer_cls == turn_cls_q);
-  assign turn_take = !turn_keep && turn_found;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  tl_rr_arb #(
-      .N(NumClasses)
-  ) u_turn_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (turn_candidates),
-      .advance_i  (turn_take),
-      .gnt_o      (),
-      .gnt_valid_o(turn_found),
-      .gnt_idx_o  (turn_next_cls)
+  tl_sched_drr u_drr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .quantum_i      (quantum_q),
+      .quantum_shadow_i(cfg_i.quantum),
+      .apply_i        (apply),
+      .fifo_mode_i    (fifo_mode),
+      .use_next_i     (use_next),
+      .head_cost_i    (head_cost),
+      .next_cost_i    (next_cost),
+      .covers_i       (covers),
+      .pick_dir_i     (pick_dir),
+      .pick_covered_i (pick_covered),
+      .backlogged_i   (backlogged),
+      .active_i       (active),
+      .eligible_i     (eligible),
+      .class_held_i   (class_held),
+      .class_stalled_i(class_stalled),
+      .turn_mask_i    (turn_mask),
+      .under_max_i    (under_max),
+      .under_cc_i     (under_cc),
+      .drr_scope_i    (drr_scope),
+      .contender_i    (contender),
+      .round_idle_i   (round_idle),
+      .head_grant_i   (head_grant),
+      .grant_onehot_i (grant_onehot),
+      .ret_go_i       (ret_go),
+      .ret_cls_i      (ret_head.cls),
+      .ret_cost_i     (ret_head.head.cost),
+      .defer_go_i     (defer_go),
+      .defer_cls_i    (defer_cls),
+      .deficit_o      (deficit),
+      .round_end_o    (round_end),
+      .round_req_o    (round_req),
+      .refill_covers_o(refill_covers),
+      .turn_valid_o   (turn_valid),
+      .turn_cls_o     (turn_cls)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_valid_q  <= 1'b0;
-      turn_cls_q    <= '0;
-      turn_wait_q   <= '0;
-      turn_passed_q <= '0;
-    end else begin
-      if (fifo_mode) begin
-        turn_passed_q <= '0;
-      end else begin
-        if (head_grant) begin
-          turn_passed_q <= turn_passed_q & ~grant_onehot;
-        end
-        if (turn_timeout) begin
-          turn_passed_q[turn_cls_q] <= 1'b1;
-        end
-      end
-      turn_valid_q <= turn_keep || turn_take;
-      if (turn_keep) begin
-        if (turn_served) begin
-          turn_wait_q <= '0;
-        end else if (!eligible[turn_cls_q] && !class_held[turn_cls_q]) begin
-          turn_wait_q <= turn_wait_q + 1'b1;
-        end
-      end else if (turn_take) begin
-        turn_cls_q  <= turn_next_cls;
-        turn_wait_q <= '0;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Status
@@ -922,7 +747,8 @@ module tl_sched
   `TL_ASSERT(GrantNoIdHold_A, class_grant_out |-> !flags[grant_o.cls][grant_o.dir].id_deferred &&
              !flags[grant_o.cls][grant_o.dir].id_waits && !id_sent[grant_o.cls][grant_o.dir])
   `TL_ASSERT(GrantNoLimitedPeer_A, class_grant_out && peer_limits_on_o &&
-             level inside {LevelMinRate, LevelDrr} |-> !flags[grant_o.cls][grant_o.dir].peer_limited)
+             level inside {LevelMinRate, LevelDrr} |->
+             !flags[grant_o.cls][grant_o.dir].peer_limited)
   `TL_ASSERT(PeerDeferLimited_A, grant_o.valid && grant_o.kind == GrantDefer &&
              !id_held[grant_o.cls][grant_o.dir] |->
              peer_limits_on_o && flags[grant_o.cls][grant_o.dir].peer_limited)
@@ -935,12 +761,27 @@ module tl_sched
   `TL_ASSERT(RoundEndApplyNoGrant_A, round_end && apply |-> !grant_o.valid)
   `TL_ASSERT(RoundEndGrant_A, round_end && !update_pending && round_req != '0 |-> grant_o.valid)
   `TL_ASSERT(TurnReadyGranted_A, can_grant && turn_ready && level == LevelDrr |-> grant_o.valid &&
-             grant_o.cls == turn_cls_q)
-  `TL_ASSERT(TurnWaitBound_A, int'(turn_wait_q) <= TurnWaitCycles)
+             grant_o.cls == turn_cls)
+
+  // Round robins of the grant levels and the FIFO search
+  `TL_ASSERT(WatchdogArbOneHot_A, $onehot0(watchdog_onehot))
+  `TL_ASSERT(WatchdogArbRequester_A, (watchdog_onehot & ~watchdog_req) == '0)
+  `TL_ASSERT(WatchdogArbFound_A, (watchdog_onehot != '0) == watchdog_found)
+  `TL_ASSERT(MinRateArbOneHot_A, $onehot0(min_rate_onehot))
+  `TL_ASSERT(MinRateArbRequester_A, (min_rate_onehot & ~min_rate_req) == '0)
+  `TL_ASSERT(MinRateArbFound_A, (min_rate_onehot != '0) == min_rate_found)
+  `TL_ASSERT(DrrReadyArbOneHot_A, $onehot0(drr_ready_onehot))
+  `TL_ASSERT(DrrReadyArbRequester_A, (drr_ready_onehot & ~drr_req) == '0)
+  `TL_ASSERT(DrrReadyArbFound_A, (drr_ready_onehot != '0) == drr_any)
+  `TL_ASSERT(DrrRoundArbOneHot_A, $onehot0(drr_round_onehot))
+  `TL_ASSERT(DrrRoundArbRequester_A, (drr_round_onehot & ~round_req) == '0)
+  `TL_ASSERT(DrrRoundArbFound_A, (drr_round_onehot != '0) == (round_req != '0))
+  `TL_ASSERT(FifoWinOneHot_A, $onehot0(fifo_win))
+  `TL_ASSERT(FifoWinEligible_A, (fifo_win & ~head_eligible) == '0)
+  `TL_ASSERT(FifoWinFound_A, (fifo_win != '0) == fifo_found)
+  `TL_ASSERT(GrantSelectOneHot_A, $onehot(grant_onehot))
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
-    `TL_ASSERT(DeficitBound_A, deficit_q[cls] <= quantum_bytes(quantum_q[cls]
-               ) + deficit_t'(DeficitSlackBytes))
     for (genvar dir = 0; dir < NumDirs; dir++) begin : gen_dir_assert
       `TL_ASSERT(BusyHeadDeferrable_A, head_busy[cls][dir] |-> deferrable[cls][dir])
     end

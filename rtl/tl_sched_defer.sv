@@ -9,6 +9,7 @@
 
 module tl_sched_defer
   import tl_pkg::*;
+  import tl_sched_pkg::*;
 (
     input logic       clk_i,
     input logic       rst_ni,
@@ -48,19 +49,10 @@ module tl_sched_defer
     output dir_e                           dir_o,
     output rq_head_t                       head_o,
     output logic     [NumPortLists-1:0]    sent_o,
-    output logic     [             1:0]    sent_valid_o,
-    output port_t    [             1:0]    sent_port_o,
-    output dir_e     [             1:0]    sent_dir_o,
-    output axi_id_t  [             1:0]    sent_id_o,
+    output sent_t    [             1:0]    sent_heads_o,
     output logic     [NumPortLists-1:0]    stalling_o,
     output logic     [  NumClasses-1:0]    class_limited_o
 );
-
-  localparam int unsigned NumDirs = 2;
-  localparam int unsigned NumHeads = NumDirs * NumClasses;
-
-  typedef logic [NumHeads-1:0] head_mask_t;
-  typedef logic [NumClasses-1:0] class_mask_t;
 
   function automatic head_mask_t lowest_one(head_mask_t mask);
     for (int unsigned index = 0; index < NumHeads; index++) begin
@@ -254,14 +246,6 @@ module tl_sched_defer
   // The request queue appends a deferral two cycles after its grant and shows it in its flags
   // from the cycle after that. Until then we mark the port list busy ourselves for a deferral
   // made for its port, and hold back heads of the deferred head's port, direction and ID.
-  typedef struct packed {
-    logic    valid;
-    logic    for_port;
-    port_t   port;
-    dir_e    dir;
-    axi_id_t id;
-  } sent_t;
-
   sent_t [1:0] sent_q;
   logic [NumClasses-1:0] class_limited_q;
 
@@ -283,10 +267,6 @@ module tl_sched_defer
   always_comb begin
     sent = '0;
     for (int unsigned stage = 0; stage < 2; stage++) begin
-      sent_valid_o[stage] = sent_q[stage].valid;
-      sent_port_o[stage]  = sent_q[stage].port;
-      sent_dir_o[stage]   = sent_q[stage].dir;
-      sent_id_o[stage]    = sent_q[stage].id;
       if (sent_q[stage].for_port) begin
         sent[{sent_q[stage].port, sent_q[stage].dir}] = 1'b1;
       end
@@ -294,6 +274,7 @@ module tl_sched_defer
   end
 
   assign sent_o = sent;
+  assign sent_heads_o = sent_q;
   assign stalling_o = stalling_q & ~restart;
   assign class_limited_o = class_limited_q;
 
@@ -303,6 +284,8 @@ module tl_sched_defer
 
   `TL_ASSERT(DeferHeadValid_A, go |-> head_o.valid)
   `TL_ASSERT(DeferOneHot_A, $onehot0(onehot))
+  `TL_ASSERT(DeferOnlyDeferrable_A, (onehot & ~deferrable) == '0)
+  `TL_ASSERT(DeferWhenDeferrable_A, (onehot != '0) == (deferrable != '0))
   `TL_ASSERT(DeferHeldOrBusy_A, go && go_port_o |-> (onehot & head_busy_i) != '0 ||
              reached[NumDirs*int'(head_o.port)+int'(dir_o)])
   `TL_ASSERT(DeferForReason_A, go && !go_port_o |-> (onehot & (id_held_i | for_peer)) != '0)

@@ -1,14 +1,15 @@
 // List heads as the scheduler sees them. For the list popped in the last cycle we show the
 // entry behind its head, and we take the grant in flight off the tracker's fit flags and tag
 // levels, for the class heads and the returned head alike. Each head then gets its age order,
-// whether its own port holds it, and its eligibility, with room held back for an expired class,
-// the DRR turn or the returned head. Each class names its candidate direction and whether its
-// deficit covers it.
+// whether its own port, its peer or its ID holds it, and its eligibility, with room held back
+// for an expired class, the DRR turn or the returned head. Each class names its candidate
+// direction and whether its deficit covers it.
 
 `include "tl_assert.svh"
 
 module tl_sched_heads
   import tl_pkg::*;
+  import tl_sched_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -22,26 +23,22 @@ module tl_sched_heads
     input head_flags_t [NumClasses-1:0][1:0] head_next_flags_i,
     input logic                             peer_limits_on_i,
 
-    input logic                            inflight_valid_i,
-    input logic                            inflight_pop_i,
-    input class_t                          inflight_cls_i,
-    input dir_e                            inflight_dir_i,
-    input logic                            inflight_stream_i,
-    input port_t                           inflight_port_i,
-    input axi_id_t                         inflight_id_i,
-    input logic    [$clog2(FitWindow)-1:0] inflight_lines_i,
+    // Whether the grant in flight was returned does not matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input inflight_t inflight_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic   [NumClasses-1:0][DeficitWidth-1:0] deficit_i,
-    input logic                                      turn_valid_i,
-    input class_t                                    turn_cls_i,
+    input deficit_t [NumClasses-1:0] deficit_i,
+    input logic                      turn_valid_i,
+    input class_t                    turn_cls_i,
 
     input logic         [NumPortLists-1:0] port_busy_i,
     input logic         [NumPortLists-1:0] port_drain_i,
     input logic         [NumPortLists-1:0] defer_sent_i,
-    input logic         [             1:0] sent_valid_i,
-    input port_t        [             1:0] sent_port_i,
-    input dir_e         [             1:0] sent_dir_i,
-    input axi_id_t      [             1:0] sent_id_i,
+    // Why a deferral in flight was made does not matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sent_t        [             1:0] sent_heads_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         [NumPortLists-1:0] port_stalling_i,
     // The returned head is granted without its port's caps, and its cost is charged elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -77,14 +74,6 @@ module tl_sched_heads
     output logic                               ret_stream_o,
     output logic                               ret_eligible_o
 );
-
-  localparam int unsigned NumDirs = 2;
-  localparam int unsigned NumHeads = NumDirs * NumClasses;
-  localparam int unsigned LinesWidth = $clog2(FitWindow);
-
-  typedef logic [DeficitWidth-1:0] deficit_t;
-  typedef logic [NumClasses-1:0] class_mask_t;
-  typedef logic [LinesWidth-1:0] lines_t;
 
   function automatic logic older(enq_seq_t first, enq_seq_t second);
     enq_seq_t diff;
@@ -126,10 +115,10 @@ module tl_sched_heads
 
   // Everything but the port and ID compares is driven from the in-flight register, so the flags
   // only pass through the last few selects
-  assign inflight_read   = inflight_valid_i && inflight_dir_i == DirRead;
-  assign inflight_write  = inflight_valid_i && inflight_dir_i == DirWrite;
-  assign inflight_shared = inflight_read && !inflight_stream_i;
-  assign inflight_stream = inflight_valid_i && inflight_stream_i;
+  assign inflight_read   = inflight_i.valid && inflight_i.dir == DirRead;
+  assign inflight_write  = inflight_i.valid && inflight_i.dir == DirWrite;
+  assign inflight_shared = inflight_read && !inflight_i.stream;
+  assign inflight_stream = inflight_i.valid && inflight_i.stream;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
@@ -149,8 +138,8 @@ module tl_sched_heads
         logic [$clog2(NumPortLists)-1:0] list;
 
         // The list popped at the end of this cycle shows the entry behind its head
-        use_next[cls][dir] = inflight_pop_i && inflight_cls_i == class_t'(cls) &&
-            inflight_dir_i == dir_e'(dir);
+        use_next[cls][dir] = inflight_i.pop && inflight_i.cls == class_t'(cls) &&
+            inflight_i.dir == dir_e'(dir);
         head[cls][dir] = use_next[cls][dir] ? head_next_i[cls][dir] : head_i[cls][dir];
 
         // A head whose port list is busy or drains waits for the list and is not scheduled
@@ -163,11 +152,12 @@ module tl_sched_heads
         sent_head = 1'b0;
         sent_next = 1'b0;
         for (int unsigned stage = 0; stage < 2; stage++) begin
-          sent_head |= sent_valid_i[stage] && sent_dir_i[stage] == dir_e'(dir) &&
-              head_i[cls][dir].port == sent_port_i[stage] && head_i[cls][dir].id == sent_id_i[stage];
-          sent_next |= sent_valid_i[stage] && sent_dir_i[stage] == dir_e'(dir) &&
-              head_next_i[cls][dir].port == sent_port_i[stage] &&
-              head_next_i[cls][dir].id == sent_id_i[stage];
+          sent_head |= sent_heads_i[stage].valid && sent_heads_i[stage].dir == dir_e'(dir) &&
+              head_i[cls][dir].port == sent_heads_i[stage].port &&
+              head_i[cls][dir].id == sent_heads_i[stage].id;
+          sent_next |= sent_heads_i[stage].valid && sent_heads_i[stage].dir == dir_e'(dir) &&
+              head_next_i[cls][dir].port == sent_heads_i[stage].port &&
+              head_next_i[cls][dir].id == sent_heads_i[stage].id;
         end
         id_sent[cls][dir] = use_next[cls][dir] ? sent_next : sent_head;
 
@@ -187,16 +177,16 @@ module tl_sched_heads
         fit = head_fit_i[cls][dir];
         // Compared for the head and the entry behind it, so that only a select driven from
         // the in-flight register follows the input
-        port_match = use_next[cls][dir] ? head_next_i[cls][dir].port == inflight_port_i :
-            head_i[cls][dir].port == inflight_port_i;
+        port_match = use_next[cls][dir] ? head_next_i[cls][dir].port == inflight_i.port :
+            head_i[cls][dir].port == inflight_i.port;
         same_id = inflight_read && (use_next[cls][dir] ?
-            head_next_i[cls][dir].port == inflight_port_i &&
-            head_next_i[cls][dir].id == inflight_id_i :
-            head_i[cls][dir].port == inflight_port_i && head_i[cls][dir].id == inflight_id_i);
-        stream_ok = (inflight_stream && port_match) ? flag_at(fit.stream, inflight_lines_i) :
+            head_next_i[cls][dir].port == inflight_i.port &&
+            head_next_i[cls][dir].id == inflight_i.id :
+            head_i[cls][dir].port == inflight_i.port && head_i[cls][dir].id == inflight_i.id);
+        stream_ok = (inflight_stream && port_match) ? flag_at(fit.stream, inflight_i.lines) :
             fit.stream[0];
-        shared_ok = inflight_shared ? flag_at(fit.shared, inflight_lines_i) : fit.shared[0];
-        cap_ok = (inflight_shared && port_match) ? flag_at(fit.cap, inflight_lines_i) : fit.cap[0];
+        shared_ok = inflight_shared ? flag_at(fit.shared, inflight_i.lines) : fit.shared[0];
+        cap_ok = (inflight_shared && port_match) ? flag_at(fit.cap, inflight_i.lines) : fit.cap[0];
         write_cap_ok = (inflight_write && port_match) ? fit.cap[1] : fit.cap[0];
         oldest = fit.idle && !same_id;
 
@@ -232,11 +222,11 @@ module tl_sched_heads
     logic stream_ok;
     logic shared_ok;
 
-    port_match = ret_head_i.port == inflight_port_i;
-    same_id = inflight_read && port_match && ret_head_i.id == inflight_id_i;
-    stream_ok = (inflight_stream && port_match) ? flag_at(ret_fit_i.stream, inflight_lines_i) :
+    port_match = ret_head_i.port == inflight_i.port;
+    same_id = inflight_read && port_match && ret_head_i.id == inflight_i.id;
+    stream_ok = (inflight_stream && port_match) ? flag_at(ret_fit_i.stream, inflight_i.lines) :
         ret_fit_i.stream[0];
-    shared_ok = inflight_shared ? flag_at(ret_fit_i.shared, inflight_lines_i) :
+    shared_ok = inflight_shared ? flag_at(ret_fit_i.shared, inflight_i.lines) :
         ret_fit_i.shared[0];
 
     if (ret_dir_i == DirRead) begin

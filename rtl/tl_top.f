@@ -10,9 +10,11 @@ rtl/tl_req_queue_space.sv
 rtl/tl_req_queue_lists.sv
 rtl/tl_req_queue_defer.sv
 rtl/tl_req_queue.sv
+rtl/tl_sched_pkg.sv
 rtl/tl_sched_rates.sv
 rtl/tl_sched_heads.sv
 rtl/tl_sched_defer.sv
+rtl/tl_sched_drr.sv
 rtl/tl_sched.sv
 rtl/tl_watchdog.sv
 rtl/tl_cc.sv

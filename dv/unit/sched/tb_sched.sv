@@ -699,10 +699,10 @@ module tb_sched;
     can_grant = can_link && !refill_req;
 
     for (int cls = 0; cls < NumClasses; cls++) begin
-      if (u_sched.deficit_q[cls] !== DeficitWidth'(model_deficit[cls])) begin
+      if (u_sched.u_drr.deficit_q[cls] !== DeficitWidth'(model_deficit[cls])) begin
         fail($sformatf(
-             "class %0d deficit %0d, model %0d", cls, u_sched.deficit_q[cls], model_deficit[cls]));
-        model_deficit[cls] = u_sched.deficit_q[cls];
+             "class %0d deficit %0d, model %0d", cls, u_sched.u_drr.deficit_q[cls], model_deficit[cls]));
+        model_deficit[cls] = u_sched.u_drr.deficit_q[cls];
       end
       if (class_limited[cls] !== expect_limited[cls]) begin
         fail($sformatf("class %0d limited flag is %b", cls, class_limited[cls]));
@@ -781,8 +781,8 @@ module tb_sched;
     // Expired classes and the class whose DRR turn it is keep what they wait for from
     // everyone else, a head held by its port only from its own port. The turn is read from the
     // scheduler and checked below.
-    turn_valid = u_sched.turn_valid_q;
-    turn_cls = u_sched.turn_cls_q;
+    turn_valid = u_sched.u_drr.turn_valid_q;
+    turn_cls = u_sched.u_drr.turn_cls_q;
     if (turn_valid) begin
       bit covered = 0;
       for (int dir = 0; dir < NumDirs; dir++) begin
@@ -923,7 +923,7 @@ module tb_sched;
     for (int cls = 0; cls < NumClasses; cls++) begin
       bit left;
       left = active[cls] && in_scope[cls] && u_sched.under_max[cls] && u_sched.under_cc[cls] &&
-          !u_sched.turn_passed_q[cls] && model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
+          !u_sched.u_drr.turn_passed_q[cls] && model_deficit[cls] >= lists[cls][pick[cls]][0].head.cost;
       any_free_left |= left && !class_held[cls];
       any_draining_left |= left && class_held[cls] && !class_stalled[cls];
       any_stalling_left |= left && class_stalled[cls];
@@ -1667,8 +1667,8 @@ module tb_sched;
     next.max_rate[0] = rate_t'(RateOne / 64);
     program_cfg(next);
     run_cycles(5000);
-    $display("class 0 deficit %0d before the change", u_sched.deficit_q[0]);
-    if (u_sched.deficit_q[0] <= 4 * QuantumUnitBytes + DeficitSlackBytes) begin
+    $display("class 0 deficit %0d before the change", u_sched.u_drr.deficit_q[0]);
+    if (u_sched.u_drr.deficit_q[0] <= 4 * QuantumUnitBytes + DeficitSlackBytes) begin
       fail("class 0 never built up a large deficit");
     end
 
@@ -1775,7 +1775,7 @@ module tb_sched;
     turn_cycles = 0;
     repeat (30000) begin
       run_cycles(1);
-      turn_cycles += u_sched.turn_valid_q && u_sched.turn_cls_q == 0;
+      turn_cycles += u_sched.u_drr.turn_valid_q && u_sched.u_drr.turn_cls_q == 0;
     end
     measuring = 0;
     longest = 0;
