@@ -278,7 +278,7 @@ module tl_req_queue
   rq_entry_t pop1_entry_q;
   logic pop1_sparse_q;
   logic defer_ok_q;
-  logic pop_stream_q;
+  class_grant_t class_grant_q;
   dir_e ret_pop_dir_q;
   axi_id_t ret_pop_id_q;
 
@@ -300,7 +300,6 @@ module tl_req_queue
   always_ff @(posedge clk_i) begin
     if (pop_i.valid) begin
       pop_list_q      <= list_index(pop_i.cls, pop_i.dir);
-      pop_stream_q    <= pop_i.stream;
       ret_pop_entry_q <= ret_entry;
       ret_pop_port_q  <= ret_head_o.head.port;
       ret_pop_dir_q   <= ret_head_o.dir;
@@ -585,6 +584,32 @@ module tl_req_queue
   // Deferred lists and the returned head
   // ---------------------------------------------------------------------------------------------
 
+  // Class grant for the load check of the next cycle. The grant comes late, so the heads it can
+  // take are lined up first and it only selects among them.
+  rq_head_t [NumLists-1:0] grantable;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      grantable[l] = (class_pop && pop_list_q == list_t'(l)) ? head_next_o[l>>1][l%2] :
+          head_o[l>>1][l%2];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_grant_q <= '0;
+    end else begin
+      class_grant_q.valid <= pop_i.valid && pop_i.kind == GrantHead;
+      if (pop_i.valid) begin
+        class_grant_q.port     <= grantable[list_index(pop_i.cls, pop_i.dir)].port;
+        class_grant_q.dir      <= pop_i.dir;
+        class_grant_q.atomic   <= grantable[list_index(pop_i.cls, pop_i.dir)].atomic;
+        class_grant_q.stream   <= pop_i.stream;
+        class_grant_q.lines_m1 <= grantable[list_index(pop_i.cls, pop_i.dir)].lines_m1;
+      end
+    end
+  end
+
   logic choose_held;
   defer_list_t choose_list;
   logic defer_rec;
@@ -606,7 +631,7 @@ module tl_req_queue
       .pop_info_i      (pop_info),
       .pop_cls_i       (class_t'(pop_list_q >> 1)),
       .pop_dir_i       (dir_e'(pop_list_q[0])),
-      .pop_stream_i    (pop_stream_q),
+      .class_grant_i   (class_grant_q),
       .choose_held_i   (choose_held),
       .choose_list_i   (choose_list),
       .port_room_i     (port_room_i),
@@ -840,6 +865,12 @@ module tl_req_queue
              grant_pops_class(pop_i) |-> !refill_req_o)
   `TL_ASSERT(ReturnedGrantValid_A, pop_i.valid && pop_i.kind == GrantReturn |->
              ret_head_o.head.valid)
+  `TL_ASSERT(ClassGrantPopped_A, class_grant_q.valid |->
+             class_pop && pop_kind_q == GrantHead &&
+             class_grant_q.port == pop_info.summary.port &&
+             class_grant_q.atomic == pop_info.summary.atomic &&
+             class_grant_q.lines_m1 == pop_info.summary.lines_m1 &&
+             class_grant_q.dir == dir_e'(pop_list_q[0]))
 
   // A bucket's count is the number of its entries on the deferred lists and in the register,
   // and an ID with any entry there has its bit set. Entries per list, for the refill check.

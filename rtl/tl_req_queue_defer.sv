@@ -24,7 +24,9 @@ module tl_req_queue_defer
     input head_info_t  pop_info_i,
     input class_t      pop_cls_i,
     input dir_e        pop_dir_i,
-    input logic        pop_stream_i,
+
+    // Class grant of the cycle before
+    input class_grant_t class_grant_i,
 
     // Bucket of the popped head
     input logic        choose_held_i,
@@ -142,25 +144,30 @@ module tl_req_queue_defer
 
   // The tracker's levels miss our returned grant of the cycle before, so we take it off. A load
   // also takes off the class grant of the cycle before to the front's port, because the front
-  // may have waited beside it in the staging register.
-  port_room_t [NumPorts-1:0] room;
-  port_room_t [NumPorts-1:0] room_load;
+  // may have waited beside it in the staging register. The room comes late, so we add what those
+  // grants took to the front's need instead of taking it off the room.
+  taken_t [NumPorts-1:0] taken;
+  taken_t [NumPorts-1:0] taken_load;
   logic class_grant;
   port_t class_grant_port;
 
-  assign class_grant = pop_fire_i && (pop_kind_i == GrantHead);
-  assign class_grant_port = pop_info_i.summary.port;
+  assign class_grant = class_grant_i.valid;
+  assign class_grant_port = class_grant_i.port;
 
   always_comb begin
+    taken_t by_return;
+    taken_t by_class;
+    by_return = taken_by(rg_dir_q, rg_atomic_q, rg_stream_q, rg_lines_q);
+    by_class = taken_by(class_grant_i.dir, class_grant_i.atomic, class_grant_i.stream,
+                        level_t'(class_grant_i.lines_m1) + 1'b1);
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      room[p] = port_room_i[p];
+      taken[p] = '0;
       if (rg_valid_q && rg_port_q == port_t'(p)) begin
-        room[p] = room_after(port_room_i[p], rg_dir_q, rg_atomic_q, rg_stream_q, rg_lines_q);
+        taken[p] = by_return;
       end
-      room_load[p] = room[p];
+      taken_load[p] = taken[p];
       if (class_grant && class_grant_port == port_t'(p)) begin
-        room_load[p] = room_after(room[p], pop_dir_i, pop_info_i.summary.atomic, pop_stream_i,
-                                  level_t'(pop_info_i.summary.lines_m1) + 1'b1);
+        taken_load[p] = taken_sum(taken[p], by_class);
       end
     end
   end
@@ -239,10 +246,12 @@ module tl_req_queue_defer
   assign stage_port_list = port_list_index(stage_front.info.summary.port, stage_front.dir);
   assign stage_peer_held = peer_limits_on_i && peer_limited_i[stage_peer];
   assign stage_port_held = port_holds[stage_port_list];
-  assign stage_takes = port_takes(stage_front.info, stage_front.dir,
-                                  room[stage_front.info.summary.port]);
-  assign stage_takes_load = port_takes(stage_front.info, stage_front.dir,
-                                       room_load[stage_front.info.summary.port]);
+  assign stage_takes = port_fits(stage_front.info, stage_front.dir,
+                                 port_room_i[stage_front.info.summary.port],
+                                 taken[stage_front.info.summary.port]);
+  assign stage_takes_load = port_fits(stage_front.info, stage_front.dir,
+                                      port_room_i[stage_front.info.summary.port],
+                                      taken_load[stage_front.info.summary.port]);
   assign stage_free = stage_valid && !stage_moving && !peer_refill_busy;
   assign move_ok = !defer_fire && !(slot_taken_o && append_waiting_i);
 
@@ -276,7 +285,8 @@ module tl_req_queue_defer
       head_valid[l] = pl_busy_q[l] && !pl_pend_q[l] &&
           !(fetch_valid_q && fetch_list_q == port_list_t'(l));
       load_req[l] = running_i && !ret_valid_q && head_valid[l] &&
-          port_takes(pl_info_q[l], dir_of(port_list_t'(l)), room_load[port_of(port_list_t'(l))]) &&
+          port_fits(pl_info_q[l], dir_of(port_list_t'(l)), port_room_i[port_of(port_list_t'(l))],
+                    taken_load[port_of(port_list_t'(l))]) &&
           !class_limited_i[pl_cls_q[l]] &&
           !(peer_limits_on_i && peer_limited_i[pl_info_q[l].summary.peer]);
       port_after[l] = defer_list_t'(l) > load_ptr_q;
@@ -558,8 +568,9 @@ module tl_req_queue_defer
       staged = stage_valid && stage_port_list == port_list_t'(l);
       head_known = pl_busy_d[l] && !pl_pend_d[l] &&
           !(port_rd_en && refill_list == port_list_t'(l));
-      front_fits = port_takes(pl_info_d[l], dir_of(port_list_t'(l)),
-                              room[port_of(port_list_t'(l))]) && !class_limited_i[pl_cls_d[l]] &&
+      front_fits = port_fits(pl_info_d[l], dir_of(port_list_t'(l)),
+                             port_room_i[port_of(port_list_t'(l))],
+                             taken[port_of(port_list_t'(l))]) && !class_limited_i[pl_cls_d[l]] &&
           !(peer_limits_on_i && peer_limited_i[pl_info_d[l].summary.peer]);
       port_busy_d[l] = pl_busy_d[l] || returned || staged;
       port_drain_d[l] = port_busy_d[l] &&
@@ -598,6 +609,24 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Room after the grants the levels miss, for the checks
+  port_room_t [NumPorts-1:0] room;
+  port_room_t [NumPorts-1:0] room_load;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      room[p] = port_room_i[p];
+      if (rg_valid_q && rg_port_q == port_t'(p)) begin
+        room[p] = room_after(port_room_i[p], rg_dir_q, rg_atomic_q, rg_stream_q, rg_lines_q);
+      end
+      room_load[p] = room[p];
+      if (class_grant && class_grant_port == port_t'(p)) begin
+        room_load[p] = room_after(room[p], class_grant_i.dir, class_grant_i.atomic,
+                                  class_grant_i.stream, level_t'(class_grant_i.lines_m1) + 1'b1);
+      end
+    end
+  end
+
   // Entries per port list
   int unsigned pl_count_q[NumPortLists];
 
@@ -633,6 +662,11 @@ module tl_req_queue_defer
   `TL_ASSERT(FetchReadOnce_A, defer_rd_en_o |-> !class_rd_en_i)
 
   // The load and move rules
+  `TL_ASSERT(StageFitsRoom_A, stage_valid |->
+             stage_takes == port_takes(stage_front.info, stage_front.dir,
+                                       room[stage_front.info.summary.port]) &&
+             stage_takes_load == port_takes(stage_front.info, stage_front.dir,
+                                            room_load[stage_front.info.summary.port]))
   `TL_ASSERT(LoadFits_A, load |->
              port_takes(load_front.info, load_front.dir, room_load[load_front.info.summary.port]) &&
              !class_limited_i[load_front.cls])

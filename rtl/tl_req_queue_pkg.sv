@@ -94,6 +94,63 @@ package tl_req_queue_pkg;
     return room.write_tag && (!info.summary.atomic || room.stream_lines != '0);
   endfunction
 
+  // A class head granted in the cycle before, for the load check
+  typedef struct packed {
+    logic        valid;
+    port_t       port;
+    dir_e        dir;
+    logic        atomic;
+    logic        stream;
+    line_index_t lines_m1;
+  } class_grant_t;
+
+  // Room that grants took from a port and its levels do not show yet, as lines and a write tag
+  localparam int unsigned TakenWidth = RoomLevelWidth + 1;
+
+  typedef struct packed {
+    logic [TakenWidth-1:0] cap_lines;
+    logic [TakenWidth-1:0] stream_lines;
+    logic                  write_tag;
+  } taken_t;
+
+  function automatic taken_t taken_by(dir_e dir, logic atomic, logic stream, level_t lines);
+    taken_t taken;
+    taken = '0;
+    if (dir == DirRead) begin
+      if (stream) begin
+        taken.stream_lines = TakenWidth'(lines);
+      end else begin
+        taken.cap_lines = TakenWidth'(lines);
+      end
+    end else begin
+      taken.write_tag = 1'b1;
+      taken.stream_lines = TakenWidth'(atomic);
+    end
+    return taken;
+  endfunction
+
+  function automatic taken_t taken_sum(taken_t a, taken_t b);
+    return '{
+        cap_lines: a.cap_lines + b.cap_lines,
+        stream_lines: a.stream_lines + b.stream_lines,
+        write_tag: a.write_tag || b.write_tag
+    };
+  endfunction
+
+  // Whether a port can take a front once what was taken is off its room, with the sum on the
+  // front's side so that the late room meets only a compare
+  function automatic logic port_fits(head_info_t info, dir_e dir, port_room_t room,
+                                     taken_t taken);
+    logic [TakenWidth:0] need;
+    if (dir == DirRead) begin
+      need = (TakenWidth + 1)'(info.summary.lines_m1) + 1'b1 + (TakenWidth + 1)'(taken.cap_lines);
+      return need <= (TakenWidth + 1)'(room.cap_lines);
+    end
+    return room.write_tag && !taken.write_tag &&
+        (!info.summary.atomic || (TakenWidth + 1)'(room.stream_lines) >
+                                 (TakenWidth + 1)'(taken.stream_lines));
+  endfunction
+
   // Room left after a grant of that many lines, streamed or not, to the port
   function automatic port_room_t room_after(port_room_t room, dir_e dir, logic atomic,
                                             logic stream, level_t lines);
