@@ -37,7 +37,12 @@ endfunction
 // Peers, registers and the model
 // ---------------------------------------------------------------------
 
-localparam int unsigned CcModeOff = 0;
+localparam logic [ApbAddrWidth-1:0] RegPeerField = 12'h188;
+localparam logic [ApbAddrWidth-1:0] RegCcPeerIndex = 12'h310;
+localparam logic [ApbAddrWidth-1:0] RegCcPeerRate = 12'h314;
+localparam int unsigned PeerRateValidBit = 16;
+localparam int unsigned PeerBusyBit = 9;
+
 localparam int unsigned CcModeClass = 1;
 localparam int unsigned CcModePeer = 2;
 
