@@ -447,6 +447,14 @@ endtask
 function automatic bit many_marked(int phase, int peer);
   int id = peer % NumIds;
   int bucket = (id % 4) ^ (id / 4);
+  // The variant marks halves and then the even peers, whatever their buckets
+  if ($test$plusargs("MANY_SPLIT")) begin
+    case (phase)
+      0: return peer < NumPeers / 2;
+      1: return peer >= NumPeers / 2;
+      default: return peer % 2 == 0;
+    endcase
+  end
   case (phase)
     0: return bucket < 2;
     1: return bucket >= 2;
