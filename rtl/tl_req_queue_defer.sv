@@ -259,7 +259,7 @@ module tl_req_queue_defer
       (!stage_port_held && stage_takes && class_limited_i[stage_front.cls]));
   assign stage_move = stage_free && !stage_peer_held && (stage_port_held || !stage_takes) &&
       move_ok;
-  assign stage_loadable = running_i && stage_free && !stage_peer_held && !stage_port_held &&
+  assign stage_loadable = running_i && stage_free && !stage_port_held &&
       stage_takes_load && !class_limited_i[stage_front.cls];
 
   // ---------------------------------------------------------------------------------------------
@@ -267,9 +267,13 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
   // Round robin over the 72 lists from the last one loaded, where the staged front stands for its
-  // own list
+  // own list. The peer limits come late and need a wide select, so the pick is made without them
+  // and a pick whose peer is limited loads nothing. The pointer still moves past it, so that the
+  // next list gets its turn in the next cycle.
   logic [NumPortLists-1:0] head_valid;
   logic [NumPortLists-1:0] load_req;
+  logic [NumPortLists-1:0] front_peer_held;
+  logic pick_held;
   logic [NumPortLists-1:0] port_after;
   logic stage_req;
   logic stage_after;
@@ -287,8 +291,8 @@ module tl_req_queue_defer
       load_req[l] = running_i && !ret_valid_q && head_valid[l] &&
           port_fits(pl_info_q[l], dir_of(port_list_t'(l)), port_room_i[port_of(port_list_t'(l))],
                     taken_load[port_of(port_list_t'(l))]) &&
-          !class_limited_i[pl_cls_q[l]] &&
-          !(peer_limits_on_i && peer_limited_i[pl_info_q[l].summary.peer]);
+          !class_limited_i[pl_cls_q[l]];
+      front_peer_held[l] = peer_limits_on_i && peer_limited_i[pl_info_q[l].summary.peer];
       port_after[l] = defer_list_t'(l) > load_ptr_q;
     end
   end
@@ -296,43 +300,58 @@ module tl_req_queue_defer
   assign stage_req = stage_loadable && !ret_valid_q;
   assign stage_after = peer_list_index(stage_peer) > load_ptr_q;
 
+  // Both picks are made at once and only then chosen between, and the front is taken with the
+  // one-hot pick, because the load check comes late
+  logic [NumPortLists-1:0] load_onehot;
+  logic [NumPortLists-1:0] single;
+  logic stage_first;
+
   always_comb begin
-    logic [NumPortLists-1:0] first;
-    logic [NumPortLists-1:0] pick_from;
-    port_load = 1'b0;
-    load_list = '0;
+    logic [NumPortLists-1:0] first_after;
+    logic [NumPortLists-1:0] first_any;
+    first_after = lowest_set(load_req & port_after);
+    first_any = lowest_set(load_req);
+    stage_first = stage_req && stage_after;
     if ((load_req & port_after) != '0) begin
-      pick_from = load_req & port_after;
-      port_load = 1'b1;
-    end else if (stage_req && stage_after) begin
-      pick_from = '0;
+      load_onehot = first_after;
+    end else if (stage_first) begin
+      load_onehot = '0;
     end else begin
-      pick_from = load_req;
-      port_load = load_req != '0;
-    end
-    first = pick_from & ~(pick_from - 1'b1);
-    for (int unsigned l = 0; l < NumPortLists; l++) begin
-      if (first[l]) begin
-        load_list = port_list_t'(l);
-      end
+      load_onehot = first_any;
     end
   end
 
-  assign stage_load = stage_req && !port_load;
+  logic port_pick;
+  logic stage_pick;
+
+  always_comb begin
+    front_t port_front;
+    load_list = '0;
+    port_front = '0;
+    for (int unsigned l = 0; l < NumPortLists; l++) begin
+      front_t front;
+      single[l] = pl_head_q[l] == pl_tail_q[l];
+      front = '{entry: pl_head_q[l], info: pl_info_q[l], cls: pl_cls_q[l],
+                dir: dir_of(port_list_t'(l))};
+      load_list = load_list | (load_onehot[l] ? port_list_t'(l) : '0);
+      port_front = port_front | (load_onehot[l] ? front : '0);
+    end
+    load_front = port_pick ? port_front : stage_front;
+  end
+
+  assign port_pick = load_onehot != '0;
+  assign stage_pick = stage_req && !port_pick;
+  assign pick_held = port_pick ? ((load_onehot & front_peer_held) != '0) : stage_peer_held;
+  assign port_load = port_pick && !pick_held;
+  assign stage_load = stage_pick && !pick_held;
   assign load = port_load || stage_load;
-  assign load_index = stage_load ? peer_list_index(stage_peer) : defer_list_t'(load_list);
-  assign load_single = pl_head_q[load_list] == pl_tail_q[load_list];
-  assign load_front = stage_load ? stage_front : '{
-          entry: pl_head_q[load_list],
-          info: pl_info_q[load_list],
-          cls: pl_cls_q[load_list],
-          dir: dir_of(load_list)
-      };
+  assign load_index = stage_pick ? peer_list_index(stage_peer) : defer_list_t'(load_list);
+  assign load_single = (load_onehot & single) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_ptr_q <= '0;
-    end else if (load) begin
+    end else if (port_pick || stage_pick) begin
       load_ptr_q <= load_index;
     end
   end
@@ -554,24 +573,35 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
   // Registered from the next state. While a list's next head is still on its way from the link
-  // RAM, it keeps the drain flag of its last front. A staged front counts from the cycle after
-  // it is staged, and the load takes the class grant of its first cycle off the port's room.
+  // RAM, and in the cycle it arrives, it keeps the drain flag of its last front, so the RAM output
+  // selects no limit flag. A staged front counts from the cycle after it is staged, and the load
+  // takes the class grant of its first cycle off the port's room.
   always_comb begin
     for (int unsigned l = 0; l < NumPortLists; l++) begin
       logic returned;
       logic staged;
       logic head_known;
+      head_info_t front_info;
+      class_t front_cls;
       logic front_fits;
       returned = ret_valid_d &&
           ((load ? port_list_index(load_front.info.summary.port, load_front.dir) :
             ret_port_list) == port_list_t'(l));
       staged = stage_valid && stage_port_list == port_list_t'(l);
       head_known = pl_busy_d[l] && !pl_pend_d[l] &&
-          !(port_rd_en && refill_list == port_list_t'(l));
-      front_fits = port_fits(pl_info_d[l], dir_of(port_list_t'(l)),
+          !(port_rd_en && refill_list == port_list_t'(l)) &&
+          !(fetch_valid_q && fetch_list_q == port_list_t'(l));
+      if (port_append && append_direct && append_target == port_list_t'(l)) begin
+        front_info = append_front.info;
+        front_cls = append_front.cls;
+      end else begin
+        front_info = pl_info_q[l];
+        front_cls = pl_cls_q[l];
+      end
+      front_fits = port_fits(front_info, dir_of(port_list_t'(l)),
                              port_room_i[port_of(port_list_t'(l))],
-                             taken[port_of(port_list_t'(l))]) && !class_limited_i[pl_cls_d[l]] &&
-          !(peer_limits_on_i && peer_limited_i[pl_info_d[l].summary.peer]);
+                             taken[port_of(port_list_t'(l))]) && !class_limited_i[front_cls] &&
+          !(peer_limits_on_i && peer_limited_i[front_info.summary.peer]);
       port_busy_d[l] = pl_busy_d[l] || returned || staged;
       port_drain_d[l] = port_busy_d[l] &&
           (!pl_busy_d[l] || (head_known ? front_fits : port_drain_q[l]));

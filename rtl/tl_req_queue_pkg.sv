@@ -60,6 +60,19 @@ package tl_req_queue_pkg;
     return defer_list_t'(NumPortLists) + defer_list_t'(peer);
   endfunction
 
+  // Lowest bit set, alone
+  function automatic logic [NumPortLists-1:0] lowest_set(logic [NumPortLists-1:0] bits);
+    logic [NumPortLists-1:0] lowest;
+    logic found;
+    lowest = '0;
+    found = 1'b0;
+    for (int unsigned i = 0; i < NumPortLists; i++) begin
+      lowest[i] = bits[i] && !found;
+      found = found || bits[i];
+    end
+    return lowest;
+  endfunction
+
   // Deferred list helpers
   typedef logic [RoomLevelWidth-1:0] level_t;
 
