@@ -2,7 +2,9 @@
 rtl/tl_req_queue_pkg.sv
 rtl/tl_req_queue_space.sv
 rtl/tl_req_queue_lists.sv
+rtl/tl_req_queue_peer.sv
 rtl/tl_req_queue_defer.sv
+rtl/tl_req_queue_ids.sv
 rtl/tl_req_queue.sv
 -f rtl/macros.f
 dv/unit/ingress/tb_ingress_queue.sv
