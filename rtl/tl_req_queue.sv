@@ -314,9 +314,9 @@ module tl_req_queue
   assign hdr_pop_port = (pop_kind_q == GrantReturn) ? ret_pop_port_q : pop_info.summary.port;
 
   // A deferral takes the append slot of the cycle after its pop, and a move of a staged front
-  // takes one as well. The appends in the pipeline wait for them. Once an append has waited, the
-  // scheduler is told not to defer in the cycle after, which keeps the slot two cycles later
-  // free for it.
+  // takes one as well. The appends in the pipeline wait for them. Once an append has lost its
+  // slot, defer_ok_o of the next cycle is cleared and no move takes the next slot, so the append
+  // finds a free slot within three cycles.
   logic slot_taken;
 
   assign append_stall = slot_taken;
