@@ -244,7 +244,7 @@ module tl_req_queue_defer
   logic move_ok;
 
   assign stage_port_list = port_list_index(stage_front.info.summary.port, stage_front.dir);
-  assign stage_peer_held = peer_limits_on_i && peer_limited_i[stage_peer];
+  assign stage_peer_held = peer_limits_on_i && peer_limited_in(peer_limited_i, stage_peer);
   assign stage_port_held = port_holds[stage_port_list];
   assign stage_takes = port_fits(stage_front.info, stage_front.dir,
                                  port_room_i[stage_front.info.summary.port],
@@ -292,7 +292,8 @@ module tl_req_queue_defer
           port_fits(pl_info_q[l], dir_of(port_list_t'(l)), port_room_i[port_of(port_list_t'(l))],
                     taken_load[port_of(port_list_t'(l))]) &&
           !class_limited_i[pl_cls_q[l]];
-      front_peer_held[l] = peer_limits_on_i && peer_limited_i[pl_info_q[l].summary.peer];
+      front_peer_held[l] = peer_limits_on_i &&
+          peer_limited_in(peer_limited_i, pl_info_q[l].summary.peer);
       port_after[l] = defer_list_t'(l) > load_ptr_q;
     end
   end

@@ -60,6 +60,15 @@ package tl_req_queue_pkg;
     return defer_list_t'(NumPortLists) + defer_list_t'(peer);
   endfunction
 
+  // A peer's limited flag as an AND with its decoded index and an OR over all, so the late flags
+  // meet a shallow tree rather than a 64-way select
+  function automatic logic peer_limited_in(logic [NumPeers-1:0] limited, peer_t peer);
+    logic [NumPeers-1:0] decoded;
+    decoded = '0;
+    decoded[peer] = 1'b1;
+    return (limited & decoded) != '0;
+  endfunction
+
   // Lowest bit set, alone
   function automatic logic [NumPortLists-1:0] lowest_set(logic [NumPortLists-1:0] bits);
     logic [NumPortLists-1:0] lowest;
