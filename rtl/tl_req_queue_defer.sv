@@ -126,6 +126,9 @@ module tl_req_queue_defer
   logic                          stage_move;
   logic                          stage_drop;
   logic                          stage_valid;
+  logic                          staging;
+  port_t                         staging_port;
+  dir_e                          staging_dir;
   logic                          stage_moving;
   peer_t                         stage_peer;
   front_t                        stage_front;
@@ -380,6 +383,9 @@ module tl_req_queue_defer
       .stage_moving_o  (stage_moving),
       .stage_peer_o    (stage_peer),
       .stage_front_o   (stage_front),
+      .staging_o       (staging),
+      .staging_port_o  (staging_port),
+      .staging_dir_o   (staging_dir),
       .refill_want_o   (peer_refill_want),
       .refill_entry_o  (peer_refill_entry),
       .refill_gnt_i    (peer_refill_gnt),
@@ -575,8 +581,9 @@ module tl_req_queue_defer
 
   // Registered from the next state. While a list's next head is still on its way from the link
   // RAM, and in the cycle it arrives, it keeps the drain flag of its last front, so the RAM output
-  // selects no limit flag. A staged front counts from the cycle after it is staged, and the load
-  // takes the class grant of its first cycle off the port's room.
+  // selects no limit flag. A staged front counts from its first cycle in the register, so no
+  // class grant of its port comes beside its load, and the load takes the class grant of the
+  // cycle before off the port's room.
   always_comb begin
     for (int unsigned l = 0; l < NumPortLists; l++) begin
       logic returned;
@@ -588,7 +595,9 @@ module tl_req_queue_defer
       returned = ret_valid_d &&
           ((load ? port_list_index(load_front.info.summary.port, load_front.dir) :
             ret_port_list) == port_list_t'(l));
-      staged = stage_valid && stage_port_list == port_list_t'(l);
+      staged = (stage_valid && !stage_load && !stage_drop && !stage_moving &&
+                stage_port_list == port_list_t'(l)) ||
+          (staging && port_list_index(staging_port, staging_dir) == port_list_t'(l));
       head_known = pl_busy_d[l] && !pl_pend_d[l] &&
           !(port_rd_en && refill_list == port_list_t'(l)) &&
           !(fetch_valid_q && fetch_list_q == port_list_t'(l));

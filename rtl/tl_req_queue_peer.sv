@@ -33,6 +33,11 @@ module tl_req_queue_peer
     output peer_t  stage_peer_o,
     output front_t stage_front_o,
 
+    // A front staged now, for the port's busy flag from its first staged cycle on
+    output logic  staging_o,
+    output port_t staging_port_o,
+    output dir_e  staging_dir_o,
+
     // Refill reads of the link RAM, granted in cycles without a class pop
     output logic      refill_want_o,
     output rq_entry_t refill_entry_o,
@@ -156,6 +161,11 @@ module tl_req_queue_peer
   assign stage_moving_o = stage_moving_q;
   assign stage_peer_o   = stage_peer_q;
   assign stage_front_o  = stage_front_q;
+
+  // Only the port and direction of a RAM output go on, to a compare
+  assign staging_o      = pick_q || bypass;
+  assign staging_port_o = pick_q ? head_rd.info.summary.port : bypass_link.info.summary.port;
+  assign staging_dir_o  = pick_q ? head_rd.dir : bypass_link.dir;
 
   // ---------------------------------------------------------------------------------------------
   // Appends
