@@ -658,8 +658,14 @@ endtask
 // ---------------------------------------------------------------------
 
 // Strict priority at the reset groups (class c in group c). Class 0 fills
-// the link from port 0 and classes 1 to 7 are backlogged with reads to Q,
-// so they are served by the watchdog alone. A background reader keeps P
+// the link with writes from port 0 and classes 1 to 6 are backlogged with
+// reads to Q from ports 1 and 3, so they are served by the watchdog alone.
+// Class 7 sends only the write to P.
+// Reads could not do this, because a class of reads waits for response
+// room, and the lower groups then take turns whenever room frees. The reads
+// to P use ports 0 and 2, because the class heads of a port wait while a
+// front of that port is staged or returned, and the watchdog target does
+// not hold for a waiting head. A background reader keeps P
 // at its floor and limited, then a class-7 write to P is deferred and
 // sixteen class-0 reads of 64 bytes to P are deferred behind it. The
 // requests to P use regions 5 (the write and the measured reads) and 6
@@ -675,7 +681,7 @@ localparam int unsigned StrictWritePort = 3;
 localparam int unsigned StrictWriteClass = 7;
 localparam int unsigned StrictBusyDepth = 96;
 localparam int unsigned StrictLowDepth = 8;
-localparam int unsigned StrictBackgroundDepth = 16;
+localparam int unsigned StrictBackgroundDepth = 32;
 localparam int unsigned StrictThreshold = 4096;
 localparam int unsigned StrictAttempts = 4;
 localparam int unsigned StrictDeferWait = 2 * StrictThreshold;
@@ -759,6 +765,8 @@ task automatic test_peer_strict_low_first();
   longint unsigned start;
   longint unsigned limit;
   bit deferred;
+  longint unsigned window_start;
+  longint unsigned class_start[NumClasses];
   real fill = bucket_fill(PeerResetMinRate, WidthX4);
   int read_index = 0;
   longint unsigned n = 0;
@@ -774,9 +782,9 @@ task automatic test_peer_strict_low_first();
   peer_set_mode(CcPeer);
   peer_mark(PeerCount'(1) << StrictPeerP);
 
-  busy.push_back(peer_new_stream(0, KindRead, '{0, 1, 2, 3}, '{StrictPeerQ}, 0, LinesPerBlock, StrictBusyDepth));
-  for (int cls = 1; cls < NumClasses; cls++)
-    busy.push_back(peer_new_stream(cls % NumPorts, KindRead, '{cls + 8}, '{StrictPeerQ}, cls, LinesPerBlock,
+  busy.push_back(peer_new_stream(0, KindWrite, '{0, 1, 2, 3}, '{StrictPeerQ}, 0, LinesPerBlock, StrictBusyDepth));
+  for (int cls = 1; cls < StrictWriteClass; cls++)
+    busy.push_back(peer_new_stream(cls % 2 == 1 ? 1 : 3, KindRead, '{cls + 8}, '{StrictPeerQ}, cls, LinesPerBlock,
                                    StrictLowDepth));
   background = peer_new_stream(2, KindRead, '{11}, '{StrictPeerP}, 0, LinesPerBlock, StrictBackgroundDepth);
   background.region = StrictBackgroundRegion;
@@ -786,6 +794,8 @@ task automatic test_peer_strict_low_first();
   peer_wait_floor(StrictPeerP, PeerResetMinRate, "peer_strict_low_first");
   switch_wait_deferred("with P at its floor");
   strict_waits_on = 1;
+  window_start = cycle;
+  for (int cls = 0; cls < NumClasses; cls++) class_start[cls] = peer_bytes_of(0, NumPorts - 1, NumClasses'(1) << cls);
 
   // The write must be deferred rather than granted, which needs P limited
   // when it reaches the head of its class. A write granted in a moment when
@@ -807,6 +817,7 @@ task automatic test_peer_strict_low_first();
   end
   start = write.accept_cycle;
   strict_recording = 1;
+
   background.on = 0;
   cover_hit("peer_strict_write_deferred");
 
@@ -845,12 +856,14 @@ task automatic test_peer_strict_low_first();
     tb_error($sformatf("%0d of %0d class 0 reads to P seen on the wire", read_index, StrictReads));
 
   for (int cls = 0; cls < NumClasses; cls++) begin
-    $display("MEASURE peer_strict_low_first class %0d longest wait %0d, target %0d, backlogged %0d cycles", cls,
-             strict_longest[cls], StrictThreshold + 64, strict_backlog_cycles[cls]);
+    $display("MEASURE peer_strict_low_first class %0d longest wait %0d, target %0d, backlogged %0d cycles, %.2f bytes per cycle",
+             cls, strict_longest[cls], StrictThreshold + 64, strict_backlog_cycles[cls],
+             real'(peer_bytes_of(0, NumPorts - 1, NumClasses'(1) << cls) - class_start[cls]) /
+             real'(cycle - window_start));
     if (strict_longest[cls] > StrictThreshold + 64)
       tb_error($sformatf("class %0d waited %0d cycles, the watchdog target is %0d", cls, strict_longest[cls],
                          StrictThreshold + 64));
-    if (cls != 0 && strict_backlog_cycles[cls] == 0)
+    if (cls != 0 && cls != StrictWriteClass && strict_backlog_cycles[cls] == 0)
       tb_error($sformatf("class %0d was never backlogged, so its target was not exercised", cls));
   end
 
@@ -940,6 +953,8 @@ task automatic test_peer_moved_port_stall();
   port0.on = 0;
   background.on = 0;
   wait_cycles(2);
+  csr_read(0, RegDeferStatus, status);
+  if (!status[PeerBusyBit]) tb_error($sformatf("DEFER_STATUS %h before CC off, P's list should hold reads", status));
   changed = cycle;
   peer_set_mode(CcOff);
   peer_wait_status(32'(1) << PeerBusyBit, 0, PeerDrainLimit, at);
@@ -1214,6 +1229,7 @@ task automatic test_isolation_peer_shared();
   longint unsigned turn;
   longint unsigned deferrals_start;
   longint unsigned deferrals;
+  logic [ApbDataWidth-1:0] status;
   real fill = bucket_fill(SharedFloor, WidthX4);
   real bound;
   int unsigned errors = error_count;
@@ -1266,9 +1282,16 @@ task automatic test_isolation_peer_shared();
   else cover_hit("isolation_peer_shared_other_port_done");
   if (port_outstanding(0, 0) == 0) tb_error("port 0 had nothing outstanding, so it did not stall");
 
-  // CC off drains P's list, with port 0 still stalled
+  // CC off drains P's list, with port 0 still stalled and port 1 reading
+  // from P again so that the list holds requests of both ports
+  port1 = peer_new_stream(1, KindRead, '{6}, '{SharedPeerP}, 2, 1, SharedDepth);
+  streams.push_back(port1);
+  peer_start(port1);
+  switch_wait_deferred("with port 1 reading from P again");
   port0.on = 0;
   wait_cycles(2);
+  csr_read(0, RegDeferStatus, status);
+  if (!status[PeerBusyBit]) tb_error($sformatf("DEFER_STATUS %h before CC off, P's list should hold reads", status));
   started = cycle;
   peer_set_mode(CcOff);
   peer_wait_status(32'(1) << PeerBusyBit, 0, PeerDrainLimit, at);
