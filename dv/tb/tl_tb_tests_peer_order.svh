@@ -1115,6 +1115,7 @@ task automatic test_peer_capped_front();
   int unsigned errors = error_count;
 
   peer_setup(0);
+  raise_port_caps();
   peer_program(CappedFloor, 0, PeerQuickWindow, PeerResetPeriod);
   csr_write(0, RegWdThreshold, 32'(CappedThreshold));
   csr_write(0, RegRate + 12'(4 * CappedFrontClass), 32'(CappedMaxRate) << 16);
