@@ -994,6 +994,22 @@ localparam int unsigned LimitedStallDepth = 200;
 localparam int unsigned LimitedBackgroundDepth = 16;
 localparam logic [NumClasses-1:0] LimitedClasses = 8'h0f;
 
+// Port 0 keeps sending reads to P, so port list 0 should stay busy for
+// most of the window after the release, with a front to P at its head.
+bit limited_sampling;
+int unsigned limited_samples;
+int unsigned limited_busy_samples;
+
+task automatic limited_sample_list();
+  while (limited_sampling) begin
+    logic [ApbDataWidth-1:0] status;
+    peer_status(status);
+    limited_samples++;
+    if (status[defer_bit(0, KindRead)]) limited_busy_samples++;
+    wait_cycles(PeerEpochCycles);
+  end
+endtask
+
 task automatic test_peer_port_list_limited();
   order_peer_stream streams[$];
   order_peer_stream stalled;
@@ -1039,7 +1055,18 @@ task automatic test_peer_port_list_limited();
   if (!status[defer_bit(0, KindRead)] || !status[OrderPeerBusyBit])
     tb_error($sformatf("DEFER_STATUS %h at the release, expected port list 0 and P's list busy", status));
   rready_percent[0][0] = 100;
-  peer_measure(1, NumPorts - 1, LimitedClasses, PeerWindow, measured);
+  limited_sampling = 1;
+  fork
+    limited_sample_list();
+    begin
+      peer_measure(1, NumPorts - 1, LimitedClasses, PeerWindow, measured);
+      limited_sampling = 0;
+    end
+  join
+  $display("MEASURE peer_port_list_limited port list 0 busy in %0d of %0d samples after the release",
+           limited_busy_samples, limited_samples);
+  if (2 * limited_busy_samples < limited_samples)
+    tb_error("port list 0 was empty for most of the window, so its front to P was not exercised");
   if (peer_check_kept("peer_port_list_limited classes 0 to 3 of ports 1 to 3", measured, reference))
     cover_hit("peer_port_list_limited_kept");
 
