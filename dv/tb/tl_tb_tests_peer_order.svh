@@ -17,7 +17,6 @@ localparam int unsigned PeerCount = 1 << PeerWidth;
 localparam int unsigned PeerCutShift = 1;
 localparam int unsigned PeerQuickWindow = 64;
 localparam int unsigned PeerResetPeriod = 1024;
-localparam int unsigned PeerResetStep = 16;
 localparam int unsigned PeerResetMinRate = 64;
 localparam logic [ApbDataWidth-1:0] PeerCcStepReset = 32'h0040_0010;
 
@@ -75,10 +74,6 @@ endfunction
 function automatic int peer_of_address(addr_t addr);
   logic [NodeWidth-1:0] node = NodeWidth'(addr >> OrderNodeLsb);
   return int'(node[peer_shift+:PeerWidth]);
-endfunction
-
-function automatic int peer_region_of(addr_t addr);
-  return int'(addr[20:18]);
 endfunction
 
 // ---------------------------------------------------------------------
@@ -174,8 +169,8 @@ class order_peer_stream;
   tl_txn txns[$];
 endclass
 
-function automatic order_peer_stream peer_new_stream(int port, txn_kind_e kind, int ids[$], int peers[$], int cls,
-                                               int beats, int depth);
+function automatic order_peer_stream peer_new_stream(int port, txn_kind_e kind, int ids[$], int peers[$],
+                                                     int cls, int beats, int depth);
   order_peer_stream stream = new();
   stream.port = port;
   stream.kind = kind;
@@ -238,8 +233,8 @@ function automatic int peer_stream_done(order_peer_stream stream);
   return count;
 endfunction
 
-// Longest read time from submission to the last beat among the streams'
-// requests completed in a window
+// Longest time from submission to response of the streams' requests
+// answered in a window
 function automatic longint unsigned peer_longest(order_peer_stream streams[$], longint unsigned from,
                                                  longint unsigned to);
   longint unsigned longest = 0;
@@ -374,8 +369,7 @@ task automatic peer_expect_idle(string when);
     tb_error($sformatf("DEFER_STATUS %h %s, expected every list and the returned register empty", status, when));
 endtask
 
-// Bytes per cycle at the far memory of the requests of some ports and
-// classes over a window
+// Bytes at the far memory of the requests of some ports and classes
 function automatic longint unsigned peer_bytes_of(int first_port, int last_port,
                                                   logic [NumClasses-1:0] classes);
   longint unsigned bytes = 0;
