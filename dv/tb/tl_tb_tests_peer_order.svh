@@ -17,7 +17,6 @@ localparam int unsigned PeerCount = 1 << PeerWidth;
 localparam int unsigned PeerCutShift = 1;
 localparam int unsigned PeerQuickWindow = 64;
 localparam int unsigned PeerResetPeriod = 1024;
-localparam int unsigned PeerResetStep = 16;
 localparam int unsigned PeerResetMinRate = 64;
 localparam logic [ApbDataWidth-1:0] PeerCcStepReset = 32'h0040_0010;
 
@@ -75,10 +74,6 @@ endfunction
 function automatic int peer_of_address(addr_t addr);
   logic [NodeWidth-1:0] node = NodeWidth'(addr >> OrderNodeLsb);
   return int'(node[peer_shift+:PeerWidth]);
-endfunction
-
-function automatic int peer_region_of(addr_t addr);
-  return int'(addr[20:18]);
 endfunction
 
 // ---------------------------------------------------------------------
@@ -174,8 +169,8 @@ class order_peer_stream;
   tl_txn txns[$];
 endclass
 
-function automatic order_peer_stream peer_new_stream(int port, txn_kind_e kind, int ids[$], int peers[$], int cls,
-                                               int beats, int depth);
+function automatic order_peer_stream peer_new_stream(int port, txn_kind_e kind, int ids[$], int peers[$],
+                                                     int cls, int beats, int depth);
   order_peer_stream stream = new();
   stream.port = port;
   stream.kind = kind;
@@ -238,8 +233,8 @@ function automatic int peer_stream_done(order_peer_stream stream);
   return count;
 endfunction
 
-// Longest read time from submission to the last beat among the streams'
-// requests completed in a window
+// Longest time from submission to response of the streams' requests
+// answered in a window
 function automatic longint unsigned peer_longest(order_peer_stream streams[$], longint unsigned from,
                                                  longint unsigned to);
   longint unsigned longest = 0;
@@ -374,8 +369,7 @@ task automatic peer_expect_idle(string when);
     tb_error($sformatf("DEFER_STATUS %h %s, expected every list and the returned register empty", status, when));
 endtask
 
-// Bytes per cycle at the far memory of the requests of some ports and
-// classes over a window
+// Bytes at the far memory of the requests of some ports and classes
 function automatic longint unsigned peer_bytes_of(int first_port, int last_port,
                                                   logic [NumClasses-1:0] classes);
   longint unsigned bytes = 0;
@@ -658,12 +652,17 @@ endtask
 // ---------------------------------------------------------------------
 
 // Strict priority at the reset groups (class c in group c). Class 0 fills
-// the link from port 0 and classes 1 to 7 are backlogged with reads to Q,
-// so they are served by the watchdog alone. A background reader keeps P
-// at its floor and limited, then a class-7 write to P is deferred and
-// sixteen class-0 reads of 64 bytes to P are deferred behind it. The
-// requests to P use regions 5 (the write and the measured reads) and 6
-// (the background), so the flit monitor tells them apart on the wire.
+// the link with writes from port 0, and classes 1 to 6 are backlogged with
+// reads to Q from ports 1 and 3, so they are served by the watchdog alone.
+// Reads in class 0 could not do this, because a class of reads waits for
+// response room, and the lower groups then take turns whenever room frees.
+// A background reader keeps P at its floor and limited, then a class-7 write
+// to P is deferred and sixteen class-0 reads of 64 bytes to P are deferred
+// behind it. Class 7 sends nothing else. The reads to P use ports 0 and 2,
+// because the class heads of a port wait while a front of that port is
+// staged or returned, and the watchdog target does not hold for a waiting
+// head. They use regions 5 (the write and the measured reads) and 6 (the
+// background), so the flit monitor tells them apart on the wire.
 localparam int unsigned StrictPeerP = 9;
 localparam int unsigned StrictPeerQ = 3;
 localparam int unsigned StrictMeasuredRegion = 5;
@@ -675,7 +674,7 @@ localparam int unsigned StrictWritePort = 3;
 localparam int unsigned StrictWriteClass = 7;
 localparam int unsigned StrictBusyDepth = 96;
 localparam int unsigned StrictLowDepth = 8;
-localparam int unsigned StrictBackgroundDepth = 16;
+localparam int unsigned StrictBackgroundDepth = 32;
 localparam int unsigned StrictThreshold = 4096;
 localparam int unsigned StrictAttempts = 4;
 localparam int unsigned StrictDeferWait = 2 * StrictThreshold;
@@ -759,6 +758,8 @@ task automatic test_peer_strict_low_first();
   longint unsigned start;
   longint unsigned limit;
   bit deferred;
+  longint unsigned window_start;
+  longint unsigned class_start[NumClasses];
   real fill = bucket_fill(PeerResetMinRate, WidthX4);
   int read_index = 0;
   longint unsigned n = 0;
@@ -774,9 +775,9 @@ task automatic test_peer_strict_low_first();
   peer_set_mode(CcPeer);
   peer_mark(PeerCount'(1) << StrictPeerP);
 
-  busy.push_back(peer_new_stream(0, KindRead, '{0, 1, 2, 3}, '{StrictPeerQ}, 0, LinesPerBlock, StrictBusyDepth));
-  for (int cls = 1; cls < NumClasses; cls++)
-    busy.push_back(peer_new_stream(cls % NumPorts, KindRead, '{cls + 8}, '{StrictPeerQ}, cls, LinesPerBlock,
+  busy.push_back(peer_new_stream(0, KindWrite, '{0, 1, 2, 3}, '{StrictPeerQ}, 0, LinesPerBlock, StrictBusyDepth));
+  for (int cls = 1; cls < StrictWriteClass; cls++)
+    busy.push_back(peer_new_stream(cls % 2 == 1 ? 1 : 3, KindRead, '{cls + 8}, '{StrictPeerQ}, cls, LinesPerBlock,
                                    StrictLowDepth));
   background = peer_new_stream(2, KindRead, '{11}, '{StrictPeerP}, 0, LinesPerBlock, StrictBackgroundDepth);
   background.region = StrictBackgroundRegion;
@@ -786,6 +787,8 @@ task automatic test_peer_strict_low_first();
   peer_wait_floor(StrictPeerP, PeerResetMinRate, "peer_strict_low_first");
   switch_wait_deferred("with P at its floor");
   strict_waits_on = 1;
+  window_start = cycle;
+  for (int cls = 0; cls < NumClasses; cls++) class_start[cls] = peer_bytes_of(0, NumPorts - 1, NumClasses'(1) << cls);
 
   // The write must be deferred rather than granted, which needs P limited
   // when it reaches the head of its class. A write granted in a moment when
@@ -807,6 +810,7 @@ task automatic test_peer_strict_low_first();
   end
   start = write.accept_cycle;
   strict_recording = 1;
+
   background.on = 0;
   cover_hit("peer_strict_write_deferred");
 
@@ -845,12 +849,14 @@ task automatic test_peer_strict_low_first();
     tb_error($sformatf("%0d of %0d class 0 reads to P seen on the wire", read_index, StrictReads));
 
   for (int cls = 0; cls < NumClasses; cls++) begin
-    $display("MEASURE peer_strict_low_first class %0d longest wait %0d, target %0d, backlogged %0d cycles", cls,
-             strict_longest[cls], StrictThreshold + 64, strict_backlog_cycles[cls]);
+    $display("MEASURE peer_strict_low_first class %0d longest wait %0d, target %0d, backlogged %0d cycles, %.2f bytes per cycle",
+             cls, strict_longest[cls], StrictThreshold + 64, strict_backlog_cycles[cls],
+             real'(peer_bytes_of(0, NumPorts - 1, NumClasses'(1) << cls) - class_start[cls]) /
+             real'(cycle - window_start));
     if (strict_longest[cls] > StrictThreshold + 64)
       tb_error($sformatf("class %0d waited %0d cycles, the watchdog target is %0d", cls, strict_longest[cls],
                          StrictThreshold + 64));
-    if (cls != 0 && strict_backlog_cycles[cls] == 0)
+    if (cls != 0 && cls != StrictWriteClass && strict_backlog_cycles[cls] == 0)
       tb_error($sformatf("class %0d was never backlogged, so its target was not exercised", cls));
   end
 
@@ -940,6 +946,8 @@ task automatic test_peer_moved_port_stall();
   port0.on = 0;
   background.on = 0;
   wait_cycles(2);
+  csr_read(0, RegDeferStatus, status);
+  if (!status[OrderPeerBusyBit]) tb_error($sformatf("DEFER_STATUS %h before CC off, P's list should hold reads", status));
   changed = cycle;
   peer_set_mode(CcOff);
   peer_wait_status(32'(1) << OrderPeerBusyBit, 0, PeerDrainLimit, at);
@@ -979,6 +987,22 @@ localparam int unsigned LimitedOthersDepth = 12;
 localparam int unsigned LimitedStallDepth = 200;
 localparam int unsigned LimitedBackgroundDepth = 16;
 localparam logic [NumClasses-1:0] LimitedClasses = 8'h0f;
+
+// Port 0 keeps sending reads to P, so port list 0 should stay busy for
+// most of the window after the release, with a front to P at its head.
+bit limited_sampling;
+int unsigned limited_samples;
+int unsigned limited_busy_samples;
+
+task automatic limited_sample_list();
+  while (limited_sampling) begin
+    logic [ApbDataWidth-1:0] status;
+    peer_status(status);
+    limited_samples++;
+    if (status[defer_bit(0, KindRead)]) limited_busy_samples++;
+    wait_cycles(PeerEpochCycles);
+  end
+endtask
 
 task automatic test_peer_port_list_limited();
   order_peer_stream streams[$];
@@ -1025,7 +1049,18 @@ task automatic test_peer_port_list_limited();
   if (!status[defer_bit(0, KindRead)] || !status[OrderPeerBusyBit])
     tb_error($sformatf("DEFER_STATUS %h at the release, expected port list 0 and P's list busy", status));
   rready_percent[0][0] = 100;
-  peer_measure(1, NumPorts - 1, LimitedClasses, PeerWindow, measured);
+  limited_sampling = 1;
+  fork
+    limited_sample_list();
+    begin
+      peer_measure(1, NumPorts - 1, LimitedClasses, PeerWindow, measured);
+      limited_sampling = 0;
+    end
+  join
+  $display("MEASURE peer_port_list_limited port list 0 busy in %0d of %0d samples after the release",
+           limited_busy_samples, limited_samples);
+  if (2 * limited_busy_samples < limited_samples)
+    tb_error("port list 0 was empty for most of the window, so its front to P was not exercised");
   if (peer_check_kept("peer_port_list_limited classes 0 to 3 of ports 1 to 3", measured, reference))
     cover_hit("peer_port_list_limited_kept");
 
@@ -1100,6 +1135,7 @@ task automatic test_peer_capped_front();
   int unsigned errors = error_count;
 
   order_peer_setup(0);
+  raise_port_caps();
   peer_program(CappedFloor, 0, PeerQuickWindow, PeerResetPeriod);
   csr_write(0, RegWdThreshold, 32'(CappedThreshold));
   csr_write(0, RegRate + 12'(4 * CappedFrontClass), 32'(CappedMaxRate) << 16);
@@ -1214,6 +1250,7 @@ task automatic test_isolation_peer_shared();
   longint unsigned turn;
   longint unsigned deferrals_start;
   longint unsigned deferrals;
+  logic [ApbDataWidth-1:0] status;
   real fill = bucket_fill(SharedFloor, WidthX4);
   real bound;
   int unsigned errors = error_count;
@@ -1266,9 +1303,16 @@ task automatic test_isolation_peer_shared();
   else cover_hit("isolation_peer_shared_other_port_done");
   if (port_outstanding(0, 0) == 0) tb_error("port 0 had nothing outstanding, so it did not stall");
 
-  // CC off drains P's list, with port 0 still stalled
+  // CC off drains P's list, with port 0 still stalled and port 1 reading
+  // from P again so that the list holds requests of both ports
+  port1 = peer_new_stream(1, KindRead, '{6}, '{SharedPeerP}, 2, 1, SharedDepth);
+  streams.push_back(port1);
+  peer_start(port1);
+  switch_wait_deferred("with port 1 reading from P again");
   port0.on = 0;
   wait_cycles(2);
+  csr_read(0, RegDeferStatus, status);
+  if (!status[OrderPeerBusyBit]) tb_error($sformatf("DEFER_STATUS %h before CC off, P's list should hold reads", status));
   started = cycle;
   peer_set_mode(CcOff);
   peer_wait_status(32'(1) << OrderPeerBusyBit, 0, PeerDrainLimit, at);
