@@ -93,6 +93,7 @@ module tl_req_queue_ids
   logic [NumPorts-1:0][1:0][NumFolds-1:0] waits;
   logic [NumPorts-1:0][1:0][NumFolds-1:0] deferred;
   logic defer_list_drains;
+  logic [(1 << DeferListWidth)-1:0] drains_padded;
 
   assign defer_fold  = id_fold(defer_id_i);
   assign return_fold = id_fold(return_id_i);
@@ -177,14 +178,16 @@ module tl_req_queue_ids
   // We work both out for every port, direction and folded ID before the heads look them up, so
   // the path from an offered head to its flag register is one select. The list lookup of a
   // bucket uses the registered list, and only this cycle's deferral brings in its own.
-  assign defer_list_drains = list_drains_i[defer_list_i];
+  // List numbers past the last list never occur, and the padding keeps every index in range
+  assign drains_padded = (1 << DeferListWidth)'(list_drains_i);
+  assign defer_list_drains = drains_padded[defer_list_i];
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned dir = 0; dir < 2; dir++) begin
         for (int unsigned hash = 0; hash < NumHashes; hash++) begin
           drains[port][dir][hash] = defer_hit[port][dir][hash] ? defer_list_drains :
-              list_drains_i[list_q[port][dir][hash]];
+              drains_padded[list_q[port][dir][hash]];
         end
         for (int unsigned fold = 0; fold < NumFolds; fold++) begin
           waits[port][dir][fold] = bits_d[port][dir][fold] &&
