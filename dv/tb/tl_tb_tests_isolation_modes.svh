@@ -180,6 +180,8 @@ longint unsigned modes_accepted[NumClasses];
 longint unsigned modes_backlog_start[NumClasses];
 longint unsigned modes_last_sent_cycle[NumClasses];
 longint unsigned modes_sent_before[NumClasses];
+// Accepted count up to the cycle before, so a backlog starts when the class was not waiting
+longint unsigned modes_accepted_before[NumClasses];
 longint unsigned modes_longest_wait[NumClasses];
 longint unsigned modes_backlog_cycles[NumClasses];
 bit modes_waits_on;
@@ -204,7 +206,7 @@ always @(posedge clk) begin
       automatic longint unsigned sent = modes_sent(cls);
       automatic bit waiting = modes_accepted[cls] > sent;
       if (sent != modes_sent_before[cls]) modes_last_sent_cycle[cls] = cycle;
-      if (waiting && modes_accepted[cls] <= modes_sent_before[cls]) modes_backlog_start[cls] = cycle;
+      if (waiting && modes_accepted_before[cls] <= modes_sent_before[cls]) modes_backlog_start[cls] = cycle;
       if (modes_waits_on && waiting) begin
         automatic longint unsigned since = modes_backlog_start[cls] > modes_last_sent_cycle[cls] ?
             modes_backlog_start[cls] : modes_last_sent_cycle[cls];
@@ -212,6 +214,7 @@ always @(posedge clk) begin
         if (cycle - since > modes_longest_wait[cls]) modes_longest_wait[cls] = cycle - since;
       end
       modes_sent_before[cls] = sent;
+      modes_accepted_before[cls] = modes_accepted[cls];
     end
   end
 end

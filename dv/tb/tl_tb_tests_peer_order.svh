@@ -713,6 +713,8 @@ end
 bit strict_waits_on;
 longint unsigned strict_accepted[NumClasses];
 longint unsigned strict_sent_before[NumClasses];
+// Accepted count up to the cycle before, so a backlog starts when the class was not waiting
+longint unsigned strict_accepted_before[NumClasses];
 longint unsigned strict_backlog_start[NumClasses];
 longint unsigned strict_last_sent[NumClasses];
 longint unsigned strict_longest[NumClasses];
@@ -735,7 +737,7 @@ always @(posedge clk) begin
       automatic longint unsigned sent = strict_sent_to_q(cls);
       automatic bit waiting = strict_accepted[cls] > sent;
       if (sent != strict_sent_before[cls]) strict_last_sent[cls] = cycle;
-      if (waiting && strict_accepted[cls] <= strict_sent_before[cls]) strict_backlog_start[cls] = cycle;
+      if (waiting && strict_accepted_before[cls] <= strict_sent_before[cls]) strict_backlog_start[cls] = cycle;
       if (strict_waits_on && waiting) begin
         automatic longint unsigned since = strict_backlog_start[cls] > strict_last_sent[cls] ?
             strict_backlog_start[cls] : strict_last_sent[cls];
@@ -743,6 +745,7 @@ always @(posedge clk) begin
         if (cycle - since > strict_longest[cls]) strict_longest[cls] = cycle - since;
       end
       strict_sent_before[cls] = sent;
+      strict_accepted_before[cls] = strict_accepted[cls];
     end
   end
 end
