@@ -27,19 +27,6 @@ Failing tests
        of an ID with its bit set in that bucket would be ``id_waits`` and hold
        its class meanwhile, which the test does not exercise. The test fails in 3 of its 24 offsets, those in which r2 is
        deferred before r1 is granted.
-   * - ``tb_peer_strict_low_first`` (seeds 1 and 2)
-     - Strict priority at the reset groups. Class 0 fills the link with
-       writes from port 0, and classes 1 to 6 are backlogged with 256-byte
-       reads, three classes each on ports 1 and 3, so all six expire
-       together. Classes 1 to 4 are sent within 54 cycles of the threshold
-       of 4,096, but classes 5 and 6, the third class of each port, wait
-       5,490 cycles against the watchdog target of 4,160. The same waits are
-       seen with no request to a limited peer, with 64-byte reads and on the
-       design before per-peer congestion control. They are not seen when the
-       six classes are spread two to a port over ports 1 to 3. The part of
-       the test that concerns peer lists passes, as the sixteenth deferred
-       class-0 read is sent 1,866 cycles after the class-7 write ahead of it,
-       against a wait bound of 3,232.
 
 Missed targets and unmeasured figures
 -------------------------------------

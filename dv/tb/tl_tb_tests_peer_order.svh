@@ -714,6 +714,7 @@ bit strict_waits_on;
 longint unsigned strict_accepted[NumClasses];
 longint unsigned strict_sent_before[NumClasses];
 longint unsigned strict_backlog_start[NumClasses];
+bit strict_was_waiting[NumClasses];
 longint unsigned strict_last_sent[NumClasses];
 longint unsigned strict_longest[NumClasses];
 longint unsigned strict_backlog_cycles[NumClasses];
@@ -735,7 +736,8 @@ always @(posedge clk) begin
       automatic longint unsigned sent = strict_sent_to_q(cls);
       automatic bit waiting = strict_accepted[cls] > sent;
       if (sent != strict_sent_before[cls]) strict_last_sent[cls] = cycle;
-      if (waiting && strict_accepted[cls] <= strict_sent_before[cls]) strict_backlog_start[cls] = cycle;
+      if (waiting && !strict_was_waiting[cls]) strict_backlog_start[cls] = cycle;
+      strict_was_waiting[cls] = waiting;
       if (strict_waits_on && waiting) begin
         automatic longint unsigned since = strict_backlog_start[cls] > strict_last_sent[cls] ?
             strict_backlog_start[cls] : strict_last_sent[cls];
