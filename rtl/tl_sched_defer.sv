@@ -1,13 +1,15 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
 // grows while its port holds a due head and shrinks while the port takes responses, and a head
 // held by its port is deferrable once that age reaches PORT_WAIT, or at once while its port list
-// is busy and not draining. We pick one deferrable head per cycle round robin, and we keep our
-// own deferral for the cycle before the request queue's busy flags show it.
+// is busy and not draining. A head that must go behind deferred requests of its ID, or whose peer
+// is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
+// keep our own deferrals of the two cycles before the request queue's flags show them.
 
 `include "tl_assert.svh"
 
 module tl_sched_defer
   import tl_pkg::*;
+  import tl_sched_pkg::*;
 (
     input logic       clk_i,
     input logic       rst_ni,
@@ -28,6 +30,8 @@ module tl_sched_defer
     input rq_head_t [  NumClasses-1:0][1:0] head_i,
     input logic     [  NumClasses-1:0][1:0] port_held_i,
     input logic     [  NumClasses-1:0][1:0] head_busy_i,
+    input logic     [  NumClasses-1:0][1:0] id_held_i,
+    input logic     [  NumClasses-1:0][1:0] limit_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
     input logic     [NumPortLists-1:0]      port_take_i,
 
@@ -38,20 +42,17 @@ module tl_sched_defer
     input logic [NumClasses-1:0] under_cc_i,
 
     output logic     [NumClasses-1:0][1:0] deferrable_o,
+    output logic     [NumClasses-1:0][1:0] for_port_o,
     output logic                           go_o,
+    output logic                           go_port_o,
     output class_t                         cls_o,
     output dir_e                           dir_o,
     output rq_head_t                       head_o,
     output logic     [NumPortLists-1:0]    sent_o,
+    output sent_t    [             1:0]    sent_heads_o,
     output logic     [NumPortLists-1:0]    stalling_o,
     output logic     [  NumClasses-1:0]    class_limited_o
 );
-
-  localparam int unsigned NumDirs = 2;
-  localparam int unsigned NumHeads = NumDirs * NumClasses;
-
-  typedef logic [NumHeads-1:0] head_mask_t;
-  typedef logic [NumClasses-1:0] class_mask_t;
 
   function automatic head_mask_t lowest_one(head_mask_t mask);
     for (int unsigned index = 0; index < NumHeads; index++) begin
@@ -75,6 +76,10 @@ module tl_sched_defer
   // well, or a held class of the lowest group would leave the scope to a higher group and never
   // count. Such a class is outside the DRR scope, whose round ends give it no quantum, so there
   // we leave its deficit out.
+  //
+  // A head to a limited peer that its port holds is due whatever its class, and it is not
+  // deferred for its peer. It goes to the port list at PORT_WAIT instead, because on its peer's
+  // list it would only be moved to the port list later and leave the port list empty meanwhile.
   class_mask_t limits_ok;
   class_mask_t wait_scope;
   head_mask_t oldest_live;
@@ -102,7 +107,8 @@ module tl_sched_defer
 
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
-        due[cls][dir] = wd_expired_i[cls] || (fifo_mode_i ? oldest_live[NumDirs*cls+dir] :
+        due[cls][dir] = wd_expired_i[cls] || limit_held_i[cls][dir] ||
+            (fifo_mode_i ? oldest_live[NumDirs*cls+dir] :
             wait_scope[cls] && limits_ok[cls] && (covers_i[cls][dir] || !drr_scope_i[cls]));
       end
     end
@@ -123,7 +129,7 @@ module tl_sched_defer
   // the grant path only sees a flag.
   localparam int unsigned TakeDrop = 8;
 
-  logic [NumPortLists-1:0] sent_q;
+  logic [NumPortLists-1:0] sent;
   logic [NumPortLists-1:0] list_busy;
   logic [NumPortLists-1:0] busy_q;
   logic [NumPortLists-1:0] stalled;
@@ -136,7 +142,7 @@ module tl_sched_defer
   cycles_t [NumPortLists-1:0] age_q;
   cycles_t [NumPortLists-1:0] age_d;
 
-  assign list_busy = port_busy_i | sent_q;
+  assign list_busy = port_busy_i | sent;
   assign restart = busy_q & ~list_busy;
   assign reached = reached_q & ~restart;
 
@@ -186,6 +192,8 @@ module tl_sched_defer
   // ---------------------------------------------------------------------------
 
   head_mask_t deferrable;
+  head_mask_t for_port;
+  head_mask_t for_peer;
   head_mask_t above_q;
   head_mask_t onehot;
   logic go;
@@ -196,8 +204,10 @@ module tl_sched_defer
       int unsigned dir;
       cls = index / NumDirs;
       dir = index % NumDirs;
-      deferrable[index] = head_busy_i[cls][dir] ||
+      for_port[index] = head_busy_i[cls][dir] ||
           (port_held_i[cls][dir] && reached[NumDirs*int'(head_i[cls][dir].port)+dir]);
+      for_peer[index] = limit_held_i[cls][dir] && !port_held_i[cls][dir];
+      deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];
     end
     onehot = (deferrable & above_q) != '0 ? lowest_one(deferrable & above_q) :
         lowest_one(deferrable);
@@ -226,30 +236,45 @@ module tl_sched_defer
   assign go = defer_ok_i && !refill_req_i && !slot_taken_i && deferrable != '0;
   assign deferrable_o = deferrable;
   assign go_o = go;
+  assign for_port_o = for_port;
+  assign go_port_o = (onehot & for_port) != '0;
 
   // ---------------------------------------------------------------------------
-  // Deferral in flight and class limits
+  // Deferrals in flight and class limits
   // ---------------------------------------------------------------------------
 
+  // The request queue appends a deferral two cycles after its grant and shows it in its flags
+  // from the cycle after that. Until then we mark the port list busy ourselves for a deferral
+  // made for its port, and hold back heads of the deferred head's port, direction and ID.
+  sent_t [1:0] sent_q;
   logic [NumClasses-1:0] class_limited_q;
-
-  // The request queue appends a deferral in the next cycle and shows it as busy in the one
-  // after, so for that one cycle we mark the port list busy ourselves.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_q          <= '0;
       class_limited_q <= '0;
     end else begin
-      sent_q <= '0;
-      if (go) begin
-        sent_q[{head_o.port, dir_o}] <= 1'b1;
-      end
-      class_limited_q <= fifo_mode_i ? '0 : ~(under_max_i & under_cc_i);
+      sent_q[0].valid    <= go;
+      sent_q[0].for_port <= go && go_port_o;
+      sent_q[0].port     <= head_o.port;
+      sent_q[0].dir      <= dir_o;
+      sent_q[0].id       <= head_o.id;
+      sent_q[1]          <= sent_q[0];
+      class_limited_q    <= fifo_mode_i ? '0 : ~(under_max_i & under_cc_i);
     end
   end
 
-  assign sent_o = sent_q;
+  always_comb begin
+    sent = '0;
+    for (int unsigned stage = 0; stage < 2; stage++) begin
+      if (sent_q[stage].for_port) begin
+        sent[{sent_q[stage].port, sent_q[stage].dir}] = 1'b1;
+      end
+    end
+  end
+
+  assign sent_o = sent;
+  assign sent_heads_o = sent_q;
   assign stalling_o = stalling_q & ~restart;
   assign class_limited_o = class_limited_q;
 
@@ -259,8 +284,11 @@ module tl_sched_defer
 
   `TL_ASSERT(DeferHeadValid_A, go |-> head_o.valid)
   `TL_ASSERT(DeferOneHot_A, $onehot0(onehot))
-  `TL_ASSERT(DeferHeldOrBusy_A, go |-> (onehot & head_busy_i) != '0 ||
+  `TL_ASSERT(DeferOnlyDeferrable_A, (onehot & ~deferrable) == '0)
+  `TL_ASSERT(DeferWhenDeferrable_A, (onehot != '0) == (deferrable != '0))
+  `TL_ASSERT(DeferHeldOrBusy_A, go && go_port_o |-> (onehot & head_busy_i) != '0 ||
              reached[NumDirs*int'(head_o.port)+int'(dir_o)])
+  `TL_ASSERT(DeferForReason_A, go && !go_port_o |-> (onehot & (id_held_i | for_peer)) != '0)
   for (genvar list = 0; list < NumPortLists; list++) begin : gen_list_assert
     `TL_ASSERT(AgeRestart_A, restart[list] |=> age_q[list] == '0 && !reached_q[list] ||
                cfg_i.port_wait == '0)
