@@ -1156,10 +1156,10 @@ be proved equivalent to the design with eqy (its job is listed in
 Outcomes
 ~~~~~~~~
 
-The table holds 64 rows, 35 in control logic and 29 in datapath logic, over
+The table holds 65 rows, 35 in control logic and 30 in datapath logic, over
 all twelve units. The first 49 rows give the following with ``make
-mutants``, and the 15 per-peer rows below were run on their own and are all
-killed, so the killed count is 61 in all:
+mutants``, and the 16 per-peer rows below were run on their own and are all
+killed, so the killed count is 62 in all:
 
 .. list-table::
    :header-rows: 1
@@ -1167,7 +1167,7 @@ killed, so the killed count is 61 in all:
    * - Outcome
      - Rows
    * - killed by the row's test
-     - 61
+     - 62
    * - proved equivalent
      - 1 (M06)
    * - waived
@@ -1271,17 +1271,19 @@ that writes, which take no response buffer room, are granted while the
 returned head or the DRR turn holder waits for room, and the mutant fails the
 rule model there.
 
-Rows M55 to M69 cover per-peer congestion control. Each new or changed module
-of the feature has at least one row of each kind. The rows of ``tl_cc_peer``,
-the peer list module and the list choice were drawn from the whole file or the
-choice's lines, and the per-ID module, the scheduler's head flags and the
-tracker's response event were drawn with a line range. Six rows were written
-by hand, because the draw counts no line of that logic as datapath logic or
-has no operator for it: the bucket's list number (M62), the head flags taken
-for the entry behind a popped head (M63), the peer written into the tag table
-(M64), the target's ``ce`` term and the ``ce`` bit of its inbound header (M65,
-M66), and the kind of a deferral for its port (M69). All fifteen are killed,
-each by an error of its test or an assertion of the RTL:
+Rows M55 to M70 cover per-peer congestion control. ``tl_cc_peer``, the peer
+list module, the per-ID module, the deferral list choice, the scheduler's head
+flags, the tracker's peer per tag and the target's ``ce`` mark each have at
+least one row of each kind. The rows of ``tl_cc_peer``, the peer list module
+and the per-ID module were drawn from the whole file, and those of the list
+choice, the scheduler's head flags and the tracker's response lookup with a
+line range. Seven rows were written by hand, because the draw counts no line
+of that logic as datapath logic or has no operator for it: the bucket's list
+number (M62), the head flags taken for the entry behind a popped head (M63),
+the peer written into the tag table (M64), the target's ``ce`` term and the
+``ce`` bit of its inbound header (M65, M66), the kind of a deferral for its
+port (M69) and the peer list of rule 3 (M70). All sixteen are killed, each by
+an error of its test or an assertion of the RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1299,8 +1301,9 @@ each by an error of its test or an assertion of the RTL:
    * - M59, M62
      - per-ID state: bit set at a deferral, bucket's list at a deferral
      - ``rq_ids_state.s1``
-   * - M67, M68
-     - deferral: rule 1 of the list choice, deferral taken at the pop
+   * - M67, M68, M70
+     - deferral: rule 1 of the list choice, deferral taken at the pop, peer
+       list of rule 3
      - ``rq_peer_lists.s1``
    * - M60, M63
      - scheduler heads: ID of a forwarded deferral, flags of the entry behind
@@ -1316,7 +1319,7 @@ each by an error of its test or an assertion of the RTL:
      - target: ``ce`` in the mark, ``ce`` kept in the inbound header
      - ``target_ce_mark.s1``
 
-The command was ``python3 dv/mutants/run.py --ids M55,...,M69 --jobs 2``, and
+The command was ``python3 dv/mutants/run.py --ids M55,...,M70 --jobs 2``, and
 each row's test took from one to about thirty seconds.
 
 These rows left the table because their lines are gone:
