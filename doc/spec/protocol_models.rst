@@ -1160,7 +1160,9 @@ The model passes when the rule also covers the grant cycle
 a read of another port deferred to the list in the cycle in which its front
 is loaded, which happens when the scheduler still sees the peer limited for
 one cycle. With one port it cannot happen, because a staged front keeps its
-port busy and the port's heads wait.
+port busy and the port's heads wait. The request queue as built already
+compares the old tail with the entry of its pending refill as well as with a
+front that leaves in the append cycle, which covers the grant cycle.
 
 Decisions made for the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
