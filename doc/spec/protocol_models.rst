@@ -1079,7 +1079,7 @@ Results
 ``make murphi-pipeline`` runs ``murphi-peer``, and ``make model`` runs it with
 the other models. The runs below are from ``make murphi-peer`` with
 ``MURPHI_THREADS=2`` on a machine that other jobs shared, and the whole target
-took 6 min 35 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
+took 5 min 52 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
 without it the checker takes every core.
 
 .. list-table::
@@ -1092,20 +1092,20 @@ without it the checker takes every core.
      - Result
    * - ``peer``
      - 2,838,080
-     - 164 s
+     - 138 s
      - no error, drains from every state
    * - ``peer_other_port``
      - 360,256
-     - 17 s
+     - 14 s
      - no error, drains from every state
    * - ``peer_drain_tight`` (``DRAIN_BOUND`` 10)
      - 273,050
-     - 12 s
+     - 10 s
      - ``deferral lists drain bound``, so the bound of 12 is at most two
        cycles above the longest drain
    * - ``peer_window_2`` (``LEAVE_WINDOW`` 2, second build)
      - 144,924
-     - 5 s
+     - 4 s
      - ``list front is not its oldest entry``. Read A is alone on P's list
        and staged. In t A is loaded, and the scheduler, which still sees P
        limited, defers the other port's read B to P. B is popped in t+1 with
@@ -1121,7 +1121,7 @@ without it the checker takes every core.
        in t+2, when A is being appended, and is granted.
    * - ``peer_no_TAIL_COMPARE``
      - 97,914
-     - 3 s
+     - 4 s
      - ``list front is not its oldest entry``. A alone on P's list is loaded,
        and the refill reads A's link word, which was never written, and
        stages A again.
@@ -1141,11 +1141,17 @@ without it the checker takes every core.
        shows, B is deferred to P's list because it shares A's bucket.
    * - ``peer_no_MOVE_BUSY_PORT``
      - 2,147,489
-     - 114 s
+     - 108 s
      - ``ID order broken``. A of ID 1 is staged from P's list while the port
        stalls and is moved to the port list. B of ID 1 follows its bucket to
        P's list. The port recovers, B is staged and wins the round robin
        while A still waits on the port list, so B is granted first.
+   * - ``peer_no_floor`` (``LIMITS_CLEAR`` cleared, one header)
+     - 5,420
+     - <1 s
+     - ``all requests granted``. A peer that becomes limited stays limited,
+       so a read deferred to it never returns. The rate floor of the peer
+       entries is what rules this out.
 
 What the model found
 ^^^^^^^^^^^^^^^^^^^^

@@ -1,6 +1,4 @@
--- Tartu-LSL per-peer deferral and return, cycle by cycle: the reads of one port to a few peers,
--- their class lists, the port list and the peer lists in the link RAM, the per-ID buckets and
--- bits, the staging register, the returned-head register and the scheduler's grant levels
+-- Tartu-LSL per-peer deferral and return, cycle by cycle, for the reads of one port to two peers
 
 const
   NUM_CLASSES : 1;
@@ -17,6 +15,9 @@ const
   -- lists.
   DRAIN_BOUND : 6 * (OTHER_PORT ? HDR_CAP + 1 : HDR_CAP);
   CHECK_DRAIN : true;
+  -- A limited peer can become free again. Cleared, a peer stays limited for good, as one
+  -- without a rate floor could.
+  LIMITS_CLEAR : true;
   -- The limit of class 0 can change at any time. Without it the peer list fronts are never
   -- dropped for their class.
   CLASS_LIMITS : true;
@@ -470,7 +471,7 @@ end;
 -- Limits and the port can change before any cycle
 ruleset p : peer_t do
 rule "peer limit changes"
-  true
+  LIMITS_CLEAR | !peer_limited[p]
 ==>
 begin
   peer_limited[p] := !peer_limited[p];

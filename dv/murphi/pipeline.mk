@@ -43,7 +43,8 @@ murphi-deferral:
 # Per-peer deferral and return. The design must pass in both builds, the second with a port
 # that defers reads of its own to the peer lists. Each cleared switch must break the check
 # named beside it. The two tight builds show that the drain bound is within two cycles of the
-# longest drain, and that the append rule needs the deferral's grant cycle as well.
+# longest drain, and that the append rule needs the deferral's grant cycle as well. A peer that
+# stays limited for good never returns its list, which is why the peer rates have a floor.
 PEER_RUN := bash dv/murphi/run_model.sh dv/murphi/peer_deferral.m $(PIPELINE_BUILD)
 
 .PHONY: murphi-peer
@@ -59,3 +60,4 @@ murphi-peer:
 	$(PEER_RUN) peer_no_APPEND_LEAVING "list front is not its oldest entry" APPEND_LEAVING=false
 	$(PEER_RUN) peer_no_ID_BIT_CHECK "head of a free ID deferred" ID_BIT_CHECK=false
 	$(PEER_RUN) peer_no_MOVE_BUSY_PORT "ID order broken" MOVE_BUSY_PORT=false
+	$(PEER_RUN) peer_no_floor "all requests granted" LIMITS_CLEAR=false HDR_CAP=1
