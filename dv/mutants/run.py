@@ -116,6 +116,16 @@ def proved_equivalent(row, job, out):
     return result.returncode == 0
 
 
+def trim_logs(tree, limit=4 << 20):
+    """Cut every log of a finished mutant to its first part, since a mutant that fires an
+    assertion in every cycle writes gigabytes and the copies are kept for reading."""
+    for log in (tree / "build").rglob("*.log"):
+        if log.stat().st_size > limit:
+            with open(log, "rb") as handle:
+                head = handle.read(limit)
+            log.write_bytes(head + b"\n[log cut at %d bytes after the run]\n" % limit)
+
+
 def run_mutant(row, out, equivalent):
     tree = out / row["id"]
     copy_tree(tree)
@@ -124,6 +134,7 @@ def run_mutant(row, out, equivalent):
     if not builds(row, tree):
         return row, "no build", 0.0
     verdict, seconds = run_test(row["test"], tree)
+    trim_logs(tree)
     outcome = {"fail": "killed", "pass": "survived", "timeout": "timed out"}[verdict]
     if outcome == "survived" and row["id"] in equivalent:
         if proved_equivalent(row, equivalent[row["id"]], out):
