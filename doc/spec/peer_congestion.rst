@@ -284,9 +284,10 @@ list that holds its youngest deferred request. The count goes up at a
 deferral and down at the returned grant. Beside the buckets there is one bit
 per port, direction and ID, 128 bits at AxiIdWidth 4. At eight ID bits the
 ID is folded to four bits by an XOR of its halves, so there are still 128.
-An ID's bit is set when a request of that ID is deferred and cleared when its
-bucket's count reaches zero, so it is set whenever the ID has anything
-deferred.
+An ID's bit is set when a request of that ID is deferred. It is cleared when
+the youngest deferred request of that ID is granted from the returned-head
+register, and in any case when its bucket's count reaches zero, so it is set
+exactly while the ID has anything deferred.
 
 A head is held by its bucket only when its own bit is set. For example, port
 0 reads with IDs 0 to 7 from a marked peer A and with IDs 8 to 15 from a free
@@ -321,6 +322,39 @@ buckets, so a DMA engine with a few consecutive or strided IDs does not meet
 itself. IDs 0 and 5 share a bucket. With 64 buckets the block would have
 about 540 flip-flops more, which it cannot spare, and the per-ID bits already
 remove the case that matters (a free peer's IDs held by a marked peer).
+
+Clearing an ID's bit
+~~~~~~~~~~~~~~~~~~~~
+
+A bit cleared only when its bucket empties would pin an ID to another ID's
+peer for as long as that ID keeps deferring. For example, IDs 3 and 6 of port
+2 share a bucket and go to peers 35 and 38, both marked. When the marks on
+35 stop, ID 6 is still deferred to 38's list, the bucket never empties, and
+ID 3's bit stays set. Every request of ID 3 is then deferred behind ID 6 and
+runs at 38's rate, although 35 is free.
+
+We therefore keep, per port, direction and folded ID, the entry number of its
+youngest deferred request (9 bits) in a forced register-file macro of 128 x 9
+bits (one fakeregfile_128x64). A deferral writes the entry of the deferred
+request at its ID's row. A returned grant reads the row of its ID, and one
+cycle later, when the row holds the granted entry and no deferral of the same
+ID was recorded in the grant's cycle or the one after, the ID's bit is
+cleared. The RAM has one write per deferral and one read per returned grant,
+so one port of each is enough. The bucket-zero rule stays as it is, so a bit
+is never left set when its bucket is empty.
+
+This is exact because requests of one port, ID and direction are returned in
+request order. When the youngest deferred request of an ID returns, every
+older one has returned before it, and a younger deferral would have written
+its own entry. At eight ID bits two IDs share a folded row. Their requests
+all go to their bucket's list while the bucket holds any (rule 1 below), and
+moves keep the order of a list, so the row's youngest entry still returns
+last. A cleared bit only lets the ID's next heads be granted directly, and the
+bucket keeps choosing its list for any ID whose bit is set.
+
+The clear costs about 30 flip-flops (the returned grant's row and entry for
+one cycle, and the deferral compare) and one macro of 280.9 um2. The table
+above then reads 32 buckets, 128 per-ID bits and the youngest-entry macro.
 
 Draining and waiting
 ~~~~~~~~~~~~~~~~~~~~
