@@ -663,6 +663,21 @@ five rows below. The second had the detailed plan in the Per-peer congestion
 control chapter and found the rest. Each fix is in that chapter. The feature
 is not built, so none of the tests below exists yet.
 
+A third review, made after the request queue was built, held the plan for
+clearing an ID's bit against that RTL and found the last eight rows. Its figures come from
+``make -f dv/dv.mk dv-test`` runs on the built request queue with three trial
+changes, none of which is kept. With the planned clear added,
+``tb_peer_many_marked_split`` (seed 1) failed as before. With the per-ID
+rows and the clear, and the bucket count kept for its checks, it passed, as
+did ``tb_peer_many_marked``, and ``tb_peer_capped_front`` (seeds 1 and 2)
+failed on its check of the bucket order. With the rows and the clear alone,
+``tb_peer_many_marked_split`` and ``tb_peer_id_alternate`` (seeds 1 and 2)
+met all their own checks and ``IdBitExact_A``, and were failed only by
+``BitImpliesCount_A``, which expects the bit clear in the cycle the bucket's
+count reaches zero. A deferral and a returned grant of one row in the same
+or adjacent cycles, an entry reused after its return, and a link down need
+nothing beyond the rows below.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 32 30
@@ -791,3 +806,78 @@ is not built, so none of the tests below exists yet.
        flip-flops and the moves cost 81 um2.
      - ``peer_strict_low_first``, ``make flops`` per unit (planned, not
        written yet)
+   * - The first plan for clearing an ID's bit kept the hashed buckets and
+       cleared the bit at the returned grant of the ID's youngest deferred
+       request. IDs 3 and 6 of port 2 share a bucket whose list is 38's.
+       Once 35 is free, every new read of ID 3 still finds an older one on
+       38's list, is deferred behind it because the list does not drain, and
+       becomes the youngest again. Eight unmarked peers took 2,048 to 2,240
+       bytes in phase 2 against 5,200 to 5,280 without marks, with that
+       clear as without it.
+     - critical
+     - One row per port, direction and folded ID, with its own bit and list
+       number in flip-flops and its youngest entry in a macro. The buckets
+       go, and the per-block class and port map moves into a macro to pay for
+       the 372 flip-flops more. ``tb_peer_capped_front`` checks the bucket
+       order and must defer r1 with r7's ID instead.
+     - ``tb_peer_many_marked_split``, which passed with a trial of the rows,
+       and ``rq_ids_clear`` (planned, not written yet)
+   * - The clear is stopped by a deferral "in the grant's cycle or the one
+       after". Read as the scheduler's grant (r - 1), a deferral appended in
+       r + 1 sets the bit in the cycle of the clear, the clear wins, and the
+       next head of the ID is granted past a request still on a list.
+     - major
+     - The rule is given in cycles of ``return_i``. A ``defer_i`` of the same
+       row in r or r + 1 stops the clear, which is decided in r + 1.
+     - ``rq_ids_clear`` with deferrals in r - 1 to r + 2, ``IdBitSet_A``,
+       ``tb_peer_many_marked_split``
+   * - At eight ID bits, ID 0x12 is deferred in r while ID 0x03 of the same
+       port and direction returns its youngest request. Both fold to row 3,
+       the RAM returns the old word with 0x03's entry, and a check on the
+       full ID lets the clear through while 0x12 is deferred.
+     - major
+     - The deferral check compares rows (port, direction and folded ID).
+     - ``rq_ids_clear`` at eight ID bits
+   * - A move is described as a deferral inside the request queue. If it
+       wrote the row, then with r1 and r2 of ID 5 on P's list, moving r1 to
+       port list 0 makes the row name r1, and its return clears the bit
+       while r2 is still on P's list.
+     - major
+     - Only ``defer_i`` writes the RAM. Moves, drops, refills and loads never
+       do.
+     - ``rq_ids_clear`` with a moved front, ``IdBitSet_A``
+   * - No check finds a bit that is never cleared. ``IdBitSet_A`` catches a
+       bit cleared too early, but a bit left set, the fault behind the
+       failing test, shows only as lost bandwidth.
+     - major
+     - ``IdBitExact_A`` checks that a set bit has a request of its row on a
+       list, staged, moving or in the returned register, or that its row had
+       a returned grant in the cycle before. ``BitImpliesCount_A`` and the
+       bucket count checks go with the buckets.
+     - ``rq_ids_clear``, ``tb_peer_many_marked_split`` and every test with
+       the request queue assertions on
+   * - The macro has no reset, and the plan did not say whether a row that
+       was never written can be compared. It cannot, because a returned
+       request wrote its row at least three cycles before its ``return_i``,
+       but X from the macro would reach the bits through a compare that is
+       not qualified.
+     - minor
+     - The RAM is read only with ``return_i`` and the compare is qualified
+       by its registered valid. Assertions check that the compared word is
+       known and that its row was written since reset.
+     - ``rq_ids_clear`` from random macro contents and with a reset under
+       traffic
+   * - The plan said the bit is set exactly while the ID has anything
+       deferred. It stays set one cycle after the last return, and it is
+       still clear while a deferral is on its way to the append.
+     - minor
+     - Both windows are stated. The scheduler's forwarding of its own
+       deferrals of the last two cycles covers the second, and
+       ``IdBitExact_A`` allows the first.
+     - ``rq_ids_clear``, ``tb_peer_many_marked_split``
+   * - The clear's flip-flops and macro were left out of the flip-flop plan
+       and the macro table.
+     - minor
+     - The rows are 1,044 flip-flops and one macro. The request queue's
+       budget is 7,950 with both moves, and about 650 flip-flops are left.
+     - ``make flops`` with the rows in

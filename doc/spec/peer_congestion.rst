@@ -275,25 +275,21 @@ peers, and they return with it. A head that has nothing deferred for its
 port, ID and direction and whose peer is not limited is granted from its
 class list as before.
 
-The request queue keeps the state in two parts. There are 32 buckets,
-indexed by the port, the direction and a 2-bit hash of the ID
-(``id[1:0] ^ id[3:2]``, folded the same way from eight bits). Each bucket
-holds a 10-bit count of its deferred requests, on any list or in the
-returned-head register (up to the 512 headers), and the 7-bit number of the
-list that holds its youngest deferred request. The count goes up at a
-deferral and down at the returned grant. Beside the buckets there is one bit
-per port, direction and ID, 128 bits at AxiIdWidth 4. At eight ID bits the
-ID is folded to four bits by an XOR of its halves, so there are still 128.
-An ID's bit is set when a request of that ID is deferred. It is cleared when
-the youngest deferred request of that ID is granted from the returned-head
-register, and in any case when its bucket's count reaches zero, so it is set
-exactly while the ID has anything deferred.
+The request queue keeps one row of state per port, direction and ID, 128
+rows at AxiIdWidth 4. At eight ID bits the ID is folded to four bits by an
+XOR of its halves, so there are still 128 rows, and the IDs of one row are
+treated as one ID. A row holds a bit that is set while the ID has deferred
+requests, the 7-bit number of the list that holds its youngest deferred
+request, and the 9-bit entry number of that request. The bits and the list
+numbers are flip-flops, and the entry numbers are kept in a register-file
+macro. A deferral sets the bit and writes the list and the entry, and the bit
+is cleared when the youngest deferred request has been granted from the
+returned-head register.
 
-A head is held by its bucket only when its own bit is set. For example, port
-0 reads with IDs 0 to 7 from a marked peer A and with IDs 8 to 15 from a free
-peer B. After four deferrals to A every read bucket of port 0 names A's list,
-but the heads to B have their bits clear and are granted directly. With the
-buckets alone, B would run at A's rate.
+A head is held behind deferred requests only when its own bit is set. For
+example, port 0 reads with IDs 0 to 7 from a marked peer A and with IDs 8 to
+15 from a free peer B. The reads of IDs 0 to 7 are deferred to A's list, but
+the heads to B have their bits clear and are granted directly.
 
 .. list-table::
    :header-rows: 1
@@ -301,60 +297,114 @@ buckets alone, B would run at A's rate.
    * - Per-ID state
      - Entries
      - Flip-flops
-   * - exact, AxiIdWidth 4
+   * - count and list per ID, AxiIdWidth 4
      - 4 x 2 x 16 = 128
      - 2,176
-   * - exact, AxiIdWidth 8
+   * - count and list per ID, AxiIdWidth 8
      - 4 x 2 x 256 = 2,048
      - 34,816
-   * - 32 hashed buckets and 128 per-ID bits, any ID width
+   * - count and list per hashed bucket, and a bit per ID
      - 32 + 128
      - 672
+   * - bit and list per row, youngest entry in a macro
+     - 128
+     - 1,044 and one fakeregfile_128x64
 
-Exact counts and list numbers at four ID bits do not fit the budget, and at
-eight bits they would be a table too large for flip-flops that 33 heads must
-look up in every cycle, which no macro can serve. The hash keeps the order,
-because the list choice treats every ID of a bucket as one ID. What it costs
-is that an ID deferred while another ID of its bucket has deferred requests
-goes to that ID's list, to a peer it may not use, and waits for that peer's
-rate as well. The hash sends IDs 0 to 3, and 0, 4, 8 and 12, to different
-buckets, so a DMA engine with a few consecutive or strided IDs does not meet
-itself. IDs 0 and 5 share a bucket. With 64 buckets the block would have
-about 540 flip-flops more, which it cannot spare, and the per-ID bits already
-remove the case that matters (a free peer's IDs held by a marked peer).
+Counts per ID do not fit the budget at four ID bits, and at eight bits they
+would be a table too large for flip-flops that 33 heads must look up in
+every cycle. The youngest entry number tells as well as a count when the last
+deferred request of an ID has left, and it is read only at a returned grant,
+so a macro can hold it.
+
+We first planned 32 buckets, each with a count and a list shared by the IDs
+of one port and direction whose hash ``id[1:0] ^ id[3:2]`` is equal. That
+kept the order, but an ID deferred while another ID of its bucket had
+deferred requests went to that ID's list. It then stayed there as long as
+each of its new heads found one of its older requests on that list, even with
+an exact clear of its bit. For example, IDs 3 and
+6 of port 2 share a bucket and go to peers 35 and 38, both marked, and both
+are deferred to 38's list. When the marks on 35 stop, every new read of ID 3
+still finds an older one on 38's list, is deferred behind it because the
+list does not drain, and becomes the youngest again. ID 3 then runs at 38's
+rate for as long as 38 is marked. The rows cost 372 flip-flops more than the
+buckets, which is paid for in the flip-flop plan below. At eight ID bits the
+16 IDs of a folded row still share a list, and one of them can wait for the
+peer of another in the same way.
 
 Clearing an ID's bit
 ~~~~~~~~~~~~~~~~~~~~
 
-A bit cleared only when its bucket empties would pin an ID to another ID's
-peer for as long as that ID keeps deferring. For example, IDs 3 and 6 of port
-2 share a bucket and go to peers 35 and 38, both marked. When the marks on
-35 stop, ID 6 is still deferred to 38's list, the bucket never empties, and
-ID 3's bit stays set. Every request of ID 3 is then deferred behind ID 6 and
-runs at 38's rate, although 35 is free.
+A bit that stays set after the ID's last deferred request has left sends the
+ID's next heads behind a list that holds nothing of it. We therefore keep,
+per row, the entry number of the youngest deferred request in a forced
+register-file macro of 128 x 9 bits (one fakeregfile_128x64). Only a
+deferral's append (``defer_i`` of ``tl_req_queue_ids``) writes it. A returned
+grant (``return_i``) reads the row of its request, and when the row still
+names the granted entry, nothing of the ID is left and the bit is cleared.
 
-We therefore keep, per port, direction and folded ID, the entry number of its
-youngest deferred request (9 bits) in a forced register-file macro of 128 x 9
-bits (one fakeregfile_128x64). A deferral writes the entry of the deferred
-request at its ID's row. A returned grant reads the row of its ID, and one
-cycle later, when the row holds the granted entry and no deferral of the same
-ID was recorded in the grant's cycle or the one after, the ID's bit is
-cleared. The RAM has one write per deferral and one read per returned grant,
-so one port of each is enough. The bucket-zero rule stays as it is, so a bit
-is never left set when its bucket is empty.
+This is exact because the requests of one row return in the order in which
+they were deferred. While the bit is set they all go to the row's list
+(rule 1 below). A move takes only the front of a peer list to its port list,
+where it stays ahead of the rest, and the returned-head register takes one
+request at a time. When the youngest returns, every older one has returned
+before it, and a younger deferral would have written its own entry.
 
-This is exact because requests of one port, ID and direction are returned in
-request order. When the youngest deferred request of an ID returns, every
-older one has returned before it, and a younger deferral would have written
-its own entry. At eight ID bits two IDs share a folded row. Their requests
-all go to their bucket's list while the bucket holds any (rule 1 below), and
-moves keep the order of a list, so the row's youngest entry still returns
-last. A cleared bit only lets the ID's next heads be granted directly, and the
-bucket keeps choosing its list for any ID whose bit is set.
+.. list-table::
+   :header-rows: 1
 
-The clear costs about 30 flip-flops (the returned grant's row and entry for
-one cycle, and the deferral compare) and one macro of 280.9 um2. The table
-above then reads 32 buckets, 128 per-ID bits and the youngest-entry macro.
+   * - Cycle
+     - Step
+   * - r
+     - ``return_i``, the row of the returned request is read, and the row,
+       the entry and a ``defer_i`` of the same row are registered
+   * - r + 1
+     - the RAM output is compared with the entry. On a match, and with no
+       ``defer_i`` of the same row in r or r + 1, the bit is cleared
+
+A deferral of the row in r is written in the cycle of the read, and the RAM
+returns the old word, which can match. A deferral in r + 1 sets the bit in
+the cycle that would clear it. The bit must stay set in both cases, and the
+registered flag and the compare in r + 1 see to that. A deferral in r - 1 is
+in the RAM at the read and does not match. The same row means the same port,
+direction and folded ID, because at eight ID bits another ID of the row
+writes the same word. Moves, drops, refills and loads never write the RAM.
+A moved front is older than the requests behind it on its list, and writing
+it would let the row name an entry that returns before them.
+
+A deferral granted in r or later is appended in r + 2 or later and sets the
+bit again after the clear. The head flags then show the bit clear in r + 2
+only, and the scheduler already covers that cycle, because it forwards its
+own deferrals of the last two cycles. The bit stays set in r + 1, one cycle
+after the last request has left, so a head of the ID can be deferred once
+more with nothing ahead of it. That costs one deferral and keeps the order.
+If the compare does not fit in front of the bits at 450 MHz, the match may be
+registered and the bit cleared in r + 2, and a deferral of the row in r + 2
+then stops the clear as well.
+
+The list choice at a pop reads the row's bit and list with the deferral of
+the same cycle forwarded, as the buckets did. It now selects among 128 rows
+instead of 32 buckets, which adds one level of multiplexers in front of the
+tail RAM address. A clear in the same cycle is not forwarded, to keep the RAM
+output off that path, so at worst one deferral goes to the list the ID has
+just left. Besides the IDs it has now, ``tl_req_queue_ids`` gets the entry of
+the deferral and of the returned grant.
+
+The macro has no reset. A row is read only at a returned grant, and the
+returned request wrote its row at its own deferral at least three cycles
+before (append, load and returned grant), so a row that was never written, or
+was written before a reset, is never compared. The RAM is read only with
+``return_i``, and the compare is qualified by its registered valid, so X from
+the macro in simulation never reaches the bits. An entry that is freed at its
+returned grant can be allocated and deferred again only after its old row
+has been compared, and its next deferral writes its new row. A link down
+changes nothing here, because deferred requests stay on their lists and leave
+only through a returned grant.
+
+Without the buckets there is no count that reaches zero, so this compare is
+the only clear, and ``IdBitExact_A`` (see Assertions) checks that no bit stays
+set after its row's last request has left. The clear costs about 20
+flip-flops (the returned row, entry and valid for one cycle, and the
+deferral flag) and the macro of 280.9 um2.
 
 Draining and waiting
 ~~~~~~~~~~~~~~~~~~~~
@@ -367,7 +417,7 @@ A list drains while its front can go:
 * a port list as in the port isolation chapter, and while peer limits are on
   only when its front's peer is not limited as well.
 
-A head whose bit is set and whose bucket's list drains waits at its class
+A head whose bit is set and whose ID's list drains waits at its class
 head, neither granted nor deferred, until its bit clears. The waiting head
 takes no DRR turn, forms no hold and does not keep the round from ending.
 Without this rule an ID that keeps issuing faster than its list returns would
@@ -385,10 +435,10 @@ same holds for a peer list whose front belongs to a class over its MAX_RATE
 cap.
 
 A head whose bit is set is deferred, not kept waiting, when its port list is
-busy and does not drain. Rule 1 below sends it to its bucket's list, and when
+busy and does not drain. Rule 1 below sends it to its ID's list, and when
 it is staged it is moved to the port list behind the requests of its ID. For
 example, read r1 (port 0, ID 5, class 2) is staged from P's list while port 0
-holds R low, and is moved to port list 0. Its bucket still names P's list,
+holds R low, and is moved to port list 0. Its row still names P's list,
 which drains, so without this rule r2 (port 0, ID 5, class 2) would wait at
 the head of class 2 as long as port 0 stalls, and the class-2 reads of ports
 1 to 3 with it. This holds in every CC mode.
@@ -400,13 +450,14 @@ The scheduler decides that a head is deferred, and the request queue decides
 where it goes, at the pop, from its own state, which includes every
 deferral and returned grant before it:
 
-#. If the head's bucket has deferred requests, it goes to the bucket's list.
+#. If the head's ID has deferred requests (its bit is set), it goes to the
+   list of the ID's youngest deferred request.
 #. Otherwise, if its port list holds requests or the grant kind is
    ``GrantDeferPort``, it goes to its port list.
 #. Otherwise it goes to its peer's list.
 
-The deferral then records the list in the bucket, sets the ID's bit and
-counts it.
+The deferral then sets the ID's bit and records the list and its entry in
+the ID's row.
 
 The PORT_WAIT counts live in the scheduler, so it tells the request queue why
 it defers. A deferral for the port is granted as ``GrantDeferPort``, the
@@ -507,8 +558,8 @@ list's port keeps that port and direction in order behind the port list, and
 moving a front that its port cannot take keeps a stalled port from holding a
 list that every port shares. A port list front is loaded only when its peer
 is not limited, besides the port isolation conditions. It is never moved to
-a peer list, because a later request of its bucket on the port list could
-then pass it.
+a peer list, because a later request of its ID on the port list could then
+pass it.
 
 A staged front, or a loaded one from a peer list, counts in ``port_busy`` of
 its port and direction for the class heads. Such a port drains, since a front
@@ -548,11 +599,10 @@ and be on no list at all.
 
 For example, reads r1 (port 0, ID 5, peer P) and r2 (port 0, ID 5, peer Q)
 are at the heads of classes 1 and 2, with P limited and Q not. r1 is
-deferred to P's list, and its bucket records P's list. r2 is then deferred
+deferred to P's list, and its row records P's list. r2 is then deferred
 behind it on P's list, though Q is free. When P's bucket refills, r1 is
-staged, loaded and granted, then r2. A read r3 (port 0, ID 0, peer Q), which
-shares r1's bucket but has its own bit clear, is granted directly in the
-meantime.
+staged, loaded and granted, then r2. A read r3 (port 0, ID 0, peer Q) has
+nothing deferred and is granted directly in the meantime.
 
 Grant levels
 ------------
@@ -561,8 +611,8 @@ The scheduler's levels stay as in the port isolation chapter: watchdog,
 returned head, deferral, min rate, DRR. The request queue registers three
 flags for every head it shows (both heads of each list), from the next-head
 offers it already makes for the tracker: ``peer_limited``, ``id_deferred``
-and ``id_waits``. A head is ``id_waits`` when its ID's bit is set, its
-bucket's list drains, and its port list is not busy without draining. A head
+and ``id_waits``. A head is ``id_waits`` when its ID's bit is set, its ID's
+list drains, and its port list is not busy without draining. A head
 with its bit set that is not ``id_waits`` is ``id_deferred``.
 
 A head is deferrable when it is ``id_deferred``, or ``peer_limited`` with
@@ -744,10 +794,13 @@ Assertions
 
 The request queue asserts that an entry is in exactly one of the 72 lists, a
 class list or the returned register, with 72 list values in the ownership
-bits of the checks. A bucket's count equals its entries on lists and in the
-register, and an ID with any entry there has its bit set. Every entry of a
-bucket sits on the bucket's list or on a port list ahead of it, and entries
-of one bucket are appended in sequence order. A move takes only a staged
+bits of the checks. An ID with any entry on a list, staged, moving or in the
+register has its bit set (``IdBitSet_A``), and a set bit has such an entry
+or had a returned grant of its row in the cycle before (``IdBitExact_A``).
+The youngest entry read for the compare is known and its row was written
+since reset. Every entry of an ID sits on the ID's list or on its port list
+ahead of it, and entries of one ID are appended in sequence order. A move
+takes only a staged
 front whose port list holds requests or whose port refuses it, and a load
 only a front whose peer and class are not limited and whose port can take
 it. A refill never reads the link word of its list's tail. The link RAM has
@@ -773,7 +826,7 @@ Tests
 -----
 
 None of these tests exists yet. Unit tests join the existing benches. The
-request queue model keeps the 72 lists, the buckets, the per-ID bits and the
+request queue model keeps the 72 lists, the per-ID rows and the
 staged front, and checks every return and move against the rules above.
 
 .. list-table::
@@ -784,15 +837,15 @@ staged front, and checks every return and move against the rules above.
    * - ``rq_peer_lists``
      - random deferrals to 64 peers with random limited flags and port
        levels, loads, moves and refills, with writes among them. Checks
-       per-bucket order, one list per entry, the load and move rules, the
+       per-ID order, one list per entry, the load and move rules, the
        head RAM port and the peer of every committed write head. Class
        grants of the front's port come in the two cycles before each load,
        and port 0 reads from P and Q with both lists draining, which must
        send neither list through port list 0
    * - ``rq_peer_id_order``
-     - one ID alternating between a limited and a free peer, with IDs 0 and
-       5 sharing a bucket and ID 0 never deferred. The free-peer heads of
-       ID 5 follow the limited one, and ID 0 is granted directly
+     - ID 5 alternating between a limited and a free peer, with ID 0 of the
+       same port never deferred. The free-peer heads of ID 5 follow the
+       limited one, and ID 0 is granted directly
    * - ``rq_peer_drain``
      - all limits cleared with 300 requests deferred over 20 peers. The lists
        empty in the stated bound while the ports keep issuing, and the
@@ -802,6 +855,14 @@ staged front, and checks every return and move against the rules above.
        one peer list (tail forwarding), a move meeting a deferral, and a load
        and a move of a list's only entry in the pop cycle and in the append
        cycle of a deferral to that list, with the ownership assertion on
+   * - ``rq_ids_clear``
+     - a returned grant of a row's youngest request with a deferral of the
+       same row in r - 1, r, r + 1 and r + 2, two IDs of one folded row at
+       eight ID bits, a move of a row's front with younger requests behind
+       it, an entry freed and deferred again under another row, and a reset
+       under traffic with random macro contents. The bit clears in r + 1
+       exactly when nothing of the row is left, with ``IdBitSet_A`` and
+       ``IdBitExact_A`` on
    * - ``sched_peer_defer``
      - a limited head is deferred within three cycles while other classes
        are granted every cycle. ``id_deferred`` heads are deferred in every
@@ -854,8 +915,10 @@ overshoot.
      - the feature's aim, per-ID bits
    * - ``peer_many_marked``
      - 64 peers, the marked subset changing every 20,000 cycles. The rates
-       follow the model and unmarked peers keep their share
-     - sweep, marks, buckets
+       follow the model and unmarked peers keep their share. With
+       ``+MANY_SPLIT`` the phases mark halves and then the even peers, so
+       the marked and unmarked IDs of a port mix
+     - sweep, marks, per-ID rows and their clear
    * - ``peer_id_alternate``
      - one ID alternating between a limited and a free peer, other IDs of
        the same port to the free peer at full rate, then no marks, where the
@@ -889,9 +952,9 @@ overshoot.
      - port list drain with a limited front
    * - ``peer_capped_front``
      - class 7 capped, with its read first on P's list, a class-1 read of
-       another ID of its bucket deferred behind it, the next read of that ID
-       at the head of class 1, and fronts on ten other peer lists. Class 1's other requests and the other lists keep
-       moving
+       the same ID deferred behind it, the next read of that ID at the head
+       of class 1, and fronts on ten other peer lists. Class 1's other
+       requests and the other lists keep moving
      - peer list drain with a limited class
    * - ``peer_link_events``
      - peers limited with full lists, a link down and up, then x4 to x2.
@@ -940,12 +1003,13 @@ limit. The new state, estimated per unit:
    * - class grant of t - 1 for the load check
      - request queue
      - 8
-   * - 32 per-ID buckets
+   * - per-ID bits and list numbers (128 x 8)
      - request queue
-     - 544
-   * - 128 per-ID bits
+     - 1,024
+   * - clear of the per-ID bits (returned row, entry and valid, deferral
+       flag)
      - request queue
-     - 128
+     - 20
    * - head flags (three per shown head)
      - request queue
      - 96
@@ -973,15 +1037,15 @@ limit. The new state, estimated per unit:
      - 15
    * - in all
      -
-     - 2,713
+     - 3,085
 
-That is 500 more than is left. We make room by moving the request queue's
+That is 872 more than is left. We make room by moving the request queue's
 block free list (128 x 7 bits, now a flip-flop FIFO) into a RAM FIFO with a
 forced macro, like the header free list. Its output is already taken from a
 prefetch register, so the allocation path sees no change. That gives about
-880 back, and the block comes to about 59,620, with about 380 left for
-timing closure. If layout needs more, the per-block class and port map below
-is the next move, for another 640.
+880 back. The per-ID rows take the rest, so the per-block class and port map
+below goes into a forced macro as well, for another 640. The block then comes
+to about 59,350, with about 650 left for timing closure.
 
 .. list-table::
    :header-rows: 1
@@ -1021,19 +1085,27 @@ is the next move, for another 640.
      - 903
      - 263.3
      - macro, for the budget
-   * - per-block class and port (held in reserve)
+   * - per-block class and port
      - 128 x 5
      - one fakeregfile_128x64
      - 280.9
      - 640
      - 186.6
-     - flip-flops, the next step if layout needs registers
+     - macro, for the budget
+   * - youngest deferred entry per ID
+     - 128 x 9
+     - one fakeregfile_128x64
+     - 280.9
+     - 1,152
+     - 335.9
+     - macro
 
-The two budget moves cost about 81 um2 of macro over the bare flip-flops and
-save their write enables and read multiplexers, so they are about even in
-area. The per-block class and port map is read at every block return, and a
-RAM would delay the release of the count by a cycle. It stays in flip-flops
-unless timing closure needs the 640.
+The peer list tails and the block free list cost about 81 um2 of macro over
+the bare flip-flops and save their write enables and read multiplexers, so they are
+about even in area. The per-block class and port map costs about 94 um2
+more. It is read at every block return, and as a RAM it is read with the
+registered return, so the release of the block's count comes one cycle later.
+That only delays the block's reuse.
 
 The unit budgets are planned again as follows. The old budgets add up to
 53,000 and no longer match the units after port isolation, so the new ones
@@ -1066,8 +1138,8 @@ estimates with some rounding.
    * - ``tl_req_queue``
      - 1
      - 7,386
-     - 820 (1,700 less 880)
-     - 8,250
+     - 552 (2,072 less 880 and 640)
+     - 7,950
    * - ``tl_flit_pack``
      - 1
      - 4,410
@@ -1111,9 +1183,9 @@ estimates with some rounding.
    * - block
      -
      - 57,787
-     - 1,835
-     - 59,880
+     - 1,567
+     - 59,580
 
-The budgets add up to 59,880 and leave 120 of the 60,000 unassigned. The
-estimates come to about 59,620, so about 380 flip-flops are left for timing
+The budgets add up to 59,580 and leave 420 of the 60,000 unassigned. The
+estimates come to about 59,350, so about 650 flip-flops are left for timing
 closure.
