@@ -1189,3 +1189,9 @@ estimates with some rounding.
 The budgets add up to 59,580 and leave 420 of the 60,000 unassigned. The
 estimates come to about 59,350, so about 650 flip-flops are left for timing
 closure.
+
+With the request queue built (buckets, per-ID bits and the block free list
+in its macro), ``make flops`` gives 59,405 in all and 8,160 for
+``tl_req_queue``. The per-ID rows add about 392 to that and the per-block map
+takes off 640, so the request queue comes to about 7,910 and the block to
+about 59,160.
