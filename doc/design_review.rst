@@ -878,8 +878,8 @@ nothing beyond the rows below.
    * - The clear's flip-flops and macro were left out of the flip-flop plan
        and the macro table.
      - minor
-     - The rows are 1,044 flip-flops and one macro, 392 more than the
+     - The rows are 1,044 flip-flops and one macro, 372 more than the
        buckets, and the per-block class and port map goes into a macro. On
        the 8,160 that ``make flops`` gives for the request queue as built,
-       that comes to about 7,910 against a budget of 7,950.
+       that comes to about 7,890 against a budget of 7,950.
      - ``make flops`` with the rows in

@@ -1192,6 +1192,6 @@ closure.
 
 With the request queue built (buckets, per-ID bits and the block free list
 in its macro), ``make flops`` gives 59,405 in all and 8,160 for
-``tl_req_queue``. The per-ID rows add about 392 to that and the per-block map
-takes off 640, so the request queue comes to about 7,910 and the block to
-about 59,160.
+``tl_req_queue``. The per-ID rows add about 372 to that and the per-block map
+takes off 640, so the request queue comes to about 7,890 and the block to
+about 59,140.
