@@ -975,8 +975,8 @@ the chapter, not from the RTL. It has the reads of one port in a class list,
 the port list, one peer list per peer with its head RAM, tail RAM,
 ``nonempty`` and ``ready`` flags and the link words of its entries, the
 staging register with its picker, the returned-head register with the round
-robin of loads, the per-ID buckets and bits, and the scheduler's grants of
-the last two cycles. One rule is one cycle.
+robin of loads, the per-ID rows, and the scheduler's grants of the last two
+cycles. One rule is one cycle.
 
 In each cycle the scheduler grants the returned head, else makes a deferral
 that is due, else grants a class head that can go. A head is deferred when
@@ -989,6 +989,14 @@ front is dropped, moved or loaded by the table in the Return section of the
 chapter. A load or a move starts the list's refill, which reads the link RAM
 from the next cycle on in a cycle without a class pop, compares the tail RAM
 with the entry that left, and writes the head RAM two cycles after its read.
+
+Each ID has its own row with a bit, the list of its youngest deferred request
+and that request's entry. The append of a deferral sets the bit and writes
+the list and the entry, and the pop in the same cycle sees them, so rule 1
+sends a second deferral of the ID behind the first. A returned grant in cycle
+r reads the entry of its row before the append of r writes it. In r + 1 the
+bit is cleared if the entry is the granted one and no deferral of the same
+row was appended in r or r + 1. The pop in r + 1 does not see that clear.
 
 The environment can change every peer's limit, the limit of class 0 and
 whether the port takes a front, before any cycle. The scheduler sees the
@@ -1021,18 +1029,18 @@ Sizes
    * - Peers, peer lists
      - 64
      - 2
-   * - IDs per port, per-ID buckets
-     - 16, 16 buckets for the port and direction
-     - 2, sharing 1 bucket
+   * - IDs per port, per-ID rows
+     - 16, one row per port, direction and ID
+     - 2, and 1 shared bucket in the bucket build
    * - Read headers of the port
      - 128
      - 2, and 1 in the second build
 
 One class is enough because every queued read of one ID is in the same class
-list. Two IDs in one bucket give a free ID that shares a bucket with a
-deferred one. Two headers let a list hold an entry behind the one that
-leaves. At three headers and two classes the checker ran past five minutes
-on two cores.
+list. Two IDs give a free ID beside a deferred one, and in the bucket build
+two IDs that share a bucket. Two headers let a list hold an entry behind the
+one that leaves. At three headers and two classes the checker ran past five
+minutes on two cores.
 
 Checks
 ^^^^^^
@@ -1057,8 +1065,22 @@ Checks
        finds its list empty finds nothing on it
      - assertion
    * - A head is deferred for its peer or its ID only while its peer is
-       limited or its ID has had a request deferred since its bucket was last
-       empty (``head of a free ID deferred``)
+       limited or its ID has had a request deferred since its row last had
+       none, counting the cycle of the compare (``head of a free ID
+       deferred``)
+     - assertion
+   * - A bit is set while its ID has a request on a list, staged or in the
+       returned-head register (``bit clear with a request deferred``)
+     - invariant
+   * - A set bit has such a request, or its row had a returned grant in the
+       cycle before (``bit set with nothing deferred``)
+     - invariant
+   * - The row read at a returned grant was written by a deferral since
+       reset (``compared youngest entry unknown``)
+     - assertion
+   * - No head whose peer is free is deferred while its ID sits on a list
+       that another ID chose for it, held by a limited peer that none of its
+       requests goes to (``ID held behind another ID's list``)
      - assertion
    * - While no peer or class is limited and the port takes every front,
        nothing is deferred for more than 6n cycles in a row, n being the
@@ -1073,13 +1095,22 @@ ownership checks follow every list in order, so a returned entry that is
 returned again, or a deferral that ends up on no list, breaks the front
 check or the liveness check.
 
+The check ``ID held behind another ID's list`` needs a record of how an ID
+came onto its list. The checker marks an ID when one of its deferrals, popped
+while nothing of the ID is on a list, staged or returned, goes to a peer list
+other than that of its own peer. The mark is cleared with ``id_owes``. With
+rows, rule 1 follows only the ID's own requests, so the mark stays clear
+unless the list choice reads another ID's state. Each bit check has a second
+build with ``CHECK_BITS`` cleared, which shows that the wrong bit also breaks
+a check on the grants.
+
 Results
 ^^^^^^^
 
 ``make murphi-pipeline`` runs ``murphi-peer``, and ``make model`` runs it with
 the other models. The runs below are from ``make murphi-peer`` with
 ``MURPHI_THREADS=2`` on a machine that other jobs shared, and the whole target
-took 5 min 52 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
+took 7 min 57 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
 without it the checker takes every core.
 
 .. list-table::
@@ -1091,21 +1122,21 @@ without it the checker takes every core.
      - Time
      - Result
    * - ``peer``
-     - 2,838,080
-     - 138 s
+     - 2,627,968
+     - 158 s
      - no error, drains from every state
    * - ``peer_other_port``
-     - 360,256
-     - 14 s
+     - 400,736
+     - 18 s
      - no error, drains from every state
    * - ``peer_drain_tight`` (``DRAIN_BOUND`` 10)
-     - 273,050
-     - 10 s
+     - 279,334
+     - 13 s
      - ``deferral lists drain bound``, so the bound of 12 is at most two
        cycles above the longest drain
    * - ``peer_window_2`` (``LEAVE_WINDOW`` 2, second build)
-     - 144,924
-     - 4 s
+     - 157,279
+     - 5 s
      - ``list front is not its oldest entry``. Read A is alone on P's list
        and staged. In t A is loaded, and the scheduler, which still sees P
        limited, defers the other port's read B to P. B is popped in t+1 with
@@ -1115,43 +1146,74 @@ without it the checker takes every core.
        old link word and stages A again.
    * - ``peer_no_FORWARD_TWO``
      - 4,302
-     - <1 s
+     - 1 s
      - ``head granted past its ID's deferred requests``. Read A of ID 0 is
        deferred to a limited peer in t. Read B of ID 0 reaches the class head
        in t+2, when A is being appended, and is granted.
    * - ``peer_no_TAIL_COMPARE``
-     - 97,914
+     - 99,860
      - 4 s
      - ``list front is not its oldest entry``. A alone on P's list is loaded,
        and the refill reads A's link word, which was never written, and
        stages A again.
    * - ``peer_no_APPEND_LEAVING``
-     - 171,047
-     - 7 s
+     - 255,615
+     - 13 s
      - ``list front is not its oldest entry``. A of ID 0 is alone on P's
-       list. B of ID 1, in A's bucket, is deferred while A is being staged
-       and goes to P's list by rule 1. A is loaded in B's pop cycle, and in
-       B's append cycle the refill reads A's link word before the append
-       writes it.
-   * - ``peer_no_ID_BIT_CHECK``
-     - 16,590
+       list. B of ID 0 is deferred while A is being staged and goes to P's
+       list by rule 1. A is moved to the stalled port's list in B's pop
+       cycle, and in B's append cycle the refill reads A's link word before
+       the append writes it.
+   * - ``peer_no_CLEAR_BLOCK``
+     - 34,039
+     - 2 s
+     - ``bit clear with a request deferred``. A of ID 0 is on port list 0
+       and B of ID 0 is deferred behind it. A's returned grant falls in B's
+       append cycle, the row read returns A's entry, and the bit is cleared
+       in the next cycle with B on the list.
+   * - ``peer_no_CLEAR_BLOCK_grants`` (``CHECK_BITS`` cleared)
+     - 397,676
+     - 17 s
+     - ``head granted past its ID's deferred requests``. The same clear on
+       P's list, after which the next read of ID 0 is granted while B is
+       still on the list.
+   * - ``peer_no_BLOCK_SAME_ROW``
+     - 34,071
      - 1 s
-     - ``head of a free ID deferred``. A of ID 0 is deferred to limited P,
-       and B of ID 1 to free Q waits while the port stalls. Once A's bit
-       shows, B is deferred to P's list because it shares A's bucket.
+     - ``bit set with nothing deferred``. As above with B of ID 1. B's
+       append stops the clear of ID 0, whose bit stays set with nothing
+       deferred.
+   * - ``peer_no_BLOCK_SAME_ROW_grants`` (``CHECK_BITS`` cleared)
+     - 557,501
+     - 25 s
+     - ``head of a free ID deferred``. The bit of ID 0 stays set, and the
+       next read of ID 0, to free peer Q, is deferred behind P's list.
+   * - ``peer_buckets`` (``ID_ROWS`` cleared)
+     - 311,467
+     - 16 s
+     - ``ID held behind another ID's list``. A of ID 0 is deferred to
+       limited P. B of ID 1 is deferred for Q, which the scheduler still sees
+       limited, and goes to P's list because the bucket holds A. A returns
+       while P is free for a while, and P is limited again. C of ID 1 to
+       free Q is then deferred behind B, held by P, to which no read of ID 1
+       goes.
    * - ``peer_no_MOVE_BUSY_PORT``
-     - 2,147,489
-     - 108 s
-     - ``ID order broken``. A of ID 1 is staged from P's list while the port
-       stalls and is moved to the port list. B of ID 1 follows its bucket to
+     - 1,616,325
+     - 96 s
+     - ``ID order broken``. A of ID 0 is staged from P's list while the port
+       stalls and is moved to the port list. B of ID 0 follows its row to
        P's list. The port recovers, B is staged and wins the round robin
        while A still waits on the port list, so B is granted first.
    * - ``peer_no_floor`` (``LIMITS_CLEAR`` cleared, one header)
-     - 5,420
-     - <1 s
+     - 5,600
+     - 1 s
      - ``all requests granted``. A peer that becomes limited stays limited,
        so a read deferred to it never returns. The rate floor of the peer
        entries is what rules this out.
+
+The first plan's ``ID_BIT_CHECK`` correction held a head by its bucket only
+when its own bit was set. Without buckets there is nothing to correct, so the
+switch and its build were dropped.
 
 What the model found
 ^^^^^^^^^^^^^^^^^^^^
@@ -1170,13 +1232,33 @@ port busy and the port's heads wait. The request queue as built already
 compares the old tail with the entry of its pending refill as well as with a
 front that leaves in the append cycle, which covers the grant cycle.
 
+The per-ID rows pass every check, and the bucket build shows the pinning
+that made us drop the buckets (``peer_buckets``). The clear needs its block
+in both cycles. With the model edited to block only for a deferral appended
+in r, or only for one appended in r + 1, ``bit clear with a request
+deferred`` fails in either case (91,882 and 34,039 states). These two edits
+were run by hand and are not in the make rule.
+
+No deferral is popped in r + 1, because the returned grant takes the grant
+slot of r. The clear that the pop in r + 1 does not see therefore never
+sends a deferral to the list the ID has just left. The bit that is still
+set in r + 1 can only make a head of the ID wait, or be deferred once more,
+and the pop of that deferral in r + 2 sees the bit clear.
+
 Decisions made for the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* A deferral is counted in its bucket at the pop, so rule 1 of the next pop
-  sees it, and it sets its ID's bit at the append. The flags therefore show
-  it from t + 3, and the scheduler forwards its own deferrals of t - 1 and
-  t - 2 by port and ID.
+* A deferral writes its row at the append, and the pop of the same cycle
+  sees the write, so rule 1 of the next deferral of the ID finds it. The
+  flags show it from t + 3, and the scheduler forwards its own deferrals of
+  t - 1 and t - 2 by port and ID. The bucket build counts a deferral in its
+  bucket at the pop, as first planned.
+* The row's list and entry are dropped (undefined) when the bit clears with
+  nothing of the ID deferred. The RAM keeps the old word, but no returned
+  grant reads it, and ``compared youngest entry unknown`` would fail if one
+  did. With the model edited by hand to drop them at every clear, and
+  ``CLEAR_BLOCK`` and ``CHECK_BITS`` cleared, that check fails (51,962
+  states).
 * A forwarded deferral of the head's ID makes the head ``id_deferred``, even
   when its list drains. A head that is due for a deferral and whose port
   list drains waits.
@@ -1206,6 +1288,8 @@ What the model leaves out
   between lists other than the two, ``defer_ok_o`` (no deferral ever waits for
   the append slot here) and link down.
 * The other port's own port list, its stalls and its order.
+* The folding of eight-bit IDs. Every ID has a row of its own here.
+* The variant that registers the match and clears the bit in r + 2.
 
 Tests to write
 ^^^^^^^^^^^^^^
@@ -1234,3 +1318,13 @@ Tests to write
      - a staged read moved to the port list by a stall, the next read of its
        ID deferred behind it, then the port released
      - the moved read is granted first (``peer_moved_port_stall``)
+   * - ``peer_no_CLEAR_BLOCK``
+     - read A of ID 0 on a list and read B of ID 0 deferred behind it, with
+       B appended in the cycle of A's returned grant, and again with B
+       appended one cycle after it
+     - the bit of ID 0 stays set until B is granted, and the next read of
+       ID 0 waits behind B (``rq_ids_clear``)
+   * - ``peer_no_BLOCK_SAME_ROW``
+     - as above, with B of ID 1
+     - the bit of ID 0 is cleared in the cycle after A's grant
+       (``rq_ids_clear``)

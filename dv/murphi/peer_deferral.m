@@ -2,7 +2,6 @@
 
 const
   NUM_CLASSES : 1;
-  -- IDs 0 and 1 share bucket 0, and a third ID would have bucket 1 to itself
   NUM_IDS : 2;
   NUM_PEERS : 2;
   -- The port's read header cap, so also the most requests the port has queued
@@ -32,10 +31,19 @@ const
   -- window counts back from the append cycle, and 2 covers the pop and append cycles only.
   APPEND_LEAVING : true;
   LEAVE_WINDOW : 3;
-  -- Request queue: a head is held by its bucket only when the bit of its own ID is set
-  ID_BIT_CHECK : true;
+  -- Request queue: the clear of a bit is stopped by a deferral of the same row appended in the
+  -- return cycle or the next, and only by one of the same row
+  CLEAR_BLOCK : true;
+  BLOCK_SAME_ROW : true;
   -- Request queue: a staged front whose port list holds requests is moved behind them
   MOVE_BUSY_PORT : true;
+
+  -- Each ID has its own row. Cleared, IDs 0 and 1 share one bucket whose count and list decide
+  -- rule 1 and the list a held head waits for, as first planned. The bits stay per ID and keep
+  -- the youngest-entry clear.
+  ID_ROWS : true;
+  -- The two bit checks. Cleared, a wrong bit shows only through its effect on the grants.
+  CHECK_BITS : true;
 
 type
   -- Entry HDR_CAP is the other port's read
@@ -43,7 +51,6 @@ type
   count_t : 0..HDR_CAP+1;
   class_t : 0..NUM_CLASSES-1;
   id_t : 0..NUM_IDS-1;
-  bucket_t : 0..(NUM_IDS+1)/2-1;
   peer_t : 0..NUM_PEERS-1;
   -- List 0 is the port list, and list 1 + p the list of peer p
   list_t : 0..NUM_PEERS;
@@ -101,6 +108,15 @@ type
     id : id_t;
   end;
 
+  -- Returned grant of cycle r, compared with its row's youngest entry in r + 1
+  compare_t : record
+    valid : boolean;
+    id : id_t;
+    entry : entry_t;
+    word : entry_t;
+    deferred : boolean;
+  end;
+
 var
   -- Request queue
   requests : array [entry_t] of request_t;
@@ -133,10 +149,14 @@ var
   pointer : list_t;
   returned : holder_t;
 
-  -- Per-ID state
-  bucket_count : array [bucket_t] of count_t;
-  bucket_list : array [bucket_t] of list_t;
+  -- Per-ID rows. The youngest entries are in a RAM without reset.
   id_bit : array [id_t] of boolean;
+  id_list : array [id_t] of list_t;
+  id_youngest : array [id_t] of entry_t;
+  compare : compare_t;
+  -- Bucket of the first plan, used only with ID_ROWS cleared
+  bucket_count : count_t;
+  bucket_list : list_t;
 
   -- Scheduler: its grants of the last cycle and the one before
   last : history_t;
@@ -151,14 +171,12 @@ var
   -- Checker state
   -- Entry e was issued before entry f of the same ID, and both are still queued
   older : array [entry_t] of array [entry_t] of boolean;
-  -- The ID has had a request deferred since its bucket last had nothing deferred
+  -- The ID has had a request deferred since its row last had nothing deferred, the cycle of
+  -- the compare included
   id_owes : array [id_t] of boolean;
+  -- The ID went onto a list chosen by another ID while it had nothing deferred of its own
+  id_adopted : array [id_t] of boolean;
   drain_age : age_t;
-
-function bucket_of(i : id_t) : bucket_t;
-begin
-  return i / 2;
-end;
 
 function peer_list(p : peer_t) : list_t;
 begin
@@ -179,6 +197,19 @@ end;
 function local(e : entry_t) : boolean;
 begin
   return e < HDR_CAP;
+end;
+
+-- On a list, staged or in the returned-head register
+function queued_id(i : id_t) : boolean;
+begin
+  return exists e : entry_t do
+    local(e) & (requests[e].place = OnList | requests[e].place = Returned) & requests[e].id = i
+  end;
+end;
+
+function deferred_id(i : id_t) : boolean;
+begin
+  return exists e : entry_t do local(e) & deferred_place(e) & requests[e].id = i end;
 end;
 
 -- Request queue flags. The scheduler sees them registered, so with the peer limits of the
@@ -222,18 +253,29 @@ begin
   return lists[l].fill = 0 | !class_limited[requests[lists[l].slots[0]].class];
 end;
 
-function id_held(i : id_t) : boolean;
+function held_list(i : id_t) : list_t;
 begin
-  if ID_BIT_CHECK then
-    return id_bit[i];
-  end;
-  return exists j : id_t do bucket_of(j) = bucket_of(i) & id_bit[j] end;
+  return ID_ROWS ? id_list[i] : bucket_list;
 end;
 
 function id_waits(i : id_t) : boolean;
 begin
-  return id_held(i) & list_drains(bucket_list[bucket_of(i)], true) &
-         !(port_busy() & !port_drain());
+  return id_bit[i] & list_drains(held_list(i), true) & !(port_busy() & !port_drain());
+end;
+
+-- The ID was placed on another ID's list and is held there by a limited peer that none of
+-- its own requests goes to
+function pinned(i : id_t) : boolean;
+var l : list_t;
+begin
+  if !id_adopted[i] | !id_bit[i] then
+    return false;
+  end;
+  l := held_list(i);
+  return l > 0 & limited_seen[l - 1] &
+         !exists e : entry_t do
+           local(e) & deferred_place(e) & requests[e].id = i & requests[e].peer = l - 1
+         end;
 end;
 
 -- Scheduler view of a class head
@@ -275,7 +317,7 @@ function defer_due(c : class_t) : boolean;
 var i : id_t;
 begin
   i := requests[head_of(c)].id;
-  return (id_held(i) & !id_waits(i)) | id_forwarded(i) |
+  return (id_bit[i] & !id_waits(i)) | id_forwarded(i) |
          limited_seen[requests[head_of(c)].peer];
 end;
 
@@ -452,14 +494,17 @@ begin
   pointer := 0;
   undefine returned;
   returned.valid := false;
-  for b : bucket_t do
-    bucket_count[b] := 0;
-    undefine bucket_list[b];
-  end;
   for i : id_t do
     id_bit[i] := false;
+    undefine id_list[i];
+    undefine id_youngest[i];
     id_owes[i] := false;
+    id_adopted[i] := false;
   end;
+  undefine compare;
+  compare.valid := false;
+  bucket_count := 0;
+  undefine bucket_list;
   undefine last;
   last.kind := NoGrant;
   undefine before;
@@ -540,7 +585,10 @@ var
   target : list_t;
   tail : entry_t;
   append_slot : boolean;
-  b : bucket_t;
+  word : entry_t;
+  deferred_now : array [id_t] of boolean;
+  popped : id_t;
+  blocked : boolean;
   anything_deferred : boolean;
 begin
   -- Cycle state seen by every step
@@ -548,6 +596,14 @@ begin
   calm := port_ok & forall p : peer_t do !peer_limited[p] & !limited_seen[p] end &
           forall c : class_t do !class_limited[c] end;
   for e : entry_t do old_link[e] := link[e]; end;
+  for i : id_t do deferred_now[i] := false; end;
+
+  -- Row read of a returned grant, before this cycle's append writes it
+  if returned.valid & local(returned.entry) then
+    assert !isundefined(id_youngest[requests[returned.entry].id])
+           "compared youngest entry unknown";
+    word := id_youngest[requests[returned.entry].id];
+  end;
   head_written := false;
   link_read := class_pop;
   left_earlier := left_before;
@@ -645,6 +701,9 @@ begin
     push_back(lists[append.list], append.entry);
     if local(append.entry) then
       id_bit[requests[append.entry].id] := true;
+      id_list[requests[append.entry].id] := append.list;
+      id_youngest[requests[append.entry].id] := append.entry;
+      deferred_now[requests[append.entry].id] := true;
     end;
     if append.list > 0 then
       if append.was_empty |
@@ -669,23 +728,30 @@ begin
     end;
   end;
 
-  -- Pop of the deferral granted in the last cycle: choose its list and read the tail
+  -- Pop of the deferral granted in the last cycle: choose its list and read the tail. Rule 1
+  -- sees the append of this cycle but not the clear.
   undefine append;
   append.valid := false;
   if popping.valid then
-    b := bucket_of(requests[popping.entry].id);
+    popped := requests[popping.entry].id;
     if !local(popping.entry) then
       target := peer_list(requests[popping.entry].peer);
-    elsif bucket_count[b] > 0 then
-      target := bucket_list[b];
+    elsif ID_ROWS & id_bit[popped] then
+      target := id_list[popped];
+    elsif !ID_ROWS & bucket_count > 0 then
+      target := bucket_list;
     elsif lists[0].fill > 0 | popping_port then
       target := 0;
     else
       target := peer_list(requests[popping.entry].peer);
     end;
-    if local(popping.entry) then
-      bucket_count[b] := bucket_count[b] + 1;
-      bucket_list[b] := target;
+    if local(popping.entry) & !ID_ROWS then
+      bucket_count := bucket_count + 1;
+      bucket_list := target;
+    end;
+    if local(popping.entry) & !queued_id(popped) & target > 0 &
+       target != peer_list(requests[popping.entry].peer) then
+      id_adopted[popped] := true;
     end;
     requests[popping.entry].place := Appending;
     requests[popping.entry].list := target;
@@ -702,6 +768,26 @@ begin
   undefine popping;
   popping.valid := false;
   popping_port := false;
+
+  -- Bit clear, one cycle after the returned grant
+  if compare.valid then
+    if BLOCK_SAME_ROW then
+      blocked := compare.deferred | deferred_now[compare.id];
+    else
+      blocked := compare.deferred | exists i : id_t do deferred_now[i] end;
+    end;
+    if compare.word = compare.entry & !(CLEAR_BLOCK & blocked) then
+      id_bit[compare.id] := false;
+      -- Stale row words are dropped to keep the state space small. The row read at a
+      -- returned grant fails if it ever finds one.
+      if !deferred_id(compare.id) then
+        undefine id_list[compare.id];
+        undefine id_youngest[compare.id];
+      end;
+    end;
+  end;
+  undefine compare;
+  compare.valid := false;
 
   -- Refills: one link RAM read in a cycle without a class pop, from the cycle after the load or
   -- move, the port list first
@@ -774,13 +860,17 @@ begin
     assert requests[entry].place = Returned "request lost or duplicated";
     if local(entry) then
       check_order(entry);
-      b := bucket_of(requests[entry].id);
-      bucket_count[b] := bucket_count[b] - 1;
-      if bucket_count[b] = 0 then
-        for i : id_t do
-          if bucket_of(i) = b then id_bit[i] := false; end;
-        end;
-        undefine bucket_list[b];
+      compare.valid := true;
+      compare.id := requests[entry].id;
+      compare.entry := entry;
+      compare.word := word;
+      if BLOCK_SAME_ROW then
+        compare.deferred := deferred_now[requests[entry].id];
+      else
+        compare.deferred := exists i : id_t do deferred_now[i] end;
+      end;
+      if !ID_ROWS then
+        bucket_count := bucket_count - 1;
       end;
     end;
     release(entry);
@@ -803,6 +893,8 @@ begin
     if local(entry) then
       assert kind = GrantDeferPort | id_owes[requests[entry].id] |
              limited_seen[requests[entry].peer] "head of a free ID deferred";
+      assert kind = GrantDeferPort | limited_seen[requests[entry].peer] |
+             !pinned(requests[entry].id) "ID held behind another ID's list";
       id_owes[requests[entry].id] := true;
       pop_front(class_lists[class]);
     end;
@@ -819,11 +911,11 @@ begin
     limited_seen[p] := peer_limited[p];
   end;
 
-  -- An ID owes its bucket until the bucket has nothing deferred
+  -- An ID owes its row until the row has nothing deferred and its compare is done
   for i : id_t do
-    if !exists e : entry_t do
-         local(e) & deferred_place(e) & bucket_of(requests[e].id) = bucket_of(i) end then
+    if !deferred_id(i) & !(compare.valid & compare.id = i) then
       id_owes[i] := false;
+      id_adopted[i] := false;
     end;
   end;
 
@@ -869,3 +961,15 @@ liveness "all requests granted"
   !popping.valid & !append.valid & !returned.valid &
   forall l : list_t do lists[l].fill = 0 end &
   forall c : class_t do class_lists[c].fill = 0 end;
+
+-- A bit is set while its ID has a request past its append, and for one cycle after the last
+-- one is granted
+invariant "bit clear with a request deferred"
+  !CHECK_BITS | forall e : entry_t do
+    local(e) & (requests[e].place = OnList | requests[e].place = Returned) -> id_bit[requests[e].id]
+  end;
+
+invariant "bit set with nothing deferred"
+  !CHECK_BITS | forall i : id_t do
+    id_bit[i] -> queued_id(i) | (compare.valid & compare.id = i)
+  end;

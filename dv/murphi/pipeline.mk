@@ -45,6 +45,9 @@ murphi-deferral:
 # named beside it. The two tight builds show that the drain bound is within two cycles of the
 # longest drain, and that the append rule needs the deferral's grant cycle as well. A peer that
 # stays limited for good never returns its list, which is why the peer rates have a floor.
+# The bucket build is the first plan for the per-ID state, and it pins an ID behind another
+# ID's list. The two builds without the bit checks show that a wrong clear also breaks the
+# grants.
 PEER_RUN := bash dv/murphi/run_model.sh dv/murphi/peer_deferral.m $(PIPELINE_BUILD)
 
 .PHONY: murphi-peer
@@ -58,6 +61,10 @@ murphi-peer:
 	$(PEER_RUN) peer_no_FORWARD_TWO "head granted past its ID's deferred requests" FORWARD_TWO=false
 	$(PEER_RUN) peer_no_TAIL_COMPARE "list front is not its oldest entry" TAIL_COMPARE=false
 	$(PEER_RUN) peer_no_APPEND_LEAVING "list front is not its oldest entry" APPEND_LEAVING=false
-	$(PEER_RUN) peer_no_ID_BIT_CHECK "head of a free ID deferred" ID_BIT_CHECK=false
+	$(PEER_RUN) peer_no_CLEAR_BLOCK "bit clear with a request deferred" CLEAR_BLOCK=false
+	$(PEER_RUN) peer_no_CLEAR_BLOCK_grants "head granted past its ID's deferred requests" CLEAR_BLOCK=false CHECK_BITS=false
+	$(PEER_RUN) peer_no_BLOCK_SAME_ROW "bit set with nothing deferred" BLOCK_SAME_ROW=false
+	$(PEER_RUN) peer_no_BLOCK_SAME_ROW_grants "head of a free ID deferred" BLOCK_SAME_ROW=false CHECK_BITS=false
+	$(PEER_RUN) peer_buckets "ID held behind another ID's list" ID_ROWS=false
 	$(PEER_RUN) peer_no_MOVE_BUSY_PORT "ID order broken" MOVE_BUSY_PORT=false
 	$(PEER_RUN) peer_no_floor "all requests granted" LIMITS_CLEAR=false HDR_CAP=1
