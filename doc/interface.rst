@@ -282,6 +282,43 @@ later request of another port can be performed at the peer before it.
 DEFER_STATUS shows which port lists hold requests, and DEFERRALS counts the
 deferrals of each class.
 
+Congestion at a peer
+~~~~~~~~~~~~~~~~~~~~
+
+The switch behind the link reaches up to 64 peers, and the block can slow the
+traffic to one congested peer without slowing the rest. CC_CTRL.MODE selects
+off, per class or per peer, and may be changed under traffic. A peer is the
+6-bit field of the destination node that starts at PEER_FIELD.SHIFT, taken
+when the request is queued, so nodes that differ only outside the field share
+a peer.
+
+A response is marked when the far target's queue is over its TGT_CONG
+thresholds or when its request arrived with the congestion-experienced bit
+set. The block always sends that bit clear, and a switch that sets it must
+rewrite the flit CRC (Tartu-LSL Specification, Flits). In per-peer mode a
+mark lowers the rate of the peer the request went to, and each peer has a
+token bucket filled at its rate. A request whose peer is over its bucket is
+deferred to a list of that peer, as a stalled port's requests are deferred to
+a list of their port, and the requests of the same class to other peers keep
+their class's share. In per-class mode a mark lowers the rate of the whole
+class, as before.
+
+Deferral keeps the AXI order here too. A request whose port, ID and direction
+has deferred requests is sent after them, whatever its own peer, so an ID
+that alternates between a congested and a free peer runs at the congested
+peer's pace, while the other IDs of the port go at full rate. The block keeps
+this state per port, direction and ID, with one coarser part shared by the
+IDs whose bits 1:0 XOR 3:2 are equal (after folding an 8-bit ID to four bits
+by XOR). A request of such an ID that is deferred while another ID of its
+group has deferred requests joins that ID's list and may wait for that
+list's peer as well.
+
+When per-peer mode is left, or the scheduler goes to FIFO mode, every
+deferred request is sent in list order. DEFER_STATUS reads nonzero while any
+request is deferred, so software that changes the mode waits for it to read
+0 before it relies on the new mode. CC_PEER_INDEX and CC_PEER_RATE read the
+rate of one peer at a time.
+
 Local errors
 ~~~~~~~~~~~~
 
@@ -364,6 +401,9 @@ Where requests can meet on one address or resource, the outcome is as follows.
    * - a deferred request and requests of other ports
      - order free: requests of other ports can be performed before it
    * - requests of one port, ID and direction, one of them deferred
+     - performed and answered in request order
+   * - requests of one port, ID and direction to different peers, one of
+       them deferred for its peer
      - performed and answered in request order
 
 A read that overlaps a write of the same port and ID is not ordered against it,
