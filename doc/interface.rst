@@ -279,8 +279,8 @@ Deferral keeps the AXI order. Requests of one port, ID and direction are sent
 and answered in request order across a deferral and the return. The order
 between a deferred request and the requests of other ports is free, so a
 later request of another port can be performed at the peer before it.
-DEFER_STATUS shows which port lists hold requests, and DEFERRALS counts the
-deferrals of each class.
+DEFER_STATUS shows which port lists hold requests and whether any peer list
+does (PEER_BUSY), and DEFERRALS counts the deferrals of each class.
 
 Congestion at a peer
 ~~~~~~~~~~~~~~~~~~~~
@@ -307,11 +307,9 @@ Deferral keeps the AXI order here too. A request whose port, ID and direction
 has deferred requests is sent after them, whatever its own peer, so an ID
 that alternates between a congested and a free peer runs at the congested
 peer's pace, while the other IDs of the port go at full rate. The block keeps
-this state per port, direction and ID, with one coarser part shared by the
-IDs whose bits 1:0 XOR 3:2 are equal (after folding an 8-bit ID to four bits
-by XOR). A request of such an ID that is deferred while another ID of its
-group has deferred requests joins that ID's list and may wait for that
-list's peer as well.
+this state per port, direction and ID. At eight ID bits the ID is folded to
+four bits by an XOR of its halves, and the IDs of one fold share the state,
+so one of them can wait behind the deferred requests of another.
 
 When per-peer mode is left, or the scheduler goes to FIFO mode, every
 deferred request is sent in list order. DEFER_STATUS reads nonzero while any
