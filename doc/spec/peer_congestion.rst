@@ -1,9 +1,6 @@
 Per-peer congestion control
 ===========================
 
-Per-peer congestion control is not built yet, and this chapter is its plan as
-reviewed.
-
 Congestion at one peer must slow only the traffic to that peer. The
 per-class controller cannot do that, because a mark from one peer lowers the
 rate of the whole class. We add a second controller with 64 peer entries,
@@ -14,8 +11,10 @@ The parking is done by the deferral engine of port isolation, which we
 extend from eight port lists to 72 lists in the same link RAM. CC_CTRL
 selects off, per class or per peer at run time.
 
-Every flip-flop and area figure in this chapter is an estimate unless a make
-target is named.
+The chapter was written as the plan and reviewed before the RTL, and it has
+been brought up to date with what was built. Where the build differs from the
+plan, the section says so under "As built". Every flip-flop and area figure
+is an estimate unless a make target is named.
 
 Peers
 -----
@@ -825,9 +824,11 @@ that no limited flag is set during the epoch that writes every entry.
 Tests
 -----
 
-None of these tests exists yet. Unit tests join the existing benches. The
-request queue model keeps the 72 lists, the per-ID rows and the
-staged front, and checks every return and move against the rules above.
+Unit tests join the existing benches, and the request queue's peer behaviour
+has a bench of its own (``dv/unit/rq_peer``) that drives only the request
+queue's ports. Its model keeps the 72 lists, the per-ID rows and the staged
+front, and checks every return and move against the rules above. The
+top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
