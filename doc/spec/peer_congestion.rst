@@ -13,8 +13,8 @@ selects off, per class or per peer at run time.
 
 The chapter was written as the plan and reviewed before the RTL, and it has
 been brought up to date with what was built. Where the build differs from the
-plan, the section says so under "As built". Every flip-flop and area figure
-is an estimate unless a make target is named.
+plan, the section As built near the end says how. Every flip-flop and area
+figure is an estimate unless a make target is named.
 
 Peers
 -----
@@ -820,6 +820,80 @@ mode, that the rate stays between MIN_RATE and full rate in per-peer mode,
 that a peer is cut at most once in any WINDOW rounded up to epochs and
 clamped to 1,023, that the sweep visits every entry once in 64 cycles, and
 that no limited flag is set during the epoch that writes every entry.
+
+As built
+--------
+
+The controller, the request queue and the scheduler follow the sections
+above with the differences below. Each was tested by the unit and top-level
+tests of the next section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Difference from the plan
+   * - ``tl_cc_peer``
+     - The sweep stages do not carry the peer number. Each stage takes it from
+       the sweep pointer less its offset, so s1 to s3 hold 2, 43 and 48 bits.
+       The residue is added into the product in s2, and s3 only adds the fill
+       and the charges to the level.
+   * - ``tl_cc_peer``
+     - A bucket gets no fill for an epoch in which it was inactive. A bucket
+       that becomes active starts at level 0 with no residue, and one whose
+       rate returns to full goes to 0. A MIN_RATE above full rate leaves
+       every peer inactive and never limited.
+   * - ``tl_cc_peer``
+     - The epoch that writes every entry is marked by a flag and the sweep
+       pointer at which it ends, so the sweep never jumps. s2 and s3 look at
+       the mode again, so an entry written back in the cycle after per-peer
+       mode is left is already at full rate.
+   * - ``tl_cc``
+     - Marks reach the peer entries through the controller's mark register,
+       one cycle after the tracker gives them. CC_PEER_RATE is valid within
+       64 cycles of a write to CC_PEER_INDEX.
+   * - ``tl_cc_peer``
+     - A 9-bit level cannot leave -256 to 255, so that check is replaced by
+       two that can fail: a charge never raises a level and a fill never
+       lowers it.
+   * - ``tl_tracker``
+     - The class of a response comes from its header, which echoes the
+       request's class. Only the peer is read from the tag table.
+   * - ``tl_sched``
+     - A head to a limited peer that its own port holds at a cap is not
+       deferred for its peer. It stays under the port isolation rules, ages
+       its port and goes to its port list at PORT_WAIT as ``GrantDeferPort``,
+       which review case "a stalled port's read to a limited peer" asks for.
+       A head whose port list is busy without draining is deferred for its
+       port, and a draining port list or ``id_waits`` makes a head wait,
+       before ``id_deferred`` and the peer limit are looked at.
+   * - ``tl_sched``
+     - An expired class's head to a limited peer is granted on the watchdog
+       level only when it is otherwise eligible. While it waits for a tag or
+       room it can still be deferred for its peer.
+   * - ``tl_req_queue``
+     - The refill does not forward appends into its tail compare. An append
+       whose old tail is the entry that leaves goes to the head RAM and drops
+       the refill, and a peer list refill is only made in a cycle without a
+       class pop, so no deferral appends in the compare cycle. The append
+       rule also covers an old tail that leaves in the deferral's grant
+       cycle, which the protocol model showed is needed.
+   * - ``tl_req_queue``
+     - The list to load is picked without the peer limits, and a pick whose
+       list's peer has become limited loads nothing in that cycle while the
+       pointer moves on. A staged front is dropped or loaded by the peer of
+       its list, not by its own peer, so requests that rule 1 put on another
+       peer's list return with that list.
+   * - ``tl_req_queue``
+     - A move appends one cycle after it is decided, and an enqueue that lost
+       its slot gets the next one, so it waits at most three cycles. A port
+       list keeps its drain flag for one more cycle when a refilled front
+       arrives, so the RAM output does not drive the peer limit select.
+       PEER_BUSY rises one cycle after ``port_busy_o``, four cycles after the
+       deferral's grant.
+   * - ``tl_req_queue``
+     - The assertion that the entries of one ID are appended in sequence
+       order is not built, because sequence numbers are per class.
 
 Tests
 -----
