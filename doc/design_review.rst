@@ -548,9 +548,8 @@ chapter, and no RTL, and found the rest. Each fix is in that chapter.
      - critical
      - A front is loaded only when its port can take it, and a peer-list
        front that its port cannot take moves to its port list.
-     - Not covered yet. The loading rule is built and tested for port lists
-       (``tb_isolation_two_stalled``, ``rq_defer``), but peer lists come with
-       per-peer congestion control.
+     - ``tb_isolation_peer_shared``, with the loading rule for port lists in
+       ``tb_isolation_two_stalled`` and ``rq_defer``
    * - A copy engine whose R waits for its own AW fills one header cap with
        deferred reads, and that cap then refuses its next AW. The mirror case
        is a stalled B channel refusing the port's own AR.
@@ -570,7 +569,8 @@ chapter, and no RTL, and found the rest. Each fix is in that chapter.
      - major
      - A head is deferred for its port only after PORT_WAIT cycles, above a
        round trip and the memory latency.
-     - ``tb_drr_shares_one_port``, ``sched_drr_room_mixed`` unchanged
+     - ``tb_drr_shares_one_port`` at the reset caps (a read header cap of
+       128 per port), ``sched_drr_room_mixed`` unchanged
    * - One port alone at the reset caps cannot keep a round trip of reads or
        writes in flight, and caps high enough for that leave the other ports
        nothing behind a stalled port.
@@ -660,8 +660,9 @@ Per-peer congestion control review
 The plan for per-peer congestion control was reviewed twice before any RTL
 was written. The review of the architecture found cases 13 to 17, the first
 five rows below. The second had the detailed plan in the Per-peer congestion
-control chapter and found the rest. Each fix is in that chapter. The feature
-is not built, so none of the tests below exists yet.
+control chapter and found the rest. Each fix is in that chapter, and the
+feature was then built with the tests below (top-level tests carry the
+prefix ``tb_`` in ``dv/tests.list``).
 
 A third review, made after the request queue was built, held the plan for
 clearing an ID's bit against that RTL and found the last eight rows. Its figures come from
@@ -693,7 +694,7 @@ nothing beyond the rows below.
      - In every scheduler and CC mode, heads of an ID with deferred requests
        are deferred behind them or wait, and the returned level keeps
        draining the lists. DEFER_STATUS reads 0 once they are empty.
-     - ``peer_mode_switch`` (planned, not written yet)
+     - ``peer_mode_switch``
    * - Strict priority with groups 0 to 6 busy. P's list holds a class-7
        write ahead of class-0 reads, and returned requests granted through
        their own class leave the reads behind a write that only the watchdog
@@ -702,7 +703,7 @@ nothing beyond the rows below.
      - Returned heads are granted on a level of their own above min rate and
        DRR, from one returned-head register, and charge their deficit only
        as far as zero.
-     - ``peer_strict_low_first`` (planned, not written yet)
+     - ``peer_strict_low_first``
    * - The new state needed about 5,700 flip-flops against 4,930 left, all in
        arrays below the wrappers' macro threshold.
      - major
@@ -710,14 +711,14 @@ nothing beyond the rows below.
        sweep, one returned-head register replaces sixteen, and the unit
        budgets are planned again before the RTL.
      - ``make flops`` with the feature in, under 60,000 and within each
-       unit's budget (planned, not written yet)
+       unit's budget
    * - An ID alternating between two peers was held at the ingress at each
        switch, a round trip with no congestion at all, and a held AW stopped
        the port's whole W channel.
      - major
      - No hold at the ingress. A head whose port, ID and direction has
        deferred requests is deferred behind them.
-     - ``peer_id_alternate`` (planned, not written yet)
+     - ``peer_id_alternate``
    * - A deferral and a completed write append to the 1R1W link RAM in the
        same cycle. With one peer, every request to it was deferred and
        returned, at most one grant every other cycle.
@@ -726,7 +727,7 @@ nothing beyond the rows below.
        head to a free peer is granted directly unless its ID has deferred
        requests.
      - ``rq_peer_append`` with the link RAM port assertion,
-       ``peer_one_congested`` (planned, not written yet)
+       ``peer_one_congested``
    * - A peer list's only entry is loaded, and its refill copies the stale
        link word and returns a free or granted entry again. Or a deferral
        appends behind an entry that leaves in its pop or append cycle and is
@@ -736,28 +737,28 @@ nothing beyond the rows below.
        cycles of appends forwarded. An append whose old tail leaves writes
        the head RAM, and the refill is dropped.
      - ``rq_peer_append`` with loads and moves of a list's only entry, the
-       ownership assertion on (planned, not written yet)
+       ownership assertion on
    * - A read moved from P's list to port list 0 while port 0 holds R low.
        The next read of its ID waits for P's list, which drains, and holds
        its class for every port as long as port 0 stalls.
      - critical
      - A head whose port list is busy without draining is deferred, not kept
        waiting, and is moved behind its ID when staged.
-     - ``peer_moved_port_stall`` (planned, not written yet)
+     - ``peer_moved_port_stall``
    * - A port list whose front goes to a limited peer counts as draining, so
        every read head of that port waits at its class head until the peer
        refills, about 1,300 cycles.
      - major
      - While peer limits are on, a port list drains only when its front's
        peer is not limited.
-     - ``peer_port_list_limited`` (planned, not written yet)
+     - ``peer_port_list_limited``
    * - A peer list whose front's class is over its cap counts as draining,
        and the next head of an ID deferred behind it stops its class until
        the cap admits the front. The picker stages that front again and again.
      - major
      - The class of each peer list's front is kept in flip-flops. Such a list
        does not drain and the picker skips it.
-     - ``peer_capped_front`` (planned, not written yet)
+     - ``peer_capped_front``
    * - IDs 0 to 7 to a marked peer fill all four buckets of a port, so the
        port's reads of IDs 8 to 15 to a free peer run at the marked peer's
        rate.
@@ -765,7 +766,6 @@ nothing beyond the rows below.
      - One bit per port, direction and ID. A head is held by its bucket only
        when its own bit is set.
      - ``peer_two_ratio`` with split IDs on one port, ``rq_peer_id_order``
-       (planned, not written yet)
    * - A class grant in t - 1 and a loaded front of the same port in t both
        take the port's last free lines, and the port ends over its PORT_CAP.
      - major
@@ -773,39 +773,38 @@ nothing beyond the rows below.
        heads, and the load takes the class grant of t - 1 off the port's
        room.
      - ``rq_peer_lists``, ``trk_returned`` with peer lists and
-       ``ReturnWithinLoadCap_A`` on (planned, not written yet)
+       ``ReturnWithinLoadCap_A`` on
    * - A stalled port's read to a limited peer reaches PORT_WAIT and goes to
        the peer's list, since the grant carries no reason. Every later read
        of the port then waits another PORT_WAIT.
      - major
      - A deferral for the port is granted as ``GrantDeferPort`` and goes to
        the port list.
-     - ``sched_port_wait`` in per-peer mode (planned, not written yet)
+     - ``sched_port_wait`` in per-peer mode
    * - MODE set in the first cycle after reset. The sweep reads unwritten
        entries of the peer macro, and a rate above full or an X limited flag
        follows.
      - major
      - The first epoch after reset and after every entry into per-peer mode
        writes every entry, with marks and limits off.
-     - ``cc_peer_aimd`` from random macro contents (planned, not written yet)
+     - ``cc_peer_aimd`` from random macro contents
    * - A WINDOW or PERIOD above 65,472 cycles rounds up to 1,024 epochs,
        which a 10-bit age never reaches.
      - minor
      - The epoch counts are clamped to 1,023.
-     - ``cc_peer_aimd`` at 0xFFFF (planned, not written yet)
+     - ``cc_peer_aimd`` at 0xFFFF
    * - A committed write has no peer for its list entry, because the summary
        RAM and the append pipeline do not carry one.
      - minor
      - Six bits more in the summary RAM and the append pipeline.
-     - ``rq_peer_lists`` with writes (planned, not written yet)
+     - ``rq_peer_lists`` with writes
    * - The wait bound's example took STEP for the reset floor, and the
        controller's registers and the macro area of the budget moves were
        underestimated.
      - minor
      - The example is about 530 cycles at MIN_RATE 64, ``tl_cc`` gets 1,300
        flip-flops and the moves cost 81 um2.
-     - ``peer_strict_low_first``, ``make flops`` per unit (planned, not
-       written yet)
+     - ``peer_strict_low_first``, ``make flops`` per unit
    * - The first plan for clearing an ID's bit kept the hashed buckets and
        cleared the bit at the returned grant of the ID's youngest deferred
        request. IDs 3 and 6 of port 2 share a bucket whose list is 38's.
@@ -821,7 +820,7 @@ nothing beyond the rows below.
        the 372 flip-flops more. ``tb_peer_capped_front`` checks the bucket
        order and must defer r1 with r7's ID instead.
      - ``tb_peer_many_marked_split``, which passed with a trial of the rows,
-       and ``rq_ids_clear`` (planned, not written yet)
+       and ``rq_ids_clear``
    * - The clear is stopped by a deferral "in the grant's cycle or the one
        after". Read as the scheduler's grant (r - 1), a deferral appended in
        r + 1 sets the bit in the cycle of the clear, the clear wins, and the
