@@ -67,6 +67,20 @@ Testbench
      - port isolation with the shared buffer or the write tags full, bursty
        and busy ports, drains, lowered caps, limited classes and a large
        PORT_WAIT
+   * - ``dv/tb/tl_lane_switch.sv``
+     - the switch stage in each direction of the lanes, ahead of the error
+       injection: sets ``ce`` on requests to chosen peers, can send every
+       request to the far endpoint's node, and mends the flit CRC
+   * - ``dv/tb/tl_tb_peer_pkg.sv``
+     - per-peer reference model: AIMD rate of each peer in epochs from the
+       marks seen on the responses, and the bytes a peer may take
+   * - ``dv/tb/tl_tb_tests_peer.svh``
+     - per-peer rates and shares with two and with 64 peers, one congested
+       peer, link down and a width change with peers limited
+   * - ``dv/tb/tl_tb_tests_peer_order.svh``
+     - per-ID order across peers, mode changes, strict priority with a
+       deferred low class, moved and port-list fronts, a capped front and a
+       peer list shared by two ports
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
 quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
@@ -642,6 +656,32 @@ time works. Two plusargs change the link setup:
        holds R with the same traffic. Over 10,000 cycles they must keep 90%
        of their bytes per cycle without the stall at a memory latency of 24
        cycles and 70% at 100 cycles
+
+Per-peer congestion control
+---------------------------
+
+The per-peer tests are listed with what each checks in the Tartu-LSL
+Specification, Per-peer congestion control (Tests), and carry the prefix
+``tb_`` in ``dv/tests.list``. They run in the two-instance bench with the
+lanes' switch stage. For the tests with many peers the switch sends every
+request to the far endpoint's node, so one target serves all 64 peers, and
+the test sets PEER_FIELD.SHIFT and the node field so that the address picks
+the peer. A marked peer is chosen through ``switch_ce_peers``, and the far
+target's thresholds mark as well.
+
+The per-peer model takes its marks from the response headers as the far
+target sends them, seen by the switch on the return direction and delayed to
+the cycle the tracker gets them. It checks each peer's rate read back through
+CC_PEER_INDEX and CC_PEER_RATE, a few epochs after the read, and each peer's
+bytes over a window against its fill, the 4,096-byte cap and four grants of
+overshoot. The order tests check every request at the far memory, exactly
+once and in the order of its port, ID and direction, and take their bounds
+from the specification's formulas, which they print with their inputs.
+
+``tb_peer_many_marked_split`` runs ``peer_many_marked`` with the marked
+peers chosen by halves and then by parity. It shows that an ID whose peer
+recovers is not held behind another ID of its port and direction that is
+still marked.
 
 Grant path unit test
 --------------------
