@@ -182,9 +182,21 @@ Weaknesses
   unacknowledged and no NAK. A lane that corrupts everything we send is kept
   from starting it again only by the peer's receive timeout, which takes the
   link down first while the peer's quiet time is no longer than ours.
-* Per-peer congestion control, the first of the later features of the
-  requirements, is not built. Its plan and its review are in the
-  specification (Per-peer congestion control) and the design review.
+* At eight ID bits the 16 IDs of one folded row share their per-ID deferral
+  state, so an ID can be deferred behind a request of another ID of its row
+  and wait for that request's peer. At four ID bits every ID has its own row.
+* An ID's deferral bit clears one cycle after its last deferred request is
+  granted from the returned-head register, so a head of that ID can be
+  deferred once more in that cycle with nothing ahead of it. That costs one
+  deferral and keeps the order.
+* In ``tb_peer_strict_low_first`` the longest wait of a class, counted from
+  the acceptance of its first read at the ingress, is 4,159 cycles against
+  the target of 4,160. The 64 cycles of the target hold about 20 cycles from
+  acceptance to the class list and 42 from grant to the wire, so the margin
+  of this figure is one cycle.
+* The per-peer controller's unit test reads internal signals of
+  ``tl_cc_peer`` and writes random words into its macro model by hierarchy
+  before reset, so it depends on the generate block names of the RAM wrapper.
 * The reset caps protect four busy ports, so one port alone at the reset caps
   keeps 32 writes of 256 bytes and 80 reads of 64 bytes in flight and reaches
   22.9 bytes per cycle of writes (write data fraction 0.425) and 12.4 of
@@ -222,13 +234,16 @@ Weaknesses
   so new heads of the port can be deferred onto a list that is already
   draining. The deferral model shows the list busy up to 14 cycles for three
   requests against 12 with the flag set at the load.
-* ``tl_sched.sv`` has grown past the split size of the house rules with the
-  returned and deferral levels (887 lines, most of them logic). The deferral
-  choice and the stall ages are in ``tl_sched_defer``, but the grant levels,
-  the holds and the round end still want a submodule of their own.
-* Three of the new modules (``tl_req_queue_defer``, ``tl_req_queue_lists`` and
-  ``tl_fit_check``) have control mutants only, because the draw script finds no
-  line in them that it classes as datapath.
+* Three files are past the split size of the house rules: ``tl_sched.sv``
+  (789 lines after the DRR round and deficits moved to ``tl_sched_drr``),
+  ``tl_req_queue.sv`` (about 940) and ``tl_req_queue_defer.sv`` (about 720).
+  The grant levels and holds of the scheduler, and the deferral choice and
+  the return of the request queue, still want submodules of their own.
+* Three of the port isolation modules (``tl_req_queue_defer``,
+  ``tl_req_queue_lists`` and ``tl_fit_check``) have control mutants only from
+  the draw script, which finds no line in them that it classes as datapath.
+  The per-peer mutants add hand-written datapath faults to the deferral
+  module's list choice.
 * The room check of each tracker port counts the line handed out in the same
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving
@@ -258,9 +273,6 @@ Weaknesses
   synthesis with the grant arriving at 1,554 ps showed for the request queue,
   the tracker and the watchdog. The default shares have not been checked
   against the other neighbouring units' real paths.
-* The scheduler's round robins are written out inside ``tl_sched`` to shorten
-  the grant path, and they do not carry the one-hot and only-requester
-  assertions of the common arbiter.
 * The ready half of ``NoReadWhileDraining_A`` in the flit packer cannot fail,
   because the ready it checks is derived from the same draining flag. Some ports
   of the split target and packer modules exist only for their assertions.
