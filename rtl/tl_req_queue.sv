@@ -617,50 +617,52 @@ module tl_req_queue
   axi_id_t defer_rec_id;
   dir_e defer_rec_dir;
   defer_list_t defer_rec_list;
+  rq_entry_t defer_rec_entry;
   logic [NumDeferLists-1:0] list_drains;
   logic [NumPortLists-1:0] port_stuck;
 
   tl_req_queue_defer u_defer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .running_i       (running),
-      .grant_i         (pop_i),
-      .pop_fire_i      (class_pop),
-      .pop_kind_i      (pop_kind_q),
-      .pop_entry_i     (pop_entry),
-      .pop_info_i      (pop_info),
-      .pop_cls_i       (class_t'(pop_list_q >> 1)),
-      .pop_dir_i       (dir_e'(pop_list_q[0])),
-      .class_grant_i   (class_grant_q),
-      .choose_held_i   (choose_held),
-      .choose_list_i   (choose_list),
-      .port_room_i     (port_room_i),
-      .class_limited_i (class_limited_i),
-      .peer_limited_i  (peer_limited_i),
-      .peer_limits_on_i(peer_limits_on_i),
-      .append_waiting_i(append2_q.valid),
-      .slot_taken_o    (slot_taken),
-      .defer_rec_o     (defer_rec),
-      .defer_rec_port_o(defer_rec_port),
-      .defer_rec_id_o  (defer_rec_id),
-      .defer_rec_dir_o (defer_rec_dir),
-      .defer_rec_list_o(defer_rec_list),
-      .defer_wr_en_o   (defer_wr_en),
-      .defer_wr_addr_o (defer_wr_addr),
-      .defer_wr_link_o (defer_wr_link),
-      .defer_rd_en_o   (defer_rd_en),
-      .defer_rd_addr_o (defer_rd_addr),
-      .class_rd_en_i   (class_rd_en),
-      .link_rd_i       (link_rd),
-      .ret_head_o      (ret_head_o),
-      .ret_if_kept_o   (ret_if_kept_o),
-      .ret_entry_o     (ret_entry),
-      .port_busy_o     (port_busy_o),
-      .port_drain_o    (port_drain_o),
-      .list_drains_o   (list_drains),
-      .port_stuck_o    (port_stuck),
-      .refill_req_o    (refill_req_o),
-      .defer_status_o  (defer_status_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .running_i        (running),
+      .grant_i          (pop_i),
+      .pop_fire_i       (class_pop),
+      .pop_kind_i       (pop_kind_q),
+      .pop_entry_i      (pop_entry),
+      .pop_info_i       (pop_info),
+      .pop_cls_i        (class_t'(pop_list_q >> 1)),
+      .pop_dir_i        (dir_e'(pop_list_q[0])),
+      .class_grant_i    (class_grant_q),
+      .choose_held_i    (choose_held),
+      .choose_list_i    (choose_list),
+      .port_room_i      (port_room_i),
+      .class_limited_i  (class_limited_i),
+      .peer_limited_i   (peer_limited_i),
+      .peer_limits_on_i (peer_limits_on_i),
+      .append_waiting_i (append2_q.valid),
+      .slot_taken_o     (slot_taken),
+      .defer_rec_o      (defer_rec),
+      .defer_rec_port_o (defer_rec_port),
+      .defer_rec_id_o   (defer_rec_id),
+      .defer_rec_dir_o  (defer_rec_dir),
+      .defer_rec_list_o (defer_rec_list),
+      .defer_rec_entry_o(defer_rec_entry),
+      .defer_wr_en_o    (defer_wr_en),
+      .defer_wr_addr_o  (defer_wr_addr),
+      .defer_wr_link_o  (defer_wr_link),
+      .defer_rd_en_o    (defer_rd_en),
+      .defer_rd_addr_o  (defer_rd_addr),
+      .class_rd_en_i    (class_rd_en),
+      .link_rd_i        (link_rd),
+      .ret_head_o       (ret_head_o),
+      .ret_if_kept_o    (ret_if_kept_o),
+      .ret_entry_o      (ret_entry),
+      .port_busy_o      (port_busy_o),
+      .port_drain_o     (port_drain_o),
+      .list_drains_o    (list_drains),
+      .port_stuck_o     (port_stuck),
+      .refill_req_o     (refill_req_o),
+      .defer_status_o   (defer_status_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -668,7 +670,7 @@ module tl_req_queue
   // ---------------------------------------------------------------------------------------------
 
   // The list of a deferral is chosen in its pop cycle and recorded at its append. A returned
-  // grant is counted in its pop cycle.
+  // grant reads its row in its pop cycle.
   logic any_deferred;
 
   tl_req_queue_ids u_ids (
@@ -679,10 +681,12 @@ module tl_req_queue
       .defer_dir_i   (defer_rec_dir),
       .defer_id_i    (defer_rec_id),
       .defer_list_i  (defer_rec_list),
+      .defer_entry_i (defer_rec_entry),
       .return_i      (hdr_pop && pop_kind_q == GrantReturn),
       .return_port_i (ret_pop_port_q),
       .return_dir_i  (ret_pop_dir_q),
       .return_id_i   (ret_pop_id_q),
+      .return_entry_i(ret_pop_entry_q),
       .choose_port_i (pop_info.summary.port),
       .choose_dir_i  (dir_e'(pop_list_q[0])),
       .choose_id_i   (pop_info.summary.id),
@@ -872,63 +876,65 @@ module tl_req_queue
              class_grant_q.lines_m1 == pop_info.summary.lines_m1 &&
              class_grant_q.dir == dir_e'(pop_list_q[0]))
 
-  // A bucket's count is the number of its entries on the deferred lists and in the register,
-  // and an ID with any entry there has its bit set. Entries per list, for the refill check.
-  localparam int BucketCountWidth = RqEntryWidth + 1;
-  int bucket_count[NumPorts][2][4];
+  // An ID with any entry on a list, staged, moving or in the register has its bit set, and a
+  // set bit has such an entry or a returned grant of its row in the cycle before. Entries per
+  // list, for the refill check.
   logic [NumPorts-1:0][1:0][15:0] id_present;
+  logic [NumPorts-1:0][1:0][15:0] id_returned_q;
   int list_count[NumDeferLists];
-  logic off_bucket_list;
+  logic off_id_list;
 
   always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int d = 0; d < 2; d++) begin
-        for (int h = 0; h < 4; h++) bucket_count[p][d][h] = 0;
-      end
-    end
     for (int l = 0; l < NumDeferLists; l++) list_count[l] = 0;
     id_present = '0;
-    off_bucket_list = 1'b0;
+    off_id_list = 1'b0;
     for (int e = 0; e < RqEntries; e++) begin
-      logic [3:0] fold;
-      int bucket_list;
-      fold = shadow_fold_q[e];
-      bucket_list = OwnerDefer +
-          int'(u_ids.list_q[shadow_port_q[e]][shadow_dir_q[e]][fold[1:0] ^ fold[3:2]]);
-      if (owner_q[e] >= OwnerDefer && owner_q[e] < OwnerReturned && owner_q[e] != bucket_list &&
+      int id_list;
+      id_list = OwnerDefer +
+          int'(u_ids.list_q[shadow_port_q[e]][shadow_dir_q[e]][shadow_fold_q[e]]);
+      if (owner_q[e] >= OwnerDefer && owner_q[e] < OwnerReturned && owner_q[e] != id_list &&
           owner_q[e] != OwnerDefer + int'(port_list_index(shadow_port_q[e], dir_e'(shadow_dir_q[e])))) begin
-        off_bucket_list = 1'b1;
+        off_id_list = 1'b1;
       end
       if (owner_q[e] >= OwnerDefer && owner_q[e] != OwnerAppending) begin
-        bucket_count[shadow_port_q[e]][shadow_dir_q[e]][fold[1:0] ^ fold[3:2]]++;
-        id_present[shadow_port_q[e]][shadow_dir_q[e]][fold] = 1'b1;
+        id_present[shadow_port_q[e]][shadow_dir_q[e]][shadow_fold_q[e]] = 1'b1;
         if (owner_q[e] < OwnerReturned) list_count[owner_q[e] - OwnerDefer]++;
       end
     end
   end
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_bucket_port
-    for (genvar d = 0; d < 2; d++) begin : g_bucket_dir
-      for (genvar h = 0; h < 4; h++) begin : g_bucket
-        `TL_ASSERT(BucketCount_A,
-                   u_ids.count_q[p][d][h] == BucketCountWidth'(bucket_count[p][d][h]))
-      end
-      for (genvar f = 0; f < 16; f++) begin : g_id_bit
-        `TL_ASSERT(IdBitSet_A, id_present[p][d][f] |-> u_ids.bits_q[p][d][f])
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_returned_q <= '0;
+    end else begin
+      id_returned_q <= '0;
+      if (hdr_pop && pop_kind_q == GrantReturn) begin
+        id_returned_q[shadow_port_q[ret_pop_entry_q]][shadow_dir_q[ret_pop_entry_q]]
+            [shadow_fold_q[ret_pop_entry_q]] <= 1'b1;
       end
     end
   end
 
-  // Every deferred entry is on its bucket's list or has gone ahead of it to its port list
-  `TL_ASSERT(OnBucketList_A, !off_bucket_list)
+  `TL_ASSERT(IdBitSet_A, (id_present & ~u_ids.bits_q) == '0)
+  `TL_ASSERT(IdBitExact_A, (u_ids.bits_q & ~(id_present | id_returned_q)) == '0)
+
+  // Only a deferral's append writes the youngest entry of a row, never a move
+  `TL_ASSERT(YoungestByDeferral_A, u_ids.u_youngest.wr_en_i |->
+             defer_append && !move_append && u_ids.u_youngest.wr_data_i == defer_append_entry &&
+             owner_q[defer_append_entry] == OwnerAppending)
+
+  // Every deferred entry is on its ID's list or has gone ahead of it to its port list
+  `TL_ASSERT(OnIdList_A, !off_id_list)
 
   // A refill that writes a front finds its list holding entries, so it never took the link word
   // of the list's tail
   `TL_ASSERT(RefillNotTail_A, u_defer.u_peer.refill_write |->
              list_count[int'(peer_list_index(u_defer.u_peer.refill_peer_q))] != 0)
 
-  // A bucket with a count has its requests on a list or in the register
-  `TL_ASSERT(DeferredSomewhere_A, any_deferred && !(hdr_pop && pop_kind_q == GrantReturn) |->
+  // A set bit has its requests on a list or in the register, except in the cycle after its last
+  // returned grant
+  `TL_ASSERT(DeferredSomewhere_A, any_deferred && !(hdr_pop && pop_kind_q == GrantReturn) &&
+             id_returned_q == '0 |->
              u_defer.pl_busy_q != '0 || u_defer.u_peer.nonempty_q != '0 || u_defer.stage_valid ||
              ret_head_o.head.valid)
 

@@ -1,5 +1,5 @@
 // Deferred lists and the returned-head register. A deferred class head goes to the list of its
-// ID's bucket, to its port list or to its peer's list, decided in its pop cycle, and is appended
+// ID's row, to its port list or to its peer's list, decided in its pop cycle, and is appended
 // in the cycle after. The eight port lists keep their heads in flip-flops, the 64 peer lists
 // offer one staged front at a time. An empty register is loaded round robin over the 72 lists,
 // and a staged front that its port list or its port would hold back is moved to the port list.
@@ -28,7 +28,7 @@ module tl_req_queue_defer
     // Class grant of the cycle before
     input class_grant_t class_grant_i,
 
-    // Bucket of the popped head
+    // Row of the popped head
     input logic        choose_held_i,
     input defer_list_t choose_list_i,
 
@@ -48,6 +48,7 @@ module tl_req_queue_defer
     output axi_id_t     defer_rec_id_o,
     output dir_e        defer_rec_dir_o,
     output defer_list_t defer_rec_list_o,
+    output rq_entry_t   defer_rec_entry_o,
 
     // Link RAM
     output logic      defer_wr_en_o,
@@ -227,6 +228,7 @@ module tl_req_queue_defer
   assign defer_rec_id_o   = app_front_q.info.summary.id;
   assign defer_rec_dir_o  = app_front_q.dir;
   assign defer_rec_list_o = app_list_q;
+  assign defer_rec_entry_o = app_front_q.entry;
 
   // ---------------------------------------------------------------------------------------------
   // Staged front of the peer lists

@@ -1,8 +1,7 @@
-// Per-ID deferral state of the request queue. We count the deferred requests of 32 buckets
-// (port, direction and a 2-bit hash of the ID) with the list of each bucket's youngest
-// deferral, and keep one bit per port, direction and folded ID that stays set while its bucket
-// has anything deferred. The list choice at a pop reads the buckets with this cycle's events
-// forwarded, and the head flags are registered from the state after this cycle's events.
+// Per-ID deferral state of the request queue. We keep one row per port, direction and folded ID
+// with a bit that is set while the row has deferred requests and the list of its youngest
+// deferral, and the entry of that deferral in a register-file macro. A returned grant reads its
+// row, and when the word still names the returned entry one cycle later, the bit is cleared.
 
 `include "tl_assert.svh"
 
@@ -17,11 +16,13 @@ module tl_req_queue_ids
     input dir_e        defer_dir_i,
     input axi_id_t     defer_id_i,
     input defer_list_t defer_list_i,
+    input rq_entry_t   defer_entry_i,
 
-    input logic    return_i,
-    input port_t   return_port_i,
-    input dir_e    return_dir_i,
-    input axi_id_t return_id_i,
+    input logic      return_i,
+    input port_t     return_port_i,
+    input dir_e      return_dir_i,
+    input axi_id_t   return_id_i,
+    input rq_entry_t return_entry_i,
 
     input  port_t       choose_port_i,
     input  dir_e        choose_dir_i,
@@ -46,15 +47,14 @@ module tl_req_queue_ids
 
   localparam int unsigned FoldWidth = 4;
   localparam int unsigned NumFolds = 1 << FoldWidth;
-  localparam int unsigned HashWidth = 2;
-  localparam int unsigned NumHashes = 1 << HashWidth;
-  localparam int unsigned CountWidth = RqEntryWidth + 1;
+  localparam int unsigned RowWidth = PortWidth + 1 + FoldWidth;
+  localparam int unsigned NumRows = 1 << RowWidth;
 
   typedef logic [FoldWidth-1:0] fold_t;
-  typedef logic [HashWidth-1:0] hash_t;
-  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [RowWidth-1:0] row_t;
 
   `TL_ASSERT_INIT(IdFitsFold_A, MaxAxiIdWidth <= 2 * FoldWidth)
+  `TL_ASSERT_INIT(RowsCoverPorts_A, NumRows == NumPorts * 2 * NumFolds)
 
   function automatic fold_t id_fold(axi_id_t id);
     logic [2*FoldWidth-1:0] wide;
@@ -62,163 +62,183 @@ module tl_req_queue_ids
     return wide[FoldWidth-1:0] ^ wide[2*FoldWidth-1:FoldWidth];
   endfunction
 
-  function automatic hash_t fold_hash(fold_t fold);
-    return fold[1:0] ^ fold[3:2];
+  function automatic row_t row_of(port_t port, dir_e dir, axi_id_t id);
+    return {port, dir, id_fold(id)};
   endfunction
 
-  count_t [NumPorts-1:0][1:0][NumHashes-1:0] count_q;
-  count_t [NumPorts-1:0][1:0][NumHashes-1:0] count_d;
-  defer_list_t [NumPorts-1:0][1:0][NumHashes-1:0] list_q;
-  defer_list_t [NumPorts-1:0][1:0][NumHashes-1:0] list_d;
   logic [NumPorts-1:0][1:0][NumFolds-1:0] bits_q;
   logic [NumPorts-1:0][1:0][NumFolds-1:0] bits_d;
+  defer_list_t [NumPorts-1:0][1:0][NumFolds-1:0] list_q;
+  defer_list_t [NumPorts-1:0][1:0][NumFolds-1:0] list_d;
 
   head_flags_t [NumClasses-1:0][1:0] flags_q;
   head_flags_t [NumClasses-1:0][1:0] flags_d;
   head_flags_t [NumClasses-1:0][1:0] flags_next_q;
   head_flags_t [NumClasses-1:0][1:0] flags_next_d;
 
-  fold_t defer_fold;
-  fold_t return_fold;
-  hash_t defer_hash;
-  hash_t return_hash;
-  hash_t choose_hash;
+  row_t defer_row;
+  row_t return_row;
+  row_t choose_row;
+  logic [NumRows-1:0] defer_hit;
 
-  logic [NumPorts-1:0][1:0][NumHashes-1:0] defer_hit;
-  logic [NumPorts-1:0][1:0][NumHashes-1:0] return_hit;
-  logic [NumPorts-1:0][1:0][NumHashes-1:0] held_q;
-  logic [NumPorts-1:0][1:0][NumHashes-1:0] last_q;
-  logic [NumPorts-1:0][1:0][NumHashes-1:0] emptied;
-  logic [NumPorts-1:0][1:0][NumHashes-1:0] drains;
-  logic [NumPorts-1:0][1:0][NumFolds-1:0] waits;
-  logic [NumPorts-1:0][1:0][NumFolds-1:0] deferred;
-  logic defer_list_drains;
-  logic [(1 << DeferListWidth)-1:0] drains_padded;
+  assign defer_row  = row_of(defer_port_i, defer_dir_i, defer_id_i);
+  assign return_row = row_of(return_port_i, return_dir_i, return_id_i);
+  assign choose_row = row_of(choose_port_i, choose_dir_i, choose_id_i);
 
-  assign defer_fold  = id_fold(defer_id_i);
-  assign return_fold = id_fold(return_id_i);
-  assign defer_hash  = fold_hash(defer_fold);
-  assign return_hash = fold_hash(return_fold);
-  assign choose_hash = fold_hash(id_fold(choose_id_i));
-
-  // Bucket events
   always_comb begin
     defer_hit = '0;
-    return_hit = '0;
-    defer_hit[defer_port_i][defer_dir_i][defer_hash] = defer_i;
-    return_hit[return_port_i][return_dir_i][return_hash] = return_i;
+    defer_hit[defer_row] = defer_i;
+  end
 
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      for (int unsigned dir = 0; dir < 2; dir++) begin
-        for (int unsigned hash = 0; hash < NumHashes; hash++) begin
-          held_q[port][dir][hash] = count_q[port][dir][hash] != '0;
-          last_q[port][dir][hash] = count_q[port][dir][hash] == count_t'(1);
-          emptied[port][dir][hash] = return_hit[port][dir][hash] && !defer_hit[port][dir][hash]
-              && last_q[port][dir][hash];
+  // ---------------------------------------------------------------------------------------------
+  // Youngest deferred entry per row
+  // ---------------------------------------------------------------------------------------------
 
-          count_d[port][dir][hash] = count_q[port][dir][hash];
-          if (defer_hit[port][dir][hash] && !return_hit[port][dir][hash]) begin
-            count_d[port][dir][hash] = count_q[port][dir][hash] + 1'b1;
-          end else if (return_hit[port][dir][hash] && !defer_hit[port][dir][hash]) begin
-            count_d[port][dir][hash] = count_q[port][dir][hash] - 1'b1;
-          end
-          list_d[port][dir][hash] = defer_hit[port][dir][hash] ? defer_list_i :
-              list_q[port][dir][hash];
-        end
-      end
+  // Moves, drops and loads never write here. A moved front is older than the requests behind it,
+  // and naming it would clear the bit while they are still deferred.
+  rq_entry_t youngest_rd;
+
+  tl_ram_1r1w #(
+      .Width     (RqEntryWidth),
+      .Depth     (NumRows),
+      .ForceMacro(1'b1)
+  ) u_youngest (
+      .clk_i    (clk_i),
+      .wr_en_i  (defer_i),
+      .wr_addr_i(defer_row),
+      .wr_data_i(defer_entry_i),
+      .rd_en_i  (return_i),
+      .rd_addr_i(return_row),
+      .rd_data_o(youngest_rd)
+  );
+
+  // Returned grant of the cycle before
+  logic      cleared_valid_q;
+  row_t      cleared_row_q;
+  rq_entry_t cleared_entry_q;
+  logic      cleared_kept_q;
+  logic      clear_allowed;
+  logic      clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cleared_valid_q <= 1'b0;
+      cleared_kept_q  <= 1'b0;
+    end else begin
+      cleared_valid_q <= return_i;
+      cleared_kept_q  <= defer_i && defer_row == return_row;
     end
   end
 
-  // Per-ID bits
+  always_ff @(posedge clk_i) begin
+    if (return_i) begin
+      cleared_row_q   <= return_row;
+      cleared_entry_q <= return_entry_i;
+    end
+  end
+
+  // A deferral of the row in the read cycle leaves the old word in the RAM output, and one in
+  // this cycle sets the bit again, so either keeps it. The RAM output only comes in at the end.
+  assign clear_allowed = cleared_valid_q && !cleared_kept_q &&
+      !(defer_i && defer_row == cleared_row_q);
+  assign clear = clear_allowed && youngest_rd == cleared_entry_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Bits and lists
+  // ---------------------------------------------------------------------------------------------
+
   always_comb begin
     bits_d = bits_q;
-    if (defer_i) begin
-      bits_d[defer_port_i][defer_dir_i][defer_fold] = 1'b1;
+    list_d = list_q;
+    if (clear) begin
+      bits_d[cleared_row_q[RowWidth-1-:PortWidth]][cleared_row_q[FoldWidth]]
+          [cleared_row_q[FoldWidth-1:0]] = 1'b0;
     end
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      for (int unsigned dir = 0; dir < 2; dir++) begin
-        for (int unsigned fold = 0; fold < NumFolds; fold++) begin
-          if (emptied[port][dir][fold_hash(fold_t'(fold))]) begin
-            bits_d[port][dir][fold] = 1'b0;
-          end
-        end
-      end
+    if (defer_i) begin
+      bits_d[defer_port_i][defer_dir_i][id_fold(defer_id_i)] = 1'b1;
+      list_d[defer_port_i][defer_dir_i][id_fold(defer_id_i)] = defer_list_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      list_q  <= '0;
-      bits_q  <= '0;
+      bits_q <= '0;
+      list_q <= '0;
     end else begin
-      count_q <= count_d;
-      list_q  <= list_d;
-      bits_q  <= bits_d;
+      bits_q <= bits_d;
+      list_q <= list_d;
     end
   end
 
-  // List choice at the pop
+  // List choice at the pop. This cycle's deferral is forwarded, its clear is not, so at worst one
+  // more deferral goes to the list the row has just left.
   always_comb begin
-    choose_held_o = held_q[choose_port_i][choose_dir_i][choose_hash];
-    choose_list_o = list_q[choose_port_i][choose_dir_i][choose_hash];
-    if (emptied[choose_port_i][choose_dir_i][choose_hash]) begin
-      choose_held_o = 1'b0;
-    end
-    if (defer_hit[choose_port_i][choose_dir_i][choose_hash]) begin
+    choose_held_o = bits_q[choose_port_i][choose_dir_i][id_fold(choose_id_i)];
+    choose_list_o = list_q[choose_port_i][choose_dir_i][id_fold(choose_id_i)];
+    if (defer_hit[choose_row]) begin
       choose_held_o = 1'b1;
       choose_list_o = defer_list_i;
     end
   end
 
-  assign any_deferred_o = held_q != '0;
+  assign any_deferred_o = bits_q != '0;
 
-  // Waiting and deferred state per ID
-  //
-  // We work both out for every port, direction and folded ID before the heads look them up, so
-  // the path from an offered head to its flag register is one select. The list lookup of a
-  // bucket uses the registered list, and only this cycle's deferral brings in its own.
+  // ---------------------------------------------------------------------------------------------
+  // Waiting and deferred state per row
+  // ---------------------------------------------------------------------------------------------
+
+  // We work both out for every row before the heads look them up, so the path from an offered
+  // head to its flag register is one select and the clear of its row. The list lookup of a row
+  // uses the registered list, and only this cycle's deferral brings in its own.
   // List numbers past the last list never occur, and the padding keeps every index in range
+  logic [(1 << DeferListWidth)-1:0] drains_padded;
+  logic defer_list_drains;
+  logic [NumPorts-1:0][1:0][NumFolds-1:0] held;
+  logic [NumPorts-1:0][1:0][NumFolds-1:0] drains;
+  logic [NumPorts-1:0][1:0][NumFolds-1:0] waits;
+  logic [NumPorts-1:0][1:0][NumFolds-1:0] deferred;
+
   assign drains_padded = (1 << DeferListWidth)'(list_drains_i);
   assign defer_list_drains = drains_padded[defer_list_i];
+  assign held = bits_q | defer_hit;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned dir = 0; dir < 2; dir++) begin
-        for (int unsigned hash = 0; hash < NumHashes; hash++) begin
-          drains[port][dir][hash] = defer_hit[port][dir][hash] ? defer_list_drains :
-              drains_padded[list_q[port][dir][hash]];
-        end
         for (int unsigned fold = 0; fold < NumFolds; fold++) begin
-          waits[port][dir][fold] = bits_d[port][dir][fold] &&
-              drains[port][dir][fold_hash(fold_t'(fold))] && !port_stuck_i[2*port+dir];
-          deferred[port][dir][fold] = bits_d[port][dir][fold] && !waits[port][dir][fold];
+          drains[port][dir][fold] = defer_hit[{port_t'(port), dir[0], fold_t'(fold)}] ?
+              defer_list_drains : drains_padded[list_q[port][dir][fold]];
+          waits[port][dir][fold] = held[port][dir][fold] && drains[port][dir][fold] &&
+              !port_stuck_i[2*port+dir];
+          deferred[port][dir][fold] = held[port][dir][fold] && !waits[port][dir][fold];
         end
       end
     end
   end
 
   // Head flags
+  function automatic head_flags_t head_flags(logic valid, port_t port, int unsigned dir,
+                                             axi_id_t id, peer_t peer);
+    head_flags_t flags;
+    logic cleared;
+    flags = '0;
+    cleared = clear && cleared_row_q == row_of(port, dir_e'(dir), id);
+    if (valid) begin
+      flags.peer_limited = peer_limited_i[peer];
+      flags.id_waits = waits[port][dir][id_fold(id)] && !cleared;
+      flags.id_deferred = deferred[port][dir][id_fold(id)] && !cleared;
+    end
+    return flags;
+  endfunction
+
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < 2; dir++) begin
-        flags_d[cls][dir] = '0;
-        if (offer_i[cls][dir].valid) begin
-          flags_d[cls][dir].peer_limited = peer_limited_i[offer_i[cls][dir].peer];
-          flags_d[cls][dir].id_waits =
-              waits[offer_i[cls][dir].port][dir][id_fold(offer_i[cls][dir].id)];
-          flags_d[cls][dir].id_deferred =
-              deferred[offer_i[cls][dir].port][dir][id_fold(offer_i[cls][dir].id)];
-        end
-
-        flags_next_d[cls][dir] = '0;
-        if (offer_next_i[cls][dir].valid) begin
-          flags_next_d[cls][dir].peer_limited = peer_limited_i[offer_next_i[cls][dir].peer];
-          flags_next_d[cls][dir].id_waits =
-              waits[offer_next_i[cls][dir].port][dir][id_fold(offer_next_i[cls][dir].id)];
-          flags_next_d[cls][dir].id_deferred =
-              deferred[offer_next_i[cls][dir].port][dir][id_fold(offer_next_i[cls][dir].id)];
-        end
+        flags_d[cls][dir] = head_flags(offer_i[cls][dir].valid, offer_i[cls][dir].port, dir,
+                                       offer_i[cls][dir].id, offer_i[cls][dir].peer);
+        flags_next_d[cls][dir] = head_flags(offer_next_i[cls][dir].valid,
+                                            offer_next_i[cls][dir].port, dir,
+                                            offer_next_i[cls][dir].id, offer_next_i[cls][dir].peer);
       end
     end
   end
@@ -236,20 +256,26 @@ module tl_req_queue_ids
   assign flags_o = flags_q;
   assign flags_next_o = flags_next_q;
 
+  // ---------------------------------------------------------------------------------------------
   // Assertions
-  `TL_ASSERT(ReturnNotAtZero_A, return_i |-> held_q[return_port_i][return_dir_i][return_hash])
-  `TL_ASSERT(DeferNotAtFull_A,
-             defer_i && !return_hit[defer_port_i][defer_dir_i][defer_hash] |->
-                 count_q[defer_port_i][defer_dir_i][defer_hash] < count_t'(RqEntries))
-  `TL_ASSERT(AnyDeferredMatches_A, any_deferred_o == (count_q != '0))
+  // ---------------------------------------------------------------------------------------------
 
-  for (genvar port = 0; port < NumPorts; port++) begin : gen_port_assert
-    for (genvar dir = 0; dir < 2; dir++) begin : gen_dir_assert
-      for (genvar fold = 0; fold < NumFolds; fold++) begin : gen_fold_assert
-        `TL_ASSERT(BitImpliesCount_A,
-                   bits_q[port][dir][fold] |-> held_q[port][dir][fold_hash(fold_t'(fold))])
-      end
+`ifndef SYNTHESIS
+  // Rows written since reset, for the checks only
+  logic [NumRows-1:0] written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (defer_i) begin
+      written_q[defer_row] <= 1'b1;
     end
   end
+
+  `TL_ASSERT(ReturnWhileSet_A,
+             return_i |-> bits_q[return_port_i][return_dir_i][id_fold(return_id_i)])
+  `TL_ASSERT(ReturnRowWritten_A, return_i |-> written_q[return_row])
+  `TL_ASSERT_KNOWN(YoungestKnown_A, cleared_valid_q ? youngest_rd : '0)
+`endif
 
 endmodule

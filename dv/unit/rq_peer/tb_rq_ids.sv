@@ -1,11 +1,11 @@
-// Per-ID deferral state of the request queue against a model of its buckets and bits
+// Per-ID rows of the request queue against a model of their deferred requests
 
 module tb_rq_ids;
   import tl_pkg::*;
 
-  localparam int unsigned NumHashes = 4;
   localparam int unsigned NumFolds = 16;
-  localparam int unsigned CountMax = RqEntries;
+  localparam int unsigned NumRows = NumPorts * 2 * NumFolds;
+  localparam int unsigned ReturnDelayMin = 3;
   localparam int unsigned CoverMin = 20;
 
   logic clk;
@@ -16,10 +16,12 @@ module tb_rq_ids;
   dir_e defer_dir;
   axi_id_t defer_id;
   defer_list_t defer_list;
+  rq_entry_t defer_entry;
   logic ret;
   port_t return_port;
   dir_e return_dir;
   axi_id_t return_id;
+  rq_entry_t return_entry;
   port_t choose_port;
   dir_e choose_dir;
   axi_id_t choose_id;
@@ -42,10 +44,12 @@ module tb_rq_ids;
       .defer_dir_i   (defer_dir),
       .defer_id_i    (defer_id),
       .defer_list_i  (defer_list),
+      .defer_entry_i (defer_entry),
       .return_i      (ret),
       .return_port_i (return_port),
       .return_dir_i  (return_dir),
       .return_id_i   (return_id),
+      .return_entry_i(return_entry),
       .choose_port_i (choose_port),
       .choose_dir_i  (choose_dir),
       .choose_id_i   (choose_id),
@@ -70,13 +74,28 @@ module tb_rq_ids;
   // Model
   // ---------------------------------------------------------------------------------------------
 
+  typedef struct {
+    rq_entry_t entry;
+    axi_id_t id;
+    int unsigned cycle;
+  } deferred_t;
+
   int unsigned cycle;
   int unsigned errors;
 
-  int count[NumPorts][2][NumHashes];
-  int list_of[NumPorts][2][NumHashes];
-  bit id_bit[NumPorts][2][NumFolds];
-  axi_id_t queued[NumPorts][2][NumHashes][$];
+  // Deferred requests of each row in deferral order, and the row's list
+  deferred_t queued[NumRows][$];
+  int list_of[NumRows];
+  bit returned_before[NumRows];
+  rq_entry_t free_entries[$];
+  int unsigned entry_pool;
+
+  // Last returned grant of a row's youngest request and last deferral, for the coverage of the
+  // clear against deferrals next to it
+  int last_youngest_return[NumRows];
+  int last_defer[NumRows];
+  int freed_at[RqEntries];
+  int freed_row[RqEntries];
 
   head_flags_t [NumClasses-1:0][1:0] expect_flags;
   head_flags_t [NumClasses-1:0][1:0] expect_flags_next;
@@ -86,63 +105,89 @@ module tb_rq_ids;
   int unsigned seen_deferred;
   int unsigned seen_limited;
   int unsigned seen_stuck;
-  int unsigned seen_net;
-  int unsigned seen_emptied;
-  int unsigned seen_full;
+  int unsigned seen_cleared;
+  int unsigned seen_kept_by_defer[4];
+  int unsigned seen_fold_pair;
+  int unsigned seen_reused;
   int unsigned seen_choose_new;
-  int unsigned seen_choose_emptied;
+  int unsigned seen_choose_stale;
   int unsigned seen_bit_new;
-  int unsigned seen_bit_cleared;
   int unsigned seen_list_new;
 
   function automatic int fold_of(axi_id_t id);
     return int'(id[3:0]) ^ int'(id[7:4]);
   endfunction
 
-  function automatic int hash_of(axi_id_t id);
-    int fold = fold_of(id);
-    return (fold % 4) ^ (fold / 4);
+  function automatic int row_of(int port, int dir, axi_id_t id);
+    return (port * 2 + dir) * NumFolds + fold_of(id);
+  endfunction
+
+  function automatic bit model_bit(int row);
+    return queued[row].size() != 0 || returned_before[row];
   endfunction
 
   function automatic void model_reset();
-    foreach (count[p, d, h]) begin
-      count[p][d][h] = 0;
-      list_of[p][d][h] = 0;
-      queued[p][d][h].delete();
+    for (int row = 0; row < NumRows; row++) begin
+      queued[row].delete();
+      list_of[row] = 0;
+      returned_before[row] = 1'b0;
+      last_youngest_return[row] = -100;
+      last_defer[row] = -100;
     end
-    foreach (id_bit[p, d, f]) id_bit[p][d][f] = 1'b0;
+    free_entries.delete();
+    for (int e = 0; e < int'(entry_pool); e++) free_entries.push_back(rq_entry_t'(e));
+    free_entries.shuffle();
+    for (int e = 0; e < RqEntries; e++) begin
+      freed_at[e] = -100;
+      freed_row[e] = -1;
+    end
     expect_flags = '0;
     expect_flags_next = '0;
   endfunction
 
-  // A deferral and a return of one bucket in one cycle leave its count and bits alone
-  function automatic void model_events();
-    if (defer) begin
-      count[defer_port][defer_dir][hash_of(defer_id)]++;
-      list_of[defer_port][defer_dir][hash_of(defer_id)] = int'(defer_list);
-      id_bit[defer_port][defer_dir][fold_of(defer_id)] = 1'b1;
-      queued[defer_port][defer_dir][hash_of(defer_id)].push_back(defer_id);
-      if (count[defer_port][defer_dir][hash_of(defer_id)] == CountMax) seen_full++;
+  // Free entries below the pool size, for a phase with another pool
+  function automatic void model_reset_pool();
+    bit used[RqEntries];
+    for (int row = 0; row < NumRows; row++) begin
+      for (int k = 0; k < queued[row].size(); k++) used[queued[row][k].entry] = 1'b1;
     end
-    if (ret) begin
-      int hash = hash_of(return_id);
-      void'(queued[return_port][return_dir][hash].pop_front());
-      count[return_port][return_dir][hash]--;
-      if (count[return_port][return_dir][hash] == 0) begin
-        for (int fold = 0; fold < NumFolds; fold++) begin
-          if (((fold % 4) ^ (fold / 4)) == hash) id_bit[return_port][return_dir][fold] = 1'b0;
-        end
+    free_entries.delete();
+    for (int e = 0; e < int'(entry_pool); e++) begin
+      if (!used[e]) free_entries.push_back(rq_entry_t'(e));
+    end
+  endfunction
+
+  // The macro has no reset, so we fill it with random words before a reset, half of them entries
+  // that the traffic will use
+  function automatic void scramble_macro();
+    for (int row = 0; row < NumRows; row++) begin
+      logic [63:0] word = {$urandom(), $urandom()};
+      if ($urandom_range(1)) word[RqEntryWidth-1:0] = RqEntryWidth'($urandom_range(entry_pool - 1));
+      u_dut.u_youngest.g_macros.g_row[0].g_column[0].g_128x64.u_macro.storage_q[row] = word;
+    end
+  endfunction
+
+  // Bits as the design holds them now
+  function automatic void check_bits();
+    for (int row = 0; row < NumRows; row++) begin
+      if (u_dut.bits_q[row/(2*NumFolds)][(row/NumFolds)%2][row%NumFolds] !== model_bit(row)) begin
+        $error("cycle %0d: bit of row %0d is %b, expected %b (%0d deferred, returned before %b)",
+               cycle, row, u_dut.bits_q[row/(2*NumFolds)][(row/NumFolds)%2][row%NumFolds],
+               model_bit(row), queued[row].size(), returned_before[row]);
+        errors++;
       end
     end
   endfunction
 
   function automatic head_flags_t model_flags(rq_head_t head, int dir);
     head_flags_t result = '0;
+    int row;
     bit set;
     bit drains;
     if (!head.valid) return result;
-    set = id_bit[head.port][dir][fold_of(head.id)];
-    drains = list_drains[list_of[head.port][dir][hash_of(head.id)]];
+    row = row_of(head.port, dir, head.id);
+    set = model_bit(row);
+    drains = list_drains[list_of[row]];
     result.peer_limited = peer_limited[head.peer];
     result.id_waits = set && drains && !port_stuck[2*head.port+dir];
     result.id_deferred = set && !result.id_waits;
@@ -170,30 +215,72 @@ module tb_rq_ids;
     end
   endfunction
 
+  // This cycle's deferral and returned grant
+  function automatic void model_events();
+    int defer_row = row_of(defer_port, defer_dir, defer_id);
+    int return_row = row_of(return_port, return_dir, return_id);
+    for (int row = 0; row < NumRows; row++) returned_before[row] = 1'b0;
+
+    if (ret) begin
+      deferred_t front = queued[return_row].pop_front();
+      if (front.entry != return_entry) $fatal(1, "testbench returned out of order");
+      returned_before[return_row] = 1'b1;
+      freed_at[return_entry] = int'(cycle);
+      freed_row[return_entry] = return_row;
+      if (last_defer[return_row] == int'(cycle) - 1) seen_kept_by_defer[0]++;
+      if (queued[return_row].size() == 0) begin
+        last_youngest_return[return_row] = int'(cycle);
+        if (!(defer && defer_row == return_row)) seen_cleared++;
+      end
+    end
+
+    if (defer) begin
+      int since = int'(cycle) - last_youngest_return[defer_row];
+      if (since >= 0 && since <= 2) seen_kept_by_defer[since+1]++;
+      if (ret && defer_row == return_row && defer_id != return_id) seen_fold_pair++;
+      if (freed_row[defer_entry] >= 0 && freed_row[defer_entry] != defer_row &&
+          int'(cycle) - freed_at[defer_entry] <= 4)
+        seen_reused++;
+      queued[defer_row].push_back('{entry: defer_entry, id: defer_id, cycle: cycle});
+      list_of[defer_row] = int'(defer_list);
+      last_defer[defer_row] = int'(cycle);
+    end
+
+    if (ret) free_entries.push_back(return_entry);
+  endfunction
+
   function automatic void check_outputs();
     bit any = 1'b0;
-    int hash = hash_of(choose_id);
-    int level;
+    int row = row_of(choose_port, choose_dir, choose_id);
+    bit held;
     int list;
-    foreach (count[p, d, h]) any |= count[p][d][h] != 0;
+
+    for (int r = 0; r < NumRows; r++) any |= model_bit(r);
     if (any_deferred !== any) begin
       $error("cycle %0d: any_deferred_o is %b, expected %b", cycle, any_deferred, any);
       errors++;
     end
 
-    // The choice sees this cycle's events
-    model_events();
-    level = count[choose_port][choose_dir][hash];
-    list = list_of[choose_port][choose_dir][hash];
-    if (choose_held !== (level != 0)) begin
-      $error("cycle %0d: choose_held_o is %b for port %0d dir %0d ID %0h, count %0d", cycle,
-             choose_held, choose_port, choose_dir, choose_id, level);
+    // The choice sees this cycle's deferral but not the clear
+    held = model_bit(row);
+    list = list_of[row];
+    if (defer && row_of(defer_port, defer_dir, defer_id) == row) begin
+      if (!held) seen_choose_new++;
+      held = 1'b1;
+      list = int'(defer_list);
+    end
+    if (returned_before[row] && queued[row].size() == 0) seen_choose_stale++;
+    if (choose_held !== held) begin
+      $error("cycle %0d: choose_held_o is %b for port %0d dir %0d ID %0h, expected %b", cycle,
+             choose_held, choose_port, choose_dir, choose_id, held);
       errors++;
     end else if (choose_held && choose_list !== defer_list_t'(list)) begin
       $error("cycle %0d: choose_list_o is %0d, expected %0d", cycle, choose_list, list);
       errors++;
     end
 
+    cover_offers();
+    model_events();
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < 2; dir++) begin
         expect_flags[cls][dir] = model_flags(offer[cls][dir], dir);
@@ -208,7 +295,7 @@ module tb_rq_ids;
 
   int defer_percent;
   int return_percent;
-  int net_percent;
+  int same_row_percent;
   int wide_id_percent;
   int queued_id_percent;
   int drain_percent;
@@ -216,23 +303,19 @@ module tb_rq_ids;
   int valid_percent;
   int port_span;
   int id_span;
-  int fill_port;
-  int fill_dir;
-  int fill_hash;
-  bit filling;
 
   function automatic axi_id_t random_id();
     if ($urandom_range(99) < wide_id_percent) return axi_id_t'($urandom());
     return axi_id_t'($urandom_range(id_span - 1));
   endfunction
 
-  // An ID with the given bucket, for a return
-  function automatic axi_id_t id_of_bucket(int port, int dir, int hash);
-    if (queued[port][dir][hash].size() != 0) return queued[port][dir][hash][0];
-    return axi_id_t'(hash);
+  // Another ID of the same folded row
+  function automatic axi_id_t fold_partner(axi_id_t id);
+    logic [3:0] high = 4'($urandom_range(15));
+    return {high, high ^ 4'(fold_of(id))};
   endfunction
 
-  // A head for list direction dir, often one whose ID has requests deferred
+  // A head for list direction dir, often one whose row has requests deferred
   function automatic rq_head_t random_head(int dir);
     logic [$bits(rq_head_t)-1:0] bits = {$urandom(), $urandom()};
     rq_head_t head = rq_head_t'(bits);
@@ -240,11 +323,11 @@ module tb_rq_ids;
     head.port = port_t'($urandom_range(port_span - 1));
     head.id = random_id();
     if ($urandom_range(99) < queued_id_percent) begin
-      int port = $urandom_range(NumPorts - 1);
-      int hash = $urandom_range(NumHashes - 1);
-      if (queued[port][dir][hash].size() != 0) begin
-        head.port = port_t'(port);
-        head.id = queued[port][dir][hash][$urandom_range(queued[port][dir][hash].size() - 1)];
+      int row = $urandom_range(NumRows - 1);
+      if (queued[row].size() != 0 && (row / NumFolds) % 2 == dir) begin
+        head.port = port_t'(row / (2 * NumFolds));
+        head.id = queued[row][$urandom_range(queued[row].size() - 1)].id;
+        if ($urandom_range(3) == 0) head.id = fold_partner(head.id);
       end
     end
     if (defer && defer_dir == dir_e'(dir) && $urandom_range(99) < 10) begin
@@ -258,71 +341,46 @@ module tb_rq_ids;
     return head;
   endfunction
 
-  function automatic void drive();
-    int port;
-    int dir;
-    int hash;
-    int level;
-
-    // Return of a random bucket that holds something
+  // A returned grant of a row whose front was appended long enough ago
+  function automatic void pick_return();
     ret = 1'b0;
     return_port = port_t'($urandom());
     return_dir = dir_e'($urandom_range(1));
     return_id = axi_id_t'($urandom());
-    if ($urandom_range(99) < return_percent) begin
-      for (int tries = 0; tries < 8 && !ret; tries++) begin
-        port = $urandom_range(NumPorts - 1);
-        dir = $urandom_range(1);
-        hash = $urandom_range(NumHashes - 1);
-        if (filling && $urandom_range(99) < 50) begin
-          port = fill_port;
-          dir = fill_dir;
-          hash = fill_hash;
-        end
-        if (count[port][dir][hash] != 0) begin
-          ret = 1'b1;
-          return_port = port_t'(port);
-          return_dir = dir_e'(dir);
-          return_id = id_of_bucket(port, dir, hash);
-        end
+    return_entry = rq_entry_t'($urandom());
+    if ($urandom_range(99) >= return_percent) return;
+    for (int tries = 0; tries < 16 && !ret; tries++) begin
+      int row = $urandom_range(NumRows - 1);
+      if (queued[row].size() != 0 && queued[row][0].cycle + ReturnDelayMin <= cycle) begin
+        ret = 1'b1;
+        return_port = port_t'(row / (2 * NumFolds));
+        return_dir = dir_e'((row / NumFolds) % 2);
+        return_id = queued[row][0].id;
+        return_entry = queued[row][0].entry;
       end
     end
+  endfunction
 
-    // Deferral, sometimes to the returning bucket
+  function automatic void pick_defer();
     defer = 1'b0;
     defer_port = port_t'($urandom_range(port_span - 1));
     defer_dir = dir_e'($urandom_range(1));
     defer_id = random_id();
     defer_list = defer_list_t'($urandom_range(NumDeferLists - 1));
-    if (filling) begin
-      defer_port = port_t'(fill_port);
-      defer_dir = dir_e'(fill_dir);
-      while (hash_of(defer_id) != fill_hash) defer_id = random_id();
-    end else if (ret && $urandom_range(99) < net_percent) begin
+    defer_entry = rq_entry_t'($urandom());
+    if (ret && $urandom_range(99) < same_row_percent) begin
       defer_port = return_port;
       defer_dir = return_dir;
-      defer_id = queued[return_port][return_dir][hash_of(return_id)]
-          [$urandom_range(queued[return_port][return_dir][hash_of(return_id)].size() - 1)];
+      defer_id = $urandom_range(1) ? return_id : fold_partner(return_id);
     end
-    if ($urandom_range(99) < defer_percent) begin
-      hash = hash_of(defer_id);
-      level = count[defer_port][defer_dir][hash];
-      if (ret && return_port == defer_port && return_dir == defer_dir
-          && hash_of(return_id) == hash) begin
-        defer = 1'b1;
-        seen_net++;
-      end else begin
-        defer = level < CountMax;
-      end
+    if ($urandom_range(99) < defer_percent && free_entries.size() != 0) begin
+      defer = 1'b1;
+      defer_entry = free_entries.pop_back();
     end
+  endfunction
 
-    // Coverage of the forwarded events
-    if (ret && count[return_port][return_dir][hash_of(return_id)] == 1 &&
-        !(defer && defer_port == return_port && defer_dir == return_dir &&
-          hash_of(defer_id) == hash_of(return_id)))
-      seen_emptied++;
-
-    // Rule 1 lookup, often of a bucket that changes in this cycle
+  function automatic void drive_inputs();
+    // Rule 1 lookup, often of a row that changes in this cycle
     choose_port = port_t'($urandom_range(port_span - 1));
     choose_dir = dir_e'($urandom_range(1));
     choose_id = random_id();
@@ -330,24 +388,24 @@ module tb_rq_ids;
       0: if (defer) begin
         choose_port = defer_port;
         choose_dir = defer_dir;
-        choose_id = defer_id ^ axi_id_t'($urandom_range(1) ? 8'h00 : 8'h55);
+        choose_id = $urandom_range(1) ? defer_id : fold_partner(defer_id);
       end
-      1: if (ret) begin
+      1: begin
+        for (int row = 0; row < NumRows; row++) begin
+          if (returned_before[row]) begin
+            choose_port = port_t'(row / (2 * NumFolds));
+            choose_dir = dir_e'((row / NumFolds) % 2);
+            choose_id = axi_id_t'(row % NumFolds);
+          end
+        end
+      end
+      2: if (ret) begin
         choose_port = return_port;
         choose_dir = return_dir;
         choose_id = return_id;
       end
       default: ;
     endcase
-    hash = hash_of(choose_id);
-    if (defer && defer_port == choose_port && defer_dir == choose_dir && hash_of(defer_id) == hash
-        && count[choose_port][choose_dir][hash] == 0)
-      seen_choose_new++;
-    if (ret && return_port == choose_port && return_dir == choose_dir &&
-        hash_of(return_id) == hash && count[choose_port][choose_dir][hash] == 1 &&
-        !(defer && defer_port == choose_port && defer_dir == choose_dir &&
-          hash_of(defer_id) == hash))
-      seen_choose_emptied++;
 
     // Block-wide inputs
     for (int list = 0; list < NumDeferLists; list++) begin
@@ -365,41 +423,33 @@ module tb_rq_ids;
         offer_next[cls][d] = random_head(d);
       end
     end
-    cover_offers();
   endfunction
 
-  // Heads whose bit or bucket list changes in this cycle
+  // Heads whose bit or list changes in this cycle
   function automatic void cover_offers();
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int d = 0; d < 2; d++) begin
         rq_head_t head = offer[cls][d];
-        int fold = fold_of(head.id);
-        int hash = hash_of(head.id);
+        int row = row_of(head.port, d, head.id);
         if (!head.valid) continue;
-        if (defer && defer_port == head.port && defer_dir == dir_e'(d)) begin
-          if (fold_of(defer_id) == fold && !id_bit[head.port][d][fold]) seen_bit_new++;
-          if (hash_of(defer_id) == hash && id_bit[head.port][d][fold] &&
-              list_drains[defer_list] != list_drains[list_of[head.port][d][hash]])
-            seen_list_new++;
+        if (defer && row_of(defer_port, defer_dir, defer_id) == row) begin
+          if (!model_bit(row)) seen_bit_new++;
+          else if (list_drains[defer_list] != list_drains[list_of[row]]) seen_list_new++;
         end
-        if (ret && return_port == head.port && return_dir == dir_e'(d) &&
-            hash_of(return_id) == hash && count[head.port][d][hash] == 1 &&
-            id_bit[head.port][d][fold] && !defer)
-          seen_bit_cleared++;
       end
     end
   endfunction
 
   function automatic void set_phase(int phase);
-    filling = 1'b0;
     port_span = NumPorts;
     id_span = 16;
     wide_id_percent = 20;
     queued_id_percent = 40;
-    net_percent = 10;
+    same_row_percent = 10;
     drain_percent = 50;
     stuck_percent = 20;
     valid_percent = 80;
+    entry_pool = RqEntries;
     case (phase % 4)
       0: begin
         defer_percent = 50;
@@ -411,10 +461,10 @@ module tb_rq_ids;
       end
       2: begin
         defer_percent = 40;
-        return_percent = 40;
+        return_percent = 50;
         port_span = 1;
         id_span = 8;
-        net_percent = 40;
+        same_row_percent = 40;
         queued_id_percent = 70;
       end
       default: begin
@@ -426,13 +476,37 @@ module tb_rq_ids;
     endcase
   endfunction
 
+  // Few rows and few entries, so rows empty often, deferrals meet the clear, and entries come
+  // back under other rows soon after their return
+  function automatic void set_tight_phase();
+    set_phase(2);
+    defer_percent = 45;
+    return_percent = 70;
+    same_row_percent = 50;
+    wide_id_percent = 50;
+    id_span = 4;
+  endfunction
+
   task automatic step();
     @(negedge clk);
     cycle++;
     check_flags();
-    drive();
+    check_bits();
+    pick_return();
+    pick_defer();
+    drive_inputs();
     #1;
     check_outputs();
+  endtask
+
+  task automatic idle(int cycles);
+    int keep_defer = defer_percent;
+    int keep_return = return_percent;
+    defer_percent = 0;
+    return_percent = 0;
+    repeat (cycles) step();
+    defer_percent = keep_defer;
+    return_percent = keep_return;
   endtask
 
   task automatic apply_reset();
@@ -442,6 +516,7 @@ module tb_rq_ids;
     ret = 1'b0;
     offer = '0;
     offer_next = '0;
+    scramble_macro();
     model_reset();
     repeat (2) @(negedge clk);
     if (any_deferred !== 1'b0 || flags !== '0 || flags_next !== '0) begin
@@ -451,31 +526,98 @@ module tb_rq_ids;
     rst_n = 1'b1;
   endtask
 
-  // Fill one bucket to the header count and empty it again
-  task automatic fill_bucket();
-    fill_port = $urandom_range(NumPorts - 1);
-    fill_dir = $urandom_range(1);
-    fill_hash = $urandom_range(NumHashes - 1);
-    set_phase(0);
-    filling = 1'b1;
-    defer_percent = 100;
-    return_percent = 0;
-    while (count[fill_port][fill_dir][fill_hash] < CountMax) step();
-    return_percent = 100;
-    defer_percent = 30;
-    repeat (20) step();
+  // Empty every row
+  task automatic drain_all();
+    bit any;
+    int keep_defer = defer_percent;
+    int keep_return = return_percent;
     defer_percent = 0;
-    while (count[fill_port][fill_dir][fill_hash] != 0) step();
-    filling = 1'b0;
+    return_percent = 100;
+    do begin
+      step();
+      any = 1'b0;
+      for (int row = 0; row < NumRows; row++) any |= queued[row].size() != 0;
+    end while (any);
+    step();
+    defer_percent = keep_defer;
+    return_percent = keep_return;
+  endtask
+
+  // One request of a row returns while another of the row is deferred at the given offset in
+  // cycles from the returned grant (-1 to 2). With other_id, the second request has another ID
+  // of the same folded row.
+  task automatic clear_against_defer(int offset, bit other_id);
+    int port = $urandom_range(NumPorts - 1);
+    int dir = $urandom_range(1);
+    axi_id_t id = axi_id_t'($urandom());
+    axi_id_t second_id = other_id ? fold_partner(id) : id;
+    int row = row_of(port, dir, id);
+    rq_entry_t first;
+    rq_entry_t second;
+
+    drain_all();
+    defer_percent = 0;
+    return_percent = 0;
+    first = free_entries.pop_back();
+    second = free_entries.pop_back();
+
+    // The first request, appended well before its return
+    @(negedge clk);
+    cycle++;
+    check_flags();
+    check_bits();
+    ret = 1'b0;
+    defer = 1'b1;
+    defer_port = port_t'(port);
+    defer_dir = dir_e'(dir);
+    defer_id = id;
+    defer_list = defer_list_t'($urandom_range(NumDeferLists - 1));
+    defer_entry = first;
+    drive_inputs();
+    #1;
+    check_outputs();
+    repeat (ReturnDelayMin + 1) step();
+
+    // Returned grant in r, the second deferral in r + offset
+    for (int at = -1; at <= 3; at++) begin
+      @(negedge clk);
+      cycle++;
+      check_flags();
+      check_bits();
+      ret = at == 0;
+      return_port = port_t'(port);
+      return_dir = dir_e'(dir);
+      return_id = id;
+      return_entry = first;
+      defer = at == offset;
+      defer_port = port_t'(port);
+      defer_dir = dir_e'(dir);
+      defer_id = second_id;
+      defer_list = defer_list_t'($urandom_range(NumDeferLists - 1));
+      defer_entry = second;
+      drive_inputs();
+      #1;
+      check_outputs();
+    end
+
+    // The bit must be set exactly while the second request is deferred
+    if (u_dut.bits_q[port][dir][fold_of(id)] !== 1'b1) begin
+      $error("cycle %0d: row %0d lost its bit with a request deferred at offset %0d", cycle, row,
+             offset);
+      errors++;
+    end
+    idle(ReturnDelayMin);
   endtask
 
   int unsigned seed;
   int unsigned phase_cycles;
+  string test;
 
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("CYCLES=%d", phase_cycles)) phase_cycles = 4000;
+    if (!$value$plusargs("TEST=%s", test)) test = "state";
     cycle = 0;
     errors = 0;
     defer = 1'b0;
@@ -488,37 +630,64 @@ module tb_rq_ids;
     choose_port = '0;
     choose_dir = DirRead;
     choose_id = '0;
-    model_reset();
+    set_phase(0);
     rst_n = 1'b0;
+    scramble_macro();
+    model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    for (int phase = 0; phase < 8; phase++) begin
-      set_phase(phase);
-      repeat (phase_cycles) step();
+    if (test == "clear") begin
+      for (int round = 0; round < 8; round++) begin
+        for (int offset = -1; offset <= 2; offset++) begin
+          set_phase(round);
+          clear_against_defer(offset, round % 2);
+        end
+      end
+      for (int phase = 0; phase < 4; phase++) begin
+        set_tight_phase();
+        entry_pool = 12 + 4 * phase;
+        model_reset_pool();
+        repeat (phase_cycles) step();
+        drain_all();
+      end
+    end else begin
+      for (int phase = 0; phase < 8; phase++) begin
+        set_phase(phase);
+        repeat (phase_cycles) step();
+      end
     end
-    fill_bucket();
 
     // Reset with requests deferred, then run on
     set_phase(0);
     repeat (500) step();
     apply_reset();
     for (int phase = 0; phase < 4; phase++) begin
-      set_phase(phase);
+      if (test == "clear") set_tight_phase();
+      else set_phase(phase);
       repeat (phase_cycles / 2) step();
     end
-    step();
+    drain_all();
 
-    $display("coverage: waits %0d deferred %0d limited %0d stuck %0d net %0d emptied %0d",
-             seen_waits, seen_deferred, seen_limited, seen_stuck, seen_net, seen_emptied);
-    $display("coverage: full %0d choose_new %0d choose_emptied %0d bit_new %0d",
-             seen_full, seen_choose_new, seen_choose_emptied, seen_bit_new);
-    $display("coverage: bit_cleared %0d list_new %0d", seen_bit_cleared, seen_list_new);
+    $display("coverage: waits %0d deferred %0d limited %0d stuck %0d cleared %0d",
+             seen_waits, seen_deferred, seen_limited, seen_stuck, seen_cleared);
+    $display("coverage: kept by a deferral at r-1 %0d r %0d r+1 %0d, deferred at r+2 %0d",
+             seen_kept_by_defer[0], seen_kept_by_defer[1], seen_kept_by_defer[2],
+             seen_kept_by_defer[3]);
+    $display("coverage: fold pair %0d reused %0d choose_new %0d choose_stale %0d",
+             seen_fold_pair, seen_reused, seen_choose_new, seen_choose_stale);
+    $display("coverage: bit_new %0d list_new %0d", seen_bit_new, seen_list_new);
     if (seen_waits < CoverMin || seen_deferred < CoverMin || seen_limited < CoverMin ||
-        seen_stuck < CoverMin || seen_net < CoverMin || seen_emptied < CoverMin ||
-        seen_full < 1 || seen_choose_new < CoverMin || seen_choose_emptied < CoverMin ||
-        seen_bit_new < CoverMin || seen_bit_cleared < CoverMin || seen_list_new < CoverMin) begin
+        seen_stuck < CoverMin || seen_cleared < CoverMin || seen_choose_new < CoverMin ||
+        seen_choose_stale < CoverMin || seen_bit_new < CoverMin || seen_list_new < CoverMin) begin
       $display("coverage goal missed");
+      errors++;
+    end
+    if (test == "clear" && (seen_kept_by_defer[0] < CoverMin ||
+        seen_kept_by_defer[1] < CoverMin || seen_kept_by_defer[2] < CoverMin ||
+        seen_kept_by_defer[3] < CoverMin || seen_fold_pair < CoverMin ||
+        seen_reused < CoverMin)) begin
+      $display("coverage goal of the clear missed");
       errors++;
     end
 

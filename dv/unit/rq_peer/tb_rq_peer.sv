@@ -4,13 +4,13 @@ module tb_rq_peer;
   import tl_pkg::*;
 
   localparam int unsigned NumLists = 2 * NumClasses;
-  localparam int unsigned NumBuckets = 32;
   localparam int unsigned NumFolds = 16;
+  localparam int unsigned NumRows = NumPorts * 2 * NumFolds;
   localparam int unsigned AppendLatency = 3;
   localparam int unsigned LevelMax = (1 << RoomLevelWidth) - 1;
 
   // A deferral granted in t shows in the flags and port_busy_o from t + 3. The flags of an ID
-  // whose bucket empties at a returned grant in t may stay set up to t + 4, because the
+  // whose row empties at a returned grant in t may stay set up to t + 4, because the
   // returned grant's timing into the flags is not fixed between the units.
   localparam int unsigned ShowLatency = 3;
   localparam int unsigned ClearLatency = 4;
@@ -174,11 +174,14 @@ module tb_rq_peer;
   bit entry_rule_own[RqEntries];
   int ret_entry;
 
-  // Buckets and per-ID bits. A bucket's queue holds its deferred entries not yet loaded, in
-  // deferral order, and known lists hold their known entries not yet loaded.
-  int bucket_count[NumBuckets];
-  int bucket_list[NumBuckets];
-  int bucket_queue[NumBuckets][$];
+  // Per-ID rows and bits. A row's queue holds its deferred entries not yet loaded, in deferral
+  // order, and known lists hold their known entries not yet loaded. A row's bit clears in the
+  // pop cycle after its last returned grant, so the two deferrals granted next still go to its
+  // list.
+  int row_count[NumRows];
+  int row_list[NumRows];
+  int row_queue[NumRows][$];
+  int row_emptied_at[NumRows];
   int known[NumDeferLists][$];
   bit id_bit[NumPorts][2][NumFolds];
   int bit_set_at[NumPorts][2][NumFolds];
@@ -217,7 +220,7 @@ module tb_rq_peer;
   int unsigned returns;
   int unsigned loads;
   int unsigned defer_grants;
-  int unsigned rule_bucket;
+  int unsigned rule_row;
   int unsigned rule_port;
   int unsigned rule_peer;
   int unsigned rule_unknown;
@@ -246,13 +249,8 @@ module tb_rq_peer;
     return int'(id[3:0]) ^ int'(id[7:4]);
   endfunction
 
-  function automatic int hash_of(axi_id_t id);
-    int fold = fold_of(id);
-    return (fold % 4) ^ (fold / 4);
-  endfunction
-
-  function automatic int bucket_of(int port, int dir, axi_id_t id);
-    return (2 * port + dir) * 4 + hash_of(id);
+  function automatic int row_of(int port, int dir, axi_id_t id);
+    return (2 * port + dir) * NumFolds + fold_of(id);
   endfunction
 
   function automatic int list_of(class_t cls, dir_e dir);
@@ -357,6 +355,7 @@ module tb_rq_peer;
   bit [NumPorts-1:0] read_only;
   int held_list;
   int unsigned held_until;
+  bit held_defers;
   bit flush_pending;
 
   // Bursts of a script, shown in order on their port
@@ -574,6 +573,10 @@ module tb_rq_peer;
           h = view(l);
           if (!h.valid || (l == held_list && cycle < held_until)) continue;
           action = head_action(l, h, view_flags(l));
+
+          // A scheduler may defer any head, and this one is deferred even while it waits, so
+          // that it meets the load of its row's front at a chosen offset
+          if (l == held_list && held_defers && action < 2) action = 2;
           if (action == 1) begin
             candidates.push_back(l);
             kinds.push_back(GrantHead);
@@ -732,15 +735,15 @@ module tb_rq_peer;
                      what, l, port, h.id, f));
     end
 
-    // A head cannot wait for its bucket's peer list while that list holds a request that was
+    // A head cannot wait for its row's peer list while that list holds a request that was
     // never free to leave and the list's peer was limited in both cycles before. An empty list
     // counts as draining.
     if (any) begin
-      int bucket;
+      int row;
       int list;
-      bucket = bucket_of(port, l % 2, h.id);
-      list = bucket_list[bucket];
-      if (bucket_count[bucket] > 0 && list >= int'(NumPortLists) && limits_on_before &&
+      row = row_of(port, l % 2, h.id);
+      list = row_list[row];
+      if (row_count[row] > 0 && list >= int'(NumPortLists) && limits_on_before &&
           limits_on_before2 && peer_limited_before[list - NumPortLists] &&
           peer_limited_before2[list - NumPortLists] && list_holds(list)) begin
         waits_checked++;
@@ -782,21 +785,21 @@ module tb_rq_peer;
     grants++;
   endtask
 
-  // The list a deferral goes to, or -1 when the model cannot tell. Rule 1 takes the bucket's
+  // The list a deferral goes to, or -1 when the model cannot tell. Rule 1 takes the row's
   // list. Rule 2 needs the port list to hold requests at the pop, which is certain with two
   // known entries not yet loaded, because the register takes one at most every two cycles.
   // Rule 3 needs it empty, which is certain when every request of the port and direction that
   // is not loaded sits on a peer list and has never been free to be staged and moved.
   function automatic int choose_list(int e, grant_kind_e kind);
-    int bucket;
+    int row;
     int port_list;
     int on_list;
     int of_port;
-    bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    row = row_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
     port_list = port_list_of(e);
-    if (bucket_count[bucket] > 0) begin
-      rule_bucket++;
-      return bucket_list[bucket];
+    if (row_count[row] > 0 || int'(cycle) <= row_emptied_at[row] + 1) begin
+      rule_row++;
+      return row_list[row];
     end
     if (kind == GrantDeferPort) begin
       rule_port++;
@@ -826,20 +829,20 @@ module tb_rq_peer;
   endfunction
 
   task automatic defer_entry(int e, grant_kind_e kind);
-    int bucket;
+    int row;
     int list;
     int port;
     int dir;
     int fold;
-    bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    row = row_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
     entry_rule_own[e] = 1'b0;
     list = choose_list(e, kind);
     port = int'(entry_port[e]);
     dir = int'(entry_req[e].dir);
     fold = fold_of(entry_req[e].id);
-    bucket_count[bucket]++;
-    bucket_list[bucket] = list;
-    bucket_queue[bucket].push_back(e);
+    row_count[row]++;
+    row_list[row] = list;
+    row_queue[row].push_back(e);
     if (!id_bit[port][dir][fold]) bit_set_at[port][dir][fold] = int'(cycle);
     id_bit[port][dir][fold] = 1'b1;
     entry_deferred[e] = 1'b1;
@@ -861,20 +864,19 @@ module tb_rq_peer;
   endtask
 
   task automatic return_entry(int e);
-    int bucket;
+    int row;
     int port;
     int dir;
-    bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    int fold;
+    row = row_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
     port = int'(entry_port[e]);
     dir = int'(entry_req[e].dir);
-    bucket_count[bucket]--;
-    if (bucket_count[bucket] == 0) begin
-      for (int fold = 0; fold < NumFolds; fold++) begin
-        if (((fold % 4) ^ (fold / 4)) == bucket % 4 && id_bit[port][dir][fold]) begin
-          id_bit[port][dir][fold] = 1'b0;
-          bit_cleared_at[port][dir][fold] = int'(cycle);
-        end
-      end
+    fold = fold_of(entry_req[e].id);
+    row_count[row]--;
+    if (row_count[row] == 0) begin
+      id_bit[port][dir][fold] = 1'b0;
+      bit_cleared_at[port][dir][fold] = int'(cycle);
+      row_emptied_at[row] = int'(cycle);
     end
     entry_deferred[e] = 1'b0;
     foreach (deferred[i]) begin
@@ -886,11 +888,11 @@ module tb_rq_peer;
     returns++;
   endtask
 
-  // A new returned head must be the next of its bucket and of its known list for its port and
+  // A new returned head must be the next of its row and of its known list for its port and
   // direction, fit its port and have neither its class nor its peer limited
   task automatic check_load();
     int e;
-    int bucket;
+    int row;
     int list;
     e = -1;
     foreach (deferred[i]) begin
@@ -913,14 +915,14 @@ module tb_rq_peer;
       fail($sformatf("returned head does not match entry %0d", e));
     end
 
-    bucket = bucket_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
-    if (bucket_queue[bucket][0] != e) begin
-      fail($sformatf("entry %0d returned ahead of entry %0d of its bucket %0d", e,
-                     bucket_queue[bucket][0], bucket));
+    row = row_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+    if (row_queue[row][0] != e) begin
+      fail($sformatf("entry %0d returned ahead of entry %0d of its row %0d", e, row_queue[row][0],
+                     row));
     end
-    for (int i = 0; i < bucket_queue[bucket].size(); i++) begin
-      if (bucket_queue[bucket][i] == e) begin
-        bucket_queue[bucket].delete(i);
+    for (int i = 0; i < row_queue[row].size(); i++) begin
+      if (row_queue[row][i] == e) begin
+        row_queue[row].delete(i);
         break;
       end
     end
@@ -1443,10 +1445,11 @@ module tb_rq_peer;
     ret_expected_known = 0;
     ret_cleared = 0;
     deferred.delete();
-    foreach (bucket_count[b]) begin
-      bucket_count[b] = 0;
-      bucket_list[b] = -1;
-      bucket_queue[b].delete();
+    foreach (row_count[r]) begin
+      row_count[r] = 0;
+      row_list[r] = -1;
+      row_queue[r].delete();
+      row_emptied_at[r] = -100;
     end
     foreach (known[l]) known[l].delete();
     foreach (id_bit[p, d, f]) begin
@@ -1559,6 +1562,7 @@ module tb_rq_peer;
     port_quiet = '0;
     read_only = '0;
     held_list = -1;
+    held_defers = 1'b0;
   endtask
 
   // Stop new bursts, free every peer and port, and run until everything is granted and
@@ -1578,6 +1582,7 @@ module tb_rq_peer;
     port_stalled = '0;
     peer_limited = '0;
     held_list = -1;
+    held_defers = 1'b0;
     waited = 0;
     while (busy() != 0 && waited < limit) begin
       step(1);
@@ -1637,7 +1642,7 @@ module tb_rq_peer;
       peer_limits_on = 1'b1;
       limited_percent = 10;
       if (round == 1) begin
-        // Few peers and IDs, so buckets and lists are shared
+        // Few peers and IDs, so rows and lists are shared
         peer_count = 6;
         id_count = 6;
         return_percent = 40;
@@ -1667,16 +1672,16 @@ module tb_rq_peer;
       end
       drain(20000);
       $display("lists: round %0d, %0d deferred, rule 1 %0d, rule 2 %0d, rule 3 %0d, not told %0d",
-               round, deferrals, rule_bucket, rule_port, rule_peer, rule_unknown);
+               round, deferrals, rule_row, rule_port, rule_peer, rule_unknown);
     end
     $display("lists: %0d deferred (%0d for the port), %0d loaded, %0d returned", deferrals,
              port_deferrals, loads, returns);
-    $display("lists: rule 1 %0d, rule 2 %0d, rule 3 %0d, not told %0d", rule_bucket, rule_port,
+    $display("lists: rule 1 %0d, rule 2 %0d, rule 3 %0d, not told %0d", rule_row, rule_port,
              rule_peer, rule_unknown);
     $display("lists: %0d to port lists, %0d to peer lists", to_port_list, to_peer_list);
     $display("lists: %0d loads after a class grant of their port, %0d deferrals with an enqueue",
              loads_after_class_grant, defer_with_enqueue);
-    if (deferrals < 2000 || returns != deferrals || rule_bucket < 100 || to_port_list < 100 ||
+    if (deferrals < 2000 || returns != deferrals || rule_row < 100 || to_port_list < 100 ||
         waits_checked < 100 ||
         to_peer_list < 100 || rule_peer < 50 || loads_after_class_grant < 50) begin
       fail("too little deferral traffic to count");
@@ -1701,8 +1706,8 @@ module tb_rq_peer;
     end
   endtask
 
-  // One ID alternating between a limited peer A and a free peer B, and ID 0 (same bucket as
-  // ID 5) to B in another class, never deferred and granted directly
+  // One ID alternating between a limited peer A and a free peer B, and ID 0 of the same port to
+  // B in another class, never deferred and granted directly
   task automatic test_id_order();
     int peer_a;
     int peer_b;
@@ -1812,7 +1817,7 @@ module tb_rq_peer;
   endtask
 
   // A request on P's list is loaded, or moved with port 0 refusing it, while a request of its
-  // bucket for another peer is deferred behind it at every offset around the load or move
+  // row for another peer is deferred behind it at every offset around the load or move
   task automatic test_append();
     int peer_p;
     int peer_q;
@@ -1836,13 +1841,14 @@ module tb_rq_peer;
         peer_limited[peer_p] = 1'b1;
         peer_limited[peer_q] = 1'b1;
 
-        // r1 (ID 5) to P's list, then r2 (ID 0, same bucket, to Q) held at the head of class 4
+        // r1 (ID 5) to P's list, then r2 (ID 5 as well, to Q) held at the head of class 4
         b = '{cls: 2, dir: DirRead, count: 1, atomic: 1'b0, id: 5, peer: peer_p};
         script[0].push_back(b);
         step(20);
         held_list = list_of(4, DirRead);
         held_until = '1;
-        b = '{cls: 4, dir: DirRead, count: 1, atomic: 1'b0, id: 0, peer: peer_q};
+        held_defers = 1'b1;
+        b = '{cls: 4, dir: DirRead, count: 1, atomic: 1'b0, id: 5, peer: peer_q};
         script[0].push_back(b);
         step(20);
 
@@ -1895,7 +1901,7 @@ module tb_rq_peer;
     returns = 0;
     loads = 0;
     defer_grants = 0;
-    rule_bucket = 0;
+    rule_row = 0;
     rule_port = 0;
     rule_peer = 0;
     rule_unknown = 0;
