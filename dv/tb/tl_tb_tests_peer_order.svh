@@ -428,8 +428,8 @@ endtask
 // ---------------------------------------------------------------------
 
 // Port 0 reads from peer B at full rate on every ID but 5, and ID 5
-// alternates between the marked peer A and B. ID 5 shares its hash bucket
-// with IDs 0, 10 and 15, which must still go straight to B. Then, with no
+// alternates between the marked peer A and B. IDs 0, 10 and 15 must still
+// go straight to B. Then, with no
 // marks, ID 5 alone alternates and must run as fast as it does on one peer.
 localparam int unsigned AltPeerA = 1;
 localparam int unsigned AltPeerB = 2;
@@ -1080,11 +1080,12 @@ endtask
 // Class 7 is capped at MAX_RATE 8, and a background reader of class 7 is
 // served by a watchdog of 256 cycles at about twice that rate, so class 7
 // stays over its cap. Its read r7 (port 0, ID 0) is the front of P's list,
-// and r1 (port 0, ID 5, class 1, the same hash bucket) to another limited
-// peer is deferred behind it. Further reads of ID 5 to the free peer Q
-// follow, and ten more limited peers keep fronts on their own lists, one
-// port, ID and bucket each. Class 1's other reads and those lists must keep
-// moving while r7 is stuck.
+// and r1 (port 0, ID 0) to another limited peer is deferred behind it.
+// Further reads of ID 0 to the free peer Q follow, and ten more limited
+// peers keep fronts on their own lists, one port and ID each. Class 1's
+// reads and those lists must keep moving while r7 is stuck. The ingress
+// gives a read the class of the older reads of its ID that are still open,
+// so r1 and the reads to Q are in class 7 like r7, whatever their QoS.
 localparam int unsigned CappedPeerP = 30;
 localparam int unsigned CappedPeerQ = 31;
 localparam int unsigned CappedOtherLists = 10;
@@ -1097,7 +1098,6 @@ localparam int unsigned CappedFrontClass = 7;
 localparam int unsigned CappedIdClass = 1;
 localparam int unsigned CappedListClass = 3;
 localparam int unsigned CappedFrontId = 0;
-localparam int unsigned CappedBucketId = 5;
 localparam int unsigned CappedAttempts = 4;
 localparam int unsigned CappedDeferWait = 20000;
 
@@ -1124,7 +1124,7 @@ task automatic test_peer_capped_front();
   order_peer_stream streams[$];
   order_peer_stream front_class;
   order_peer_stream p_background;
-  order_peer_stream bucket_id;
+  order_peer_stream id_stream;
   tl_txn r7;
   tl_txn r1;
   logic [PeerCount-1:0] marked = PeerCount'(1) << CappedPeerP;
@@ -1179,11 +1179,11 @@ task automatic test_peer_capped_front();
     end
   end
 
-  // r1 of the same bucket to a limited peer, then ID 5 to Q
-  capped_defer(CappedIdClass, CappedBucketId, CappedFirstOther, r1);
-  bucket_id = peer_new_stream(0, KindRead, '{CappedBucketId}, '{CappedPeerQ}, CappedIdClass, 1, 4);
-  streams.push_back(bucket_id);
-  peer_start(bucket_id);
+  // r1 of r7's ID to a limited peer, then more of that ID to Q
+  capped_defer(CappedFrontClass, CappedFrontId, CappedFirstOther, r1);
+  id_stream = peer_new_stream(0, KindRead, '{CappedFrontId}, '{CappedPeerQ}, CappedFrontClass, 1, 4);
+  streams.push_back(id_stream);
+  peer_start(id_stream);
   if (r7 != null && r1 != null) cover_hit("peer_capped_front_set_up");
 
   start = cycle;
@@ -1205,15 +1205,15 @@ task automatic test_peer_capped_front();
   if (r7 != null && r7.done_cycle != 0)
     tb_error("r7 left P's list while class 7 was over its cap, so the capped front was not held");
 
-  // Class 7 under its cap again lets r7, r1 and ID 5 go, in that order
+  // Class 7 under its cap again lets r7, r1 and the reads of their ID to Q go, in that order
   front_class.on = 0;
   limit = cycle + PeerFinishLimit;
   while (r1 != null && r1.done_cycle == 0 && cycle < limit && !hung()) @(posedge clk);
   if (r7 != null && r1 != null) begin
     if (r1.done_cycle == 0) tb_error("r1 not answered after class 7 was released");
     else if (!peer_arrival.exists(r7.uid) || peer_arrival[r1.uid] < peer_arrival[r7.uid])
-      tb_error("r1 reached the memory before r7, which its bucket's list holds ahead of it");
-    else cover_hit("peer_capped_front_bucket_order");
+      tb_error("r1 reached the memory before r7, which its ID's list holds ahead of it");
+    else cover_hit("peer_capped_front_id_order");
   end
 
   peer_mark('0);
