@@ -9,24 +9,7 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``rq_peer_append`` (seeds 1 and 2)
-     - A read r1 (port 0, ID 5, peer P) waits on P's list while P is limited.
-       A read r2 (port 0, ID 0, same bucket, peer Q) is deferred for Q, and
-       rule 1 appends it to P's list behind r1. When P is freed, r1 is loaded
-       and granted, but r2 is staged and dropped again every three cycles for
-       as long as Q stays limited, although P's list counts as draining. In
-       Per-peer congestion control (sections Per-ID state, Return and Wait
-       bound) requests on a peer list return with that list, the staged front
-       is dropped when the list's peer has become limited, and the wait bound
-       depends on P's rate alone. Because the list counts as draining, a head
-       of an ID with its bit set in that bucket would be ``id_waits`` and hold
-       its class meanwhile, which the test does not exercise. The test fails in 3 of its 24 offsets, those in which r2 is
-       deferred before r1 is granted.
+No test is known to fail.
 
 Missed targets and unmeasured figures
 -------------------------------------

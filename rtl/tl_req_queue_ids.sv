@@ -175,7 +175,7 @@ module tl_req_queue_ids
   always_comb begin
     choose_held_o = bits_q[choose_port_i][choose_dir_i][id_fold(choose_id_i)];
     choose_list_o = list_q[choose_port_i][choose_dir_i][id_fold(choose_id_i)];
-    if (defer_hit[choose_row]) begin
+    if (defer_i && defer_row == choose_row) begin
       choose_held_o = 1'b1;
       choose_list_o = defer_list_i;
     end

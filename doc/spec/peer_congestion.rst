@@ -951,10 +951,11 @@ overshoot.
        classes keep their rate
      - port list drain with a limited front
    * - ``peer_capped_front``
-     - class 7 capped, with its read first on P's list, a class-1 read of
-       the same ID deferred behind it, the next read of that ID at the head
-       of class 1, and fronts on ten other peer lists. Class 1's other
-       requests and the other lists keep moving
+     - class 7 capped, with its read first on P's list, a read of the same
+       ID to another limited peer deferred behind it, more reads of that ID
+       to a free peer, and fronts on ten other peer lists. The ingress keeps
+       the later reads of the ID in class 7. Class 1 and the other lists keep
+       moving
      - peer list drain with a limited class
    * - ``peer_link_events``
      - peers limited with full lists, a link down and up, then x4 to x2.
@@ -1195,3 +1196,8 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 ``tl_req_queue``. The per-ID rows add about 372 to that and the per-block map
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
+
+With the per-ID rows built and the per-block map still in flip-flops,
+``make flops`` gives 59,775 in all and 8,530 for ``tl_req_queue``, which is
+370 more than with the buckets. The request queue stays over its budget of
+7,950 until the per-block map has moved into its macro.
