@@ -113,35 +113,35 @@ module tl_req_queue_ids
   );
 
   // Returned grant of the cycle before
-  logic      cleared_valid_q;
-  row_t      cleared_row_q;
-  rq_entry_t cleared_entry_q;
-  logic      cleared_kept_q;
+  logic      returned_valid_q;
+  row_t      returned_row_q;
+  rq_entry_t returned_entry_q;
+  logic      returned_kept_q;
   logic      clear_allowed;
   logic      clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cleared_valid_q <= 1'b0;
-      cleared_kept_q  <= 1'b0;
+      returned_valid_q <= 1'b0;
+      returned_kept_q  <= 1'b0;
     end else begin
-      cleared_valid_q <= return_i;
-      cleared_kept_q  <= defer_i && defer_row == return_row;
+      returned_valid_q <= return_i;
+      returned_kept_q  <= defer_i && defer_row == return_row;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (return_i) begin
-      cleared_row_q   <= return_row;
-      cleared_entry_q <= return_entry_i;
+      returned_row_q   <= return_row;
+      returned_entry_q <= return_entry_i;
     end
   end
 
   // A deferral of the row in the read cycle leaves the old word in the RAM output, and one in
   // this cycle sets the bit again, so either keeps it. The RAM output only comes in at the end.
-  assign clear_allowed = cleared_valid_q && !cleared_kept_q &&
-      !(defer_i && defer_row == cleared_row_q);
-  assign clear = clear_allowed && youngest_rd == cleared_entry_q;
+  assign clear_allowed = returned_valid_q && !returned_kept_q &&
+      !(defer_i && defer_row == returned_row_q);
+  assign clear = clear_allowed && youngest_rd == returned_entry_q;
 
   // ---------------------------------------------------------------------------------------------
   // Bits and lists
@@ -151,8 +151,8 @@ module tl_req_queue_ids
     bits_d = bits_q;
     list_d = list_q;
     if (clear) begin
-      bits_d[cleared_row_q[RowWidth-1-:PortWidth]][cleared_row_q[FoldWidth]]
-          [cleared_row_q[FoldWidth-1:0]] = 1'b0;
+      bits_d[returned_row_q[RowWidth-1-:PortWidth]][returned_row_q[FoldWidth]]
+          [returned_row_q[FoldWidth-1:0]] = 1'b0;
     end
     if (defer_i) begin
       bits_d[defer_port_i][defer_dir_i][id_fold(defer_id_i)] = 1'b1;
@@ -221,8 +221,8 @@ module tl_req_queue_ids
                                              axi_id_t id, peer_t peer);
     head_flags_t flags;
     logic cleared;
-    flags = '0;
-    cleared = clear && cleared_row_q == row_of(port, dir_e'(dir), id);
+    flags   = '0;
+    cleared = clear && returned_row_q == row_of(port, dir_e'(dir), id);
     if (valid) begin
       flags.peer_limited = peer_limited_i[peer];
       flags.id_waits = waits[port][dir][id_fold(id)] && !cleared;
@@ -234,11 +234,20 @@ module tl_req_queue_ids
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned dir = 0; dir < 2; dir++) begin
-        flags_d[cls][dir] = head_flags(offer_i[cls][dir].valid, offer_i[cls][dir].port, dir,
-                                       offer_i[cls][dir].id, offer_i[cls][dir].peer);
-        flags_next_d[cls][dir] = head_flags(offer_next_i[cls][dir].valid,
-                                            offer_next_i[cls][dir].port, dir,
-                                            offer_next_i[cls][dir].id, offer_next_i[cls][dir].peer);
+        flags_d[cls][dir] = head_flags(
+          offer_i[cls][dir].valid,
+          offer_i[cls][dir].port,
+          dir,
+          offer_i[cls][dir].id,
+          offer_i[cls][dir].peer
+        );
+        flags_next_d[cls][dir] = head_flags(
+          offer_next_i[cls][dir].valid,
+          offer_next_i[cls][dir].port,
+          dir,
+          offer_next_i[cls][dir].id,
+          offer_next_i[cls][dir].peer
+        );
       end
     end
   end
@@ -275,7 +284,7 @@ module tl_req_queue_ids
   `TL_ASSERT(ReturnWhileSet_A,
              return_i |-> bits_q[return_port_i][return_dir_i][id_fold(return_id_i)])
   `TL_ASSERT(ReturnRowWritten_A, return_i |-> written_q[return_row])
-  `TL_ASSERT_KNOWN(YoungestKnown_A, cleared_valid_q ? youngest_rd : '0)
+  `TL_ASSERT_KNOWN(YoungestKnown_A, returned_valid_q ? youngest_rd : '0)
 `endif
 
 endmodule
