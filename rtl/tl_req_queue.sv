@@ -177,25 +177,34 @@ module tl_req_queue
   );
 
   // Block returns, packer first
-  class_t block_class_q[RqBlocks];
-  port_t block_port_q[RqBlocks];
+  typedef struct packed {
+    class_t cls;
+    port_t  port;
+  } block_owner_t;
+
+  block_owner_t block_owner_wr;
+  block_owner_t block_owner_rd;
   class_t blk_free_cls;
   port_t blk_free_port;
   logic blk_return;
   logic blk_return_q;
   rq_block_t blk_return_block_q;
+  logic blk_release_q;
+  rq_block_t blk_release_block_q;
 
   assign flush_free_ready_o = !pack_free_valid_i && running;
   assign blk_return = pack_free_valid_i || (flush_free_valid_i && flush_free_ready_o);
 
-  // A returned block is registered before the class lookup, the accounting and the free list,
-  // because the packer's return comes late in the cycle. The block stays counted as held for one
-  // more cycle, which only delays its reuse.
+  // A returned block is registered before it reads the owner map, because the packer's return
+  // comes late in the cycle. The map read takes one more cycle, and the block stays counted as
+  // held until its owner is known, which only delays its reuse.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      blk_return_q <= 1'b0;
+      blk_return_q  <= 1'b0;
+      blk_release_q <= 1'b0;
     end else begin
-      blk_return_q <= blk_return;
+      blk_return_q  <= blk_return;
+      blk_release_q <= blk_return_q;
     end
   end
 
@@ -203,12 +212,30 @@ module tl_req_queue
     if (blk_return) begin
       blk_return_block_q <= pack_free_valid_i ? pack_free_block_i : flush_free_block_i;
     end
+    if (blk_return_q) begin
+      blk_release_block_q <= blk_return_block_q;
+    end
   end
 
-  assign blk_free_push  = blk_return_q;
-  assign blk_free_block = blk_return_block_q;
-  assign blk_free_cls   = block_class_q[blk_free_block];
-  assign blk_free_port  = block_port_q[blk_free_block];
+  // Class and port of every block, in a macro to keep the flip-flop budget
+  tl_ram_1r1w #(
+      .Width     ($bits(block_owner_t)),
+      .Depth     (RqBlocks),
+      .ForceMacro(1'b1)
+  ) u_block_owner (
+      .clk_i    (clk_i),
+      .wr_en_i  (enq_fire && enq_write),
+      .wr_addr_i(alloc_block_o),
+      .wr_data_i(block_owner_wr),
+      .rd_en_i  (blk_return_q),
+      .rd_addr_i(blk_return_block_q),
+      .rd_data_o(block_owner_rd)
+  );
+
+  assign blk_free_push  = blk_release_q;
+  assign blk_free_block = blk_release_block_q;
+  assign blk_free_cls   = block_owner_rd.cls;
+  assign blk_free_port  = block_owner_rd.port;
 
   // ---------------------------------------------------------------------------------------------
   // Enqueue
@@ -249,12 +276,8 @@ module tl_req_queue
   assign enq_req = req_i[enq_port];
   assign enq_write = enq_req.dir == DirWrite;
 
-  always_ff @(posedge clk_i) begin
-    if (enq_fire && enq_write) begin
-      block_class_q[alloc_block_o] <= enq_req.cls;
-      block_port_q[alloc_block_o]  <= port_t'(enq_port);
-    end
-  end
+  assign block_owner_wr.cls  = enq_req.cls;
+  assign block_owner_wr.port = port_t'(enq_port);
 
   // ---------------------------------------------------------------------------------------------
   // Occupancy and reservations
@@ -830,6 +853,9 @@ module tl_req_queue
   `TL_ASSERT(AllocEntryFree_A, enq_fire |-> !entry_held_q[alloc_entry_o])
   `TL_ASSERT(AllocBlockFree_A, enq_fire && enq_write |-> !block_held_q[alloc_block_o])
   `TL_ASSERT(FreeBlockHeld_A, blk_free_push |-> block_held_q[blk_free_block])
+  `TL_ASSERT(OwnerReadHeld_A, blk_return_q |-> block_held_q[blk_return_block_q])
+  `TL_ASSERT(OwnerReadNotWritten_A,
+             blk_return_q && enq_fire && enq_write |-> alloc_block_o != blk_return_block_q)
   `TL_ASSERT(LinkOnce_A, append2_q.valid && !append_stall |->
              entry_held_q[append2_q.entry] && !entry_linked_q[append2_q.entry] &&
              owner_q[append2_q.entry] == OwnerNone)

@@ -1195,3 +1195,6 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 ``tl_req_queue``. The per-ID rows add about 372 to that and the per-block map
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
+
+With the per-block map in its macro and before the per-ID rows, ``make
+flops`` gives 7,521 for ``tl_req_queue`` (639 fewer) and 58,766 in all.

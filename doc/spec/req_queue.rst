@@ -116,15 +116,19 @@ Storage
      - one cycle after a grant
      - at enqueue
    * - Block free list
-     - 128 x 7 bits, flip-flops
-     - one cycle after a block return
+     - 128 x 7 bits, FIFO in a 1R1W RAM
+     - two cycles after a block return
      - at enqueue of a write
+   * - Block class and port
+     - 128 x 5 bits
+     - at enqueue of a write
+     - one cycle after a block return
 
 All RAMs go through ``tl_ram_1r1w``. After reset the free lists are empty and
 entries and blocks are handed out from two counters in index order, so no RAM
 has to be filled. Once a counter has run through its range, everything comes
 from the free list. Per entry we also keep the ``sparse`` flag of a write in
-512 flip-flops and per block its class and port in 128 x 5 flip-flops. The flag is
+512 flip-flops. The flag is
 cleared when the entry is handed out and set by the commit of a sparse write,
 so a read always pops with ``sparse`` clear. Without the clear, a read would
 show whatever an earlier write or the power-up state left there, and that bit
@@ -314,6 +318,14 @@ after reading its last line, and this is always taken. The tracker returns
 the blocks of writes flushed before the packer took them on ``flush_free_*``,
 which is ready in every cycle in which the packer returns nothing.
 
+A returned block is registered first, because the packer's return comes late
+in the cycle. In the next cycle the registered block reads its class and
+port, which are kept in a forced register-file macro to save flip-flops. One
+cycle later the block is pushed to the free list and its class and port
+counts are released, so a block returned in cycle t is counted as held up to
+cycle t + 2. This only delays its reuse. The block is still held while its
+class and port are read, so no enqueue can write them in the same cycle.
+
 Reservations
 ------------
 
@@ -325,7 +337,7 @@ minimums leave is shared by all of them.
 
 For each class we count its headers, its writes and its blocks from the cycle
 a burst is reserved. A header stays counted until the cycle after its grant,
-and a block until the cycle after its return. The "rest" of a class is every
+and a block until two cycles after its return. The "rest" of a class is every
 header not covered by its write minimum::
 
    rest = headers - min(writes, min_write_headers)
