@@ -1272,7 +1272,3 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
 
-With the per-ID rows built and the per-block map still in flip-flops,
-``make flops`` gives 59,775 in all and 8,530 for ``tl_req_queue``, which is
-370 more than with the buckets. The request queue stays over its budget of
-7,950 until the per-block map has moved into its macro.
