@@ -1272,3 +1272,52 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
 
+With everything built, ``make flops`` gives 59,136 in all, 864 under the
+limit, and every unit is within its budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Budget
+     - ``make flops``
+   * - ``tl_tracker``
+     - 16,700
+     - 16,665
+   * - ``tl_ingress`` (4)
+     - 10,600
+     - 10,576
+   * - ``tl_req_queue``
+     - 7,950
+     - 7,891
+   * - ``tl_target``
+     - 7,800
+     - 7,782
+   * - ``tl_flit_pack``
+     - 4,450
+     - 4,410
+   * - ``tl_flit_unpack``
+     - 3,550
+     - 3,546
+   * - ``tl_csr``
+     - 2,760
+     - 2,742
+   * - ``tl_retry``
+     - 2,550
+     - 2,510
+   * - ``tl_sched``
+     - 1,720
+     - 1,553
+   * - ``tl_cc``
+     - 1,300
+     - 1,261
+   * - ``tl_watchdog``
+     - 160
+     - 160
+   * - ``tl_link_ctrl``
+     - 40
+     - 40
+   * - block
+     - 59,580
+     - 59,136
+
