@@ -404,12 +404,12 @@ The block must stay under 60,000 flip-flops outside the SRAM macros. Each unit
 has a budget. The budgets were planned again for port isolation and per-peer
 congestion control together, from the units as measured with port isolation
 and the estimates of the per-peer plan (see Per-peer congestion control,
-Budgets), and they add up to 59,880. The count comes from a generic synthesis
+Flip-flops), and they add up to 59,580. The count comes from a generic synthesis
 of the whole block in which every unit keeps its own boundary, and
 ``make flops`` prints each unit's share beside the total and fails at 60,000 or
-more. The measured column is from ``make flops``, which gives 57,674 for the
-whole block with port isolation, so 2,326 are left under the limit for the
-per-peer state. The tracker holds more than the other units, because its
+more. The measured column is from ``make flops``, which gives 59,136 for the
+whole block with per-peer congestion control, so 864 are left under the
+limit. The tracker holds more than the other units, because its
 per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
@@ -423,7 +423,7 @@ and they are read for all tags at once.
    * - ``tl_tracker``
      - 1
      - 16,700
-     - 16,659
+     - 16,665
    * - ``tl_ingress``
      - 4
      - 2,650 each, 10,600 in all
@@ -431,11 +431,11 @@ and they are read for all tags at once.
    * - ``tl_target``
      - 1
      - 7,800
-     - 7,779
+     - 7,782
    * - ``tl_req_queue``
      - 1
-     - 8,250
-     - 7,386
+     - 7,950
+     - 7,891
    * - ``tl_flit_pack``
      - 1
      - 4,450
@@ -451,15 +451,15 @@ and they are read for all tags at once.
    * - ``tl_csr``
      - 1
      - 2,760
-     - 2,732
+     - 2,742
    * - ``tl_sched``
      - 1
      - 1,720
-     - 1,528
+     - 1,553
    * - ``tl_cc``
      - 1
      - 1,300
-     - 348
+     - 1,261
    * - ``tl_watchdog``
      - 1
      - 160
