@@ -34,14 +34,16 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Request queue: 60 register files in two bands, logic between them
+# Request queue: 63 register files in two bands, logic between them
 ifeq ($(PNR_UNIT),tl_req_queue)
 # The die is given by its corners below, and the flow refuses a utilization beside them
 export CORE_UTILIZATION =
-# A fixed die on the 2.16 um grid of the macro script, with 83 um of rows between the bands
-export DIE_AREA = 0 0 224.64 224.64
+# A fixed die on the 2.16 um grid of the macro script, with 113 um of rows between the bands. The
+# per-peer lists brought about a third more cell area, so the die is 14 grid steps taller than a
+# square to keep the cell density of the rows near 40%.
+export DIE_AREA = 0 0 224.64 254.88
 # The core edge sits on the same grid, so the outer macros line up with it
-export CORE_AREA = 2.16 2.16 222.48 222.48
+export CORE_AREA = 2.16 2.16 222.48 252.72
 # Macros in columns of four around a pin channel, by hand rather than by the macro placer
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_req_queue_macros.tcl
 # No rows in the channels and gaps between macros, which are left to the pin wiring

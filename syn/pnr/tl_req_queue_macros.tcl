@@ -1,21 +1,23 @@
 # Macro floorplan of the request queue
 
-# Every RAM here is four tiles deep, so each tile column becomes a group of four macros around one
-# pin channel, two turned to face it (MY) and two as they are (R0). The data RAM fills a band at
-# the top of the core and the other RAMs one at the bottom, with the channels open towards the
-# logic between the bands. Tile rows 0 and 2 take the places next to the logic.
+# The deep RAMs are four tiles deep, so each of their tile columns becomes a group of four macros
+# around one pin channel, two turned to face it (MY) and two as they are (R0). The RAMs of a
+# single tile share a group in the same way. The data RAM fills a band at the top of the core and
+# the other RAMs one at the bottom, with the channels open towards the logic between the bands.
+# Tiles take the places of a group in row order, and rows 0 and 2 are next to the logic.
 #
 # The pins are on M4 and the macros block M1 to M4, so wires leave a channel on M5 or M7. We use
 # R0 and MY only, because the pins sit on the M4 tracks only when the macro is not flipped in y.
 
-# Band contents as RAM and tile column, left to right
+# Band contents left to right, each group as RAM and tile column pairs
 set top_band {
-  u_data_ram 0 u_data_ram 1 u_data_ram 2 u_data_ram 3
-  u_data_ram 4 u_data_ram 5 u_data_ram 6 u_data_ram 7
+  {u_data_ram 0} {u_data_ram 1} {u_data_ram 2} {u_data_ram 3}
+  {u_data_ram 4} {u_data_ram 5} {u_data_ram 6} {u_data_ram 7}
 }
 set bottom_band {
-  u_strb_ram 0 u_header_ram 0 u_header_ram 1 u_header_ram 2
-  u_hdr_free.u_ram 0 u_summary_ram 0 u_lists.u_link_ram 0
+  {u_strb_ram 0} {u_header_ram 0} {u_header_ram 1} {u_header_ram 2}
+  {u_hdr_free.u_ram 0} {u_summary_ram 0} {u_lists.u_link_ram 0}
+  {u_defer.u_peer.u_head_ram 0 u_blk_free.u_ram 0 u_defer.u_peer.u_tail_ram 0}
 }
 
 # Space between the backs of two groups and between the two macros of a side
@@ -57,22 +59,36 @@ proc place_band {groups band_y_near band_y_far} {
   upvar macros macros placed placed
   upvar macro_width macro_width group_gap group_gap snap_x snap_x r0_shift r0_shift
   upvar core_lx core_lx core_ux core_ux
-  set count [expr {[llength $groups] / 2}]
-  set slot [expr {($core_ux - $core_lx) / $count}]
+  set slot [expr {($core_ux - $core_lx) / [llength $groups]}]
   set index 0
-  foreach {ram column} $groups {
+  foreach group $groups {
     set slot_lx [expr {$core_lx + $index * $slot}]
     set slot_ux [expr {$slot_lx + $slot}]
     set left_x [snap_up [expr {$slot_lx + $group_gap / 2}] $snap_x]
     set right_x [expr {[snap_down [expr {$slot_ux - $group_gap / 2 - $macro_width - $r0_shift}] \
         $snap_x] + $r0_shift}]
-    foreach {row x y orientation} [list \
-        0 $left_x $band_y_near MY 1 $left_x $band_y_far MY \
-        2 $right_x $band_y_near R0 3 $right_x $band_y_far R0] {
-      if { ![dict exists $macros $ram,$column,$row] } {
-        error "tl_req_queue_macros: no tile $ram row $row column $column"
+
+    # Tiles of the group in row order
+    set tiles {}
+    foreach {ram column} $group {
+      if { ![dict exists $macros $ram,$column,0] } {
+        error "tl_req_queue_macros: no tile $ram row 0 column $column"
       }
-      place_group [dict get $macros $ram,$column,$row] $orientation $x $y
+      for {set row 0} {[dict exists $macros $ram,$column,$row]} {incr row} {
+        lappend tiles [dict get $macros $ram,$column,$row]
+      }
+    }
+    if { [llength $tiles] > 4 } {
+      error "tl_req_queue_macros: [llength $tiles] tiles in a group of four places"
+    }
+
+    set places [list $left_x $band_y_near MY $left_x $band_y_far MY \
+        $right_x $band_y_near R0 $right_x $band_y_far R0]
+    foreach name $tiles {x y orientation} $places {
+      if { $name eq "" } {
+        break
+      }
+      place_group $name $orientation $x $y
       incr placed
     }
     incr index

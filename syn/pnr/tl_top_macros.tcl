@@ -7,12 +7,14 @@
 # middle of the core, which carries the horizontal wiring below M5.
 #
 # The macros of one unit fill neighbouring columns, units in the order below, so that the logic
-# of a unit is placed in the channels beside its own macros. A unit not named goes last.
+# of a unit is placed in the channels beside its own macros. A unit not named goes last. The
+# congestion control sits between the request queue and the tracker, because it takes the
+# tracker's responses and limits peers in the request queue.
 #
 # The macros are never flipped in y and their corners sit on the M4 grid, because only then are
 # the pins on the M4 tracks.
 
-set unit_order {u_req_queue u_tracker u_flit_pack u_retry u_flit_unpack u_target}
+set unit_order {u_req_queue u_cc u_tracker u_flit_pack u_retry u_flit_unpack u_target}
 
 set pair_gap 0.864
 set stack_gap 0.576
