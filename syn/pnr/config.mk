@@ -40,10 +40,12 @@ ifeq ($(PNR_UNIT),tl_req_queue)
 export CORE_UTILIZATION =
 # A fixed die on the 2.16 um grid of the macro script, with 113 um of rows between the bands. The
 # per-peer lists brought about a third more cell area, so the die is 14 grid steps taller than a
-# square to keep the cell density of the rows near 40%.
-export DIE_AREA = 0 0 224.64 254.88
+# square to keep the cell density of the rows near 40%. The bottom band holds nine groups, and the
+# die is 13 grid steps wider than the eight groups of the top band need, so that its pin channels
+# stay as wide as before.
+export DIE_AREA = 0 0 252.72 254.88
 # The core edge sits on the same grid, so the outer macros line up with it
-export CORE_AREA = 2.16 2.16 222.48 252.72
+export CORE_AREA = 2.16 2.16 250.56 252.72
 # Macros in columns of four around a pin channel, by hand rather than by the macro placer
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/tl_req_queue_macros.tcl
 # No rows in the channels and gaps between macros, which are left to the pin wiring

@@ -17,7 +17,8 @@ set top_band {
 set bottom_band {
   {u_strb_ram 0} {u_header_ram 0} {u_header_ram 1} {u_header_ram 2}
   {u_hdr_free.u_ram 0} {u_summary_ram 0} {u_lists.u_link_ram 0}
-  {u_defer.u_peer.u_head_ram 0 u_blk_free.u_ram 0 u_defer.u_peer.u_tail_ram 0}
+  {u_defer.u_peer.u_head_ram 0 u_blk_free.u_ram 0 u_defer.u_peer.u_tail_ram 0 u_block_owner 0}
+  {u_ids.u_youngest 0}
 }
 
 # Space between the backs of two groups and between the two macros of a side
