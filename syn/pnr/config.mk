@@ -77,7 +77,7 @@ export DIE_AREA = 0 0 40 40
 export CORE_AREA = 2 2 38 38
 endif
 
-# Whole block, flat: about 290,000 cells and the 206 macros of all units
+# Whole block, flat: about 390,000 cells and the 212 macros of all units
 ifeq ($(PNR_UNIT),tl_top)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/top.sdc
 # A fixed die on the 2.16 um grid, about 40 % filled by the cells and macros
