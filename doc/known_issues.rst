@@ -21,7 +21,7 @@ Missed targets and unmeasured figures
      - Status
    * - equivalence of the routed netlist of the whole block (``make pnr-top``)
      - Not run. The flat layout of the block meets 450 MHz at both corners,
-       but its routed netlist (364,179 cells) has not been compared with the
+       but its routed netlist (391,520 cells) has not been compared with the
        RTL. The check runs unit by unit on the routed units of ``make pnr``,
        and was not tried on a design of this size.
    * - routed layout of every unit with no negative slack at either corner,
@@ -30,32 +30,36 @@ Missed targets and unmeasured figures
        Eleven of the twelve units have no negative slack at either corner,
        and ``tl_sched`` misses setup at WC (next row). Every routed netlist
        is proved equal to its RTL. Some units keep less setup slack at WC
-       than the 222 ps that synthesis aims for: ``tl_req_queue`` 56 ps after
-       port isolation, ``tl_cc`` 159 ps and ``tl_csr`` 202 ps. The hold slack
-       at BC is thin in ``tl_retry`` (8 ps), ``tl_target`` (12 ps),
-       ``tl_flit_unpack`` (13 ps), ``tl_req_queue`` (22 ps) and
-       ``tl_tracker`` (26 ps).
-   * - setup slack of the whole block laid out flat (``make pnr-top``)
-     - Met at both corners, but thin on the grant path: the offered heads
-       from the request queue's list parts reach the tracker's fit flags with
-       11.17 ps to spare at WC and the scheduler's in-flight register with
-       16.25 ps. Hold at BC is 12.17 ps, into the target's header FIFO.
+       than the 222 ps that synthesis aims for: ``tl_req_queue`` 94 ps with
+       per-peer congestion control, ``tl_cc`` 190 ps, ``tl_tracker`` 199 ps.
+       The hold slack at BC is thin in ``tl_retry`` (8 ps), ``tl_target``
+       (9 ps), ``tl_flit_unpack`` (13 ps), ``tl_cc`` (14 ps),
+       ``tl_tracker`` (15 ps) and ``tl_req_queue`` (18 ps).
+   * - hold slack of the whole block laid out flat (``make pnr-top``)
+     - Met at both corners, but thin at BC on macro inputs: 11.61 ps into the
+       receive stage RAM of ``tl_retry`` and 17.54 ps from ``tl_flit_unpack``
+       into the target's header FIFO. Setup at WC keeps 172.24 ps.
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
      - Missed. Best figure -11.12 ps at WC before port isolation. Port
        isolation added the per-port holds, the held-by-port flags, the port
        list masks and the returned and deferral levels to the path from a
-       head's registers to ``grant_o``, and the unit now misses by 138.04 ps
-       at WC after layout (hold, the BC corner, routing, router DRC and
-       equivalence pass). Two attempts in the RTL of the held-head logic took
+       head's registers to ``grant_o``, and per-peer congestion control the
+       head flags and the compare of each head's port and ID with the
+       deferrals of the last two cycles. The unit now misses by 166.07 ps at
+       WC after layout (138.04 ps with port isolation alone; hold, the BC
+       corner, routing, router DRC and equivalence pass). Two attempts in the RTL of the held-head logic took
        unit synthesis from 168 ps to 149 ps short of its 222 ps margin, and a
        third, which registered the deficit compares a cycle ahead from the
        request queue's offered heads and the port and ID matches of the grant
        in flight (with the grant pipeline model extended and its new switches
        shown to fail), reached 125 ps short and was not kept, because the
        registered matches did not predict the next heads and the grant path
-       tests failed. The latest path now starts at a head's port field and runs
-       through the per-port holds. The whole block, laid out flat, meets the
+       tests failed. The latest path now starts at an ID bit of a class head
+       and runs through its compare with the deferrals and the grant in
+       flight. Doing those compares in the request queue and registering them
+       with the head flags, as ``id_deferred`` already is, would take the ID
+       bits off the path; it was not tried. The whole block, laid out flat, meets the
        clock at both corners (``make pnr-top``), so the miss is that of the
        unit's port budgets, not of the block.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
