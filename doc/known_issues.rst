@@ -74,10 +74,7 @@ Missed targets and unmeasured figures
        test ``rq_peer_lists`` also fails there on a head flag one cycle off
        (seeds 1 and 3). Whether these come from a race in the testbench, a
        difference of the two simulators or the design has not been found, so
-       ``make coverage`` is listed in ``.ci/known_target_failures``. The
-       ``tb_isolation_modes_*`` tests fail in Verilator as they did before
-       (a string declared with an initializer in a static block is set
-       before the test name), which costs no cover point.
+       ``make coverage`` is listed in ``.ci/known_target_failures``.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose

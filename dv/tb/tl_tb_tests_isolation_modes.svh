@@ -710,7 +710,8 @@ endtask
 initial begin
   wait (test_started);
   if (test_name.len() > 16 && test_name.substr(0, 15) == "isolation_modes_") begin
-    string mode = test_name.substr(16, test_name.len() - 1);
+    string mode;
+    mode = test_name.substr(16, test_name.len() - 1);
     test_matches++;
     if (mode == "drr" || mode == "strict" || mode == "fifo" || mode == "cc") test_isolation_modes(mode);
     else tb_error($sformatf("unknown test %s", test_name));
