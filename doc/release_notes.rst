@@ -1,11 +1,14 @@
 Release notes
 =============
 
-Release 1.1
------------
+Since release 1.0
+-----------------
 
-Release 1.1 adds port isolation and per-peer congestion control, the first of
-the later features of the requirements, to release 1.0. Both park requests on
+The next release, 1.1, carries port isolation and per-peer congestion
+control, the first of the later features of the requirements, on top of
+release 1.0. It is not tagged yet, because the routed netlist of the whole
+block has not been proved equal to its RTL and ``make coverage`` misses eight
+cover points (see the known issues). Both park requests on
 deferred lists in the request queue's link RAM and return them through one
 returned-head register, so they share one deferral engine.
 
@@ -32,6 +35,6 @@ New in this release:
   classes backlogged for the DRR shares.
 * ``make pnr-top`` lays out the whole block flat at both corners.
 
-The figures of this release are in the README (Measured results and Layout),
+The figures are in the README (Measured results and Layout),
 each with the make target that measured it. Every known issue is listed in
-``doc/known_issues.rst``, which is part of this release.
+``doc/known_issues.rst``.
