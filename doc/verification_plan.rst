@@ -1196,10 +1196,8 @@ be proved equivalent to the design with eqy (its job is listed in
 Outcomes
 ~~~~~~~~
 
-The table holds 65 rows, 35 in control logic and 30 in datapath logic, over
-all twelve units. The first 49 rows give the following with ``make
-mutants``, and the 16 per-peer rows below were run on their own and are all
-killed, so the killed count is 62 in all:
+The table holds 66 rows, 36 in control logic and 30 in datapath logic, over
+all twelve units. ``make mutants`` gives the following for all of them:
 
 .. list-table::
    :header-rows: 1
@@ -1207,7 +1205,7 @@ killed, so the killed count is 62 in all:
    * - Outcome
      - Rows
    * - killed by the row's test
-     - 62
+     - 63
    * - proved equivalent
      - 1 (M06)
    * - waived
@@ -1311,18 +1309,19 @@ that writes, which take no response buffer room, are granted while the
 returned head or the DRR turn holder waits for room, and the mutant fails the
 rule model there.
 
-Rows M55 to M70 cover per-peer congestion control. ``tl_cc_peer``, the peer
+Rows M55 to M71 cover per-peer congestion control. ``tl_cc_peer``, the peer
 list module, the per-ID module, the deferral list choice, the scheduler's head
 flags, the tracker's peer per tag and the target's ``ce`` mark each have at
 least one row of each kind. The rows of ``tl_cc_peer``, the peer list module
 and the per-ID module were drawn from the whole file, and those of the list
 choice, the scheduler's head flags and the tracker's response lookup with a
 line range. Seven rows were written by hand, because the draw counts no line
-of that logic as datapath logic or has no operator for it: the bucket's list
-number (M62), the head flags taken for the entry behind a popped head (M63),
+of that logic as datapath logic or has no operator for it: the list number
+of an ID's row (M62), the head flags taken for the entry behind a popped head (M63),
 the peer written into the tag table (M64), the target's ``ce`` term and the
 ``ce`` bit of its inbound header (M65, M66), the kind of a deferral for its
-port (M69) and the peer list of rule 3 (M70). All sixteen are killed, each by
+port (M69) and the peer list of rule 3 (M70). M71 makes the bit clear
+without the compare of the youngest entry. All seventeen are killed, each by
 an error of its test or an assertion of the RTL:
 
 .. list-table::
@@ -1339,8 +1338,12 @@ an error of its test or an assertion of the RTL:
        head RAM
      - ``rq_peer_lists.s1``
    * - M59, M62
-     - per-ID state: bit set at a deferral, bucket's list at a deferral
+     - per-ID state: bit set at a deferral, row's list at a deferral
      - ``rq_ids_state.s1``
+   * - M71
+     - per-ID state: the bit cleared at a returned grant without the compare
+       of the youngest entry
+     - ``rq_ids_clear.s1``
    * - M67, M68, M70
      - deferral: rule 1 of the list choice, deferral taken at the pop, peer
        list of rule 3
