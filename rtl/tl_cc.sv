@@ -28,13 +28,11 @@ module tl_cc
     output cc_status_t                  status_o
 );
 
-  logic   class_mode;
-  logic   mark_valid_i;
-  class_t mark_cls_i;
+  logic class_mode;
+  logic response_marked;
 
-  assign class_mode   = cfg_i.mode == CcClass;
-  assign mark_valid_i = rsp_valid_i && rsp_mark_i;
-  assign mark_cls_i   = rsp_cls_i;
+  assign class_mode = cfg_i.mode == CcClass;
+  assign response_marked = rsp_valid_i && rsp_mark_i;
 
   typedef logic [CycleCountWidth:0] count_t;
 
@@ -49,8 +47,8 @@ module tl_cc
       mark_cls_q   <= '0;
       mark_peer_q  <= '0;
     end else begin
-      mark_valid_q <= mark_valid_i;
-      mark_cls_q   <= mark_cls_i;
+      mark_valid_q <= response_marked;
+      mark_cls_q   <= rsp_cls_i;
       mark_peer_q  <= rsp_peer_i;
     end
   end
