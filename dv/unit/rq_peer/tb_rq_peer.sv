@@ -67,7 +67,9 @@ module tb_rq_peer;
   port_room_t [NumPorts-1:0] port_room;
   logic [NumClasses-1:0] class_limited;
   logic [NumPeers-1:0] peer_limited;
+  logic [NumPeers-1:0] peer_limited_in;
   logic peer_limits_on;
+  logic peer_limits_on_in;
   rq_ret_head_t ret_head;
   rq_ret_head_t ret_if_kept;
   logic [NumPortLists-1:0] port_busy;
@@ -112,8 +114,8 @@ module tb_rq_peer;
       .flush_free_block_i(flush_free_block),
       .port_room_i       (port_room),
       .class_limited_i   (class_limited),
-      .peer_limited_i    (peer_limited),
-      .peer_limits_on_i  (peer_limits_on),
+      .peer_limited_i    (peer_limited_in),
+      .peer_limits_on_i  (peer_limits_on_in),
       .ret_head_o        (ret_head),
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
@@ -470,7 +472,7 @@ module tb_rq_peer;
     end
     if (port_stalled[h.port]) return ($urandom_range(99) < stall_defer_percent) ? 3 : 0;
     if (f.id_deferred || own_id) return 2;
-    if (f.peer_limited && peer_limits_on) return 2;
+    if (f.peer_limited && peer_limits_on_in) return 2;
     if ($urandom_range(99) < extra_defer_percent) return 2;
     return 1;
   endfunction
@@ -1010,7 +1012,7 @@ module tb_rq_peer;
       e = deferred[i];
       if (!entry_loaded[e] && entry_list[e] != port_list_of(e) && cycle > entry_defer_cycle[e] &&
           (entry_list[e] < 0 ||
-           !(peer_limits_on && peer_limited[entry_list[e] - NumPortLists]))) begin
+           !(peer_limits_on_in && peer_limited_in[entry_list[e] - NumPortLists]))) begin
         entry_may_stage[e] = 1'b1;
       end
     end
@@ -1401,8 +1403,8 @@ module tb_rq_peer;
     class_limited_before = class_limited;
     peer_limited_before2 = peer_limited_before;
     limits_on_before2 = limits_on_before;
-    peer_limited_before = peer_limited;
-    limits_on_before = peer_limits_on;
+    peer_limited_before = peer_limited_in;
+    limits_on_before = peer_limits_on_in;
     defer_grants_before[1] = defer_grants_before[0];
     defer_grants_before[0] = defer_grants;
     grant_q[2] = grant_q[1];
@@ -1418,9 +1420,13 @@ module tb_rq_peer;
   bit loop_on;
   event sampled;
 
+  // The phases set the configuration and the limits right after the rising edge, and the
+  // queue's flops in that time slot may see either value. We pass them on at the falling edge.
   always begin
     @(negedge clk);
     cfg_in = cfg;
+    peer_limited_in = peer_limited;
+    peer_limits_on_in = peer_limits_on;
     if (loop_on) drive();
     @(posedge clk);
     if (loop_on) sample();
