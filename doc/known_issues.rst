@@ -243,11 +243,6 @@ Weaknesses
   ``tl_req_queue.sv`` (969) and ``tl_req_queue_defer.sv`` (726).
   The grant levels and holds of the scheduler, and the deferral choice and
   the return of the request queue, still want submodules of their own.
-* Three of the port isolation modules (``tl_req_queue_defer``,
-  ``tl_req_queue_lists`` and ``tl_fit_check``) have control mutants only from
-  the draw script, which finds no line in them that it classes as datapath.
-  The per-peer mutants add hand-written datapath faults to the deferral
-  module's list choice.
 * The room check of each tracker port counts the line handed out in the same
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving

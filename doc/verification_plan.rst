@@ -1196,8 +1196,9 @@ be proved equivalent to the design with eqy (its job is listed in
 Outcomes
 ~~~~~~~~
 
-The table holds 66 rows, 36 in control logic and 30 in datapath logic, over
-all twelve units. ``make mutants`` gives the following for all of them:
+The table holds 71 rows, 36 in control logic and 35 in datapath logic, over
+all twelve units. ``make mutants`` gives the following for all of them, with
+M72 to M76 from their own run given below:
 
 .. list-table::
    :header-rows: 1
@@ -1205,7 +1206,7 @@ all twelve units. ``make mutants`` gives the following for all of them:
    * - Outcome
      - Rows
    * - killed by the row's test
-     - 63
+     - 68
    * - proved equivalent
      - 1 (M06)
    * - waived
@@ -1232,8 +1233,9 @@ still holds every bit of it. The waived rows are:
 Rows M36 to M49 were drawn file by file after port isolation, to cover the
 request queue's deferral, space and list modules, the tracker's grant and
 release stages, its write tag and port room levels, and the fit check. The
-deferral and list modules and the fit check have no line that the draw counts
-as datapath logic, so they hold control rows only. All fourteen are killed:
+draw gave the deferral and list modules and the fit check control rows only.
+Their datapath rows were written by hand later (M70, M72 to M76). All fourteen
+are killed:
 
 .. list-table::
    :header-rows: 1
@@ -1364,6 +1366,44 @@ an error of its test or an assertion of the RTL:
 
 The command was ``python3 dv/mutants/run.py --ids M55,...,M70 --jobs 2``, and
 each row's test took from one to about thirty seconds.
+
+Rows M72 to M76 are datapath faults written by hand in the port isolation
+modules. Of their lines the draw can change only M72's, which it counts as
+control logic because of its constant. It skips the return line of M74 and
+has no operator for the addresses and the head select of the others. All
+five are killed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Test
+   * - M72
+     - deferral: lines of the class grant of the cycle before, in the room
+       check of a load
+     - ``rq_defer_peer.s1``
+   * - M73
+     - deferral: link RAM read address of a port list refill
+     - ``rq_defer.s1``
+   * - M74
+     - lists: part after a given part
+     - ``rq_random.s1``
+   * - M75
+     - lists: link RAM write address of an append
+     - ``rq_random.s1``
+   * - M76
+     - fit check: head shown in the cycle after a pop
+     - ``gp_reads``
+
+M76 first survived ``trk_returned.s1``. The tracker bench shows the fit check
+heads that already include the pop and wires the same signal to its current
+and next heads, so the mutated select changes nothing there. The grant path
+bench wires the request queue's own heads, and ``gp_reads`` fails there on
+``FitMatchesHead_A``, so that test is named in its row. The rows were run
+with ``python3 dv/mutants/run.py --ids M72,M73,M74,M75,M76 --jobs 2``, and
+M76 again alone after its test changed. The rest of the table was not run
+again for them.
 
 These rows left the table because their lines are gone:
 
