@@ -1403,7 +1403,7 @@ bench wires the request queue's own heads, and ``gp_reads`` fails there on
 ``FitMatchesHead_A``, so that test is named in its row. The rows were run
 with ``python3 dv/mutants/run.py --ids M72,M73,M74,M75,M76 --jobs 2``, then
 M76 alone after its test changed and all five once more. Each row's test took
-from 3 to 40 seconds. The rest of the table was not run again for them.
+from 1 to 40 seconds. The rest of the table was not run again for them.
 
 These rows left the table because their lines are gone:
 
