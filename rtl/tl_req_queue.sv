@@ -74,16 +74,6 @@ module tl_req_queue
     input  rq_block_t flush_free_block_i
 );
 
-  localparam int unsigned DataAddrWidth = RqBlockWidth + LineIndexWidth;
-  localparam int unsigned DataLines = RqBlocks * LinesPerBlock;
-
-  typedef struct packed {
-    rq_block_t block;
-    port_t     port;
-    peer_t     peer;
-    rq_req_t   req;
-  } header_t;
-
   typedef struct packed {
     logic      valid;
     rq_entry_t entry;
@@ -95,152 +85,13 @@ module tl_req_queue
   logic running;
 
   // ---------------------------------------------------------------------------------------------
-  // Free lists
+  // Enqueue
   // ---------------------------------------------------------------------------------------------
 
-  // Entries and blocks are first handed out in order from a counter, so the free lists need no
-  // filling after reset. Every freed one goes through the FIFOs.
-  hdr_count_t hdr_fresh_q;
-  blk_count_t blk_fresh_q;
-  logic hdr_fresh_left;
-  logic blk_fresh_left;
-  logic hdr_free_in_ready;
-  logic hdr_free_out_valid;
-  logic [RqEntryWidth-1:0] hdr_free_out;
-  logic [HdrCountWidth-1:0] hdr_free_count;
-  logic blk_free_in_ready;
-  logic blk_free_out_valid;
-  logic [BlkCountWidth-1:0] blk_free_count;
-  rq_block_t blk_free_out;
   logic entry_available;
   logic block_available;
   logic enq_fire;
   logic enq_write;
-  logic hdr_free_push;
-  rq_entry_t hdr_free_entry;
-  logic blk_free_push;
-  rq_block_t blk_free_block;
-
-  assign hdr_fresh_left  = !hdr_fresh_q[RqEntryWidth];
-  assign blk_fresh_left  = !blk_fresh_q[RqBlockWidth];
-  assign entry_available = hdr_fresh_left || hdr_free_out_valid;
-  assign block_available = blk_fresh_left || blk_free_out_valid;
-  assign alloc_entry_o   = hdr_fresh_left ? hdr_fresh_q[RqEntryWidth-1:0] : hdr_free_out;
-  assign alloc_block_o   = blk_fresh_left ? blk_fresh_q[RqBlockWidth-1:0] : blk_free_out;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr_fresh_q <= '0;
-      blk_fresh_q <= '0;
-    end else begin
-      if (enq_fire && hdr_fresh_left) begin
-        hdr_fresh_q <= hdr_fresh_q + 1'b1;
-      end
-      if (enq_fire && enq_write && blk_fresh_left) begin
-        blk_fresh_q <= blk_fresh_q + 1'b1;
-      end
-    end
-  end
-
-  tl_fifo_ram #(
-      .Width(RqEntryWidth),
-      .Depth(RqEntries)
-  ) u_hdr_free (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (hdr_free_push),
-      .in_ready_o (hdr_free_in_ready),
-      .in_data_i  (hdr_free_entry),
-      .out_valid_o(hdr_free_out_valid),
-      .out_ready_i(enq_fire && !hdr_fresh_left),
-      .out_data_o (hdr_free_out),
-      .count_o    (hdr_free_count)
-  );
-
-  // The block free list is in a macro to keep the flip-flop budget
-  tl_fifo_ram #(
-      .Width     (RqBlockWidth),
-      .Depth     (RqBlocks),
-      .ForceMacro(1'b1)
-  ) u_blk_free (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (blk_free_push),
-      .in_ready_o (blk_free_in_ready),
-      .in_data_i  (blk_free_block),
-      .out_valid_o(blk_free_out_valid),
-      .out_ready_i(enq_fire && enq_write && !blk_fresh_left),
-      .out_data_o (blk_free_out),
-      .count_o    (blk_free_count)
-  );
-
-  // Block returns, packer first
-  typedef struct packed {
-    class_t cls;
-    port_t  port;
-  } block_owner_t;
-
-  block_owner_t block_owner_wr;
-  block_owner_t block_owner_rd;
-  class_t blk_free_cls;
-  port_t blk_free_port;
-  logic blk_return;
-  logic blk_return_q;
-  rq_block_t blk_return_block_q;
-  logic blk_release_q;
-  rq_block_t blk_release_block_q;
-
-  assign flush_free_ready_o = !pack_free_valid_i && running;
-  assign blk_return = pack_free_valid_i || (flush_free_valid_i && flush_free_ready_o);
-
-  // A returned block is registered before it reads the owner map, because the packer's return
-  // comes late in the cycle. The map read takes one more cycle, and the block stays counted as
-  // held until its owner is known, which only delays its reuse.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      blk_return_q  <= 1'b0;
-      blk_release_q <= 1'b0;
-    end else begin
-      blk_return_q  <= blk_return;
-      blk_release_q <= blk_return_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (blk_return) begin
-      blk_return_block_q <= pack_free_valid_i ? pack_free_block_i : flush_free_block_i;
-    end
-    if (blk_return_q) begin
-      blk_release_block_q <= blk_return_block_q;
-    end
-  end
-
-  // Class and port of every block, in a macro to keep the flip-flop budget
-  tl_ram_1r1w #(
-      .Width     ($bits(block_owner_t)),
-      .Depth     (RqBlocks),
-      .ForceMacro(1'b1)
-  ) u_block_owner (
-      .clk_i    (clk_i),
-      .wr_en_i  (enq_fire && enq_write),
-      .wr_addr_i(alloc_block_o),
-      .wr_data_i(block_owner_wr),
-      .rd_en_i  (blk_return_q),
-      .rd_addr_i(blk_return_block_q),
-      .rd_data_o(block_owner_rd)
-  );
-
-  assign blk_free_push  = blk_release_q;
-  assign blk_free_block = blk_release_block_q;
-  assign blk_free_cls   = block_owner_rd.cls;
-  assign blk_free_port  = block_owner_rd.port;
-
-  // ---------------------------------------------------------------------------------------------
-  // Enqueue
-  // ---------------------------------------------------------------------------------------------
-
   logic commit_now;
   logic append_stall;
   logic [NumPorts-1:0] enq_eligible;
@@ -276,8 +127,39 @@ module tl_req_queue
   assign enq_req = req_i[enq_port];
   assign enq_write = enq_req.dir == DirWrite;
 
-  assign block_owner_wr.cls  = enq_req.cls;
-  assign block_owner_wr.port = port_t'(enq_port);
+  // ---------------------------------------------------------------------------------------------
+  // Free lists
+  // ---------------------------------------------------------------------------------------------
+
+  logic hdr_free_push;
+  rq_entry_t hdr_free_entry;
+  logic blk_free_push;
+  class_t blk_free_cls;
+  port_t blk_free_port;
+
+  tl_req_queue_free u_free (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .running_i         (running),
+      .enq_fire_i        (enq_fire),
+      .enq_write_i       (enq_write),
+      .enq_cls_i         (enq_req.cls),
+      .enq_port_i        (port_t'(enq_port)),
+      .entry_available_o (entry_available),
+      .block_available_o (block_available),
+      .alloc_entry_o     (alloc_entry_o),
+      .alloc_block_o     (alloc_block_o),
+      .hdr_free_push_i   (hdr_free_push),
+      .hdr_free_entry_i  (hdr_free_entry),
+      .pack_free_valid_i (pack_free_valid_i),
+      .pack_free_block_i (pack_free_block_i),
+      .flush_free_valid_i(flush_free_valid_i),
+      .flush_free_ready_o(flush_free_ready_o),
+      .flush_free_block_i(flush_free_block_i),
+      .blk_free_push_o   (blk_free_push),
+      .blk_free_cls_o    (blk_free_cls),
+      .blk_free_port_o   (blk_free_port)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Occupancy and reservations
@@ -297,9 +179,6 @@ module tl_req_queue
   rq_entry_t ret_pop_entry_q;
   port_t ret_pop_port_q;
   head_info_t pop_info;
-  logic pop1_valid_q;
-  rq_entry_t pop1_entry_q;
-  logic pop1_sparse_q;
   logic defer_ok_q;
   class_grant_t class_grant_q;
   dir_e ret_pop_dir_q;
@@ -379,143 +258,41 @@ module tl_req_queue
   // Header, summary and write data RAMs
   // ---------------------------------------------------------------------------------------------
 
-  header_t header_wr;
-  header_t header_rd;
   summary_t enq_summary;
   summary_t summary_rd;
-  logic [NumPorts-1:0] wdata_grant;
-  logic wdata_fire;
-  logic wdata_take;
-  logic [PortWidth-1:0] wdata_port;
-  rq_wdata_t wdata;
-  logic [RqEntries-1:0] sparse_q;
+  rq_entry_t commit_entry;
+  class_t commit_cls;
 
-  peer_t enq_peer;
-
-  assign enq_peer = peer_t'(enq_req.dst_node >> cfg_i.peer_shift);
-  assign header_wr = '{block: alloc_block_o, port: port_t'(enq_port), peer: enq_peer, req: enq_req};
-  assign enq_summary = '{
-          atomic: enq_req.atomic,
-          port: port_t'(enq_port),
-          id: enq_req.id,
-          peer: enq_peer,
-          cost: enq_req.cost,
-          lines_m1: enq_req.lines_m1
-      };
-
-  tl_ram_1r1w #(
-      .Width($bits(header_t)),
-      .Depth(RqEntries)
-  ) u_header_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (enq_fire),
-      .wr_addr_i(alloc_entry_o),
-      .wr_data_i(header_wr),
-      .rd_en_i  (hdr_pop),
-      .rd_addr_i(hdr_pop_entry),
-      .rd_data_o(header_rd)
+  tl_req_queue_store u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .running_i      (running),
+      .append_stall_i (append_stall),
+      .enq_fire_i     (enq_fire),
+      .enq_write_i    (enq_write),
+      .enq_port_i     (port_t'(enq_port)),
+      .enq_req_i      (enq_req),
+      .alloc_entry_i  (alloc_entry_o),
+      .alloc_block_i  (alloc_block_o),
+      .enq_summary_o  (enq_summary),
+      .wdata_valid_i  (wdata_valid_i),
+      .wdata_ready_o  (wdata_ready_o),
+      .wdata_i        (wdata_i),
+      .commit_o       (commit_now),
+      .commit_entry_o (commit_entry),
+      .commit_cls_o   (commit_cls),
+      .summary_rd_o   (summary_rd),
+      .hdr_pop_i      (hdr_pop),
+      .hdr_pop_entry_i(hdr_pop_entry),
+      .pop_valid_o    (pop_valid_o),
+      .pop_o          (pop_o),
+      .data_rd_en_i   (data_rd_en_i),
+      .data_rd_block_i(data_rd_block_i),
+      .data_rd_line_i (data_rd_line_i),
+      .data_rd_data_o (data_rd_data_o),
+      .data_rd_strb_o (data_rd_strb_o)
   );
-
-  // Summaries of writes wait here for the commit
-  tl_ram_1r1w #(
-      .Width($bits(summary_t)),
-      .Depth(RqEntries)
-  ) u_summary_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (enq_fire && enq_write),
-      .wr_addr_i(alloc_entry_o),
-      .wr_data_i(enq_summary),
-      .rd_en_i  (commit_now),
-      .rd_addr_i(wdata.entry),
-      .rd_data_o(summary_rd)
-  );
-
-  // A line that commits a write waits while a deferral holds the append pipeline
-  logic [NumPorts-1:0] wdata_req;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      wdata_req[p] = wdata_valid_i[p] && !(append_stall && wdata_i[p].last);
-    end
-  end
-
-  tl_rr_arb #(
-      .N(NumPorts)
-  ) u_wdata_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (wdata_req),
-      .advance_i  (1'b1),
-      .gnt_o      (wdata_grant),
-      .gnt_valid_o(wdata_fire),
-      .gnt_idx_o  (wdata_port)
-  );
-
-  assign wdata_ready_o = running ? wdata_grant : '0;
-  assign wdata = wdata_i[wdata_port];
-  assign wdata_take = wdata_fire && running;
-  assign commit_now = wdata_take && wdata.last;
-
-  // Every entry starts dense at enqueue, so a read never shows the flag of an earlier write or
-  // an unwritten flop, which would reach the header slot and its CRC.
-  always_ff @(posedge clk_i) begin
-    if (enq_fire) begin
-      sparse_q[alloc_entry_o] <= 1'b0;
-    end
-    if (commit_now) begin
-      sparse_q[wdata.entry] <= wdata.sparse;
-    end
-  end
-
-  logic [DataAddrWidth-1:0] data_wr_addr;
-  logic [DataAddrWidth-1:0] data_rd_addr;
-  line_t data_rd;
-  strb_t strb_rd;
-  logic data_rd_valid_q;
-
-  assign data_wr_addr = {wdata.block, wdata.line};
-  assign data_rd_addr = {data_rd_block_i, data_rd_line_i};
-
-  tl_ram_1r1w #(
-      .Width(AxiDataWidth),
-      .Depth(DataLines)
-  ) u_data_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (wdata_take),
-      .wr_addr_i(data_wr_addr),
-      .wr_data_i(wdata.data),
-      .rd_en_i  (data_rd_en_i),
-      .rd_addr_i(data_rd_addr),
-      .rd_data_o(data_rd)
-  );
-
-  tl_ram_1r1w #(
-      .Width(AxiStrbWidth),
-      .Depth(DataLines)
-  ) u_strb_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (wdata_take),
-      .wr_addr_i(data_wr_addr),
-      .wr_data_i(wdata.strb),
-      .rd_en_i  (data_rd_en_i),
-      .rd_addr_i(data_rd_addr),
-      .rd_data_o(strb_rd)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_rd_valid_q <= 1'b0;
-    end else begin
-      data_rd_valid_q <= data_rd_en_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (data_rd_valid_q) begin
-      data_rd_data_o <= data_rd;
-      data_rd_strb_o <= strb_rd;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Append pipeline
@@ -536,8 +313,8 @@ module tl_req_queue
     if (commit_now) begin
       append_in.valid = 1'b1;
       append_from_ram = 1'b1;
-      append_in.entry = wdata.entry;
-      append_in.list  = list_index(wdata.cls, DirWrite);
+      append_in.entry = commit_entry;
+      append_in.list  = list_index(commit_cls, DirWrite);
     end else if (enq_fire && !enq_write) begin
       append_in.valid   = 1'b1;
       append_in.entry   = alloc_entry_o;
@@ -729,35 +506,8 @@ module tl_req_queue
   // Popped entries
   // ---------------------------------------------------------------------------------------------
 
-  // The header RAM is read in the cycle of the pop, and its output goes out as it is, which keeps
-  // the popped entry at PopLatency cycles after the grant. A deferral pops no header.
   assign hdr_free_push  = hdr_pop;
   assign hdr_free_entry = hdr_pop_entry;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pop1_valid_q <= 1'b0;
-    end else begin
-      pop1_valid_q <= hdr_pop;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hdr_pop) begin
-      pop1_entry_q  <= hdr_pop_entry;
-      pop1_sparse_q <= sparse_q[hdr_pop_entry];
-    end
-  end
-
-  assign pop_valid_o = pop1_valid_q;
-  assign pop_o = '{
-          entry: pop1_entry_q,
-          block: header_rd.block,
-          port: header_rd.port,
-          peer: header_rd.peer,
-          req: header_rd.req,
-          sparse: pop1_sparse_q
-      };
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -774,7 +524,6 @@ module tl_req_queue
   localparam int OwnerMoving = OwnerReturned + 2;
   logic [RqEntries-1:0] entry_held_q;
   logic [RqEntries-1:0] entry_linked_q;
-  logic [ RqBlocks-1:0] block_held_q;
   int owner_q[RqEntries];
   port_t shadow_port_q[RqEntries];
   logic shadow_dir_q[RqEntries];
@@ -801,7 +550,6 @@ module tl_req_queue
     if (!rst_ni) begin
       entry_held_q   <= '0;
       entry_linked_q <= '0;
-      block_held_q   <= '0;
       for (int e = 0; e < RqEntries; e++) owner_q[e] <= OwnerNone;
     end else begin
       if (class_pop && !defer_fire) begin
@@ -840,39 +588,23 @@ module tl_req_queue
         entry_linked_q[append2_q.entry] <= 1'b1;
         owner_q[append2_q.entry] <= int'(append2_q.list);
       end
-      if (blk_free_push) begin
-        block_held_q[blk_free_block] <= 1'b0;
-      end
-      if (enq_fire && enq_write) begin
-        block_held_q[alloc_block_o] <= 1'b1;
-      end
     end
   end
 
   // Every entry handed out so far is either held or back in the free list
-  `TL_ASSERT(HdrFreeCount_A, int'(hdr_free_count) + $countones(entry_held_q) == int'(hdr_fresh_q))
-  `TL_ASSERT(BlkFreeCount_A, int'(blk_free_count) + $countones(block_held_q) == int'(blk_fresh_q))
-  `TL_ASSERT(HdrFreeNoOverflow_A, hdr_free_push |-> hdr_free_in_ready)
-  `TL_ASSERT(BlkFreeNoOverflow_A, blk_free_push |-> blk_free_in_ready)
+  `TL_ASSERT(HdrFreeCount_A,
+             int'(u_free.hdr_free_count) + $countones(entry_held_q) == int'(u_free.hdr_fresh_q))
   `TL_ASSERT(AllocEntryFree_A, enq_fire |-> !entry_held_q[alloc_entry_o])
-  `TL_ASSERT(AllocBlockFree_A, enq_fire && enq_write |-> !block_held_q[alloc_block_o])
-  `TL_ASSERT(FreeBlockHeld_A, blk_free_push |-> block_held_q[blk_free_block])
-  `TL_ASSERT(OwnerReadHeld_A, blk_return_q |-> block_held_q[blk_return_block_q])
-  `TL_ASSERT(OwnerReadNotWritten_A,
-             blk_return_q && enq_fire && enq_write |-> alloc_block_o != blk_return_block_q)
   `TL_ASSERT(LinkOnce_A, append2_q.valid && !append_stall |->
              entry_held_q[append2_q.entry] && !entry_linked_q[append2_q.entry] &&
              owner_q[append2_q.entry] == OwnerNone)
   `TL_ASSERT(PopLinked_A, class_pop |-> entry_linked_q[pop_entry])
-  `TL_ASSERT(CommitAfterEnqueue_A, commit_now && enq_fire |-> alloc_entry_o != wdata.entry)
-  `TL_ASSERT(FlushFreeHeld_A, flush_free_valid_i && !flush_free_ready_o |=> flush_free_valid_i)
   `TL_ASSERT_KNOWN(HeadValidKnown_A, head_o[0][0].valid)
   `TL_ASSERT(PopHeadValid_A, class_pop |-> head_o[pop_list_q>>1][pop_list_q[0]].valid)
   `TL_ASSERT(GrantHeadValid_A,
              grant_pops_class(pop_i) |->
              (class_pop && list_index(pop_i.cls, pop_i.dir) == pop_list_q) ?
              head_next_o[pop_i.cls][pop_i.dir].valid : head_o[pop_i.cls][pop_i.dir].valid)
-  `TL_ASSERT(ReadPopDense_A, pop_valid_o && pop_o.req.dir == DirRead |-> !pop_o.sparse)
 
   // Ownership: a request is in exactly one class list, deferred list or the returned register,
   // and moves only from the place it is taken from

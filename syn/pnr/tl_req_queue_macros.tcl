@@ -11,13 +11,15 @@
 
 # Band contents left to right, each group as RAM and tile column pairs
 set top_band {
-  {u_data_ram 0} {u_data_ram 1} {u_data_ram 2} {u_data_ram 3}
-  {u_data_ram 4} {u_data_ram 5} {u_data_ram 6} {u_data_ram 7}
+  {u_store.u_data_ram 0} {u_store.u_data_ram 1} {u_store.u_data_ram 2} {u_store.u_data_ram 3}
+  {u_store.u_data_ram 4} {u_store.u_data_ram 5} {u_store.u_data_ram 6} {u_store.u_data_ram 7}
 }
 set bottom_band {
-  {u_strb_ram 0} {u_header_ram 0} {u_header_ram 1} {u_header_ram 2}
-  {u_hdr_free.u_ram 0} {u_summary_ram 0} {u_lists.u_link_ram 0}
-  {u_defer.u_peer.u_head_ram 0 u_blk_free.u_ram 0 u_defer.u_peer.u_tail_ram 0 u_block_owner 0}
+  {u_store.u_strb_ram 0} {u_store.u_header_ram 0} {u_store.u_header_ram 1}
+  {u_store.u_header_ram 2} {u_free.u_hdr_free.u_ram 0} {u_store.u_summary_ram 0}
+  {u_lists.u_link_ram 0}
+  {u_defer.u_peer.u_head_ram 0 u_free.u_blk_free.u_ram 0 u_defer.u_peer.u_tail_ram 0
+    u_free.u_block_owner 0}
   {u_ids.u_youngest 0}
 }
 

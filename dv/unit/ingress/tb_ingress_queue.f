@@ -5,6 +5,8 @@ rtl/tl_req_queue_lists.sv
 rtl/tl_req_queue_peer.sv
 rtl/tl_req_queue_defer.sv
 rtl/tl_req_queue_ids.sv
+rtl/tl_req_queue_free.sv
+rtl/tl_req_queue_store.sv
 rtl/tl_req_queue.sv
 -f rtl/macros.f
 dv/unit/ingress/tb_ingress_queue.sv
