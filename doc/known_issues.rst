@@ -238,9 +238,9 @@ Weaknesses
   so new heads of the port can be deferred onto a list that is already
   draining. The deferral model shows the list busy up to 14 cycles for three
   requests against 12 with the flag set at the load.
-* Three files are past the split size of the house rules: ``tl_sched.sv``
-  (790 lines after the DRR round and deficits moved to ``tl_sched_drr``),
-  ``tl_req_queue.sv`` (969) and ``tl_req_queue_defer.sv`` (726).
+* Two files are past the split size of the house rules: ``tl_sched.sv``
+  (790 lines after the DRR round and deficits moved to ``tl_sched_drr``) and
+  ``tl_req_queue_defer.sv`` (726).
   The grant levels and holds of the scheduler, and the deferral choice and
   the return of the request queue, still want submodules of their own.
 * Three of the port isolation modules (``tl_req_queue_defer``,

@@ -12,7 +12,10 @@ its port holds up can be deferred to one of eight port lists, from which it
 comes back through a returned-head register (see Port isolation and deferral).
 The class lists live in ``tl_req_queue_lists``, the port lists and the
 returned head in ``tl_req_queue_defer``, and the space accounting per class
-and per port, with the reservations, in ``tl_req_queue_space``.
+and per port, with the reservations, in ``tl_req_queue_space``. The free lists
+and the block owner map are in ``tl_req_queue_free``, and the header, summary
+and write-data RAMs, which also give the popped entry, in
+``tl_req_queue_store``.
 
 Interfaces
 ----------
