@@ -1,7 +1,6 @@
-// Free lists of the request queue's header entries and write-data blocks. Entries and blocks are
-// first handed out in order from a counter and come back through a FIFO each. A returned block
-// reads its class and port from the owner map before it is freed, so the space accounting can
-// give the block back to its owner.
+// Free lists of the request queue's header entries and write-data blocks, each a FIFO in a RAM.
+// A returned block reads its class and port from the owner map before it goes back to its free
+// list, so the space accounting can release it for the class and port that held it.
 
 `include "tl_assert.svh"
 
