@@ -107,6 +107,8 @@ module tl_flit_monitor
   longint unsigned class_marks[NumInst][NumClasses];
   // Requests per 256 KiB address region (address bits 20:18) and class
   longint unsigned region_class_messages[NumInst][8][NumClasses];
+  // Number in tx_messages of the latest of those requests
+  longint unsigned region_class_last[NumInst][8][NumClasses];
   longint unsigned rsp_poisoned[NumInst];
   longint unsigned tx_naks[NumInst];
   longint unsigned tx_rewinds[NumInst];
@@ -234,6 +236,7 @@ module tl_flit_monitor
             class_last_cycle[dir][request.cls] = cycle;
             class_cost[dir][request.cls] += request_cost(request);
             region_class_messages[dir][request.addr[20:18]][request.cls]++;
+            region_class_last[dir][request.addr[20:18]][request.cls] = tx_messages[dir];
             used_credits[dir].req_hdr++;
             if (slot[3:0] == MsgWrite) used_credits[dir].req_data += credit_t'(request.lines_m1) + 1'b1;
             if (slot[3:0] == MsgAtomic) used_credits[dir].req_data++;
