@@ -67,6 +67,9 @@ Testbench
      - port isolation with the shared buffer or the write tags full, bursty
        and busy ports, drains, lowered caps, limited classes and a large
        PORT_WAIT
+   * - ``dv/tb/tl_tb_tests_isolation_atomic.svh``
+     - port isolation with an atomic at the front of a port list, returned
+       next to a read of its port
    * - ``dv/tb/tl_lane_switch.sv``
      - the switch stage in each direction of the lanes, ahead of the error
        injection: sets ``ce`` on requests to chosen peers, can send every
@@ -656,6 +659,22 @@ time works. Two plusargs change the link setup:
        holds R with the same traffic. Over 10,000 cycles they must keep 90%
        of their bytes per cycle without the stall at a memory latency of 24
        cycles and 70% at 100 cycles
+   * - ``isolation_atomic_front``
+     - port 0 holds R and B with WRITE_TAGS at 1, and an AtomicSwap of class
+       5 is deferred behind as many writes as the port takes with B held.
+       Port 0 then sends 256-byte reads of class 5 on its other 15 IDs under
+       a MAX_RATE of 32, and B is released once 13 of them are on the wire,
+       so the atomic can only be loaded when the class bucket lets the next
+       read go. The atomic must be the request right after a read of port 0
+       on the wire, within 16 cycles of it and with at least 56 of the 64
+       streaming lines taken, and must get its B with R still held. Ports 1
+       and 2 hold B and R with their lists busy, and after their release
+       each list must be empty within 4(n + 1) cycles (n from DEFERRALS of
+       its class) plus one latency of that kind with no port stalled per cap
+       of units still needed, while port 3 never waits more than 1,024
+       cycles for a response. DEFERRALS of class 5 must rise by exactly 1.
+       Note that the other 15 IDs hold at most 60 streaming lines, so at
+       this ID width the returned atomic always finds its streaming line
 
 Per-peer congestion control
 ---------------------------
@@ -1112,7 +1131,8 @@ at the end of each test.
 * each link width;
 * a port stalled on R and on B while the other ports keep their service, in
   every scheduler mode and with congestion control, a deferred read granted
-  within its bound, and the single-port figures with raised caps;
+  within its bound, an atomic returned from its port list right behind a read
+  of its port, and the single-port figures with raised caps;
 * each scheduler mode taken by the scheduler, a min rate that lifts its class
   above its weight share, a cap and a congestion limit that hold their class
   below it, x2 and x1 with classes capped, and two watchdogs that fire in the
