@@ -230,10 +230,14 @@ Weaknesses
   turned busy 3,061 cycles after the ports stopped.
 * An atomic front is loaded into the returned-head register when its port has
   streaming room by the tracker's levels, which do not yet show a read of the
-  same port granted from a class list in the cycle before. The atomic can then
-  find no streaming room and wait in the register, and while its port's R is
-  held low no other port list returns. We found this by reading the request
-  queue and have not made a test for it.
+  same port granted from a class list in the cycle before. With four ID bits
+  this cannot leave the atomic without a line, because an atomic is alone on
+  its ID and the other 15 IDs of its port stream at most 60 of the 64 lines.
+  ``tb_isolation_atomic_front`` loads an atomic right behind such a read with
+  all 60 lines in use, and the atomic goes ahead while its port's R is held.
+  With eight ID bits the other IDs can hold every line, so the atomic could
+  wait in the register and, while its port's R is held low, keep the other
+  port lists from returning. That width has no test.
 * The drain flag of a port list is not set by the load that takes its front,
   so new heads of the port can be deferred onto a list that is already
   draining. The deferral model shows the list busy up to 14 cycles for three

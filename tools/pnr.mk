@@ -54,7 +54,7 @@ pnr_flow = $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CON
 
 .PHONY: tools-pnr tools-pnr-check $(addprefix tools-pnr-,$(PNR_DESIGNS)) \
   $(addprefix tools-pnr-synth-,$(PNR_DESIGNS)) $(addprefix tools-pnr-flow-,$(PNR_DESIGNS)) \
-  $(addprefix tools-pnr-report-,$(PNR_DESIGNS)) tools-equivalence $(addprefix tools-equivalence-,$(PNR_UNITS))
+  $(addprefix tools-pnr-report-,$(PNR_DESIGNS)) tools-equivalence $(addprefix tools-equivalence-,$(PNR_DESIGNS))
 
 tools-pnr-check:
 	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK); do \
@@ -116,7 +116,7 @@ PNR_EQ_LIBS = $(SYNTH_CELL_LIBS)
 PNR_EQ_WALL ?= 3600
 PNR_EQ_THREADS ?= 2
 
-$(addprefix tools-equivalence-,$(PNR_UNITS)): tools-equivalence-%:
+$(addprefix tools-equivalence-,$(PNR_DESIGNS)): tools-equivalence-%:
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "eqcheck: no routed netlist of $*"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/eqcheck && mkdir -p $(PNR_DIR)/$*/eqcheck/in
 	@cp $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/eqcheck/in/net.v
