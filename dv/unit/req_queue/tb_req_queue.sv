@@ -243,36 +243,6 @@ module tb_req_queue;
     return 2 * int'(cls) + int'(dir);
   endfunction
 
-  function automatic int min_int(int a, int b);
-    return (a < b) ? a : b;
-  endfunction
-
-  function automatic int max_int(int a, int b);
-    return (a > b) ? a : b;
-  endfunction
-
-  // Shared use and caps of the headers and blocks, straight from the reservation rule
-  function automatic void shared_use(output int shared_hdr, output int shared_blk,
-                                     output int cap_hdr, output int cap_blk);
-    int sum_hdr;
-    int sum_blk;
-    shared_hdr = 0;
-    shared_blk = 0;
-    sum_hdr = 0;
-    sum_blk = 0;
-    for (int c = 0; c < NumClasses; c++) begin
-      int rest;
-      rest = reads_held[c] + writes_held[c] -
-          min_int(writes_held[c], int'(cfg.min_write_headers[c]));
-      shared_hdr += max_int(0, rest - int'(cfg.min_headers[c]));
-      shared_blk += max_int(0, blocks_held[c] - int'(cfg.min_blocks[c]));
-      sum_hdr += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
-      sum_blk += int'(cfg.min_blocks[c]);
-    end
-    cap_hdr = max_int(0, RqEntries - sum_hdr);
-    cap_blk = max_int(0, RqBlocks - sum_blk);
-  endfunction
-
   // Headers and blocks of the shared pools in use above their caps
   function automatic int shared_over();
     int shared_hdr;
@@ -299,34 +269,14 @@ module tb_req_queue;
     bit atomic;
   } burst_t;
 
-  bit shown[NumPorts][2];
-  burst_t shown_burst[NumPorts][2];
-  bit seen[NumPorts][2];
-  bit held[NumPorts][2];
-  bit taken_report[NumPorts][2];
-  burst_t taken_burst[NumPorts][2];
+`include "rq_drivers.svh"
+
   bit ghost[NumPorts][2];
   burst_t ghost_burst[NumPorts][2];
-  burst_t taken[NumPorts][$];
   int taken_count[NumPorts][2];
   int unsigned taken_cycle[NumPorts][2];
 
   bit [NumPorts-1:0] withdraw_ports;
-
-  typedef struct {
-    int entry;
-    rq_block_t block;
-    class_t cls;
-    int first_line;
-    int last_line;
-    int line;
-    logic sparse;
-  } wjob_t;
-
-  wjob_t wjobs[NumPorts][$];
-  bit req_pending[NumPorts];
-  line_t wline_data[NumPorts];
-  strb_t wline_strb[NumPorts];
 
   function automatic burst_t random_burst(dir_e dir);
     burst_t b;
@@ -369,35 +319,6 @@ module tb_req_queue;
     end
     return r;
   endfunction
-
-  // Show a burst on a free channel
-  task automatic show(int p, burst_t b);
-    shown[p][b.dir] = 1'b1;
-    shown_burst[p][b.dir] = b;
-    seen[p][b.dir] = 1'b0;
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // Packer model
-  // ---------------------------------------------------------------------------------------------
-
-  typedef struct {
-    rq_block_t block;
-    int first_line;
-    int last_line;
-    int line;
-  } pjob_t;
-
-  typedef struct {
-    int unsigned due;
-    rq_block_t block;
-    int line;
-  } rd_due_t;
-
-  pjob_t pjobs[$];
-  rd_due_t reads_due[$];
-  rq_block_t frees[$];
-  bit flush_pending;
 
   // ---------------------------------------------------------------------------------------------
   // Drive, after the clock edge
@@ -494,66 +415,12 @@ module tb_req_queue;
       end
     end
 
-    // Reports to the queue
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int d = 0; d < 2; d++) begin
-        burst_t b;
-        b = taken_report[p][d] ? taken_burst[p][d] : shown_burst[p][d];
-        rsv[p][d].offer = shown[p][d] && seen[p][d] && !held[p][d];
-        rsv[p][d].taken = taken_report[p][d];
-        rsv[p][d].cls = b.cls;
-        rsv[p][d].count = rsv_count_t'(b.count);
-      end
-    end
+    drive_reports();
+    drive_requests();
+    drive_wdata();
+    drive_room(limit_percent);
 
-    // Pieces of taken bursts, which stay stable until enqueued
-    for (int p = 0; p < NumPorts; p++) begin
-      if (!req_pending[p] && taken[p].size() > 0 && ($urandom_range(99) < req_percent)) begin
-        req[p] = random_req(taken[p][0]);
-        req_pending[p] = 1'b1;
-      end
-      req_valid[p] = req_pending[p];
-    end
-
-    // Write data, one line of the oldest job per port
-    for (int p = 0; p < NumPorts; p++) begin
-      wdata_valid[p] = 1'b0;
-      if (wjobs[p].size() > 0 && ($urandom_range(99) < wdata_percent)) begin
-        wjob_t job;
-        job = wjobs[p][0];
-        wdata_valid[p] = 1'b1;
-        wdata[p].entry = rq_entry_t'(job.entry);
-        wdata[p].block = job.block;
-        wdata[p].line = line_index_t'(job.line);
-        for (int i = 0; i < AxiDataWidth; i += 32) begin
-          wline_data[p][i+:32] = $urandom();
-        end
-        wline_strb[p] = {$urandom(), $urandom()};
-        wdata[p].data = wline_data[p];
-        wdata[p].strb = wline_strb[p];
-        wdata[p].last = job.line == job.last_line;
-        wdata[p].sparse = job.sparse;
-        wdata[p].cls = job.cls;
-      end
-    end
-
-    // Port levels and class limits, as the tracker and the scheduler register them
-    for (int p = 0; p < NumPorts; p++) begin
-      if (port_stalled[p]) begin
-        port_room[p] = '0;
-      end else if (room_all) begin
-        port_room[p] = '{cap_lines: LevelMax, stream_lines: LevelMax, write_tag: 1'b1};
-      end else if ($urandom_range(99) < 60) begin
-        port_room[p] = '{cap_lines: LevelMax, stream_lines: LevelMax, write_tag: 1'b1};
-      end else begin
-        port_room[p].cap_lines = RoomLevelWidth'($urandom_range(LinesPerBlock));
-        port_room[p].stream_lines = RoomLevelWidth'($urandom_range(LinesPerBlock));
-        port_room[p].write_tag = logic'($urandom_range(1));
-      end
-    end
-    for (int c = 0; c < NumClasses; c++) begin
-      class_limited[c] = $urandom_range(99) < limit_percent;
-    end
+    // Peer limits
     if (peer_mode && $urandom_range(99) < peer_flip_percent) begin
       int k;
       k = $urandom_range(peer_span - 1);
@@ -632,25 +499,7 @@ module tb_req_queue;
       end
     end
 
-    // Packer reads and block returns
-    data_rd_en = 1'b0;
-    if (pjobs.size() > 0 && ($urandom_range(99) < packer_percent)) begin
-      data_rd_en = 1'b1;
-      data_rd_block = pjobs[0].block;
-      data_rd_line = line_index_t'(pjobs[0].line);
-    end
-    pack_free_valid  = 1'b0;
-    flush_free_valid = flush_pending;
-    if (!flush_pending && frees.size() > 0 && ($urandom_range(99) < packer_percent)) begin
-      if ($urandom_range(99) < flush_percent) begin
-        flush_pending = 1'b1;
-        flush_free_valid = 1'b1;
-        flush_free_block = frees.pop_front();
-      end else begin
-        pack_free_valid = 1'b1;
-        pack_free_block = frees.pop_front();
-      end
-    end
+    drive_packer(flush_percent);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -660,15 +509,6 @@ module tb_req_queue;
   task automatic fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
-  endtask
-
-  task automatic free_block(rq_block_t block);
-    if (!block_held[block]) begin
-      fail($sformatf("block %0d returned while free", block));
-    end
-    block_held[block] = 1'b0;
-    blocks_held[block_class[block]]--;
-    port_blk[block_port[block]]--;
   endtask
 
   // Caps of a port side, the larger of the old and the new value while a change takes effect
@@ -1028,28 +868,8 @@ module tb_req_queue;
         if (ghost[p][d]) begin
           if (grant) reserve(p, ghost_burst[p][d]);
           ghost[p][d] = 1'b0;
-        end else if (grant && !(shown[p][d] && seen[p][d] && !held[p][d])) begin
-          fail($sformatf("port %0d direction %0d: grant without an offer", p, d));
-        end else if (shown[p][d]) begin
-          // Without room the port keeps a granted burst and its grant
-          bit room;
-          room = $urandom_range(99) < room_percent;
-          if (grant) begin
-            reserve(p, shown_burst[p][d]);
-          end
-          if (room && (open || grant || held[p][d])) begin
-            if (!grant && !held[p][d]) begin
-              reserve(p, shown_burst[p][d]);
-              taken_report[p][d] = 1'b1;
-              taken_burst[p][d] = shown_burst[p][d];
-            end
-            shown[p][d] = 1'b0;
-            held[p][d] = 1'b0;
-            seen[p][d] = 1'b0;
-          end else begin
-            held[p][d] = held[p][d] || grant;
-            seen[p][d] = 1'b1;
-          end
+        end else begin
+          take_burst(p, d, open, grant);
         end
       end
     end
@@ -1232,8 +1052,7 @@ module tb_req_queue;
         if (flush_all) begin
           frees.push_back(d.block);
         end else begin
-          pjobs.push_back('{block: d.block, first_line: int'(d.req.addr[7:6]),
-                          last_line: int'(d.req.addr[7:6]) + int'(d.req.lines_m1),
+          pjobs.push_back('{block: d.block, last_line: int'(d.req.addr[7:6]) + int'(d.req.lines_m1),
                           line: int'(d.req.addr[7:6])});
         end
       end
@@ -1271,7 +1090,6 @@ module tb_req_queue;
           block_port[alloc_block]  = port_t'(p);
           entry_block[e] = alloc_block;
           wjobs[p].push_back('{entry: e, block: alloc_block, cls: req[p].cls,
-                             first_line: int'(req[p].addr[7:6]),
                              last_line: int'(req[p].addr[7:6]) + int'(req[p].lines_m1),
                              line: int'(req[p].addr[7:6]), sparse: logic'($urandom_range(1))});
         end else begin
@@ -1312,38 +1130,7 @@ module tb_req_queue;
       end
     end
 
-    // Packer reads, checked WdataRdLatency later
-    if (reads_due.size() > 0 && reads_due[0].due == cycle) begin
-      rd_due_t d;
-      d = reads_due.pop_front();
-      if (data_rd_data !== block_data[d.block][d.line] ||
-          data_rd_strb !== block_strb[d.block][d.line]) begin
-        fail($sformatf("block %0d line %0d read back wrong", d.block, d.line));
-      end
-    end
-    if (data_rd_en) begin
-      reads_due.push_back('{due: cycle + WdataRdLatency, block: data_rd_block,
-                          line: int'(data_rd_line)});
-      if (pjobs[0].line == pjobs[0].last_line) begin
-        frees.push_back(pjobs[0].block);
-        void'(pjobs.pop_front());
-      end else begin
-        pjobs[0].line++;
-      end
-    end
-
-    // Block returns
-    if (pack_free_valid) begin
-      free_block(pack_free_block);
-    end
-    if (flush_free_valid && flush_free_ready) begin
-      free_block(flush_free_block);
-      flush_pending = 1'b0;
-    end
-    if (pack_free_valid && flush_free_ready) begin
-      fail("flush return taken beside a packer return");
-    end
-
+    sample_packer();
     sample_reservations();
     sample_defer_after();
     cycle++;
@@ -1439,31 +1226,13 @@ module tb_req_queue;
       reserved[c][0] = 0;
       reserved[c][1] = 0;
     end
+    reset_drivers();
     for (int p = 0; p < NumPorts; p++) begin
-      wjobs[p].delete();
-      taken[p].delete();
-      req_pending[p] = 1'b0;
-      for (int d = 0; d < 2; d++) begin
-        shown[p][d] = 1'b0;
-        seen[p][d] = 1'b0;
-        held[p][d] = 1'b0;
-        taken_report[p][d] = 1'b0;
-        ghost[p][d] = 1'b0;
-      end
+      for (int d = 0; d < 2; d++) ghost[p][d] = 1'b0;
     end
     pops_due.delete();
-    pjobs.delete();
-    reads_due.delete();
-    frees.delete();
     next_seq = '0;
-    rsv = '0;
-    req_valid = '0;
-    wdata_valid = '0;
     pop = '0;
-    data_rd_en = 1'b0;
-    pack_free_valid = 1'b0;
-    flush_free_valid = 1'b0;
-    flush_pending = 1'b0;
     withdraw_ports = '0;
   endtask
 

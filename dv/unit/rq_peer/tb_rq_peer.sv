@@ -265,36 +265,6 @@ module tb_rq_peer;
     return int'(node >> shift) % NumPeers;
   endfunction
 
-  function automatic int min_int(int a, int b);
-    return (a < b) ? a : b;
-  endfunction
-
-  function automatic int max_int(int a, int b);
-    return (a > b) ? a : b;
-  endfunction
-
-  // Shared use and caps of the headers and blocks, straight from the reservation rule
-  function automatic void shared_use(output int shared_hdr, output int shared_blk,
-                                     output int cap_hdr, output int cap_blk);
-    int sum_hdr;
-    int sum_blk;
-    shared_hdr = 0;
-    shared_blk = 0;
-    sum_hdr = 0;
-    sum_blk = 0;
-    for (int c = 0; c < NumClasses; c++) begin
-      int rest;
-      rest = reads_held[c] + writes_held[c] -
-          min_int(writes_held[c], int'(cfg.min_write_headers[c]));
-      shared_hdr += max_int(0, rest - int'(cfg.min_headers[c]));
-      shared_blk += max_int(0, blocks_held[c] - int'(cfg.min_blocks[c]));
-      sum_hdr += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
-      sum_blk += int'(cfg.min_blocks[c]);
-    end
-    cap_hdr = max_int(0, RqEntries - sum_hdr);
-    cap_blk = max_int(0, RqBlocks - sum_blk);
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------------------------
@@ -309,28 +279,6 @@ module tb_rq_peer;
     axi_id_t id;
     int peer;
   } burst_t;
-
-  bit shown[NumPorts][2];
-  burst_t shown_burst[NumPorts][2];
-  bit seen[NumPorts][2];
-  bit held[NumPorts][2];
-  bit taken_report[NumPorts][2];
-  burst_t taken_burst[NumPorts][2];
-  burst_t taken[NumPorts][$];
-
-  typedef struct {
-    int entry;
-    rq_block_t block;
-    class_t cls;
-    int last_line;
-    int line;
-    logic sparse;
-  } wjob_t;
-
-  wjob_t wjobs[NumPorts][$];
-  bit req_pending[NumPorts];
-  line_t wline_data[NumPorts];
-  strb_t wline_strb[NumPorts];
 
   // Stimulus knobs
   int grant_percent;
@@ -356,10 +304,11 @@ module tb_rq_peer;
   int held_list;
   int unsigned held_until;
   bit held_defers;
-  bit flush_pending;
 
   // Bursts of a script, shown in order on their port
   burst_t script[NumPorts][$];
+
+`include "rq_drivers.svh"
 
   function automatic class_t class_of(int port, axi_id_t id);
     return class_t'((int'(id) + 3 * port) % NumClasses);
@@ -403,32 +352,6 @@ module tb_rq_peer;
     r.lines_m1 = line_index_t'(((offset + bytes_m1) / LineBytes) - (offset / LineBytes));
     return r;
   endfunction
-
-  task automatic show(int p, burst_t b);
-    shown[p][b.dir] = 1'b1;
-    shown_burst[p][b.dir] = b;
-    seen[p][b.dir] = 1'b0;
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // Packer model
-  // ---------------------------------------------------------------------------------------------
-
-  typedef struct {
-    rq_block_t block;
-    int last_line;
-    int line;
-  } pjob_t;
-
-  typedef struct {
-    int unsigned due;
-    rq_block_t block;
-    int line;
-  } rd_due_t;
-
-  pjob_t pjobs[$];
-  rd_due_t reads_due[$];
-  rq_block_t frees[$];
 
   // ---------------------------------------------------------------------------------------------
   // Scheduler
@@ -499,59 +422,10 @@ module tb_rq_peer;
       end
     end
 
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int d = 0; d < 2; d++) begin
-        burst_t b;
-        b = taken_report[p][d] ? taken_burst[p][d] : shown_burst[p][d];
-        rsv[p][d].offer = shown[p][d] && seen[p][d] && !held[p][d];
-        rsv[p][d].taken = taken_report[p][d];
-        rsv[p][d].cls = b.cls;
-        rsv[p][d].count = rsv_count_t'(b.count);
-      end
-    end
-
-    for (int p = 0; p < NumPorts; p++) begin
-      if (!req_pending[p] && taken[p].size() > 0 && ($urandom_range(99) < req_percent)) begin
-        req[p] = random_req(taken[p][0]);
-        req_pending[p] = 1'b1;
-      end
-      req_valid[p] = req_pending[p];
-    end
-
-    for (int p = 0; p < NumPorts; p++) begin
-      wdata_valid[p] = 1'b0;
-      if (wjobs[p].size() > 0 && ($urandom_range(99) < wdata_percent)) begin
-        wjob_t job;
-        job = wjobs[p][0];
-        wdata_valid[p] = 1'b1;
-        wdata[p].entry = rq_entry_t'(job.entry);
-        wdata[p].block = job.block;
-        wdata[p].line = line_index_t'(job.line);
-        for (int i = 0; i < AxiDataWidth; i += 32) wline_data[p][i+:32] = $urandom();
-        wline_strb[p] = {$urandom(), $urandom()};
-        wdata[p].data = wline_data[p];
-        wdata[p].strb = wline_strb[p];
-        wdata[p].last = job.line == job.last_line;
-        wdata[p].sparse = job.sparse;
-        wdata[p].cls = job.cls;
-      end
-    end
-
-    // Port levels and class limits
-    for (int p = 0; p < NumPorts; p++) begin
-      if (port_stalled[p]) begin
-        port_room[p] = '0;
-      end else if (room_all || $urandom_range(99) < 60) begin
-        port_room[p] = '{cap_lines: LevelMax, stream_lines: LevelMax, write_tag: 1'b1};
-      end else begin
-        port_room[p].cap_lines = RoomLevelWidth'($urandom_range(LinesPerBlock));
-        port_room[p].stream_lines = RoomLevelWidth'($urandom_range(LinesPerBlock));
-        port_room[p].write_tag = logic'($urandom_range(1));
-      end
-    end
-    for (int c = 0; c < NumClasses; c++) begin
-      class_limited[c] = $urandom_range(99) < class_limit_percent;
-    end
+    drive_reports();
+    drive_requests();
+    drive_wdata();
+    drive_room(class_limit_percent);
 
     // The returned head goes first when it is taken, then the class heads. No class grant or
     // deferral while the queue asks for the link RAM, and deferrals only with defer_ok_o.
@@ -610,25 +484,8 @@ module tb_rq_peer;
       end
     end
 
-    // Packer reads and block returns
-    data_rd_en = 1'b0;
-    if (pjobs.size() > 0 && ($urandom_range(99) < packer_percent)) begin
-      data_rd_en = 1'b1;
-      data_rd_block = pjobs[0].block;
-      data_rd_line = line_index_t'(pjobs[0].line);
-    end
-    pack_free_valid  = 1'b0;
-    flush_free_valid = flush_pending;
-    if (!flush_pending && frees.size() > 0 && ($urandom_range(99) < packer_percent)) begin
-      if ($urandom_range(99) < 20) begin
-        flush_pending = 1'b1;
-        flush_free_valid = 1'b1;
-        flush_free_block = frees.pop_front();
-      end else begin
-        pack_free_valid = 1'b1;
-        pack_free_block = frees.pop_front();
-      end
-    end
+    // One block return in five is a flush return
+    drive_packer(20);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -638,13 +495,6 @@ module tb_rq_peer;
   task automatic fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
-  endtask
-
-  task automatic free_block(rq_block_t block);
-    if (!block_held[block]) fail($sformatf("block %0d returned while free", block));
-    block_held[block] = 1'b0;
-    blocks_held[block_class[block]]--;
-    port_blk[block_port[block]]--;
   endtask
 
   // What the queue saw in the cycle before: levels, limits and the grants of the cycle before
@@ -1118,26 +968,7 @@ module tb_rq_peer;
         if (open && grant) begin
           fail($sformatf("port %0d direction %0d: open and granted at once", p, d));
         end
-        if (grant && !(shown[p][d] && seen[p][d] && !held[p][d])) begin
-          fail($sformatf("port %0d direction %0d: grant without an offer", p, d));
-        end else if (shown[p][d]) begin
-          bit room;
-          room = $urandom_range(99) < room_percent;
-          if (grant) reserve(p, shown_burst[p][d]);
-          if (room && (open || grant || held[p][d])) begin
-            if (!grant && !held[p][d]) begin
-              reserve(p, shown_burst[p][d]);
-              taken_report[p][d] = 1'b1;
-              taken_burst[p][d] = shown_burst[p][d];
-            end
-            shown[p][d] = 1'b0;
-            held[p][d] = 1'b0;
-            seen[p][d] = 1'b0;
-          end else begin
-            held[p][d] = held[p][d] || grant;
-            seen[p][d] = 1'b1;
-          end
-        end
+        take_burst(p, d, open, grant);
       end
     end
     shared_use(hdr_after, blk_after, cap_hdr, cap_blk);
@@ -1365,32 +1196,7 @@ module tb_rq_peer;
       end
     end
 
-    // Packer reads, checked WdataRdLatency later, and block returns
-    if (reads_due.size() > 0 && reads_due[0].due == cycle) begin
-      rd_due_t d;
-      d = reads_due.pop_front();
-      if (data_rd_data !== block_data[d.block][d.line] ||
-          data_rd_strb !== block_strb[d.block][d.line]) begin
-        fail($sformatf("block %0d line %0d read back wrong", d.block, d.line));
-      end
-    end
-    if (data_rd_en) begin
-      reads_due.push_back('{due: cycle + WdataRdLatency, block: data_rd_block,
-                          line: int'(data_rd_line)});
-      if (pjobs[0].line == pjobs[0].last_line) begin
-        frees.push_back(pjobs[0].block);
-        void'(pjobs.pop_front());
-      end else begin
-        pjobs[0].line++;
-      end
-    end
-    if (pack_free_valid) free_block(pack_free_block);
-    if (flush_free_valid && flush_free_ready) begin
-      free_block(flush_free_block);
-      flush_pending = 1'b0;
-    end
-    if (pack_free_valid && flush_free_ready) fail("flush return taken beside a packer return");
-
+    sample_packer();
     sample_reservations();
 
     // State the checks of the next cycle compare with
@@ -1491,30 +1297,10 @@ module tb_rq_peer;
       blocks_held[c] = 0;
       reserved[c] = '{0, 0};
     end
-    for (int p = 0; p < NumPorts; p++) begin
-      wjobs[p].delete();
-      taken[p].delete();
-      req_pending[p] = 1'b0;
-      for (int d = 0; d < 2; d++) begin
-        shown[p][d] = 1'b0;
-        seen[p][d] = 1'b0;
-        held[p][d] = 1'b0;
-        taken_report[p][d] = 1'b0;
-      end
-    end
+    reset_drivers();
     pops_due.delete();
-    pjobs.delete();
-    reads_due.delete();
-    frees.delete();
     next_seq = '0;
-    rsv = '0;
-    req_valid = '0;
-    wdata_valid = '0;
     pop = '0;
-    data_rd_en = 1'b0;
-    pack_free_valid = 1'b0;
-    flush_free_valid = 1'b0;
-    flush_pending = 1'b0;
   endtask
 
   task automatic apply_reset();
