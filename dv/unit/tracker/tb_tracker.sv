@@ -1849,15 +1849,7 @@ module tb_tracker;
           fail($sformatf("read of ID %0d did not stream", id));
         end
       end
-      for (int unsigned count = 0; count < 4000; count++) begin
-        logic arrived;
-        arrived = !sending && granted.size() == 0;
-        for (int unsigned index = first; index < request_count; index++) begin
-          arrived &= requests[index].rsp_state == RspFull;
-        end
-        if (arrived) break;
-        step();
-      end
+      wait_responses(first, 1'b1);
       repeat (8) step();
 
       measure_rate(DirRead, NumIds * LinesPerBlock, round % 2 != 0, "lines");
@@ -1866,8 +1858,9 @@ module tb_tracker;
     end
   endtask
 
-  // Waits until every request from first on has its whole response
-  task automatic wait_responses(int unsigned first);
+  // Waits up to 4,000 cycles until every request from first on has its whole response. The line
+  // rate test waits quiet and leaves a time-out to its rate check.
+  task automatic wait_responses(int unsigned first, logic quiet = 1'b0);
     for (int unsigned count = 0; count < 4000; count++) begin
       logic arrived;
       arrived = !sending && granted.size() == 0;
@@ -1877,7 +1870,9 @@ module tb_tracker;
       if (arrived) return;
       step();
     end
-    fail("responses did not all arrive");
+    if (!quiet) begin
+      fail("responses did not all arrive");
+    end
   endtask
 
   // A chain of reads of one ID on port 0 collects its responses with RREADY low. The oldest
