@@ -49,42 +49,6 @@ module tl_sched
   // rate limits
   localparam logic [QuantumWidth-1:0] ResetQuantum = QuantumWidth'(BlockBytes >> QuantumUnitShift);
 
-  typedef enum logic [2:0] {
-    LevelWatchdog = 3'd0,
-    LevelMinRate  = 3'd1,
-    LevelDrr      = 3'd2,
-    LevelFifo     = 3'd3,
-    LevelReturn   = 3'd4,
-    LevelDefer    = 3'd5
-  } grant_level_e;
-
-  // Lowest set bit, as a one-hot mask
-  function automatic class_mask_t lowest_one(class_mask_t mask);
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      lowest_one[cls] = mask[cls] && (mask & ((class_mask_t'(1) << cls) - 1'b1)) == '0;
-    end
-  endfunction
-
-  // Round-robin winner: the lowest request above the pointer, else the lowest request
-  function automatic class_mask_t rr_onehot(class_mask_t request, class_mask_t above);
-    rr_onehot = (request & above) != '0 ? lowest_one(request & above) : lowest_one(request);
-  endfunction
-
-  // Classes above a one-hot winner, the pointer after it is served
-  function automatic class_mask_t above_winner(class_mask_t onehot);
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      above_winner[cls] = (onehot & ((class_mask_t'(1) << cls) - 1'b1)) != '0;
-    end
-  endfunction
-
-  // Index of a one-hot mask. An empty mask gives the last class, as an empty search did.
-  function automatic class_t onehot_index(class_mask_t onehot);
-    onehot_index = (onehot == '0) ? class_t'(NumClasses - 1) : '0;
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      onehot_index |= onehot[cls] ? class_t'(cls) : '0;
-    end
-  endfunction
-
   // Classes of the lowest group that holds a candidate. The group compares come from
   // registers, so only two reductions per class sit behind the candidates.
   function automatic class_mask_t lowest_group(class_mask_t candidates,
@@ -321,34 +285,6 @@ module tl_sched
     drr_req = fifo_mode ? '0 : contender & pick_covered & drr_scope;
   end
 
-  // Oldest eligible head for FIFO mode
-  logic [NumHeads-1:0] fifo_win;
-  logic fifo_found;
-  class_t fifo_cls;
-  dir_e fifo_dir;
-
-  always_comb begin
-    fifo_found = 1'b0;
-    fifo_cls   = '0;
-    fifo_dir   = DirRead;
-    for (int unsigned index = 0; index < NumHeads; index++) begin
-      fifo_win[index] = head_eligible[index/NumDirs][index%NumDirs];
-      for (int unsigned other = 0; other < NumHeads; other++) begin
-        if (other != index && head_eligible[other/NumDirs][other%NumDirs] &&
-            !ahead_of[index][other]) begin
-          fifo_win[index] = 1'b0;
-        end
-      end
-    end
-    for (int unsigned index = 0; index < NumHeads; index++) begin
-      if (fifo_win[index]) begin
-        fifo_found = 1'b1;
-        fifo_cls   = class_t'(index / NumDirs);
-        fifo_dir   = dir_e'(index % NumDirs);
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Returned head and deferrals
   // ---------------------------------------------------------------------------
@@ -442,178 +378,11 @@ module tl_sched
 
   assign round_grant_on = round_end && !update_pending;
 
-  // The round-end candidates share the round robin of the ready classes. They take it whenever
-  // no class is ready, and the round end, which waits for more of the decision, only enables
-  // the result.
-  logic drr_any;
-  logic drr_arb_on;
-
-  assign drr_any = drr_req != '0;
-  assign drr_arb_on = drr_any || round_grant_on;
-
   assign boundary = round_end || backlogged == '0 || !link_active_i || fifo_mode;
 
   // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
-
-  // The three round robins of the grant levels search for a one-hot winner first and encode
-  // it after, which keeps the index decode off the head select. Each pointer is a mask of the
-  // classes above the last winner.
-  class_mask_t watchdog_above_q;
-  class_mask_t min_rate_above_q;
-  class_mask_t drr_above_q;
-  class_mask_t watchdog_onehot;
-  class_mask_t min_rate_onehot;
-  class_mask_t drr_ready_onehot;
-  class_mask_t drr_round_onehot;
-  class_mask_t drr_arb_onehot;
-  logic watchdog_found;
-  logic min_rate_found;
-  logic drr_found;
-  logic drr_arb_found;
-  class_t watchdog_cls;
-  class_t min_rate_cls;
-  class_t drr_cls;
-  class_t drr_arb_cls;
-  grant_level_e level;
-  logic grant_valid;
-  logic head_grant;
-  class_t grant_cls;
-
-  assign watchdog_onehot = rr_onehot(watchdog_req, watchdog_above_q);
-  assign min_rate_onehot = rr_onehot(min_rate_req, min_rate_above_q);
-  assign watchdog_found = watchdog_req != '0;
-  assign min_rate_found = min_rate_req != '0;
-  assign watchdog_cls = onehot_index(watchdog_onehot);
-  assign min_rate_cls = onehot_index(min_rate_onehot);
-
-  // Ready and round-end requests are searched apart from the same pointer and picked after,
-  // so the test for a ready class does not sit in front of the search
-  assign drr_ready_onehot = rr_onehot(drr_req, drr_above_q);
-  assign drr_round_onehot = rr_onehot(round_req, drr_above_q);
-  assign drr_arb_onehot = drr_any ? drr_ready_onehot : drr_round_onehot;
-  assign drr_arb_found = drr_any || round_req != '0;
-  assign drr_arb_cls = onehot_index(drr_arb_onehot);
-
-  // The class whose turn it is goes first among the ready classes
-  logic turn_ready;
-  class_mask_t turn_onehot;
-  logic drr_advance;
-
-  assign turn_onehot = class_mask_t'(1) << turn_cls;
-  assign turn_ready  = turn_valid && (drr_req & turn_onehot) != '0;
-  assign drr_advance = can_grant && !side_go && !watchdog_found && !min_rate_found &&
-      !turn_ready && drr_arb_on && drr_arb_found;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      watchdog_above_q <= '0;
-      min_rate_above_q <= '0;
-      drr_above_q      <= '0;
-    end else begin
-      if (can_grant && watchdog_found) begin
-        watchdog_above_q <= above_winner(watchdog_onehot);
-      end
-      if (can_grant && !side_go && !watchdog_found && min_rate_found) begin
-        min_rate_above_q <= above_winner(min_rate_onehot);
-      end
-      if (drr_advance) begin
-        drr_above_q <= above_winner(drr_arb_onehot);
-      end
-    end
-  end
-
-  assign drr_found = drr_arb_found && drr_arb_on;
-  assign drr_cls = turn_ready ? turn_cls : drr_arb_cls;
-
-  always_comb begin
-    grant_valid = can_grant;
-    level = LevelDrr;
-    grant_cls = drr_cls;
-    if (watchdog_found) begin
-      level = LevelWatchdog;
-      grant_cls = watchdog_cls;
-    end else if (fifo_mode) begin
-      level = LevelFifo;
-      grant_cls = fifo_cls;
-      grant_valid = can_grant && fifo_found;
-    end else if (min_rate_found) begin
-      level = LevelMinRate;
-      grant_cls = min_rate_cls;
-    end else begin
-      grant_valid = can_grant && drr_found;
-    end
-    if (ret_go) begin
-      level = LevelReturn;
-    end else if (defer_go) begin
-      level = LevelDefer;
-    end
-  end
-
-  assign head_grant = grant_valid && !side_go;
-
-  // The head and direction go through an AND-OR select on the one-hot class, and each class
-  // has its head picked ahead of the grant. That keeps the index decode and the direction
-  // lookup off the path from the head status to the granted head. Where nothing is found, the
-  // select names the class that the index arbiters default to, so the head matches the index
-  // form in every cycle.
-  localparam class_t IdleArbClass = class_t'(NumClasses - 1);
-
-  class_mask_t drr_onehot;
-  class_mask_t fifo_onehot;
-  class_mask_t grant_onehot;
-  rq_head_t [NumClasses-1:0] class_head;
-  rq_head_t pick_head;
-  logic select_dir;
-  logic select_stream;
-
-  always_comb begin
-    drr_onehot = drr_found ? drr_arb_onehot : class_mask_t'(1) << IdleArbClass;
-    if (turn_ready) begin
-      drr_onehot = turn_onehot;
-    end
-
-    fifo_onehot = fifo_found ? '0 : class_mask_t'(1);
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      fifo_onehot[cls] |= fifo_win[NumDirs*cls] || fifo_win[NumDirs*cls+1];
-    end
-
-    if (watchdog_found) begin
-      grant_onehot = watchdog_onehot;
-    end else if (fifo_mode) begin
-      grant_onehot = fifo_onehot;
-    end else if (min_rate_found) begin
-      grant_onehot = min_rate_onehot;
-    end else begin
-      grant_onehot = drr_onehot;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_head[cls] = head[cls][pick_dir[cls]];
-    end
-
-    pick_head = '0;
-    select_dir = 1'b0;
-    select_stream = 1'b0;
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      pick_head |= grant_onehot[cls] ? class_head[cls] : '0;
-      select_dir |= grant_onehot[cls] && pick_dir[cls] == DirWrite;
-      select_stream |= grant_onehot[cls] && head_stream[cls][pick_dir[cls]];
-    end
-
-    // The oldest head in FIFO mode may be the one its class would not pick
-    if (fifo_mode && !watchdog_found) begin
-      pick_head = fifo_found ? '0 : head[0][DirRead];
-      for (int unsigned index = 0; index < NumHeads; index++) begin
-        pick_head |= fifo_win[index] ? head[index/NumDirs][index%NumDirs] : '0;
-      end
-      select_dir = fifo_dir == DirWrite;
-      select_stream = (fifo_win & head_stream) != '0;
-    end
-  end
 
   // The returned head and the deferral are known early, so they only pass the last select
   grant_t side_grant;
@@ -628,18 +397,38 @@ module tl_sched
     side_head = ret_go ? ret_head.head : defer_head;
   end
 
-  always_comb begin
-    grant_o.valid  = grant_valid;
-    grant_o.kind   = GrantHead;
-    grant_o.cls    = grant_cls;
-    grant_o.dir    = select_dir ? DirWrite : DirRead;
-    grant_o.stream = select_stream;
-    grant_head     = pick_head;
-    if (side_go) begin
-      grant_o    = side_grant;
-      grant_head = side_head;
-    end
-  end
+  grant_level_e level;
+  logic head_grant;
+  class_mask_t grant_onehot;
+
+  tl_sched_grant u_grant (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fifo_mode_i     (fifo_mode),
+      .can_grant_i     (can_grant),
+      .head_i          (head),
+      .head_eligible_i (head_eligible),
+      .head_stream_i   (head_stream),
+      .ahead_of_i      (ahead_of),
+      .pick_dir_i      (pick_dir),
+      .watchdog_req_i  (watchdog_req),
+      .min_rate_req_i  (min_rate_req),
+      .drr_req_i       (drr_req),
+      .round_req_i     (round_req),
+      .round_grant_on_i(round_grant_on),
+      .turn_valid_i    (turn_valid),
+      .turn_cls_i      (turn_cls),
+      .ret_go_i        (ret_go),
+      .defer_go_i      (defer_go),
+      .side_go_i       (side_go),
+      .side_grant_i    (side_grant),
+      .side_head_i     (side_head),
+      .grant_o         (grant_o),
+      .grant_head_o    (grant_head),
+      .head_grant_o    (head_grant),
+      .grant_onehot_o  (grant_onehot),
+      .level_o         (level)
+  );
 
   // The granted head is kept for the corrections of the next cycle, the status and the buckets
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -760,26 +549,6 @@ module tl_sched
   `TL_ASSERT(ApplyOnBoundary_A, cfg_applied_o |-> $past(boundary))
   `TL_ASSERT(RoundEndApplyNoGrant_A, round_end && apply |-> !grant_o.valid)
   `TL_ASSERT(RoundEndGrant_A, round_end && !update_pending && round_req != '0 |-> grant_o.valid)
-  `TL_ASSERT(TurnReadyGranted_A, can_grant && turn_ready && level == LevelDrr |-> grant_o.valid &&
-             grant_o.cls == turn_cls)
-
-  // Round robins of the grant levels and the FIFO search
-  `TL_ASSERT(WatchdogArbOneHot_A, $onehot0(watchdog_onehot))
-  `TL_ASSERT(WatchdogArbRequester_A, (watchdog_onehot & ~watchdog_req) == '0)
-  `TL_ASSERT(WatchdogArbFound_A, (watchdog_onehot != '0) == watchdog_found)
-  `TL_ASSERT(MinRateArbOneHot_A, $onehot0(min_rate_onehot))
-  `TL_ASSERT(MinRateArbRequester_A, (min_rate_onehot & ~min_rate_req) == '0)
-  `TL_ASSERT(MinRateArbFound_A, (min_rate_onehot != '0) == min_rate_found)
-  `TL_ASSERT(DrrReadyArbOneHot_A, $onehot0(drr_ready_onehot))
-  `TL_ASSERT(DrrReadyArbRequester_A, (drr_ready_onehot & ~drr_req) == '0)
-  `TL_ASSERT(DrrReadyArbFound_A, (drr_ready_onehot != '0) == drr_any)
-  `TL_ASSERT(DrrRoundArbOneHot_A, $onehot0(drr_round_onehot))
-  `TL_ASSERT(DrrRoundArbRequester_A, (drr_round_onehot & ~round_req) == '0)
-  `TL_ASSERT(DrrRoundArbFound_A, (drr_round_onehot != '0) == (round_req != '0))
-  `TL_ASSERT(FifoWinOneHot_A, $onehot0(fifo_win))
-  `TL_ASSERT(FifoWinEligible_A, (fifo_win & ~head_eligible) == '0)
-  `TL_ASSERT(FifoWinFound_A, (fifo_win != '0) == fifo_found)
-  `TL_ASSERT(GrantSelectOneHot_A, $onehot(grant_onehot))
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
     for (genvar dir = 0; dir < NumDirs; dir++) begin : gen_dir_assert

@@ -35,4 +35,14 @@ package tl_sched_pkg;
     axi_id_t id;
   } sent_t;
 
+  // Level that won the grant
+  typedef enum logic [2:0] {
+    LevelWatchdog = 3'd0,
+    LevelMinRate  = 3'd1,
+    LevelDrr      = 3'd2,
+    LevelFifo     = 3'd3,
+    LevelReturn   = 3'd4,
+    LevelDefer    = 3'd5
+  } grant_level_e;
+
 endpackage

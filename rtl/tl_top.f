@@ -19,6 +19,7 @@ rtl/tl_sched_rates.sv
 rtl/tl_sched_heads.sv
 rtl/tl_sched_defer.sv
 rtl/tl_sched_drr.sv
+rtl/tl_sched_grant.sv
 rtl/tl_sched.sv
 rtl/tl_watchdog.sv
 rtl/tl_cc_peer.sv

@@ -5,5 +5,6 @@ rtl/tl_sched_rates.sv
 rtl/tl_sched_heads.sv
 rtl/tl_sched_defer.sv
 rtl/tl_sched_drr.sv
+rtl/tl_sched_grant.sv
 rtl/tl_sched.sv
 dv/unit/grant_stage/tb_grant_stage.sv
