@@ -238,11 +238,9 @@ Weaknesses
   so new heads of the port can be deferred onto a list that is already
   draining. The deferral model shows the list busy up to 14 cycles for three
   requests against 12 with the flag set at the load.
-* Two files are past the split size of the house rules: ``tl_sched.sv``
-  (790 lines after the DRR round and deficits moved to ``tl_sched_drr``) and
-  ``tl_req_queue_defer.sv`` (726).
-  The grant levels and holds of the scheduler, and the deferral choice and
-  the return of the request queue, still want submodules of their own.
+* One file is past the split size of the house rules:
+  ``tl_req_queue_defer.sv`` (726 lines). The deferral choice and the return of
+  the request queue still want submodules of their own.
 * The room check of each tracker port counts the line handed out in the same
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving

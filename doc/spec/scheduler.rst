@@ -9,7 +9,10 @@ counts and the choice of a deferral) in ``tl_sched_defer``. The view of the
 heads is placed in
 ``tl_sched_heads``, which corrects the heads and their status for the grant
 in flight, orders them by age, works out which can be granted and names the
-candidate of each class. Two small units feed the scheduler: the starvation
+candidate of each class. The deficits, the round end and the DRR turn are
+kept in ``tl_sched_drr``. The round robins of the grant levels, the search for
+the oldest head in FIFO mode and the select of the granted head are in
+``tl_sched_grant``. Two small units feed the scheduler: the starvation
 watchdog ``tl_watchdog``, which tells it which classes have waited too long,
 and the congestion controller ``tl_cc``, which gives it a rate limit per
 class.
