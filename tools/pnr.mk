@@ -128,8 +128,13 @@ $(addprefix tools-equivalence-,$(PNR_DESIGNS)): tools-equivalence-%:
 	@# eqcheck drops every synthesis stage that names a module it cannot find from its hints, and
 	@# the stages name the macros without defining them. Without hints the check of tl_req_queue
 	@# ran out of time, so each copied stage gets the box declarations of the reference.
+	@# Large stages come compressed, and a compressed stage takes no appended text, so it is
+	@# unpacked first.
 	@if grep -q '^module' $(PNR_DIR)/$*/eqcheck/in/ref.v.boxes 2>/dev/null; then \
 	  for stage in $(PNR_DIR)/$*/eqcheck/in/stages/*.v; do \
+	    if gzip -t $$stage 2>/dev/null; then \
+	      gzip -dc $$stage > $$stage.plain && mv $$stage.plain $$stage \
+	      || { echo "eqcheck: could not unpack $$stage"; exit 1; }; fi; \
 	    cat $(PNR_DIR)/$*/eqcheck/in/ref.v.boxes >> $$stage; done; fi
 	@# An x of the reference is allowed: under golden_x free the netlist must agree for every value of it
 	@if grep -vE '^(wire|memory|module|file|box|x) ' $(PNR_DIR)/$*/eqcheck/in/findings.txt; then \
