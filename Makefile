@@ -147,12 +147,17 @@ pnr:
 	$(MAKE) --no-print-directory tools-gatesim || status=1; \
 	[ $$status -eq 0 ] && echo "pnr: passed" || { echo "pnr: FAILED"; exit 1; }
 
-# Layout of the whole block, flat, from the same configuration, and its figures with the worst
-# paths between units
+# Layout of the whole block, flat, from the same configuration, its figures with the worst
+# paths between units, and the equivalence of its routed netlist
+PNR_TOP_EQ_WALL ?= 7200
+PNR_TOP_EQ_THREADS ?= 4
+
 pnr-top:
 	@status=0; \
 	$(MAKE) --no-print-directory tools-pnr-$(PNR_TOP) || status=1; \
 	$(PYTHON) syn/pnr/top_report.py --build $(abspath $(BUILD))/pnr || status=1; \
+	$(MAKE) --no-print-directory tools-equivalence-$(PNR_TOP) PNR_EQ_WALL=$(PNR_TOP_EQ_WALL) \
+	  PNR_EQ_THREADS=$(PNR_TOP_EQ_THREADS) || status=1; \
 	[ $$status -eq 0 ] && echo "pnr-top: passed" || { echo "pnr-top: FAILED"; exit 1; }
 
 clean:
