@@ -1,3 +1,4 @@
 -f rtl/common.f
 rtl/tl_pkg.sv
+rtl/tl_csr_status.sv
 rtl/tl_csr.sv

@@ -1,7 +1,8 @@
 // Register block on APB4. Read data and the error flag are captured in the setup phase, so
 // every transfer completes without wait states. Plain configuration lives in one table of
-// masked read-write words, event counters in a second table, and the scheduler words are
-// shadow registers whose pending flag stays set until the scheduler reports them applied.
+// masked read-write words, and the scheduler words are shadow registers whose pending flag
+// stays set until the scheduler reports them applied. Status words, event counters and the
+// interrupt are kept in tl_csr_status.
 
 `include "tl_assert.svh"
 
@@ -49,7 +50,6 @@ module tl_csr
 );
 
   localparam int unsigned WordWidth = ApbAddrWidth - 2;
-  localparam int unsigned CounterWidth = 32;
 
   typedef logic [WordWidth-1:0] word_t;
   typedef logic [ApbDataWidth-1:0] data_t;
@@ -62,12 +62,8 @@ module tl_csr
   localparam logic [ApbAddrWidth-1:0] AddrLinkCtrl = 12'h000;
   localparam logic [ApbAddrWidth-1:0] AddrNodeId = 12'h004;
   localparam logic [ApbAddrWidth-1:0] AddrLinkTimers = 12'h008;
-  localparam logic [ApbAddrWidth-1:0] AddrLinkStatus = 12'h00C;
-  localparam logic [ApbAddrWidth-1:0] AddrIntrStatus = 12'h010;
   localparam logic [ApbAddrWidth-1:0] AddrIntrEnable = 12'h014;
   localparam logic [ApbAddrWidth-1:0] AddrWdThreshold = 12'h018;
-  localparam logic [ApbAddrWidth-1:0] AddrWdExpired = 12'h01C;
-  localparam logic [ApbAddrWidth-1:0] AddrLinkCounters = 12'h020;
 
   // Requester
   localparam logic [ApbAddrWidth-1:0] AddrClassMap0 = 12'h100;
@@ -78,17 +74,14 @@ module tl_csr
   localparam logic [ApbAddrWidth-1:0] AddrApertureMaskHi = 12'h114;
   localparam logic [ApbAddrWidth-1:0] AddrNodeField = 12'h118;
   localparam logic [ApbAddrWidth-1:0] AddrPortCap = 12'h120;
-  localparam logic [ApbAddrWidth-1:0] AddrLocalErrors = 12'h130;
   localparam logic [ApbAddrWidth-1:0] AddrRqMin = 12'h140;
   localparam logic [ApbAddrWidth-1:0] AddrPortHdrCap = 12'h160;
   localparam logic [ApbAddrWidth-1:0] AddrPortLimit = 12'h170;
   localparam logic [ApbAddrWidth-1:0] AddrPortWait = 12'h180;
-  localparam logic [ApbAddrWidth-1:0] AddrDeferStatus = 12'h184;
   localparam logic [ApbAddrWidth-1:0] AddrPeerField = 12'h188;
 
   // Scheduler shadow registers
   localparam logic [ApbAddrWidth-1:0] AddrSchedMode = 12'h200;
-  localparam logic [ApbAddrWidth-1:0] AddrSchedStatus = 12'h204;
   localparam logic [ApbAddrWidth-1:0] AddrQuantum0 = 12'h208;
   localparam logic [ApbAddrWidth-1:0] AddrQuantum1 = 12'h20C;
   localparam logic [ApbAddrWidth-1:0] AddrGroup = 12'h210;
@@ -101,16 +94,6 @@ module tl_csr
   localparam logic [ApbAddrWidth-1:0] AddrCcStep = 12'h308;
   localparam logic [ApbAddrWidth-1:0] AddrTgtCong = 12'h30C;
   localparam logic [ApbAddrWidth-1:0] AddrCcPeerIndex = 12'h310;
-  localparam logic [ApbAddrWidth-1:0] AddrCcPeerRate = 12'h314;
-  localparam logic [ApbAddrWidth-1:0] AddrCcClassRate = 12'h320;
-
-  // Per-class and target counters
-  localparam logic [ApbAddrWidth-1:0] AddrGrants = 12'h400;
-  localparam logic [ApbAddrWidth-1:0] AddrGrantBytes = 12'h420;
-  localparam logic [ApbAddrWidth-1:0] AddrWdExpiries = 12'h440;
-  localparam logic [ApbAddrWidth-1:0] AddrCcMarks = 12'h460;
-  localparam logic [ApbAddrWidth-1:0] AddrTgtCounters = 12'h480;
-  localparam logic [ApbAddrWidth-1:0] AddrDeferrals = 12'h490;
 
   // Read-write word indices
   localparam int unsigned RwLinkCtrl = 0;
@@ -143,33 +126,7 @@ module tl_csr
   localparam int unsigned RwCcPeerIndex = RwCcCtrl + 4;
   localparam int unsigned NumRw = RwCcPeerIndex + 1;
 
-  // Counter indices
-  localparam int unsigned CntCrcErrors = 0;
-  localparam int unsigned CntNaksSent = 1;
-  localparam int unsigned CntNaksReceived = 2;
-  localparam int unsigned CntReplays = 3;
-  localparam int unsigned CntTimeouts = 4;
-  localparam int unsigned CntRetrains = 5;
-  localparam int unsigned CntLinkDowns = 6;
-  localparam int unsigned NumLinkCounters = 7;
-  localparam int unsigned CntLocalErrors = NumLinkCounters;
-  localparam int unsigned CntGrants = CntLocalErrors + NumPorts;
-  localparam int unsigned CntGrantBytes = CntGrants + NumClasses;
-  localparam int unsigned CntWdExpiries = CntGrantBytes + NumClasses;
-  localparam int unsigned CntCcMarks = CntWdExpiries + NumClasses;
-  localparam int unsigned CntTgtNodeErrors = CntCcMarks + NumClasses;
-  localparam int unsigned CntTgtPoison = CntTgtNodeErrors + 1;
-  localparam int unsigned CntTgtMarks = CntTgtNodeErrors + 2;
-  localparam int unsigned CntDeferrals = CntTgtMarks + 1;
-  localparam int unsigned NumCounters = CntDeferrals + NumClasses;
-
-  // Interrupt bits
-  localparam int unsigned IntrLinkDown = 0;
-  localparam int unsigned IntrLinkUp = 1;
-  localparam int unsigned IntrRetrain = 2;
-  localparam int unsigned IntrWatchdog = 3;
-  localparam int unsigned IntrNodeError = 4;
-  localparam int unsigned IntrPoison = 5;
+  // Interrupt count, whose bits are named in tl_csr_status
   localparam int unsigned NumIntr = 6;
 
   // Reset values chosen for a working link between two nodes numbered zero
@@ -323,28 +280,6 @@ module tl_csr
     return value & rw_mask(index);
   endfunction
 
-  function automatic word_t counter_word(int unsigned index);
-    word_t word;
-    if (index >= CntDeferrals) begin
-      word = word_of(AddrDeferrals) + word_t'(index - CntDeferrals);
-    end else if (index >= CntTgtNodeErrors) begin
-      word = word_of(AddrTgtCounters) + word_t'(index - CntTgtNodeErrors);
-    end else if (index >= CntCcMarks) begin
-      word = word_of(AddrCcMarks) + word_t'(index - CntCcMarks);
-    end else if (index >= CntWdExpiries) begin
-      word = word_of(AddrWdExpiries) + word_t'(index - CntWdExpiries);
-    end else if (index >= CntGrantBytes) begin
-      word = word_of(AddrGrantBytes) + word_t'(index - CntGrantBytes);
-    end else if (index >= CntGrants) begin
-      word = word_of(AddrGrants) + word_t'(index - CntGrants);
-    end else if (index >= CntLocalErrors) begin
-      word = word_of(AddrLocalErrors) + word_t'(index - CntLocalErrors);
-    end else begin
-      word = word_of(AddrLinkCounters) + word_t'(index);
-    end
-    return word;
-  endfunction
-
   function automatic data_t apply_strobes(data_t old_value, data_t new_value,
                                           logic [ApbStrbWidth-1:0] strobes);
     data_t value;
@@ -371,56 +306,19 @@ module tl_csr
   assign aligned = (paddr_i[1:0] == 2'b00);
 
   data_t [NumRw-1:0] rw_q;
-  data_t [NumCounters-1:0] counter_q;
-  logic [NumIntr-1:0] intr_status_q;
   logic sched_pending_q;
 
   logic [NumRw-1:0] rw_hit;
-  logic [NumCounters-1:0] counter_hit;
+  logic counter_hit;
   logic status_hit;
   logic read_only_hit;
   logic mapped;
-  data_t read_value;
   data_t status_value;
+  data_t counter_value;
+  data_t read_value;
 
   for (genvar i = 0; i < NumRw; i++) begin : g_rw_hit
     assign rw_hit[i] = aligned && (word == rw_word(i));
-  end
-
-  for (genvar i = 0; i < NumCounters; i++) begin : g_counter_hit
-    assign counter_hit[i] = aligned && (word == counter_word(i));
-  end
-
-  // Read-only status words that mirror the units
-  always_comb begin
-    status_hit   = aligned;
-    status_value = '0;
-    if (word == word_of(AddrLinkStatus)) begin
-      status_value[2:0]   = link_status_i.state;
-      status_value[5:4]   = link_status_i.width;
-      status_value[25:16] = link_status_i.peer_node;
-    end else if (word == word_of(AddrIntrStatus)) begin
-      status_value[NumIntr-1:0] = intr_status_q;
-    end else if (word == word_of(AddrWdExpired)) begin
-      status_value[NumClasses-1:0] = wd_status_i.expired;
-    end else if (word == word_of(AddrSchedStatus)) begin
-      status_value[0] = sched_pending_q;
-    end else if (word == word_of(AddrDeferStatus)) begin
-      status_value[NumPortLists-1:0] = defer_status_i.port_busy;
-      status_value[NumPortLists] = defer_status_i.returned;
-      status_value[NumPortLists+1] = defer_status_i.peer_busy;
-    end else if (word == word_of(AddrCcPeerRate)) begin
-      status_value[RateWidth:0] = cc_status_i.peer_rate;
-      status_value[16] = cc_status_i.peer_rate_valid;
-    end else if (word >= word_of(
-            AddrCcClassRate
-        ) && word < word_of(
-            AddrCcClassRate
-        ) + word_t'(NumClasses)) begin
-      status_value[RateWidth:0] = cc_status_i.rate[ClassWidth'(word-word_of(AddrCcClassRate))];
-    end else begin
-      status_hit = 1'b0;
-    end
   end
 
   // The hits are one-hot, so an AND-OR tree replaces a priority chain
@@ -429,15 +327,42 @@ module tl_csr
     for (int unsigned i = 0; i < NumRw; i++) begin
       read_value = read_value | (rw_q[i] & {ApbDataWidth{rw_hit[i]}});
     end
-    for (int unsigned i = 0; i < NumCounters; i++) begin
-      read_value = read_value | (counter_q[i] & {ApbDataWidth{counter_hit[i]}});
-    end
+    read_value = read_value | counter_value;
   end
 
+  assign mapped = (|rw_hit) || counter_hit || status_hit;
 
-  // INTR_STATUS takes writes, although it holds no read-write word
-  assign mapped = (|rw_hit) || (|counter_hit) || status_hit;
-  assign read_only_hit = (|counter_hit) || (status_hit && word != word_of(AddrIntrStatus));
+  // ---------------------------------------------------------------------
+  // Status words, counters and interrupts
+  // ---------------------------------------------------------------------
+
+  tl_csr_status #(
+      .NumIntr(NumIntr)
+  ) u_status (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .word_i          (word),
+      .aligned_i       (aligned),
+      .write_i         (write_access),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .status_hit_o    (status_hit),
+      .counter_hit_o   (counter_hit),
+      .read_only_hit_o (read_only_hit),
+      .status_value_o  (status_value),
+      .counter_value_o (counter_value),
+      .sched_pending_i (sched_pending_q),
+      .intr_enable_i   (rw_q[RwIntrEnable][NumIntr-1:0]),
+      .ingress_status_i(ingress_status_i),
+      .sched_status_i  (sched_status_i),
+      .wd_status_i     (wd_status_i),
+      .cc_status_i     (cc_status_i),
+      .link_status_i   (link_status_i),
+      .retry_status_i  (retry_status_i),
+      .tgt_status_i    (tgt_status_i),
+      .defer_status_i  (defer_status_i),
+      .irq_o           (irq_o)
+  );
 
   // ---------------------------------------------------------------------
   // APB response
@@ -575,90 +500,6 @@ module tl_csr
   end
 
   // ---------------------------------------------------------------------
-  // Counters
-  // ---------------------------------------------------------------------
-
-  logic [NumCounters-1:0][CostWidth-1:0] counter_add;
-
-  always_comb begin
-    counter_add = '0;
-    counter_add[CntCrcErrors] = CostWidth'(retry_status_i.crc_error_evt);
-    counter_add[CntNaksSent] = CostWidth'(retry_status_i.nak_sent_evt);
-    counter_add[CntNaksReceived] = CostWidth'(retry_status_i.nak_received_evt);
-    counter_add[CntReplays] = CostWidth'(retry_status_i.replay_evt);
-    counter_add[CntTimeouts] = CostWidth'(retry_status_i.timeout_evt);
-    counter_add[CntRetrains] = CostWidth'(link_status_i.retrain_evt);
-    counter_add[CntLinkDowns] = CostWidth'(link_status_i.link_down_evt);
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      counter_add[CntLocalErrors+p] = CostWidth'(ingress_status_i[p].local_error_evt);
-    end
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (sched_status_i.valid && sched_status_i.cls == ClassWidth'(c)) begin
-        counter_add[CntGrants+c] = CostWidth'(1);
-        counter_add[CntGrantBytes+c] = sched_status_i.bytes;
-      end
-      counter_add[CntWdExpiries+c] = CostWidth'(wd_status_i.expire_evt[c]);
-      if (cc_status_i.mark_evt && cc_status_i.mark_cls == ClassWidth'(c)) begin
-        counter_add[CntCcMarks+c] = CostWidth'(1);
-      end
-      if (sched_status_i.defer && sched_status_i.cls == ClassWidth'(c)) begin
-        counter_add[CntDeferrals+c] = CostWidth'(1);
-      end
-    end
-    counter_add[CntTgtNodeErrors] = CostWidth'(tgt_status_i.node_error_evt);
-    counter_add[CntTgtPoison] = CostWidth'(tgt_status_i.poison_evt);
-    counter_add[CntTgtMarks] = CostWidth'(tgt_status_i.mark_evt);
-  end
-
-  // Counters wrap at 2^32
-  for (genvar i = 0; i < NumCounters; i++) begin : g_counter
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        counter_q[i] <= '0;
-      end else if (counter_add[i] != '0) begin
-        counter_q[i] <= counter_q[i] + CounterWidth'(counter_add[i]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Interrupts
-  // ---------------------------------------------------------------------
-
-  logic  [NumIntr-1:0] intr_event;
-  logic  [NumIntr-1:0] intr_clear;
-  // Only the implemented bits of the written word matter
-  /* verilator lint_off UNUSEDSIGNAL */
-  data_t               intr_write;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    intr_event = '0;
-    intr_event[IntrLinkDown] = link_status_i.link_down_evt;
-    intr_event[IntrLinkUp] = link_status_i.link_up_evt;
-    intr_event[IntrRetrain] = link_status_i.retrain_evt;
-    intr_event[IntrWatchdog] = |wd_status_i.expire_evt;
-    intr_event[IntrNodeError] = tgt_status_i.node_error_evt;
-    intr_event[IntrPoison] = tgt_status_i.poison_evt;
-  end
-
-  assign intr_write = apply_strobes('0, pwdata_i, pstrb_i);
-  assign intr_clear = (write_access && aligned && word == word_of(
-      AddrIntrStatus
-  )) ? intr_write[NumIntr-1:0] : '0;
-
-  // A new event wins over a clear in the same cycle, so it is never lost
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      intr_status_q <= '0;
-    end else begin
-      intr_status_q <= (intr_status_q & ~intr_clear) | intr_event;
-    end
-  end
-
-  assign irq_o = |(intr_status_q & rw_q[RwIntrEnable][NumIntr-1:0]);
-
-  // ---------------------------------------------------------------------
   // Configuration outputs
   // ---------------------------------------------------------------------
 
@@ -749,9 +590,9 @@ module tl_csr
   assign cfg_tgt_o.cong_data_threshold = tgt_cong[TgtDataLineWidth:0];
   assign cfg_tgt_o.cong_outstanding_threshold = tgt_cong[16+:MstSlotWidth+1];
 
-  // Protection and the direction and peer of a grant play no part here
+  // Protection plays no part here
   logic unused;
-  assign unused = ^{pprot_i, sched_status_i.dir, sched_status_i.peer};
+  assign unused = ^pprot_i;
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -780,6 +621,5 @@ module tl_csr
   `TL_ASSERT(PortWaitFloor_A, int'(cfg_defer_o.port_wait) >= int'(MinPortWait))
   `TL_ASSERT(PeerShiftRange_A, int'(cfg_rq_o.peer_shift) <= int'(PeerShiftMax))
   `TL_ASSERT(CcModeLegal_A, cfg_cc_o.mode inside {CcOff, CcClass, CcPeer})
-  `TL_ASSERT_KNOWN(IrqKnown_A, irq_o)
 
 endmodule

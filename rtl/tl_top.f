@@ -53,5 +53,6 @@ rtl/tl_target_slots.sv
 rtl/tl_target_complete.sv
 rtl/tl_target_rsp.sv
 rtl/tl_target.sv
+rtl/tl_csr_status.sv
 rtl/tl_csr.sv
 rtl/tl_top.sv
