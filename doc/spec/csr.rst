@@ -4,6 +4,9 @@ Register block
 ``tl_csr`` is the APB4 slave that holds the configuration of every unit, the
 status and event counters, and the interrupt. Its registers are listed in the
 Tartu-LSL register map, and this chapter describes how the block behaves.
+The status words, the event counters and the interrupt status are kept in
+the submodule ``tl_csr_status``, which decodes their addresses and returns
+their read data to ``tl_csr``.
 
 Bus timing
 ----------
