@@ -1681,6 +1681,254 @@ module tb_rq_peer;
     drain(10000);
   endtask
 
+  // Per-request wait bound of the deferred lists. With the bucket term at zero the bound of a
+  // request at position n is max(6, 2k) * n plus the bound's fixed 64 cycles (one epoch of
+  // fill). The bench frees the lists itself, so no epoch passes before the lift and those 64
+  // cycles are all the pipeline gets. The port lists, with per-peer mode off, get the same.
+  localparam int unsigned BoundAllowance = 64;
+  localparam int unsigned BoundPeerBase = 40;
+  localparam int unsigned BoundFirstClassId = 8;
+
+  typedef struct {
+    int entry;
+    int list;
+    int position;
+    int loaded;
+    int returned;
+  } wait_t;
+
+  int unsigned bound_cases;
+  int unsigned bound_missed;
+  int unsigned case_missed;
+
+  function automatic int bound_port(bit port_mode, int j);
+    return port_mode ? j / 2 : j % NumPorts;
+  endfunction
+
+  function automatic int bound_list(bit port_mode, int j);
+    return port_mode ? j : int'(NumPortLists) + int'(BoundPeerBase) + j;
+  endfunction
+
+  // Class traffic on the given ports, with IDs and peers of its own, so it is granted directly
+  task automatic bound_traffic(bit [NumPorts-1:0] ports);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (ports[p] && script[p].size() == 0 && $urandom_range(99) < 40) begin
+        burst_t b;
+        b = random_burst(p, $urandom_range(99) < 60 ? DirRead : DirWrite);
+        b.id = axi_id_t'(BoundFirstClassId + $urandom_range(7));
+        b.cls = class_of(p, b.id);
+        b.peer = $urandom_range(BoundPeerBase - 1);
+        script[p].push_back(b);
+      end
+    end
+  endtask
+
+  task automatic bound_case(bit port_mode, bit with_traffic, int k, int n);
+    wait_t waits[$];
+    bit tracked[RqEntries];
+    bit list_used[NumDeferLists];
+    bit [NumPorts-1:0] traffic_ports;
+    int unsigned t0;
+    int unsigned waited;
+    int unsigned limit;
+    int lists_used;
+    int left;
+    int worst;
+    real worst_ratio;
+    real worst_turn;
+    int worst_front_wait;
+
+    case_missed = 0;
+    random_traffic();
+    port_quiet = '1;
+    burst_percent = 0;
+    grant_percent = 100;
+    return_percent = 100;
+    req_percent = 100;
+    class_limit_percent = 0;
+    extra_defer_percent = 0;
+    stall_defer_percent = 100;
+    wide_id_percent = 0;
+    room_all = 1'b1;
+    peer_limits_on = !port_mode;
+    peer_limited = '0;
+    port_stalled = '0;
+
+    // Build k lists of n requests, list j with ID j
+    for (int j = 0; j < k; j++) begin
+      if (port_mode) port_stalled[bound_port(port_mode, j)] = 1'b1;
+      else peer_limited[BoundPeerBase+j] = 1'b1;
+    end
+    step(4);
+    for (int i = 0; i < n; i++) begin
+      for (int j = 0; j < k; j++) begin
+        burst_t b;
+        int p;
+        p = bound_port(port_mode, j);
+        b.dir = (port_mode && j % 2 == 1) ? DirWrite : DirRead;
+        b.id = axi_id_t'(j);
+        b.cls = class_of(p, b.id);
+        b.count = 1;
+        b.atomic = 1'b0;
+        b.peer = BoundPeerBase + j;
+        script[p].push_back(b);
+      end
+    end
+    waited = 0;
+    while (deferred.size() < k * n && waited < 20 * k * n + 200) begin
+      step(1);
+      waited++;
+    end
+    step(PeerBusyLatency + 4);
+    foreach (tracked[e]) tracked[e] = 1'b0;
+    for (int j = 0; j < k; j++) begin
+      int l;
+      l = bound_list(port_mode, j);
+      if (known[l].size() != n) begin
+        fail($sformatf("drain bound: list %0d holds %0d requests, %0d wanted", l, known[l].size(),
+                       n));
+      end
+      foreach (known[l][i]) begin
+        waits.push_back('{entry: known[l][i], list: l, position: i + 1, loaded: -1,
+                          returned: -1});
+        tracked[known[l][i]] = 1'b1;
+      end
+    end
+    if (waits.size() != k * n || deferred.size() != k * n) begin
+      fail($sformatf("drain bound: %0d requests deferred, %0d on the lists, %0d wanted",
+                     deferred.size(), waits.size(), k * n));
+    end
+
+    // Free every list at once. The queue sees the lift in cycle t0.
+    traffic_ports = '0;
+    if (with_traffic) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        bit has_list;
+        has_list = 1'b0;
+        for (int j = 0; j < k; j++) has_list |= bound_port(port_mode, j) == p;
+        traffic_ports[p] = !port_mode || !has_list;
+      end
+    end
+    foreach (list_used[l]) list_used[l] = 1'b0;
+    for (int j = 0; j < k; j++) list_used[bound_list(port_mode, j)] = 1'b1;
+    peer_limited = '0;
+    port_stalled = '0;
+    t0 = cycle;
+    limit = 4 * (max_int(6, 2 * k) * n + BoundAllowance);
+    left = waits.size();
+    waited = 0;
+    while (left > 0 && waited < limit) begin
+      bound_traffic(traffic_ports);
+      step(1);
+      waited++;
+      foreach (waits[i]) begin
+        int e;
+        e = waits[i].entry;
+        if (waits[i].returned >= 0) continue;
+        if (waits[i].loaded < 0 && entry_loaded[e]) waits[i].loaded = int'(cycle - 1 - t0);
+        if (!entry_deferred[e]) begin
+          waits[i].returned = int'(cycle - 1 - t0);
+          if (waits[i].loaded < 0) waits[i].loaded = waits[i].returned;
+          tracked[e] = 1'b0;
+          left--;
+        end
+      end
+
+      // Class heads deferred meanwhile make their lists loadable as well
+      foreach (deferred[i]) begin
+        int e;
+        e = deferred[i];
+        if (!tracked[e]) list_used[entry_list[e] >= 0 ? entry_list[e] : port_list_of(e)] = 1'b1;
+      end
+    end
+    lists_used = 0;
+    foreach (list_used[l]) lists_used += list_used[l];
+
+    // Per request against the bound, and the list spacing
+    worst = -1;
+    worst_ratio = 0.0;
+    worst_turn = 0.0;
+    worst_front_wait = 0;
+    foreach (waits[i]) begin
+      int bound;
+      int front;
+      real ratio;
+      bound = max_int(6, 2 * lists_used) * waits[i].position + int'(BoundAllowance);
+      if (waits[i].returned < 0) begin
+        fail($sformatf("drain bound: entry %0d at position %0d of list %0d not returned",
+                       waits[i].entry, waits[i].position, waits[i].list));
+        continue;
+      end
+      ratio = real'(waits[i].returned) / real'(bound);
+      if (worst < 0 || ratio > worst_ratio) begin
+        worst = i;
+        worst_ratio = ratio;
+      end
+      front = 0;
+      if (waits[i].position > 1) begin
+        front = waits[i-1].loaded;
+        if (waits[i].position == n) begin
+          real turn;
+          turn = real'(waits[i].returned - waits[i-n+1].returned) / real'(n - 1);
+          if (turn > worst_turn) worst_turn = turn;
+        end
+      end
+      worst_front_wait = max_int(worst_front_wait, waits[i].returned - front);
+
+      // Only the first two misses of a case are told, the table gives the worst
+      if (waits[i].returned > bound) begin
+        bound_missed++;
+        case_missed++;
+        if (trace || case_missed <= 2) begin
+          fail($sformatf({"drain bound: %s lists, k %0d, n %0d, %s: entry %0d at position %0d ",
+                          "of list %0d, front at %0d, returned at %0d, bound %0d"},
+                         port_mode ? "port" : "peer", lists_used, n,
+                         with_traffic ? "traffic" : "quiet", waits[i].entry, waits[i].position,
+                         waits[i].list, front, waits[i].returned, bound));
+        end else begin
+          errors++;
+        end
+      end
+    end
+    // Worst request against its bound, cycles per turn of the slowest list, the longest wait
+    // from front to return and the misses
+    if (worst >= 0) begin
+      $display("drain bound: %-4s  %-7s  %2d  %4d  %2d  %8d  %6d  %5d  %4d  %5.2f  %5.1f  %5d  %5d",
+               port_mode ? "port" : "peer", with_traffic ? "traffic" : "quiet", k, lists_used, n,
+               waits[worst].position, waits[worst].returned,
+               max_int(6, 2 * lists_used) * waits[worst].position + int'(BoundAllowance),
+               max_int(6, 2 * lists_used), worst_ratio, worst_turn, worst_front_wait,
+               case_missed);
+    end
+    bound_cases++;
+    drain(10000);
+  endtask
+
+  // k = 1, 2, 3, 4 and 8 lists of 4 and 16 requests, quiet and beside class traffic, on peer
+  // lists and then on port lists with per-peer mode off. Port lists fill every port at k = 8,
+  // which leaves no port for class traffic there.
+  task automatic test_drain_bound();
+    int ks[5] = '{1, 2, 3, 4, 8};
+    int ns[2] = '{4, 16};
+    set_caps(0, 128, 64);
+    drain(2000);
+    bound_cases = 0;
+    bound_missed = 0;
+    $display({"drain bound: mode  traffic   k  used   n  position  cycles  bound  turn  ratio",
+              "   seen  front  over"});
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int traffic = 0; traffic < 2; traffic++) begin
+        foreach (ks[i]) begin
+          foreach (ns[j]) begin
+            if (mode == 1 && traffic == 1 && ks[i] == 8) continue;
+            bound_case(mode == 1, traffic == 1, ks[i], ns[j]);
+          end
+        end
+      end
+    end
+    $display("drain bound: %0d cases, %0d requests over their bound", bound_cases, bound_missed);
+  endtask
+
   initial begin
     int unsigned seed;
     string test;
@@ -1729,6 +1977,7 @@ module tb_rq_peer;
       "id_order": test_id_order();
       "drain": test_drain();
       "append": test_append();
+      "drain_bound": test_drain_bound();
       default: fail($sformatf("no test %s", test));
     endcase
 
