@@ -109,10 +109,12 @@ $(addprefix tools-pnr-report-,$(PNR_DESIGNS)): tools-pnr-report-%:
 	  || { echo "pnr: a corner of $* was timed without one of its libraries"; exit 1; }
 
 # Equivalence of the routed netlist and the RTL. eqcheck wants its inputs one folder below the
-# folder it runs in, so everything is copied into in/ first. The macros are boxes of the reference,
-# compared at their pins. Their Liberty files stay out of the job, because eqcheck refuses a box
-# that a library also defines.
-PNR_EQ_LIBS = $(SYNTH_CELL_LIBS)
+# folder it runs in, so everything is copied into in/ first. The macros are boxes of the reference
+# and cells of their Liberty files in both designs, so they are compared at their pins. The
+# synthesis stages name the macros too, and a stage that names a module the job cannot find is
+# dropped from the hints, which is why the macros come from their libraries and not from box
+# declarations.
+PNR_EQ_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 PNR_EQ_WALL ?= 3600
 PNR_EQ_THREADS ?= 2
 
@@ -125,23 +127,12 @@ $(addprefix tools-equivalence-,$(PNR_DESIGNS)): tools-equivalence-%:
 	  -o $(PNR_DIR)/$*/eqcheck/in/ref.v --findings $(PNR_DIR)/$*/eqcheck/in/findings.txt \
 	  $(MACRO_MODELS) -f rtl/$*.f > $(PNR_DIR)/$*/eqcheck/ref.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/eqcheck/ref.log; echo "eqcheck: reference of $* FAILED"; exit 1; }
-	@# eqcheck drops every synthesis stage that names a module it cannot find from its hints, and
-	@# the stages name the macros without defining them. Without hints the check of tl_req_queue
-	@# ran out of time, so each copied stage gets the box declarations of the reference.
-	@# Large stages come compressed, and a compressed stage takes no appended text, so it is
-	@# unpacked first.
-	@if grep -q '^module' $(PNR_DIR)/$*/eqcheck/in/ref.v.boxes 2>/dev/null; then \
-	  for stage in $(PNR_DIR)/$*/eqcheck/in/stages/*.v; do \
-	    if gzip -t $$stage 2>/dev/null; then \
-	      gzip -dc $$stage > $$stage.plain && mv $$stage.plain $$stage \
-	      || { echo "eqcheck: could not unpack $$stage"; exit 1; }; fi; \
-	    cat $(PNR_DIR)/$*/eqcheck/in/ref.v.boxes >> $$stage; done; fi
 	@# An x of the reference is allowed: under golden_x free the netlist must agree for every value of it
 	@if grep -vE '^(wire|memory|module|file|box|x) ' $(PNR_DIR)/$*/eqcheck/in/findings.txt; then \
 	  echo "eqcheck: the reference of $* has findings that the job does not cover"; exit 1; fi
 	@{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/ref.v']"; \
+	  echo "  - ['in/net.v']"; \
 	  echo "verilog_design1_top: '$*'"; \
 	  echo "verilog_design2_top: '$*'"; \
 	  echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]"; \
