@@ -390,12 +390,6 @@ module tl_cc_peer
   `TL_ASSERT_KNOWN(LimitedKnown_A, peer_limited_o)
   `TL_ASSERT(NoLimitOutsidePeerMode_A, !peer_mode_q |-> peer_limited_o == '0)
   `TL_ASSERT(NoLimitInFirstEpoch_A, first_epoch_q |-> peer_limited_o == '0)
-  `TL_ASSERT(LiveEntryWritten_A, s2_live |-> !$isunknown(s2_entry_q)
-                                 && s2_entry_q.rate <= rate_t'(RateOne))
-  `TL_ASSERT(
-      RateWithinBounds_A,
-      s3_live && $stable(cfg_i.min_rate)
-      && cfg_i.min_rate <= rate_t'(RateOne) |-> entry_wr.rate >= cfg_i.min_rate && entry_wr.rate <= rate_t'(RateOne))
   // A wrapped level would move against its update
   `TL_ASSERT(ChargeNoWrap_A, charge_on && !charge_at_visit |-> $signed(charged_level) <= $signed
                              (level_q[charge_peer_q]))
@@ -441,6 +435,27 @@ module tl_cc_peer
       end
     end
   end
+
+  // A MIN_RATE above full rate is held as the rate, and such a rate stays in an entry after
+  // MIN_RATE is lowered until the entry is raised or cut. We allow rates above full from then
+  // on until the next first epoch, which writes every entry at full rate.
+  logic high_min_rate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_min_rate_q <= 1'b0;
+    end else if (cfg_i.min_rate > rate_t'(RateOne)) begin
+      high_min_rate_q <= 1'b1;
+    end else if (first_epoch_q) begin
+      high_min_rate_q <= 1'b0;
+    end
+  end
+
+  `TL_ASSERT(LiveEntryWritten_A, s2_live |-> !$isunknown(s2_entry_q) &&
+             (s2_entry_q.rate <= rate_t'(RateOne) || high_min_rate_q))
+  `TL_ASSERT(RateWithinBounds_A, s3_live && $stable(cfg_i.min_rate) |->
+             entry_wr.rate >= cfg_i.min_rate &&
+             (entry_wr.rate <= rate_t'(RateOne) || high_min_rate_q))
 
   `TL_ASSERT(
       SweepEveryEpoch_A,

@@ -795,6 +795,55 @@ module tb_cc_peer;
     quiet();
   endtask
 
+  // MIN_RATE above full rate: every rate is held at MIN_RATE, no bucket is active and no peer is
+  // limited, and the rates come down to full once MIN_RATE is lowered again
+  task automatic test_high_floor();
+    int floor;
+    int limited_before;
+    floor = $urandom_range(2047, RateOne + 1);
+    cfg.window = cycles_t'($urandom_range(300, 0));
+    cfg.period = cycles_t'($urandom_range(600, 64));
+    cfg.shift = 4'($urandom_range(4, 1));
+    $display("high_floor: MIN_RATE %0d period %0d", floor, cfg.period);
+
+    // Cut some peers first, so the floor has rates below it to raise
+    rsp_percent = 60;
+    for (int p = 0; p < NumPeers; p++) mark_percent[p] = $urandom_range(30, 0);
+    grant_percent = 70;
+    grant_bytes_max = 512;
+    run_cycles(8000);
+
+    cfg.min_rate = rate_t'(floor);
+    run_cycles(Epoch + 4);
+    limited_before = limited_cycles;
+    for (int round = 0; round < 40; round++) begin
+      cfg.peer_index = peer_t'($urandom_range(NumPeers - 1, 0));
+      run_cycles(Epoch + 4);
+      for (int p = 0; p < NumPeers; p++) begin
+        check_rate(p, floor, "MIN_RATE above full rate");
+        if (m_active[p] || m_level[p] != 0) fail($sformatf("peer %0d active above full rate", p));
+      end
+      if (!status.peer_rate_valid || status.peer_rate !== rate_t'(floor)) begin
+        fail($sformatf("CC_PEER_RATE %0d valid %b for peer %0d, MIN_RATE %0d", status.peer_rate,
+                       status.peer_rate_valid, cfg.peer_index, floor));
+      end
+    end
+    if (limited_cycles != limited_before) fail("a peer limited with MIN_RATE above full rate");
+
+    // Back to the reset floor once the last marks are taken. With STEP at full rate one raise
+    // takes every peer from MIN_RATE to full rate within a period.
+    quiet();
+    run_cycles(Epoch * 2);
+    for (int p = 0; p < NumPeers; p++) check_rate(p, floor, "MIN_RATE above full rate, no marks");
+    cfg.min_rate = rate_t'(64);
+    cfg.step = rate_t'(RateOne);
+    grant_percent = 70;
+    run_cycles(Epoch * (epochs_of(cfg.period) + 3));
+    check_all_full("MIN_RATE lowered again");
+    cfg.step = rate_t'(16);
+    quiet();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "aimd";
     errors = 0;
@@ -859,6 +908,9 @@ module tb_cc_peer;
       end
       "window": begin
         test_window();
+      end
+      "high_floor": begin
+        test_high_floor();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
