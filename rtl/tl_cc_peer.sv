@@ -71,6 +71,10 @@ module tl_cc_peer
   localparam level_sum_t LevelMax = level_sum_t'((1 << (LevelWidth - 1)) - 1);
   localparam level_sum_t LevelMin = -level_sum_t'(1 << (LevelWidth - 1));
 
+  // Stage offsets behind the sweep pointer
+  localparam peer_t S2Offset = peer_t'(2);
+  localparam peer_t S3Offset = peer_t'(3);
+
   // Sweep and mode
   // The macro has no reset. After reset and on every entry into per-peer mode the sweep writes
   // one whole epoch of full entries, and marks and limits wait until it ends.
@@ -85,8 +89,8 @@ module tl_cc_peer
 
   assign peer_mode = cfg_i.mode == CcPeer;
   assign live = peer_mode && peer_mode_q && !first_epoch_q;
-  assign window_peer = sweep_q - peer_t'(2);
-  assign visit_peer = sweep_q - peer_t'(3);
+  assign window_peer = sweep_q - S2Offset;
+  assign visit_peer = sweep_q - S3Offset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -405,8 +405,9 @@ module tl_req_queue_defer
   // Head refills
   // ---------------------------------------------------------------------------------------------
 
-  // In cycles without a class pop read. A peer list refill also reads the tail RAM, which a pop
-  // may use, so it waits for a cycle without any class pop and goes first then.
+  // Refills read the link RAM in cycles in which the class lists do not. A peer list refill also
+  // reads the tail RAM, which a pop may use, so it waits for a cycle without any class pop and
+  // goes first then.
   logic refill_any;
   port_list_t refill_list;
   logic port_rd_en;
@@ -674,7 +675,9 @@ module tl_req_queue_defer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int l = 0; l < NumPortLists; l++) pl_count_q[l] <= 0;
+      for (int l = 0; l < NumPortLists; l++) begin
+        pl_count_q[l] <= 0;
+      end
     end else begin
       for (int l = 0; l < NumPortLists; l++) begin
         pl_count_q[l] <= pl_count_q[l] + int'(port_append && append_target == port_list_t'(l)) -
@@ -685,7 +688,10 @@ module tl_req_queue_defer
 
   for (genvar l = 0; l < NumPortLists; l++) begin : g_list_checks
     `TL_ASSERT(BusyMatchesCount_A, pl_busy_q[l] == (pl_count_q[l] != 0))
-    `TL_ASSERT(SingleMatchesCount_A, pl_busy_q[l] && !pl_pend_q[l] && !(fetch_valid_q && fetch_list_q == port_list_t'(l)) |-> (pl_head_q[l] == pl_tail_q[l]) == (pl_count_q[l] == 1))
+    `TL_ASSERT(SingleMatchesCount_A,
+               pl_busy_q[l] && !pl_pend_q[l] &&
+               !(fetch_valid_q && fetch_list_q == port_list_t'(l)) |->
+               (pl_head_q[l] == pl_tail_q[l]) == (pl_count_q[l] == 1))
     `TL_ASSERT(OwnPort_A, head_valid[l] |-> pl_info_q[l].summary.port == port_of(port_list_t'(l)))
     `TL_ASSERT(PendNotFetch_A, !(pl_pend_q[l] && fetch_valid_q && fetch_list_q == port_list_t'(l)))
     `TL_ASSERT(PendBusy_A, pl_pend_q[l] |-> pl_busy_q[l])
