@@ -212,7 +212,7 @@ module tl_req_queue_peer
   // The read comes back in the next cycle with the tail of the same list. A leaving entry that is
   // still the tail empties the list. Appends of the read cycle that found it as their tail have
   // dropped the refill already, and the read cycle has no class pop, so no deferral appends in
-  // the compare cycle.
+  // the compare cycle and the refill has the head RAM's write port to itself.
   logic fetch_q;
   logic refill_done;
   logic refill_empty;
@@ -224,9 +224,7 @@ module tl_req_queue_peer
   assign refill_empty = tail_rd == refill_entry_q;
   assign refill_done = fetch_q && refill_valid_q;
 
-  // The head RAM has one write port, and a refill that meets an append to an empty list reads
-  // again later
-  assign refill_write = refill_done && !refill_empty && !direct_write;
+  assign refill_write = refill_done && !refill_empty;
   assign bypass_link = link_rd_i;
   assign bypass = refill_write && !stage_valid_q && !pick_q && !pick &&
       !peer_held[refill_peer_q] && !class_limited_i[link_rd_i.cls];
@@ -240,7 +238,7 @@ module tl_req_queue_peer
       if (stage_leaves && !(direct_write && append_peer_i == stage_peer_q)) begin
         refill_valid_q <= 1'b1;
       end else if ((direct_write && refill_valid_q && append_peer_i == refill_peer_q) ||
-                   (refill_done && (refill_empty || !direct_write))) begin
+                   refill_done) begin
         refill_valid_q <= 1'b0;
       end
     end
@@ -350,8 +348,8 @@ module tl_req_queue_peer
   // ---------------------------------------------------------------------------------------------
 
   `TL_ASSERT(OneTailRead_A, !(tail_rd_en_i && refill_gnt_i))
-  // The read cycle of a refill has no class pop, so nothing appends to its list in the compare
-  `TL_ASSERT(RefillAlone_A, refill_done |-> !(append_i && append_peer_i == refill_peer_q))
+  // The read cycle of a refill has no class pop, so nothing appends in the compare cycle
+  `TL_ASSERT(RefillAlone_A, !(refill_done && append_i))
   `TL_ASSERT(RefillGranted_A, refill_gnt_i |-> refill_want_o)
   `TL_ASSERT(StageAction_A, $onehot0({stage_load_i, stage_move_i, stage_drop_i}))
   `TL_ASSERT(StageActionValid_A,

@@ -517,9 +517,10 @@ valid front) and the 3-bit class of the front remain in flip-flops per list.
 The tail RAM uses 9 of 64 bits. It costs about as much as its flip-flops
 with their read multiplexer, and we take it for the budget. An append to an
 empty peer list writes the head RAM as well and sets ``ready``. A refill and
-an append to an empty list may both want the head RAM's write port, and the
-refill then waits a cycle in its register, since the link RAM output holds
-until the next read.
+such an append never write the head RAM in the same cycle. The refill's read
+is granted only in a cycle without a class pop, and a deferral appends in the
+cycle after its pop, so nothing appends in the cycle in which the refill's
+data returns. ``tl_req_queue_peer`` asserts this.
 
 Return
 ------
