@@ -300,16 +300,14 @@ module tl_req_queue_peer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nonempty_q <= '0;
-      ready_q    <= '0;
+      nonempty_q  <= '0;
+      ready_q     <= '0;
+      front_cls_q <= '0;
     end else begin
-      nonempty_q <= nonempty_d;
-      ready_q    <= ready_d;
+      nonempty_q  <= nonempty_d;
+      ready_q     <= ready_d;
+      front_cls_q <= front_cls_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    front_cls_q <= front_cls_d;
   end
 
   tl_ram_1r1w #(
