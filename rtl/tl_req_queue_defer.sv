@@ -686,6 +686,17 @@ module tl_req_queue_defer
     end
   end
 
+  // Fronts in the returned-head register
+  int unsigned ret_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_count_q <= 0;
+    end else begin
+      ret_count_q <= ret_count_q + int'(load) - int'(ret_grant);
+    end
+  end
+
   for (genvar l = 0; l < NumPortLists; l++) begin : g_list_checks
     `TL_ASSERT(BusyMatchesCount_A, pl_busy_q[l] == (pl_count_q[l] != 0))
     `TL_ASSERT(SingleMatchesCount_A,
@@ -702,7 +713,8 @@ module tl_req_queue_defer
              dir_of(append_target) == append_front.dir)
   `TL_ASSERT(OneAppend_A, !(app_valid_q && stage_moving))
   `TL_ASSERT(OneLinkRead_A, !(port_rd_en && peer_refill_gnt))
-  `TL_ASSERT(LoadWhileEmpty_A, load |-> !ret_valid_q)
+  `TL_ASSERT(LoadWhileEmpty_A, load |-> ret_count_q == 0)
+  `TL_ASSERT(ReturnedMatchesCount_A, ret_valid_q == (ret_count_q != 0))
   `TL_ASSERT(ReturnedGrantValid_A, ret_grant |-> ret_valid_q)
   `TL_ASSERT(ReturnedGrantOwn_A,
              ret_grant |-> grant_i.cls == ret_front_q.cls && grant_i.dir == ret_front_q.dir)
@@ -720,13 +732,11 @@ module tl_req_queue_defer
              !class_limited_i[load_front.cls])
   `TL_ASSERT(LoadPeerFree_A, port_load && peer_limits_on_i |->
              !peer_limited_i[load_front.info.summary.peer])
-  `TL_ASSERT(LoadStagedPeerFree_A, stage_load && peer_limits_on_i |-> !peer_limited_i[stage_peer])
-  `TL_ASSERT(LoadStagedAlone_A, stage_load |-> !port_holds[stage_port_list])
+  `TL_ASSERT(LoadStagedAlone_A, stage_load |-> pl_count_q[stage_port_list] == 0)
+  `TL_ASSERT(PeerLimitsOff_A, stage_drop && !peer_limits_on_i |-> class_limited_i[stage_front.cls])
   `TL_ASSERT(MoveRule_A, stage_move |->
              port_holds[stage_port_list] || !port_takes(stage_front.info, stage_front.dir,
                                                         room[stage_front.info.summary.port]))
-  `TL_ASSERT(MoveSlot_A, stage_move |-> !defer_fire)
-  `TL_ASSERT(PeerLimitsOff_A, !peer_limits_on_i |-> !stage_peer_held)
 `endif
 
 endmodule

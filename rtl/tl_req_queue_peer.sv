@@ -352,9 +352,23 @@ module tl_req_queue_peer
   `TL_ASSERT(StageAction_A, $onehot0({stage_load_i, stage_move_i, stage_drop_i}))
   `TL_ASSERT(StageActionValid_A,
              stage_load_i || stage_move_i || stage_drop_i |-> stage_valid_q && !stage_moving_q)
-  `TL_ASSERT(PickWhileEmpty_A, pick |-> !stage_valid_q && !pick_q)
-  `TL_ASSERT(BypassWhileEmpty_A, bypass |-> !stage_valid_q && !pick_q && !pick)
   `TL_ASSERT(OneRefill_A, stage_leaves |-> !refill_valid_q)
+
+`ifndef SYNTHESIS
+  // Fronts in the staging register, counted from the fronts that arrive and leave
+  int unsigned staged_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_count_q <= 0;
+    end else begin
+      staged_count_q <= staged_count_q + int'(pick_q) + int'(bypass) -
+          int'(stage_load_i || stage_move_i || stage_drop_i);
+    end
+  end
+
+  `TL_ASSERT(StageOnce_A, staged_count_q + int'(pick_q) + int'(bypass) <= 1)
+`endif
 
   for (genvar p = 0; p < NumPeers; p++) begin : g_list_checks
     `TL_ASSERT(ReadyNonempty_A, ready_q[p] |-> nonempty_q[p])
