@@ -314,7 +314,9 @@ so one of them can wait behind the deferred requests of another.
 When per-peer mode is left, or the scheduler goes to FIFO mode, every
 deferred request is sent in list order. DEFER_STATUS reads nonzero while any
 request is deferred, so software that changes the mode waits for it to read
-0 before it relies on the new mode. CC_PEER_INDEX and CC_PEER_RATE read the
+0 before it relies on the new mode. A deferral is shown only once it reaches
+its list, and one granted in cycle t sets PORT_BUSY from cycle t + 3 and
+PEER_BUSY from cycle t + 4. CC_PEER_INDEX and CC_PEER_RATE read the
 rate of one peer at a time.
 
 Local errors

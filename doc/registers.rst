@@ -357,7 +357,9 @@ requests. RETURNED is set while the returned-head register holds a request.
 PEER_BUSY is set while any of the 64 peer lists of per-peer congestion control
 holds a request. With it DEFER_STATUS reads nonzero whenever anything is
 deferred, so software that leaves per-peer mode waits for DEFER_STATUS to read
-0 before it relies on the new mode. All three read as zero after reset.
+0 before it relies on the new mode. A deferral granted in cycle t is not
+shown until it reaches its list, which sets PORT_BUSY from cycle t + 3 and
+PEER_BUSY from cycle t + 4. All three read as zero after reset.
 
 Peer field
 ~~~~~~~~~~
@@ -489,9 +491,10 @@ Per-peer congestion control, gives the rules.
 
 The 64 peer rates are read one at a time, because a register for each would
 take 64 words of the map. Software writes the peer to CC_PEER_INDEX (reset 0)
-and reads CC_PEER_RATE. A write to CC_PEER_INDEX clears VALID, and the
-controller copies the rate of the new peer and sets VALID within 67 cycles,
-when its sweep passes that peer. RATE is meaningful only while VALID is set.
+and reads CC_PEER_RATE. A write that changes CC_PEER_INDEX clears VALID, and
+the controller copies the rate of the new peer and sets VALID within 67
+cycles, when its sweep passes that peer. A write of the value already held
+leaves VALID and RATE as they are. RATE is meaningful only while VALID is set.
 
 TGT_CONG holds the target's marking thresholds. A response is marked when, as
 its request left the inbound queue, the queue held DATA_LINES or more 64-byte
