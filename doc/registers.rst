@@ -494,7 +494,7 @@ take 64 words of the map. Software writes the peer to CC_PEER_INDEX (reset 0)
 and reads CC_PEER_RATE. A write that changes CC_PEER_INDEX clears VALID, and
 the controller copies the rate of the new peer and sets VALID within 67
 cycles, when its sweep passes that peer. A write of the value already held
-leaves VALID and RATE as they are. RATE is meaningful only while VALID is set.
+does not clear VALID. RATE is meaningful only while VALID is set.
 
 TGT_CONG holds the target's marking thresholds. A response is marked when, as
 its request left the inbound queue, the queue held DATA_LINES or more 64-byte
