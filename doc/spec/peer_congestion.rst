@@ -803,8 +803,11 @@ ahead of it, and entries of one ID are appended in sequence order. A move
 takes only a staged
 front whose port list holds requests or whose port refuses it, and a load
 only a front whose peer and class are not limited and whose port can take
-it. A refill never reads the link word of its list's tail. The link RAM has
-at most one write and one read per cycle, and the head RAM at most one
+it. For a staged front the peer rule is covered by the unit test
+``rq_defer_peer`` instead. The staging register and the returned-head
+register each hold at most one front, by counts kept apart from their valid
+flags. A refill never reads the link word of its list's tail. The link RAM
+has at most one write and one read per cycle, and the head RAM at most one
 write.
 
 The scheduler asserts that no ``id_deferred`` or ``id_waits`` head is granted
@@ -817,8 +820,9 @@ No ``peer_limited`` head is granted at the min-rate or DRR level while
 
 ``tl_cc_peer`` asserts that every level stays within -256 and 255 units, that
 an inactive bucket is at zero and no limited flag is set outside per-peer
-mode, that the rate stays between MIN_RATE and full rate in per-peer mode,
-that a peer is cut at most once in any WINDOW rounded up to epochs and
+mode, that the rate stays at or above MIN_RATE in per-peer mode, and at or
+below full rate unless MIN_RATE has been above full rate since the epoch
+that last wrote every entry, that a peer is cut at most once in any WINDOW rounded up to epochs and
 clamped to 1,023, that the sweep visits every entry once in 64 cycles, and
 that no limited flag is set during the epoch that writes every entry.
 
@@ -842,8 +846,10 @@ tests of the next section.
    * - ``tl_cc_peer``
      - A bucket gets no fill for an epoch in which it was inactive. A bucket
        that becomes active starts at level 0 with no residue, and one whose
-       rate returns to full goes to 0. A MIN_RATE above full rate leaves
-       every peer inactive and never limited.
+       rate returns to full goes to 0. A MIN_RATE above full rate is held
+       as the rate of every peer, which CC_PEER_RATE shows, and leaves every
+       peer inactive and never limited. Such a rate stays after MIN_RATE is
+       lowered until the peer's next raise or cut.
    * - ``tl_cc_peer``
      - The epoch that writes every entry is marked by a flag and the sweep
        pointer at which it ends, so the sweep never jumps. s2 and s3 look at
