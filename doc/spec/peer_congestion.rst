@@ -970,6 +970,10 @@ top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
        bytes, the cap and the floor, limited and active flags
    * - ``cc_peer_window``
      - CC_PEER_INDEX and CC_PEER_RATE with VALID, under traffic
+   * - ``cc_peer_high_floor``
+     - a MIN_RATE of 1,025 to 2,047 under marks and charges. Every rate and
+       CC_PEER_RATE read MIN_RATE and no peer is active or limited. After
+       MIN_RATE is lowered to 64 every peer returns to full rate
    * - ``trk_peer_marks``
      - class, peer and mark of every read, write and atomic response
    * - ``target_ce_mark``
