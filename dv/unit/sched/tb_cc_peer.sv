@@ -795,8 +795,8 @@ module tb_cc_peer;
     quiet();
   endtask
 
-  // MIN_RATE above full rate: every rate is held at MIN_RATE, no bucket is active and no peer is
-  // limited, and the rates come down to full once MIN_RATE is lowered again
+  // With MIN_RATE above full rate every rate is held at MIN_RATE, no bucket is active and no peer
+  // is limited. The rates come down to full once MIN_RATE is lowered again.
   task automatic test_high_floor();
     int floor;
     int limited_before;
