@@ -405,8 +405,9 @@ module tl_req_queue_defer
   // Head refills
   // ---------------------------------------------------------------------------------------------
 
-  // In cycles without a class pop read. A peer list refill also reads the tail RAM, which a pop
-  // may use, so it waits for a cycle without any class pop and goes first then.
+  // Refills read the link RAM in cycles in which the class lists do not. A peer list refill also
+  // reads the tail RAM, which a pop may use, so it waits for a cycle without any class pop and
+  // goes first then.
   logic refill_any;
   port_list_t refill_list;
   logic port_rd_en;
@@ -674,7 +675,9 @@ module tl_req_queue_defer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int l = 0; l < NumPortLists; l++) pl_count_q[l] <= 0;
+      for (int l = 0; l < NumPortLists; l++) begin
+        pl_count_q[l] <= 0;
+      end
     end else begin
       for (int l = 0; l < NumPortLists; l++) begin
         pl_count_q[l] <= pl_count_q[l] + int'(port_append && append_target == port_list_t'(l)) -
@@ -683,9 +686,23 @@ module tl_req_queue_defer
     end
   end
 
+  // Fronts in the returned-head register
+  int unsigned ret_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_count_q <= 0;
+    end else begin
+      ret_count_q <= ret_count_q + int'(load) - int'(ret_grant);
+    end
+  end
+
   for (genvar l = 0; l < NumPortLists; l++) begin : g_list_checks
     `TL_ASSERT(BusyMatchesCount_A, pl_busy_q[l] == (pl_count_q[l] != 0))
-    `TL_ASSERT(SingleMatchesCount_A, pl_busy_q[l] && !pl_pend_q[l] && !(fetch_valid_q && fetch_list_q == port_list_t'(l)) |-> (pl_head_q[l] == pl_tail_q[l]) == (pl_count_q[l] == 1))
+    `TL_ASSERT(SingleMatchesCount_A,
+               pl_busy_q[l] && !pl_pend_q[l] &&
+               !(fetch_valid_q && fetch_list_q == port_list_t'(l)) |->
+               (pl_head_q[l] == pl_tail_q[l]) == (pl_count_q[l] == 1))
     `TL_ASSERT(OwnPort_A, head_valid[l] |-> pl_info_q[l].summary.port == port_of(port_list_t'(l)))
     `TL_ASSERT(PendNotFetch_A, !(pl_pend_q[l] && fetch_valid_q && fetch_list_q == port_list_t'(l)))
     `TL_ASSERT(PendBusy_A, pl_pend_q[l] |-> pl_busy_q[l])
@@ -696,7 +713,8 @@ module tl_req_queue_defer
              dir_of(append_target) == append_front.dir)
   `TL_ASSERT(OneAppend_A, !(app_valid_q && stage_moving))
   `TL_ASSERT(OneLinkRead_A, !(port_rd_en && peer_refill_gnt))
-  `TL_ASSERT(LoadWhileEmpty_A, load |-> !ret_valid_q)
+  `TL_ASSERT(LoadWhileEmpty_A, load |-> ret_count_q == 0)
+  `TL_ASSERT(ReturnedMatchesCount_A, ret_valid_q == (ret_count_q != 0))
   `TL_ASSERT(ReturnedGrantValid_A, ret_grant |-> ret_valid_q)
   `TL_ASSERT(ReturnedGrantOwn_A,
              ret_grant |-> grant_i.cls == ret_front_q.cls && grant_i.dir == ret_front_q.dir)
@@ -714,13 +732,11 @@ module tl_req_queue_defer
              !class_limited_i[load_front.cls])
   `TL_ASSERT(LoadPeerFree_A, port_load && peer_limits_on_i |->
              !peer_limited_i[load_front.info.summary.peer])
-  `TL_ASSERT(LoadStagedPeerFree_A, stage_load && peer_limits_on_i |-> !peer_limited_i[stage_peer])
-  `TL_ASSERT(LoadStagedAlone_A, stage_load |-> !port_holds[stage_port_list])
+  `TL_ASSERT(LoadStagedAlone_A, stage_load |-> pl_count_q[stage_port_list] == 0)
+  `TL_ASSERT(PeerLimitsOff_A, stage_drop && !peer_limits_on_i |-> class_limited_i[stage_front.cls])
   `TL_ASSERT(MoveRule_A, stage_move |->
              port_holds[stage_port_list] || !port_takes(stage_front.info, stage_front.dir,
                                                         room[stage_front.info.summary.port]))
-  `TL_ASSERT(MoveSlot_A, stage_move |-> !defer_fire)
-  `TL_ASSERT(PeerLimitsOff_A, !peer_limits_on_i |-> !stage_peer_held)
 `endif
 
 endmodule

@@ -208,8 +208,8 @@ Register window
 
 Software reads one peer's rate at a time. When the sweep passes the peer in
 CC_PEER_INDEX, s2 copies its new rate into CC_PEER_RATE and sets VALID. A
-write to CC_PEER_INDEX clears VALID, and the rate of the new peer is there
-within 67 cycles. The sweep never stops for a register read, so the epochs
+write that changes CC_PEER_INDEX clears VALID, and the rate of the new peer
+is there within 67 cycles. The sweep never stops for a register read, so the epochs
 stay exact.
 
 Modes
@@ -517,9 +517,10 @@ valid front) and the 3-bit class of the front remain in flip-flops per list.
 The tail RAM uses 9 of 64 bits. It costs about as much as its flip-flops
 with their read multiplexer, and we take it for the budget. An append to an
 empty peer list writes the head RAM as well and sets ``ready``. A refill and
-an append to an empty list may both want the head RAM's write port, and the
-refill then waits a cycle in its register, since the link RAM output holds
-until the next read.
+such an append never write the head RAM in the same cycle. The refill's read
+is granted only in a cycle without a class pop, and a deferral appends in the
+cycle after its pop, so nothing appends in the cycle in which the refill's
+data returns. ``tl_req_queue_peer`` asserts this.
 
 Return
 ------
@@ -802,8 +803,11 @@ ahead of it, and entries of one ID are appended in sequence order. A move
 takes only a staged
 front whose port list holds requests or whose port refuses it, and a load
 only a front whose peer and class are not limited and whose port can take
-it. A refill never reads the link word of its list's tail. The link RAM has
-at most one write and one read per cycle, and the head RAM at most one
+it. For a staged front the peer rule is covered by the unit test
+``rq_defer_peer`` instead. The staging register and the returned-head
+register each hold at most one front, by counts kept apart from their valid
+flags. A refill never reads the link word of its list's tail. The link RAM
+has at most one write and one read per cycle, and the head RAM at most one
 write.
 
 The scheduler asserts that no ``id_deferred`` or ``id_waits`` head is granted
@@ -816,8 +820,9 @@ No ``peer_limited`` head is granted at the min-rate or DRR level while
 
 ``tl_cc_peer`` asserts that every level stays within -256 and 255 units, that
 an inactive bucket is at zero and no limited flag is set outside per-peer
-mode, that the rate stays between MIN_RATE and full rate in per-peer mode,
-that a peer is cut at most once in any WINDOW rounded up to epochs and
+mode, that the rate stays at or above MIN_RATE in per-peer mode, and at or
+below full rate unless MIN_RATE has been above full rate since the epoch
+that last wrote every entry, that a peer is cut at most once in any WINDOW rounded up to epochs and
 clamped to 1,023, that the sweep visits every entry once in 64 cycles, and
 that no limited flag is set during the epoch that writes every entry.
 
@@ -841,8 +846,10 @@ tests of the next section.
    * - ``tl_cc_peer``
      - A bucket gets no fill for an epoch in which it was inactive. A bucket
        that becomes active starts at level 0 with no residue, and one whose
-       rate returns to full goes to 0. A MIN_RATE above full rate leaves
-       every peer inactive and never limited.
+       rate returns to full goes to 0. A MIN_RATE above full rate is held
+       as the rate of every peer, which CC_PEER_RATE shows, and leaves every
+       peer inactive and never limited. Such a rate stays after MIN_RATE is
+       lowered until the peer's next raise or cut.
    * - ``tl_cc_peer``
      - The epoch that writes every entry is marked by a flag and the sweep
        pointer at which it ends, so the sweep never jumps. s2 and s3 look at
@@ -963,6 +970,10 @@ top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
        bytes, the cap and the floor, limited and active flags
    * - ``cc_peer_window``
      - CC_PEER_INDEX and CC_PEER_RATE with VALID, under traffic
+   * - ``cc_peer_high_floor``
+     - a MIN_RATE of 1,025 to 2,047 under marks and charges. Every rate and
+       CC_PEER_RATE read MIN_RATE and no peer is active or limited. After
+       MIN_RATE is lowered to 64 every peer returns to full rate
    * - ``trk_peer_marks``
      - class, peer and mark of every read, write and atomic response
    * - ``target_ce_mark``
