@@ -139,8 +139,22 @@ module tl_cc
   assign status_o.mark_cls = mark_cls_q;
   assign status_o.rate = rate_q;
 
+`ifndef SYNTHESIS
+  // A MIN_RATE above full rate is legal and holds every rate at it, and a rate taken up that way
+  // stays above full until its next raise, so the check allows the highest floor seen
+  rate_t highest_floor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      highest_floor_q <= rate_t'(RateOne);
+    end else if (cfg_i.min_rate > highest_floor_q) begin
+      highest_floor_q <= cfg_i.min_rate;
+    end
+  end
+`endif
+
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
-    `TL_ASSERT(RateAtMostFull_A, rate_q[cls] <= rate_t'(RateOne))
+    `TL_ASSERT(RateAtMostFull_A, rate_q[cls] <= highest_floor_q)
     `TL_ASSERT(FullWhenDisabled_A, !$past(class_mode) |-> rate_q[cls] == rate_t'(RateOne))
     `TL_ASSERT(RateAboveMinimum_A,
                $past(
