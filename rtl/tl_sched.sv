@@ -513,8 +513,10 @@ module tl_sched
   // ---------------------------------------------------------------------------
 
   logic class_grant_out;
+  logic [$clog2(NumPortLists)-1:0] grant_list;
 
   assign class_grant_out = grant_o.valid && grant_o.kind == GrantHead;
+  assign grant_list = {grant_head.port, 1'(grant_o.dir)};
 
   `TL_ASSERT_KNOWN(GrantValidKnown_A, grant_o.valid)
   `TL_ASSERT(GrantNeedsLink_A,
@@ -550,10 +552,8 @@ module tl_sched
   `TL_ASSERT(RoundEndApplyNoGrant_A, round_end && apply |-> !grant_o.valid)
   `TL_ASSERT(RoundEndGrant_A, round_end && !update_pending && round_req != '0 |-> grant_o.valid)
 
-  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
-    for (genvar dir = 0; dir < NumDirs; dir++) begin : gen_dir_assert
-      `TL_ASSERT(BusyHeadDeferrable_A, head_busy[cls][dir] |-> deferrable[cls][dir])
-    end
-  end
+  // Checked on the request queue's own flags, apart from the corrected heads
+  `TL_ASSERT(GrantNotBusyList_A, class_grant_out |->
+             !port_busy_i[grant_list] || port_drain_i[grant_list])
 
 endmodule
