@@ -198,18 +198,11 @@ module tl_sched
   logic [NumClasses-1:0][NumDirs-1:0] id_sent;
   head_flags_t [NumClasses-1:0][NumDirs-1:0] flags;
   logic [NumPortLists-1:0] port_stalling;
-  rq_ret_head_t ret_head;
   /* verilator lint_off UNUSEDSIGNAL */
   head_status_t ret_status;
   /* verilator lint_on UNUSEDSIGNAL */
   logic ret_stream;
   logic ret_eligible;
-
-  // The request queue clears the returned head at the end of the cycle of its grant
-  always_comb begin
-    ret_head = ret_head_i;
-    ret_head.head.valid = ret_head_i.head.valid && !inflight_q.ret;
-  end
 
   tl_sched_heads u_heads (
       .clk_i            (clk_i),
@@ -231,8 +224,8 @@ module tl_sched
       .defer_sent_i     (defer_sent),
       .sent_heads_i     (sent_heads),
       .port_stalling_i  (port_stalling),
-      .ret_head_i       (ret_head.head),
-      .ret_dir_i        (ret_head.dir),
+      .ret_head_i       (ret_head_i.head),
+      .ret_dir_i        (ret_head_i.dir),
       .ret_fit_i        (ret_fit_i),
       .use_next_o       (use_next),
       .head_o           (head),
@@ -391,10 +384,10 @@ module tl_sched
   always_comb begin
     side_grant.valid = 1'b1;
     side_grant.kind = ret_go ? GrantReturn : defer_for_port ? GrantDeferPort : GrantDefer;
-    side_grant.cls = ret_go ? ret_head.cls : defer_cls;
-    side_grant.dir = ret_go ? ret_head.dir : defer_dir;
+    side_grant.cls = ret_go ? ret_head_i.cls : defer_cls;
+    side_grant.dir = ret_go ? ret_head_i.dir : defer_dir;
     side_grant.stream = ret_go && ret_stream;
-    side_head = ret_go ? ret_head.head : defer_head;
+    side_head = ret_go ? ret_head_i.head : defer_head;
   end
 
   grant_level_e level;
@@ -479,8 +472,8 @@ module tl_sched
       .head_grant_i   (head_grant),
       .grant_onehot_i (grant_onehot),
       .ret_go_i       (ret_go),
-      .ret_cls_i      (ret_head.cls),
-      .ret_cost_i     (ret_head.head.cost),
+      .ret_cls_i      (ret_head_i.cls),
+      .ret_cost_i     (ret_head_i.head.cost),
       .defer_go_i     (defer_go),
       .defer_cls_i    (defer_cls),
       .deficit_o      (deficit),
@@ -543,8 +536,11 @@ module tl_sched
   `TL_ASSERT(PeerDeferLimited_A, grant_o.valid && grant_o.kind == GrantDefer &&
              !id_held[grant_o.cls][grant_o.dir] |->
              peer_limits_on_o && flags[grant_o.cls][grant_o.dir].peer_limited)
+  // The request queue clears the returned head at the end of its grant cycle. A head still
+  // shown in the next cycle would be corrected for its own grant in flight and granted twice.
+  `TL_ASSERT(ReturnedClearedAfterGrant_A, inflight_q.ret |-> !ret_head_i.head.valid)
   `TL_ASSERT(ReturnFits_A, grant_o.valid && grant_o.kind == GrantReturn |->
-             ret_head.head.valid && ret_status.tag_ok && ret_status.room_ok)
+             ret_head_i.head.valid && ret_status.tag_ok && ret_status.room_ok)
   `TL_ASSERT(DrrGrantCovered_A,
              grant_o.valid && level == LevelDrr |-> covers[grant_o.cls][grant_o.dir] ||
              (round_end && refill_covers[grant_o.cls][grant_o.dir]))
