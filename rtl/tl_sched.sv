@@ -187,7 +187,7 @@ module tl_sched
   class_mask_t pick_covered;
   logic [NumClasses-1:0][NumDirs-1:0] live;
   logic [NumClasses-1:0][NumDirs-1:0] head_busy;
-  logic [NumClasses-1:0][NumDirs-1:0] port_held;
+  logic [NumClasses-1:0][NumDirs-1:0] cap_held;
   class_mask_t active;
   class_mask_t class_held;
   class_mask_t class_stalled;
@@ -241,7 +241,7 @@ module tl_sched
       .pick_covered_o   (pick_covered),
       .live_o           (live),
       .port_busy_o      (head_busy),
-      .port_held_o      (port_held),
+      .cap_held_o       (cap_held),
       .id_held_o        (id_held),
       .limit_held_o     (limit_held),
       .id_sent_o        (id_sent),
@@ -320,7 +320,7 @@ module tl_sched
       .live_i         (live),
       .ahead_of_i     (ahead_of),
       .head_i         (head),
-      .port_held_i    (port_held),
+      .cap_held_i     (cap_held),
       .head_busy_i    (head_busy),
       .id_held_i      (id_held),
       .limit_held_i   (limit_held),

@@ -28,7 +28,7 @@ module tl_sched_defer
     input logic [2*NumClasses-1:0][2*NumClasses-1:0] ahead_of_i,
 
     input rq_head_t [  NumClasses-1:0][1:0] head_i,
-    input logic     [  NumClasses-1:0][1:0] port_held_i,
+    input logic     [  NumClasses-1:0][1:0] cap_held_i,
     input logic     [  NumClasses-1:0][1:0] head_busy_i,
     input logic     [  NumClasses-1:0][1:0] id_held_i,
     input logic     [  NumClasses-1:0][1:0] limit_held_i,
@@ -153,7 +153,7 @@ module tl_sched_defer
       int unsigned dir;
       cls = index / NumDirs;
       dir = index % NumDirs;
-      if (port_held_i[cls][dir] && due[cls][dir]) begin
+      if (cap_held_i[cls][dir] && due[cls][dir]) begin
         stalled[NumDirs*int'(head_i[cls][dir].port)+dir] = 1'b1;
       end
     end
@@ -205,8 +205,8 @@ module tl_sched_defer
       cls = index / NumDirs;
       dir = index % NumDirs;
       for_port[index] = head_busy_i[cls][dir] ||
-          (port_held_i[cls][dir] && reached[NumDirs*int'(head_i[cls][dir].port)+dir]);
-      for_peer[index] = limit_held_i[cls][dir] && !port_held_i[cls][dir];
+          (cap_held_i[cls][dir] && reached[NumDirs*int'(head_i[cls][dir].port)+dir]);
+      for_peer[index] = limit_held_i[cls][dir] && !cap_held_i[cls][dir];
       deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];
     end
     onehot = (deferrable & above_q) != '0 ? lowest_one(deferrable & above_q) :

@@ -62,7 +62,7 @@ module tl_sched_heads
 
     output logic         [NumClasses-1:0][1:0] live_o,
     output logic         [NumClasses-1:0][1:0] port_busy_o,
-    output logic         [NumClasses-1:0][1:0] port_held_o,
+    output logic         [NumClasses-1:0][1:0] cap_held_o,
     output logic         [NumClasses-1:0][1:0] id_held_o,
     output logic         [NumClasses-1:0][1:0] limit_held_o,
     output logic         [NumClasses-1:0][1:0] id_sent_o,
@@ -450,7 +450,7 @@ module tl_sched_heads
   assign pick_covered_o  = pick_covered;
   assign live_o          = live;
   assign port_busy_o     = port_busy;
-  assign port_held_o     = cap_held;
+  assign cap_held_o      = cap_held;
   assign id_held_o       = id_held;
   assign limit_held_o    = limit_held;
   assign id_sent_o       = id_sent;
