@@ -515,13 +515,13 @@ module tl_sched
   `TL_ASSERT(GrantNeedsLink_A,
              grant_sends(grant_o) |-> link_active_i && trk_ready)
   `TL_ASSERT(GrantHeadValid_A, grant_o.valid |-> grant_head.valid)
-  `TL_ASSERT(
-      GrantHeadTaken_A,
-      class_grant_out |-> head_status[grant_o.cls][grant_o.dir].tag_ok && head_status[grant_o.cls][grant_o.dir].room_ok)
+  `TL_ASSERT(GrantHeadTaken_A, class_grant_out |->
+             head_status[grant_o.cls][grant_o.dir].tag_ok &&
+             head_status[grant_o.cls][grant_o.dir].room_ok)
   `TL_ASSERT(GrantStreamHome_A,
              class_grant_out |-> grant_o.stream == head_stream[grant_o.cls][grant_o.dir])
-  `TL_ASSERT(GrantNotBusyPort_A,
-             class_grant_out |-> !head_busy[grant_o.cls][grant_o.dir] && live[grant_o.cls][grant_o.dir])
+  `TL_ASSERT(GrantNotBusyPort_A, class_grant_out |->
+             !head_busy[grant_o.cls][grant_o.dir] && live[grant_o.cls][grant_o.dir])
   `TL_ASSERT(RefillNoPop_A,
              refill_req_i |-> !grant_pops_class(grant_o))
   `TL_ASSERT(DeferDeferrable_A, grant_defers(grant_o) |->
