@@ -187,7 +187,7 @@ module tl_sched
   class_mask_t pick_covered;
   logic [NumClasses-1:0][NumDirs-1:0] live;
   logic [NumClasses-1:0][NumDirs-1:0] head_busy;
-  logic [NumClasses-1:0][NumDirs-1:0] port_held;
+  logic [NumClasses-1:0][NumDirs-1:0] cap_held;
   class_mask_t active;
   class_mask_t class_held;
   class_mask_t class_stalled;
@@ -198,18 +198,11 @@ module tl_sched
   logic [NumClasses-1:0][NumDirs-1:0] id_sent;
   head_flags_t [NumClasses-1:0][NumDirs-1:0] flags;
   logic [NumPortLists-1:0] port_stalling;
-  rq_ret_head_t ret_head;
   /* verilator lint_off UNUSEDSIGNAL */
   head_status_t ret_status;
   /* verilator lint_on UNUSEDSIGNAL */
   logic ret_stream;
   logic ret_eligible;
-
-  // The request queue clears the returned head at the end of the cycle of its grant
-  always_comb begin
-    ret_head = ret_head_i;
-    ret_head.head.valid = ret_head_i.head.valid && !inflight_q.ret;
-  end
 
   tl_sched_heads u_heads (
       .clk_i            (clk_i),
@@ -231,8 +224,8 @@ module tl_sched
       .defer_sent_i     (defer_sent),
       .sent_heads_i     (sent_heads),
       .port_stalling_i  (port_stalling),
-      .ret_head_i       (ret_head.head),
-      .ret_dir_i        (ret_head.dir),
+      .ret_head_i       (ret_head_i.head),
+      .ret_dir_i        (ret_head_i.dir),
       .ret_fit_i        (ret_fit_i),
       .use_next_o       (use_next),
       .head_o           (head),
@@ -248,7 +241,7 @@ module tl_sched
       .pick_covered_o   (pick_covered),
       .live_o           (live),
       .port_busy_o      (head_busy),
-      .port_held_o      (port_held),
+      .cap_held_o       (cap_held),
       .id_held_o        (id_held),
       .limit_held_o     (limit_held),
       .id_sent_o        (id_sent),
@@ -327,7 +320,7 @@ module tl_sched
       .live_i         (live),
       .ahead_of_i     (ahead_of),
       .head_i         (head),
-      .port_held_i    (port_held),
+      .cap_held_i     (cap_held),
       .head_busy_i    (head_busy),
       .id_held_i      (id_held),
       .limit_held_i   (limit_held),
@@ -391,10 +384,10 @@ module tl_sched
   always_comb begin
     side_grant.valid = 1'b1;
     side_grant.kind = ret_go ? GrantReturn : defer_for_port ? GrantDeferPort : GrantDefer;
-    side_grant.cls = ret_go ? ret_head.cls : defer_cls;
-    side_grant.dir = ret_go ? ret_head.dir : defer_dir;
+    side_grant.cls = ret_go ? ret_head_i.cls : defer_cls;
+    side_grant.dir = ret_go ? ret_head_i.dir : defer_dir;
     side_grant.stream = ret_go && ret_stream;
-    side_head = ret_go ? ret_head.head : defer_head;
+    side_head = ret_go ? ret_head_i.head : defer_head;
   end
 
   grant_level_e level;
@@ -479,8 +472,8 @@ module tl_sched
       .head_grant_i   (head_grant),
       .grant_onehot_i (grant_onehot),
       .ret_go_i       (ret_go),
-      .ret_cls_i      (ret_head.cls),
-      .ret_cost_i     (ret_head.head.cost),
+      .ret_cls_i      (ret_head_i.cls),
+      .ret_cost_i     (ret_head_i.head.cost),
       .defer_go_i     (defer_go),
       .defer_cls_i    (defer_cls),
       .deficit_o      (deficit),
@@ -513,20 +506,22 @@ module tl_sched
   // ---------------------------------------------------------------------------
 
   logic class_grant_out;
+  logic [$clog2(NumPortLists)-1:0] grant_list;
 
   assign class_grant_out = grant_o.valid && grant_o.kind == GrantHead;
+  assign grant_list = {grant_head.port, 1'(grant_o.dir)};
 
   `TL_ASSERT_KNOWN(GrantValidKnown_A, grant_o.valid)
   `TL_ASSERT(GrantNeedsLink_A,
              grant_sends(grant_o) |-> link_active_i && trk_ready)
   `TL_ASSERT(GrantHeadValid_A, grant_o.valid |-> grant_head.valid)
-  `TL_ASSERT(
-      GrantHeadTaken_A,
-      class_grant_out |-> head_status[grant_o.cls][grant_o.dir].tag_ok && head_status[grant_o.cls][grant_o.dir].room_ok)
+  `TL_ASSERT(GrantHeadTaken_A, class_grant_out |->
+             head_status[grant_o.cls][grant_o.dir].tag_ok &&
+             head_status[grant_o.cls][grant_o.dir].room_ok)
   `TL_ASSERT(GrantStreamHome_A,
              class_grant_out |-> grant_o.stream == head_stream[grant_o.cls][grant_o.dir])
-  `TL_ASSERT(GrantNotBusyPort_A,
-             class_grant_out |-> !head_busy[grant_o.cls][grant_o.dir] && live[grant_o.cls][grant_o.dir])
+  `TL_ASSERT(GrantNotBusyPort_A, class_grant_out |->
+             !head_busy[grant_o.cls][grant_o.dir] && live[grant_o.cls][grant_o.dir])
   `TL_ASSERT(RefillNoPop_A,
              refill_req_i |-> !grant_pops_class(grant_o))
   `TL_ASSERT(DeferDeferrable_A, grant_defers(grant_o) |->
@@ -541,8 +536,11 @@ module tl_sched
   `TL_ASSERT(PeerDeferLimited_A, grant_o.valid && grant_o.kind == GrantDefer &&
              !id_held[grant_o.cls][grant_o.dir] |->
              peer_limits_on_o && flags[grant_o.cls][grant_o.dir].peer_limited)
+  // The request queue clears the returned head at the end of its grant cycle. A head still
+  // shown in the next cycle would be corrected for its own grant in flight and granted twice.
+  `TL_ASSERT(ReturnedClearedAfterGrant_A, inflight_q.ret |-> !ret_head_i.head.valid)
   `TL_ASSERT(ReturnFits_A, grant_o.valid && grant_o.kind == GrantReturn |->
-             ret_head.head.valid && ret_status.tag_ok && ret_status.room_ok)
+             ret_head_i.head.valid && ret_status.tag_ok && ret_status.room_ok)
   `TL_ASSERT(DrrGrantCovered_A,
              grant_o.valid && level == LevelDrr |-> covers[grant_o.cls][grant_o.dir] ||
              (round_end && refill_covers[grant_o.cls][grant_o.dir]))
@@ -550,10 +548,8 @@ module tl_sched
   `TL_ASSERT(RoundEndApplyNoGrant_A, round_end && apply |-> !grant_o.valid)
   `TL_ASSERT(RoundEndGrant_A, round_end && !update_pending && round_req != '0 |-> grant_o.valid)
 
-  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class_assert
-    for (genvar dir = 0; dir < NumDirs; dir++) begin : gen_dir_assert
-      `TL_ASSERT(BusyHeadDeferrable_A, head_busy[cls][dir] |-> deferrable[cls][dir])
-    end
-  end
+  // Checked on the request queue's own flags, apart from the corrected heads
+  `TL_ASSERT(GrantNotBusyList_A, class_grant_out |->
+             !port_busy_i[grant_list] || port_drain_i[grant_list])
 
 endmodule
