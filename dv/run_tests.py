@@ -5,8 +5,10 @@ import argparse
 import concurrent.futures
 import os
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -14,6 +16,9 @@ REPO = Path(__file__).resolve().parent.parent
 DEFAULT_TIMEOUT = 600
 PASS_MARK = "TEST PASSED"
 FAIL_MARK = "TEST FAILED"
+# A broken design can print an error in every cycle, so a log stops growing here and the rest of
+# the output is read and dropped
+LOG_LIMIT = 256 << 20
 
 
 class Test:
@@ -99,6 +104,52 @@ def fill(template, test, build):
     return template.format(**values)
 
 
+def run_capped(command, log, timeout):
+    """Run one command into the log, up to LOG_LIMIT bytes; None when it runs out of time."""
+    process = subprocess.Popen(command, shell=True, cwd=REPO, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    written = 0
+    tail = bytearray()
+
+    # Past the limit only the last part is kept, so the closing lines are still read
+    def copy():
+        nonlocal written, tail
+        for chunk in iter(lambda: process.stdout.read(1 << 16), b""):
+            if written < LOG_LIMIT:
+                log.write(chunk[:LOG_LIMIT - written])
+                tail += chunk[LOG_LIMIT - written:]
+            else:
+                tail += chunk
+            written += len(chunk)
+            del tail[:max(len(tail) - (1 << 20), 0)]
+        if written > LOG_LIMIT:
+            log.write(f"\nrunner: log cut at {LOG_LIMIT} of {written} bytes, its end follows\n"
+                      .encode())
+            log.write(bytes(tail))
+
+    reader = threading.Thread(target=copy)
+    reader.start()
+    try:
+        returncode = process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        returncode = None
+    reader.join()
+    return returncode
+
+
+def scan_log(log_path):
+    """Whether the log holds the pass mark, and whether it holds a failure, read line by line."""
+    seen_pass = False
+    seen_fail = False
+    with open(log_path, errors="replace") as handle:
+        for line in handle:
+            seen_pass = seen_pass or PASS_MARK in line
+            seen_fail = seen_fail or FAIL_MARK in line or "%Error" in line
+    return seen_pass, seen_fail
+
+
 def run_one(test, args):
     build = Path(args.build) / test.name
     build.mkdir(parents=True, exist_ok=True)
@@ -115,26 +166,23 @@ def run_one(test, args):
 
     started = time.monotonic()
     status = "pass"
-    with open(log_path, "w") as log:
+    with open(log_path, "wb") as log:
         for command in commands:
-            log.write(f"$ {command}\n")
+            log.write(f"$ {command}\n".encode())
             log.flush()
             remaining = test.timeout - (time.monotonic() - started)
-            try:
-                result = subprocess.run(command, shell=True, cwd=REPO, stdout=log,
-                                        stderr=subprocess.STDOUT, timeout=max(remaining, 1))
-            except subprocess.TimeoutExpired:
-                log.write(f"\nrunner: timed out after {test.timeout} s\n")
+            returncode = run_capped(command, log, max(remaining, 1))
+            if returncode is None:
+                log.write(f"\nrunner: timed out after {test.timeout} s\n".encode())
                 status = "timeout"
                 break
-            if result.returncode != 0:
+            if returncode != 0:
                 status = "fail"
                 break
-    text = log_path.read_text(errors="replace")
-    if status == "pass" and PASS_MARK not in text:
-        status = "fail"
-    if status == "pass" and (FAIL_MARK in text or "%Error" in text):
-        status = "fail"
+    if status == "pass":
+        seen_pass, seen_fail = scan_log(log_path)
+        if not seen_pass or seen_fail:
+            status = "fail"
     return test, status, time.monotonic() - started, log_path
 
 

@@ -95,8 +95,9 @@ def run_test(test, tree):
     (tree / "build").mkdir(exist_ok=True)
     (tree / "build" / "runner.log").write_text(output)
     verdicts = [match.group(1) for match in map(RESULT.match, output.splitlines()) if match]
+    # A runner that ends without a verdict has crashed, which says nothing about the design
     if not verdicts:
-        return "fail", time.monotonic() - started
+        return "error", time.monotonic() - started
     if "TIMEOUT" in verdicts:
         return "timeout", time.monotonic() - started
     if all(verdict == "PASS" for verdict in verdicts):
@@ -135,7 +136,8 @@ def run_mutant(row, out, equivalent):
         return row, "no build", 0.0
     verdict, seconds = run_test(row["test"], tree)
     trim_logs(tree)
-    outcome = {"fail": "killed", "pass": "survived", "timeout": "timed out"}[verdict]
+    outcome = {"fail": "killed", "pass": "survived", "timeout": "timed out",
+               "error": "no verdict"}[verdict]
     if outcome == "survived" and row["id"] in equivalent:
         if proved_equivalent(row, equivalent[row["id"]], out):
             outcome = "equivalent"
