@@ -616,9 +616,13 @@ module tb_sched;
     return lists[cls][dir][0].seq;
   endfunction
 
+  // A broken scheduler can fail a check in every cycle, so the run stops after a few
+  localparam int unsigned MaxErrors = 20;
+
   function automatic void fail(string text);
     errors++;
     $error("cycle %0d: %s", cycle, text);
+    if (errors >= MaxErrors) $fatal(1, "TEST FAILED after %0d errors", errors);
   endfunction
 
   // Lowest group among the classes set in the mask; -1 when none
