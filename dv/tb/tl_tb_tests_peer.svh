@@ -320,7 +320,9 @@ task automatic ratio_case(bit one_port, int a_per_b);
   int port_b = one_port ? 0 : 1;
   int interval_a = a_per_b == 1 ? 24 : 8;
   int interval_b = a_per_b == 1 ? 24 : 72;
-  string name = $sformatf("%s %0d:1", one_port ? "one port" : "two ports", a_per_b);
+  // Literals of unequal length in a conditional are padded with leading NULs, which Verilator
+  // prints as spaces, so the names are cast to string
+  string name = $sformatf("%s %0d:1", one_port ? string'("one port") : string'("two ports"), a_per_b);
   longint unsigned clear_a, clear_b, marked_a, marked_b, class_a, class_b;
   logic [ApbDataWidth-1:0] data;
   int unsigned rate;
@@ -367,7 +369,8 @@ task automatic ratio_case(bit one_port, int a_per_b);
   if (sampled_cuts < 3 || sampled_raises < 3)
     tb_error($sformatf("peer_two_ratio %s: A seen cut %0d and raised %0d times", name,
                        sampled_cuts, sampled_raises));
-  else cover_hit($sformatf("peer_two_ratio_%s_%0d", one_port ? "one_port" : "two_ports", a_per_b));
+  else cover_hit($sformatf("peer_two_ratio_%s_%0d", one_port ? string'("one_port") : string'("two_ports"),
+                           a_per_b));
 
   // The same marks per class hold B back as well
   peer_cc_program(0, CcModeClass, RatioShift, RatioWindow, RatioPeriod, RatioStep, RatioMinRate);
