@@ -673,6 +673,10 @@ task automatic test_peer_link_events();
 
   port_outstanding_limit = 64;
   routed_setup();
+
+  // Far target thresholds off, so that only the switch marks. With the reset thresholds the
+  // free peer is cut as well, and a limited peer's heads then wait on their port list behind it.
+  csr_write(1, RegTgtCong, (32'd127 << 16) | 32'd511);
   peer_cc_program(0, CcModePeer, EventShift, EventWindow, EventPeriod, EventStep, EventMinRate);
   for (int port = 0; port < EventLimitedPeers; port++) switch_ce_peers[0][event_peer(port)] = 1;
   routed_streams_on = 1;
