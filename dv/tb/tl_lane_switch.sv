@@ -55,6 +55,10 @@ module tl_lane_switch
   logic recorded_changed[SeqSpace];
   node_t node_q = '0;
 
+  // Responses of the flit in progress. The far tracker sees none of them before the CRC of the
+  // last beat is checked, so they go to the peer model with that beat.
+  rsp_hdr_t flit_responses[$];
+
   // This beat
   int unsigned beat;
   flit_mode_e mode;
@@ -205,12 +209,15 @@ module tl_lane_switch
         if (beat == 0) recorded_changed[seq] <= 1'b0;
         if (beat_delta != '0) recorded_changed[seq] <= 1'b1;
         switch_ce_count[Dir] += beat_marks;
+        if (beat == 0) flit_responses.delete();
         for (int index = 0; index < SlotsPerBeat; index++) begin
           if (beat_requests[index]) observe_request(Dir, req_hdr_t'(tx_data_i[SlotWidth*index+:SlotWidth]));
           if (beat_responses[index])
-            observe_response(1 - Dir, rsp_hdr_t'(tx_data_i[SlotWidth*index+:SlotWidth]));
+            flit_responses.push_back(rsp_hdr_t'(tx_data_i[SlotWidth*index+:SlotWidth]));
         end
         if (beat == BeatsPerFlit - 1) begin
+          foreach (flit_responses[i]) observe_response(1 - Dir, flit_responses[i]);
+          flit_responses.delete();
           synced_q <= 1'b1;
           next_new_q <= seq + 1'b1;
           stream_remaining_q <= padded ? 0 : remaining;

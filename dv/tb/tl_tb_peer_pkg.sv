@@ -8,6 +8,9 @@ package tl_tb_peer_pkg;
   localparam int unsigned LevelCapBytes = 4096;
   localparam int unsigned OvershootGrants = 4;
   localparam int unsigned TagSpaces = 2;
+  // Cycles from a flit's last beat at the far end of the lanes to the mark input of the
+  // requester's congestion controller
+  localparam int unsigned MarkLatency = 10;
 
   // Link bytes per cycle with eight fraction bits, by width code
   localparam int unsigned PeerLinkBytes[3] = '{3555, 7111, 14222};
@@ -25,6 +28,7 @@ package tl_tb_peer_pkg;
   longint unsigned peer_marks[NumInst][NumPeers];
   int unsigned peer_largest_request[NumInst];
   peer_t tag_peer[NumInst][TagSpaces][NumReadTags];
+  longint unsigned response_arrival[NumInst] = '{default: 0};
 
   function automatic int unsigned request_cost(req_hdr_t request);
     int unsigned outbound = 1 << request.size;
@@ -270,19 +274,24 @@ package tl_tb_peer_pkg;
     if (cost > peer_largest_request[inst]) peer_largest_request[inst] = cost;
   endfunction
 
-  // inst is the requester the response goes to. Its tracker sees the mark one
-  // lane delay later.
+  // inst is the requester the response goes to. The switch hands over a flit's
+  // responses with its last beat, and the tracker takes one header a cycle, so a
+  // burst of responses reaches the controller one by one.
   function automatic void observe_response(int inst, rsp_hdr_t response);
     peer_t peer = tag_peer[inst][tag_space(response.op)][response.tag];
+    longint unsigned arrival = cycle + lane_delay[1-inst] + MarkLatency;
+    if (arrival <= response_arrival[inst]) arrival = response_arrival[inst] + 1;
+    response_arrival[inst] = arrival;
     peer_responses[inst][peer]++;
     if (!response.cmark) return;
     peer_marks[inst][peer]++;
-    if (peer_model[inst] != null) peer_model[inst].mark(peer, cycle + lane_delay[1-inst]);
+    if (peer_model[inst] != null) peer_model[inst].mark(peer, arrival);
   endfunction
 
   function automatic void clear_observations();
     for (int inst = 0; inst < NumInst; inst++) begin
       peer_largest_request[inst] = 0;
+      response_arrival[inst] = 0;
       for (int peer = 0; peer < NumPeers; peer++) begin
         peer_bytes[inst][peer] = 0;
         peer_requests[inst][peer] = 0;

@@ -53,8 +53,8 @@ localparam int unsigned RoutedPeerShift = 2;
 localparam int unsigned RoutedPeerAddrShift = RoutedNodeLsb + RoutedPeerShift;
 
 // A read-back may match the model up to this many epochs early or late,
-// because the model visits every peer at the epoch boundary and takes a mark
-// one lane delay after the target sends it, a few cycles before the tracker
+// because the model visits every peer at the epoch boundary, and the design
+// visits each peer in its own cycle of the epoch
 localparam int unsigned RateSlackEpochs = 3;
 localparam int unsigned PeerRatePolls = 40;
 
