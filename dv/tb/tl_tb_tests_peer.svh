@@ -53,8 +53,8 @@ localparam int unsigned RoutedPeerShift = 2;
 localparam int unsigned RoutedPeerAddrShift = RoutedNodeLsb + RoutedPeerShift;
 
 // A read-back may match the model up to this many epochs early or late,
-// because the model visits every peer at the epoch boundary and takes a mark
-// one lane delay after the target sends it, a few cycles before the tracker
+// because the model visits every peer at the epoch boundary, and the design
+// visits each peer in its own cycle of the epoch
 localparam int unsigned RateSlackEpochs = 3;
 localparam int unsigned PeerRatePolls = 40;
 
@@ -320,7 +320,9 @@ task automatic ratio_case(bit one_port, int a_per_b);
   int port_b = one_port ? 0 : 1;
   int interval_a = a_per_b == 1 ? 24 : 8;
   int interval_b = a_per_b == 1 ? 24 : 72;
-  string name = $sformatf("%s %0d:1", one_port ? "one port" : "two ports", a_per_b);
+  // Literals of unequal length in a conditional are padded with leading NULs, which Verilator
+  // prints as spaces, so the names are cast to string
+  string name = $sformatf("%s %0d:1", one_port ? string'("one port") : string'("two ports"), a_per_b);
   longint unsigned clear_a, clear_b, marked_a, marked_b, class_a, class_b;
   logic [ApbDataWidth-1:0] data;
   int unsigned rate;
@@ -367,7 +369,8 @@ task automatic ratio_case(bit one_port, int a_per_b);
   if (sampled_cuts < 3 || sampled_raises < 3)
     tb_error($sformatf("peer_two_ratio %s: A seen cut %0d and raised %0d times", name,
                        sampled_cuts, sampled_raises));
-  else cover_hit($sformatf("peer_two_ratio_%s_%0d", one_port ? "one_port" : "two_ports", a_per_b));
+  else cover_hit($sformatf("peer_two_ratio_%s_%0d", one_port ? string'("one_port") : string'("two_ports"),
+                           a_per_b));
 
   // The same marks per class hold B back as well
   peer_cc_program(0, CcModeClass, RatioShift, RatioWindow, RatioPeriod, RatioStep, RatioMinRate);
@@ -670,6 +673,10 @@ task automatic test_peer_link_events();
 
   port_outstanding_limit = 64;
   routed_setup();
+
+  // Far target thresholds off, so that only the switch marks. With the reset thresholds the
+  // free peer is cut as well, and a limited peer's heads then wait on their port list behind it.
+  csr_write(1, RegTgtCong, (32'd127 << 16) | 32'd511);
   peer_cc_program(0, CcModePeer, EventShift, EventWindow, EventPeriod, EventStep, EventMinRate);
   for (int port = 0; port < EventLimitedPeers; port++) switch_ce_peers[0][event_peer(port)] = 1;
   routed_streams_on = 1;
