@@ -80,12 +80,18 @@ module tl_sched_defer
   // A head to a limited peer that its port holds is due whatever its class, and it is not
   // deferred for its peer. It goes to the port list at PORT_WAIT instead, because on its peer's
   // list it would only be moved to the port list later and leave the port list empty meanwhile.
+  //
+  // While no class can go at all, no DRR round ends, so a class short of deficit is never
+  // refilled. We then take its held head as due as well, or ports that all stall at once would
+  // stop ageing and wait for the watchdog while holding up every class.
   class_mask_t limits_ok;
   class_mask_t wait_scope;
   head_mask_t oldest_live;
+  logic no_contender;
   logic [NumClasses-1:0][NumDirs-1:0] due;
 
   assign limits_ok = under_max_i & under_cc_i;
+  assign no_contender = (eligible_i & limits_ok) == '0;
 
   always_comb begin
     class_mask_t pending;
@@ -109,7 +115,8 @@ module tl_sched_defer
       for (int unsigned dir = 0; dir < NumDirs; dir++) begin
         due[cls][dir] = wd_expired_i[cls] || limit_held_i[cls][dir] ||
             (fifo_mode_i ? oldest_live[NumDirs*cls+dir] :
-            wait_scope[cls] && limits_ok[cls] && (covers_i[cls][dir] || !drr_scope_i[cls]));
+            wait_scope[cls] && limits_ok[cls] &&
+            (covers_i[cls][dir] || !drr_scope_i[cls] || no_contender));
       end
     end
   end

@@ -346,7 +346,8 @@ the scope for the age is the lowest group with a class under its limits that
 is either eligible or held by its port, because a held class of the lowest
 group is never in the DRR scope. Such a class, outside the DRR scope, is due
 without the deficit test, since no round end of another group gives it a
-quantum.
+quantum. For the same reason a class in scope is due without the deficit test
+in a cycle in which no class is a contender, because then no round can end.
 
 The tracker registers ``port_take_i`` per port and direction: the port took a
 read line, or for writes a B or an atomic's R, in the cycle before. In a cycle

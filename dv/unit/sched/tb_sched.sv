@@ -673,6 +673,7 @@ module tb_sched;
     bit any_watchdog, any_min_rate, any_ready, any_contender, any_backlog, any_deficit_left;
     bit any_free_left, any_draining_left, any_stalling_left;
     bit any_deferrable, any_room_wait, any_read_tag_wait, any_write_tag_wait;
+    bit none_can_go;
     bit round_set[NumClasses];
     bit any_round_grant;
     bit turn_valid;
@@ -893,6 +894,8 @@ module tb_sched;
       end
     end
     any_deferrable = 0;
+    none_can_go = 1;
+    for (int cls = 0; cls < NumClasses; cls++) none_can_go &= !contender[cls];
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < NumDirs; dir++) begin
         due[cls][dir] = expired[cls] || limit_held[cls][dir] || (fifo ?
@@ -900,7 +903,7 @@ module tb_sched;
             (!strict || model_group[cls] == wait_group) && u_sched.under_max[cls] &&
             u_sched.under_cc[cls] && candidate[cls][dir] &&
             (model_deficit[cls] >= lists[cls][dir][0].head.cost ||
-             (strict && model_group[cls] != scope_group)));
+             (strict && model_group[cls] != scope_group) || none_can_go));
         for_port[cls][dir] = busy_head[cls][dir] ||
             (cap_held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]);
         peer_only[cls][dir] = limit_held[cls][dir] && !cap_held[cls][dir];
