@@ -137,6 +137,7 @@ module tl_req_queue_defer
   rq_entry_t                     peer_refill_entry;
   logic                          peer_refill_gnt;
   logic                          peer_refill_busy;
+  logic                          peer_refill_ready;
   logic                          peer_busy;
   logic       [    NumPeers-1:0] peer_drains;
 
@@ -238,7 +239,9 @@ module tl_req_queue_defer
   // that cannot take it moves it to the port list, and a limited class drops it. The peer is the
   // list's, because requests that their ID's order put on another peer's list return with that
   // list. A move appends in the next cycle, so it waits for a deferral's append there, and for
-  // the class append pipeline when that has lost the slot of this cycle.
+  // the class append pipeline when that has lost the slot of this cycle. It also waits for a free
+  // peer refill register, so that its refill reads the link word before the port list appends
+  // behind it.
   port_list_t stage_port_list;
   logic stage_peer_held;
   logic stage_port_held;
@@ -262,8 +265,8 @@ module tl_req_queue_defer
 
   assign stage_drop = stage_valid && !stage_moving && (stage_peer_held ||
       (!stage_port_held && stage_takes && class_limited_i[stage_front.cls]));
-  assign stage_move = stage_free && !stage_peer_held && (stage_port_held || !stage_takes) &&
-      move_ok;
+  assign stage_move = stage_free && peer_refill_ready && !stage_peer_held &&
+      (stage_port_held || !stage_takes) && move_ok;
   assign stage_loadable = running_i && stage_free && !stage_port_held &&
       stage_takes_load && !class_limited_i[stage_front.cls];
 
@@ -398,6 +401,7 @@ module tl_req_queue_defer
       .load_ptr_i      (load_ptr_q),
       .list_drains_o   (peer_drains),
       .refill_busy_o   (peer_refill_busy),
+      .refill_ready_o  (peer_refill_ready),
       .busy_o          (peer_busy)
   );
 

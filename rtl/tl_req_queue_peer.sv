@@ -51,6 +51,7 @@ module tl_req_queue_peer
 
     output logic [NumPeers-1:0] list_drains_o,
     output logic                refill_busy_o,
+    output logic                refill_ready_o,
     output logic                busy_o
 );
 
@@ -70,6 +71,15 @@ module tl_req_queue_peer
   rq_entry_t refill_entry_q;
   logic refill_write;
 
+  // A second list's refill, queued while the first one waits for its read
+  logic queued_valid_q;
+  peer_t queued_peer_q;
+  rq_entry_t queued_entry_q;
+  logic refill_free;
+  logic refill_start;
+  peer_t refill_start_peer;
+  rq_entry_t refill_start_entry;
+
   // ---------------------------------------------------------------------------------------------
   // Draining lists
   // ---------------------------------------------------------------------------------------------
@@ -87,9 +97,12 @@ module tl_req_queue_peer
   // Picker and staging register
   // ---------------------------------------------------------------------------------------------
 
-  // The next ready list after the load pointer that drains. One head RAM read is in flight at a
-  // time and only while the register is empty, so a list is never staged twice.
+  // The next ready list that drains, searched after the load pointer or after the staged list,
+  // which the pointer reaches when it loads. One head RAM read is in flight at a time. It is
+  // issued while the register is empty or in the cycle its front leaves, and the staged list is
+  // left out of the search, so a list is never staged twice.
   logic pick;
+  logic pick_read;
   peer_t pick_peer;
   logic pick_q;
   peer_t pick_peer_q;
@@ -98,15 +111,24 @@ module tl_req_queue_peer
   peer_t stage_peer_q;
   front_t stage_front_q;
   front_t head_rd;
+  logic stage_ends;
+
+  // The read goes out whenever a list is found, and only pick_q waits for the stage action, which
+  // comes late
+  assign stage_ends = !stage_valid_q || stage_moving_q || stage_load_i || stage_move_i ||
+      stage_drop_i;
 
   always_comb begin
     logic [NumPeers-1:0] eligible;
     logic [NumPeers-1:0] after_ptr;
     logic [SearchWidth-1:0] found;
     logic [SearchWidth-1:0][PeerWidth-1:0] index;
+    defer_list_t search_base;
+    search_base = stage_valid_q ? peer_list_index(stage_peer_q) : load_ptr_i;
     for (int unsigned p = 0; p < NumPeers; p++) begin
-      eligible[p]  = ready_q[p] && list_drains_o[p];
-      after_ptr[p] = peer_list_index(peer_t'(p)) > load_ptr_i;
+      eligible[p] = ready_q[p] && list_drains_o[p] &&
+          !(stage_valid_q && stage_peer_q == peer_t'(p));
+      after_ptr[p] = peer_list_index(peer_t'(p)) > search_base;
     end
     found = {eligible, eligible & after_ptr};
     for (int unsigned i = 0; i < SearchWidth; i++) begin
@@ -118,7 +140,8 @@ module tl_req_queue_peer
         found[i] = found[2*i] || found[2*i+1];
       end
     end
-    pick = found[0] && !stage_valid_q && !pick_q;
+    pick_read = found[0] && !pick_q;
+    pick = pick_read && stage_ends;
     pick_peer = index[0];
   end
 
@@ -144,7 +167,7 @@ module tl_req_queue_peer
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick) begin
+    if (pick_read) begin
       pick_peer_q <= pick_peer;
     end
     if (pick_q) begin
@@ -187,6 +210,7 @@ module tl_req_queue_peer
   // the append starts the list afresh and the refill of that list is dropped
   assign leaving_tail =
       (refill_valid_q && refill_peer_q == append_peer_i && append_tail_o == refill_entry_q) ||
+      (queued_valid_q && queued_peer_q == append_peer_i && append_tail_o == queued_entry_q) ||
       (stage_leaves && stage_peer_q == append_peer_i && append_tail_o == stage_front_q.entry);
   assign append_direct_o = !nonempty_q[append_peer_i] || leaving_tail;
 
@@ -214,12 +238,13 @@ module tl_req_queue_peer
   // dropped the refill already, and the read cycle has no class pop, so no deferral appends in
   // the compare cycle.
   logic fetch_q;
+  logic queued_next;
   logic refill_done;
   logic refill_empty;
   logic direct_write;
 
-  assign refill_want_o = refill_valid_q && !fetch_q;
-  assign refill_entry_o = refill_entry_q;
+  assign refill_want_o = (refill_valid_q && !fetch_q) || queued_next;
+  assign refill_entry_o = fetch_q ? queued_entry_q : refill_entry_q;
   assign direct_write = append_i && append_direct_o;
   assign refill_empty = tail_rd == refill_entry_q;
   assign refill_done = fetch_q && refill_valid_q;
@@ -228,7 +253,7 @@ module tl_req_queue_peer
   // again later
   assign refill_write = refill_done && !refill_empty && !direct_write;
   assign bypass_link = link_rd_i;
-  assign bypass = refill_write && !stage_valid_q && !pick_q && !pick &&
+  assign bypass = refill_write && !stage_valid_q && !pick_q && !pick_read &&
       !peer_held[refill_peer_q] && !class_limited_i[link_rd_i.cls];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,7 +262,7 @@ module tl_req_queue_peer
       refill_valid_q <= 1'b0;
     end else begin
       fetch_q <= refill_gnt_i;
-      if (stage_leaves && !(direct_write && append_peer_i == stage_peer_q)) begin
+      if (refill_start) begin
         refill_valid_q <= 1'b1;
       end else if ((direct_write && refill_valid_q && append_peer_i == refill_peer_q) ||
                    (refill_done && (refill_empty || !direct_write))) begin
@@ -247,9 +272,42 @@ module tl_req_queue_peer
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_leaves) begin
-      refill_peer_q  <= stage_peer_q;
-      refill_entry_q <= stage_front_q.entry;
+    if (refill_start) begin
+      refill_peer_q  <= refill_start_peer;
+      refill_entry_q <= refill_start_entry;
+    end
+  end
+
+  // A front that leaves while the refill register is still busy waits here, so the next list can
+  // be staged without waiting for the last one's read. The register counts as free only when its
+  // read completes without an append, which keeps the test off the tail compare. The queued read
+  // is asked for in that cycle already and moves in with its grant, because a loaded entry can
+  // be freed and written again a few cycles after it leaves.
+  logic leave_refill;
+  logic queued_live;
+  logic queue_leave;
+
+  assign refill_free = !refill_valid_q || (refill_done && !append_i);
+  assign queued_next = queued_valid_q && refill_done && !append_i;
+  assign leave_refill = stage_leaves && !(direct_write && append_peer_i == stage_peer_q);
+  assign queued_live = queued_valid_q && !(direct_write && append_peer_i == queued_peer_q);
+  assign refill_start = refill_free && (queued_live || leave_refill);
+  assign refill_start_peer = queued_live ? queued_peer_q : stage_peer_q;
+  assign refill_start_entry = queued_live ? queued_entry_q : stage_front_q.entry;
+  assign queue_leave = leave_refill && (queued_live || !refill_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_valid_q <= 1'b0;
+    end else begin
+      queued_valid_q <= queue_leave || (queued_live && !refill_free);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_leave) begin
+      queued_peer_q  <= stage_peer_q;
+      queued_entry_q <= stage_front_q.entry;
     end
   end
 
@@ -323,7 +381,7 @@ module tl_req_queue_peer
       .wr_en_i  (head_wr_en),
       .wr_addr_i(head_wr_peer),
       .wr_data_i(head_wr),
-      .rd_en_i  (pick),
+      .rd_en_i  (pick_read),
       .rd_addr_i(pick_peer),
       .rd_data_o(head_rd)
   );
@@ -338,11 +396,14 @@ module tl_req_queue_peer
       .wr_addr_i(append_peer_i),
       .wr_data_i(append_front_i.entry),
       .rd_en_i  (tail_rd_en_i || refill_gnt_i),
-      .rd_addr_i(refill_gnt_i ? refill_peer_q : tail_rd_peer_i),
+      .rd_addr_i(refill_gnt_i ? (fetch_q ? queued_peer_q : refill_peer_q) : tail_rd_peer_i),
       .rd_data_o(tail_rd)
   );
 
-  assign refill_busy_o = refill_valid_q;
+  // No room for the refill of another leaving front. A moved front needs its refill started at
+  // once, because the next append to its port list rewrites its link word.
+  assign refill_busy_o = queued_valid_q && !refill_free;
+  assign refill_ready_o = !queued_valid_q && refill_free;
   assign busy_o = (nonempty_q != '0) || stage_valid_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -356,9 +417,21 @@ module tl_req_queue_peer
   `TL_ASSERT(StageAction_A, $onehot0({stage_load_i, stage_move_i, stage_drop_i}))
   `TL_ASSERT(StageActionValid_A,
              stage_load_i || stage_move_i || stage_drop_i |-> stage_valid_q && !stage_moving_q)
-  `TL_ASSERT(PickWhileEmpty_A, pick |-> !stage_valid_q && !pick_q)
+  `TL_ASSERT(PickWhileEmpty_A, pick |-> stage_ends && !pick_q)
   `TL_ASSERT(BypassWhileEmpty_A, bypass |-> !stage_valid_q && !pick_q && !pick)
-  `TL_ASSERT(OneRefill_A, stage_leaves |-> !refill_valid_q)
+  `TL_ASSERT(RefillRoom_A, stage_leaves |-> !(queued_valid_q && !refill_free))
+  `TL_ASSERT(MoveNotQueued_A, stage_move_i |-> !queue_leave)
+  `TL_ASSERT(RefillRead_A,
+             refill_done |-> $past(refill_gnt_i) && refill_entry_q == $past(refill_entry_o))
+  `TL_ASSERT(QueuedReadMoves_A, refill_gnt_i && fetch_q |-> refill_start && queued_live)
+  `TL_COVER(QueuedTailAppend_C, append_i && queued_valid_q && queued_peer_q == append_peer_i &&
+            append_tail_o == queued_entry_q)
+  `TL_ASSERT(PickNotStaged_A, pick && stage_valid_q |-> pick_peer != stage_peer_q)
+  `TL_ASSERT(RefillsDistinct_A,
+             refill_valid_q && queued_valid_q |-> refill_peer_q != queued_peer_q)
+  `TL_ASSERT(HeadReadNotWritten_A, pick_read && head_wr_en |-> head_wr_peer != pick_peer)
+  `TL_ASSERT(InFlightNotWritten_A, pick_q && head_wr_en |-> head_wr_peer != pick_peer_q)
+  `TL_ASSERT(StagedFrontKept_A, pick_q |-> !stage_valid_q || stage_moving_q)
 
   for (genvar p = 0; p < NumPeers; p++) begin : g_list_checks
     `TL_ASSERT(ReadyNonempty_A, ready_q[p] |-> nonempty_q[p])
@@ -366,6 +439,12 @@ module tl_req_queue_peer
                                  |-> ready_q[p])
     `TL_ASSERT(RefillNotReady_A,
                refill_valid_q && refill_peer_q == peer_t'(p) |-> !ready_q[p] && nonempty_q[p])
+    `TL_ASSERT(QueuedNotReady_A,
+               queued_valid_q && queued_peer_q == peer_t'(p) |-> !ready_q[p] && nonempty_q[p])
+    // A list that holds requests but cannot be picked waits for exactly one refill
+    `TL_ASSERT(RefillTracked_A, nonempty_q[p] && !ready_q[p] |->
+               (refill_valid_q && refill_peer_q == peer_t'(p)) !=
+               (queued_valid_q && queued_peer_q == peer_t'(p)))
   end
 
 endmodule

@@ -894,6 +894,13 @@ tests of the next section.
    * - ``tl_req_queue``
      - The assertion that the entries of one ID are appended in sequence
        order is not built, because sequence numbers are per class.
+   * - ``tl_req_queue``
+     - The peer picker reads the next list's front in the cycle the staged
+       front leaves, and a second refill register lets the next list load
+       while the last one waits for its link read, so a peer list front is
+       staged every two cycles as on the port lists. A move still waits for
+       a free refill register, because the next append to its port list
+       rewrites the moved entry's link word.
 
 Tests
 -----

@@ -142,7 +142,7 @@ var
   left_earlier : leave_t;
 
   -- Staging and loads
-  picking : 0..2;
+  picking : boolean;
   pick_peer : peer_t;
   staged : holder_t;
   staged_peer : peer_t;
@@ -486,7 +486,7 @@ begin
   left_before.valid := false;
   undefine left_earlier;
   left_earlier.valid := false;
-  picking := 0;
+  picking := false;
   undefine pick_peer;
   undefine staged;
   staged.valid := false;
@@ -828,8 +828,9 @@ begin
     end;
   end;
 
-  -- Picker: reads the head RAM of the next ready list that drains, staged two cycles later
-  if picking = 1 then
+  -- Picker: reads the head RAM of the next ready list that drains, in the cycle the staged
+  -- front leaves, and stages it in the next cycle
+  if picking then
     assert ready[pick_peer] "staged list not ready";
     staged.valid := true;
     staged.entry := head_ram[pick_peer];
@@ -839,10 +840,8 @@ begin
            lists[peer_list(pick_peer)].fill > 0 &
            lists[peer_list(pick_peer)].slots[0] = staged.entry
            "list front is not its oldest entry";
-    picking := 0;
+    picking := false;
     undefine pick_peer;
-  elsif picking = 2 then
-    picking := 1;
   elsif !staged.valid then
     found := false;
     for k : peer_t do
@@ -850,7 +849,7 @@ begin
          list_drains(peer_list((pointer + k) % NUM_PEERS), false) then
         found := true;
         pick_peer := (pointer + k) % NUM_PEERS;
-        picking := 2;
+        picking := true;
       end;
     end;
   end;

@@ -42,7 +42,7 @@ murphi-deferral:
 
 # Per-peer deferral and return. The design must pass in both builds, the second with a port
 # that defers reads of its own to the peer lists. Each cleared switch must break the check
-# named beside it. The two tight builds show that the drain bound is within two cycles of the
+# named beside it. The two tight builds show that the drain bound is within three cycles of the
 # longest drain, and that the append rule needs the deferral's grant cycle as well. A peer that
 # stays limited for good never returns its list, which is why the peer rates have a floor.
 # The bucket build is the first plan for the per-ID state, and it pins an ID behind another
@@ -56,7 +56,7 @@ murphi-pipeline: murphi-peer
 murphi-peer:
 	$(PEER_RUN) peer pass
 	$(PEER_RUN) peer_other_port pass OTHER_PORT=true HDR_CAP=1
-	$(PEER_RUN) peer_drain_tight "deferral lists drain bound" DRAIN_BOUND=10
+	$(PEER_RUN) peer_drain_tight "deferral lists drain bound" DRAIN_BOUND=9
 	$(PEER_RUN) peer_window_2 "list front is not its oldest entry" OTHER_PORT=true HDR_CAP=1 LEAVE_WINDOW=2
 	$(PEER_RUN) peer_no_FORWARD_TWO "head granted past its ID's deferred requests" FORWARD_TWO=false
 	$(PEER_RUN) peer_no_TAIL_COMPARE "list front is not its oldest entry" TAIL_COMPARE=false

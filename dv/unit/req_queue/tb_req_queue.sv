@@ -101,6 +101,25 @@ module tb_req_queue;
       .defer_status_o    (defer_status)
   );
 
+  // A peer refill reads the link word of the entry that left, so nothing may write that word
+  // before the read, not a port list behind a moved entry nor a class list behind a reused one.
+  // A write in the read cycle itself is fine, because the RAM returns the old data.
+  logic link_write;
+  rq_entry_t link_write_entry;
+  logic refill_unread;
+  logic queued_unread;
+
+  assign link_write = u_dut.u_lists.u_link_ram.wr_en_i;
+  assign link_write_entry = u_dut.u_lists.u_link_ram.wr_addr_i;
+  assign refill_unread = u_dut.u_defer.u_peer.refill_valid_q && !u_dut.u_defer.u_peer.fetch_q &&
+      !u_dut.u_defer.u_peer.refill_gnt_i && u_dut.u_defer.u_peer.refill_entry_q == link_write_entry;
+  assign queued_unread = u_dut.u_defer.u_peer.queued_valid_q &&
+      !(u_dut.u_defer.u_peer.refill_gnt_i && u_dut.u_defer.u_peer.fetch_q) &&
+      u_dut.u_defer.u_peer.queued_entry_q == link_write_entry;
+
+  LinkKept_A: assert property (@(posedge clk) disable iff (!rst_n)
+                               link_write |-> !refill_unread && !queued_unread);
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;

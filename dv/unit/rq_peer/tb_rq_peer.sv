@@ -125,6 +125,76 @@ module tb_rq_peer;
       .defer_status_o    (defer_status)
   );
 
+  // A peer refill reads the link word of the entry that left, so nothing may write that word
+  // before the read, not a port list behind a moved entry nor a class list behind a reused one.
+  // A write in the read cycle itself is fine, because the RAM returns the old data.
+  logic link_write;
+  rq_entry_t link_write_entry;
+  logic refill_unread;
+  logic queued_unread;
+
+  assign link_write = u_dut.u_lists.u_link_ram.wr_en_i;
+  assign link_write_entry = u_dut.u_lists.u_link_ram.wr_addr_i;
+  assign refill_unread = u_dut.u_defer.u_peer.refill_valid_q && !u_dut.u_defer.u_peer.fetch_q &&
+      !u_dut.u_defer.u_peer.refill_gnt_i && u_dut.u_defer.u_peer.refill_entry_q == link_write_entry;
+  assign queued_unread = u_dut.u_defer.u_peer.queued_valid_q &&
+      !(u_dut.u_defer.u_peer.refill_gnt_i && u_dut.u_defer.u_peer.fetch_q) &&
+      u_dut.u_defer.u_peer.queued_entry_q == link_write_entry;
+
+  LinkKept_A: assert property (@(posedge clk) disable iff (!rst_n)
+                               link_write |-> !refill_unread && !queued_unread);
+
+  // Distances from a load to its list's refill read and to the next write of the loaded entry's
+  // link word, for the link_reuse report
+  int unsigned monitor_cycle;
+  int unsigned loaded_at[RqEntries];
+  bit loaded_unwritten[RqEntries];
+  bit loaded_unread[RqEntries];
+  int unsigned longest_read;
+  int unsigned shortest_rewrite;
+  int unsigned queued_tail_appends;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      monitor_cycle <= 0;
+      longest_read <= 0;
+      shortest_rewrite <= '1;
+      queued_tail_appends <= 0;
+      loaded_unwritten <= '{default: 1'b0};
+      loaded_unread <= '{default: 1'b0};
+    end else begin
+      rq_entry_t read_entry;
+      monitor_cycle <= monitor_cycle + 1;
+      if (u_dut.u_defer.u_peer.append_i && u_dut.u_defer.u_peer.queued_valid_q &&
+          u_dut.u_defer.u_peer.queued_peer_q == u_dut.u_defer.u_peer.append_peer_i &&
+          u_dut.u_defer.u_peer.queued_entry_q == u_dut.u_defer.u_peer.append_tail_o) begin
+        queued_tail_appends <= queued_tail_appends + 1;
+      end
+      read_entry = u_dut.u_defer.u_peer.refill_entry_o;
+      if (u_dut.u_defer.u_peer.refill_gnt_i && loaded_unread[read_entry]) begin
+        if (monitor_cycle - loaded_at[read_entry] > longest_read) begin
+          longest_read <= monitor_cycle - loaded_at[read_entry];
+        end
+        loaded_unread[read_entry] <= 1'b0;
+      end
+      if (link_write && loaded_unwritten[link_write_entry]) begin
+        if (monitor_cycle - loaded_at[link_write_entry] < shortest_rewrite) begin
+          shortest_rewrite <= monitor_cycle - loaded_at[link_write_entry];
+        end
+        loaded_unwritten[link_write_entry] <= 1'b0;
+      end
+      if (u_dut.u_defer.u_peer.stage_load_i) begin
+        loaded_at[u_dut.u_defer.u_peer.stage_front_q.entry] <= monitor_cycle;
+        loaded_unwritten[u_dut.u_defer.u_peer.stage_front_q.entry] <= 1'b1;
+        loaded_unread[u_dut.u_defer.u_peer.stage_front_q.entry] <= 1'b1;
+      end
+      if (u_dut.u_defer.u_peer.stage_move_i) begin
+        loaded_unwritten[u_dut.u_defer.u_peer.stage_front_q.entry] <= 1'b0;
+        loaded_unread[u_dut.u_defer.u_peer.stage_front_q.entry] <= 1'b0;
+      end
+    end
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
@@ -1480,6 +1550,41 @@ module tb_rq_peer;
     end
   endtask
 
+  // Peer lists load back to back while the header pool is nearly used up, so a returned entry
+  // is soon enqueued again and linked behind. LinkKept_A and the owner checks must hold.
+  task automatic test_link_reuse();
+    int tight_loads;
+    int tight_cycles;
+    int loads_before;
+    set_caps(0, RqEntries, RqEntries);
+    step(8);
+    random_traffic();
+    peer_limits_on = 1'b1;
+    burst_percent = 100;
+    req_percent = 100;
+    grant_percent = 70;
+    return_percent = 100;
+    stall_defer_percent = 0;
+    tight_loads = 0;
+    tight_cycles = 0;
+    for (int unsigned n = 0; n < 30000; n++) begin
+      if (n % 100 == 0) shuffle_limits(40);
+      loads_before = loads;
+      step(1);
+      if (u_dut.u_free.hdr_free_count <= 3) begin
+        tight_cycles++;
+        if (loads != loads_before) tight_loads++;
+      end
+    end
+    drain(20000);
+    $display("link reuse: %0d loads, %0d cycles and %0d loads with 3 or fewer free headers", loads,
+             tight_cycles, tight_loads);
+    $display("link reuse: refill read at most %0d cycles after a load, link word rewritten %0d %s",
+             longest_read, shortest_rewrite, "or more cycles after");
+    $display("link reuse: %0d appends behind a front whose refill was queued", queued_tail_appends);
+    if (tight_loads < 200) fail("too few loads with the header pool nearly used up");
+  endtask
+
   // Port 0 reads to peers 1 and 2, limited now and then but draining most of the time
   task automatic run_port0_two_peers(int unsigned cycles);
     for (int unsigned n = 0; n < cycles; n++) begin
@@ -1978,6 +2083,7 @@ module tb_rq_peer;
       "drain": test_drain();
       "append": test_append();
       "drain_bound": test_drain_bound();
+      "link_reuse": test_link_reuse();
       default: fail($sformatf("no test %s", test));
     endcase
 
