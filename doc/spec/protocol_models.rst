@@ -1110,8 +1110,11 @@ Results
 ``make murphi-pipeline`` runs ``murphi-peer``, and ``make model`` runs it with
 the other models. The runs below are from ``make murphi-peer`` with
 ``MURPHI_THREADS=2`` on a machine that other jobs shared, and the whole target
-took 7 min 57 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
+took 7 min 54 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
 without it the checker takes every core.
+The state counts and times are from the model whose picker stages a front in
+the cycle after its read. The counterexamples were described from the runs
+before that change and have not been traced again.
 
 .. list-table::
    :header-rows: 1
@@ -1122,21 +1125,21 @@ without it the checker takes every core.
      - Time
      - Result
    * - ``peer``
-     - 2,627,968
-     - 158 s
+     - 2,180,608
+     - 128 s
      - no error, drains from every state
    * - ``peer_other_port``
-     - 400,736
-     - 18 s
+     - 329,184
+     - 15 s
      - no error, drains from every state
-   * - ``peer_drain_tight`` (``DRAIN_BOUND`` 10)
-     - 279,334
-     - 13 s
-     - ``deferral lists drain bound``, so the bound of 12 is at most two
+   * - ``peer_drain_tight`` (``DRAIN_BOUND`` 9)
+     - 210,463
+     - 8 s
+     - ``deferral lists drain bound``, so the bound of 12 is at most three
        cycles above the longest drain
    * - ``peer_window_2`` (``LEAVE_WINDOW`` 2, second build)
-     - 157,279
-     - 5 s
+     - 122,489
+     - 3 s
      - ``list front is not its oldest entry``. Read A is alone on P's list
        and staged. In t A is loaded, and the scheduler, which still sees P
        limited, defers the other port's read B to P. B is popped in t+1 with
@@ -1146,51 +1149,51 @@ without it the checker takes every core.
        old link word and stages A again.
    * - ``peer_no_FORWARD_TWO``
      - 4,302
-     - 1 s
+     - 0 s
      - ``head granted past its ID's deferred requests``. Read A of ID 0 is
        deferred to a limited peer in t. Read B of ID 0 reaches the class head
        in t+2, when A is being appended, and is granted.
    * - ``peer_no_TAIL_COMPARE``
-     - 99,860
-     - 4 s
+     - 66,562
+     - 3 s
      - ``list front is not its oldest entry``. A alone on P's list is loaded,
        and the refill reads A's link word, which was never written, and
        stages A again.
    * - ``peer_no_APPEND_LEAVING``
-     - 255,615
-     - 13 s
+     - 267,949
+     - 12 s
      - ``list front is not its oldest entry``. A of ID 0 is alone on P's
        list. B of ID 0 is deferred while A is being staged and goes to P's
        list by rule 1. A is moved to the stalled port's list in B's pop
        cycle, and in B's append cycle the refill reads A's link word before
        the append writes it.
    * - ``peer_no_CLEAR_BLOCK``
-     - 34,039
-     - 2 s
+     - 34,035
+     - 1 s
      - ``bit clear with a request deferred``. A of ID 0 is on port list 0
        and B of ID 0 is deferred behind it. A's returned grant falls in B's
        append cycle, the row read returns A's entry, and the bit is cleared
        in the next cycle with B on the list.
    * - ``peer_no_CLEAR_BLOCK_grants`` (``CHECK_BITS`` cleared)
-     - 397,676
-     - 17 s
+     - 641,380
+     - 24 s
      - ``head granted past its ID's deferred requests``. The same clear on
        P's list, after which the next read of ID 0 is granted while B is
        still on the list.
    * - ``peer_no_BLOCK_SAME_ROW``
-     - 34,071
-     - 1 s
+     - 34,067
+     - 2 s
      - ``bit set with nothing deferred``. As above with B of ID 1. B's
        append stops the clear of ID 0, whose bit stays set with nothing
        deferred.
    * - ``peer_no_BLOCK_SAME_ROW_grants`` (``CHECK_BITS`` cleared)
-     - 557,501
-     - 25 s
+     - 1,752,952
+     - 76 s
      - ``head of a free ID deferred``. The bit of ID 0 stays set, and the
        next read of ID 0, to free peer Q, is deferred behind P's list.
    * - ``peer_buckets`` (``ID_ROWS`` cleared)
-     - 311,467
-     - 16 s
+     - 247,808
+     - 9 s
      - ``ID held behind another ID's list``. A of ID 0 is deferred to
        limited P. B of ID 1 is deferred for Q, which the scheduler still sees
        limited, and goes to P's list because the bucket holds A. A returns
@@ -1198,8 +1201,8 @@ without it the checker takes every core.
        free Q is then deferred behind B, held by P, to which no read of ID 1
        goes.
    * - ``peer_no_MOVE_BUSY_PORT``
-     - 1,616,325
-     - 96 s
+     - 1,410,329
+     - 72 s
      - ``ID order broken``. A of ID 0 is staged from P's list while the port
        stalls and is moved to the port list. B of ID 0 follows its row to
        P's list. The port recovers, B is staged and wins the round robin
@@ -1272,8 +1275,9 @@ Decisions made for the model
   the entry that left, which the front check always catches.
 * The port list keeps its order in the model directly, and its drain flag
   uses the true front while its head is being read back.
-* The picker reads a head RAM only while the staging register is empty and
-  nothing is in flight, which is all that one staging register allows.
+* The picker reads a head RAM in the cycle the staged front leaves, or later
+  while the staging register is empty, and stages the front in the next
+  cycle. One read is in flight at a time.
 
 What the model leaves out
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1287,6 +1291,10 @@ What the model leaves out
 * The refill bypass into the staging register, the head RAM port conflict
   between lists other than the two, ``defer_ok_o`` (no deferral ever waits for
   the append slot here) and link down.
+* The link words of the class lists and the port list. A peer list refill
+  therefore never finds the word of its left entry rewritten, by a class list
+  after the entry is freed and reused or by the port list after a move. The
+  unit benches of the request queue check this with ``LinkKept_A``.
 * The other port's own port list, its stalls and its order.
 * The folding of eight-bit IDs. Every ID has a row of its own here.
 * The variant that registers the match and clears the bit in r + 2.
