@@ -882,3 +882,108 @@ nothing beyond the rows below.
        the 8,160 that ``make flops`` gives for the request queue as built,
        that comes to about 7,890 against a budget of 7,950.
      - ``make flops`` with the rows in
+
+Peer list picker review
+-----------------------
+
+A test of the wait bound of the Per-peer congestion control chapter showed
+that peer lists were staged only one front every three cycles, and every
+four beside class traffic, where the bound counts on one every two. The plan
+to pick the next list in the cycle the staged front leaves, with a second
+refill slot, was reviewed before the RTL by an engineer who had not written
+it. The review found one blocker and five changes, all taken into the
+design. Its cases and their tests are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The staged list keeps its ready bit until its front leaves, so it
+       could be picked again in its own leave or drop cycle.
+     - major
+     - The staged list is left out of the search.
+     - ``rq_peer_lists``, ``rq_peer_link_reuse`` (both fail with the mask
+       removed), ``PickNotStaged_A``
+   * - Picking in the leave cycle put the late load decision of the
+       deferral module into the staging register's enable and the port busy
+       compares.
+     - major
+     - The bypass and the picked peer's register use only the search and
+       flip-flops. The late stage action reaches only the registered pick.
+     - ``make pnr`` of ``tl_req_queue`` (timing)
+   * - A move with nothing found in its own cycle cost one more cycle.
+     - minor
+     - The moving cycle counts as a leave.
+     - ``rq_peer_drain_bound`` per-turn figures
+   * - A front dropped for its peer in the cycle another list is picked.
+     - minor
+     - The dropped list is masked in that cycle and keeps its head word.
+     - ``StageOnce_A`` in every request queue test. No directed test was
+       written (see the known issues).
+   * - The search base after a drop or move passes the list that did not
+       load, so a limited list goes to the back.
+     - minor
+     - As planned.
+     - ``rq_peer_drain_bound``, ``tb_peer_one_congested``
+   * - Two fronts could target the refill register in the cycle the first
+       refill completes, and a lost refill leaves its list busy for good.
+     - critical
+     - The two refill slots are a FIFO, and the queued slot always moves
+       first. Every list that holds requests and is not ready is in exactly
+       one slot.
+     - ``RefillTracked_A``, ``RefillsDistinct_A`` in ``rq_peer_lists`` and
+       ``rq_peer_link_reuse``
+   * - A refill dropped in its grant cycle leaves its read in flight, which
+       a later edit could pair with the queued entry.
+     - minor
+     - The done refill must be the one granted a cycle before.
+     - ``RefillRead_A``
+   * - The queued refill could read the link word of an entry that was
+       returned, freed and enqueued again with a new successor.
+     - blocker
+     - The queued read is requested in the fetch cycle of the first, and
+       the deferral module counts it in its refill request. A moved front
+       waits until a refill can start at once, because the next append to
+       its port list rewrites its link word.
+     - ``rq_peer_link_reuse`` (3 or fewer free headers for most of 30,000
+       cycles, refill read at most 2 cycles after a load, link word
+       rewritten 17 or more cycles after), ``LinkKept_A`` and
+       ``MoveNotQueued_A`` in the request queue testbenches
+   * - An append to a list whose leaving front sits in the queued slot.
+     - major
+     - The leaving-tail rule also compares the queued entry.
+     - Cover ``QueuedTailAppend_C``, which no test reaches yet, and a fault
+       that drops the compare is not caught (see the known issues).
+   * - A list emptied and refilled while its refill is queued.
+     - minor
+     - The direct append clears the slot.
+     - ``RefillTracked_A``, ``rq_peer_append``
+   * - The tail compare of the queued entry adds a level to the path from
+       the tail RAM to the head RAM's write enable.
+     - minor
+     - None needed if the unit meets timing.
+     - ``make pnr`` of ``tl_req_queue``
+   * - A speculative head RAM read could meet a write of the same list.
+     - minor
+     - A written list is not ready or is masked.
+     - ``HeadReadNotWritten_A`` on every read enable,
+       ``InFlightNotWritten_A``
+   * - Link down with a refill queued.
+     - minor
+     - The queued slot is reset with the others and refills go on while
+       the link is down.
+     - ``tb_peer_link_events``
+   * - Two refills outstanding slow a list's next turn.
+     - minor
+     - Measured, 16 cycles per turn with eight lists, quiet and beside
+       class traffic.
+     - ``rq_peer_drain_bound``
+   * - Per-ID rows with loads every two cycles.
+     - minor
+     - Loads still wait for the returned-head register's grant, the rate
+       port lists already had.
+     - ``rq_ids_state``, ``rq_ids_clear``, ``rq_peer_id_order``
