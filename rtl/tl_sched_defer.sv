@@ -81,9 +81,9 @@ module tl_sched_defer
   // deferred for its peer. It goes to the port list at PORT_WAIT instead, because on its peer's
   // list it would only be moved to the port list later and leave the port list empty meanwhile.
   //
-  // While no class can go at all, no DRR round ends, so a class short of deficit is never
-  // refilled. We then take its held head as due as well, or ports that all stall at once would
-  // stop ageing and wait for the watchdog while holding up every class.
+  // While no class is eligible and under its limits, no DRR round ends, so a class short of
+  // deficit is never refilled. We then take its held head as due as well, or ports that all stall
+  // at once would stop ageing and wait for the watchdog while holding up every class.
   class_mask_t limits_ok;
   class_mask_t wait_scope;
   head_mask_t oldest_live;

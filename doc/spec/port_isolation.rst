@@ -118,11 +118,11 @@ all. The age rises by one in a cycle in which some class list head of that port
 and direction is held by its port and its class would otherwise be served: the
 class is expired, or it is in scope (its strict-priority group) and under its
 limits with a deficit that covers the head, or, in FIFO mode, the head is the
-oldest valid head. In a cycle in which no class can be granted at all, a held
-head of a class in scope and under its limits counts as due even when its
-deficit falls short, because no DRR round can end to refill the class. The age
-falls by 8, but not below zero, in a cycle in which
-the port took a response of that direction. For reads this is a read line
+oldest valid head. In a cycle in which no class is eligible and under its
+limits, a held head of a class in scope and under its limits counts as due even
+when its deficit falls short, because no DRR round can end to refill the class.
+The age falls by 8, but not below zero, in a cycle in which the port took a
+response of that direction. For reads this is a read line
 handed to the port, and for writes a B or an atomic's R. In a cycle with both
 the age rises by one and falls by 8, and in every other cycle it stays. A
 port that takes a response in at least one cycle of eight therefore never ages,
@@ -147,8 +147,9 @@ show the range of the rule:
 A busy port held at its caps by ordinary saturation therefore never reaches
 PORT_WAIT, and heads are not taken out of DRR order. A class that is not due
 (a high group in strict priority, or a class short of deficit while another
-class can go) never adds to the age, so a busy but healthy port is not sent
-through its list. Without the exception for cycles in which nothing can go,
+class is eligible and under its limits) never adds to the age, so a busy but
+healthy port is not sent through its list. Without the exception for cycles in
+which no class is eligible and under its limits,
 two ports that stall together could hold every class head with every deficit
 short of its head. No round would then end, neither port would age, and every
 class would wait for its watchdog threshold (4,096 cycles at reset). Note that a

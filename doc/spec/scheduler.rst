@@ -98,11 +98,13 @@ Deficit round robin
 
 Each class has a deficit in bytes. A class is ready when it is eligible, under
 its max-rate cap and congestion limit, and its deficit covers the cost of its
-candidate. A DRR grant subtracts the cost from the deficit.
+candidate. A DRR grant subtracts the cost from the deficit. We call a class
+that is eligible and under its max-rate cap and congestion limit a contender.
+A ready class is a contender whose deficit covers its candidate.
 
 A round ends in a cycle in which no class is ready, no watchdog or min-rate
-grant is made, at least one class is eligible and under its limits, so that it
-is short only of deficit, and no class under its limits still has deficit for
+grant is made, at least one class is a contender, so that it is short only of
+deficit, and no class under its limits still has deficit for
 its candidate. In that cycle every backlogged class whose
 deficit is below the cost of its head gets its quantum (the quantum register
 times 64 bytes). A class whose heads all wait for their port lists has no live
@@ -351,6 +353,7 @@ group is never in the DRR scope. Such a class, outside the DRR scope, is due
 without the deficit test, since no round end of another group gives it a
 quantum. For the same reason a class in scope is due without the deficit test
 in a cycle in which no class is a contender, because then no round can end.
+Expired classes, the returned head and deferrals can still go in such a cycle.
 
 The tracker registers ``port_take_i`` per port and direction: the port took a
 read line, or for writes a B or an atomic's R, in the cycle before. In a cycle
