@@ -564,6 +564,7 @@ module tb_sched;
   grant_kind_e port0_first_kind;
   longint unsigned wait_deferrals;
   longint unsigned exact_wait_deferrals;
+  longint unsigned list_wait_deferrals[NumPortLists];
   longint unsigned class_deferrals[NumClasses];
   longint unsigned hold_cycles;
   longint unsigned hold_other_grants;
@@ -1004,6 +1005,7 @@ module tb_sched;
           peer_deferrals++;
         end else begin
           wait_deferrals++;
+          list_wait_deferrals[list_of(lists[grant.cls][grant.dir][0].head, grant.dir)]++;
           exact_wait_deferrals +=
               model_age[list_of(lists[grant.cls][grant.dir][0].head, grant.dir)] ==
               defer_cfg.port_wait;
@@ -1510,6 +1512,7 @@ module tb_sched;
     draining_kept = 0;
     stalling_ended = 0;
     for (int cls = 0; cls < NumClasses; cls++) class_deferrals[cls] = 0;
+    for (int list = 0; list < NumPortLists; list++) list_wait_deferrals[list] = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2069,6 +2072,130 @@ module tb_sched;
     if (class_grants[7] < 10) fail("class 7 never collected its port's lines");
   endtask
 
+  // Two ports stall together
+  // Class 7 first fills the read caps of ports 0 and 1 and empties its list. Classes 0 to 6
+  // then send 256-byte reads, classes 0 to 3 to port 0 and classes 4 to 6 to port 1, so every
+  // head is held with a deficit of zero and no class can start a round. The ports must still
+  // age and defer at PORT_WAIT. The twin keeps class 7 granting small reads on port 2
+  // meanwhile, and there the short held heads must not age their ports.
+  task automatic push_read(int cls, int port, int unsigned bytes, int unsigned id);
+    entry_t entry;
+    entry.head = '0;
+    entry.head.valid = 1'b1;
+    entry.head.port = port_t'(port);
+    entry.head.id = axi_id_t'(id);
+    entry.head.lines_m1 = line_index_t'(lines_of(0, bytes) - 1);
+    entry.head.cost = cost_t'(bytes);
+    entry.seq = next_seq;
+    entry.head.seq = enq_seq_t'(next_seq);
+    next_seq++;
+    lists[cls][DirRead].push_back(entry);
+  endtask
+
+  task automatic fill_two_ports();
+    int unsigned waited = 0;
+    int unsigned weights[NumClasses] = '{default: 1};
+    cfg_sched_t next;
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    defer_cfg.port_wait = cycles_t'(300);
+    latency_min = 4;
+    latency_max = 12;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      traffic_on[cls] = 0;
+      read_percent[cls] = 100;
+      min_bytes[cls] = (cls == 7) ? 1 : BlockBytes;
+      max_bytes[cls] = (cls == 7) ? 1 : BlockBytes;
+      for (int port = 0; port < NumPorts; port++) begin
+        class_ports[cls][port] = (cls == 7) ? port == 2 : port == cls / 4;
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      port_cap_lines[port] = 2 * BlockBytes / LineBytes;
+      port_stalled[port] = 1;
+    end
+    next = weights_cfg(weights, 1);
+    next.quantum[7] = '1;
+    program_cfg(next);
+
+    for (int index = 0; index < 4; index++) push_read(7, index % 2, BlockBytes, index);
+    while ((lists[7][DirRead].size() != 0 || port_lines[0] != port_cap_lines[0] ||
+            port_lines[1] != port_cap_lines[1]) && waited < 1000) begin
+      run_cycles(1);
+      waited++;
+    end
+    run_cycles(10);
+    $display("FILL ports 0 and 1 at %0d and %0d lines after %0d cycles", port_lines[0],
+             port_lines[1], waited);
+    if (port_lines[0] != port_cap_lines[0] || port_lines[1] != port_cap_lines[1]) begin
+      fail("class 7 did not fill the caps of ports 0 and 1");
+    end
+  endtask
+
+  task automatic test_two_stalled_short();
+    int unsigned age_max[2];
+    fill_two_ports();
+    for (int cls = 0; cls < 7; cls++) traffic_on[cls] = 1;
+    clear_counts();
+    measuring = 1;
+    age_max = '{0, 0};
+    repeat (defer_cfg.port_wait + 100) begin
+      run_cycles(1);
+      for (int port = 0; port < 2; port++) begin
+        if (u_sched.u_defer.age_q[2*port+DirRead] > age_max[port]) begin
+          age_max[port] = u_sched.u_defer.age_q[2*port+DirRead];
+        end
+      end
+    end
+    measuring = 0;
+    report_deferrals("two stalled, short");
+    $display("AGE ports 0 and 1 reached %0d and %0d, %0d and %0d deferred at PORT_WAIT, %0d round ends",
+             age_max[0], age_max[1], list_wait_deferrals[0], list_wait_deferrals[2], round_ends);
+    if (total_grants() != 0) fail("a class was granted past the full caps");
+    for (int port = 0; port < 2; port++) begin
+      if (age_max[port] < defer_cfg.port_wait) begin
+        fail($sformatf("port %0d aged only to %0d while every class waited", port, age_max[port]));
+      end
+      if (list_wait_deferrals[2*port+DirRead] == 0) begin
+        fail($sformatf("port %0d had no head deferred at PORT_WAIT", port));
+      end
+    end
+  endtask
+
+  task automatic test_two_stalled_contender();
+    int unsigned age_max[2];
+    fill_two_ports();
+    for (int cls = 0; cls < NumClasses; cls++) traffic_on[cls] = 1;
+    clear_counts();
+    measuring = 1;
+    age_max = '{0, 0};
+    repeat (2 * defer_cfg.port_wait) begin
+      run_cycles(1);
+      for (int port = 0; port < 2; port++) begin
+        if (u_sched.u_defer.age_q[2*port+DirRead] > age_max[port]) begin
+          age_max[port] = u_sched.u_defer.age_q[2*port+DirRead];
+        end
+      end
+    end
+    measuring = 0;
+    report_deferrals("two stalled, class 7 granted");
+    $display("AGE ports 0 and 1 reached %0d and %0d, class 7 granted %0d times, %0d round ends",
+             age_max[0], age_max[1], class_grants[7], round_ends);
+
+    // Held classes get 64 bytes per round end, so three round ends still leave them short
+    if (round_ends > 3) fail($sformatf("%0d round ends refilled the held classes", round_ends));
+    for (int cls = 0; cls < 7; cls++) begin
+      if (lists[cls][DirRead].size() == 0) fail($sformatf("class %0d ran empty", cls));
+    end
+    if (class_grants[7] < measured_cycles / 2) fail("class 7 was seldom granted");
+    for (int port = 0; port < 2; port++) begin
+      if (age_max[port] != 0) begin
+        fail($sformatf("port %0d aged to %0d from short heads beside class 7", port, age_max[port]));
+      end
+    end
+    if (wait_deferrals != 0) fail("a short head was deferred at PORT_WAIT");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Per-peer limits
   // ---------------------------------------------------------------------------
@@ -2406,6 +2533,8 @@ module tb_sched;
       "peer_defer": test_peer_defer();
       "peer_expired": test_peer_expired();
       "port_wait_peer": test_port_wait_peer();
+      "two_stalled_short": test_two_stalled_short();
+      "two_stalled_contender": test_two_stalled_contender();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
