@@ -432,10 +432,15 @@ task automatic test_isolation_two_stalled();
   longint unsigned started;
   longint unsigned read_empty;
   longint unsigned write_empty;
+  longint unsigned stall_start;
+  class_count_t expiries_start;
+  class_count_t expiries_end;
 
   iso_setup();
   wait_link_up();
   iso_deferrals(deferrals_start);
+  read_class_counters(RegWdExpiries, expiries_start);
+  stall_start = cycle;
   hold_channel(0, KindRead, 1);
   hold_channel(1, KindWrite, 1);
   iso_start_source(0, KindRead);
@@ -447,6 +452,17 @@ task automatic test_isolation_two_stalled();
   if (read_busy == 0 || write_busy == 0)
     tb_error($sformatf("lists of the stalled ports not busy (port 0 reads %0d, port 1 writes %0d)",
                        read_busy != 0, write_busy != 0));
+
+  // No class may expire before both lists are busy. Once both ports sit at their caps no class
+  // is a contender, so both ages rise in every cycle and reach PORT_WAIT (1,024) long before
+  // the watchdog threshold (4,096 at reset).
+  read_class_counters(RegWdExpiries, expiries_end);
+  tb_info($sformatf("lists of the stalled ports busy %0d cycles after the stall began",
+                    cycle - stall_start));
+  for (int cls = 0; cls < NumClasses; cls++)
+    if (counter_delta(expiries_end[cls], expiries_start[cls]) != 0)
+      tb_error($sformatf("WD_EXPIRIES[%0d] rose by %0d before both stalled lists were busy", cls,
+                         counter_delta(expiries_end[cls], expiries_start[cls])));
 
   started = cycle;
   fork
