@@ -359,8 +359,9 @@ time works. Two plusargs change the link setup:
    * - ``isolation_two_stalled``
      - port 0 holds R and port 1 holds B, both with the ingress stopped and
        their lists busy, while ports 2 and 3 each complete 400 reads and
-       writes of 256 bytes in the same classes. Both lists must empty after
-       the release
+       writes of 256 bytes in the same classes. WD_EXPIRIES must not rise
+       before both lists are busy, and both lists must empty after the
+       release
    * - ``isolation_link_down``
      - port 0 holds R until its read list is busy, with ports 1 to 3
        running, and the link goes down for 500 cycles. The list must still

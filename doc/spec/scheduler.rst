@@ -1047,6 +1047,20 @@ drain.
      - draining: held classes alone keep the round open in 177 cycles, no
        round ends past a held class, largest age 10; stalling: 3 rounds end
        past a held class of port 0, 11,605 grants in 12,000 cycles
+   * - ``sched_two_stalled_short``
+     - ports 0 and 1 stalled with their read caps (8 lines) filled by class
+       7, then classes 0 to 3 send 256-byte reads to port 0 and classes 4 to
+       6 to port 1, every quantum 64 bytes, PORT_WAIT 300, 400 cycles
+     - no grant and no round end, ages of 301 and 305, one head of each port
+       deferred at PORT_WAIT (one of them exactly at it) and 97 more behind
+       the busy lists. With
+       the deficit test alone (no exception for cycles without a contender)
+       both ages stay at zero and the test fails
+   * - ``sched_two_stalled_contender``
+     - the same, with class 7 sending 1-byte reads to port 2 at the largest
+       quantum meanwhile, 600 cycles
+     - class 7 granted 599 times, one round end, so the held classes stay
+       short of their heads, both ages stay at zero and nothing is deferred
    * - ``sched_port_hold``
      - port 0 slow with a cap of 8 lines, class 7 sends 256-byte reads to
        port 0 only, watchdog 300
