@@ -98,11 +98,13 @@ Deficit round robin
 
 Each class has a deficit in bytes. A class is ready when it is eligible, under
 its max-rate cap and congestion limit, and its deficit covers the cost of its
-candidate. A DRR grant subtracts the cost from the deficit.
+candidate. A DRR grant subtracts the cost from the deficit. We call a class
+that is eligible and under its max-rate cap and congestion limit a contender.
+A ready class is a contender whose deficit covers its candidate.
 
 A round ends in a cycle in which no class is ready, no watchdog or min-rate
-grant is made, at least one class is eligible and under its limits, so that it
-is short only of deficit, and no class under its limits still has deficit for
+grant is made, at least one class is a contender, so that it is short only of
+deficit, and no class under its limits still has deficit for
 its candidate. In that cycle every backlogged class whose
 deficit is below the cost of its head gets its quantum (the quantum register
 times 64 bytes). A class whose heads all wait for their port lists has no live
@@ -351,6 +353,7 @@ group is never in the DRR scope. Such a class, outside the DRR scope, is due
 without the deficit test, since no round end of another group gives it a
 quantum. For the same reason a class in scope is due without the deficit test
 in a cycle in which no class is a contender, because then no round can end.
+Expired classes, the returned head and deferrals can still go in such a cycle.
 
 The tracker registers ``port_take_i`` per port and direction: the port took a
 read line, or for writes a B or an atomic's R, in the cycle before. In a cycle
@@ -1044,6 +1047,20 @@ drain.
      - draining: held classes alone keep the round open in 177 cycles, no
        round ends past a held class, largest age 10; stalling: 3 rounds end
        past a held class of port 0, 11,605 grants in 12,000 cycles
+   * - ``sched_two_stalled_short``
+     - ports 0 and 1 stalled with their read caps (8 lines) filled by class
+       7, then classes 0 to 3 send 256-byte reads to port 0 and classes 4 to
+       6 to port 1, every quantum 64 bytes, PORT_WAIT 300, 400 cycles
+     - no grant and no round end, ages of 301 and 305, one head of each port
+       deferred at PORT_WAIT (one of them exactly at it) and 97 more behind
+       the busy lists. With
+       the deficit test alone (no exception for cycles without a contender)
+       both ages stay at zero and the test fails
+   * - ``sched_two_stalled_contender``
+     - the same, with class 7 sending 1-byte reads to port 2 at the largest
+       quantum meanwhile, 600 cycles
+     - class 7 granted 599 times, one round end, so the held classes stay
+       short of their heads, both ages stay at zero and nothing is deferred
    * - ``sched_port_hold``
      - port 0 slow with a cap of 8 lines, class 7 sends 256-byte reads to
        port 0 only, watchdog 300
