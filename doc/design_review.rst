@@ -987,3 +987,72 @@ design. Its cases and their tests are below.
      - Loads still wait for the returned-head register's grant, the rate
        port lists already had.
      - ``rq_ids_state``, ``rq_ids_clear``, ``rq_peer_id_order``
+
+Stall ages while nothing can go
+-------------------------------
+
+A Verilator run of ``tb_isolation_two_stalled`` showed that two ports that
+stall together can hold every class head with every deficit short of its
+head. No class is then eligible, no DRR round ends to refill a deficit, no
+held head is due, the ports stop ageing and every class waits for its
+watchdog threshold. The fix counts a held head of a class in scope and under
+its limits as due while no class is eligible and under its limits (a
+contender, in the Scheduler chapter). It was made to the RTL first, because
+the freeze was found in a test, and then reviewed by an engineer who had not
+written it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Two ports stalled together, every class head held, every deficit
+       short. Every class waits for its watchdog.
+     - critical
+     - Held heads are due while there is no contender.
+     - ``sched_two_stalled_short`` (fails with the old rule),
+       ``tb_isolation_two_stalled`` (seed 1 fails with the old rule on
+       its new check of WD_EXPIRIES)
+   * - The scheduler bench's model took the same new term as the RTL, so
+       the existing tests could not tell whether the rule is right.
+     - major
+     - Directed tests check observable ages and deferrals.
+     - ``sched_two_stalled_short``, ``sched_two_stalled_contender``
+   * - A port held at its caps beside a contender must still never age
+       from a short head.
+     - major
+     - The old rule applies while any class is a contender.
+     - ``sched_two_stalled_contender``, ``tb_review_strict_busy_port_drr``,
+       ``tb_drr_shares_one_port``
+   * - Strict priority, FIFO mode, per-class limits and per-peer limits.
+     - minor
+     - The term is redundant in strict priority, outside the FIFO branch,
+       and gated by the class limits. Heads to limited peers are never
+       contenders.
+     - ``tb_isolation_modes_strict``, ``tb_isolation_modes_fifo``,
+       ``tb_isolation_modes_cc``, ``sched_peer_defer``,
+       ``tb_isolation_peer_shared``
+   * - With no contender for other reasons (every class over its limits,
+       every head short of a tag or room, every head of a limited peer), a
+       port that takes a response less often than once in eight cycles
+       while held now ages sooner.
+     - minor
+     - None. The Port isolation chapter already says such a port is
+       deferred like a stalled one.
+     - Measured in a copy of a write test with a memory latency of 2,000
+       cycles: deferrals 1,117 against 1,080 at x1 and 1,103 against 944
+       at x4, with the same bytes per cycle. Listed in the known issues.
+   * - The chapter and the RTL comment said "no class can be granted at
+       all", although expired classes, the returned head and deferrals can
+       still go.
+     - minor
+     - Reworded, and the Scheduler chapter defines a contender.
+     - none needed
+   * - The deferral models make every class due in every cycle, so they
+       cover the old and the new rule alike.
+     - minor
+     - None.
+     - ``make model``
