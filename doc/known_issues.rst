@@ -215,19 +215,23 @@ Weaknesses
   like a stalled port and is deferred after PORT_WAIT, although nothing is
   stalled. Its requests then return above DRR one at a time. Raising its caps
   to the pool sizes turns deferral off for that port.
+  Because a held head also counts as due while no class is eligible and
+  under its limits, such a port ages sooner when every other class is
+  limited or short of room. In a copy of a write test with a memory latency
+  of 2,000 cycles this raised the deferrals from 1,080 to 1,117 at x1 and
+  from 944 to 1,103 at x4, with the same bytes per cycle.
 * Returned requests are granted on a level above min-rate, DRR and strict
   priority, so while a port list drains its requests go ahead of higher
   priority classes of other ports, at most one in every two cycles and only
   as fast as the port takes them. While a list drains, a new head of its port
   and direction waits at its class head and holds that class for the other
   ports until the list is empty, within the drain bound of the specification.
-* A class whose head is held by its port and is short of deficit is not due,
-  so its port does not age, and it gets a quantum only at a round end, which
-  needs some class that can go. When every other class is idle or waits on a
-  busy port list, that head is deferred only after its class expires and
-  PORT_WAIT more cycles pass (about 5,100 cycles at the reset values).
-  ``tb_review_all_lists_drain`` reaches it in Verilator, where its last list
-  turned busy 3,061 cycles after the ports stopped.
+* A class whose head is held by its port and is short of deficit is not due
+  while another class is eligible and under its limits, so its port does not
+  age, and it gets a quantum only at a round end. When no class is eligible
+  and under its limits, its held head counts as due, so ports that stall
+  together still reach PORT_WAIT (``sched_two_stalled_short``,
+  ``tb_isolation_two_stalled``).
 * An atomic front is loaded into the returned-head register when its port has
   streaming room by the tracker's levels, which do not yet show a read of the
   same port granted from a class list in the cycle before. With four ID bits
