@@ -1208,8 +1208,9 @@ of a test that fails there count as failures. A row is then found by its text
 keeps its recorded number. It is elaborated with its unit, or with the top
 level when its file is not part of the unit's build, and run. A row
 is killed when its test fails, which includes an assertion in the RTL and the
-testbench's own cycle limit. A row that does not build or runs into the
-runner's wall-clock limit is not killed. A row whose test passes must either
+testbench's own cycle limit. A row that does not build, runs into the
+runner's wall-clock limit or ends without a verdict of the runner is not
+killed. A row whose test passes must either
 be proved equivalent to the design with eqy (its job is listed in
 ``dv/mutants/equivalent``) or be waived with a written reason in
 ``dv/mutants/waivers``. At most two rows may be waived.
@@ -1353,10 +1354,10 @@ an error of its test or an assertion of the RTL:
    * - Row
      - Line
      - Test
-   * - M55, M56
+   * - M77, M56
      - ``tl_cc_peer``: peer in the register window, mark taken into the vector
      - ``cc_peer_window.s1``, ``cc_peer_aimd.s1``
-   * - M57, M58
+   * - M57, M78
      - peer lists: picker's search after the pointer, refill written to the
        head RAM
      - ``rq_peer_lists.s1``
@@ -1386,7 +1387,10 @@ an error of its test or an assertion of the RTL:
      - ``target_ce_mark.s1``
 
 The command was ``python3 dv/mutants/run.py --ids M55,...,M70 --jobs 2``, and
-each row's test took from one to about thirty seconds.
+each row's test took from one to about thirty seconds. M55 and M58 later left
+the table, because the stage offsets of the register window got names and
+the head RAM write lost a term that could never act. M77 and M78 put the same
+faults on the new lines, and both are killed.
 
 Rows M72 to M76 are datapath faults written by hand in the port isolation
 modules. Of their lines the draw can change only M72's, which it counts as
@@ -1403,7 +1407,7 @@ five are killed:
    * - M72
      - deferral: lines of the class grant of the cycle before, in the room
        check of a load
-     - ``rq_defer_peer.s1``
+     - ``rq_defer_peer.s3``
    * - M73
      - deferral: link RAM read address of a port list refill
      - ``rq_defer.s1``
@@ -1426,6 +1430,13 @@ with ``python3 dv/mutants/run.py --ids M72,M73,M74,M75,M76 --jobs 2``, then
 M76 alone after its test changed and all five once more. Each row's test took
 from 1 to 40 seconds. The rest of the table was not run again for them.
 
+Since the peer list picker stages a front every two cycles, seed 1 of
+``rq_defer_peer`` no longer puts a staged front beside a class grant of its
+own port, and M72 survived it. Seeds 3 and 4 still reach that case and fail
+on ``StageFitsRoom_A``, so the row names seed 3. The testbench's own model of
+a load counts only the returned grant of the cycle before, so only the
+assertion checks this rule.
+
 These rows left the table because their lines are gone:
 
 .. list-table::
@@ -1441,6 +1452,12 @@ These rows left the table because their lines are gone:
      - shared header use in the request queue's space accounting
    * - M28
      - sequence offset of a received flit in the retry receiver
+   * - M55
+     - peer of the register window in ``tl_cc_peer``, now written with a
+       named offset (M77)
+   * - M58
+     - refill write of the peer head RAM, whose term for a direct append
+       could never act (M78)
 
 A full run took between 4 and 7 minutes with ``JOBS=2`` on a shared machine,
 and most of that is the equivalence proof of M06. A row's test takes from one
