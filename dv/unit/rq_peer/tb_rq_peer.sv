@@ -2034,6 +2034,201 @@ module tb_rq_peer;
     $display("drain bound: %0d cases, %0d requests over their bound", bound_cases, bound_missed);
   endtask
 
+  // A staged front of peer A is dropped by A's limit in the cycle the picker reads the front of
+  // peer B. The dropped front must come back with A, and StageOnce_A must hold.
+  int unsigned drop_picks;
+  int unsigned drops_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && loop_on && u_dut.u_defer.u_peer.stage_drop_i) begin
+      drops_seen <= drops_seen + 1;
+      if (u_dut.u_defer.u_peer.pick &&
+          u_dut.u_defer.u_peer.pick_peer != u_dut.u_defer.u_peer.stage_peer_q) begin
+        drop_picks <= drop_picks + 1;
+      end
+    end
+  end
+
+  task automatic test_drop_pick();
+    int peer_a;
+    int peer_b;
+    int unsigned waited;
+    int dropped[$];
+    int dropped_back;
+    set_caps(4, 128, 64);
+    step(8);
+    peer_a = 50;
+    peer_b = 51;
+    drop_picks = 0;
+    drops_seen = 0;
+    dropped_back = 0;
+    for (int round = 0; round < 24; round++) begin
+      int picks_before;
+      random_traffic();
+      port_quiet = '1;
+      read_only = '1;
+      class_limit_percent = 0;
+      extra_defer_percent = 0;
+      room_all = 1'b1;
+      grant_percent = 100;
+      return_percent = 100;
+      peer_limits_on = 1'b1;
+      peer_limited = '0;
+      peer_limited[peer_a] = 1'b1;
+      peer_limited[peer_b] = 1'b1;
+
+      // Three requests on each list, from two ports and IDs
+      for (int i = 0; i < 3; i++) begin
+        burst_t b;
+        b = '{cls: 2, dir: DirRead, count: 1, atomic: 1'b0, id: 3, peer: peer_a};
+        script[0].push_back(b);
+        b = '{cls: 5, dir: DirRead, count: 1, atomic: 1'b0, id: 7, peer: peer_b};
+        script[1].push_back(b);
+      end
+      waited = 0;
+      while ((known[NumPortLists+peer_a].size() < 3 || known[NumPortLists+peer_b].size() < 3) &&
+             waited < 400) begin
+        step(1);
+        waited++;
+      end
+      if (known[NumPortLists+peer_a].size() < 3 || known[NumPortLists+peer_b].size() < 3) begin
+        fail($sformatf("drop pick: lists of peers %0d and %0d hold %0d and %0d requests", peer_a,
+                       peer_b, known[NumPortLists+peer_a].size(),
+                       known[NumPortLists+peer_b].size()));
+      end
+      step(PeerBusyLatency);
+
+      // The returned register stays full, so a staged front waits for its load. We free both
+      // peers and limit the one staged, a few cycles in, while the other list is ready.
+      return_percent = 0;
+      peer_limited[peer_a] = 1'b0;
+      peer_limited[peer_b] = 1'b0;
+      step(6 + round % 5);
+      picks_before = drop_picks;
+      waited = 0;
+      while (!u_dut.u_defer.u_peer.stage_valid_q && waited < 40) begin
+        step(1);
+        waited++;
+      end
+      if (u_dut.u_defer.u_peer.stage_valid_q) begin
+        int staged_peer;
+        staged_peer = int'(u_dut.u_defer.u_peer.stage_peer_q);
+        dropped.push_back(int'(u_dut.u_defer.u_peer.stage_front_q.entry));
+        peer_limited[staged_peer] = 1'b1;
+        step(2 + round % 3);
+        peer_limited[staged_peer] = 1'b0;
+      end
+      if (drop_picks == picks_before) begin
+        dropped.pop_back();
+      end
+
+      // Free everything and let the lists drain
+      return_percent = 100;
+      waited = 0;
+      while (dropped.size() > 0 && waited < 2000) begin
+        step(1);
+        waited++;
+        while (dropped.size() > 0 && !entry_deferred[dropped[0]]) begin
+          void'(dropped.pop_front());
+          dropped_back++;
+        end
+      end
+      foreach (dropped[i]) fail($sformatf("dropped front %0d not returned", dropped[i]));
+      dropped.delete();
+      drain(4000);
+    end
+    $display("drop pick: %0d drops, %0d in a pick cycle of another list, %0d fronts back",
+             drops_seen, drop_picks, dropped_back);
+    if (drop_picks == 0) fail("no front was dropped in a pick cycle of another list");
+  endtask
+
+  // A one-entry list of peer P loads while the refill of peer A holds the refill register, so
+  // P's refill is queued, and deferrals to P are popped from a few cycles before that load on,
+  // back to back with a second one whose tail comes through the forwarding path
+  int unsigned queued_peer_cycles;
+  int unsigned queued_open_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && loop_on && u_dut.u_defer.u_peer.queued_valid_q) begin
+      queued_peer_cycles <= queued_peer_cycles + 1;
+      if (!u_dut.u_defer.u_peer.refill_done) queued_open_cycles <= queued_open_cycles + 1;
+    end
+  end
+
+  task automatic test_queued_append();
+    int peer_a;
+    int peer_p;
+    int unsigned appends_before;
+    int unsigned waited;
+    set_caps(4, 128, 64);
+    step(8);
+    peer_a = 20;
+    peer_p = 21;
+    appends_before = queued_tail_appends;
+    queued_peer_cycles = 0;
+    queued_open_cycles = 0;
+    for (int variant = 0; variant < 4; variant++) begin
+      for (int offset = 0; offset < 16; offset++) begin
+        burst_t b;
+        random_traffic();
+        port_quiet = '1;
+        read_only = '1;
+        class_limit_percent = 0;
+        extra_defer_percent = 0;
+        room_all = 1'b1;
+        grant_percent = 100;
+        return_percent = 100;
+        peer_limits_on = 1'b1;
+        peer_limited = '0;
+        peer_limited[peer_a] = 1'b1;
+        peer_limited[peer_p] = 1'b1;
+
+        // One or two requests on A's list, one on P's (ID 5 of port 1), and two more of ID 5 to P
+        // held at the head of class 4
+        for (int i = 0; i < 1 + int'(variant < 2); i++) begin
+          b = '{cls: 2, dir: DirRead, count: 1, atomic: 1'b0, id: 3, peer: peer_a};
+          script[0].push_back(b);
+        end
+        b = '{cls: 1, dir: DirRead, count: 1, atomic: 1'b0, id: 5, peer: peer_p};
+        script[1].push_back(b);
+        step(30);
+        held_list = list_of(4, DirRead);
+        held_until = '1;
+        held_defers = 1'b1;
+        b = '{cls: 4, dir: DirRead, count: 2, atomic: 1'b0, id: 5, peer: peer_p};
+        script[1].push_back(b);
+        step(30);
+
+        // Class traffic on ports 2 and 3 keeps the class lists popping, which holds off the
+        // refill reads
+        if (variant % 2 == 1) begin
+          port_quiet[2] = 1'b0;
+          port_quiet[3] = 1'b0;
+          burst_percent = 80;
+          peer_first = 0;
+          peer_count = 8;
+        end
+        step(4);
+        peer_limited[peer_a] = 1'b0;
+        peer_limited[peer_p] = 1'b0;
+        held_until = cycle + offset;
+        waited = 0;
+        while (known[NumPortLists+peer_p].size() > 0 && waited < 200) begin
+          step(1);
+          waited++;
+        end
+        held_list = -1;
+        held_defers = 1'b0;
+        drain(4000);
+      end
+    end
+    $display("queued append: %0d appends behind a queued front, %0d cycles with a queued %s",
+             queued_tail_appends - appends_before, queued_peer_cycles, "refill");
+    $display("queued append: %0d cycles with a queued refill while the first one was not done",
+             queued_open_cycles);
+    if (queued_tail_appends == appends_before) fail("no append behind a front whose refill was queued");
+  endtask
+
   initial begin
     int unsigned seed;
     string test;
@@ -2084,6 +2279,8 @@ module tb_rq_peer;
       "append": test_append();
       "drain_bound": test_drain_bound();
       "link_reuse": test_link_reuse();
+      "drop_pick": test_drop_pick();
+      "queued_append": test_queued_append();
       default: fail($sformatf("no test %s", test));
     endcase
 
