@@ -9,7 +9,22 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-No test is known to fail.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``rq_peer_queued_append`` (seeds 1 and 2)
+     - The test never reaches ``QueuedTailAppend_C``, an append to a peer
+       list whose leaving front waits in the queued refill slot. Over 64
+       tries per seed it sees 35 cycles with a queued refill and no append
+       behind one. A front is queued only when it loads while the refill
+       register still waits for its read. A load needs the returned register
+       empty, so the grant of the previous returned head takes the scheduler's
+       grant in the cycle that an append beside the queued refill would need
+       for its class pop. The case therefore appears unreachable in the block,
+       and with it the queued-entry compare of the leaving-tail rule, so a
+       fault that removes that compare is caught by no test.
 
 Missed targets and unmeasured figures
 -------------------------------------

@@ -2117,9 +2117,7 @@ module tb_rq_peer;
         peer_limited[staged_peer] = 1'b1;
         step(2 + round % 3);
         peer_limited[staged_peer] = 1'b0;
-      end
-      if (drop_picks == picks_before) begin
-        dropped.pop_back();
+        if (drop_picks == picks_before) void'(dropped.pop_back());
       end
 
       // Free everything and let the lists drain
