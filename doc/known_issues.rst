@@ -17,7 +17,7 @@ Failing tests
    * - ``rq_peer_queued_append`` (seeds 1 and 2)
      - The test never reaches ``QueuedTailAppend_C``, an append to a peer
        list whose leaving front waits in the queued refill slot. Over 64
-       tries per seed it sees 35 cycles with a queued refill and no append
+       tries per seed it sees 31 to 35 cycles with a queued refill and no append
        behind one. A front is queued only when it loads while the refill
        register still waits for its read. A load needs the returned register
        empty, so the grant of the previous returned head takes the scheduler's
