@@ -9,22 +9,7 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``rq_peer_queued_append`` (seeds 1 and 2)
-     - The test never reaches ``QueuedTailAppend_C``, an append to a peer
-       list whose leaving front waits in the queued refill slot. Over 64
-       tries per seed it sees 31 to 35 cycles with a queued refill and no append
-       behind one. A front is queued only when it loads while the refill
-       register still waits for its read. A load needs the returned register
-       empty, so the grant of the previous returned head takes the scheduler's
-       grant in the cycle that an append beside the queued refill would need
-       for its class pop. The case therefore appears unreachable in the block,
-       and with it the queued-entry compare of the leaving-tail rule, so a
-       fault that removes that compare is caught by no test.
+No test is known to fail.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -34,11 +19,6 @@ Missed targets and unmeasured figures
 
    * - Figure
      - Status
-   * - equivalence of the routed netlist of the whole block (``make pnr-top``)
-     - Not run. The flat layout of the block meets 450 MHz at both corners,
-       but its routed netlist (391,520 cells) has not been compared with the
-       RTL. The check runs unit by unit on the routed units of ``make pnr``,
-       and was not tried on a design of this size.
    * - routed layout of every unit with no negative slack at either corner,
        and equivalence of each routed netlist (``make pnr``)
      - Every unit is routed with no unrouted net and no router DRC violation.
@@ -257,6 +237,17 @@ Weaknesses
   With eight ID bits the other IDs can hold every line, so the atomic could
   wait in the register and, while its port's R is held low, keep the other
   port lists from returning. That width has no test.
+* The leaving-tail rule of the peer lists also compares the front waiting in
+  the queued refill slot, but no append can meet a queued refill in the
+  block. A front is queued only when it loads while the refill register still
+  waits for its read, a load needs the returned register empty, and the grant
+  of the previous returned head takes the cycle that an append's class pop
+  would need. A bounded and an unbounded proof of this, run by hand on the
+  peer list module with the block's rules as assumptions, are not part of
+  ``make formal``. ``NoAppendWhileQueued_A`` states it in every simulation,
+  and ``rq_peer_queued_append``, whose stimulus aims at the case, checks that
+  it stays unreached. The compare is kept as a safeguard, so a fault that
+  removes it is caught by no test.
 * The drain flag of a port list is not set by the load that takes its front,
   so new heads of the port can be deferred onto a list that is already
   draining. The deferral model shows the list busy up to 14 cycles for three

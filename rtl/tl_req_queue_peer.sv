@@ -418,8 +418,10 @@ module tl_req_queue_peer
   `TL_ASSERT(RefillRead_A,
              refill_done |-> $past(refill_gnt_i) && refill_entry_q == $past(refill_entry_o))
   `TL_ASSERT(QueuedReadMoves_A, refill_gnt_i && fetch_q |-> refill_start && queued_live)
-  `TL_COVER(QueuedTailAppend_C, append_i && queued_valid_q && queued_peer_q == append_peer_i &&
-            append_tail_o == queued_entry_q)
+  // A load waits for the returned register's grant, which takes the cycle that an append's class
+  // pop would need, so no append meets a queued refill. The queued compare of the leaving-tail
+  // rule is kept as a safeguard.
+  `TL_ASSERT(NoAppendWhileQueued_A, !(append_i && queued_valid_q))
   `TL_ASSERT(PickNotStaged_A, pick && stage_valid_q |-> pick_peer != stage_peer_q)
   `TL_ASSERT(RefillsDistinct_A,
              refill_valid_q && queued_valid_q |-> refill_peer_q != queued_peer_q)

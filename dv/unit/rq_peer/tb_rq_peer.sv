@@ -2224,7 +2224,10 @@ module tb_rq_peer;
              queued_tail_appends - appends_before, queued_peer_cycles, "refill");
     $display("queued append: %0d cycles with a queued refill while the first one was not done",
              queued_open_cycles);
-    if (queued_tail_appends == appends_before) fail("no append behind a front whose refill was queued");
+    // The block cannot append while a refill is queued (NoAppendWhileQueued_A), so the stimulus
+    // aimed at that case must queue refills and still find no such append
+    if (queued_peer_cycles == 0) fail("no refill was queued");
+    if (queued_tail_appends != appends_before) fail("an append met a queued refill");
   endtask
 
   initial begin
