@@ -242,9 +242,10 @@ Weaknesses
   block. A front is queued only when it loads while the refill register still
   waits for its read, a load needs the returned register empty, and the grant
   of the previous returned head takes the cycle that an append's class pop
-  would need. A bounded and an unbounded proof of this, run by hand on the
-  peer list module with the block's rules as assumptions, are not part of
-  ``make formal``. ``NoAppendWhileQueued_A`` states it in every simulation,
+  would need. An unbounded proof of this (PDR in SymbiYosys) and a cover
+  search to 30 cycles that does not reach the case were run by hand on the
+  peer list module, with the block's rules as assumptions and the RAMs and
+  unreset registers starting at zero. They are not part of ``make formal``. ``NoAppendWhileQueued_A`` states it in every simulation,
   and ``rq_peer_queued_append``, whose stimulus aims at the case, checks that
   it stays unreached. The compare is kept as a safeguard, so a fault that
   removes it is caught by no test.
