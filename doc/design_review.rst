@@ -922,8 +922,7 @@ design. Its cases and their tests are below.
    * - A front dropped for its peer in the cycle another list is picked.
      - minor
      - The dropped list is masked in that cycle and keeps its head word.
-     - ``StageOnce_A`` in every request queue test. No directed test was
-       written (see the known issues).
+     - ``StageOnce_A`` in every request queue test, ``rq_peer_drop_pick``
    * - The search base after a drop or move passes the list that did not
        load, so a limited list goes to the back.
      - minor
@@ -955,9 +954,17 @@ design. Its cases and their tests are below.
        ``MoveNotQueued_A`` in the request queue testbenches
    * - An append to a list whose leaving front sits in the queued slot.
      - major
-     - The leaving-tail rule also compares the queued entry.
-     - Cover ``QueuedTailAppend_C``, which no test reaches yet, and a fault
-       that drops the compare is not caught (see the known issues).
+     - The leaving-tail rule also compares the queued entry. A later proof
+       showed that no append can meet a queued refill in the block, so the
+       compare is a safeguard (see the known issues).
+     - ``NoAppendWhileQueued_A`` in every request queue test,
+       ``rq_peer_queued_append``
+   * - A front dropped from the staging register in the cycle another list
+       is picked must come back.
+     - minor
+     - As planned.
+     - ``rq_peer_drop_pick`` (24 such drops per seed, each returned), which
+       fails with the staged-list mask removed
    * - A list emptied and refilled while its refill is queued.
      - minor
      - The direct append clears the slot.
