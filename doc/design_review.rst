@@ -959,12 +959,6 @@ design. Its cases and their tests are below.
        compare is a safeguard (see the known issues).
      - ``NoAppendWhileQueued_A`` in every request queue test,
        ``rq_peer_queued_append``
-   * - A front dropped from the staging register in the cycle another list
-       is picked must come back.
-     - minor
-     - As planned.
-     - ``rq_peer_drop_pick`` (24 such drops per seed, each returned), which
-       fails with the staged-list mask removed
    * - A list emptied and refilled while its refill is queued.
      - minor
      - The direct append clears the slot.
