@@ -41,19 +41,22 @@ Missed targets and unmeasured figures
        list masks and the returned and deferral levels to the path from a
        head's registers to ``grant_o``, and per-peer congestion control the
        head flags and the compare of each head's port and ID with the
-       deferrals of the last two cycles. The unit now misses by 166.07 ps at
-       WC after layout (138.04 ps with port isolation alone; hold, the BC
-       corner, routing, router DRC and equivalence pass). Two attempts in the RTL of the held-head logic took
+       deferrals of the last two cycles. The stall rule for cycles without
+       a contender then added the eligibility of every class to the path to
+       the stall flags. The unit now misses by 185.60 ps at WC after layout (166.07 ps
+       before that rule, 138.04 ps with port isolation alone; hold, the BC
+       corner, routing, router DRC and equivalence pass). The latest path
+       runs from a class head's input, which the unit constraints give 30%
+       of the period, through the due rule to the stalling flags. Two attempts in the RTL of the held-head logic took
        unit synthesis from 168 ps to 149 ps short of its 222 ps margin, and a
        third, which registered the deficit compares a cycle ahead from the
        request queue's offered heads and the port and ID matches of the grant
        in flight (with the grant pipeline model extended and its new switches
        shown to fail), reached 125 ps short and was not kept, because the
        registered matches did not predict the next heads and the grant path
-       tests failed. The latest path now starts at an ID bit of a class head
-       and runs through its compare with the deferrals and the grant in
-       flight. Doing those compares in the request queue and registering them
-       with the head flags, as ``id_deferred`` already is, would take the ID
+       tests failed. The compare of a head's ID bits with the deferrals and
+       the grant in flight could be done in the request queue and registered
+       with the head flags, as ``id_deferred`` already is, which would take the ID
        bits off the path; it was not tried. The whole block, laid out flat, meets the
        clock at both corners (``make pnr-top``), so the miss is that of the
        unit's port budgets, not of the block.
