@@ -407,9 +407,8 @@ and the estimates of the per-peer plan (see Per-peer congestion control,
 Flip-flops), and they add up to 59,580. The count comes from a generic synthesis
 of the whole block in which every unit keeps its own boundary, and
 ``make flops`` prints each unit's share beside the total and fails at 60,000 or
-more. The measured column is from ``make flops``, which gives 59,136 for the
-whole block with per-peer congestion control, so 864 are left under the
-limit. The tracker holds more than the other units, because its
+more. The measured column is from ``make flops``, which gives 59,151 for the
+whole block, so 849 are left under the limit. The tracker holds more than the other units, because its
 per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
@@ -435,7 +434,7 @@ and they are read for all tags at once.
    * - ``tl_req_queue``
      - 1
      - 7,950
-     - 7,891
+     - 7,907
    * - ``tl_flit_pack``
      - 1
      - 4,450
@@ -455,7 +454,7 @@ and they are read for all tags at once.
    * - ``tl_sched``
      - 1
      - 1,720
-     - 1,553
+     - 1,552
    * - ``tl_cc``
      - 1
      - 1,300

@@ -1290,8 +1290,10 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
 
-With everything built, ``make flops`` gives 59,136 in all, 864 under the
-limit, and every unit is within its budget.
+With everything built, ``make flops`` gives 59,151 in all, 849 under the
+limit, and every unit is within its budget. The second refill slot of the
+peer lists added 16 to the request queue, and the scheduler lost the
+register that masked the returned head after its grant.
 
 .. list-table::
    :header-rows: 1
@@ -1307,7 +1309,7 @@ limit, and every unit is within its budget.
      - 10,576
    * - ``tl_req_queue``
      - 7,950
-     - 7,891
+     - 7,907
    * - ``tl_target``
      - 7,800
      - 7,782
@@ -1325,7 +1327,7 @@ limit, and every unit is within its budget.
      - 2,510
    * - ``tl_sched``
      - 1,720
-     - 1,553
+     - 1,552
    * - ``tl_cc``
      - 1,300
      - 1,261
@@ -1337,5 +1339,5 @@ limit, and every unit is within its budget.
      - 40
    * - block
      - 59,580
-     - 59,136
+     - 59,151
 
