@@ -264,9 +264,10 @@ Weaknesses
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving
   R from the tracker's line, the path starts at RREADY. Synthesis of the whole
-  block (``make synth``) leaves 64 ps beyond its margin on the latest path from
-  an input (``pcs_link_up_i``), so the paths from RREADY have more than that.
-* The tracker holds 16,507 flip-flops against its unit budget of 11,000
+  block (``make synth``) leaves 125 ps beyond its margin on the latest path
+  from an input (``s_axi_arlen_i``), so the paths from RREADY have more than
+  that.
+* The tracker holds 16,665 flip-flops against its unit budget of 11,000
   (``make flops``). Its per-tag arrays are 4,096 bits or less each and are
   read for all tags at once, so the RAM wrappers keep them in flip-flops. The
   block as a whole is under 60,000 because the other units are under their

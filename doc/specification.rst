@@ -508,12 +508,14 @@ Worst paths
 ~~~~~~~~~~~
 
 The table gives the worst paths that ``make synth`` reports in
-``synth_estimate.txt`` for the current design (304,540 cells, 55,801
+``synth_estimate.txt`` for the current design (334,967 cells, 57,310
 registers). Synthesis lists four paths of each kind, register to register,
 input to register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will
 buffer as they stand and puts thousands of picoseconds of negative slack on
-paths that the estimate meets, so it cannot give more.
+paths that the estimate meets, so it cannot give more. The four latest paths
+run from a request queue head into the scheduler's stall rule and the
+tracker's fit flags.
 
 .. list-table::
    :header-rows: 1
@@ -522,54 +524,55 @@ paths that the estimate meets, so it cannot give more.
      - End
      - Slack reported
      - Slack to the edge
-   * - ``u_retry.u_tx.tx_next_q[0]``
-     - ``u_retry.u_tx.out_data_q[504]``
-     - 57 ps
-     - 279 ps
-   * - ``u_sched.status_o[10]``
+   * - ``u_req_queue.u_lists.deq_part_q[31]``
+     - ``u_sched.u_defer.stalling_q[3]``
+     - 69 ps
+     - 291 ps
+   * - ``u_req_queue.u_lists.deq_part_q[31]``
      - ``u_sched.u_defer.reached_q[2]``
-     - 58 ps
-     - 280 ps
-   * - ``u_req_queue.u_space.cfg_q[171]``
-     - ``u_req_queue.u_space.grant_charge_q[4]``
-     - 63 ps
-     - 285 ps
-   * - ``u_sched.status_o[10]``
-     - ``u_sched.u_defer.stalling_q[2]``
-     - 64 ps
-     - 286 ps
+     - 75 ps
+     - 297 ps
+   * - ``u_req_queue.u_lists.deq_part_q[31]``
+     - ``u_sched.u_defer.reached_q[3]``
+     - 81 ps
+     - 303 ps
+   * - ``u_req_queue.u_lists.deq_part_q[31]``
+     - ``u_tracker.u_grant.head_fit_q[106]``
+     - 81 ps
+     - 303 ps
+   * - input ``s_axi_arlen_i[16]``
+     - ``g_ingress[2].u_ingress.rsv_count_q[4]``
+     - 125 ps
+     - 347 ps
+   * - input ``s_axi_awlen_i[24]``
+     - ``g_ingress[3].u_ingress.rsv_count_q[9]``
+     - 136 ps
+     - 358 ps
+   * - input ``s_axi_arlen_i[0]``
+     - ``g_ingress[0].u_ingress.rsv_count_q[4]``
+     - 139 ps
+     - 361 ps
    * - input ``pcs_link_up_i``
-     - ``u_retry.u_tx.out_data_q[487]``
-     - 72 ps
-     - 294 ps
-   * - input ``pcs_link_up_i``
-     - ``u_retry.u_tx.crc_q[17]``
-     - 94 ps
-     - 316 ps
-   * - input ``pcs_link_up_i``
-     - ``u_retry.u_tx.out_data_q[482]``
-     - 99 ps
-     - 321 ps
-   * - input ``pcs_link_up_i``
-     - ``u_retry.u_tx.crc_q[16]``
-     - 103 ps
-     - 325 ps
-   * - ``u_tracker.g_port[2].u_port.u_output.read_ptr_q``
-     - output ``s_axi_rlast_o[2]``
-     - 168 ps
-     - 390 ps
-   * - ``g_ingress[0].u_ingress.u_rsp.local_show_q``
+     - ``u_retry.u_tx.crc_q[2]``
+     - 139 ps
+     - 361 ps
+   * - ``u_req_queue.u_defer.u_peer.stage_moving_q``
+     - output ``s_axi_wready_o[0]``
+     - 171 ps
+     - 393 ps
+   * - ``u_tracker.g_port[3].u_port.u_output.read_ptr_q``
+     - output ``s_axi_rlast_o[3]``
+     - 183 ps
+     - 405 ps
+   * - ``u_tracker.g_port[0].u_port.u_output.read_ptr_q``
      - output ``s_axi_rresp_o[0]``
-     - 172 ps
-     - 394 ps
-   * - ``g_ingress[0].u_ingress.u_rsp.local_show_q``
-     - output ``s_axi_rdata_o[487]``
-     - 173 ps
-     - 395 ps
-   * - ``u_tracker.g_port[2].u_port.u_output.read_ptr_q``
-     - output ``s_axi_rid_o[11]``
-     - 174 ps
-     - 396 ps
+     - 210 ps
+     - 432 ps
+   * - ``u_tracker.g_port[1].u_port.u_output.read_ptr_q``
+     - output ``s_axi_rdata_o[517]``
+     - 215 ps
+     - 437 ps
+
 
 The latest register paths are the retry transmitter's sequence arithmetic into
 its output line, and the scheduler's response counts into its stall ages and
