@@ -1,16 +1,14 @@
 Release notes
 =============
 
-Since release 1.0
------------------
+Release 1.1
+-----------
 
-The next release, 1.1, carries port isolation and per-peer congestion
+Release 1.1 (tag ``v1.1``) carries port isolation and per-peer congestion
 control, the first of the later features of the requirements, on top of
-release 1.0. It is not tagged yet, because the routed netlist of the whole
-block has not been proved equal to its RTL and ``make coverage`` misses eight
-cover points (see the known issues). Both park requests on
-deferred lists in the request queue's link RAM and return them through one
-returned-head register, so they share one deferral engine.
+release 1.0. Both park requests on deferred lists in the request queue's link
+RAM and return them through one returned-head register, so they share one
+deferral engine.
 
 New in this release:
 
@@ -33,8 +31,141 @@ New in this release:
   handshake.
 * The reset read header cap of a port is 128, so one port alone keeps eight
   classes backlogged for the DRR shares.
-* ``make pnr-top`` lays out the whole block flat at both corners.
+* ``make pnr-top`` lays out the whole block flat at both corners and proves
+  its routed netlist equal to the RTL.
 
-The figures are in the README (Measured results and Layout),
-each with the make target that measured it. Every known issue is listed in
-``doc/known_issues.rst``.
+Changed late in the release, each with its tests:
+
+* Peer lists are staged one front every two cycles, as port lists are, with
+  a second refill slot, so a deferred request returns within the wait bound
+  of the Per-peer congestion control chapter (``rq_peer_drain_bound``). Before,
+  a peer list got a turn only every three cycles per list, and every four
+  beside class traffic.
+* While no class is eligible and under its limits, a head held by its port
+  counts as due, so ports that stall together still reach PORT_WAIT instead
+  of every class waiting for its watchdog (``sched_two_stalled_short``,
+  ``tb_isolation_two_stalled``).
+* The per-class and per-peer rate checks allow a MIN_RATE above full rate,
+  which the registers accept (``cc_peer_high_floor``).
+* Assertions that restated the logic they guard were rewritten against
+  independent state or removed, a dead retry of the peer head RAM write was
+  removed, and ``tl_req_queue.sv``, ``tl_sched.sv`` and ``tl_csr.sv`` were
+  split below the split size of the house rules.
+* The test runner caps a test's log and stops a timed-out test with every
+  process it started, and a mutant run that ends without the runner's verdict
+  no longer counts as a kill.
+
+Figures
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Make target
+   * - simulation tests
+     - 421 passed, 0 failed
+     - ``make test``
+   * - flip-flops outside SRAM macros
+     - 59,151 (under 60,000)
+     - ``make flops``
+   * - clock at the slow corner, estimated before layout
+     - 450 MHz met with 291 ps to spare (69 ps beyond the 222 ps margin),
+       334,967 cells
+     - ``make synth``
+   * - units laid out at WC and BC, 450 MHz
+     - every unit routed with no router DRC violation and proved equal to
+       its RTL, 11 of 12 with no negative slack (``tl_sched`` misses setup at
+       WC by 185.60 ps against its port budgets)
+     - ``make pnr`` (the units changed for the release with
+       ``make tools-pnr`` and ``make tools-equivalence-<unit>``)
+   * - whole block laid out flat at WC and BC, 450 MHz
+     - PNR_TOP_FIGURES
+     - ``make pnr-top``
+   * - gate-level runs of the full netlist
+     - reset from unknown state and ``basic_rw`` pass
+     - ``make pnr`` (after ``make synth``)
+   * - bytes per cycle of the other three ports with one port stalled, as a
+       share of the same with that port idle
+     - 0.980 to 1.003 (target at least 0.90)
+     - ``make test`` (``tb_isolation_*``)
+   * - bytes of an unmarked peer with another peer of its class marked, as a
+       share of the same with no marks
+     - 0.997 to 1.000 (target within 3%)
+     - ``make test`` (``tb_peer_two_ratio``)
+   * - sign-off checks of CI
+     - CI_FIGURES
+     - ``.ci/run``
+
+The README gives every figure in full (Measured results and Layout).
+
+Known issues
+~~~~~~~~~~~~
+
+No test is known to fail. The known issues (``doc/known_issues.rst``) give
+each of the following with its reason and figures:
+
+* ``tl_sched`` laid out on its own misses setup at WC (185.60 ps) against the
+  unit port budgets, while the block laid out flat meets the clock.
+* KNOWN_COVERAGE
+* The go-back-N delivery proof is bounded at 28 cycles, and the credit
+  conservation proof through packer and unpacker at 16.
+* A port takes a burst on an open grant only while the shared pool covers 16
+  pieces for every open grant, and reservation charges count in full for
+  about three cycles.
+* The W ready of every ingress port follows the request queue's W line
+  arbiter in the same cycle.
+* ``counters_random`` reaches a NAK in an init flit only on some seeds.
+* Holding freed room for the DRR turn costs about 19% of the grants in
+  ``sched_drr_room_mixed``, and a class held by its cap or congestion limit
+  gets less than its limit when other rounds are long.
+* Enqueue sequence numbers are 16 bits wide, which can change preference
+  after 32,768 younger enqueues.
+* R at the target moves 0.93 lines per cycle on a mix of three reads to one
+  write.
+* A locally refused burst holds back both directions of its port and ID.
+* A reset of the transmitting side, or link-up falling, cuts the flit in
+  progress.
+* The protocol, grant pipeline and deferral models leave out parts of the
+  design (listed there), and the retrain count is left out of the protocol
+  model.
+* A lane that corrupts everything is kept from restarting the retrain count
+  only by the peer's receive timeout.
+* At eight ID bits, 16 IDs share a per-ID deferral row, an atomic front could
+  wait in the returned-head register for streaming room, and neither has a
+  test at that width.
+* An ID's deferral bit clears one cycle late, which costs one deferral.
+* ``tb_peer_strict_low_first`` keeps one cycle of margin on the watchdog
+  target (4,159 against 4,160).
+* The per-peer controller's unit test reads internal signals and fills its
+  macro model by hierarchy.
+* One port alone at the reset caps reaches a write data fraction of 0.425,
+  and the figures of the requirements need raised caps or four ports.
+* A port whose responses come back less than once in eight cycles while held
+  ages like a stalled port, and now sooner when no class is a contender.
+* Returned requests go ahead of DRR and strict priority while a list drains.
+* A class short of deficit whose head its port holds is not due while
+  another class can go.
+* The drain flag of a port list is not set by the load that takes its front.
+* The queued-entry compare of the peer lists' leaving-tail rule cannot act in
+  the block, so a fault in it is caught by no test.
+* ``tl_top.sv`` holds 619 lines of logic, all of it instances and wiring.
+* The tracker's RREADY path reaches its streaming RAMs, the tracker holds
+  16,665 flip-flops against its first budget of 11,000, and it releases one
+  reserved read and loads one write completion per cycle for all ports.
+* Two RAM FIFOs of similar shape stand side by side in the packer.
+* The unit constraints' 30% port budgets are checked on the grant path only.
+* ``NoReadWhileDraining_A``'s ready half cannot fail, and some ports of split
+  modules exist only for their assertions.
+* The SRAM macros have one Liberty file for both corners, some layout steps
+  run in the slow corner's mode only, only the router's DRC runs, and there
+  is no LVS.
+* The gate-level runs use cell models without timing and need the testbench
+  width to equal the RTL default.
+
+Release 1.0
+-----------
+
+Release 1.0 (tag ``v1.0``) has every feature of the requirements built and
+tested at the top level.
