@@ -597,9 +597,14 @@ time works. Two plusargs change the link setup:
      - DRR at the reset caps. Ports 1 to 3 keep 48 reads of 256 bytes in
        every class outstanding, so the shared buffer is full with port 0 at
        its cap, and port 0 holds R low while it reads in every class. No
-       class may send nothing for more than PORT_WAIT plus 128 cycles, one
-       class must wait at least PORT_WAIT (the held head), DEFERRALS must
-       rise and WD_EXPIRIES must not. Then the same with writes and B held,
+       class may send nothing for more than PORT_WAIT plus 128 cycles, and
+       one class (the held head's) must send nothing for at least PORT_WAIT
+       less 52 cycles. The 52 cycles are the most that the class's last
+       write before the hold can queue between grant and wire: nine writes
+       of 17 slots in the tracker's message FIFO and the packer's queues and
+       24 slots in the slot buffer and beat queue, 13 flits in all. Port 0's
+       list must not turn busy before PORT_WAIT, DEFERRALS must rise and
+       WD_EXPIRIES must not. Then the same with writes and B held,
        where the four ports use all 128 write tags
    * - ``review_bursty_r``
      - port 0 reads 256 bytes of class 3 with R low for 1,000 cycles and

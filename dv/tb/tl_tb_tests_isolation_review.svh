@@ -16,6 +16,12 @@ localparam int unsigned ReviewDrainLimit = 20000;
 // the packer's queue.
 localparam int unsigned ReviewHeadMargin = 128;
 
+// A held class's wire gap can fall short of PORT_WAIT by the queueing of its
+// last write before the hold, which is at most nine 17-slot writes in the
+// tracker's message FIFO and the packer's queues plus 24 slots in the slot
+// buffer and beat queue, 13 flits or 52 cycles.
+localparam int unsigned ReviewWireSpread = 52;
+
 // APB polling and the request queue's pipeline from AR to the class head
 localparam int unsigned ReviewPollMargin = 64;
 
@@ -238,7 +244,8 @@ endtask
 // every write tag) is full whenever port 0 is at its own cap as well. Port
 // 0's held head lacks both, and must still be deferred PORT_WAIT after it
 // reaches its class head. Its class sends nothing on the wire meanwhile,
-// so the longest gap of any class is that wait.
+// so the longest gap of any class is that wait, give or take the queueing
+// between grant and wire.
 task automatic review_held_phase(txn_kind_e kind, string name);
   class_count_t deferrals_start;
   class_count_t deferrals_end;
@@ -274,8 +281,8 @@ task automatic review_held_phase(txn_kind_e kind, string name);
              counter_delta(deferrals_end[cls], deferrals_start[cls]),
              counter_delta(expiries_end[cls], expiries_start[cls]));
   $display("MEASURE %s list busy after %0d cycles, longest class gap %0d (class %0d), bound %0d to %0d",
-           name, busy_at == 0 ? 0 : busy_at - started, longest, longest_class, IsoPortWait,
-           IsoPortWait + ReviewHeadMargin);
+           name, busy_at == 0 ? 0 : busy_at - started, longest, longest_class,
+           IsoPortWait - ReviewWireSpread, IsoPortWait + ReviewHeadMargin);
 
   if (busy_at == 0)
     tb_error($sformatf("%s: port 0's list not busy within %0d cycles with %s held", name, ReviewListLimit,
@@ -287,9 +294,9 @@ task automatic review_held_phase(txn_kind_e kind, string name);
   if (longest > IsoPortWait + ReviewHeadMargin)
     tb_error($sformatf("%s: class %0d sent nothing for %0d cycles, a held head must go after %0d",
                        name, longest_class, longest, IsoPortWait + ReviewHeadMargin));
-  if (longest < IsoPortWait)
-    tb_error($sformatf("%s: no class waited PORT_WAIT (longest gap %0d), so a head was deferred early",
-                       name, longest));
+  if (longest < IsoPortWait - ReviewWireSpread)
+    tb_error($sformatf("%s: no class waited PORT_WAIT (longest gap %0d, at least %0d), so a head was deferred early",
+                       name, longest, IsoPortWait - ReviewWireSpread));
   for (int cls = 0; cls < NumClasses; cls++)
     if (counter_delta(expiries_end[cls], expiries_start[cls]) != 0)
       tb_error($sformatf("%s: WD_EXPIRIES[%0d] rose by %0d", name, cls,
