@@ -44,7 +44,10 @@ foreach inst [$block getInsts] {
   if { [lsearch -exact $unit_order $unit] < 0 } {
     lappend unit_order $unit
   }
-  dict lappend units $unit [list [$inst getName] $inst]
+  # The request queue's store and free lists sit in submodules of their own, which are left out of
+  # the sort name, so that its macros keep the order in which the block met the clock.
+  set sort_name [regsub -all {\.u_(store|free)\.} [$inst getName] {.}]
+  dict lappend units $unit [list $sort_name $inst]
   incr macro_count
 }
 
