@@ -440,7 +440,8 @@ task automatic test_drr_shares_one_port();
   sched_measure(100000, window);
   sched_check_window("drr_one_port", model, window);
   if (error_count == errors)
-    cover_hit($test$plusargs("ONE_PORT_HEADERS") ? "drr_shares_one_port_headers" : "drr_shares_one_port");
+    cover_hit($test$plusargs("ONE_PORT_HEADERS") ? string'("drr_shares_one_port_headers") :
+              string'("drr_shares_one_port"));
   sched_stop();
 endtask
 

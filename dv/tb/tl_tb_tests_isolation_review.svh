@@ -550,7 +550,7 @@ task automatic test_review_strict_busy_port();
   wait_drain();
   sched_check_totals();
   busy_expect_no_deferral("at the end");
-  if (error_count == errors) cover_hit(drr ? "review_strict_busy_port_drr" : "review_strict_busy_port_strict");
+  if (error_count == errors) cover_hit(drr ? string'("review_strict_busy_port_drr") : string'("review_strict_busy_port_strict"));
 endtask
 
 // ---------------------------------------------------------------------
