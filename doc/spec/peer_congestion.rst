@@ -944,6 +944,22 @@ top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
        one peer list (tail forwarding), a move meeting a deferral, and a load
        and a move of a list's only entry in the pop cycle and in the append
        cycle of a deferral to that list, with the ownership assertion on
+   * - ``rq_peer_drain_bound``
+     - 1, 2, 3, 4 and 8 peer lists (and port lists with per-peer mode off) of
+       4 and 16 requests, limits lifted at once, quiet and beside class
+       traffic. Every request returns within max(6, 2k) times its position
+       plus 64 cycles
+   * - ``rq_peer_link_reuse``
+     - three or fewer free headers for most of 30,000 cycles with peer lists
+       loading back to back. No link word of a pending refill's entry is
+       written before the refill reads it (``LinkKept_A`` in the bench)
+   * - ``rq_peer_drop_pick``
+     - a staged front dropped for its peer in a cycle in which another list
+       is picked, 24 times per seed. Every dropped front returns later
+   * - ``rq_peer_queued_append``
+     - deferrals to a list whose front waits in the queued refill slot, in
+       the pop and the append cycle. Refills are queued and no append meets
+       one (``NoAppendWhileQueued_A``)
    * - ``rq_ids_clear``
      - a returned grant of a row's youngest request with a deferral of the
        same row in r - 1, r, r + 1 and r + 2, two IDs of one folded row at
