@@ -156,10 +156,6 @@ module tl_csr
   // Identity table: class c for QoS c and c + 8
   localparam data_t ResetNibbleIndex = 32'h7654_3210;
 
-  function automatic word_t word_of(logic [ApbAddrWidth-1:0] addr);
-    return word_t'(addr >> 2);
-  endfunction
-
   function automatic word_t rw_word(int unsigned index);
     word_t word;
     if (index >= RwRate && index < RwRate + NumClasses) begin
@@ -278,18 +274,6 @@ module tl_csr
       endcase
     end
     return value & rw_mask(index);
-  endfunction
-
-  function automatic data_t apply_strobes(data_t old_value, data_t new_value,
-                                          logic [ApbStrbWidth-1:0] strobes);
-    data_t value;
-    value = old_value;
-    for (int unsigned i = 0; i < ApbStrbWidth; i++) begin
-      if (strobes[i]) begin
-        value[8*i+:8] = new_value[8*i+:8];
-      end
-    end
-    return value;
   endfunction
 
   // ---------------------------------------------------------------------

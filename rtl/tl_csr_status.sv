@@ -98,10 +98,6 @@ module tl_csr_status
   localparam int unsigned IntrNodeError = 4;
   localparam int unsigned IntrPoison = 5;
 
-  function automatic word_t word_of(logic [ApbAddrWidth-1:0] addr);
-    return word_t'(addr >> 2);
-  endfunction
-
   function automatic word_t counter_word(int unsigned index);
     word_t word;
     if (index >= CntDeferrals) begin
@@ -122,18 +118,6 @@ module tl_csr_status
       word = word_of(AddrLinkCounters) + word_t'(index);
     end
     return word;
-  endfunction
-
-  function automatic data_t apply_strobes(data_t old_value, data_t new_value,
-                                          logic [ApbStrbWidth-1:0] strobes);
-    data_t value;
-    value = old_value;
-    for (int unsigned i = 0; i < ApbStrbWidth; i++) begin
-      if (strobes[i]) begin
-        value[8*i+:8] = new_value[8*i+:8];
-      end
-    end
-    return value;
   endfunction
 
   // ---------------------------------------------------------------------

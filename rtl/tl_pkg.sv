@@ -107,6 +107,25 @@ package tl_pkg;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned ApbStrbWidth = ApbDataWidth / 8;
 
+  // Register word of an address
+  function automatic logic [ApbAddrWidth-3:0] word_of(logic [ApbAddrWidth-1:0] addr);
+    return (ApbAddrWidth - 2)'(addr >> 2);
+  endfunction
+
+  // Register write merged by its byte strobes
+  function automatic logic [ApbDataWidth-1:0] apply_strobes(logic [ApbDataWidth-1:0] old_value,
+                                                            logic [ApbDataWidth-1:0] new_value,
+                                                            logic [ApbStrbWidth-1:0] strobes);
+    logic [ApbDataWidth-1:0] value;
+    value = old_value;
+    for (int unsigned i = 0; i < ApbStrbWidth; i++) begin
+      if (strobes[i]) begin
+        value[8*i+:8] = new_value[8*i+:8];
+      end
+    end
+    return value;
+  endfunction
+
   typedef logic [PortWidth-1:0] port_t;
   typedef logic [ClassWidth-1:0] class_t;
   typedef logic [GroupWidth-1:0] group_t;
