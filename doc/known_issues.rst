@@ -25,11 +25,11 @@ Missed targets and unmeasured figures
        Eleven of the twelve units have no negative slack at either corner,
        and ``tl_sched`` misses setup at WC (next row). Every routed netlist
        is proved equal to its RTL. Some units keep less setup slack at WC
-       than the 222 ps that synthesis aims for: ``tl_req_queue`` 94 ps with
-       per-peer congestion control, ``tl_cc`` 190 ps, ``tl_tracker`` 199 ps.
+       than the 222 ps that synthesis aims for: ``tl_req_queue`` 68 ps, ``tl_cc``
+       190 ps, ``tl_tracker`` 199 ps.
        The hold slack at BC is thin in ``tl_retry`` (8 ps), ``tl_target``
        (9 ps), ``tl_flit_unpack`` (13 ps), ``tl_cc`` (14 ps),
-       ``tl_tracker`` (15 ps) and ``tl_req_queue`` (18 ps).
+       ``tl_tracker`` (15 ps) and ``tl_req_queue`` (19 ps).
    * - hold slack of the whole block laid out flat (``make pnr-top``)
      - Met at both corners, but thin at BC on macro inputs: 11.61 ps into the
        receive stage RAM of ``tl_retry`` and 17.54 ps from ``tl_flit_unpack``
@@ -93,7 +93,7 @@ Weaknesses
   shared pool covers 16 pieces for every open grant, and a port that keeps
   one ties up 32. With the reset minimums two or three of the four AW sides
   hold one at a time, and the others take a burst every third cycle. In
-  ``ingress_queue`` (seeds 1 to 8) 1,500 random bursts took 5.4% more cycles
+  ``ingress_queue`` (``make test``, seeds 1 to 8) 1,500 random bursts took 5.4% more cycles
   than with space taken at enqueue, and the top-level throughput figures did
   not move.
 * Reservation charges count in full against the shared pool for about three
@@ -113,10 +113,10 @@ Weaknesses
   because a NAK had rewound to the flit that a running replay was about to
   send. REPLAYS now counts only the replays that show on the link. The seeds
   of that test no longer reach the case, but the retry unit test
-  ``retry_replay_count`` does, 6 to 16 times per seed.
+  ``retry_replay_count`` does, 6 to 16 times per seed (``make test``).
 * Holding freed room for the class whose DRR turn it is keeps the byte shares
   when reads of different sizes are limited by response room, but the held
-  lines are idle while they collect. In ``sched_drr_room_mixed`` (seed 1)
+  lines are idle while they collect. In ``sched_drr_room_mixed`` (``make test``, seed 1)
   this costs about 19% of the granted requests, 9,725 against the 12,069 of
   the design before the hold, in 100,000 cycles.
 * A class held back by its cap or its congestion limit gets less than that
@@ -155,7 +155,7 @@ Weaknesses
   only, never correctness.
 * On a mix of three 256-byte reads to one 256-byte write, with a memory and a
   packer that never stall, R at the target moves 0.93 lines per cycle
-  (``target_rate``, R and W together 1.24). Each write response takes a cycle
+  (``target_rate`` in ``make test``, R and W together 1.24). Each write response takes a cycle
   of its own on the response VC, and no line moves in that cycle.
 * A locally refused burst holds back both directions of its port and ID until
   its response has been delivered, which is stricter than the specification
@@ -187,11 +187,12 @@ Weaknesses
 * At eight ID bits the 16 IDs of one folded row share their per-ID deferral
   state, so an ID can be deferred behind a request of another ID of its row
   and wait for that request's peer. At four ID bits every ID has its own row.
+  That width has no test.
 * An ID's deferral bit clears one cycle after its last deferred request is
   granted from the returned-head register, so a head of that ID can be
   deferred once more in that cycle with nothing ahead of it. That costs one
   deferral and keeps the order.
-* In ``tb_peer_strict_low_first`` the longest wait of a class, counted from
+* In ``tb_peer_strict_low_first`` (``make test``) the longest wait of a class, counted from
   the acceptance of its first read at the ingress, is 4,159 cycles against
   the target of 4,160. The 64 cycles of the target hold about 20 cycles from
   acceptance to the class list and 42 from grant to the wire, so the margin
@@ -202,8 +203,8 @@ Weaknesses
 * The reset caps protect four busy ports, so one port alone at the reset caps
   keeps 32 writes of 256 bytes and 80 reads of 64 bytes in flight and reaches
   22.9 bytes per cycle of writes (write data fraction 0.425) and 12.4 of
-  256-byte reads, against 45.7 and 45.5 with the caps raised to the pool sizes
-  (``tb_single_port_figures``). The write data fraction of the requirements is
+  256-byte reads, against 45.7 and 45.2 with the caps raised to the pool sizes
+  (``tb_single_port_figures`` in ``make test``). The write data fraction of the requirements is
   met with four ports (``tb_write_fraction``) or with raised caps. A port that
   carries more than about a quarter of the write bytes is held at its write
   tag cap, so the share tests whose traffic puts two classes' writes on one
@@ -254,10 +255,10 @@ Weaknesses
   removes it is caught by no test.
 * The drain flag of a port list is not set by the load that takes its front,
   so new heads of the port can be deferred onto a list that is already
-  draining. The deferral model shows the list busy up to 14 cycles for three
-  requests against 12 with the flag set at the load.
+  draining. The deferral model (``make model``) shows the list busy up to 14
+  cycles for three requests against 12 with the flag set at the load.
 * Counted without blank and comment lines, every RTL file is within about
-  600 lines of logic, the split size of the house rules. ``tl_top.sv`` has
+  600 lines of logic, the split size of the requirements (RTL style). ``tl_top.sv`` has
   619, all of it the instances and wiring of the units, and
   ``tl_req_queue_space.sv`` 593.
 * The room check of each tracker port counts the line handed out in the same

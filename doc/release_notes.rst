@@ -38,19 +38,20 @@ Changed late in the release, each with its tests:
 
 * Peer lists are staged one front every two cycles, as port lists are, with
   a second refill slot, so a deferred request returns within the wait bound
-  of the Per-peer congestion control chapter (``rq_peer_drain_bound``). Before,
+  of the specification (Per-peer congestion control, Wait bound), which
+  ``rq_peer_drain_bound`` checks in ``make test``. Before,
   a peer list got a turn only every three cycles per list, and every four
   beside class traffic.
 * While no class is eligible and under its limits, a head held by its port
   counts as due, so ports that stall together still reach PORT_WAIT instead
-  of every class waiting for its watchdog (``sched_two_stalled_short``,
-  ``tb_isolation_two_stalled``).
+  of every class waiting for its watchdog (``sched_two_stalled_short`` and
+  ``tb_isolation_two_stalled`` in ``make test``).
 * The per-class and per-peer rate checks allow a MIN_RATE above full rate,
-  which the registers accept (``cc_peer_high_floor``).
+  which the registers accept (``cc_peer_high_floor`` in ``make test``).
 * Assertions that restated the logic they guard were rewritten against
   independent state or removed, a dead retry of the peer head RAM write was
   removed, and ``tl_req_queue.sv``, ``tl_sched.sv`` and ``tl_csr.sv`` were
-  split below the split size of the house rules.
+  split below the split size of the requirements (about 600 lines of logic).
 * The test runner caps a test's log and stops a timed-out test with every
   process it started, and a mutant run that ends without the runner's verdict
   no longer counts as a kill.
@@ -107,7 +108,10 @@ No test is known to fail. The known issues (``doc/known_issues.rst``) give
 each of the following with its reason and figures:
 
 * ``tl_sched`` laid out on its own misses setup at WC (185.60 ps) against the
-  unit port budgets, while the block laid out flat meets the clock.
+  unit port budgets.
+* Some units keep less than the 222 ps setup margin of synthesis at WC, and
+  hold at BC is 8 to 19 ps in six units and thin on macro inputs in the
+  whole block.
 * KNOWN_COVERAGE
 * The go-back-N delivery proof is bounded at 28 cycles, and the credit
   conservation proof through packer and unpacker at 16.
