@@ -31,9 +31,13 @@ Missed targets and unmeasured figures
        (9 ps), ``tl_flit_unpack`` (13 ps), ``tl_cc`` (14 ps),
        ``tl_tracker`` (15 ps) and ``tl_req_queue`` (19 ps).
    * - hold slack of the whole block laid out flat (``make pnr-top``)
-     - Met at both corners, but thin at BC on macro inputs: 11.61 ps into the
-       receive stage RAM of ``tl_retry`` and 17.54 ps from ``tl_flit_unpack``
-       into the target's header FIFO. Setup at WC keeps 172.24 ps.
+     - Met at both corners, but thin at BC on macro inputs: 11.66 ps into the
+       request line ring of ``tl_flit_unpack``, 18.53 ps from
+       ``tl_flit_pack`` into the replay RAM of ``tl_retry`` and 18.84 ps
+       from ``tl_flit_unpack`` into the target's header FIFO. Setup at WC
+       keeps 162.68 ps. The block meets setup only with the request queue's
+       macros in the order of the floorplan script, and missed by 67.79 ps
+       at WC with the order that its submodule names gave.
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
      - Missed. Best figure -11.12 ps at WC before port isolation. Port

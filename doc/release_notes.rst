@@ -82,7 +82,9 @@ Figures
      - ``make pnr`` (the units changed for the release with
        ``make tools-pnr`` and ``make tools-equivalence-<unit>``)
    * - whole block laid out flat at WC and BC, 450 MHz
-     - PNR_TOP_FIGURES
+     - every net routed, no router DRC violation, worst setup slack
+       162.68 ps (WC), worst hold slack 11.66 ps (BC), 390,541 cells, routed
+       netlist proved equal to the RTL
      - ``make pnr-top``
    * - gate-level runs of the full netlist
      - reset from unknown state and ``basic_rw`` pass
