@@ -423,9 +423,20 @@ module tb_sched;
     return flags;
   endfunction
 
+  // Build every packed input in a local copy and write it whole. In the Verilator build,
+  // nonblocking writes to single elements in a loop of this timed task kept only the last one.
   task automatic drive_inputs();
     int unsigned read_before;
     int unsigned write_before;
+    rq_head_t [NumClasses-1:0][NumDirs-1:0] new_head;
+    rq_head_t [NumClasses-1:0][NumDirs-1:0] new_head_next;
+    head_flags_t [NumClasses-1:0][NumDirs-1:0] new_flags;
+    head_flags_t [NumClasses-1:0][NumDirs-1:0] new_next_flags;
+    head_fit_t [NumClasses-1:0][NumDirs-1:0] new_fit;
+    head_status_t [NumClasses-1:0][NumDirs-1:0] new_status;
+    logic [NumPortLists-1:0] new_busy;
+    logic [NumPortLists-1:0] new_drain;
+    logic [NumPortLists-1:0] new_take;
     read_before = free_read_tags + (last_valid && last_taken.read_tag);
     write_before = free_write_tags + (last_valid && !last_taken.read_tag);
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -437,20 +448,26 @@ module tb_sched;
         // The queue pops the list of the previous grant or deferral a cycle late
         model_flags[cls][dir] = flags_of(entry, dir);
         if (last_pop && last_cls == cls && last_dir == dir) begin
-          head[cls][dir] <= last_head;
-          head_next[cls][dir] <= entry;
-          head_flags[cls][dir] <= last_flags;
-          head_next_flags[cls][dir] <= model_flags[cls][dir];
+          new_head[cls][dir] = last_head;
+          new_head_next[cls][dir] = entry;
+          new_flags[cls][dir] = last_flags;
+          new_next_flags[cls][dir] = model_flags[cls][dir];
         end else begin
-          head[cls][dir] <= entry;
-          head_next[cls][dir] <= next;
-          head_flags[cls][dir] <= model_flags[cls][dir];
-          head_next_flags[cls][dir] <= flags_of(next, dir);
+          new_head[cls][dir] = entry;
+          new_head_next[cls][dir] = next;
+          new_flags[cls][dir] = model_flags[cls][dir];
+          new_next_flags[cls][dir] = flags_of(next, dir);
         end
-        head_fit[cls][dir] <= fit_flags(entry, dir);
-        status[cls][dir] <= exact_status(entry, dir, 1);
+        new_fit[cls][dir] = fit_flags(entry, dir);
+        new_status[cls][dir] = exact_status(entry, dir, 1);
       end
     end
+    head <= new_head;
+    head_next <= new_head_next;
+    head_flags <= new_flags;
+    head_next_flags <= new_next_flags;
+    head_fit <= new_fit;
+    status <= new_status;
     tags_free <= '{
         read_one: read_before >= 1,
         read_two: read_before >= 2,
@@ -465,9 +482,11 @@ module tb_sched;
       bit busy;
       busy = port_lists[list].size() != 0 ||
           (ret_valid && list_of(ret_entry.entry.head, ret_entry.dir) == list);
-      port_busy[list] <= busy;
-      port_drain[list] <= busy && (port_lists[list].size() == 0 || front_ready(list));
+      new_busy[list] = busy;
+      new_drain[list] = busy && (port_lists[list].size() == 0 || front_ready(list));
     end
+    port_busy <= new_busy;
+    port_drain <= new_drain;
     if (ret_valid) begin
       ret_head <= '{head: ret_entry.entry.head, cls: class_t'(ret_entry.cls), dir: dir_e'(ret_entry.dir)};
       ret_fit <= fit_flags(ret_entry.entry.head, ret_entry.dir);
@@ -475,7 +494,8 @@ module tb_sched;
       ret_head <= '0;
       ret_fit <= '0;
     end
-    for (int list = 0; list < NumPortLists; list++) port_take[list] <= take_now[list];
+    for (int list = 0; list < NumPortLists; list++) new_take[list] = take_now[list];
+    port_take <= new_take;
     defer_ok <= $urandom_range(99, 0) < defer_ok_percent;
     refill_req <= $urandom_range(99, 0) < refill_percent;
   endtask
