@@ -64,19 +64,6 @@ Missed targets and unmeasured figures
        bits off the path; it was not tried. The whole block, laid out flat, meets the
        clock at both corners (``make pnr-top``), so the miss is that of the
        unit's port budgets, not of the block.
-   * - every cover point of the test plan hit (``make coverage``)
-     - 126 of 134, with lines at 99.9% and branches at 99.5%. The coverage
-       build runs the tests in Verilator, and there ``tb_isolation_two_stalled``
-       (the stalled ports' lists are not seen busy), ``tb_review_held_at_shared_full``
-       (port 0's list is not busy within 4,096 cycles with R held),
-       ``tb_peer_one_congested`` (a rate read back 2 below the model's at the
-       floor) and ``tb_peer_link_events`` (a backlogged peer below the model's
-       fill at x2) fail, and ``tb_peer_two_ratio`` passes without reaching
-       its one-port cover points. All of them pass in ``make test``. The unit
-       test ``rq_peer_lists`` also fails there on a head flag one cycle off
-       (seeds 1 and 3). Whether these come from a race in the testbench, a
-       difference of the two simulators or the design has not been found, so
-       ``make coverage`` is listed in ``.ci/known_target_failures``.
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose

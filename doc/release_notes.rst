@@ -55,6 +55,12 @@ Changed late in the release, each with its tests:
 * The test runner caps a test's log and stops a timed-out test with every
   process it started, and a mutant run that ends without the runner's verdict
   no longer counts as a kill.
+* Every test also passes in the Verilator build of ``make coverage``. The
+  request queue's peer bench and the scheduler bench drove the design in ways
+  that only the simulator forgave (an input written at the clock edge, and
+  packed inputs written element by element from a timed task), two cover
+  names were padded, the per-peer model took marks too early, and one test's
+  traffic let the far target mark a peer it meant to keep free.
 
 Figures
 ~~~~~~~
@@ -114,7 +120,6 @@ each of the following with its reason and figures:
 * Some units keep less than the 222 ps setup margin of synthesis at WC, and
   hold at BC is 8 to 19 ps in six units and thin on macro inputs in the
   whole block.
-* KNOWN_COVERAGE
 * The go-back-N delivery proof is bounded at 28 cycles, and the credit
   conservation proof through packer and unpacker at 16.
 * A port takes a burst on an open grant only while the shared pool covers 16
