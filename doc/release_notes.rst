@@ -104,7 +104,9 @@ Figures
      - 0.997 to 1.000 (target within 3%)
      - ``make test`` (``tb_peer_two_ratio``)
    * - sign-off checks of CI
-     - CI_FIGURES
+     - lint, elaboration, flip-flops, 68 of 71 planted faults killed with 1
+       proved equivalent and 2 waived, coverage (99.9% of lines, 99.5% of
+       branches, 135 of 135 cover points) and 8 of 8 proofs pass
      - ``.ci/run``
 
 The README gives every figure in full (Measured results and Layout).

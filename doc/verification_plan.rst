@@ -1224,8 +1224,7 @@ Outcomes
 ~~~~~~~~
 
 The table holds 71 rows, 36 in control logic and 35 in datapath logic, over
-all twelve units. ``make mutants`` gives the following for all of them, with
-M72 to M76 from their own run given below:
+all twelve units. ``make mutants`` gives the following for all of them:
 
 .. list-table::
    :header-rows: 1
