@@ -2158,15 +2158,7 @@ module tb_sched;
     for (int cls = 0; cls < 7; cls++) traffic_on[cls] = 1;
     clear_counts();
     measuring = 1;
-    age_max = '{0, 0};
-    repeat (defer_cfg.port_wait + 100) begin
-      run_cycles(1);
-      for (int port = 0; port < 2; port++) begin
-        if (u_sched.u_defer.age_q[2*port+DirRead] > age_max[port]) begin
-          age_max[port] = u_sched.u_defer.age_q[2*port+DirRead];
-        end
-      end
-    end
+    run_read_ages(defer_cfg.port_wait + 100, age_max);
     measuring = 0;
     report_deferrals("two stalled, short");
     $display("AGE ports 0 and 1 reached %0d and %0d, %0d and %0d deferred at PORT_WAIT, %0d round ends",
@@ -2182,14 +2174,10 @@ module tb_sched;
     end
   endtask
 
-  task automatic test_two_stalled_contender();
-    int unsigned age_max[2];
-    fill_two_ports();
-    for (int cls = 0; cls < NumClasses; cls++) traffic_on[cls] = 1;
-    clear_counts();
-    measuring = 1;
+  // Highest read stall age of ports 0 and 1 over the given cycles
+  task automatic run_read_ages(longint unsigned count, output int unsigned age_max[2]);
     age_max = '{0, 0};
-    repeat (2 * defer_cfg.port_wait) begin
+    repeat (count) begin
       run_cycles(1);
       for (int port = 0; port < 2; port++) begin
         if (u_sched.u_defer.age_q[2*port+DirRead] > age_max[port]) begin
@@ -2197,6 +2185,15 @@ module tb_sched;
         end
       end
     end
+  endtask
+
+  task automatic test_two_stalled_contender();
+    int unsigned age_max[2];
+    fill_two_ports();
+    for (int cls = 0; cls < NumClasses; cls++) traffic_on[cls] = 1;
+    clear_counts();
+    measuring = 1;
+    run_read_ages(2 * defer_cfg.port_wait, age_max);
     measuring = 0;
     report_deferrals("two stalled, class 7 granted");
     $display("AGE ports 0 and 1 reached %0d and %0d, class 7 granted %0d times, %0d round ends",
