@@ -665,13 +665,23 @@ package tl_tb_pkg;
   function automatic void check_rbeat(int inst, int port, int id, line_t data, axi_resp_e resp,
                                       bit last);
     tl_txn txn;
+    tl_txn atomic = null;
+    tl_txn read = null;
     int beat;
-    if (read_queue[inst][port][id].size() != 0) begin
-      txn = read_queue[inst][port][id][0];
-    end else if (write_queue[inst][port][id].size() != 0 &&
-                 write_queue[inst][port][id][0].kind == KindAtomic &&
-                 write_queue[inst][port][id][0].exp_rdata && !write_queue[inst][port][id][0].r_seen) begin
-      txn = write_queue[inst][port][id][0];
+    if (write_queue[inst][port][id].size() != 0 && write_queue[inst][port][id][0].kind == KindAtomic &&
+        write_queue[inst][port][id][0].exp_rdata && !write_queue[inst][port][id][0].r_seen)
+      atomic = write_queue[inst][port][id][0];
+    if (read_queue[inst][port][id].size() != 0) read = read_queue[inst][port][id][0];
+
+    // R beats of one ID follow acceptance order, so an atomic accepted
+    // before the oldest read of its ID owns the next beat
+    if (atomic != null && atomic.accept_cycle != 0 &&
+        (read == null || read.accept_cycle == 0 || atomic.accept_cycle < read.accept_cycle)) begin
+      txn = atomic;
+    end else if (read != null) begin
+      txn = read;
+    end else if (atomic != null) begin
+      txn = atomic;
     end else begin
       tb_error($sformatf("inst %0d port %0d: R beat for id %0d with nothing outstanding", inst, port, id));
       return;
