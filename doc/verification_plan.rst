@@ -35,7 +35,8 @@ Testbench
        the four atomic transactions, errors on B alone, B responses held on
        request
    * - ``dv/tb/tl_apb_bfm.sv``
-     - APB4 read, write with strobes, expected error
+     - APB4 read, write with strobes, expected error, a write and a read back
+       to back
    * - ``dv/tb/tl_lane_model.sv``, ``dv/tb/tl_lane_pipe.sv``
      - delay, pacing by width, bit errors, dropped flits, burst corruption,
        corruption of the next flits of one kind (data, control or init),
@@ -70,6 +71,10 @@ Testbench
    * - ``dv/tb/tl_tb_tests_isolation_atomic.svh``
      - port isolation with an atomic at the front of a port list, returned
        next to a read of its port
+   * - ``dv/tb/tl_tb_tests_faults.svh``
+     - atomic and read order on one ID, AtomicCompare at the AXI5 master,
+       LOCAL_ERRORS for refused bursts on AW and AR, CC_PEER_RATE after an
+       index change
    * - ``dv/tb/tl_lane_switch.sv``
      - the switch stage in each direction of the lanes, ahead of the error
        injection: sets ``ce`` on requests to chosen peers, can send every
@@ -118,7 +123,8 @@ follow the interface specification:
   operation in memory, for every operation and both endiannesses.
 
 A response must belong to the oldest outstanding request of its port, ID and
-direction, so a response out of per-ID order, a second response, or a
+direction, and the R beat of an atomic takes its place among the reads of its
+ID in acceptance order, so a response out of per-ID order, a second response, or a
 response with nothing outstanding is an error. At the end of a test every
 request must have had exactly one response and every byte that the model
 knows must match the memory model.
@@ -281,6 +287,11 @@ time works. Two plusargs change the link setup:
        bytes, WRAP of a bad length or address, and malformed atomics (two
        beats, wrong burst, undefined ``AWATOP``, unaligned), between good
        requests of the same ID, so the per-ID order of local errors is checked
+   * - ``local_errors_same_cycle``
+     - a FIXED write and a FIXED read of four beats, both refused, accepted
+       in the same cycle on each port and 1 to 7 cycles apart on port 0.
+       LOCAL_ERRORS of the port must rise by 2 each time and the other ports'
+       counts must not move
    * - ``csr_access``
      - register reset values, a write with half of its strobes, PSLVERR for an
        unmapped address and a write to a read-only register, then traffic
@@ -300,6 +311,19 @@ time works. Two plusargs change the link setup:
        that match and that do not
    * - ``atomic_race`` (two seeds)
      - AtomicCompare racing a write to the same bytes from another port
+   * - ``atomic_read_order`` (two seeds)
+     - an AtomicLoad held behind a write of its ID whose B the far memory
+       holds, then a read of that ID, once with the atomic performed and once
+       refused as misaligned. The R beats of the ID must come back atomic
+       first with its code and data, and the read may reach the far memory
+       only after the atomic's B and R have been delivered
+   * - ``atomic_compare_upper``
+     - AtomicCompare of 2 to 32 bytes at the upper and the lower half of its
+       window, matching and not. At the far AXI5 master AWBURST must be WRAP
+       for the upper half and INCR otherwise, AWADDR, AWSIZE and AWLEN as
+       issued and WSTRB exactly the window. The addressed half must hold the
+       swap value after a match and be unchanged otherwise, and R must carry
+       its original value
    * - ``memory_errors``
      - SLVERR and DECERR from memory for whole bursts, one piece of a burst,
        narrow reads and atomics
@@ -681,6 +705,12 @@ time works. Two plusargs change the link setup:
        cycles for a response. DEFERRALS of class 5 must rise by exactly 1.
        Note that the other 15 IDs hold at most 60 streaming lines, so at
        this ID width the returned atomic always finds its streaming line
+   * - ``peer_rate_index`` (two seeds)
+     - per-peer mode with peer 9 marked down to a MIN_RATE of 256 and STEP 0,
+       then CC_PEER_INDEX written 24 times between peers 9 and 20 at random
+       points of the sweep, each write followed at once by a read of
+       CC_PEER_RATE. Every read with VALID set must show the indexed peer's
+       rate, and VALID must be set within 67 cycles plus the register reads
 
 Per-peer congestion control
 ---------------------------
@@ -855,8 +885,9 @@ so and names where it is checked instead.
      - ``node_map``, ``intr_sources``, ``counters_random``
    * - aperture
      - ``aperture``
-   * - local errors, in per-ID order
-     - ``local_errors``, ``random_errors``, ``counters_random``
+   * - local errors, in per-ID order, and counted per port
+     - ``local_errors``, ``random_errors``, ``counters_random``,
+       ``local_errors_same_cycle``
    * - AxPROT carried to the peer's memory
      - ``prot``
    * - request queue of 512 headers
@@ -901,7 +932,8 @@ so and names where it is checked instead.
    * - 128 writes in flight, 64 transactions on the memory master
      - ``writes_in_flight``
    * - exactly one response per request, in per-ID order
-     - the reference model, in every test
+     - the reference model, in every test, and ``atomic_read_order`` for an
+       atomic and a younger read of its ID
    * - the oldest read of an ID streams, others wait for shared response room
      - ``blocked_read``, ``rready_low``, ``copy_engine``
    * - PORT_CAP, each port's share of the response buffer, and its floor of
@@ -921,8 +953,9 @@ so and names where it is checked instead.
        isolated errors far apart
      - ``intr_sources``, ``burst_corruption``, ``retrain_count``,
        ``retrain_spacing``
-   * - the four atomics on the AXI5 master
-     - ``atomics``, ``atomic_race``, ``random``
+   * - the four atomics on the AXI5 master, AtomicCompare as WRAP at the
+       upper half of its window
+     - ``atomics``, ``atomic_race``, ``random``, ``atomic_compare_upper``
    * - poison on SLVERR and DECERR
      - ``memory_errors``, ``atomic_b_errors``, ``counters_random``
    * - APB4 register port, strobes and PSLVERR
