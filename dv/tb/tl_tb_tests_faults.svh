@@ -319,7 +319,8 @@ task automatic test_local_errors_same_cycle();
   for (int port = 0; port < NumPorts; port++) begin
     bit placed = 0;
     for (int attempt = 0; attempt < LocalTries && !placed; attempt++) begin
-      local_pair(port, 0, round++, seen_gap);
+      local_pair(port, 0, round, seen_gap);
+      round++;
       placed = seen_gap == 0;
     end
     if (!placed)
@@ -329,7 +330,8 @@ task automatic test_local_errors_same_cycle();
 
   // One to seven cycles apart on port 0
   for (int gap = 1; gap < LocalGaps; gap++) begin
-    local_pair(0, gap, round++, seen_gap);
+    local_pair(0, gap, round, seen_gap);
+    round++;
     if (seen_gap == 0) tb_error($sformatf("AR presented %0d cycles after AW accepted in the same cycle", gap));
   end
 endtask
