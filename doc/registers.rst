@@ -491,9 +491,9 @@ Per-peer congestion control, gives the rules.
 
 The 64 peer rates are read one at a time, because a register for each would
 take 64 words of the map. Software writes the peer to CC_PEER_INDEX (reset 0)
-and reads CC_PEER_RATE. A write that changes CC_PEER_INDEX clears VALID, and
-the controller copies the rate of the new peer and sets VALID within 67
-cycles, when its sweep passes that peer. A write of the value already held
+and reads CC_PEER_RATE. A write that changes CC_PEER_INDEX clears VALID for
+every later read, and the controller copies the rate of the new peer and sets
+VALID within 67 cycles, when its sweep passes that peer. A write of the value already held
 does not clear VALID. RATE is meaningful only while VALID is set.
 
 TGT_CONG holds the target's marking thresholds. A response is marked when, as

@@ -385,8 +385,10 @@ module tl_cc_peer
     end
   end
 
+  // A read may sample the window in the first cycle of a new index, before the clear above has
+  // taken effect, so VALID is also held low in that cycle
   assign peer_rate_o = peer_rate_q;
-  assign peer_rate_valid_o = peer_rate_valid_q;
+  assign peer_rate_valid_o = peer_rate_valid_q && (cfg_i.peer_index == index_q);
 
   // Assertions
   `TL_ASSERT_INIT(EpochCoversWindow_A, AgeWidth + EpochShift == CycleCountWidth)

@@ -209,7 +209,9 @@ Register window
 Software reads one peer's rate at a time. When the sweep passes the peer in
 CC_PEER_INDEX, s2 copies its new rate into CC_PEER_RATE and sets VALID. A
 write that changes CC_PEER_INDEX clears VALID, and the rate of the new peer
-is there within 67 cycles. The sweep never stops for a register read, so the epochs
+is there within 67 cycles. VALID is also held low in the first cycle that
+shows the new index, before the registered clear, because the next APB
+transfer samples its read data in that cycle. The sweep never stops for a register read, so the epochs
 stay exact.
 
 Modes

@@ -389,8 +389,12 @@ module tb_cc_peer;
         fail($sformatf("peer %0d active %b, model %0d", p, u_cc.u_peer.active_q[p], m_active[p]));
       end
     end
-    if (status.peer_rate_valid !== m_win_valid ||
-        (m_win_valid && status.peer_rate !== rate_t'(m_win_rate))) begin
+    // A read in the first cycle of a new index must not see the old peer's rate as valid
+    if (int'(cfg.peer_index) != m_index && status.peer_rate_valid !== 1'b0) begin
+      fail($sformatf("VALID %b in the cycle the index changed from %0d to %0d",
+                     status.peer_rate_valid, m_index, cfg.peer_index));
+    end else if (int'(cfg.peer_index) == m_index && (status.peer_rate_valid !== m_win_valid ||
+        (m_win_valid && status.peer_rate !== rate_t'(m_win_rate)))) begin
       fail($sformatf("window rate %0d valid %b, model %0d valid %0d", status.peer_rate,
                      status.peer_rate_valid, m_win_rate, m_win_valid));
     end
