@@ -267,7 +267,8 @@ others have been granted (or their blocks returned). Until then the shared
 pool takes nothing, while every class can still fill its own minimum from free
 space.
 
-LOCAL_ERRORS counts the requests each port answered locally.
+LOCAL_ERRORS counts the requests each port answered locally. A refused write
+and a refused read that the port drops in the same cycle count two.
 
 Port caps
 ~~~~~~~~~

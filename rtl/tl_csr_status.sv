@@ -193,7 +193,7 @@ module tl_csr_status
     counter_add[CntRetrains] = CostWidth'(link_status_i.retrain_evt);
     counter_add[CntLinkDowns] = CostWidth'(link_status_i.link_down_evt);
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      counter_add[CntLocalErrors+p] = CostWidth'(ingress_status_i[p].local_error_evt);
+      counter_add[CntLocalErrors+p] = CostWidth'(ingress_status_i[p].local_errors);
     end
     for (int unsigned c = 0; c < NumClasses; c++) begin
       if (sched_status_i.valid && sched_status_i.cls == ClassWidth'(c)) begin

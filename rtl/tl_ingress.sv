@@ -634,12 +634,12 @@ module tl_ingress
       .s_bresp_o          (s_bresp_o)
   );
 
-  // Event to the counters, a cycle late
+  // Events to the counters, a cycle late
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_o <= '0;
     end else begin
-      status_o.local_error_evt <= aw_drop || ar_drop;
+      status_o.local_errors <= 2'(aw_drop) + 2'(ar_drop);
     end
   end
 

@@ -648,6 +648,7 @@ package tl_pkg;
     logic mark_evt;
   } tgt_status_t;
 
-  typedef struct packed {logic local_error_evt;} ingress_status_t;
+  // Bursts answered locally in the cycle, at most one per address channel
+  typedef struct packed {logic [1:0] local_errors;} ingress_status_t;
 
 endpackage

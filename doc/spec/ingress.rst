@@ -49,8 +49,8 @@ Interfaces
      - one completion per write piece
    * - ``status_o``
      - registers
-     - pulse a cycle after each locally answered burst, counted in
-       ``LOCAL_ERRORS[i]``
+     - number of bursts answered locally in the cycle before (0 to 2, one
+       per address channel), added to ``LOCAL_ERRORS[i]``
 
 The port reads the registers CLASS_MAP0/1, APERTURE_BASE, APERTURE_MASK and
 NODE_FIELD.

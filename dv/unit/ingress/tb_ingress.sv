@@ -149,6 +149,10 @@ module tb_ingress;
   int unsigned first_w_beat;
   int unsigned last_w_beat;
 
+  // Locally answered bursts reported to the counters, and bursts the model refuses
+  int unsigned local_errors_seen;
+  int unsigned local_errors_due;
+
   // Handshakes seen at the last edge
   bit aw_taken;
   bit ar_taken;
@@ -930,6 +934,9 @@ module tb_ingress;
     ar_taken = s_arvalid && s_arready;
     w_taken  = s_wvalid && s_wready;
     check_space({aw_taken, ar_taken});
+    local_errors_seen += int'(status.local_errors);
+    if (aw_taken && bursts[presented[DirWrite]].error != RespOkay) local_errors_due++;
+    if (ar_taken && bursts[presented[DirRead]].error != RespOkay) local_errors_due++;
     if (s_rvalid && s_rready) begin
       if (r_beats == 0) first_r_beat = cycle;
       last_r_beat = cycle;
@@ -1030,6 +1037,10 @@ module tb_ingress;
       end
     end
     if (held != '{0, 0}) fail($sformatf("%s: a grant is held when idle", what));
+    if (local_errors_seen != local_errors_due) begin
+      fail($sformatf("%s: %0d local errors counted, %0d bursts refused", what, local_errors_seen,
+                     local_errors_due));
+    end
     $display("%s: done at cycle %0d", what, cycle);
   endtask
 
@@ -1189,6 +1200,8 @@ module tb_ingress;
     wd_taken = 1'b0;
     rst_n = 1'b1;
     loop_on = 1'b1;
+    local_errors_seen = 0;
+    local_errors_due = 0;
   endtask
 
   initial begin
@@ -1222,6 +1235,8 @@ module tb_ingress;
     rsv_grant = '0;
     reset_space();
     reservations = 0;
+    local_errors_seen = 0;
+    local_errors_due = 0;
     w_beat = 0;
     read_line = 0;
     entry_counter = 0;
@@ -1244,8 +1259,13 @@ module tb_ingress;
     end
 
     if (test == "split") begin
-      // Directed cases, everything always ready
+      // A refused write and a refused read dropped in one cycle count two
       set_pace(100, 100);
+      add_burst(1, 2, Base + 'h100, 3, 6, BurstFixed, '0);
+      add_burst(0, 3, Base + 'h200, 3, 6, BurstFixed, '0);
+      run_until_idle("two refused bursts");
+
+      // Directed cases, everything always ready
       directed();
       run_until_idle("directed");
 

@@ -454,7 +454,7 @@ module tb_csr;
       link_status.retrain_evt = 1'($urandom_range(0, 7) == 0);
       link_status.link_down_evt = 1'($urandom_range(0, 7) == 0);
       for (int p = 0; p < NumPorts; p++) begin
-        ingress_status[p].local_error_evt = 1'($urandom_range(0, 3) == 0);
+        ingress_status[p].local_errors = 2'($urandom_range(0, 5) / 2);
       end
       sched_status.valid = 1'($urandom_range(0, 1));
       sched_status.defer = 1'($urandom_range(0, 2) == 0);
@@ -475,7 +475,7 @@ module tb_csr;
       link_events[4] += retry_status.timeout_evt;
       link_events[5] += link_status.retrain_evt;
       link_events[6] += link_status.link_down_evt;
-      for (int p = 0; p < NumPorts; p++) local_errors[p] += ingress_status[p].local_error_evt;
+      for (int p = 0; p < NumPorts; p++) local_errors[p] += ingress_status[p].local_errors;
       if (sched_status.valid) begin
         grants[sched_status.cls]++;
         grant_bytes[sched_status.cls] += sched_status.bytes;
