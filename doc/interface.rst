@@ -350,11 +350,13 @@ Atomics
 
 AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare are supported with every
 AXI5 operation and both endiannesses, as single-beat transactions. The peer's
-memory performs them. AtomicStore returns a B only. The others return a B and
-a single R beat with the original data and the same ID. An atomic is held at
-the ingress until no other transaction of its port and ID is outstanding in
-either direction, and younger transactions of that ID wait until both of its
-responses have been delivered.
+memory performs them. An AtomicCompare whose address is at the upper half of
+its outbound data is a WRAP burst on the port and on the memory master, with
+the swap value in the lower half, as AXI5 defines it. AtomicStore returns a B
+only. The others return a B and a single R beat with the original data and the
+same ID. An atomic is held at the ingress until no other transaction of its
+port and ID is outstanding in either direction, and younger transactions of
+that ID wait until both of its responses have been delivered.
 
 Responses from the peer
 ~~~~~~~~~~~~~~~~~~~~~~~

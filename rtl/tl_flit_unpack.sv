@@ -164,6 +164,12 @@ module tl_flit_unpack
                   parse_d.line = req_hdr.addr[BlockOffsetWidth-1:LineOffsetWidth];
                   parse_d.first_byte = req_hdr.addr[BlockOffsetWidth-1:0];
                   parse_d.last_byte = req_hdr.addr[BlockOffsetWidth-1:0] + req_hdr.bytes_m1;
+                  // An atomic's outbound data is the window aligned to its size, which for an
+                  // AtomicCompare at the upper half starts below addr
+                  if (req_hdr.op == MsgAtomic) begin
+                    parse_d.first_byte = req_hdr.addr[BlockOffsetWidth-1:0] & ~req_hdr.bytes_m1;
+                    parse_d.last_byte  = req_hdr.addr[BlockOffsetWidth-1:0] | req_hdr.bytes_m1;
+                  end
                   parse_d.sparse = req_hdr.sparse && (parse_d.lines_left != '0);
                   parse_d.part = '0;
                   if (parse_d.sparse) begin

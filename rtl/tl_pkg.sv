@@ -253,7 +253,8 @@ package tl_pkg;
     MsgAtomicRsp = 4'd11
   } msg_op_e;
 
-  // A request for bytes [addr, addr + bytes_m1] inside one 256-byte block.
+  // A request for bytes [addr, addr + bytes_m1] inside one 256-byte block. An atomic's bytes
+  // are the bytes_m1 + 1 aligned to that size that hold addr.
   // lines_m1 is the number of 64-byte data lines in the request or its
   // response, minus one. Sparse writes carry two strobe slots.
   // ce (congestion experienced) is sent clear. A switch on the path may set it and then

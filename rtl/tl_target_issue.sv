@@ -60,6 +60,8 @@ module tl_target_issue
   localparam axi_size_t LineSize = axi_size_t'(LineOffsetWidth);
   localparam mst_id_t WriteIdBase = mst_id_t'(MstSlots);
 
+  typedef logic [LineOffsetWidth-1:0] line_offset_t;
+
   logic    ar_ready;
   logic    aw_ready;
   logic    ar_push;
@@ -124,6 +126,8 @@ module tl_target_issue
       aw_request.id   = mst_id_t'(alloc_slot_i);
       aw_request.len  = '0;
       aw_request.size = head_i.size;
+      aw_request.wrap = (head_i.atop == AtopCompare) &&
+          ((head_i.addr[LineOffsetWidth-1:0] & ((line_offset_t'(1) << head_i.size) - 1'b1)) != '0);
       aw_request.atop = head_i.atop;
     end else begin
       aw_request.id   = WriteIdBase | mst_id_t'(head_i.write_id);
@@ -176,7 +180,7 @@ module tl_target_issue
   assign m_awaddr_o  = aw_out.addr;
   assign m_awlen_o   = aw_out.len;
   assign m_awsize_o  = aw_out.size;
-  assign m_awburst_o = BurstIncr;
+  assign m_awburst_o = aw_out.wrap ? BurstWrap : BurstIncr;
   assign m_awprot_o  = aw_out.prot;
   assign m_awatop_o  = aw_out.atop;
 

@@ -44,11 +44,13 @@ package tl_target_pkg;
     write_id_t   write_id;
   } tgt_entry_t;
 
+  // wrap marks an AtomicCompare whose address is at the upper half of its outbound data
   typedef struct packed {
     mst_id_t   id;
     addr_t     addr;
     axi_len_t  len;
     axi_size_t size;
+    logic      wrap;
     axi_prot_t prot;
     axi_atop_t atop;
   } tgt_ax_t;

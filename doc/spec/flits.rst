@@ -147,8 +147,11 @@ block. Slot k of a line holds bytes 16k to 16k+15 of the line. The two strobe
 slots hold 256 bits, where bit i stands for byte i of the block, so the first
 strobe slot covers bytes 0 to 127. The bits of lines outside the span are
 zero. Without strobe slots, a line's strobes are the bytes of
-``[addr, addr + bytes_m1]`` that fall into it, which for an atomic are the
-bytes of its outbound data.
+``[addr, addr + bytes_m1]`` that fall into it. An atomic carries ``addr`` =
+AWADDR and ``bytes_m1`` = outbound size minus one, and its strobes are the
+bytes of its outbound data, the ``bytes_m1 + 1`` bytes aligned to that size
+that hold ``addr``. For example, an AtomicCompare of 2 bytes at ``0x...41``
+(``bytes_m1`` = 1) strobes ``0x40`` and ``0x41``.
 
 Request header
 ~~~~~~~~~~~~~~
@@ -183,7 +186,8 @@ Request header
      - address of the first byte
    * - ``bytes_m1``
      - 91:84
-     - bytes minus one, never past the end of the 256-byte block
+     - bytes minus one, never past the end of the 256-byte block, or for an
+       atomic its outbound size minus one
    * - ``lines_m1``
      - 93:92
      - lines spanned minus one

@@ -100,7 +100,10 @@ For example, a read of ID 3 at ``0x...2f2`` with ``ARSIZE`` = 2 and
      - from the address channel
 
 An atomic is always one piece with ``addr`` = ``AWADDR``,
-``bytes_m1`` = ``2**AWSIZE - 1``, ``lines_m1`` = 0 and one beat.
+``bytes_m1`` = ``2**AWSIZE - 1``, ``lines_m1`` = 0 and one beat. Its
+outbound data is the window of ``2**AWSIZE`` bytes aligned to that size that
+holds ``AWADDR``, and the target issues it with the same address, size and
+burst type (Atomics, below).
 
 The AR and AW splitters take turns at the queue. A write piece goes only when
 the W path has room to note it (eight pieces), and when the queue accepts it

@@ -135,7 +135,9 @@ Memory master
      - AWADDR = request address, AWLEN = lines - 1, AWSIZE = 64 bytes, INCR,
        AWATOP = 0, W strobes as received
    * - atomic
-     - AWADDR, AWSIZE and AWATOP as received, AWLEN = 0, one W beat
+     - AWADDR, AWSIZE and AWATOP as received, AWLEN = 0, one W beat, WRAP
+       for an AtomicCompare whose address is not aligned to its size, else
+       INCR
 
 The start address is not aligned to 64 bytes, so the first beat carries only
 the bytes from the start address on, and each beat lands on the absolute byte

@@ -858,7 +858,11 @@ module tb_target;
     if (rst_n && awvalid && awready) begin
       mem_txn_t txn;
       expect_ax_t ax;
-      check(awburst == BurstIncr, "AW burst type");
+      // AXI5: an AtomicCompare at the upper half of its outbound data is a WRAP burst
+      check(awburst == ((awatop == AtopCompare && (awaddr & ((48'd1 << awsize) - 1)) != '0) ?
+                        BurstWrap : BurstIncr),
+            $sformatf("AW burst type %0d, address 0x%012x size %0d atop 0x%02x", awburst, awaddr,
+                      awsize, awatop));
       if (stale_aw.size() > 0 &&
           same_ax(stale_aw[0], observed_ax(awaddr, awlen, awsize, awatop))) begin
         void'(stale_aw.pop_front());

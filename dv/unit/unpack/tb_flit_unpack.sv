@@ -191,6 +191,7 @@ module tb_flit_unpack;
     int unsigned first;
     int unsigned bytes;
     int unsigned pick;
+    int unsigned window;
     block_strb_t strobes;
     hdr = '0;
     m = '0;
@@ -198,8 +199,11 @@ module tb_flit_unpack;
     hdr.op = (pick < (dense_mix ? 70 : 35)) ? MsgRead : (pick < 85) ? MsgWrite : MsgAtomic;
     if (burst != 0) hdr.op = burst_data ? MsgWrite : MsgRead;
     if (hdr.op == MsgAtomic) begin
-      bytes = 1 << $urandom_range(5);
-      first = $urandom_range(BlockBytes / bytes - 1) * bytes;
+      // An AtomicCompare may address the upper half of its outbound data, and its strobes
+      // still cover the whole window aligned to the outbound size (AXI5)
+      bytes  = 1 << $urandom_range(5);
+      window = $urandom_range(BlockBytes / bytes - 1) * bytes;
+      first  = (bytes > 1 && chance(50)) ? window + bytes / 2 : window;
     end else if (burst != 0) begin
       first = 0;
       bytes = BlockBytes;
@@ -212,12 +216,13 @@ module tb_flit_unpack;
     hdr.addr[BlockOffsetWidth-1:0] = first[BlockOffsetWidth-1:0];
     hdr.bytes_m1 = BlockOffsetWidth'(bytes - 1);
     hdr.lines_m1 = LineIndexWidth'(((first + bytes - 1) / LineBytes) - (first / LineBytes));
+    if (hdr.op == MsgAtomic) hdr.lines_m1 = '0;
     hdr.sparse = chance(40);
     hdr.tag = $urandom();
     hdr.cls = $urandom();
     hdr.src_node = $urandom();
     hdr.dst_node = $urandom();
-    hdr.size = $urandom();
+    hdr.size = (hdr.op == MsgAtomic) ? axi_size_t'($clog2(bytes)) : axi_size_t'($urandom());
     hdr.atop = $urandom();
     hdr.prot = $urandom();
     m.hdr = slot_t'(hdr);
@@ -228,6 +233,7 @@ module tb_flit_unpack;
       line = first / LineBytes + k;
       m.data[k] = random_line();
       m.strb[k] = hdr.sparse ? strobes[line*LineBytes+:LineBytes] :
+          (hdr.op == MsgAtomic) ? span_strobes(window, window + bytes - 1, line) :
           span_strobes(first, first + bytes - 1, line);
     end
     return m;
