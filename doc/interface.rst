@@ -356,7 +356,8 @@ the swap value in the lower half, as AXI5 defines it. AtomicStore returns a B
 only. The others return a B and a single R beat with the original data and the
 same ID. An atomic is held at the ingress until no other transaction of its
 port and ID is outstanding in either direction, and younger transactions of
-that ID wait until both of its responses have been delivered.
+that ID wait until both of its responses have been delivered. A read accepted
+in the same cycle as an atomic of its ID counts as the older of the two.
 
 Responses from the peer
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -159,6 +159,11 @@ module tl_ingress
   class_t [1:0] ax_cls;
   rsv_count_t [1:0] ax_count;
   logic [1:0][1:0] queued_valid;
+  // Only the AR queue's bursts and the AW queue's atomics are ordered against each other
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][1:0] queued_any;
+  logic [1:0][1:0] queued_atomic;
+  /* verilator lint_on UNUSEDSIGNAL */
   axi_id_t [1:0][1:0] queued_id;
   class_t [1:0][1:0] queued_cls;
   logic aw_head_valid;
@@ -184,49 +189,53 @@ module tl_ingress
   tl_ingress_split #(
       .IsWrite(1'b1)
   ) u_aw_split (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .ax_valid_i    (ax_valid[DirWrite] && ax_may_take[DirWrite]),
-      .ax_ready_o    (aw_ready),
-      .ax_i          (aw),
-      .ax_cls_i      (ax_cls[DirWrite]),
-      .ax_count_o    (ax_count[DirWrite]),
-      .head_valid_o  (aw_head_valid),
-      .head_o        (aw_head),
-      .queued_valid_o(queued_valid[DirWrite]),
-      .queued_id_o   (queued_id[DirWrite]),
-      .queued_cls_o  (queued_cls[DirWrite]),
-      .can_start_o   (aw_can_start),
-      .start_i       (aw_start),
-      .drop_i        (aw_drop),
-      .piece_valid_o (aw_piece_valid),
-      .piece_o       (aw_piece),
-      .piece_take_i  (aw_take)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .ax_valid_i     (ax_valid[DirWrite] && ax_may_take[DirWrite]),
+      .ax_ready_o     (aw_ready),
+      .ax_i           (aw),
+      .ax_cls_i       (ax_cls[DirWrite]),
+      .ax_count_o     (ax_count[DirWrite]),
+      .head_valid_o   (aw_head_valid),
+      .head_o         (aw_head),
+      .queued_any_o   (queued_any[DirWrite]),
+      .queued_valid_o (queued_valid[DirWrite]),
+      .queued_atomic_o(queued_atomic[DirWrite]),
+      .queued_id_o    (queued_id[DirWrite]),
+      .queued_cls_o   (queued_cls[DirWrite]),
+      .can_start_o    (aw_can_start),
+      .start_i        (aw_start),
+      .drop_i         (aw_drop),
+      .piece_valid_o  (aw_piece_valid),
+      .piece_o        (aw_piece),
+      .piece_take_i   (aw_take)
   );
 
   tl_ingress_split #(
       .IsWrite(1'b0)
   ) u_ar_split (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .ax_valid_i    (ax_valid[DirRead] && ax_may_take[DirRead]),
-      .ax_ready_o    (ar_ready),
-      .ax_i          (ar),
-      .ax_cls_i      (ax_cls[DirRead]),
-      .ax_count_o    (ax_count[DirRead]),
-      .head_valid_o  (ar_head_valid),
-      .head_o        (ar_head),
-      .queued_valid_o(queued_valid[DirRead]),
-      .queued_id_o   (queued_id[DirRead]),
-      .queued_cls_o  (queued_cls[DirRead]),
-      .can_start_o   (ar_can_start),
-      .start_i       (ar_start),
-      .drop_i        (ar_drop),
-      .piece_valid_o (ar_piece_valid),
-      .piece_o       (ar_piece),
-      .piece_take_i  (ar_take)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .ax_valid_i     (ax_valid[DirRead] && ax_may_take[DirRead]),
+      .ax_ready_o     (ar_ready),
+      .ax_i           (ar),
+      .ax_cls_i       (ax_cls[DirRead]),
+      .ax_count_o     (ax_count[DirRead]),
+      .head_valid_o   (ar_head_valid),
+      .head_o         (ar_head),
+      .queued_any_o   (queued_any[DirRead]),
+      .queued_valid_o (queued_valid[DirRead]),
+      .queued_atomic_o(queued_atomic[DirRead]),
+      .queued_id_o    (queued_id[DirRead]),
+      .queued_cls_o   (queued_cls[DirRead]),
+      .can_start_o    (ar_can_start),
+      .start_i        (ar_start),
+      .drop_i         (ar_drop),
+      .piece_valid_o  (ar_piece_valid),
+      .piece_o        (ar_piece),
+      .piece_take_i   (ar_take)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -259,7 +268,7 @@ module tl_ingress
   logic ar_id_clear;
   logic aw_error;
   logic ar_error;
-  logic aw_atomic_claim;
+  logic aw_atomic_leave;
   logic aw_needs_read;
   logic wdesc_room;
   logic aw_piece_idle;
@@ -282,13 +291,74 @@ module tl_ingress
   assign ar_error = ar_head.error != RespOkay;
   assign aw_needs_read = aw_head.atomic && aw_head.atomic_read;
 
+  // Reads against atomics. AW and AR keep no common order, so for every read in the AR queue we
+  // count the atomics of its ID that AW took before it and still holds. A read waits while its
+  // count is not zero. A queued read of an atomic's ID with a zero count is older than the
+  // atomic, which waits for it. A read taken in the same cycle as an atomic counts as the older.
+  // The counts are kept newest first, as the splitter lists its queue.
+  typedef logic [1:0] ahead_t;
+
+  ahead_t [1:0] ar_ahead_q;
+  ahead_t [1:0] ar_ahead_d;
+  logic ar_behind_atomic;
+  logic aw_behind_read;
+
+  // The AW head is the older entry when both are queued. An atomic leaving it in the cycle a read
+  // is taken is not counted for that read.
+  always_comb begin
+    ahead_t fresh;
+    fresh = '0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      logic leaving;
+      leaving = aw_atomic_leave && (queued_any[DirWrite][1] == (i == 1));
+      if (queued_atomic[DirWrite][i] && !leaving &&
+          queued_id[DirWrite][i] == axi_id_t'(s_arid_i)) begin
+        fresh = fresh + 1'b1;
+      end
+    end
+
+    // The atomic leaving the AW head is the oldest of its ID there
+    ar_ahead_d = ar_ahead_q;
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (aw_atomic_leave && ar_ahead_q[i] != '0 &&
+          queued_id[DirRead][i][AxiIdWidth-1:0] == aw_id) begin
+        ar_ahead_d[i] = ar_ahead_q[i] - 1'b1;
+      end
+    end
+    if (ax_accept[DirRead]) begin
+      ar_ahead_d[1] = ar_ahead_d[0];
+      ar_ahead_d[0] = fresh;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_ahead_q <= '0;
+    end else begin
+      ar_ahead_q <= ar_ahead_d;
+    end
+  end
+
+  assign ar_behind_atomic = queued_any[DirRead][1] ? (ar_ahead_q[1] != '0) :
+      (ar_ahead_q[0] != '0);
+
+  always_comb begin
+    aw_behind_read = 1'b0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (queued_any[DirRead][i] && ar_ahead_q[i] == '0 &&
+          queued_id[DirRead][i][AxiIdWidth-1:0] == aw_id) begin
+        aw_behind_read = 1'b1;
+      end
+    end
+  end
+
   // An atomic, or a refused write, waits until nothing older of its ID is left
   always_comb begin
     logic aw_ready_to_go;
     logic aw_id_idle;
     aw_ready_to_go = aw_head_valid && aw_can_start && aw_id_clear;
     aw_id_idle = (pending_q[DirWrite][aw_id] == '0) &&
-        (!aw_head.atomic || (pending_q[DirRead][aw_id] == '0));
+        (!aw_head.atomic || (pending_q[DirRead][aw_id] == '0 && !aw_behind_read));
     aw_start = 1'b0;
     aw_drop = 1'b0;
     if (aw_ready_to_go) begin
@@ -301,13 +371,11 @@ module tl_ingress
     end
   end
 
-  // An atomic claims its ID from reads started in the same cycle
-  assign aw_atomic_claim = (aw_start || aw_drop) && aw_head.atomic;
+  assign aw_atomic_leave = (aw_start || aw_drop) && aw_head.atomic;
 
   always_comb begin
     logic ar_ready_to_go;
-    ar_ready_to_go = ar_head_valid && ar_can_start && ar_id_clear &&
-        !(aw_atomic_claim && aw_id == ar_id);
+    ar_ready_to_go = ar_head_valid && ar_can_start && ar_id_clear && !ar_behind_atomic;
     ar_start = ar_ready_to_go && !ar_error;
     ar_drop = ar_ready_to_go && ar_error && (pending_q[DirRead][ar_id] == '0) &&
         !error_busy_q[DirRead] && !local_read_busy && !(aw_drop && aw_needs_read);
@@ -662,6 +730,8 @@ module tl_ingress
   `TL_ASSERT(
       AtomicAlone_A,
       aw_start && aw_head.atomic |-> pending_q[DirRead][aw_id] == '0 && pending_q[DirWrite][aw_id] == '0)
+  `TL_ASSERT(AtomicNotWithRead_A, aw_atomic_leave |-> !((ar_start || ar_drop) && ar_id == aw_id))
+  `TL_ASSERT(AheadBounded_A, ar_ahead_q[0] <= 2'd2 && ar_ahead_q[1] <= 2'd2)
 
   // Reservations: a grant comes only for a burst that waits and is never doubled, and the
   // master holds what it offers until it is taken

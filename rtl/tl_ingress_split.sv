@@ -26,8 +26,11 @@ module tl_ingress_split
     input  class_t     ax_cls_i,
     output rsv_count_t ax_count_o,
 
-    // Plain bursts in the queue, which are not local errors or atomics
+    // Bursts in the queue, newest first: every one, the plain ones (not local errors or
+    // atomics) and the atomics
+    output logic [QueueDepth-1:0] queued_any_o,
     output logic [QueueDepth-1:0] queued_valid_o,
+    output logic [QueueDepth-1:0] queued_atomic_o,
     output axi_id_t [QueueDepth-1:0] queued_id_o,
     output class_t [QueueDepth-1:0] queued_cls_o,
 
@@ -158,6 +161,7 @@ module tl_ingress_split
   logic [QueueCountWidth-1:0] queue_count;
   logic push;
   logic [QueueDepth-1:0] taken_plain_q;
+  logic [QueueDepth-1:0] taken_atomic_q;
   axi_id_t [QueueDepth-1:0] taken_id_q;
   class_t [QueueDepth-1:0] taken_cls_q;
 
@@ -183,24 +187,29 @@ module tl_ingress_split
   // The port looks for older bursts of an ID here without going through the queue's read mux.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_plain_q <= '0;
-      taken_id_q    <= '0;
-      taken_cls_q   <= '0;
+      taken_plain_q  <= '0;
+      taken_atomic_q <= '0;
+      taken_id_q     <= '0;
+      taken_cls_q    <= '0;
     end else if (push) begin
       for (int unsigned i = QueueDepth - 1; i > 0; i--) begin
-        taken_plain_q[i] <= taken_plain_q[i-1];
-        taken_id_q[i]    <= taken_id_q[i-1];
-        taken_cls_q[i]   <= taken_cls_q[i-1];
+        taken_plain_q[i]  <= taken_plain_q[i-1];
+        taken_atomic_q[i] <= taken_atomic_q[i-1];
+        taken_id_q[i]     <= taken_id_q[i-1];
+        taken_cls_q[i]    <= taken_cls_q[i-1];
       end
-      taken_plain_q[0] <= (decoded.error == RespOkay) && !decoded.atomic;
-      taken_id_q[0]    <= ax_i.id;
-      taken_cls_q[0]   <= ax_cls_i;
+      taken_plain_q[0]  <= (decoded.error == RespOkay) && !decoded.atomic;
+      taken_atomic_q[0] <= decoded.atomic;
+      taken_id_q[0]     <= ax_i.id;
+      taken_cls_q[0]    <= ax_cls_i;
     end
   end
 
   always_comb begin
     for (int unsigned i = 0; i < QueueDepth; i++) begin
-      queued_valid_o[i] = taken_plain_q[i] && (queue_count > QueueCountWidth'(i));
+      queued_any_o[i]    = queue_count > QueueCountWidth'(i);
+      queued_valid_o[i]  = taken_plain_q[i] && queued_any_o[i];
+      queued_atomic_o[i] = taken_atomic_q[i] && queued_any_o[i];
     end
   end
 

@@ -214,6 +214,18 @@ until its B and, except for AtomicStore, its R have been handed out. The W
 line of an atomic carries the strobes of its whole aligned container, which
 for a wrapped AtomicCompare starts below ``AWADDR``.
 
+These rules follow the order in which AW and AR took the bursts, so the R
+beats of an ID come back in that order. The two queues keep no common order,
+so for each read in the AR queue we count the atomics of its ID that AW took
+before it and still holds (two bits per entry). The count is taken when the
+read is accepted and goes down whenever such an atomic leaves the AW queue. A
+read at the AR head waits while its count is not zero, and an atomic at the AW
+head also waits while a read of its ID with a zero count, which is older, is
+queued. A read taken in the same cycle as an atomic counts as the older. For
+example, with a write of ID 1 outstanding, an AtomicLoad of ID 1 waits for it
+at the AW head, and a read of ID 1 taken after the atomic waits behind it,
+whereas a read taken before the atomic goes first.
+
 Class and node
 --------------
 
@@ -333,8 +345,10 @@ method from the splitter's walk over runs. It checks every sub-request field,
 every W line with its strobes, ``last`` and ``sparse``, every R byte on the
 beat's lanes against a memory pattern, RLAST, the RRESP of every beat against
 errors injected per piece, every B code including the worst of injected piece
-errors, per-ID response order, the local error codes, the class rule and that
-an atomic never overlaps another transaction of its ID. Directed bursts cover
+errors, per-ID response order in the order AW and AR took the bursts, the local
+error codes and their count on ``status_o``, the class rule, that an atomic
+never overlaps another transaction of its ID and that no burst overtakes an
+older one of its ID when either is an atomic. Directed bursts cover
 narrow and unaligned INCR, WRAP from the container start and from its middle,
 FIXED, 4 KiB crossings, the aperture, oversized beats and every atomic kind,
 well formed and malformed. In place of the queue's space accounting the
@@ -361,6 +375,11 @@ starts from random register state.
      - 400 random bursts while R and B, the queue's W line input, the tracker
        and the grants are stalled in turn for 20 to 60 cycles, so that W is
        held at the port and local answers meet stalled tracker beats
+   * - ``ingress_atomic_order``
+     - atomics, refused ones too, that wait at the AW head behind a held
+       write, with reads of their ID taken before and after them, two
+       atomics in a row, and atomics and reads of one ID taken in the same
+       cycle
    * - ``ingress_rate``
      - with an open grant in every cycle, 64 single-line reads, then 64
        single-line writes, each reaching the queue in 64 consecutive cycles,

@@ -187,6 +187,8 @@ module tb_ingress;
     int rsv_cls;
     bit tracker_done;
     bit atomic_read_done;
+    // Place in the order of acceptance on AW and AR
+    int accepted;
     // W beats, filled when the burst is made
     line_t wdata[$];
     strb_t wstrb[$];
@@ -208,8 +210,11 @@ module tb_ingress;
 
   // Per direction, model pieces in the order the ingress must emit them
   int expected_pieces[2][$];
-  // Per direction and ID, bursts in the order their responses must come
+  // Per direction and ID, bursts in the order their responses must come, which is the order in
+  // which AW and AR took them. A read and an atomic taken in the same cycle count the read as
+  // the older.
   int expected_rsp[2][NumIds][$];
+  int accept_count;
 
   function automatic addr_t beat_addr(int b, int i);
     addr_t bytes;
@@ -361,6 +366,7 @@ module tb_ingress;
     t.rsv_cls = -1;
     t.tracker_done = 1'b0;
     t.atomic_read_done = 1'b0;
+    t.accepted = -1;
     t.num_pieces = 0;
     t.first_piece = 0;
     bursts.push_back(t);
@@ -405,10 +411,6 @@ module tb_ingress;
       s_awqos = axi_qos_t'(bursts[b].qos);
       s_awprot = 3'(b);
       s_awatop = bursts[b].atop;
-      expected_rsp[1][bursts[b].id].push_back(b);
-      if (is_atomic(b) && bursts[b].atop[5:4] != AtopStore) begin
-        expected_rsp[0][bursts[b].id].push_back(b);
-      end
     end
     if (!s_arvalid && ar_queue.size() > 0 && $urandom_range(99) < valid_percent) begin
       int b;
@@ -422,7 +424,6 @@ module tb_ingress;
       s_arburst = 2'(bursts[b].burst);
       s_arqos = axi_qos_t'(bursts[b].qos);
       s_arprot = 3'(b);
-      expected_rsp[0][bursts[b].id].push_back(b);
     end
     if (!s_wvalid && w_queue.size() > 0 && $urandom_range(99) < valid_percent) begin
       int b;
@@ -434,6 +435,16 @@ module tb_ingress;
     end
     s_rready = $urandom_range(99) < ready_percent;
     s_bready = $urandom_range(99) < ready_percent;
+  endtask
+
+  task automatic accept_burst(int b);
+    bursts[b].accepted = accept_count++;
+    if (bursts[b].write) begin
+      expected_rsp[1][bursts[b].id].push_back(b);
+    end
+    if (!bursts[b].write || (is_atomic(b) && bursts[b].atop[5:4] != AtopStore)) begin
+      expected_rsp[0][bursts[b].id].push_back(b);
+    end
   endtask
 
   task automatic check_r();
@@ -587,17 +598,27 @@ module tb_ingress;
     return bursts[o].tracker_done;
   endfunction
 
-  // An atomic runs alone on its ID: no other burst of the ID is with the tracker while it is
+  // An atomic runs alone on its ID: no other burst of the ID is with the tracker while it is.
+  // Atomics also keep the order of acceptance with the other bursts of their ID, so when one of
+  // the two is an atomic, a burst is not sent while an older one still owes its R to the
+  // master or has not been sent. A B may wait in the port's spill register after its burst
+  // counts as answered, so B is not looked at here.
   task automatic check_atomic_order(int b);
     int id;
     id = bursts[b].id;
     for (int dir = 0; dir < 2; dir++) begin
       for (int i = 0; i < expected_rsp[dir][id].size(); i++) begin
         int o;
+        bit older;
         o = expected_rsp[dir][id][i];
-        if (o == b) continue;
-        if ((is_atomic(b) || is_atomic(o)) && bursts[o].cls >= 0 && !tracker_finished(o)) begin
+        if (o == b || !(is_atomic(b) || is_atomic(o))) continue;
+        older = bursts[o].accepted < bursts[b].accepted;
+        if (bursts[o].cls >= 0 && !tracker_finished(o)) begin
           fail($sformatf("burst %0d sent while burst %0d of ID %0d is outstanding", b, o, id));
+        end else if (older && dir == DirRead) begin
+          fail($sformatf("burst %0d sent before the R of the older burst %0d of ID %0d", b, o, id));
+        end else if (older && bursts[o].error == RespOkay && bursts[o].cls < 0) begin
+          fail($sformatf("burst %0d sent ahead of the older burst %0d of ID %0d", b, o, id));
         end
       end
     end
@@ -934,6 +955,8 @@ module tb_ingress;
     ar_taken = s_arvalid && s_arready;
     w_taken  = s_wvalid && s_wready;
     check_space({aw_taken, ar_taken});
+    if (ar_taken) accept_burst(presented[DirRead]);
+    if (aw_taken) accept_burst(presented[DirWrite]);
     local_errors_seen += int'(status.local_errors);
     if (aw_taken && bursts[presented[DirWrite]].error != RespOkay) local_errors_due++;
     if (ar_taken && bursts[presented[DirRead]].error != RespOkay) local_errors_due++;
@@ -1132,10 +1155,80 @@ module tb_ingress;
         size  = $urandom_range(5);
         burst = BurstIncr;
       end
-      // Atomics keep to their own IDs, because their R has no order against reads of the ID
-      add_burst(write, (atop != '0) ? $urandom_range(NumIds - 1, 12) : (write ? $urandom_range(
-                NumIds - 1) : $urandom_range(11)), addr, len, size, burst, atop);
+      add_burst(write, $urandom_range(NumIds - 1), addr, len, size, burst, atop);
     end
+  endtask
+
+  // Atomics that wait at the AW head for older bursts of their ID, with the tracker holding
+  // every answer long enough for the younger bursts to overtake if they could
+  task automatic atomic_order();
+    set_pace(100, 100);
+
+    // A read behind an AtomicLoad that waits for a write
+    tracker_percent = 0;
+    add_burst(1, 1, Base + 'h3000, 0, 6, BurstIncr, '0);
+    step(20);
+    add_burst(1, 1, Base + 'h1000, 0, 3, BurstIncr, 6'h2d);
+    step(50);
+    add_burst(0, 1, Base + 'h2000, 0, 6, BurstIncr, '0);
+    step(300);
+    tracker_percent = 100;
+    run_until_idle("read behind a waiting atomic");
+
+    // The same with a refused atomic, misaligned
+    tracker_percent = 0;
+    add_burst(1, 2, Base + 'h3000, 0, 6, BurstIncr, '0);
+    step(20);
+    add_burst(1, 2, Base + 'h1004, 0, 3, BurstIncr, 6'h2d);
+    step(50);
+    add_burst(0, 2, Base + 'h2000, 0, 6, BurstIncr, '0);
+    step(300);
+    tracker_percent = 100;
+    run_until_idle("read behind a waiting refused atomic");
+
+    // An older read that has started, and one still queued behind a read the queue does not
+    // take, both go ahead of the atomic, and a younger read waits for it
+    tracker_percent = 0;
+    add_burst(0, 3, Base + 'h5000, 15, 6, BurstIncr, '0);
+    step(5);
+    add_burst(1, 3, Base + 'h1010, 0, 3, BurstIncr, AtopSwap);
+    step(5);
+    add_burst(0, 3, Base + 'h2040, 0, 6, BurstIncr, '0);
+    step(300);
+    tracker_percent = 100;
+    run_until_idle("atomic between two reads");
+    req_ready_percent = 0;
+    add_burst(0, 7, Base + 'h6000, 15, 6, BurstIncr, '0);
+    step(3);
+    add_burst(0, 3, Base + 'h2080, 0, 6, BurstIncr, '0);
+    step(3);
+    add_burst(1, 3, Base + 'h1020, 0, 2, BurstIncr, 6'h24);
+    step(3);
+    add_burst(0, 3, Base + 'h20c0, 0, 6, BurstIncr, '0);
+    step(50);
+    req_ready_percent = 100;
+    run_until_idle("atomic behind a queued read");
+
+    // Two atomics and a write behind a held write, then a read
+    tracker_percent = 0;
+    add_burst(1, 4, Base + 'h3000, 1, 6, BurstIncr, '0);
+    step(20);
+    add_burst(1, 4, Base + 'h1048, 0, 4, BurstWrap, AtopCompare);
+    add_burst(1, 4, Base + 'h1050, 0, 3, BurstIncr, 6'h1a);
+    add_burst(1, 4, Base + 'h3100, 0, 6, BurstIncr, '0);
+    step(10);
+    add_burst(0, 4, Base + 'h2000, 3, 6, BurstIncr, '0);
+    step(300);
+    tracker_percent = 100;
+    run_until_idle("two atomics and a write, then a read");
+
+    // An atomic and a read of one ID presented in the same cycle
+    for (int round = 0; round < 8; round++) begin
+      add_burst(1, 6, Base + 'h1100 + addr_t'(16 * round), 0, 3, BurstIncr, AtopSwap);
+      add_burst(0, 6, Base + 'h2100 + addr_t'(64 * round), 0, 6, BurstIncr, '0);
+      step(2);
+    end
+    run_until_idle("atomic and read together");
   endtask
 
   task automatic set_pace(int valid, int ready);
@@ -1240,6 +1333,7 @@ module tb_ingress;
     w_beat = 0;
     read_line = 0;
     entry_counter = 0;
+    accept_count = 0;
     for (int i = 0; i < NumIds; i++) begin
       r_beat[i] = 0;
       last_cls[0][i] = -1;
@@ -1280,6 +1374,10 @@ module tb_ingress;
       add_burst(1, 10, Base + 'h7400, 0, 2, BurstIncr, 6'b010011);
       add_burst(1, 10, Base + 'h7500, 1, 6, BurstIncr, '0);
       run_until_idle("atomic behind a read");
+    end
+
+    if (test == "atomic_order") begin
+      atomic_order();
     end
 
     // Single-line bursts leave as one sub-request per cycle, reads alone and writes alone
