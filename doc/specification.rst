@@ -407,8 +407,10 @@ and the estimates of the per-peer plan (see Per-peer congestion control,
 Flip-flops), and they add up to 59,580. The count comes from a generic synthesis
 of the whole block in which every unit keeps its own boundary, and
 ``make flops`` prints each unit's share beside the total and fails at 60,000 or
-more. The measured column is from ``make flops``, which gives 59,151 for the
-whole block, so 849 are left under the limit. The tracker holds more than the other units, because its
+more. The measured column is from ``make flops``, which gives 59,181 for the
+whole block, so 819 are left under the limit. The ingress is one flip-flop
+per port over its budget, taken by the order of reads against atomics
+(Ingress, Atomics). The tracker holds more than the other units, because its
 per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
@@ -426,11 +428,11 @@ and they are read for all tags at once.
    * - ``tl_ingress``
      - 4
      - 2,650 each, 10,600 in all
-     - 10,576 (2,644 each)
+     - 10,604 (2,651 each)
    * - ``tl_target``
      - 1
      - 7,800
-     - 7,782
+     - 7,784
    * - ``tl_req_queue``
      - 1
      - 7,950

@@ -309,7 +309,7 @@ marked ``atomic``.
 Size and timing
 ---------------
 
-``make flops`` counts 2,644 flip-flops per port, and the port has no
+``make flops`` counts 2,651 flip-flops per port, and the port has no
 macro. Laid out alone (``make pnr``), one port meets 450 MHz at both corners
 with 14,536 cells and 1,897.8 um2 of standard cells. The largest groups are listed below.
 
