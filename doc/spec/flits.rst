@@ -537,7 +537,8 @@ header and CRC slots and after padding.
      - the densest streams the budget allows, many one-slot headers and
        bursts of 256-byte messages, one beat per cycle
    * - ``unpack_mixed``
-     - random messages and gaps between beats, early flit closes
+     - random messages and gaps between beats, early flit closes, atomics at
+       either half of their window
    * - ``unpack_bad``
      - unknown opcodes: one ``error_o`` pulse each, the rest of the flit
        dropped, the next flit read normally

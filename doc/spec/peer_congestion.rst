@@ -994,7 +994,8 @@ top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
      - fill per epoch at x4, x2 and x1, the residue, charges rounded to 16
        bytes, the cap and the floor, limited and active flags
    * - ``cc_peer_window``
-     - CC_PEER_INDEX and CC_PEER_RATE with VALID, under traffic
+     - CC_PEER_INDEX and CC_PEER_RATE with VALID, under traffic, and VALID
+       low in the first cycle of a new index
    * - ``cc_peer_high_floor``
      - a MIN_RATE of 1,025 to 2,047 under marks and charges. Every rate and
        CC_PEER_RATE read MIN_RATE and no peer is active or limited. After

@@ -286,7 +286,8 @@ two further windows it performs writes and atomics and reports SLVERR or
 DECERR on B alone, with R at OKAY. A
 reference model applies writes and atomics in arrival order and predicts every
 response (op, class, code, poison, data and, where set, the mark). The
-testbench also checks the AW and AR order and fields, that no AW leaves before
+testbench also checks the AW and AR order and fields (WRAP for an
+AtomicCompare at the upper half of its window), that no AW leaves before
 its last line arrived, the write IDs, the atomic hazards, that no slot ID is
 reused while outstanding, credit conservation, and the final memory contents.
 
