@@ -49,8 +49,8 @@ Interfaces
      - one completion per write piece
    * - ``status_o``
      - registers
-     - pulse a cycle after each locally answered burst, counted in
-       ``LOCAL_ERRORS[i]``
+     - number of bursts answered locally in the cycle before (0 to 2, one
+       per address channel), added to ``LOCAL_ERRORS[i]``
 
 The port reads the registers CLASS_MAP0/1, APERTURE_BASE, APERTURE_MASK and
 NODE_FIELD.
@@ -100,7 +100,10 @@ For example, a read of ID 3 at ``0x...2f2`` with ``ARSIZE`` = 2 and
      - from the address channel
 
 An atomic is always one piece with ``addr`` = ``AWADDR``,
-``bytes_m1`` = ``2**AWSIZE - 1``, ``lines_m1`` = 0 and one beat.
+``bytes_m1`` = ``2**AWSIZE - 1``, ``lines_m1`` = 0 and one beat. Its
+outbound data is the window of ``2**AWSIZE`` bytes aligned to that size that
+holds ``AWADDR``, and the target issues it with the same address, size and
+burst type (Atomics, below).
 
 The AR and AW splitters take turns at the queue. A write piece goes only when
 the W path has room to note it (eight pieces), and when the queue accepts it
@@ -211,6 +214,18 @@ until its B and, except for AtomicStore, its R have been handed out. The W
 line of an atomic carries the strobes of its whole aligned container, which
 for a wrapped AtomicCompare starts below ``AWADDR``.
 
+These rules follow the order in which AW and AR took the bursts, so the R
+beats of an ID come back in that order. The two queues keep no common order,
+so for each read in the AR queue we count the atomics of its ID that AW took
+before it and still holds (two bits per entry). The count is taken when the
+read is accepted and goes down whenever such an atomic leaves the AW queue. A
+read at the AR head waits while its count is not zero, and an atomic at the AW
+head also waits while a read of its ID with a zero count, which is older, is
+queued. A read taken in the same cycle as an atomic counts as the older. For
+example, with a write of ID 1 outstanding, an AtomicLoad of ID 1 waits for it
+at the AW head, and a read of ID 1 taken after the atomic waits behind it,
+whereas a read taken before the atomic goes first.
+
 Class and node
 --------------
 
@@ -294,7 +309,7 @@ marked ``atomic``.
 Size and timing
 ---------------
 
-``make flops`` counts 2,644 flip-flops per port, and the port has no
+``make flops`` counts 2,651 flip-flops per port, and the port has no
 macro. Laid out alone (``make pnr``), one port meets 450 MHz at both corners
 with 14,536 cells and 1,897.8 um2 of standard cells. The largest groups are listed below.
 
@@ -330,8 +345,10 @@ method from the splitter's walk over runs. It checks every sub-request field,
 every W line with its strobes, ``last`` and ``sparse``, every R byte on the
 beat's lanes against a memory pattern, RLAST, the RRESP of every beat against
 errors injected per piece, every B code including the worst of injected piece
-errors, per-ID response order, the local error codes, the class rule and that
-an atomic never overlaps another transaction of its ID. Directed bursts cover
+errors, per-ID response order in the order AW and AR took the bursts, the local
+error codes and their count on ``status_o``, the class rule, that an atomic
+never overlaps another transaction of its ID and that no burst overtakes an
+older one of its ID when either is an atomic. Directed bursts cover
 narrow and unaligned INCR, WRAP from the container start and from its middle,
 FIXED, 4 KiB crossings, the aperture, oversized beats and every atomic kind,
 well formed and malformed. In place of the queue's space accounting the
@@ -358,6 +375,11 @@ starts from random register state.
      - 400 random bursts while R and B, the queue's W line input, the tracker
        and the grants are stalled in turn for 20 to 60 cycles, so that W is
        held at the port and local answers meet stalled tracker beats
+   * - ``ingress_atomic_order``
+     - atomics, refused ones too, that wait at the AW head behind a held
+       write, with reads of their ID taken before and after them, two
+       atomics in a row, and atomics and reads of one ID taken in the same
+       cycle
    * - ``ingress_rate``
      - with an open grant in every cycle, 64 single-line reads, then 64
        single-line writes, each reaching the queue in 64 consecutive cycles,

@@ -135,7 +135,9 @@ Memory master
      - AWADDR = request address, AWLEN = lines - 1, AWSIZE = 64 bytes, INCR,
        AWATOP = 0, W strobes as received
    * - atomic
-     - AWADDR, AWSIZE and AWATOP as received, AWLEN = 0, one W beat
+     - AWADDR, AWSIZE and AWATOP as received, AWLEN = 0, one W beat, WRAP
+       for an AtomicCompare whose address is not aligned to its size, else
+       INCR
 
 The start address is not aligned to 64 bytes, so the first beat carries only
 the bytes from the start address on, and each beat lands on the absolute byte
@@ -284,7 +286,8 @@ two further windows it performs writes and atomics and reports SLVERR or
 DECERR on B alone, with R at OKAY. A
 reference model applies writes and atomics in arrival order and predicts every
 response (op, class, code, poison, data and, where set, the mark). The
-testbench also checks the AW and AR order and fields, that no AW leaves before
+testbench also checks the AW and AR order and fields (WRAP for an
+AtomicCompare at the upper half of its window), that no AW leaves before
 its last line arrived, the write IDs, the atomic hazards, that no slot ID is
 reused while outstanding, credit conservation, and the final memory contents.
 
