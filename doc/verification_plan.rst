@@ -681,6 +681,15 @@ time works. Two plusargs change the link setup:
        cycles for a response. DEFERRALS of class 5 must rise by exactly 1.
        Note that the other 15 IDs hold at most 60 streaming lines, so at
        this ID width the returned atomic always finds its streaming line
+   * - ``isolation_b_long_wait``
+     - ports 1 to 3 keep six 256-byte reads and six writes waiting at their
+       masters, every ID in one class and the classes stepping through all
+       eight. Port 0 keeps six 64-byte reads of every class waiting, and
+       after 18,000 cycles six writes as well with B held for good. With
+       PORT_WAIT 4,096 (and 65,535 in ``isolation_b_long_wait_max``) ports 1
+       to 3 must keep 90% of their bytes per cycle before the stall over
+       20,000 cycles after port 0's write list is busy, every class of
+       theirs must send, and port 0 must go on reading
 
 Per-peer congestion control
 ---------------------------

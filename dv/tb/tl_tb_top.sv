@@ -317,6 +317,7 @@ module tl_tb_top;
   `include "tl_tb_tests_isolation_modes.svh"
   `include "tl_tb_tests_isolation_review.svh"
   `include "tl_tb_tests_isolation_atomic.svh"
+  `include "tl_tb_tests_slow_port.svh"
   `include "tl_tb_tests_peer.svh"
   `include "tl_tb_tests_peer_order.svh"
 
