@@ -210,6 +210,20 @@ Weaknesses
   limited or short of room. In a copy of a write test with a memory latency
   of 2,000 cycles this raised the deferrals from 1,080 to 1,117 at x1 and
   from 944 to 1,103 at x4, with the same bytes per cycle.
+* Until a held head is deferred, the other ports' requests of its class and
+  direction wait behind it, for up to PORT_WAIT cycles in which the class is
+  due. With B held and PORT_WAIT at 4,096 the AW channels of the other ports,
+  whose writes of the held classes waited, stopped for up to 2,123 cycles (398
+  to 663 cycles at 1,024). An ID whose requests all complete meanwhile takes
+  the class of its next request's QoS, and keeps it for as long as its master
+  keeps it busy, so traffic that carries two QoS values on one ID can come out
+  of the stall in other classes and at another rate. In a copy of
+  ``tb_isolation_b_long_wait`` (``make test``) whose write and read IDs each
+  carried two classes, ports 1 to 3 moved 0.86 and 0.85 of their rate before
+  the stall at PORT_WAIT 1,024 and 4,096, and 0.93 and 0.88 after port 0 had
+  been released and its list had emptied. Without any stall the same traffic
+  ran at 0.87 to 0.98 of that rate with its IDs started in other classes. The
+  isolation figures are therefore measured with IDs that keep one class.
 * Returned requests are granted on a level above min-rate, DRR and strict
   priority, so while a port list drains its requests go ahead of higher
   priority classes of other ports, at most one in every two cycles and only
