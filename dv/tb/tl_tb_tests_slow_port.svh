@@ -10,6 +10,7 @@ localparam real SlowShareFloor = 0.90;
 
 bit slow_sources_on;
 bit slow_writes_on;
+bit slow_mixed_ids;
 
 // Reads and writes in turn, each kept at six bursts waiting on its address
 // channel. A kind whose channel already holds six is passed over, so port 0
@@ -23,6 +24,8 @@ bit slow_writes_on;
 // the class of its outstanding requests and take the other one whenever it
 // drained, so the other ports' class mix, and with it their share of the
 // DRR rounds, would drift during the run with or without a stalled port.
+// +SLOW_MIXED_IDS runs that traffic on purpose: ID k of ports 1 to 3 then
+// carries classes k and k + 4.
 task automatic slow_source(int port);
   int n = 0;
   int reads = 0;
@@ -43,7 +46,8 @@ task automatic slow_source(int port);
       id = write ? NumClasses + cls : cls;
       addr = base + addr_t'(LineBytes) * addr_t'(count % (2 * slots));
     end else begin
-      id = write ? cls / 2 : NumClasses / 2 + cls / 2;
+      if (slow_mixed_ids) id = (write ? 0 : NumClasses / 2) + cls % (NumClasses / 2);
+      else id = write ? cls / 2 : NumClasses / 2 + cls / 2;
       addr = base + addr_t'(BlockBytes) * addr_t'(count % slots);
     end
     if (write) addr += addr_t'(RegionBytes / 2);
@@ -104,6 +108,7 @@ task automatic test_isolation_b_long_wait();
   real share;
 
   void'($value$plusargs("PORT_WAIT=%d", port_wait));
+  slow_mixed_ids = $test$plusargs("SLOW_MIXED_IDS");
   iso_setup();
   wait_link_up();
   csr_write(0, RegPortWait, 32'(port_wait));
@@ -142,7 +147,9 @@ task automatic test_isolation_b_long_wait();
     if (share < SlowShareFloor)
       tb_error($sformatf("ports 1 to 3 moved %.2f bytes per cycle after port 0's writes were deferred, %.2f before",
                          stalled, reference));
-    if (silent != '0)
+    // With two classes per ID every ID stays in the class it holds, so a
+    // silent class is expected there and only the bytes are checked
+    if (silent != '0 && !slow_mixed_ids)
       tb_error($sformatf("classes %b of ports 1 to 3 sent nothing in %0d cycles after the deferral", silent,
                          SlowWindow));
     if (own_stalled == 0.0) tb_error("port 0 read nothing with B held");
