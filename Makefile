@@ -108,12 +108,14 @@ mutants:
 	@$(PYTHON) dv/mutants/run.py --out $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
 # Flip-flops outside the SRAM macros, from a generic synthesis of rtl/tl_top.f with each unit
-# kept as its own module, so one run gives the total and every unit's share
+# kept as its own module, so one run gives the total and every unit's share. FLOPS_ID_WIDTH sets
+# tl_top's AxiIdWidth; the target is met at the default of 4 only (doc/known_issues.rst)
 FLOPS_TARGET := 60000
+FLOPS_ID_WIDTH ?= 4
 FLOPS_UNITS := tl_ingress tl_req_queue tl_sched tl_watchdog tl_cc tl_tracker tl_flit_pack \
   tl_flit_unpack tl_retry tl_link_ctrl tl_target tl_csr
 FLOPS_MACROS := $(basename $(notdir $(shell sed -e 's/\#.*//' rtl/macros.f)))
-FLOPS_READ := read_slang -DSYNTHESIS --keep-hierarchy \
+FLOPS_READ := read_slang -DSYNTHESIS --keep-hierarchy -G AxiIdWidth=$(FLOPS_ID_WIDTH) \
   $(foreach macro,$(FLOPS_MACROS),--blackboxed-module $(macro)) \
   -f rtl/macros.f -f rtl/tl_top.f --top tl_top; \
   $(foreach unit,$(FLOPS_UNITS),setattr -mod -set keep_hierarchy 1 $(unit)$$*;)
@@ -126,7 +128,7 @@ flops:
 	  || { grep -E 'error|ERROR' $(BUILD)/flops/yosys.log | head -20; \
 	       echo "flops: synthesis FAILED ($(BUILD)/flops/yosys.log)"; exit 1; }
 	@$(PYTHON) syn/flop_report.py --log $(BUILD)/flops/yosys.log --target $(FLOPS_TARGET) \
-	  --units "$(FLOPS_UNITS)"
+	  --units "$(FLOPS_UNITS)" --id-width $(FLOPS_ID_WIDTH)
 
 # Full-size synthesis and timing at the slow corner
 synth: tools-synth

@@ -14,6 +14,7 @@ def main():
     parser.add_argument("--log", required=True)
     parser.add_argument("--target", type=int, required=True)
     parser.add_argument("--units", required=True)
+    parser.add_argument("--id-width", type=int, required=True)
     args = parser.parse_args()
 
     lines = open(args.log).read().splitlines()
@@ -63,7 +64,7 @@ def main():
     for unit in units:
         print(f"{unit:<16} {instances[unit]:>9} {per_unit[unit]:>10}")
     print(f"{'tl_top (glue)':<16} {1:>9} {glue:>10}")
-    print(f"flops: {total} (target < {args.target})")
+    print(f"flops: {total} at AxiIdWidth {args.id_width} (target < {args.target})")
     return 0 if total < args.target else 1
 
 
