@@ -225,7 +225,13 @@ of 64 bytes at ``0x...5c0`` has 5, an atomic has 1, and a request answered
 with a local error has none. Each class has minimums of its own (RQ_MIN), and
 what all the minimums leave is shared, as the Tartu-LSL Register Map
 describes. A burst fits when what is left of its class's minimums and of the
-shared space covers it.
+shared space covers it, less the open grants' share. An open grant lets an AW
+or AR side take its next burst before the request queue knows its size, and
+each side that holds one, idle sides included, keeps 16 pieces of the shared
+space (headers, and on AW blocks too) and 16 of its port's caps for that side,
+up to 32 of each while it keeps one in every cycle (Tartu-LSL Specification,
+Request queue, Grants). A port can therefore take fewer bursts than its
+class's minimums, the free shared space and its caps would cover.
 
 AWREADY and ARREADY are driven from registers. Each is low:
 
@@ -256,12 +262,19 @@ Stalled ports
 ~~~~~~~~~~~~~
 
 A port whose master stops taking R or B, for however long and while it keeps
-issuing, holds up only its own traffic. Its requests stop at per-port caps on
-every resource they hold while they wait for the port (see the Tartu-LSL
-Register Map, Port caps). With the reset caps, a port whose R channel is
+issuing, holds up only its own traffic once its held heads have been deferred
+(below). Until then, which takes PORT_WAIT cycles in which their classes would
+be served, the stalled port holds those classes back on every port. With
+PORT_WAIT at 65,535 the other ports moved 2.4 (B held) and 6.4 (R held) bytes
+per cycle, against about 38.8 before the stall, until the deferral some 66,000
+cycles into it, measured outside the registered tests. The isolation figures
+of the README are at the reset PORT_WAIT of 1,024.
+
+The stalled port's requests stop at per-port caps on every resource they hold
+while they wait for the port (see the Tartu-LSL Register Map, Port caps). With the reset caps, a port whose R channel is
 stalled stops accepting reads once 128 headers of its reads are queued, and
 ARREADY then stays low. Its AW channel keeps working, because reads and writes
-have separate header caps, and the other ports are not affected.
+have separate header caps, and the other ports keep accepting.
 
 A request of the stalled port that reaches the head of its class and cannot
 be granted for its port's caps stays there until it has been passed over for
@@ -343,7 +356,9 @@ The W data of a refused write is taken and dropped, and a refused read gets its
 full burst of beats with the error code and zero data. A local error keeps its
 place in the per-ID order: it is answered only after every older request of
 its port, ID and direction has been answered, and younger requests of that
-port, ID and direction are held until the error response has been delivered.
+port, ID and direction are held until its B has entered the port's B output
+register, or the master has taken the last beat of its R burst. The B output
+register is a queue, so per-ID order holds while B waits there for BREADY.
 
 Atomics
 ~~~~~~~
@@ -354,7 +369,10 @@ memory performs them. AtomicStore returns a B only. The others return a B and
 a single R beat with the original data and the same ID. An atomic is held at
 the ingress until no other transaction of its port and ID is outstanding in
 either direction, and younger transactions of that ID wait until both of its
-responses have been delivered.
+responses are done. In both rules a write is done, and no longer
+outstanding, once its B has entered the port's B output register, where it
+may still wait for BREADY, and a read once the master has taken its last R
+beat.
 
 Responses from the peer
 ~~~~~~~~~~~~~~~~~~~~~~~

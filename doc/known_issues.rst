@@ -149,8 +149,8 @@ Weaknesses
   (``target_rate`` in ``make test``, R and W together 1.24). Each write response takes a cycle
   of its own on the response VC, and no line moves in that cycle.
 * A locally refused burst holds back both directions of its port and ID until
-  its response has been delivered, which is stricter than the specification
-  requires.
+  its B has entered the port's B output register, or the master has taken the
+  last beat of its R burst, which is stricter than the specification requires.
 * A reset of the transmitting side, or PCS link-up falling, cuts the flit in
   progress on the wire, so the PCS beat stream is flit-aligned across a link
   flush but not across those two events. The stream restarts with a start of
