@@ -13,9 +13,13 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk_i``, designed for 450 MHz, and one active-low
-asynchronous reset, ``rst_ni``. Every output is driven to its idle value while
-``rst_ni`` is low: every ``valid`` and ``ready`` output is low, ``irq_o`` is low
-and ``pcs_retrain_o`` is low. No port accepts a transfer while the block is in
+asynchronous reset, ``rst_ni``. It may fall at any time, but must rise
+synchronously to ``clk_i`` (for example from the integrator's reset
+synchronizer), within the input delay that the constraints give every input
+(30% of the period). The block has no reset synchronizer of its own, and the
+constraints time ``rst_ni`` as a data input. Every output is driven to its
+idle value while ``rst_ni`` is low: every ``valid`` and ``ready`` output is
+low, ``irq_o`` is low and ``pcs_retrain_o`` is low. No port accepts a transfer while the block is in
 reset, and the first transfer can be accepted in the first cycle after
 ``rst_ni`` rises. AW and AR accept nothing in the first five cycles after
 reset (see `Acceptance on AW and AR`_).
@@ -208,8 +212,10 @@ Traffic class and destination
 The class of a request is the class map entry selected by its AxQOS. A request
 whose port, ID and direction still have an older request queued or
 outstanding joins the class of that older request instead, so a QoS change on
-a busy ID takes effect once the ID drains. The destination node is the 10-bit
-address field starting at the node field position register.
+a busy ID takes effect once the ID drains. A request answered locally (see
+`Local errors`_) passes no class on to younger requests of its ID. The
+destination node is the 10-bit address field starting at the node field
+position register.
 
 Acceptance on AW and AR
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -352,8 +358,9 @@ Some requests are answered by the ingress without reaching the link.
        operation does not allow, or an address not aligned to the operand
      - SLVERR
 
-The W data of a refused write is taken and dropped, and a refused read gets its
-full burst of beats with the error code and zero data. A local error keeps its
+An address outside the aperture gives DECERR whatever else applies to the
+burst. The W data of a refused write is taken and dropped, and a refused read
+gets its full burst of beats with the error code and zero data. A local error keeps its
 place in the per-ID order: it is answered only after every older request of
 its port, ID and direction has been answered, and younger requests of that
 port, ID and direction are held until its B has entered the port's B output
@@ -390,6 +397,10 @@ Responses from the peer
      - DECERR, no memory access at the peer
    * - link down while the request is outstanding
      - SLVERR, see `Link down`_
+
+A read piece whose memory beats come back with different codes is answered
+on every beat with the first error code among them (OKAY only when every beat
+was OKAY), so SLVERR followed by DECERR gives SLVERR.
 
 Requests that meet
 ------------------
@@ -434,8 +445,10 @@ The link goes down when ``pcs_link_up_i`` falls or when the peer is reset. A
 retrain that keeps link up only loses flits, and the retry recovers them. Every request that has left the request queue and has not
 completed is answered with SLVERR, exactly once and in per-ID order. A write
 answered this way may or may not have been performed at the peer, and an
-atomic likewise. A read has no effect on memory. Requests still in the request
-queue stay there and are sent once the link is active again. Deferred
+atomic likewise. A read has no effect on memory. A read whose response is cut
+by the link down gets SLVERR on every beat not yet delivered, also where its
+data had arrived, so one piece can carry OKAY and then SLVERR. Requests still
+in the request queue stay there and are sent once the link is active again. Deferred
 requests are queued requests as well. They stay on their port lists and wait
 for the link, also when the link goes down because the peer was reset. At the
 target side, transactions already on the AXI5 master complete to memory and
