@@ -315,9 +315,11 @@ is back to a positive balance, and a VC is never out of tokens when the
 stream is empty.
 
 The budget never slows a stream of writes, because a 256-byte write costs
-four tokens and takes more than four beats. Read requests of one slot are
-held to about one per beat, four per flit, which is still more than the
-response path of the other direction can serve.
+four tokens and takes more than four beats. With 64-byte reads backlogged
+and tags and credits free, x4 carries 129 reads in 48 flits (2.7 per flit,
+one flit in three a control flit), below the 2.8 read responses of 64 bytes
+that a flit of the other direction carries; x2 and x1 carry 4.0 per flit.
+These figures were measured outside the registered tests.
 
 Credits
 -------
@@ -327,7 +329,7 @@ the init credits from the peer's last init flit plus the cumulative returns
 from the peer's last good header of any kind, modulo 1024. It counts the
 credits it has used from zero, and the difference is what it may still use.
 The limit is updated one cycle after the header arrives, which only delays a
-return.
+return. A peer advertises at most 256 credits of each kind; more is forbidden.
 
 For the other direction the packer counts our own returns (the target's
 ``req_hdr_credit`` and ``req_data_credit`` pulses and the tracker's
@@ -346,6 +348,11 @@ the space the peer may use.
 For example, if the target has 200 free header entries in the sample cycle
 and returns three header credits before the link comes up, our init flits
 advertise 200 and our headers carry 3, and the peer may send 203 requests.
+The first init flit after a flush may still carry old values: the return
+counts from before the flush (for example 175/21/23 where the next init
+carries 0/0/0), or a sample that the following inits do not repeat (255
+where they carry 256). This does no harm, because the peer uses only the
+last init flit and the last header before activation.
 
 The peer's counters restart in the same way at its own link down. Headers
 that arrive before our link is active may still come from before the peer's

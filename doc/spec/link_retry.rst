@@ -324,8 +324,9 @@ after the reset start with ``sof``. The peer counts the cut flit as one bad
 flit.
 
 The packer takes its free-space sample in the cycle after the flush and
-advertises that fixed sample in every init until the next flush (see Flits and
-messages, Credits). Link control never flushes at activation, which would take
+advertises that fixed sample in the inits until the next flush, but the first
+init after a flush may still carry old values (see Flits and messages,
+Credits). Link control never flushes at activation, which would take
 a second sample and lose the returns counted since the first.
 
 Quiet time and receive timeout
