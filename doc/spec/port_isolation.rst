@@ -231,7 +231,7 @@ The wait of a deferred request is bounded. Each return holds the register for
 a load and a grant and may need one refill bubble, so one list returns a
 request at least every four cycles. With k lists loadable at once the round
 robin gives each a turn every 2k cycles. A list holds at most n requests, n
-being the port's header cap of its direction (64 reads or 64 writes at the
+being the port's header cap of its direction (128 reads or 64 writes at the
 reset caps), but it may return one more while it drains. Its drain flag is
 registered, so in the load cycle of a port that has just started to take its
 front again the flag still shows the older room and is clear, and the list
