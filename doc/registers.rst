@@ -115,8 +115,9 @@ Link and interrupts
      - COUNT [31:0]
 
 MAX_WIDTH and REQ_WIDTH use the width code of the link (0 for x1, 1 for x2,
-2 for x4). REQ_WIDTH asks the PCS for a narrower link, and MAX_WIDTH is the
-width advertised in init flits. RETRAIN_COUNT is the number of NAKs and replay
+2 for x4). Code 3 is reserved and must not be written to either field.
+REQ_WIDTH asks the PCS for a narrower link, and MAX_WIDTH is the width
+advertised in init flits. RETRAIN_COUNT is the number of NAKs and replay
 timer expiries in a row at which a retrain is requested. The count starts
 again when the ack advances (a NAK in that same header is the first event of
 the new count) and after QUIET_TIME cycles with no flit unacknowledged and no
@@ -300,7 +301,10 @@ shared response buffer, and PORT_HDR_CAP and PORT_LIMIT cover the rest.
    * - PORT_LIMIT.WRITE_TAGS
      - write tags
      - grant of a write or atomic
-     - its B (or an atomic's R) handed to the port
+     - its B (or an atomic's R) handed to the port. The port's B path holds
+       up to four B responses that the master has not taken, so with BREADY
+       low up to WRITE_TAGS + 4 writes of the port are performed and
+       unanswered
    * - PORT_CAP.LINES
      - shared response buffer lines
      - grant of a read that does not stream
@@ -420,8 +424,8 @@ byte strobe set raises SCHED_STATUS.PENDING (the ``update`` flag of the
 scheduler configuration), and the scheduler takes the new values at its next
 round boundary and then clears the flag. PENDING is also set by reset, so the
 scheduler loads the reset values at its first round boundary. MODE is 0 for
-DRR, 1 for strict priority over DRR groups and 2 for FIFO. Quanta are in
-64-byte units. Rates are fractions of the current link bandwidth where 1024
+DRR, 1 for strict priority over DRR groups and 2 for FIFO, and a MODE of 3
+acts as 0 (DRR). Quanta are in 64-byte units. Rates are fractions of the current link bandwidth where 1024
 stands for the full rate, so MAX_RATE = 1024 means no cap and MIN_RATE = 0
 means no minimum. GROUP gives the strict-priority group of each class, where
 the lowest group number wins.
@@ -487,7 +491,10 @@ it by STEP, never below MIN_RATE. Rates use the same scale as the scheduler
 rates. CC_CLASS_RATE shows the current rate of each class. In per-peer mode
 the same registers apply to each of the 64 peers instead, with WINDOW and
 PERIOD taken in epochs of 64 cycles, rounded up. The Tartu-LSL Specification,
-Per-peer congestion control, gives the rules.
+Per-peer congestion control, gives the rules. A WINDOW of 0 allows a cut on
+every marked response, and a PERIOD of 0 raises the rate by STEP in every
+cycle without a mark (in per-peer mode, at every visit of the peer's entry,
+one in 64 cycles).
 
 The 64 peer rates are read one at a time, because a register for each would
 take 64 words of the map. Software writes the peer to CC_PEER_INDEX (reset 0)
@@ -498,11 +505,12 @@ does not clear VALID. RATE is meaningful only while VALID is set.
 
 TGT_CONG holds the target's marking thresholds. A response is marked when, as
 its request left the inbound queue, the queue held DATA_LINES or more 64-byte
-lines, or OUTSTANDING or more transactions were open on the memory master. It
-is also marked when its request arrived with the congestion-experienced bit
-(``ce``) set by a switch on the path, whatever the thresholds. Setting a
-threshold above its range (511 lines or 127 transactions) turns that test off,
-and a threshold of zero marks every response.
+lines, or OUTSTANDING or more transactions were open on the memory master. A
+transaction is open there from the cycle its request leaves the inbound queue
+until its last response. It is also marked when its request arrived with the
+congestion-experienced bit (``ce``) set by a switch on the path, whatever the
+thresholds. Setting a threshold above its range (511 lines or 127
+transactions) turns that test off, and a threshold of zero marks every response.
 
 Counters
 --------
