@@ -37,7 +37,8 @@ Ports
 
 All AXI4 slave signals are packed per port, so ``s_axi_awaddr_i[p]`` is the
 write address of port ``p``. ``AxiIdWidth`` is a parameter of ``tl_top`` with
-a default of 4.
+a default of 4. The flip-flop figure of the requirements (under 60,000) is met
+at four ID bits only (see the known issues).
 
 .. list-table:: AXI4 slave ports (four)
    :header-rows: 1

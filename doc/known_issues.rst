@@ -64,6 +64,14 @@ Missed targets and unmeasured figures
        bits off the path; it was not tried. The whole block, laid out flat, meets the
        clock at both corners (``make pnr-top``), so the miss is that of the
        unit's port budgets, not of the block.
+   * - flip-flops outside SRAM macros at eight ID bits, under 60,000
+       (``make flops FLOPS_ID_WIDTH=8``)
+     - Missed: 105,375. The ingress and the tracker keep state for every AXI
+       ID, 1 << ``AxiIdWidth`` entries, so eight ID bits take 16 times as many
+       entries as four: ``tl_ingress`` goes from 10,576 to 39,824 for its four
+       instances and ``tl_tracker`` from 16,665 to 33,641, and the other units
+       keep their counts. The target is met at four ID bits only (59,151,
+       ``make flops``).
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose
@@ -262,8 +270,8 @@ Weaknesses
 * The tracker holds 16,665 flip-flops against its unit budget of 11,000
   (``make flops``). Its per-tag arrays are 4,096 bits or less each and are
   read for all tags at once, so the RAM wrappers keep them in flip-flops. The
-  block as a whole is under 60,000 because the other units are under their
-  budgets. Dropping the tracker's port output FIFOs would save about 4,450
+  block as a whole is under 60,000 at four ID bits because the other units
+  are under their budgets. Dropping the tracker's port output FIFOs would save about 4,450
   more, but needs the ingress to take R lines against credits.
 * The tracker releases one reserved read per cycle and loads one write
   completion per cycle for all ports together, which matches the one line

@@ -75,7 +75,7 @@ Figures
      - 421 passed, 0 failed
      - ``make test``
    * - flip-flops outside SRAM macros
-     - 59,151 (under 60,000)
+     - 59,151 at four ID bits (under 60,000)
      - ``make flops``
    * - clock at the slow corner, estimated before layout
      - 450 MHz met with 291 ps to spare (69 ps beyond the 222 ps margin),

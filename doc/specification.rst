@@ -408,8 +408,9 @@ Flip-flops), and they add up to 59,580. The count comes from a generic synthesis
 of the whole block in which every unit keeps its own boundary, and
 ``make flops`` prints each unit's share beside the total and fails at 60,000 or
 more. The measured column is from ``make flops``, which gives 59,151 for the
-whole block, so 849 are left under the limit. The tracker holds more than the other units, because its
-per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
+whole block at four ID bits (``AxiIdWidth`` 4, the default), so 849 are left
+under the limit. At eight ID bits the target is missed (Known issues). The
+tracker holds more than the other units, because its per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
 .. list-table::

@@ -1306,9 +1306,9 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
 
-With everything built, ``make flops`` gives 59,151 in all, 849 under the
-limit, and every unit is within its budget. The second refill slot of the
-peer lists added 16 to the request queue, and the scheduler lost the
+With everything built, ``make flops`` gives 59,151 in all at four ID bits,
+849 under the limit, and every unit is within its budget. The second refill
+slot of the peer lists added 16 to the request queue, and the scheduler lost the
 register that masked the returned head after its grant.
 
 .. list-table::
