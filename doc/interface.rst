@@ -278,9 +278,9 @@ cycles into it, measured outside the registered tests. The isolation figures
 of the README are at the reset PORT_WAIT of 1,024.
 
 The stalled port's requests stop at per-port caps on every resource they hold
-while they wait for the port (see the Tartu-LSL Register Map, Port caps). With the reset caps, a port whose R channel is
-stalled stops accepting reads once 128 headers of its reads are queued, and
-ARREADY then stays low. Its AW channel keeps working, because reads and writes
+while they wait for the port (see the Tartu-LSL Register Map, Port caps).
+With the reset caps, a port whose R channel is stalled stops accepting reads
+once 128 headers of its reads are queued, and ARREADY then stays low. Its AW channel keeps working, because reads and writes
 have separate header caps, and the other ports keep accepting.
 
 A request of the stalled port that reaches the head of its class and cannot
