@@ -13,9 +13,13 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk_i``, designed for 450 MHz, and one active-low
-asynchronous reset, ``rst_ni``. Every output is driven to its idle value while
-``rst_ni`` is low: every ``valid`` and ``ready`` output is low, ``irq_o`` is low
-and ``pcs_retrain_o`` is low. No port accepts a transfer while the block is in
+asynchronous reset, ``rst_ni``. It may fall at any time, but must rise
+synchronously to ``clk_i`` (for example from the integrator's reset
+synchronizer), within the input delay that the constraints give every input
+(30% of the period). The block has no reset synchronizer of its own, and the
+constraints time ``rst_ni`` as a data input. Every output is driven to its
+idle value while ``rst_ni`` is low: every ``valid`` and ``ready`` output is
+low, ``irq_o`` is low and ``pcs_retrain_o`` is low. No port accepts a transfer while the block is in
 reset, and the first transfer can be accepted in the first cycle after
 ``rst_ni`` rises. AW and AR accept nothing in the first five cycles after
 reset (see `Acceptance on AW and AR`_).
@@ -33,7 +37,8 @@ Ports
 
 All AXI4 slave signals are packed per port, so ``s_axi_awaddr_i[p]`` is the
 write address of port ``p``. ``AxiIdWidth`` is a parameter of ``tl_top`` with
-a default of 4.
+a default of 4. The flip-flop figure of the requirements (under 60,000) is met
+at four ID bits only (see the known issues).
 
 .. list-table:: AXI4 slave ports (four)
    :header-rows: 1
@@ -208,8 +213,10 @@ Traffic class and destination
 The class of a request is the class map entry selected by its AxQOS. A request
 whose port, ID and direction still have an older request queued or
 outstanding joins the class of that older request instead, so a QoS change on
-a busy ID takes effect once the ID drains. The destination node is the 10-bit
-address field starting at the node field position register.
+a busy ID takes effect once the ID drains. A request answered locally (see
+`Local errors`_) passes no class on to younger requests of its ID. The
+destination node is the 10-bit address field starting at the node field
+position register.
 
 Acceptance on AW and AR
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -225,7 +232,13 @@ of 64 bytes at ``0x...5c0`` has 5, an atomic has 1, and a request answered
 with a local error has none. Each class has minimums of its own (RQ_MIN), and
 what all the minimums leave is shared, as the Tartu-LSL Register Map
 describes. A burst fits when what is left of its class's minimums and of the
-shared space covers it.
+shared space covers it, less the open grants' share. An open grant lets an AW
+or AR side take its next burst before the request queue knows its size, and
+each side that holds one, idle sides included, keeps 16 pieces of the shared
+space (headers, and on AW blocks too) and 16 of its port's caps for that side,
+up to 32 of each while it keeps one in every cycle (Tartu-LSL Specification,
+Request queue, Grants). A port can therefore take fewer bursts than its
+class's minimums, the free shared space and its caps would cover.
 
 AWREADY and ARREADY are driven from registers. Each is low:
 
@@ -256,12 +269,19 @@ Stalled ports
 ~~~~~~~~~~~~~
 
 A port whose master stops taking R or B, for however long and while it keeps
-issuing, holds up only its own traffic. Its requests stop at per-port caps on
-every resource they hold while they wait for the port (see the Tartu-LSL
-Register Map, Port caps). With the reset caps, a port whose R channel is
-stalled stops accepting reads once 128 headers of its reads are queued, and
-ARREADY then stays low. Its AW channel keeps working, because reads and writes
-have separate header caps, and the other ports are not affected.
+issuing, holds up only its own traffic once its held heads have been deferred
+(below). Until then, which takes PORT_WAIT cycles in which their classes would
+be served, the stalled port holds those classes back on every port. With
+PORT_WAIT at 65,535 the other ports moved 2.4 (B held) and 6.4 (R held) bytes
+per cycle, against about 38.8 before the stall, until the deferral some 66,000
+cycles into it, measured outside the registered tests. The isolation figures
+of the README are at the reset PORT_WAIT of 1,024.
+
+The stalled port's requests stop at per-port caps on every resource they hold
+while they wait for the port (see the Tartu-LSL Register Map, Port caps).
+With the reset caps, a port whose R channel is stalled stops accepting reads
+once 128 headers of its reads are queued, and ARREADY then stays low. Its AW channel keeps working, because reads and writes
+have separate header caps, and the other ports keep accepting.
 
 A request of the stalled port that reaches the head of its class and cannot
 be granted for its port's caps stays there until it has been passed over for
@@ -339,11 +359,14 @@ Some requests are answered by the ingress without reaching the link.
        operation does not allow, or an address not aligned to the operand
      - SLVERR
 
-The W data of a refused write is taken and dropped, and a refused read gets its
-full burst of beats with the error code and zero data. A local error keeps its
+An address outside the aperture gives DECERR whatever else applies to the
+burst. The W data of a refused write is taken and dropped, and a refused read
+gets its full burst of beats with the error code and zero data. A local error keeps its
 place in the per-ID order: it is answered only after every older request of
 its port, ID and direction has been answered, and younger requests of that
-port, ID and direction are held until the error response has been delivered.
+port, ID and direction are held until its B has entered the port's B output
+register, or the master has taken the last beat of its R burst. The B output
+register is a queue, so per-ID order holds while B waits there for BREADY.
 
 Atomics
 ~~~~~~~
@@ -356,8 +379,11 @@ the swap value in the lower half, as AXI5 defines it. AtomicStore returns a B
 only. The others return a B and a single R beat with the original data and the
 same ID. An atomic is held at the ingress until no other transaction of its
 port and ID is outstanding in either direction, and younger transactions of
-that ID wait until both of its responses have been delivered. A read accepted
-in the same cycle as an atomic of its ID counts as the older of the two.
+that ID wait until both of its responses are done. In both rules a write is
+done, and no longer outstanding, once its B has entered the port's B output
+register, where it may still wait for BREADY, and a read once the master has
+taken its last R beat. A read accepted in the same cycle as an atomic of its
+ID counts as the older of the two.
 
 Responses from the peer
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -375,6 +401,10 @@ Responses from the peer
      - DECERR, no memory access at the peer
    * - link down while the request is outstanding
      - SLVERR, see `Link down`_
+
+A read piece whose memory beats come back with different codes is answered
+on every beat with the first error code among them (OKAY only when every beat
+was OKAY), so SLVERR followed by DECERR gives SLVERR.
 
 Requests that meet
 ------------------
@@ -419,8 +449,10 @@ The link goes down when ``pcs_link_up_i`` falls or when the peer is reset. A
 retrain that keeps link up only loses flits, and the retry recovers them. Every request that has left the request queue and has not
 completed is answered with SLVERR, exactly once and in per-ID order. A write
 answered this way may or may not have been performed at the peer, and an
-atomic likewise. A read has no effect on memory. Requests still in the request
-queue stay there and are sent once the link is active again. Deferred
+atomic likewise. A read has no effect on memory. A read whose response is cut
+by the link down gets SLVERR on every beat not yet delivered, also where its
+data had arrived, so one piece can carry OKAY and then SLVERR. Requests still
+in the request queue stay there and are sent once the link is active again. Deferred
 requests are queued requests as well. They stay on their port lists and wait
 for the link, also when the link goes down because the peer was reset. At the
 target side, transactions already on the AXI5 master complete to memory and

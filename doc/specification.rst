@@ -408,10 +408,11 @@ Flip-flops), and they add up to 59,580. The count comes from a generic synthesis
 of the whole block in which every unit keeps its own boundary, and
 ``make flops`` prints each unit's share beside the total and fails at 60,000 or
 more. The measured column is from ``make flops``, which gives 59,181 for the
-whole block, so 819 are left under the limit. The ingress is one flip-flop
-per port over its budget, taken by the order of reads against atomics
-(Ingress, Atomics). The tracker holds more than the other units, because its
-per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
+whole block at four ID bits (``AxiIdWidth`` 4, the default), so 819 are left
+under the limit. At eight ID bits the target is missed (Known issues). The
+ingress is one flip-flop per port over its budget, taken by the order of reads
+against atomics (Ingress, Atomics). The tracker holds more than the other
+units, because its per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
 .. list-table::
