@@ -231,7 +231,10 @@ Weaknesses
   the stall at PORT_WAIT 1,024 and 4,096, and 0.93 and 0.88 after port 0 had
   been released and its list had emptied. Without any stall the same traffic
   ran at 0.87 to 0.98 of that rate with its IDs started in other classes. The
-  isolation figures are therefore measured with IDs that keep one class.
+  isolation figures are therefore measured with IDs that keep one class. The
+  registered variant ``tb_isolation_b_long_wait_mixed`` (``make test``), in
+  which ID k of ports 1 to 3 carries classes k and k + 4, keeps 0.962, 0.948
+  and 0.989 at PORT_WAIT 4,096 with seeds 1 to 3.
 * Returned requests are granted on a level above min-rate, DRR and strict
   priority, so while a port list drains its requests go ahead of higher
   priority classes of other ports, at most one in every two cycles and only
