@@ -719,7 +719,10 @@ time works. Two plusargs change the link setup:
        PORT_WAIT 4,096 (and 65,535 in ``isolation_b_long_wait_max``) ports 1
        to 3 must keep 90% of their bytes per cycle before the stall over
        20,000 cycles after port 0's write list is busy, every class of
-       theirs must send, and port 0 must go on reading
+       theirs must send, and port 0 must go on reading.
+       ``isolation_b_long_wait_mixed`` (three seeds) gives ID k of ports 1
+       to 3 the classes k and k + 4 and checks the bytes only, because each
+       ID then stays in one of its two classes
 
 Per-peer congestion control
 ---------------------------
