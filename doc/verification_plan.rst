@@ -681,6 +681,33 @@ time works. Two plusargs change the link setup:
        cycles for a response. DEFERRALS of class 5 must rise by exactly 1.
        Note that the other 15 IDs hold at most 60 streaming lines, so at
        this ID width the returned atomic always finds its streaming line
+   * - ``space_min_full_blocks``
+     - RQ_MIN0 is written 0x00464010, so the block minimums add up to the
+       128 blocks. A class 1 write of five pieces on port 1 and a class 3
+       write of 16 pieces on port 3 must be accepted within 2,000 cycles and
+       complete. RQ_MIN0 is read back and printed, not checked
+   * - ``space_min_over_pool``
+     - RQ_MIN0 and RQ_MIN1 at 300 headers and 60 blocks, then random traffic
+       on every port. Every request must be answered and no assertion may fire
+   * - ``space_min_own_first``
+     - link disabled, class 0 holds 388 single reads after class 7 lent it
+       its minimums and took them back, so the shared pool is over-held by
+       20. Classes 3 and 7 must each take exactly their own 16 single reads
+       within 400 cycles. With ``+OWN_WRITES`` class 0 holds 368 and RQ_MIN5
+       is raised to 40 headers, and class 5 must take exactly 44 single
+       writes. The counts come from the reservation model of
+       ``rq_accept_writes`` with a minimum per class
+   * - ``space_min_lowered``
+     - link disabled, class 0 holds its minimum and the shared pool, class 3
+       its own 16 reads, and RQ_MIN3.HEADERS is lowered to 10. With
+       ``+LOWER_BLOCKS`` the same with writes and BLOCKS lowered from 4 to 2.
+       No assertion may fire, no burst may be accepted after the change, and
+       everything completes once the link is enabled
+   * - ``space_min_random`` (four seeds)
+     - random traffic without atomics against a 400-cycle memory, while
+       RQ_MIN of a random class is rewritten every 0 to 150 cycles with sums
+       16 below the pools. Every request must be answered and no assertion
+       may fire
 
 Per-peer congestion control
 ---------------------------

@@ -311,6 +311,7 @@ module tl_tb_top;
   `include "tl_tb_tests_port_cap.svh"
   `include "tl_tb_tests_release.svh"
   `include "tl_tb_tests_space.svh"
+  `include "tl_tb_tests_space_min.svh"
   `include "tl_tb_tests_retrain.svh"
   `include "tl_tb_tests_retry.svh"
   `include "tl_tb_tests_isolation.svh"
