@@ -681,6 +681,31 @@ time works. Two plusargs change the link setup:
        cycles for a response. DEFERRALS of class 5 must rise by exactly 1.
        Note that the other 15 IDs hold at most 60 streaming lines, so at
        this ID width the returned atomic always finds its streaming line
+   * - ``defer_return_class``
+     - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64. Port 0 keeps six
+       256-byte reads queued, read n on ID and class n mod 8, 200 in all,
+       with R held until its read list is busy and 500 cycles more. After
+       the release the list must empty within 4(n + 1) cycles (n from
+       DEFERRALS) plus one tracker turn per PORT_CAP of lines still needed,
+       each turn the longest latency of 16 reads with no port stalled plus 4
+       beats. Every read must be answered within 28,000 cycles, no class may
+       wait past 1,064 cycles and WD_EXPIRIES[3] must rise. The same with
+       MAX_RATE 1 (``+RETURN_MAX_RATE_ONE``) and with class 3 cut to rate 0
+       by one marked response in per-class mode at SHIFT 0 and MIN_RATE 0
+       (``+RETURN_CC``)
+   * - ``defer_return_peer``
+     - per-peer mode at SHIFT 0 with STEP 0 and MIN_RATE 0, and peer 5 cut to
+       rate 0 by one marked response. 49 class 2 reads to peer 5 must all be
+       answered within 1,064 cycles each, and the longest wait is printed
+   * - ``defer_leave_peer``
+     - port 2 keeps six 256-byte reads of ID 5 queued to peers 1 and 2 in
+       turn, with PORT_CAP 256. Peer 1 is marked down to rate 128 with a
+       peer list busy, and per-peer mode is then left for MODE 0, MODE 1
+       (``+LEAVE_CLASS``) or FIFO with MODE 0 (``+LEAVE_FIFO``) while port 2
+       keeps issuing. DEFER_STATUS must read 0 within 6n cycles plus one
+       tracker turn per 64 lines, n being the reads accepted and not on the
+       wire at the change plus later deferrals, and every read must reach
+       the far memory in ID order
    * - ``space_min_full_blocks``
      - RQ_MIN0 is written 0x00464010, so the block minimums add up to the
        128 blocks. A class 1 write of five pieces on port 1 and a class 3
