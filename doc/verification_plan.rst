@@ -696,7 +696,7 @@ time works. Two plusargs change the link setup:
    * - ``defer_return_peer``
      - per-peer mode at SHIFT 0 with STEP 0 and MIN_RATE 0, and peer 5 cut to
        rate 0 by one marked response. 49 class 2 reads to peer 5 must all be
-       answered within 1,064 cycles each, and the longest wait is printed
+       answered within 49 times 1,064 cycles, and the longest wait is printed
    * - ``defer_leave_peer``
      - port 2 keeps six 256-byte reads of ID 5 queued to peers 1 and 2 in
        turn, with PORT_CAP 256. Peer 1 is marked down to rate 128 with a
