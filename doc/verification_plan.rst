@@ -703,9 +703,9 @@ time works. Two plusargs change the link setup:
        peer list busy, and per-peer mode is then left for MODE 0, MODE 1
        (``+LEAVE_CLASS``) or FIFO with MODE 0 (``+LEAVE_FIFO``) while port 2
        keeps issuing. DEFER_STATUS must read 0 within 6n cycles plus one
-       tracker turn per 64 lines, n being the reads accepted and not on the
-       wire at the change plus later deferrals, and every read must reach
-       the far memory in ID order
+       tracker turn (as in ``defer_return_class``) per 256 lines, n being
+       the reads accepted and not on the wire at the change plus later
+       deferrals, and every read must reach the far memory in ID order
    * - ``space_min_full_blocks``
      - RQ_MIN0 is written 0x00464010, so the block minimums add up to the
        128 blocks. A class 1 write of five pieces on port 1 and a class 3

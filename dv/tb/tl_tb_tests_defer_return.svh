@@ -331,7 +331,9 @@ endtask
 // with k = 1 plus the tracker's time, and every read must reach the far
 // memory in ID order. The lists hold at most the reads accepted and not
 // yet on the wire at the change, so n is that count plus every deferral
-// made after the change.
+// made after the change. The tracker's time is one turn per PORT_CAP of
+// lines of those reads, each the longest latency of 16 reads with no port
+// stalled plus the beats of one read.
 localparam int unsigned LeavePort = 2;
 localparam int unsigned LeaveId = 5;
 localparam int unsigned LeaveMarked = 1;
@@ -339,6 +341,7 @@ localparam int unsigned LeaveFree = 2;
 localparam int unsigned LeaveRate = 128;
 localparam int unsigned LeaveFloor = 64;
 localparam int unsigned LeaveWatch = 20000;
+localparam int unsigned LeavePortCap = 256;
 localparam int unsigned LeaveRegion = LeavePort + 1;
 
 bit leave_source_on;
@@ -359,7 +362,7 @@ task automatic leave_source();
 endtask
 
 task automatic test_defer_leave_peer();
-  longint unsigned turn = 0;
+  longint unsigned turn;
   longint unsigned limit;
   longint unsigned deferrals_start;
   longint unsigned deferrals_end;
@@ -377,8 +380,10 @@ task automatic test_defer_leave_peer();
   string name = to_class ? "defer_leave_peer_class" : to_fifo ? "defer_leave_peer_fifo" :
       "defer_leave_peer_off";
 
+  wait_link_up();
+  return_turn(turn);
   order_peer_setup(0);
-  for (int port = 0; port < NumPorts; port++) csr_write(0, RegPortCap + 12'(4 * port), 32'd256);
+  for (int port = 0; port < NumPorts; port++) csr_write(0, RegPortCap + 12'(4 * port), 32'(LeavePortCap));
   peer_program(LeaveFloor, 0, PeerQuickWindow, PeerResetPeriod);
   peer_set_mode(CcPeer);
   leave_source_on = 1;
@@ -386,11 +391,7 @@ task automatic test_defer_leave_peer();
     leave_source();
   join_none
 
-  // Latency of the reads with nothing marked
   wait_cycles(PeerSettleCycles);
-  foreach (leave_txns[i])
-    if (leave_txns[i].done_cycle != 0 && leave_txns[i].done_cycle - leave_txns[i].issue_cycle > turn)
-      turn = leave_txns[i].done_cycle - leave_txns[i].issue_cycle;
 
   peer_deferrals(marked_deferrals);
   peer_mark(PeerCount'(1) << LeaveMarked);
@@ -424,7 +425,7 @@ task automatic test_defer_leave_peer();
   peer_wait_status(32'(DeferAllBits), 0, LeaveWatch, emptied);
   peer_deferrals(deferrals_end);
   n = longint'(waiting) + deferrals_end - deferrals_start;
-  bound = peer_drain_bound(n, 1, n * LinesPerBlock, turn);
+  bound = 6 * n + ((n * LinesPerBlock + LeavePortCap - 1) / LeavePortCap) * (turn + LinesPerBlock);
   peer_status(status);
   $display("MEASURE %s DEFER_STATUS 0 after %0d cycles, bound %0d, n %0d (%0d waiting at the change), turn %0d, DEFER_STATUS now %h",
            name, emptied == 0 ? 0 : emptied - changed, bound, n, waiting, turn, status);
