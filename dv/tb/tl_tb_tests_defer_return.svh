@@ -78,7 +78,8 @@ task automatic return_turn(output longint unsigned turn);
     reads.push_back(txn);
   end
   wait_drain();
-  foreach (reads[i]) if (reads[i].done_cycle - reads[i].issue_cycle > turn) turn = reads[i].done_cycle - reads[i].issue_cycle;
+  foreach (reads[i])
+    if (reads[i].done_cycle - reads[i].issue_cycle > turn) turn = reads[i].done_cycle - reads[i].issue_cycle;
   tb_info($sformatf("longest read latency with no port stalled %0d cycles", turn));
 endtask
 
@@ -133,6 +134,9 @@ endfunction
 // max(4, 2k) x (n + 1) cycles with k = 1, plus the tracker's time, every
 // read must be answered, no class may wait past WD_THRESHOLD plus 64 cycles,
 // and class 3 must be served by its watchdog.
+//
+// Class waits count from the release. The classes alternate on the list,
+// so a class on it waits only for the requests between two of its own.
 //
 // We take n as every deferral since the start, which is at least what the
 // list held at the release. The tracker's time is one turn per PORT_CAP of
