@@ -31,6 +31,7 @@ longint unsigned return_sent_before[NumClasses];
 longint unsigned return_backlog_start[NumClasses];
 longint unsigned return_last_sent[NumClasses];
 longint unsigned return_longest[NumClasses];
+longint unsigned return_longest_from[NumClasses];
 bit return_was_waiting[NumClasses];
 
 always @(posedge clk) begin
@@ -46,7 +47,10 @@ always @(posedge clk) begin
       if (return_waits_on && waiting) begin
         automatic longint unsigned since = return_backlog_start[cls] > return_last_sent[cls] ?
             return_backlog_start[cls] : return_last_sent[cls];
-        if (cycle - since > return_longest[cls]) return_longest[cls] = cycle - since;
+        if (cycle - since > return_longest[cls]) begin
+          return_longest[cls] = cycle - since;
+          return_longest_from[cls] = since;
+        end
       end
       return_sent_before[cls] = sent;
     end
@@ -147,6 +151,7 @@ task automatic test_defer_return_class();
   tl_txn reads[$];
   class_count_t expiries_start;
   class_count_t expiries_end;
+  class_count_t deferrals;
   logic [ApbDataWidth-1:0] value;
   longint unsigned turn;
   longint unsigned limit;
@@ -233,14 +238,19 @@ task automatic test_defer_return_class();
   return_wait_done(reads, released + ReturnBudget);
   return_waits_on = 0;
   read_class_counters(RegWdExpiries, expiries_end);
+  read_class_counters(RegDeferrals, deferrals);
+  for (int cls = 0; cls < NumClasses; cls++)
+    $display("MEASURE %s class %0d deferrals %0d expiries %0d longest wait %0d from %0d cycles after the release",
+             name, cls, deferrals[cls], counter_delta(expiries_end[cls], expiries_start[cls]),
+             return_longest[cls], return_longest_from[cls] - released);
   for (int cls = 0; cls < NumClasses; cls++)
     if (return_longest[cls] > longest) begin
       longest = return_longest[cls];
       longest_class = cls;
     end
-  $display("MEASURE %s answered %0d of %0d within %0d cycles, longest class wait %0d (class %0d), bound %0d, class 3 expiries %0d",
+  $display("MEASURE %s answered %0d of %0d within %0d cycles, longest class wait %0d (class %0d, from %0d cycles after the release), bound %0d, class 3 expiries %0d",
            name, return_done(reads), reads.size(), ReturnBudget, longest, longest_class,
-           ReturnThreshold + ReturnWatchdogSlack,
+           return_longest_from[longest_class] - released, ReturnThreshold + ReturnWatchdogSlack,
            counter_delta(expiries_end[ReturnClass], expiries_start[ReturnClass]));
   if (return_done(reads) != reads.size())
     tb_error($sformatf("%0d of %0d reads of port 0 unanswered %0d cycles after R was released",
