@@ -78,6 +78,8 @@ module tl_axi_mem_model
   longint unsigned id_ready[int];
   int outstanding;
   bit id_in_use[int];
+  int atomic_responses_left[int];
+  bit b_is_atomic;
 
   // Test controls. A B-only window gives its code on B and leaves R and the
   // memory update to the ordinary windows. While hold_b is set no B is picked.
@@ -182,6 +184,20 @@ module tl_axi_mem_model
       tb_error($sformatf("memory %0d: more than %0d transactions outstanding", Inst, MstSlots));
   endfunction
 
+  // An atomic is one transaction until both its R and its B are through
+  function automatic void atomic_response_done(int id);
+    if (!atomic_responses_left.exists(id)) begin
+      tb_error($sformatf("memory %0d: response of atomic id %0d that is not outstanding", Inst, id));
+      return;
+    end
+    atomic_responses_left[id]--;
+    if (atomic_responses_left[id] == 0) begin
+      atomic_responses_left.delete(id);
+      id_in_use.delete(id);
+      outstanding--;
+    end
+  endfunction
+
   function automatic void attach_beat(wbeat_t beat);
     int index = -1;
     foreach (write_wait[i]) begin
@@ -242,6 +258,8 @@ module tl_axi_mem_model
       r_atomic.delete();
       id_ready.delete();
       id_in_use.delete();
+      atomic_responses_left.delete();
+      b_is_atomic = 0;
       read_busy = 0;
       outstanding = 0;
     end else begin
@@ -256,6 +274,8 @@ module tl_axi_mem_model
         txn.atop = awatop_i;
         txn.write = 1;
         check_request(txn, awatop_i != '0);
+        if (awatop_i != '0)
+          atomic_responses_left[int'(awid_i)] = atomic_returns_data(awatop_i) ? 2 : 1;
         write_wait.push_back(txn);
         while (early_beats.size() != 0 && write_wait[$].data.size() <= int'(write_wait[$].len))
           attach_beat(early_beats.pop_front());
@@ -288,7 +308,8 @@ module tl_axi_mem_model
       // Write responses, memory updated as the response is chosen
       if (bvalid_o && bready_i) begin
         bvalid_o <= 1'b0;
-        outstanding--;
+        if (b_is_atomic) atomic_response_done(int'(bid_o));
+        else outstanding--;
       end
       if ((!bvalid_o || bready_i) && !hold_b) begin
         automatic int index = pick(write_pending);
@@ -309,13 +330,12 @@ module tl_axi_mem_model
               txn.strb.delete();
               txn.strb.push_back(strb_t'(resp));
               r_atomic.push_back(txn);
-            end else begin
-              id_in_use.delete(int'(txn.id));
             end
           end else begin
             mem_writes[Inst]++;
             if (resp == RespOkay) perform_write(txn);
           end
+          b_is_atomic = txn.atop != '0;
           bvalid_o <= 1'b1;
           bid_o <= txn.id;
           bresp_o <= b_resp > resp ? b_resp : resp;
@@ -327,8 +347,12 @@ module tl_axi_mem_model
         rvalid_o <= 1'b0;
         if (rlast_o) begin
           read_busy = 0;
-          outstanding--;
-          id_in_use.delete(int'(read_active.id));
+          if (read_active.atop != '0) begin
+            atomic_response_done(int'(read_active.id));
+          end else begin
+            outstanding--;
+            id_in_use.delete(int'(read_active.id));
+          end
         end else begin
           read_beat++;
         end
@@ -338,7 +362,6 @@ module tl_axi_mem_model
           read_active = r_atomic.pop_front();
           read_busy = 1;
           read_beat = 0;
-          outstanding++;
         end else begin
           automatic int index = pick(read_pending);
           if (index >= 0) begin
