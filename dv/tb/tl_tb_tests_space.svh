@@ -285,6 +285,45 @@ task automatic test_rq_accept_reads();
   space_release(waiting);
 endtask
 
+// ---------------------------------------------------------------------
+// Minimums that would leave less than a 4 KiB burst shared
+// ---------------------------------------------------------------------
+
+localparam logic [ApbDataWidth-1:0] SpaceClampWritten = 32'h0046_4010;
+localparam logic [ApbDataWidth-1:0] SpaceClampStored = 32'h0045_4010;
+localparam int unsigned SpaceClampWaitCycles = 2000;
+
+// Class 0 asks for 100 blocks of its own beside the 28 of the other
+// classes at their reset values. RQ_MIN keeps 16 blocks shared, so it
+// stores 84, and a write of five pieces of class 1, which has four blocks
+// of its own, is accepted and completed beside a write of class 2.
+task automatic test_rq_min_clamp();
+  tl_txn writes[$];
+  csr_write(0, RegRqMin, SpaceClampWritten);
+  csr_expect(0, RegRqMin, SpaceClampStored, "RQ_MIN[0] written with 100 blocks");
+  wait_link_up();
+  writes.push_back(make_txn(0, 1, KindWrite, 0, region_base(1) + addr_t'('h10000), 19, 6,
+                            BurstIncr, 1));
+  writes.push_back(make_txn(0, 2, KindWrite, 0, region_base(2) + addr_t'('h10000), 3, 6,
+                            BurstIncr, 2));
+  foreach (writes[i]) submit(writes[i]);
+  wait_cycles(SpaceClampWaitCycles);
+  foreach (writes[i])
+    if (writes[i].accept_cycle == 0)
+      tb_error($sformatf("%s not accepted %0d cycles after it was presented",
+                         writes[i].describe(), SpaceClampWaitCycles));
+  wait_drain();
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "rq_min_clamp") begin
+    test_matches++;
+    test_rq_min_clamp();
+    test_done = 1;
+  end
+end
+
 initial begin
   wait (test_started);
   if (test_name == "rq_accept_writes") begin

@@ -1671,6 +1671,160 @@ module tb_req_queue;
     drain();
   endtask
 
+  // Show bursts of one size on every port, each port with its own class, until none is taken for
+  // 40 cycles, and count those taken per port. Nothing is granted meanwhile.
+  task automatic fill_ports(int classes[NumPorts], dir_e dir, int count, output int got[NumPorts]);
+    int unsigned idle;
+    int start[NumPorts];
+    freeze();
+    for (int p = 0; p < NumPorts; p++) start[p] = taken_count[p][dir];
+    idle = 0;
+    while (idle < 40) begin
+      int earlier;
+      earlier = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!shown[p][dir]) begin
+          show(p, '{cls: class_t'(classes[p]), dir: dir, count: count, atomic: 1'b0});
+        end
+        earlier += taken_count[p][dir];
+      end
+      step(1);
+      for (int p = 0; p < NumPorts; p++) earlier -= taken_count[p][dir];
+      idle = (earlier == 0) ? idle + 1 : 0;
+    end
+    for (int p = 0; p < NumPorts; p++) got[p] = taken_count[p][dir] - start[p];
+    withdraw_ports = '1;
+    step(2);
+  endtask
+
+  // Nothing is granted, as with the link down. Class 0 holds 20 headers more of the shared pool
+  // than class 7's raised minimums leave. The shared pool then takes nothing, while every other
+  // class still gets its own unused minimums from the free entries, and classes that race for
+  // the last free entries get exactly those.
+  task automatic over_held();
+    int got;
+    int accepted;
+    int classes[NumPorts];
+    int got_ports[NumPorts];
+    int total;
+    set_reservations(16, 4, 4);
+    step(8);
+    fill_count(0, DirRead, 1, 0, got);
+    check_count("class 0 reads", got, 16 + RqEntries - NumClasses * 20);
+    cfg.min_headers[7] = '0;
+    cfg.min_write_headers[7] = '0;
+    step(8);
+    fill_count(0, DirRead, 1, 0, got);
+    check_count("class 0 reads with class 7 at no headers", got, 20);
+    cfg.min_headers[7] = RqEntryWidth'(16);
+    cfg.min_write_headers[7] = RqEntryWidth'(4);
+    step(8);
+    if (shared_over() != 20) fail($sformatf("shared pool over its cap by %0d, not 20", shared_over()));
+
+    // Two reads of 10 pieces of class 3 in the same cycle: its own 16 headers take one of them
+    show(2, '{cls: class_t'(3), dir: DirRead, count: 10, atomic: 1'b0});
+    show(3, '{cls: class_t'(3), dir: DirRead, count: 10, atomic: 1'b0});
+    step(60);
+    accepted = int'(!shown[2][DirRead]) + int'(!shown[3][DirRead]);
+    check_count("class 3 reads of 10 pieces on two ports", accepted, 1);
+    withdraw_ports = '1;
+    step(2);
+    fill_count(3, DirRead, 1, 3, got);
+    check_count("class 3 reads after one of 10 pieces", got, 6);
+    fill_count(7, DirRead, 1, 2, got);
+    check_count("class 7 reads", got, 16);
+    // Headers from the class's own 20, blocks from its own 4 and the shared pool of blocks
+    fill_count(5, DirWrite, 1, 1, got);
+    check_count("class 5 writes", got, 20);
+    if (shared_over() != 20) fail($sformatf("shared pool over its cap by %0d after the own grants",
+                                            shared_over()));
+
+    // Classes 1, 2, 4 and 6 have 80 headers of their own for writes, but only 72 entries are free
+    classes = '{1, 2, 4, 6};
+    fill_ports(classes, DirWrite, 4, got_ports);
+    total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      total += got_ports[p];
+      if (got_ports[p] > 5) fail($sformatf("class %0d took %0d writes of 4 pieces", classes[p],
+                                           got_ports[p]));
+    end
+    check_count("writes of 4 pieces racing for the last 72 entries", total, 18);
+    if (int'(u_dut.u_space.hdr_total_q) != RqEntries) begin
+      fail($sformatf("%0d headers held once the race ended", u_dut.u_space.hdr_total_q));
+    end
+    drain();
+  endtask
+
+  // A lowered minimum while its class holds it and another class holds the whole shared pool:
+  // the class's use above its new minimum moves into the shared pool, whose cap rises as much
+  task automatic min_lower();
+    int got;
+    set_reservations(16, 4, 4);
+    step(8);
+    fill_count(0, DirRead, 1, 0, got);
+    check_count("class 0 reads", got, 16 + RqEntries - NumClasses * 20);
+    fill_count(3, DirRead, 1, 3, got);
+    check_count("class 3 reads", got, 16);
+    cfg.min_headers[3] = RqEntryWidth'(10);
+    step(20);
+    if (shared_over() != 0) fail("lowered header minimum left the shared pool over its cap");
+    fill_count(3, DirRead, 1, 3, got);
+    check_count("class 3 reads after its minimum was lowered", got, 0);
+    drain();
+
+    set_reservations(0, 0, 4);
+    step(8);
+    fill_count(0, DirWrite, 1, 0, got);
+    check_count("class 0 writes", got, 4 + RqBlocks - NumClasses * 4);
+    fill_count(3, DirWrite, 1, 3, got);
+    check_count("class 3 writes", got, 4);
+    cfg.min_blocks[3] = RqBlockWidth'(1);
+    step(20);
+    if (shared_over() != 0) fail("lowered block minimum left the shared pool over its cap");
+    drain();
+  endtask
+
+  // New minimums for one class that keep 16 headers and 16 blocks shared, as the register block
+  // stores them, at random
+  task automatic random_minimums(int cls);
+    int other_headers;
+    int other_blocks;
+    int room;
+    int headers;
+    other_headers = 0;
+    other_blocks = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (c == cls) continue;
+      other_headers += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
+      other_blocks += int'(cfg.min_blocks[c]);
+    end
+    room = RqEntries - RsvMax - other_headers;
+    headers = $urandom_range(0, min_int(room, 96));
+    cfg.min_headers[cls] = RqEntryWidth'(headers);
+    cfg.min_write_headers[cls] = RqEntryWidth'($urandom_range(0, min_int(room - headers, 32)));
+    cfg.min_blocks[cls] = RqBlockWidth'($urandom_range(0, min_int(RqBlocks - RsvMax - other_blocks,
+                                                                 24)));
+  endtask
+
+  // Minimums raised and lowered at random under traffic. Bursts pause around each write, as in
+  // min_change, because the model takes a burst under the new values at once.
+  task automatic min_random();
+    set_reservations(16, 4, 4);
+    step(8);
+    random_traffic(1000);
+    for (int round = 0; round < 60; round++) begin
+      withdraw_ports = '1;
+      burst_percent = 0;
+      step(4);
+      random_minimums($urandom_range(0, NumClasses - 1));
+      settle_check("random minimums");
+      random_traffic(1);
+      grant_percent = (round % 3 == 0) ? 5 : 50;
+      step($urandom_range(50, 400));
+    end
+    drain();
+  endtask
+
   // A link down flushes the blocks of every popped write back through the tracker while bursts
   // are half enqueued and new ones come in. Afterwards the counts are exact again.
   task automatic flush_in_middle();
@@ -2150,6 +2304,18 @@ module tb_req_queue;
       fill_count(0, DirRead, 1, 0, got);
       check_count("class 0 reads after the change", got, max_int(0, 96 - rest0));
       drain();
+    end
+
+    if (test == "all" || test == "over_held") begin
+      over_held();
+    end
+
+    if (test == "all" || test == "min_lower") begin
+      min_lower();
+    end
+
+    if (test == "all" || test == "min_random") begin
+      min_random();
     end
 
     // One list granted every cycle, after enough traffic that entries come from the free list

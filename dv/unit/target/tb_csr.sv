@@ -20,6 +20,9 @@ module tb_csr;
   localparam int unsigned MinPortWait = 16;
   localparam int unsigned MaxPeerShift = 4;
   localparam int unsigned MaxCcMode = 2;
+  localparam int unsigned QueueHeaders = 512;
+  localparam int unsigned QueueBlocks = 128;
+  localparam int unsigned SharedKept = 16;
 
   // Offsets from the register description, for the directed checks
   localparam logic [11:0] OffNodeId = 12'h004;
@@ -30,6 +33,7 @@ module tb_csr;
   localparam logic [11:0] OffCrcErrors = 12'h020;
   localparam logic [11:0] OffPortCap = 12'h120;
   localparam logic [11:0] OffLocalErrors = 12'h130;
+  localparam logic [11:0] OffRqMin = 12'h140;
   localparam logic [11:0] OffPortHdrCap = 12'h160;
   localparam logic [11:0] OffPortLimit = 12'h170;
   localparam logic [11:0] OffPortWait = 12'h180;
@@ -214,8 +218,41 @@ module tb_csr;
     return offset >= base && offset < base + 12'(4 * count);
   endfunction
 
+  // RQ_MIN as stored: the minimums of all classes leave 16 headers and 16 blocks shared.
+  // HEADERS is lowered first, then WRITE_HEADERS to what HEADERS leaves.
+  function automatic logic [31:0] rq_min_limited(logic [11:0] offset, logic [31:0] value);
+    int other_headers;
+    int other_blocks;
+    int room;
+    int headers;
+    int write_headers;
+    int blocks;
+    other_headers = 0;
+    other_blocks = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [31:0] other;
+      if (OffRqMin + 12'(4 * c) == offset) continue;
+      other = mirror[find_reg(OffRqMin + 12'(4 * c))];
+      other_headers += int'(other[8:0]) + int'(other[28:20]);
+      other_blocks += int'(other[18:12]);
+    end
+    room = QueueHeaders - SharedKept - other_headers;
+    headers = int'(value[8:0]);
+    write_headers = int'(value[28:20]);
+    blocks = int'(value[18:12]);
+    if (headers > room) headers = room;
+    if (write_headers > room - headers) write_headers = room - headers;
+    if (blocks > int'(QueueBlocks - SharedKept) - other_blocks) begin
+      blocks = QueueBlocks - SharedKept - other_blocks;
+    end
+    return (32'(write_headers) << 20) | (32'(blocks) << 12) | 32'(headers);
+  endfunction
+
   // The value a masked write leaves in a register with floors and ceilings
   function automatic logic [31:0] stored_value(logic [11:0] offset, logic [31:0] value);
+    if (in_array(offset, OffRqMin, NumClasses)) begin
+      return rq_min_limited(offset, value);
+    end
     if (in_array(offset, OffPortCap, NumPorts) && value < MinPortCap) begin
       return MinPortCap;
     end
@@ -317,8 +354,143 @@ module tb_csr;
       apb_write(reg_offset[i], '0, 4'h0, error);
       expect_read(reg_offset[i], expected, {"zero strobes on ", reg_name[i]});
       apb_write(reg_offset[i], reg_reset[i], 4'hF, error);
+      mirror[i] = stored_value(reg_offset[i], reg_reset[i]);
+    end
+
+    // Minimums back at their reset values, which need the others low first
+    for (int c = 0; c < NumClasses; c++) apb_write(OffRqMin + 12'(4 * c), '0, 4'hF, error);
+    for (int c = 0; c < NumClasses; c++) begin
+      int i;
+      i = find_reg(OffRqMin + 12'(4 * c));
+      apb_write(reg_offset[i], reg_reset[i], 4'hF, error);
+      mirror[i] = reg_reset[i];
+      expect_read(reg_offset[i], reg_reset[i], {"reset value written to ", reg_name[i]});
+    end
+  endtask
+
+  // Two writes with the second setup phase right after the first access phase
+  task automatic apb_write_pair(input logic [11:0] first_addr, input logic [31:0] first_data,
+                                input logic [11:0] second_addr, input logic [31:0] second_data);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = first_addr;
+    pwdata = first_data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    penable = 1'b0;
+    paddr = second_addr;
+    pwdata = second_data;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // The minimum outputs against the mirror, and the sums that must leave 16 of each pool shared
+  task automatic expect_minimums(input string what);
+    int headers;
+    int blocks;
+    headers = 0;
+    blocks = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [31:0] value;
+      value = mirror[find_reg(OffRqMin + 12'(4 * c))];
+      expect_read(OffRqMin + 12'(4 * c), value, $sformatf("%s, RQ_MIN[%0d]", what, c));
+      check(cfg_rq.min_headers[c] == value[8:0] && cfg_rq.min_blocks[c] == value[18:12] &&
+            cfg_rq.min_write_headers[c] == value[28:20],
+            $sformatf("%s: minimum outputs of class %0d", what, c));
+      headers += int'(cfg_rq.min_headers[c]) + int'(cfg_rq.min_write_headers[c]);
+      blocks += int'(cfg_rq.min_blocks[c]);
+    end
+    check(headers <= int'(QueueHeaders - SharedKept) && blocks <= int'(QueueBlocks - SharedKept),
+          $sformatf("%s: minimums add up to %0d headers and %0d blocks", what, headers, blocks));
+  endtask
+
+  task automatic write_minimum(input int cls, input logic [31:0] value, input logic [3:0] strobes);
+    logic error;
+    int i;
+    i = find_reg(OffRqMin + 12'(4 * cls));
+    apb_write(reg_offset[i], value, strobes, error);
+    check(!error, $sformatf("write to %s gave PSLVERR", reg_name[i]));
+    mirror[i] = stored_value(reg_offset[i], merge(mirror[i], value, strobes) & reg_mask[i]);
+  endtask
+
+  // RQ_MIN values that would leave less than 16 headers or blocks shared are lowered
+  task automatic test_rq_min_clamp();
+    logic error;
+
+    // 100 blocks for class 0 beside 28 of the others leave 84
+    write_minimum(0, 32'h0046_4010, 4'hF);
+    check(mirror[find_reg(OffRqMin)] == 32'h0045_4010, "model of the 100-block write");
+    expect_minimums("100 blocks for class 0");
+    write_minimum(0, 32'hFFFF_FFFF, 4'hF);
+    check(mirror[find_reg(OffRqMin)] == 32'h0005_4164, "model of the all-ones write");
+    expect_minimums("all ones for class 0");
+
+    // Two classes at 300 headers and 60 blocks: the second gets what the first leaves
+    write_minimum(0, 32'h0043_C12C, 4'hF);
+    write_minimum(1, 32'h0043_C12C, 4'hF);
+    check(mirror[find_reg(OffRqMin + 12'h4)] == 32'h0001_C048, "model of the second 300 headers");
+    expect_minimums("300 headers for classes 0 and 1");
+
+    // WRITE_HEADERS gets what HEADERS leaves, and the limit applies to the merged word
+    write_minimum(1, 32'h0280_0028, 4'hF);
+    expect_minimums("40 headers and 40 write headers for class 1");
+    write_minimum(1, 32'h0000_00FF, 4'h1);
+    expect_minimums("low byte of HEADERS of class 1");
+    write_minimum(1, 32'h0000_0000, 4'h0);
+    expect_minimums("write without strobes to class 1");
+
+    // Back-to-back writes: the second sees the first's stored value
+    for (int c = 0; c < NumClasses; c++) write_minimum(c, 32'h0040_4010, 4'hF);
+    apb_write_pair(OffRqMin + 12'h8, 32'h1FF7_F1FF, OffRqMin + 12'hC, 32'h1FF7_F1FF);
+    mirror[find_reg(OffRqMin + 12'h8)] = stored_value(OffRqMin + 12'h8, 32'h1FF7_F1FF);
+    mirror[find_reg(OffRqMin + 12'hC)] = stored_value(OffRqMin + 12'hC, 32'h1FF7_F1FF);
+    expect_minimums("back-to-back writes of all ones to classes 2 and 3");
+    for (int c = 0; c < NumClasses; c++) write_minimum(c, '0, 4'hF);
+    apb_write_pair(OffRqMin + 12'h10, 32'h0030_2100, OffRqMin + 12'h14, 32'h1FF7_F1FF);
+    mirror[find_reg(OffRqMin + 12'h10)] = stored_value(OffRqMin + 12'h10, 32'h0030_2100);
+    mirror[find_reg(OffRqMin + 12'h14)] = stored_value(OffRqMin + 12'h14, 32'h1FF7_F1FF);
+    expect_minimums("back-to-back writes to classes 4 and 5");
+
+    // Random values and strobes, some of them back to back
+    for (int n = 0; n < 400; n++) begin
+      int first;
+      int second;
+      logic [31:0] value;
+      first = $urandom_range(0, NumClasses - 1);
+      value = $urandom() & 32'h1FF7_F1FF;
+      if ($urandom_range(0, 3) == 0) value &= 32'h0037_307F;
+      if ($urandom_range(0, 1) == 0) begin
+        write_minimum(first, value, 4'($urandom()));
+      end else begin
+        logic [31:0] other;
+        second = $urandom_range(0, NumClasses - 1);
+        other = $urandom() & 32'h0037_307F;
+        apb_write_pair(OffRqMin + 12'(4 * first), value, OffRqMin + 12'(4 * second), other);
+        mirror[find_reg(OffRqMin + 12'(4 * first))] =
+            stored_value(OffRqMin + 12'(4 * first), value & 32'h1FF7_F1FF);
+        mirror[find_reg(OffRqMin + 12'(4 * second))] =
+            stored_value(OffRqMin + 12'(4 * second), other);
+      end
+      if (n % 20 == 0) expect_minimums($sformatf("random write %0d", n));
+    end
+    expect_minimums("after random writes");
+
+    for (int c = 0; c < NumClasses; c++) apb_write(OffRqMin + 12'(4 * c), '0, 4'hF, error);
+    for (int c = 0; c < NumClasses; c++) begin
+      int i;
+      i = find_reg(OffRqMin + 12'(4 * c));
+      apb_write(reg_offset[i], reg_reset[i], 4'hF, error);
       mirror[i] = reg_reset[i];
     end
+    expect_minimums("minimums back at reset");
   endtask
 
   task automatic test_read_only();
@@ -886,6 +1058,7 @@ module tb_csr;
     check_config_outputs();
     test_sched_shadow();
     test_read_write();
+    test_rq_min_clamp();
     test_port_cap_floor();
     test_port_limits();
     test_peer_registers();
