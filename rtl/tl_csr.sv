@@ -406,11 +406,81 @@ module tl_csr
     return result;
   endfunction
 
+  // Request queue minimums. Those of all classes together must leave 16 headers and 16 blocks
+  // shared, so that every class can reach a 4 KiB burst. A write is limited to the room that
+  // the other classes' stored minimums leave, HEADERS first and then WRITE_HEADERS. The room is
+  // summed from the stored words and the address in every cycle and registered, so in the
+  // access phase of a write it holds the values of the setup phase, and only the compares are
+  // left in front of the register.
+  localparam int unsigned MinimumHeaders = RqEntries - RsvMax;
+  localparam int unsigned MinimumBlocks = RqBlocks - RsvMax;
+  localparam int unsigned MinHeadersLsb = 0;
+  localparam int unsigned MinBlocksLsb = 12;
+  localparam int unsigned MinWriteHeadersLsb = 20;
+  localparam int unsigned ResetRoomHeaders = MinimumHeaders -
+      (NumClasses - 1) * (ResetMinHeaders + ResetMinWriteHeaders);
+  localparam int unsigned ResetRoomBlocks = MinimumBlocks - (NumClasses - 1) * ResetMinBlocks;
+  localparam int unsigned HeaderSumWidth = RqEntryWidth + ClassWidth + 1;
+  localparam int unsigned BlockSumWidth = RqBlockWidth + ClassWidth;
+
+  typedef logic [RqEntryWidth-1:0] min_headers_t;
+  typedef logic [RqBlockWidth-1:0] min_blocks_t;
+
+  function automatic data_t limit_minimum(min_headers_t headers, min_headers_t write_headers,
+                                          min_blocks_t blocks, min_headers_t room_headers,
+                                          min_blocks_t room_blocks);
+    logic [RqEntryWidth:0] both;
+    both = {1'b0, headers} + {1'b0, write_headers};
+    if (headers > room_headers) begin
+      headers = room_headers;
+      write_headers = '0;
+    end else if (both > {1'b0, room_headers}) begin
+      write_headers = room_headers - headers;
+    end
+    if (blocks > room_blocks) begin
+      blocks = room_blocks;
+    end
+    return (data_t'(write_headers) << MinWriteHeadersLsb) | (data_t'(blocks) << MinBlocksLsb) |
+        (data_t'(headers) << MinHeadersLsb);
+  endfunction
+
+  min_headers_t room_headers_q;
+  min_blocks_t room_blocks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_headers_q <= min_headers_t'(ResetRoomHeaders);
+      room_blocks_q  <= min_blocks_t'(ResetRoomBlocks);
+    end else begin
+      logic [HeaderSumWidth-1:0] other_headers;
+      logic [BlockSumWidth-1:0] other_blocks;
+      other_headers = '0;
+      other_blocks = '0;
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (paddr_i[2+:ClassWidth] != class_t'(c)) begin
+          other_headers = other_headers +
+              HeaderSumWidth'(rw_q[RwRqMin+c][MinHeadersLsb+:RqEntryWidth]) +
+              HeaderSumWidth'(rw_q[RwRqMin+c][MinWriteHeadersLsb+:RqEntryWidth]);
+          other_blocks = other_blocks + BlockSumWidth'(rw_q[RwRqMin+c][MinBlocksLsb+:RqBlockWidth]);
+        end
+      end
+      room_headers_q <= min_headers_t'(HeaderSumWidth'(MinimumHeaders) - other_headers);
+      room_blocks_q  <= min_blocks_t'(BlockSumWidth'(MinimumBlocks) - other_blocks);
+    end
+  end
+
   data_t [NumRw-1:0] rw_d;
 
   always_comb begin
     for (int unsigned i = 0; i < NumRw; i++) begin
       rw_d[i] = apply_strobes(rw_q[i], pwdata_i, pstrb_i) & rw_mask(i);
+    end
+
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      rw_d[RwRqMin+c] = limit_minimum(rw_d[RwRqMin+c][MinHeadersLsb+:RqEntryWidth],
+                                      rw_d[RwRqMin+c][MinWriteHeadersLsb+:RqEntryWidth],
+                                      rw_d[RwRqMin+c][MinBlocksLsb+:RqBlockWidth], room_headers_q,
+                                      room_blocks_q);
     end
 
     // A PORT_CAP under the largest read is raised to that read's size, because such a read of
@@ -603,6 +673,23 @@ module tl_csr
                && int'(cfg_trk_o.port_write_tags[p]) <= int'(NumWriteTags))
   end
   `TL_ASSERT(PortWaitFloor_A, int'(cfg_defer_o.port_wait) >= int'(MinPortWait))
+
+`ifndef SYNTHESIS
+  int unsigned minimum_headers;
+  int unsigned minimum_blocks;
+
+  always_comb begin
+    minimum_headers = 0;
+    minimum_blocks = 0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      minimum_headers += int'(cfg_rq_o.min_headers[c]) + int'(cfg_rq_o.min_write_headers[c]);
+      minimum_blocks += int'(cfg_rq_o.min_blocks[c]);
+    end
+  end
+
+  `TL_ASSERT(MinimumsLeaveBurst_A, minimum_headers <= MinimumHeaders &&
+                                   minimum_blocks <= MinimumBlocks)
+`endif
   `TL_ASSERT(PeerShiftRange_A, int'(cfg_rq_o.peer_shift) <= int'(PeerShiftMax))
   `TL_ASSERT(CcModeLegal_A, cfg_cc_o.mode inside {CcOff, CcClass, CcPeer})
 

@@ -1784,6 +1784,46 @@ module tb_req_queue;
     drain();
   endtask
 
+  // The minimums leave only 16 headers and 16 blocks shared, and two ports keep sending bursts
+  // of one piece of class 2, which has no space of its own. A burst of 16 pieces of class 1,
+  // which has none either, must still be taken.
+  task automatic shared_wait(dir_e dir);
+    int unsigned start;
+    set_reservations(16, 4, 4);
+    cfg.min_headers[0] = RqEntryWidth'(RqEntries - RsvMax - 5 * 20);
+    cfg.min_write_headers[0] = '0;
+    cfg.min_blocks[0] = RqBlockWidth'(RqBlocks - RsvMax - 5 * 4);
+    for (int c = 1; c <= 2; c++) begin
+      cfg.min_headers[c] = '0;
+      cfg.min_write_headers[c] = '0;
+      cfg.min_blocks[c] = '0;
+    end
+    step(8);
+    freeze();
+    grant_percent = 100;
+    wdata_percent = 100;
+    packer_percent = 100;
+    start = cycle;
+    while (cycle - start < 3200 && (cycle - start <= 200 || shown[1][dir])) begin
+      if (cycle - start == 200) show(1, '{cls: class_t'(1), dir: dir, count: RsvMax, atomic: 1'b0});
+      for (int p = 2; p < NumPorts; p++) begin
+        if (!shown[p][dir]) show(p, '{cls: class_t'(2), dir: dir, count: 1, atomic: 1'b0});
+      end
+      step(1);
+    end
+    start += 200;
+    if (shown[1][dir]) begin
+      fail($sformatf("burst of 16 pieces, direction %0d, not taken in 3000 cycles beside bursts of one piece",
+                     dir));
+    end else begin
+      $display("shared_wait: burst of 16 pieces, direction %0d, taken %0d cycles after it was shown",
+               dir, taken_cycle[1][dir] - start);
+    end
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
   // New minimums for one class that keep 16 headers and 16 blocks shared, as the register block
   // stores them, at random
   task automatic random_minimums(int cls);
@@ -2312,6 +2352,11 @@ module tb_req_queue;
 
     if (test == "all" || test == "min_lower") begin
       min_lower();
+    end
+
+    if (test == "all" || test == "shared_wait") begin
+      shared_wait(DirRead);
+      shared_wait(DirWrite);
     end
 
     if (test == "all" || test == "min_random") begin
