@@ -95,7 +95,8 @@ module tl_req_queue_space
   logic cfg_apply;
   logic hold;
 
-  // Caps of the shared pools
+  // Caps of the shared pools. The register block keeps the minimums 16 headers and 16 blocks
+  // below the pools, so neither cap is ever below 16.
   always_ff @(posedge clk_i) begin
     logic [HdrSumWidth-1:0] hdr_sum;
     logic [BlkSumWidth-1:0] blk_sum;
@@ -107,10 +108,8 @@ module tl_req_queue_space
       hdr_sum = hdr_sum + HdrSumWidth'(hdr_pair_q[c]);
       blk_sum = blk_sum + BlkSumWidth'(cfg_q.min_blocks[c]);
     end
-    hdr_cap_q <= (hdr_sum >= HdrSumWidth'(RqEntries)) ? '0 :
-        HdrCountWidth'(HdrSumWidth'(RqEntries) - hdr_sum);
-    blk_cap_q <= (blk_sum >= BlkSumWidth'(RqBlocks)) ? '0 :
-        BlkCountWidth'(BlkSumWidth'(RqBlocks) - blk_sum);
+    hdr_cap_q <= HdrCountWidth'(HdrSumWidth'(RqEntries) - hdr_sum);
+    blk_cap_q <= BlkCountWidth'(BlkSumWidth'(RqBlocks) - blk_sum);
   end
 
   assign cfg_apply = !cfg_valid_q || (cfg_i != cfg_q);
@@ -203,6 +202,18 @@ module tl_req_queue_space
             add_blk[c] = add_blk[c] + blk_charge_t'(rsv[k].count);
           end
         end
+      end
+    end
+  end
+
+  // Classes charged in this cycle, whose counts do not show the charge yet
+  logic [NumClasses-1:0] class_charged;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      class_charged[c] = grant_charge_q.valid && (grant_charge_q.cls == class_t'(c));
+      for (int unsigned k = 0; k < NumRsv; k++) begin
+        class_charged[c] = class_charged[c] || (rsv[k].taken && (rsv[k].cls == class_t'(c)));
       end
     end
   end
@@ -472,6 +483,63 @@ module tl_req_queue_space
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Waiting bursts
+  // ---------------------------------------------------------------------------------------------
+
+  // Small bursts can keep the shared pools from ever emptying, and a burst that needs more of
+  // them than they leave would then wait for good. We follow one side whose burst is on offer
+  // within its port caps and not granted. Once it has waited WaitCycles, every other side gets
+  // no open grant and only grants that its class's own space covers, so the shared pools drain
+  // to the waiting burst. A side held back by its port caps is not followed, because there the
+  // caps and not the pools decide when it goes.
+  localparam int unsigned WaitCycles = 32;
+  localparam int unsigned WaitWidth = $clog2(WaitCycles);
+
+  logic [RsvIndexWidth-1:0] turn_q;
+  logic [NumRsv-1:0] waiting;
+  logic waiter_valid_q;
+  logic [RsvIndexWidth-1:0] waiter_q;
+  logic [WaitWidth-1:0] wait_q;
+  logic waiter_due;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      waiting[k] = rsv[k].offer && (rsv[k].count != '0) && !open_q[k] && !grant_q[k] &&
+          port_grant_ok[k];
+    end
+  end
+
+  assign waiter_due = waiter_valid_q && (wait_q == WaitWidth'(WaitCycles - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_valid_q <= 1'b0;
+      waiter_q       <= '0;
+      wait_q         <= '0;
+    end else if (waiter_valid_q) begin
+      if (!waiting[waiter_q]) begin
+        waiter_valid_q <= 1'b0;
+      end else if (!waiter_due) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end else begin
+      // The first waiting side in the order of the open grants
+      logic found;
+      found = 1'b0;
+      for (int unsigned j = 0; j < NumRsv; j++) begin
+        logic [RsvIndexWidth-1:0] k;
+        k = RsvIndexWidth'(j) ^ turn_q;
+        if (!found && waiting[k]) begin
+          found = 1'b1;
+          waiter_q <= k;
+        end
+      end
+      waiter_valid_q <= found;
+      wait_q         <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Open grants
   // ---------------------------------------------------------------------------------------------
 
@@ -482,28 +550,33 @@ module tl_req_queue_space
   // every cycle. We use XOR and not a rotation because a rotation over all eight requesters puts
   // the AR side ahead of its own AW side in seven cycles of eight.
   logic [NumRsv-1:0] active;
+  logic [NumRsv-1:0] open_able;
   logic [NumRsv-1:0] open_d;
-  logic [RsvIndexWidth-1:0] turn_q;
   token_t tokens_hdr;
   token_t tokens_blk;
   token_t used_hdr;
   token_t used_blk;
 
   // Only the sides within their port caps take open grants, so only they go ahead of others, and
-  // the open grants of a cycle use at most as many tokens as there are such sides
+  // the open grants of a cycle use at most as many tokens as there are such sides. Behind a due
+  // waiter only the waiter may take one.
   always_comb begin
     logic [NumRsv-1:0][RsvIndexWidth:0] place;
     token_t able_all;
     token_t able_writes;
+
+    for (int unsigned k = 0; k < NumRsv; k++) begin
+      open_able[k] = port_open_ok[k] && (!waiter_due || (waiter_q == RsvIndexWidth'(k)));
+    end
 
     tokens_hdr = tokens_of(budget_hdr, token_t'(NumRsv));
     tokens_blk = tokens_of(budget_blk, token_t'(NumPorts));
     able_all = '0;
     able_writes = '0;
     for (int unsigned k = 0; k < NumRsv; k++) begin
-      able_all = able_all + token_t'(port_open_ok[k]);
+      able_all = able_all + token_t'(open_able[k]);
       if (is_write(k)) begin
-        able_writes = able_writes + token_t'(port_open_ok[k]);
+        able_writes = able_writes + token_t'(open_able[k]);
       end
     end
     used_hdr = (able_all < tokens_hdr) ? able_all : tokens_hdr;
@@ -520,14 +593,14 @@ module tl_req_queue_space
       ahead_all = '0;
       ahead_writes = '0;
       for (int unsigned j = 0; j < NumRsv; j++) begin
-        if (port_open_ok[j] && place[j] < place[k]) begin
+        if (open_able[j] && place[j] < place[k]) begin
           ahead_all = ahead_all + 1'b1;
           if (is_write(j)) begin
             ahead_writes = ahead_writes + 1'b1;
           end
         end
       end
-      open_d[k] = !hold && port_open_ok[k] && (ahead_all < tokens_hdr) &&
+      open_d[k] = !hold && open_able[k] && (ahead_all < tokens_hdr) &&
           (!is_write(k) || (ahead_writes < tokens_blk));
     end
   end
@@ -550,8 +623,8 @@ module tl_req_queue_space
     budget_t left_room_hdr;
     budget_t left_room_blk;
 
-    // Every side within its port caps takes part in the open grants, so they use every whole 16
-    // of the budget up to one for each such side
+    // Every side that may take an open grant takes part in them, so they use every whole 16 of
+    // the budget up to one for each such side
     left_free_hdr = free_hdr - (budget_t'(used_hdr) <<< RsvShift);
     left_room_hdr = room_hdr - (budget_t'(used_hdr) <<< RsvShift);
     left_free_blk = free_blk - (budget_t'(used_blk) <<< RsvShift);
@@ -564,6 +637,12 @@ module tl_req_queue_space
       hdr_count_t own;
       limit_t limit_hdr;
       limit_t limit_blk;
+      logic own_hdr;
+      logic own_blk;
+      logic shared_hdr;
+      logic shared_blk;
+      logic behind;
+      logic room;
       logic fits;
       cls = rsv[k].cls;
       write = is_write(k);
@@ -574,10 +653,21 @@ module tl_req_queue_space
       // with own plus left to keep it off the subtract
       limit_hdr = limit_t'(own) + limit_t'(left_free_hdr);
       limit_blk = limit_t'(own_block[cls]) + limit_t'(left_free_blk);
-      fits = !left_free_hdr[BudgetWidth-1] && (limit_t'(count) <= limit_hdr) &&
-          (budget_t'(count) <= left_room_hdr) &&
-          (!write || (!left_free_blk[BudgetWidth-1] && (limit_t'(count) <= limit_blk) &&
-                      (budget_t'(count) <= left_room_blk)));
+      shared_hdr = !left_free_hdr[BudgetWidth-1] && (limit_t'(count) <= limit_hdr);
+      shared_blk = !left_free_blk[BudgetWidth-1] && (limit_t'(count) <= limit_blk);
+
+      // A burst that its class's own space covers draws nothing from the shared pool, so it
+      // needs only free room, also while the pool is over its cap. The counts miss the charges
+      // of this cycle, so a class charged in it waits a cycle.
+      own_hdr = !class_charged[cls] && (count <= own);
+      own_blk = !class_charged[cls] && (blk_count_t'(count) <= own_block[cls]);
+
+      // Behind a due waiter the other sides take nothing from the pools that it waits for
+      behind = waiter_due && (waiter_q != RsvIndexWidth'(k));
+      room = (budget_t'(count) <= left_room_hdr) &&
+          (!write || (budget_t'(count) <= left_room_blk));
+      fits = room && (own_hdr || (shared_hdr && !behind)) &&
+          (!write || own_blk || (shared_blk && !(behind && is_write(int'(waiter_q)))));
       // A local error needs nothing and is never held back
       eligible[k] = !hold && rsv[k].offer && !open_q[k] && !open_d[k] && !grant_q[k] &&
           ((count == '0) || (fits && port_grant_ok[k]));
@@ -720,15 +810,51 @@ module tl_req_queue_space
   `TL_ASSERT(HdrWithinPool_A, hdr_total_q <= hdr_count_t'(RqEntries))
   `TL_ASSERT(BlkWithinPool_A, blk_total_q <= blk_count_t'(RqBlocks))
 
-  // The lagging sum with the recent charges is never below the true use. Once every charge in
-  // flight was decided under the settings in force, a pool within its cap stays there, and with
-  // the pool within its cap every unused minimum is free.
+  // Shared caps and the cycles for which the settings have held, from cfg_q alone
+  int unsigned cap_hdr_now;
+  int unsigned cap_blk_now;
+  int unsigned settings_age;
+  int unsigned settings_age_q;
+  cfg_rq_t cfg_last_q;
+
+  always_comb begin
+    int unsigned min_hdr_sum;
+    int unsigned min_blk_sum;
+    min_hdr_sum = 0;
+    min_blk_sum = 0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      min_hdr_sum += int'(cfg_q.min_headers[c]) + int'(cfg_q.min_write_headers[c]);
+      min_blk_sum += int'(cfg_q.min_blocks[c]);
+    end
+    cap_hdr_now = (min_hdr_sum < RqEntries) ? RqEntries - min_hdr_sum : 0;
+    cap_blk_now = (min_blk_sum < RqBlocks) ? RqBlocks - min_blk_sum : 0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_last_q     <= '0;
+      settings_age_q <= 0;
+    end else begin
+      cfg_last_q     <= cfg_q;
+      settings_age_q <= settings_age;
+    end
+  end
+
+  assign settings_age = (cfg_q != cfg_last_q) ? 0 : settings_age_q + 1;
+
+  // The minimums leave a 16-piece burst of each pool shared, as the register block keeps them
+  `TL_ASSERT(MinimumsLeaveBurst_A, cap_hdr_now >= RsvMax && cap_blk_now >= RsvMax)
+
+  // The lagging sum with the recent charges is never below the true use. A charge decided under
+  // earlier settings reaches the counts at most two cycles after cfg_q changes, so from the
+  // third cycle on a shared pool within its cap stays there and one above its cap never grows.
+  // With the pool within its cap every unused minimum is free.
   `TL_ASSERT(SharedHdrBound_A, !hold |-> int'(shared_hdr_bound) >= shared_hdr_now)
   `TL_ASSERT(SharedBlkBound_A, !hold |-> int'(shared_blk_bound) >= shared_blk_now)
-  `TL_ASSERT(HdrStaysWithinCap_A, steady_cycles >= 4 && $past(shared_hdr_now)
-                                  <= int'(hdr_cap_q) |-> shared_hdr_now <= int'(hdr_cap_q))
-  `TL_ASSERT(BlkStaysWithinCap_A, steady_cycles >= 4 && $past(shared_blk_now)
-                                  <= int'(blk_cap_q) |-> shared_blk_now <= int'(blk_cap_q))
+  `TL_ASSERT(HdrStaysWithinCap_A, settings_age >= 3 |-> shared_hdr_now <= cap_hdr_now ||
+                                  shared_hdr_now <= $past(shared_hdr_now))
+  `TL_ASSERT(BlkStaysWithinCap_A, settings_age >= 3 |-> shared_blk_now <= cap_blk_now ||
+                                  shared_blk_now <= $past(shared_blk_now))
   `TL_ASSERT(
       HdrReserveIntact_A,
       !hold && shared_hdr_now <= int'(hdr_cap_q) |-> RqEntries - int'(hdr_total_q) >= unused_hdr)
