@@ -488,18 +488,22 @@ module tl_req_queue_space
 
   // Small bursts can keep the shared pools from ever emptying, and a burst that needs more of
   // them than they leave would then wait for good. We follow one side whose burst is on offer
-  // within its port caps and not granted. Once it has waited WaitCycles, every other side gets
-  // no open grant and only grants that its class's own space covers, so the shared pools drain
-  // to the waiting burst. A side held back by its port caps is not followed, because there the
-  // caps and not the pools decide when it goes.
+  // within its port caps and not granted, and note each cycle which pools it was short of. Once
+  // it has waited WaitCycles, the other sides take nothing from those shared pools, by open
+  // grants or otherwise, so they drain to the waiting burst. A side held back by its port caps
+  // is not followed, because there the caps and not the pools decide when it goes.
   localparam int unsigned WaitCycles = 32;
   localparam int unsigned WaitWidth = $clog2(WaitCycles);
 
   logic [RsvIndexWidth-1:0] turn_q;
   logic [NumRsv-1:0] waiting;
+  logic [NumRsv-1:0] short_hdr;
+  logic [NumRsv-1:0] short_blk;
   logic waiter_valid_q;
   logic [RsvIndexWidth-1:0] waiter_q;
   logic [WaitWidth-1:0] wait_q;
+  logic waiter_short_hdr_q;
+  logic waiter_short_blk_q;
   logic waiter_due;
 
   always_comb begin
@@ -513,10 +517,14 @@ module tl_req_queue_space
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiter_valid_q <= 1'b0;
-      waiter_q       <= '0;
-      wait_q         <= '0;
+      waiter_valid_q     <= 1'b0;
+      waiter_q           <= '0;
+      wait_q             <= '0;
+      waiter_short_hdr_q <= 1'b0;
+      waiter_short_blk_q <= 1'b0;
     end else if (waiter_valid_q) begin
+      waiter_short_hdr_q <= short_hdr[waiter_q];
+      waiter_short_blk_q <= short_blk[waiter_q];
       if (!waiting[waiter_q]) begin
         waiter_valid_q <= 1'b0;
       end else if (!waiter_due) begin
@@ -534,8 +542,10 @@ module tl_req_queue_space
           waiter_q <= k;
         end
       end
-      waiter_valid_q <= found;
-      wait_q         <= '0;
+      waiter_valid_q     <= found;
+      wait_q             <= '0;
+      waiter_short_hdr_q <= 1'b0;
+      waiter_short_blk_q <= 1'b0;
     end
   end
 
@@ -559,14 +569,16 @@ module tl_req_queue_space
 
   // Only the sides within their port caps take open grants, so only they go ahead of others, and
   // the open grants of a cycle use at most as many tokens as there are such sides. Behind a due
-  // waiter only the waiter may take one.
+  // waiter no other side takes one that would draw on a pool the waiter is short of.
   always_comb begin
     logic [NumRsv-1:0][RsvIndexWidth:0] place;
     token_t able_all;
     token_t able_writes;
 
     for (int unsigned k = 0; k < NumRsv; k++) begin
-      open_able[k] = port_open_ok[k] && (!waiter_due || (waiter_q == RsvIndexWidth'(k)));
+      open_able[k] = port_open_ok[k] &&
+          !(waiter_due && (waiter_q != RsvIndexWidth'(k)) &&
+            (waiter_short_hdr_q || (is_write(k) && waiter_short_blk_q)));
     end
 
     tokens_hdr = tokens_of(budget_hdr, token_t'(NumRsv));
@@ -642,7 +654,8 @@ module tl_req_queue_space
       logic shared_hdr;
       logic shared_blk;
       logic behind;
-      logic room;
+      logic free_hdr_ok;
+      logic free_blk_ok;
       logic fits;
       cls = rsv[k].cls;
       write = is_write(k);
@@ -662,12 +675,16 @@ module tl_req_queue_space
       own_hdr = !class_charged[cls] && (count <= own);
       own_blk = !class_charged[cls] && (blk_count_t'(count) <= own_block[cls]);
 
-      // Behind a due waiter the other sides take nothing from the pools that it waits for
+      free_hdr_ok = budget_t'(count) <= left_room_hdr;
+      free_blk_ok = budget_t'(count) <= left_room_blk;
+      short_hdr[k] = !free_hdr_ok || !(own_hdr || shared_hdr);
+      short_blk[k] = write && (!free_blk_ok || !(own_blk || shared_blk));
+
+      // Behind a due waiter the other sides take nothing from the shared pools it is short of
       behind = waiter_due && (waiter_q != RsvIndexWidth'(k));
-      room = (budget_t'(count) <= left_room_hdr) &&
-          (!write || (budget_t'(count) <= left_room_blk));
-      fits = room && (own_hdr || (shared_hdr && !behind)) &&
-          (!write || own_blk || (shared_blk && !(behind && is_write(int'(waiter_q)))));
+      fits = free_hdr_ok && (own_hdr || (shared_hdr && !(behind && waiter_short_hdr_q))) &&
+          (!write || (free_blk_ok &&
+                      (own_blk || (shared_blk && !(behind && waiter_short_blk_q)))));
       // A local error needs nothing and is never held back
       eligible[k] = !hold && rsv[k].offer && !open_q[k] && !open_d[k] && !grant_q[k] &&
           ((count == '0) || (fits && port_grant_ok[k]));
