@@ -1707,6 +1707,8 @@ module tb_req_queue;
     int classes[NumPorts];
     int got_ports[NumPorts];
     int total;
+    int unsigned start;
+    int last;
     set_reservations(16, 4, 4);
     step(8);
     fill_count(0, DirRead, 1, 0, got);
@@ -1729,10 +1731,19 @@ module tb_req_queue;
     check_count("class 3 reads of 10 pieces on two ports", accepted, 1);
     withdraw_ports = '1;
     step(2);
+    start = cycle;
     fill_count(3, DirRead, 1, 3, got);
     check_count("class 3 reads after one of 10 pieces", got, 6);
-    fill_count(7, DirRead, 1, 2, got);
-    check_count("class 7 reads", got, 16);
+    $display("over_held: 6 reads of class 3 on one port taken within %0d cycles",
+             taken_cycle[3][DirRead] - start);
+    start = cycle;
+    classes = '{7, 7, 7, 7};
+    fill_ports(classes, DirRead, 1, got_ports);
+    check_count("class 7 reads on four ports", got_ports[0] + got_ports[1] + got_ports[2] +
+                got_ports[3], 16);
+    last = 0;
+    for (int p = 0; p < NumPorts; p++) last = max_int(last, int'(taken_cycle[p][DirRead]));
+    $display("over_held: 16 reads of class 7 on four ports taken within %0d cycles", last - start);
     // Headers from the class's own 20, blocks from its own 4 and the shared pool of blocks
     fill_count(5, DirWrite, 1, 1, got);
     check_count("class 5 writes", got, 20);
