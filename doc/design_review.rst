@@ -1057,3 +1057,52 @@ written it.
      - minor
      - None.
      - ``make model``
+
+Request queue minimums review
+-----------------------------
+
+The plan to limit RQ_MIN so that the minimums leave 16 headers and 16 blocks
+shared, to grant a class's own minimums while the shared pool is over its
+cap, and to check the shared caps from the settings alone was reviewed before
+the RTL by an engineer who had not written it. The review found one major
+case and three minor ones, all taken into the design or the documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With 16 shared headers, single reads of a class without minimums on
+       two ports keep the shared use and the charges in flight above zero,
+       so a read of 16 pieces of another such class never fits.
+     - major
+     - One side whose burst is on offer within its port caps is followed.
+       After 32 cycles no other side draws on the shared pools that it is
+       short of.
+     - ``rq_shared_wait`` (fails without the waiting side), and
+       ``tb_rq_accept_writes``, which failed while the waiting side held
+       back both pools whatever it lacked
+   * - A stalled port can hold the whole shared pool of 16 headers, and every
+       burst of another port that needs shared headers then waits as long
+       as the stall.
+     - minor
+     - None in the logic. The Register Map states how far the shared pools
+       must exceed one port's caps.
+     - none needed
+   * - The planned 32 flip-flops of the limit took the register block over
+       its budget of 2,760.
+     - minor
+     - The room of the class that PADDR addresses is summed and registered
+       in every cycle, 16 flip-flops.
+     - ``make flops``
+   * - The documents were not in the plan, two sentences on minimums above
+       the pool became untrue, and the request queue bench drives the
+       minimums itself.
+     - minor
+     - The Register Map, the register block, the Request queue chapter and
+       the interface state the new rules. The bench keeps 16 headers and 16
+       blocks shared, and the queue asserts it.
+     - ``rq_min_random``, ``MinimumsLeaveBurst_A``

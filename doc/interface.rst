@@ -225,7 +225,11 @@ of 64 bytes at ``0x...5c0`` has 5, an atomic has 1, and a request answered
 with a local error has none. Each class has minimums of its own (RQ_MIN), and
 what all the minimums leave is shared, as the Tartu-LSL Register Map
 describes. A burst fits when what is left of its class's minimums and of the
-shared space covers it.
+shared space covers it. The minimums always leave at least 16 headers and 16
+blocks shared, so every class can reach a burst of 16 pieces. A burst that
+its class's own minimums cover fits whenever the queue has that many free
+entries and blocks, also while other classes hold more than the shared space
+after a change of RQ_MIN.
 
 AWREADY and ARREADY are driven from registers. Each is low:
 
@@ -244,13 +248,17 @@ AWREADY and ARREADY are driven from registers. Each is low:
 
 A burst that does not fit holds back the bursts behind it on its channel, but
 not the other channel of its port or the other ports, so bursts of other
-classes that fit are still accepted there.
+classes that fit are still accepted there. Once a burst within its port's
+caps has waited 32 cycles, no other burst takes any of the shared space that
+it lacks until it is accepted, one such burst at a time. Small bursts
+therefore cannot keep a large one out, and it waits at most those 32 cycles
+and the time the link takes to carry what the shared space holds.
 
 While space is plentiful a port can accept a burst in every cycle on each
 channel, and AWREADY and ARREADY are often high before the master raises
 valid. When space runs short, a channel may take a burst only every third
-cycle, and a class that still has its own minimums while another class holds
-all of the shared space only about every fourth cycle.
+cycle. A class that still has its own minimums while another class holds all
+of the shared space takes a burst at most every other cycle over all ports.
 
 Stalled ports
 ~~~~~~~~~~~~~

@@ -87,10 +87,16 @@ Weaknesses
   ``ingress_queue`` (``make test``, seeds 1 to 8) 1,500 random bursts took 5.4% more cycles
   than with space taken at enqueue, and the top-level throughput figures did
   not move.
-* Reservation charges count in full against the shared pool for about three
-  cycles, so a class below its own minimums gets about one burst every four
-  cycles while another class holds the whole shared pool. We found this by
-  reading the space accounting and have not measured it.
+* The counts of the request queue miss the charges of the current cycle, so
+  a class charged in a cycle gets no grant from its own minimums in it. While
+  another class holds the whole shared pool, a class below its own minimums
+  therefore takes a burst at most every other cycle over all its ports
+  (``rq_over_held``: 16 reads on four ports in 32 cycles, 6 on one port in
+  17).
+* A burst that lacks shared space for 32 cycles holds back every other
+  burst's draws on that space until it is accepted. With the link down, or
+  a far end that gives no credits, nothing frees, so the other classes then
+  get only their own minimums of that pool.
 * The W ready of every ingress port follows the request queue's W line
   arbiter in the same cycle, and a W beat is taken only once its piece has
   been accepted, because no W beat is stored at the port.

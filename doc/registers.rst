@@ -261,11 +261,32 @@ block for each 256-byte piece, until the piece is granted (the header) or its
 write data has been packed into a flit or dropped at a link down (the block).
 A new value is in force five cycles after the write, also under traffic, and
 no new space is reserved in the last three of them. If the other classes then
-hold more of the shared pool than the new minimums leave, a class below its
-new minimum gets its headers or blocks as soon as that many entries of the
-others have been granted (or their blocks returned). Until then the shared
-pool takes nothing, while every class can still fill its own minimum from free
-space.
+hold more of the shared pool than the new minimums leave, the shared pool
+takes nothing until enough of their entries have been granted (or their
+blocks returned). Meanwhile every class can still fill its own minimum from
+free space, and a class finds fewer free entries than its minimum only while
+the others' excess is held.
+
+The minimums of all classes together always leave at least 16 headers and 16
+blocks shared, because a 4 KiB burst has 16 pieces and every class must be
+able to take one. After PSTRB has merged the written bytes, HEADERS is lowered
+to what the other classes' HEADERS and WRITE_HEADERS leave of 496 headers,
+WRITE_HEADERS to what is then left, and BLOCKS to what the other classes'
+BLOCKS leave of 112 blocks. No PSLVERR is given, and the register reads back
+the value in force. For example, with the other classes at their reset values
+(20 headers and 4 blocks each), a write of 0x00464010 to RQ_MIN[0] (100
+blocks) reads back as 0x00454010 (84 blocks), and a write of 0xFFFFFFFF as
+0x00054164 (356 headers, 84 blocks). The limit depends on the values already
+stored, so software that moves minimums from one class to another lowers the
+first class before it raises the second. A raise written first stays
+lowered.
+
+A port whose R or B channel stalls can keep as much of the shared pools as
+its caps allow (see Port caps below). The other ports keep their bursts going
+only while the shared pools exceed one port's header and block caps by the
+bursts they need, or while their classes' own minimums cover those bursts.
+The reset values leave 352 shared headers and 96 shared blocks against caps
+of 192 headers and 32 blocks.
 
 LOCAL_ERRORS counts the requests each port answered locally.
 

@@ -38,6 +38,17 @@ at 4 or below, so the 6-bit peer field stays inside the node ID, and a
 CC_CTRL.MODE of 3 is stored as 2 (per peer). No PSLVERR is given, and each
 register reads back the value in force.
 
+An RQ_MIN write is limited so that the minimums of all classes leave 16
+headers and 16 blocks shared, HEADERS first, then WRITE_HEADERS and BLOCKS
+(Tartu-LSL Register Map, RQ_MIN). The room of a class is what the other seven
+stored values leave of 496 headers and 112 blocks. Summing seven words is too
+long a path in front of the compares, so we sum in every cycle the stored
+values of every class but the one PADDR addresses and register the two
+results (16 flip-flops). In the access phase of a write they therefore hold
+the room of the addressed class as of the setup phase, which already shows a
+write in the access phase just before it, and the write only compares the new
+fields with them.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78

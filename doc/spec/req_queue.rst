@@ -357,15 +357,24 @@ A burst of n pieces draws from the shared pool whatever of n its class can't
 cover, headers for a read and both for a write. It may be reserved when those
 draws fit in the shared pools, whose caps are 512 less the sum of every
 class's ``min_headers`` and ``min_write_headers`` and 128 less the sum of
-every ``min_blocks``, and when n fits in the 512 headers and 128 blocks. The
-second check matters only when the minimums add up to more than the queue.
+every ``min_blocks``, and when n fits in the free headers and blocks of the
+queue. The register block keeps both caps at 16 or more, so that every class
+can reach a burst of 16 pieces (Tartu-LSL Register Map, RQ_MIN).
+
+Each pool is checked on its own. Where the class's own minimum covers all n,
+the burst draws nothing from that shared pool, so it needs only the free
+entries or blocks, even while the shared pool is over its cap after a change
+of the minimums. The counts behind the own minimums miss the charges of the
+current cycle (the grant of the cycle before and the bursts reported taken),
+so a class charged in a cycle gets no reservation from its own minimums in
+it. A burst taken on an open grant in the same cycle is counted as 16 shared
+pieces, which covers whatever it takes beyond its class's own space.
 
 As an example, with 8, 4 and 4 for every class and nothing granted, class 0
 can take 424 reads of one piece (its own 8 and the 416 shared), after which
 class 1 still takes 12 writes (4 for writes and 8 of its own) and class 2
 takes 8 reads and then 4 writes. Class 0 could instead take 84 reads of five
-pieces and would then have 4 headers left, too few for an 85th. A sum of
-minimums above the pool size leaves no shared space.
+pieces and would then have 4 headers left, too few for an 85th.
 
 Grants
 ~~~~~~
@@ -434,10 +443,26 @@ and a port on such grants takes a burst every three cycles (seen, granted,
 taken). That still keeps up with writes of 256 bytes, whose four W beats take
 four cycles.
 
-A class that is below its own minimums can always be granted, but the
-charges in flight count in full against the shared pool until the summed use
-catches up. When another class holds the whole shared pool, such a class
-therefore gets one burst about every four cycles.
+A class that is below its own minimums is granted from them whatever the
+shared pool holds, but not in a cycle in which it is charged. When another
+class holds the whole shared pool, such a class therefore gets a burst every
+other cycle over all its ports, and one port of it a burst every third cycle.
+In ``rq_over_held`` 16 reads of one class on four ports took 32 cycles and 6
+on one port 17.
+
+Bursts of one piece that keep coming can keep the shared pool from ever
+emptying, and a burst that needs more of it would then never be reserved.
+For example, with 16 shared headers and two ports sending single reads of a
+class without minimums, a read of 16 pieces of another such class never
+fits. We therefore follow one side, in the order of the open grants, whose
+burst is on offer within its port caps and not granted, and note in each
+cycle whether it was short of headers, blocks or both. After 32 cycles no
+other side gets an open grant or a grant that draws on a shared pool it is
+short of, so the pool drains to it. Its wait is then bounded by those 32
+cycles and the time the scheduler takes to grant what the pool holds. A side
+that its port caps hold back is dropped, because the caps decide when it
+goes. In ``rq_shared_wait`` such a read of 16 pieces was reserved 42 cycles
+after it was shown and a write 61 to 64 cycles.
 
 No grant is made while the queue is in reset or in the first four cycles
 after it, so the first grants reach the ports in the sixth cycle after reset.
@@ -559,10 +584,13 @@ entries and blocks of every class apart. Its assertions hold that a piece is
 enqueued only against a reservation of its class, that neither part ever goes
 below zero and that together they equal the counts, that the headers and
 blocks never exceed the queue, that the lagging shared sum with the recent
-charges never falls below the true shared use, that a shared pool within its
-cap stays there once every charge in flight was decided under the settings in
-force, and that with the pool within its cap every class's unused minimum is
-free. No grant is made in reset or while new settings are taken over, a port
+charges never falls below the true shared use, and that with the pool within
+its cap every class's unused minimum is free. Two more work from the settings
+alone, with the caps summed in the check and the cycles counted since the
+settings last changed. A charge decided under earlier settings reaches the
+counts at most two cycles after a change, so from the third cycle on a shared
+pool within its cap stays there and one above its cap never grows. The
+minimums must leave 16 of each pool shared. No grant is made in reset or while new settings are taken over, a port
 never has an open grant and a grant for its burst at once, and a grant goes
 only to a burst on offer.
 
@@ -659,6 +687,25 @@ five cycles after the write.
        every other port keeps at least half the grant rate it had before.
        Checks the load rule, the register, the flags, append order per class,
        port and direction, and the per-port caps
+   * - ``rq_over_held``
+     - nothing granted, class 0 holds 20 headers more of the shared pool than
+       a raise of class 7's minimums leaves. Exactly one of two 10-piece
+       reads of class 3, then its 6 single reads, 16 of class 7 and 20 writes
+       of class 5 are taken, the shared use does not grow, and writes of
+       four classes racing for the last 72 entries take exactly 18 of 4
+       pieces
+   * - ``rq_min_lower``
+     - a header and then a block minimum lowered while its class holds it
+       and class 0 the whole shared pool. The shared use stays within the
+       new caps and the cap assertions hold
+   * - ``rq_min_random``
+     - 60 rounds of random minimums that leave 16 headers and 16 blocks
+       shared, written under traffic with pauses of the bursts around each
+       write, then a drain
+   * - ``rq_shared_wait``
+     - 16 shared headers and blocks, single reads (then writes) of a class
+       without minimums on two ports. A burst of 16 pieces of another such
+       class must be taken within 3,000 cycles
    * - ``rq_port_caps``
      - exact counts at the port caps when nothing is granted (reads, writes
        bound by headers or by blocks, bursts of five), a read taken only
