@@ -1764,6 +1764,32 @@ module tb_req_queue;
       fail($sformatf("%0d headers held once the race ended", u_dut.u_space.hdr_total_q));
     end
     drain();
+
+    // The same with blocks: class 0 holds 4 blocks more of the shared pool than class 7's
+    // minimum leaves, and two writes of 3 pieces of class 3 meet its own 4 blocks
+    set_reservations(16, 4, 4);
+    step(8);
+    fill_count(0, DirWrite, 1, 0, got);
+    check_count("class 0 writes", got, 4 + RqBlocks - NumClasses * 4);
+    cfg.min_blocks[7] = '0;
+    step(8);
+    fill_count(0, DirWrite, 1, 0, got);
+    check_count("class 0 writes with class 7 at no blocks", got, 4);
+    cfg.min_blocks[7] = RqBlockWidth'(4);
+    step(8);
+    if (shared_over() != 4) fail($sformatf("shared pools over their caps by %0d, not 4", shared_over()));
+    show(2, '{cls: class_t'(3), dir: DirWrite, count: 3, atomic: 1'b0});
+    show(3, '{cls: class_t'(3), dir: DirWrite, count: 3, atomic: 1'b0});
+    step(60);
+    accepted = int'(!shown[2][DirWrite]) + int'(!shown[3][DirWrite]);
+    check_count("class 3 writes of 3 pieces on two ports", accepted, 1);
+    withdraw_ports = '1;
+    step(2);
+    fill_count(3, DirWrite, 1, 3, got);
+    check_count("class 3 writes after one of 3 pieces", got, 1);
+    if (shared_over() != 4) fail($sformatf("shared pools over their caps by %0d after the own grants",
+                                           shared_over()));
+    drain();
   endtask
 
   // A lowered minimum while its class holds it and another class holds the whole shared pool:
