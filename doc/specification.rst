@@ -407,8 +407,8 @@ and the estimates of the per-peer plan (see Per-peer congestion control,
 Flip-flops), and they add up to 59,580. The count comes from a generic synthesis
 of the whole block in which every unit keeps its own boundary, and
 ``make flops`` prints each unit's share beside the total and fails at 60,000 or
-more. The measured column is from ``make flops``, which gives 59,151 for the
-whole block, so 849 are left under the limit. The tracker holds more than the other units, because its
+more. The measured column is from ``make flops``, which gives 59,178 for the
+whole block, so 822 are left under the limit. The tracker holds more than the other units, because its
 per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
@@ -434,7 +434,7 @@ and they are read for all tags at once.
    * - ``tl_req_queue``
      - 1
      - 7,950
-     - 7,907
+     - 7,918
    * - ``tl_flit_pack``
      - 1
      - 4,450
@@ -450,7 +450,7 @@ and they are read for all tags at once.
    * - ``tl_csr``
      - 1
      - 2,760
-     - 2,742
+     - 2,758
    * - ``tl_sched``
      - 1
      - 1,720
