@@ -542,6 +542,11 @@ time works. Two plusargs change the link setup:
        pieces) and eleven 64-byte reads from its own 16 headers, the 512-byte
        read after them must wait, and two class 3 writes go in on the headers
        kept for writes
+   * - ``rq_min_clamp``
+     - RQ_MIN0 is written 0x00464010 (100 blocks) and must read back
+       0x00454010, so 16 blocks stay shared. A class 1 write of five pieces
+       on port 1 and a class 2 write on port 2 must be accepted within 2,000
+       cycles and complete
    * - ``retrain_spacing`` (two seeds)
      - RETRAIN_COUNT at 2 and a quiet time of 16,384 cycles. Four rounds,
        with the two endpoints sending in turn, corrupt one flit at a time
