@@ -407,8 +407,8 @@ and the estimates of the per-peer plan (see Per-peer congestion control,
 Flip-flops), and they add up to 59,580. The count comes from a generic synthesis
 of the whole block in which every unit keeps its own boundary, and
 ``make flops`` prints each unit's share beside the total and fails at 60,000 or
-more. The measured column is from ``make flops``, which gives 59,181 for the
-whole block at four ID bits (``AxiIdWidth`` 4, the default), so 819 are left
+more. The measured column is from ``make flops``, which gives 59,178 for the
+whole block at four ID bits (``AxiIdWidth`` 4, the default), so 822 are left
 under the limit. At eight ID bits the target is missed (Known issues). The
 ingress is one flip-flop per port over its budget, taken by the order of reads
 against atomics (Ingress, Atomics). The tracker holds more than the other
@@ -437,7 +437,7 @@ and they are read for all tags at once.
    * - ``tl_req_queue``
      - 1
      - 7,950
-     - 7,907
+     - 7,918
    * - ``tl_flit_pack``
      - 1
      - 4,450
@@ -453,7 +453,7 @@ and they are read for all tags at once.
    * - ``tl_csr``
      - 1
      - 2,760
-     - 2,742
+     - 2,758
    * - ``tl_sched``
      - 1
      - 1,720
