@@ -776,7 +776,7 @@ time works. Two plusargs change the link setup:
        No assertion may fire, no burst may be accepted after the change, and
        everything completes once the link is enabled
    * - ``space_min_random`` (four seeds)
-     - random traffic without atomics against a 400-cycle memory, while
+     - random traffic with atomics against a 400-cycle memory, while
        RQ_MIN of a random class is rewritten every 0 to 150 cycles with sums
        16 below the pools. Every request must be answered and no assertion
        may fire

@@ -375,10 +375,8 @@ task automatic random_min_writer();
   end
 endtask
 
-// Atomics are left out. The memory model counts an atomic with data twice
-// between the start of its R and the handshake of its B, which the long
-// memory latency here makes reach the master's limit of 64.
 task automatic test_space_min_random();
+  allow_atomics = 1;
   sparse_strobes = 1;
   port_outstanding_limit = 64;
   raise_port_caps();
