@@ -319,5 +319,6 @@ module tl_tb_top;
   `include "tl_tb_tests_isolation_atomic.svh"
   `include "tl_tb_tests_peer.svh"
   `include "tl_tb_tests_peer_order.svh"
+  `include "tl_tb_tests_defer_limits.svh"
 
 endmodule
