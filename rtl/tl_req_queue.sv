@@ -51,6 +51,9 @@ module tl_req_queue
     input  logic          [NumClasses-1:0] class_limited_i,
     input  logic          [  NumPeers-1:0] peer_limited_i,
     input  logic                           peer_limits_on_i,
+    input  logic          [NumClasses-1:0] front_due_i,
+    output logic          [NumClasses-1:0] front_held_o,
+    output logic          [NumClasses-1:0] front_taken_o,
     output rq_ret_head_t                   ret_head_o,
     output rq_ret_head_t                   ret_if_kept_o,
     output logic          [NumPortLists-1:0] port_busy_o,
@@ -419,7 +422,6 @@ module tl_req_queue
   defer_list_t defer_rec_list;
   rq_entry_t defer_rec_entry;
   logic [NumDeferLists-1:0] list_drains;
-  logic [NumPortLists-1:0] port_stuck;
 
   tl_req_queue_defer u_defer (
       .clk_i            (clk_i),
@@ -439,6 +441,7 @@ module tl_req_queue
       .class_limited_i  (class_limited_i),
       .peer_limited_i   (peer_limited_i),
       .peer_limits_on_i (peer_limits_on_i),
+      .front_due_i      (front_due_i),
       .append_waiting_i (append2_q.valid),
       .slot_taken_o     (slot_taken),
       .defer_rec_o      (defer_rec),
@@ -460,7 +463,8 @@ module tl_req_queue
       .port_busy_o      (port_busy_o),
       .port_drain_o     (port_drain_o),
       .list_drains_o    (list_drains),
-      .port_stuck_o     (port_stuck),
+      .front_held_o     (front_held_o),
+      .front_taken_o    (front_taken_o),
       .refill_req_o     (refill_req_o),
       .defer_status_o   (defer_status_o)
   );
@@ -495,7 +499,6 @@ module tl_req_queue
       .offer_i       (head_if_kept_o),
       .offer_next_i  (head_if_popped_o),
       .list_drains_i (list_drains),
-      .port_stuck_i  (port_stuck),
       .peer_limited_i(peer_limited_i),
       .flags_o       (head_flags_o),
       .flags_next_o  (head_next_flags_o),

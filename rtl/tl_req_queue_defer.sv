@@ -3,6 +3,7 @@
 // in the cycle after. The eight port lists keep their heads in flip-flops, the 64 peer lists
 // offer one staged front at a time. An empty register is loaded round robin over the 72 lists,
 // and a staged front that its port list or its port would hold back is moved to the port list.
+// A port list front goes once its port can take it, whatever its class's limits.
 
 `include "tl_assert.svh"
 
@@ -37,6 +38,7 @@ module tl_req_queue_defer
     input logic       [NumClasses-1:0] class_limited_i,
     input logic       [  NumPeers-1:0] peer_limited_i,
     input logic                        peer_limits_on_i,
+    input logic       [NumClasses-1:0] front_due_i,
 
     // An append waits in the class append pipeline
     input  logic append_waiting_i,
@@ -67,7 +69,8 @@ module tl_req_queue_defer
     output logic          [ NumPortLists-1:0] port_busy_o,
     output logic          [ NumPortLists-1:0] port_drain_o,
     output logic          [NumDeferLists-1:0] list_drains_o,
-    output logic          [ NumPortLists-1:0] port_stuck_o,
+    output logic          [   NumClasses-1:0] front_held_o,
+    output logic          [   NumClasses-1:0] front_taken_o,
     output logic                              refill_req_o,
     output defer_status_t                     defer_status_o
 );
@@ -140,6 +143,7 @@ module tl_req_queue_defer
   logic                          peer_refill_ready;
   logic                          peer_busy;
   logic       [    NumPeers-1:0] peer_drains;
+  logic       [  NumClasses-1:0] peer_front_held;
 
   assign ret_grant = grant_i.valid && (grant_i.kind == GrantReturn);
 
@@ -236,14 +240,17 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
   // Checked in this order: a limited peer drops it back to its list, a busy port list or a port
-  // that cannot take it moves it to the port list, and a limited class drops it. The peer is the
-  // list's, because requests that their ID's order put on another peer's list return with that
-  // list. A move appends in the next cycle, so it waits for a deferral's append there, and for
-  // the class append pipeline when that has lost the slot of this cycle. It also waits for a free
-  // peer refill register, so that its refill reads the link word before the port list appends
-  // behind it.
+  // that cannot take it moves it to the port list, and a limited class drops it. Limits count
+  // only while peer limits are on, and not for a front whose class is due, which loads first.
+  // The peer is the list's, because requests that their ID's order put on another peer's list
+  // return with that list. A move appends in the next cycle, so it waits for a deferral's append
+  // there, and for the class append pipeline when that has lost the slot of this cycle. It also
+  // waits for a free peer refill register, so that its refill reads the link word before the
+  // port list appends behind it.
   port_list_t stage_port_list;
+  logic stage_limited;
   logic stage_peer_held;
+  logic stage_class_held;
   logic stage_port_held;
   logic stage_takes;
   logic stage_takes_load;
@@ -252,7 +259,12 @@ module tl_req_queue_defer
   logic move_ok;
 
   assign stage_port_list = port_list_index(stage_front.info.summary.port, stage_front.dir);
-  assign stage_peer_held = peer_limits_on_i && peer_limited_in(peer_limited_i, stage_peer);
+  assign stage_limited = peer_limits_on_i && (peer_limited_in(peer_limited_i, stage_peer) ||
+                                               class_limited_i[stage_front.cls]);
+  assign stage_peer_held = peer_limits_on_i && peer_limited_in(peer_limited_i, stage_peer) &&
+      !front_due_i[stage_front.cls];
+  assign stage_class_held = peer_limits_on_i && class_limited_i[stage_front.cls] &&
+      !front_due_i[stage_front.cls];
   assign stage_port_held = port_holds[stage_port_list];
   assign stage_takes = port_fits(stage_front.info, stage_front.dir,
                                  port_room_i[stage_front.info.summary.port],
@@ -264,11 +276,11 @@ module tl_req_queue_defer
   assign move_ok = !defer_fire && !(slot_taken_o && append_waiting_i);
 
   assign stage_drop = stage_valid && !stage_moving && (stage_peer_held ||
-      (!stage_port_held && stage_takes && class_limited_i[stage_front.cls]));
+      (!stage_port_held && stage_takes && stage_class_held));
   assign stage_move = stage_free && peer_refill_ready && !stage_peer_held &&
       (stage_port_held || !stage_takes) && move_ok;
   assign stage_loadable = running_i && stage_free && !stage_port_held &&
-      stage_takes_load && !class_limited_i[stage_front.cls];
+      stage_takes_load && !stage_class_held;
 
   // ---------------------------------------------------------------------------------------------
   // Loads
@@ -277,10 +289,13 @@ module tl_req_queue_defer
   // Round robin over the 72 lists from the last one loaded, where the staged front stands for its
   // own list. The peer limits come late and need a wide select, so the pick is made without them
   // and a pick whose peer is limited loads nothing. The pointer still moves past it, so that the
-  // next list gets its turn in the next cycle.
+  // next list gets its turn in the next cycle. A port list front holds only for its peer, and
+  // not once its class is due.
   logic [NumPortLists-1:0] head_valid;
   logic [NumPortLists-1:0] load_req;
+  logic [NumPortLists-1:0] front_limited;
   logic [NumPortLists-1:0] front_peer_held;
+  logic stage_due;
   logic pick_held;
   logic [NumPortLists-1:0] port_after;
   logic stage_req;
@@ -298,16 +313,17 @@ module tl_req_queue_defer
           !(fetch_valid_q && fetch_list_q == port_list_t'(l));
       load_req[l] = running_i && !ret_valid_q && head_valid[l] &&
           port_fits(pl_info_q[l], dir_of(port_list_t'(l)), port_room_i[port_of(port_list_t'(l))],
-                    taken_load[port_of(port_list_t'(l))]) &&
-          !class_limited_i[pl_cls_q[l]];
-      front_peer_held[l] = peer_limits_on_i &&
+                    taken_load[port_of(port_list_t'(l))]);
+      front_limited[l] = peer_limits_on_i &&
           peer_limited_in(peer_limited_i, pl_info_q[l].summary.peer);
+      front_peer_held[l] = front_limited[l] && !front_due_i[pl_cls_q[l]];
       port_after[l] = defer_list_t'(l) > load_ptr_q;
     end
   end
 
   assign stage_req = stage_loadable && !ret_valid_q;
   assign stage_after = peer_list_index(stage_peer) > load_ptr_q;
+  assign stage_due = stage_limited && front_due_i[stage_front.cls];
 
   // Both picks are made at once and only then chosen between, and the front is taken with the
   // one-hot pick, because the load check comes late
@@ -321,7 +337,9 @@ module tl_req_queue_defer
     first_after = lowest_set(load_req & port_after);
     first_any = lowest_set(load_req);
     stage_first = stage_req && stage_after;
-    if ((load_req & port_after) != '0) begin
+    if (stage_req && stage_due) begin
+      load_onehot = '0;
+    end else if ((load_req & port_after) != '0) begin
       load_onehot = first_after;
     end else if (stage_first) begin
       load_onehot = '0;
@@ -398,8 +416,10 @@ module tl_req_queue_defer
       .peer_limited_i  (peer_limited_i),
       .peer_limits_on_i(peer_limits_on_i),
       .class_limited_i (class_limited_i),
+      .front_due_i     (front_due_i),
       .load_ptr_i      (load_ptr_q),
       .list_drains_o   (peer_drains),
+      .front_held_o    (peer_front_held),
       .refill_busy_o   (peer_refill_busy),
       .refill_ready_o  (peer_refill_ready),
       .busy_o          (peer_busy)
@@ -617,8 +637,9 @@ module tl_req_queue_defer
       end
       front_fits = port_fits(front_info, dir_of(port_list_t'(l)),
                              port_room_i[port_of(port_list_t'(l))],
-                             taken[port_of(port_list_t'(l))]) && !class_limited_i[front_cls] &&
-          !(peer_limits_on_i && peer_limited_i[front_info.summary.peer]);
+                             taken[port_of(port_list_t'(l))]) &&
+          !(peer_limits_on_i && peer_limited_i[front_info.summary.peer] &&
+            !front_due_i[front_cls]);
       port_busy_d[l] = pl_busy_d[l] || returned || staged;
       port_drain_d[l] = port_busy_d[l] &&
           (!pl_busy_d[l] || (head_known ? front_fits : port_drain_q[l]));
@@ -630,17 +651,40 @@ module tl_req_queue_defer
   assign refill_req_d = ((pl_pend_d != '0) || peer_refill_want || stage_load || stage_move) &&
       grant_pops_class(grant_i);
 
+  // Classes with a list front that a limit holds, and a front loaded past its limits, which
+  // restarts its class's count in the watchdog
+  logic [NumClasses-1:0] front_held_d;
+  logic [NumClasses-1:0] front_held_q;
+  logic [NumClasses-1:0] front_taken_d;
+  logic [NumClasses-1:0] front_taken_q;
+
+  always_comb begin
+    front_held_d = peer_front_held;
+    for (int unsigned l = 0; l < NumPortLists; l++) begin
+      if (head_valid[l] && front_limited[l]) begin
+        front_held_d[pl_cls_q[l]] = 1'b1;
+      end
+    end
+    front_taken_d = '0;
+    front_taken_d[load_front.cls] = stage_load ? stage_limited :
+        port_load && (load_onehot & front_limited) != '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      port_busy_q  <= '0;
-      port_drain_q <= '0;
-      refill_req_q <= 1'b0;
-      peer_busy_q  <= 1'b0;
+      port_busy_q   <= '0;
+      port_drain_q  <= '0;
+      refill_req_q  <= 1'b0;
+      peer_busy_q   <= 1'b0;
+      front_held_q  <= '0;
+      front_taken_q <= '0;
     end else begin
-      port_busy_q  <= port_busy_d;
-      port_drain_q <= port_drain_d;
-      refill_req_q <= refill_req_d;
-      peer_busy_q  <= peer_busy;
+      port_busy_q   <= port_busy_d;
+      port_drain_q  <= port_drain_d;
+      refill_req_q  <= refill_req_d;
+      peer_busy_q   <= peer_busy;
+      front_held_q  <= front_held_d;
+      front_taken_q <= front_taken_d;
     end
   end
 
@@ -648,8 +692,12 @@ module tl_req_queue_defer
   assign port_drain_o   = port_drain_q;
   assign refill_req_o   = refill_req_q;
   assign defer_status_o = '{port_busy: port_busy_q, returned: ret_valid_q, peer_busy: peer_busy_q};
-  assign port_stuck_o   = port_busy_q & ~port_drain_q;
-  assign list_drains_o  = {peer_drains, ~port_busy_q | port_drain_q};
+  assign front_held_o   = front_held_q;
+  assign front_taken_o  = front_taken_q;
+
+  // A head whose ID's requests are on its own port list follows the port list rules in the
+  // scheduler, so for the ID rule a port list always drains
+  assign list_drains_o  = {peer_drains, {NumPortLists{1'b1}}};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -732,12 +780,12 @@ module tl_req_queue_defer
              stage_takes_load == port_takes(stage_front.info, stage_front.dir,
                                             room_load[stage_front.info.summary.port]))
   `TL_ASSERT(LoadFits_A, load |->
-             port_takes(load_front.info, load_front.dir, room_load[load_front.info.summary.port]) &&
-             !class_limited_i[load_front.cls])
-  `TL_ASSERT(LoadPeerFree_A, port_load && peer_limits_on_i |->
-             !peer_limited_i[load_front.info.summary.peer])
+             port_takes(load_front.info, load_front.dir, room_load[load_front.info.summary.port]))
+  `TL_ASSERT(LoadUnderLimits_A, stage_load && stage_limited |-> front_due_i[stage_front.cls])
+  `TL_ASSERT(LoadPeerFree_A, port_load && peer_limits_on_i &&
+             peer_limited_i[load_front.info.summary.peer] |-> front_due_i[load_front.cls])
   `TL_ASSERT(LoadStagedAlone_A, stage_load |-> pl_count_q[stage_port_list] == 0)
-  `TL_ASSERT(PeerLimitsOff_A, stage_drop && !peer_limits_on_i |-> class_limited_i[stage_front.cls])
+  `TL_ASSERT(PeerLimitsOff_A, stage_drop |-> peer_limits_on_i)
   `TL_ASSERT(MoveRule_A, stage_move |->
              port_holds[stage_port_list] || !port_takes(stage_front.info, stage_front.dir,
                                                         room[stage_front.info.summary.port]))

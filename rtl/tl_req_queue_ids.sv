@@ -37,7 +37,6 @@ module tl_req_queue_ids
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [NumDeferLists-1:0] list_drains_i,
-    input logic [ NumPortLists-1:0] port_stuck_i,
     input logic [     NumPeers-1:0] peer_limited_i,
 
     output head_flags_t [NumClasses-1:0][1:0] flags_o,
@@ -187,9 +186,11 @@ module tl_req_queue_ids
   // Waiting and deferred state per row
   // ---------------------------------------------------------------------------------------------
 
-  // We work both out for every row before the heads look them up, so the path from an offered
-  // head to its flag register is one select and the clear of its row. The list lookup of a row
-  // uses the registered list, and only this cycle's deferral brings in its own.
+  // A row waits while its list drains and is deferred behind it while a limit holds the list, so
+  // a list that no limit holds only shrinks. We work both out for every row before the heads
+  // look them up, so the path from an offered head to its flag register is one select and the
+  // clear of its row. The list lookup of a row uses the registered list, and only this cycle's
+  // deferral brings in its own.
   // List numbers past the last list never occur, and the padding keeps every index in range
   logic [(1 << DeferListWidth)-1:0] drains_padded;
   logic defer_list_drains;
@@ -208,8 +209,7 @@ module tl_req_queue_ids
         for (int unsigned fold = 0; fold < NumFolds; fold++) begin
           drains[port][dir][fold] = defer_hit[{port_t'(port), dir[0], fold_t'(fold)}] ?
               defer_list_drains : drains_padded[list_q[port][dir][fold]];
-          waits[port][dir][fold] = held[port][dir][fold] && drains[port][dir][fold] &&
-              !port_stuck_i[2*port+dir];
+          waits[port][dir][fold] = held[port][dir][fold] && drains[port][dir][fold];
           deferred[port][dir][fold] = held[port][dir][fold] && !waits[port][dir][fold];
         end
       end

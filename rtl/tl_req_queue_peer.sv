@@ -47,9 +47,11 @@ module tl_req_queue_peer
     input logic          [  NumPeers-1:0] peer_limited_i,
     input logic                           peer_limits_on_i,
     input logic          [NumClasses-1:0] class_limited_i,
+    input logic          [NumClasses-1:0] front_due_i,
     input defer_list_t                    load_ptr_i,
 
     output logic [NumPeers-1:0] list_drains_o,
+    output logic [NumClasses-1:0] front_held_o,
     output logic                refill_busy_o,
     output logic                refill_ready_o,
     output logic                busy_o
@@ -84,12 +86,21 @@ module tl_req_queue_peer
   // Draining lists
   // ---------------------------------------------------------------------------------------------
 
-  logic [NumPeers-1:0] peer_held;
+  // Limits hold a front only while peer limits are on. Once they are off nothing new stays on a
+  // peer list, so the lists only shrink and may return above their class's rate. A front whose
+  // class the watchdog found due goes past its limits.
+  logic [NumPeers-1:0] front_limited;
+  logic [NumPeers-1:0] front_due;
 
   always_comb begin
+    front_held_o = '0;
     for (int unsigned p = 0; p < NumPeers; p++) begin
-      peer_held[p] = peer_limits_on_i && peer_limited_i[p];
-      list_drains_o[p] = !nonempty_q[p] || (!peer_held[p] && !class_limited_i[front_cls_q[p]]);
+      front_limited[p] = peer_limits_on_i && (peer_limited_i[p] || class_limited_i[front_cls_q[p]]);
+      front_due[p] = front_limited[p] && front_due_i[front_cls_q[p]];
+      list_drains_o[p] = !nonempty_q[p] || !front_limited[p] || front_due[p];
+      if (ready_q[p] && front_limited[p]) begin
+        front_held_o[front_cls_q[p]] = 1'b1;
+      end
     end
   end
 
@@ -98,7 +109,8 @@ module tl_req_queue_peer
   // ---------------------------------------------------------------------------------------------
 
   // The next ready list that drains, searched after the load pointer or after the staged list,
-  // which the pointer reaches when it loads. One head RAM read is in flight at a time. It is
+  // which the pointer reaches when it loads. Lists whose held front is due are searched first, as
+  // the watchdog goes ahead of the round robins. One head RAM read is in flight at a time. It is
   // issued while the register is empty or in the cycle its front leaves, and the staged list is
   // left out of the search, so a list is never staged twice.
   logic pick;
@@ -119,6 +131,8 @@ module tl_req_queue_peer
       stage_drop_i;
 
   always_comb begin
+    logic [NumPeers-1:0] draining;
+    logic [NumPeers-1:0] due_first;
     logic [NumPeers-1:0] eligible;
     logic [NumPeers-1:0] after_ptr;
     logic [SearchWidth-1:0] found;
@@ -126,10 +140,12 @@ module tl_req_queue_peer
     defer_list_t search_base;
     search_base = stage_valid_q ? peer_list_index(stage_peer_q) : load_ptr_i;
     for (int unsigned p = 0; p < NumPeers; p++) begin
-      eligible[p] = ready_q[p] && list_drains_o[p] &&
+      draining[p] = ready_q[p] && list_drains_o[p] &&
           !(stage_valid_q && stage_peer_q == peer_t'(p));
+      due_first[p] = draining[p] && front_due[p];
       after_ptr[p] = peer_list_index(peer_t'(p)) > search_base;
     end
+    eligible = (due_first != '0) ? due_first : draining;
     found = {eligible, eligible & after_ptr};
     for (int unsigned i = 0; i < SearchWidth; i++) begin
       index[i] = peer_t'(i % NumPeers);
@@ -252,7 +268,7 @@ module tl_req_queue_peer
   assign refill_write = refill_done && !refill_empty;
   assign bypass_link = link_rd_i;
   assign bypass = refill_write && !stage_valid_q && !pick_q && !pick_read &&
-      !peer_held[refill_peer_q] && !class_limited_i[link_rd_i.cls];
+      !(peer_limits_on_i && (peer_limited_i[refill_peer_q] || class_limited_i[link_rd_i.cls]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

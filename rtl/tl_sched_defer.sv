@@ -1,8 +1,9 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
 // grows while its port holds a due head and shrinks while the port takes responses, and a head
-// held by its port is deferrable once that age reaches PORT_WAIT, or at once while its port list
-// is busy and not draining. A head that must go behind deferred requests of its ID, or whose peer
-// is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
+// held by its port is deferrable once that age reaches PORT_WAIT. A head that waits for a busy port
+// list goes behind it once the list has returned nothing for StaleCycles cycles without draining,
+// or once its class has expired. A head that must go behind deferred requests of its ID, or whose
+// peer is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
 // keep our own deferrals of the two cycles before the request queue's flags show them.
 
 `include "tl_assert.svh"
@@ -34,6 +35,7 @@ module tl_sched_defer
     input logic     [  NumClasses-1:0][1:0] limit_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
     input logic     [NumPortLists-1:0]      port_take_i,
+    input logic     [NumPortLists-1:0]      returned_i,
 
     input logic                  defer_ok_i,
     input logic                  refill_req_i,
@@ -195,6 +197,47 @@ module tl_sched_defer
   end
 
   // ---------------------------------------------------------------------------
+  // Busy lists that return nothing
+  // ---------------------------------------------------------------------------
+
+  // A busy list that returns a front every few cycles keeps its port's new heads waiting, so it
+  // only shrinks. One that has returned nothing for StaleCycles cycles is held by a stall, and
+  // a head that finds it not draining goes behind it. A port at its caps in ordinary saturation
+  // returns well within that, every 4 to 20 cycles.
+  localparam int unsigned StaleCycles = 32;
+
+  typedef logic [$clog2(StaleCycles)-1:0] stale_count_t;
+
+  stale_count_t [NumPortLists-1:0] since_q;
+  stale_count_t [NumPortLists-1:0] since_d;
+  logic [NumPortLists-1:0] stale_q;
+  logic [NumPortLists-1:0] stale_d;
+  logic [NumPortLists-1:0] stale;
+
+  always_comb begin
+    for (int unsigned list = 0; list < NumPortLists; list++) begin
+      if (!list_busy[list] || returned_i[list]) begin
+        since_d[list] = '0;
+      end else begin
+        since_d[list] = (since_q[list] == '1) ? since_q[list] : since_q[list] + 1'b1;
+      end
+      stale_d[list] = since_d[list] == '1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= '0;
+      stale_q <= '0;
+    end else begin
+      since_q <= since_d;
+      stale_q <= stale_d;
+    end
+  end
+
+  assign stale = stale_q & list_busy;
+
+  // ---------------------------------------------------------------------------
   // Deferrable heads and the round robin
   // ---------------------------------------------------------------------------
 
@@ -206,13 +249,18 @@ module tl_sched_defer
   logic go;
 
   always_comb begin
+    // An expired class's head that waits for its port list, draining or not, goes behind it, so
+    // that the class gets its next head within its threshold
     for (int unsigned index = 0; index < NumHeads; index++) begin
       int unsigned cls;
       int unsigned dir;
+      logic [$clog2(NumPortLists)-1:0] list;
       cls = index / NumDirs;
       dir = index % NumDirs;
-      for_port[index] = head_busy_i[cls][dir] ||
-          (cap_held_i[cls][dir] && reached[NumDirs*int'(head_i[cls][dir].port)+dir]);
+      list = {head_i[cls][dir].port, 1'(dir)};
+      for_port[index] = (cap_held_i[cls][dir] && reached[list]) ||
+          (head_busy_i[cls][dir] && stale[list]) ||
+          (head_i[cls][dir].valid && list_busy[list] && wd_expired_i[cls]);
       for_peer[index] = limit_held_i[cls][dir] && !cap_held_i[cls][dir];
       deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];
     end
@@ -293,8 +341,9 @@ module tl_sched_defer
   `TL_ASSERT(DeferOneHot_A, $onehot0(onehot))
   `TL_ASSERT(DeferOnlyDeferrable_A, (onehot & ~deferrable) == '0)
   `TL_ASSERT(DeferWhenDeferrable_A, (onehot != '0) == (deferrable != '0))
-  `TL_ASSERT(DeferHeldOrBusy_A, go && go_port_o |-> (onehot & head_busy_i) != '0 ||
-             reached[NumDirs*int'(head_o.port)+int'(dir_o)])
+  `TL_ASSERT(DeferPortReason_A, go && go_port_o |->
+             reached[NumDirs*int'(head_o.port)+int'(dir_o)] ||
+             list_busy[NumDirs*int'(head_o.port)+int'(dir_o)])
   `TL_ASSERT(DeferForReason_A, go && !go_port_o |-> (onehot & (id_held_i | for_peer)) != '0)
   for (genvar list = 0; list < NumPortLists; list++) begin : gen_list_assert
     `TL_ASSERT(AgeRestart_A, restart[list] |=> age_q[list] == '0 && !reached_q[list] ||

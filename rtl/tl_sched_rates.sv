@@ -45,14 +45,22 @@ module tl_sched_rates
   localparam int unsigned ProductWidth = RateWidth + 1 + LinkRateWidth;
   localparam int unsigned FillWidth = ProductWidth - RateWidth;
 
-  // Bucket levels in bytes with the same fraction bits, signed
+  // Bucket levels in bytes with the same fraction bits, signed. The floor of the max-rate and
+  // congestion buckets holds the cost of every request the queue can hold, because deferred
+  // requests return past their class's limits and the debt they leave must be paid back in full.
+  // The min-rate bucket keeps a floor of two requests, so a class that took more than its
+  // minimum gets its minimum again soon.
   localparam int unsigned BurstBytes = 2 * BlockBytes;
-  localparam int unsigned LevelWidth = $clog2(BurstBytes) + FillFracBits + 3;
+  localparam int unsigned DebtBytes = RqEntries * BlockBytes + BurstBytes;
+  localparam int unsigned LevelWidth = $clog2(DebtBytes) + FillFracBits + 1;
+  localparam int unsigned MinLevelWidth = $clog2(BurstBytes) + FillFracBits + 3;
   localparam logic signed [LevelWidth-1:0] LevelCeiling = LevelWidth'(BurstBytes << FillFracBits);
-  localparam logic signed [LevelWidth-1:0] LevelFloor = -LevelCeiling;
+  localparam logic signed [LevelWidth-1:0] LevelFloor = -LevelWidth'(DebtBytes << FillFracBits);
+  localparam logic signed [LevelWidth-1:0] MinLevelFloor = -LevelCeiling;
 
   typedef logic [FillWidth-1:0] fill_t;
   typedef logic signed [LevelWidth-1:0] level_t;
+  typedef logic signed [MinLevelWidth-1:0] min_level_t;
 
   // Sweep position
   class_t  sweep_cls_q;
@@ -144,10 +152,21 @@ module tl_sched_rates
     end
   end
 
-  // Bucket levels
+  // Bucket levels. The min-rate levels are kept in fewer bits, since their floor is higher.
   level_t [NumBuckets-1:0][NumClasses-1:0] level_q;
   level_t [NumBuckets-1:0][NumClasses-1:0] level_d;
   logic   [NumBuckets-1:0][NumClasses-1:0] enabled;
+  min_level_t [NumClasses-1:0] min_level_q;
+  level_t [NumBuckets-1:1][NumClasses-1:0] limit_level_q;
+
+  always_comb begin
+    level_q = '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      level_q[BucketMin][cls] = level_t'(min_level_q[cls]);
+      level_q[BucketMax][cls] = limit_level_q[BucketMax][cls];
+      level_q[BucketCc][cls]  = limit_level_q[BucketCc][cls];
+    end
+  end
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
@@ -164,6 +183,8 @@ module tl_sched_rates
         logic [LevelWidth:0] fill_ext;
         logic [LevelWidth:0] charge;
         logic signed [LevelWidth:0] sum;
+        level_t floor;
+        floor = (bucket_e'(kind) == BucketMin) ? MinLevelFloor : LevelFloor;
         level_ext = {level_q[kind][cls][LevelWidth-1], level_q[kind][cls]};
         fill_ext = (LevelWidth + 1)'(fill_q[kind][cls]);
         charge = '0;
@@ -175,8 +196,8 @@ module tl_sched_rates
           level_d[kind][cls] = '0;
         end else if (sum > (LevelWidth + 1)'(LevelCeiling)) begin
           level_d[kind][cls] = LevelCeiling;
-        end else if (sum < (LevelWidth + 1)'(LevelFloor)) begin
-          level_d[kind][cls] = LevelFloor;
+        end else if (sum < (LevelWidth + 1)'(floor)) begin
+          level_d[kind][cls] = floor;
         end else begin
           level_d[kind][cls] = level_t'(sum);
         end
@@ -186,9 +207,14 @@ module tl_sched_rates
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_q <= '0;
+      min_level_q   <= '0;
+      limit_level_q <= '0;
     end else begin
-      level_q <= level_d;
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        min_level_q[cls] <= min_level_t'(level_d[BucketMin][cls]);
+        limit_level_q[BucketMax][cls] <= level_d[BucketMax][cls];
+        limit_level_q[BucketCc][cls]  <= level_d[BucketCc][cls];
+      end
     end
   end
 
@@ -207,7 +233,8 @@ module tl_sched_rates
   for (genvar kind = 0; kind < NumBuckets; kind++) begin : gen_kind_assert
     for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_cls_assert
       `TL_ASSERT(LevelInRange_A,
-                 level_q[kind][cls] <= LevelCeiling && level_q[kind][cls] >= LevelFloor)
+                 level_q[kind][cls] <= LevelCeiling && level_q[kind][cls] >= LevelFloor &&
+                 (bucket_e'(kind) != BucketMin || level_q[kind][cls] >= MinLevelFloor))
     end
   end
 

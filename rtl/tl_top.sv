@@ -183,6 +183,9 @@ module tl_top
   head_fit_t                                 ret_fit;
   port_room_t      [      NumPorts-1:0]      port_room;
   logic            [    NumClasses-1:0]      class_limited;
+  logic            [    NumClasses-1:0]      front_due;
+  logic            [    NumClasses-1:0]      front_held;
+  logic            [    NumClasses-1:0]      front_taken;
   logic            [  NumPortLists-1:0]      port_busy;
   logic            [  NumPortLists-1:0]      port_drain;
   logic            [  NumPortLists-1:0]      port_take;
@@ -356,6 +359,9 @@ module tl_top
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited),
       .peer_limits_on_i  (peer_limits_on),
+      .front_due_i       (front_due),
+      .front_held_o      (front_held),
+      .front_taken_o     (front_taken),
       .ret_head_o        (ret_head),
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
@@ -397,14 +403,17 @@ module tl_top
   );
 
   tl_watchdog u_watchdog (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg_wd),
-      .head_i     (rq_head),
-      .head_next_i(rq_head_next),
-      .grant_i    (grant),
-      .expired_o  (wd_expired),
-      .status_o   (wd_status)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_wd),
+      .head_i       (rq_head),
+      .head_next_i  (rq_head_next),
+      .grant_i      (grant),
+      .front_held_i (front_held),
+      .front_taken_i(front_taken),
+      .expired_o    (wd_expired),
+      .front_due_o  (front_due),
+      .status_o     (wd_status)
   );
 
 `ifndef SYNTHESIS

@@ -3,6 +3,10 @@
 // count reaches the threshold the class is expired until its next pop, and each expiry gives
 // one event. The list popped in the last cycle is popped a cycle late, so we look behind its
 // head. A grant of the returned head pops no class list and leaves the count alone.
+//
+// A second count per class times deferred fronts of the class that a peer or class limit holds
+// on their lists. At the threshold the class's held fronts are due and may return past their
+// limits, and the first one loaded that way restarts the count.
 
 `include "tl_assert.svh"
 
@@ -20,7 +24,11 @@ module tl_watchdog
     input grant_t                         grant_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input logic [NumClasses-1:0] front_held_i,
+    input logic [NumClasses-1:0] front_taken_i,
+
     output logic       [NumClasses-1:0] expired_o,
+    output logic       [NumClasses-1:0] front_due_o,
     output wd_status_t                  status_o
 );
 
@@ -66,21 +74,47 @@ module tl_watchdog
     end
   end
 
+  // Held deferred fronts
+  cycles_t [NumClasses-1:0] front_wait_q;
+  cycles_t [NumClasses-1:0] front_wait_d;
+  logic [NumClasses-1:0] front_due_q;
+  logic [NumClasses-1:0] front_due_d;
+  logic [NumClasses-1:0] front_evt_q;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      front_wait_d[cls] = '0;
+      front_due_d[cls] = 1'b0;
+      if (front_held_i[cls] && !front_taken_i[cls]) begin
+        front_wait_d[cls] = (front_wait_q[cls] == '1) ? front_wait_q[cls] :
+            front_wait_q[cls] + 1'b1;
+        front_due_d[cls] = front_due_q[cls] || front_wait_q[cls] >= cfg_i.threshold;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q       <= '0;
       expired_q    <= '0;
+      front_wait_q <= '0;
+      front_due_q  <= '0;
       expire_evt_q <= '0;
+      front_evt_q  <= '0;
     end else begin
       wait_q       <= wait_d;
       expired_q    <= expired_d;
+      front_wait_q <= front_wait_d;
+      front_due_q  <= front_due_d;
       expire_evt_q <= expired_d & ~expired_q;
+      front_evt_q  <= front_due_d & ~front_due_q;
     end
   end
 
   assign expired_o = expired_q;
+  assign front_due_o = front_due_q;
   assign status_o.expired = expired_q;
-  assign status_o.expire_evt = expire_evt_q;
+  assign status_o.expire_evt = expire_evt_q | front_evt_q;
 
   `TL_ASSERT(GrantOnlyBacklogged_A, pop |-> backlogged[grant_i.cls])
 
@@ -91,6 +125,11 @@ module tl_watchdog
     `TL_ASSERT(GrantClearsExpiry_A,
                pop && grant_i.cls == class_t'(cls) |=> !expired_q[cls])
     `TL_ASSERT(EventOnRise_A, expire_evt_q[cls] |-> expired_q[cls] && !$past(expired_q[cls]))
+    `TL_ASSERT(FrontEventOnRise_A,
+               front_evt_q[cls] |-> front_due_q[cls] && !$past(front_due_q[cls]))
+    `TL_ASSERT(FrontDueAfterThreshold_A, front_due_q[cls] |->
+               $past(front_wait_q[cls]) >= $past(cfg_i.threshold) || $past(front_due_q[cls]))
+    `TL_ASSERT(FrontTakenClearsDue_A, front_taken_i[cls] |=> !front_due_q[cls])
   end
 
 endmodule

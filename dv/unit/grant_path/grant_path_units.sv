@@ -101,6 +101,9 @@ module grant_path_units
   logic [NumPortLists-1:0] port_take;
   logic defer_ok;
   logic refill_req;
+  logic [NumClasses-1:0] front_due;
+  logic [NumClasses-1:0] front_held;
+  logic [NumClasses-1:0] front_taken;
 
   // Status outputs go to the register block, which is not part of this harness
   /* verilator lint_off UNUSEDSIGNAL */
@@ -148,6 +151,9 @@ module grant_path_units
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited),
       .peer_limits_on_i  (peer_limits_on),
+      .front_due_i       (front_due),
+      .front_held_o      (front_held),
+      .front_taken_o     (front_taken),
       .ret_head_o        (ret_head),
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
@@ -189,14 +195,17 @@ module grant_path_units
   );
 
   tl_watchdog u_watchdog (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg_wd_i),
-      .head_i     (head),
-      .head_next_i(head_next),
-      .grant_i    (grant),
-      .expired_o  (wd_expired),
-      .status_o   (wd_status)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_wd_i),
+      .head_i       (head),
+      .head_next_i  (head_next),
+      .grant_i      (grant),
+      .front_held_i (front_held),
+      .front_taken_i(front_taken),
+      .expired_o    (wd_expired),
+      .front_due_o  (front_due),
+      .status_o     (wd_status)
   );
 
   tl_cc u_cc (

@@ -50,6 +50,9 @@ module tb_req_queue;
   logic refill_req;
   logic [NumPeers-1:0] peer_limited;
   logic peer_limits_on;
+  logic [NumClasses-1:0] front_due;
+  logic [NumClasses-1:0] front_held;
+  logic [NumClasses-1:0] front_taken;
   head_flags_t [NumClasses-1:0][1:0] head_flags;
   head_flags_t [NumClasses-1:0][1:0] head_next_flags;
   defer_status_t defer_status;
@@ -92,6 +95,9 @@ module tb_req_queue;
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited),
       .peer_limits_on_i  (peer_limits_on),
+      .front_due_i       (front_due),
+      .front_held_o      (front_held),
+      .front_taken_o     (front_taken),
       .ret_head_o        (ret_head),
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
@@ -393,16 +399,19 @@ module tb_req_queue;
     return 0;
   endfunction
 
-  // A head under the flags and the port rules: -1 waits, otherwise the grant kind
+  // A head under the port rules and the flags: -1 waits, otherwise the grant kind. A head of a
+  // busy port list waits, and is deferred for its port only while the port stalls, which stands
+  // for its age at PORT_WAIT.
   function automatic int peer_kind(rq_head_t h, head_flags_t f, int pl, bit busy);
     bit fwd;
     fwd = own_id_fwd(pl, id_fold(h.id));
-    if (f.id_waits && !fwd) return -1;
-    if (f.id_deferred || fwd) return defer_ok ? int'(GrantDefer) : -1;
     if (busy) begin
       if (port_drain[pl] && own_defer_last != pl && own_defer_before != pl) return -1;
-      return defer_ok ? int'(GrantDeferPort) : -1;
+      if (port_stalled[h.port]) return defer_ok ? int'(GrantDeferPort) : -1;
+      return -1;
     end
+    if (f.id_waits && !fwd) return -1;
+    if (f.id_deferred || fwd) return defer_ok ? int'(GrantDefer) : -1;
     if (port_stalled[h.port]) return defer_ok ? int'(GrantDeferPort) : -1;
     if (peer_limits_on && f.peer_limited) return defer_ok ? int'(GrantDefer) : -1;
     if (defer_ok && $urandom_range(99) < defer_percent) return int'(GrantDefer);
@@ -451,8 +460,8 @@ module tb_req_queue;
     // Grants from the current heads. The returned head goes first when it is taken. A class
     // head is granted or deferred, but not while the queue asks for the link RAM's read port,
     // and deferred only when the append slot is free. Under the port rules a head whose port
-    // list is busy is deferred behind it, or waits while the list drains, and the scheduler
-    // counts its own deferral of the cycle before as busy.
+    // list is busy waits for it, and is deferred behind it only while its port stalls. The
+    // scheduler counts its own deferral of the cycle before as busy.
     pop = '0;
     if ($urandom_range(99) < grant_percent) begin
       int candidates[$];
@@ -494,11 +503,7 @@ module tb_req_queue;
                 kinds.push_back(GrantDeferPort);
               end
             end else if (follow_rule && busy) begin
-              if (!(port_drain[pl] && own_defer_last != pl && own_defer_before != pl) && defer_ok &&
-                  defer_percent > 0) begin
-                candidates.push_back(l);
-                kinds.push_back(GrantDeferPort);
-              end
+              // Waits for its list
             end else begin
               candidates.push_back(l);
               kinds.push_back(may_defer ? GrantDeferPort : GrantHead);
@@ -679,17 +684,16 @@ module tb_req_queue;
     if (!port_takes(e, room, 0, 0, DirRead, 0, 0, 0)) begin
       fail($sformatf("entry %0d loaded while its port could not take it", e));
     end
-    if (limited_before[entry_class[e]]) begin
-      fail($sformatf("entry %0d loaded while its class was limited", e));
-    end
-    // A peer list's front counts under the list's peer, a port list's under its own
-    if (entry_list[e] >= int'(NumPortLists)) begin
-      if (limits_on_before && peer_limited_before[entry_list[e] - int'(NumPortLists)]) begin
+    // A peer list's front waits for the list's peer and its class while peer limits are on. A
+    // port list's front goes whatever the limits.
+    if (entry_list[e] >= int'(NumPortLists) && limits_on_before) begin
+      if (peer_limited_before[entry_list[e] - int'(NumPortLists)]) begin
         fail($sformatf("entry %0d loaded while the peer of its list %0d was limited", e,
                        entry_list[e]));
       end
-    end else if (limits_on_before && peer_limited_before[entry_peer[e]]) begin
-      fail($sformatf("entry %0d loaded while its peer %0d was limited", e, entry_peer[e]));
+      if (limited_before[entry_class[e]]) begin
+        fail($sformatf("entry %0d loaded from a peer list while its class was limited", e));
+      end
     end
     deferred[e] = 1'b0;
     deferred_count--;
@@ -745,9 +749,6 @@ module tb_req_queue;
         if (!port_takes(e, room_before[entry_port[e]], rg_v[2], rg_port[2], rg_dir[2],
                         rg_lines[2], rg_atomic[2], rg_stream_q[2])) begin
           fail($sformatf("entry %0d loaded while its port could not take it", e));
-        end
-        if (limited_before[entry_class[e]]) begin
-          fail($sformatf("entry %0d loaded while its class was limited", e));
         end
         ret_entry = e;
         loads++;
@@ -1770,6 +1771,71 @@ module tb_req_queue;
     end
   endtask
 
+  // Port 0 stalls and runs again while every class is over its limits and every peer is
+  // limited. Its port lists must return every request once it can take them, whatever the class
+  // limits, and with peer limits on once the classes of their fronts are due.
+  localparam int unsigned LimitedDrainLimit = 3000;
+  localparam int unsigned LimitedHeldCycles = 500;
+
+  function automatic int unsigned port0_listed();
+    return plists[0].size() + plists[1].size();
+  endfunction
+
+  task automatic defer_limited_test();
+    int unsigned waited;
+    int unsigned listed;
+    int unsigned taken_seen;
+    set_reservations(4, 2, 2);
+    set_port_caps(64, 64, 32);
+    step(8);
+    for (int round = 0; round < 4; round++) begin
+      bit peer_held;
+      peer_held = round % 2 == 1;
+      random_traffic(0);
+      defer_traffic();
+      limit_percent = 100;
+      room_all = 1'b1;
+      peer_limited_set = '1;
+      peer_limits_on_set = peer_held;
+      port_stalled = 4'b0001;
+      step(1500);
+      if (port0_listed() == 0) fail("port 0 stalled without deferrals");
+      burst_percent = 0;
+      port_stalled = '0;
+
+      // Fronts to limited peers stay while their classes are not due
+      if (peer_held) begin
+        listed = port0_listed();
+        step(LimitedHeldCycles);
+        if (port0_listed() < listed) begin
+          fail($sformatf("port 0 lists returned %0d requests to limited peers", listed -
+                         port0_listed()));
+        end
+        if (front_held == '0) fail("no front reported held by its peer");
+        front_due = '1;
+      end
+      waited = 0;
+      taken_seen = 0;
+      while (port0_listed() != 0 && waited < LimitedDrainLimit) begin
+        step(1);
+        waited++;
+        taken_seen += $countones(front_taken);
+      end
+      $display("defer_limited: port 0 lists empty %0d cycles after they could go, peer limits %0d, %0d taken past their peer",
+               waited, peer_held, taken_seen);
+      if (port0_listed() != 0) begin
+        fail($sformatf("port 0 lists still hold %0d requests with every class limited",
+                       port0_listed()));
+      end
+      if (peer_held && taken_seen == 0) fail("no front reported taken past its peer's limit");
+      if (!peer_held && taken_seen != 0) fail("front reported taken past a limit that was off");
+      front_due = '0;
+      peer_limited_set = '0;
+      peer_limits_on_set = 1'b0;
+      drain();
+    end
+  endtask
+
   // Deferrals to peer lists under random peer and class limits, stalled ports and free heads
   // deferred at random. The scheduler here keeps the head flags and the port rules, and the
   // model checks every load against the rules and the grant order of every port, ID and
@@ -1994,6 +2060,7 @@ module tb_req_queue;
     peer_limits_on_set = 1'b0;
     peer_limited = '0;
     peer_limits_on = 1'b0;
+    front_due = '0;
     moves = 0;
     drops = 0;
     staged_loads = 0;
@@ -2172,6 +2239,10 @@ module tb_req_queue;
 
     if (test == "all" || test == "defer") begin
       defer_test();
+    end
+
+    if (test == "all" || test == "defer_limited") begin
+      defer_limited_test();
     end
 
     if (test == "all" || test == "port_caps") begin

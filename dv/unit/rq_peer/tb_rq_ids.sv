@@ -30,7 +30,6 @@ module tb_rq_ids;
   rq_head_t [NumClasses-1:0][1:0] offer;
   rq_head_t [NumClasses-1:0][1:0] offer_next;
   logic [NumDeferLists-1:0] list_drains;
-  logic [NumPortLists-1:0] port_stuck;
   logic [NumPeers-1:0] peer_limited;
   head_flags_t [NumClasses-1:0][1:0] flags;
   head_flags_t [NumClasses-1:0][1:0] flags_next;
@@ -58,7 +57,6 @@ module tb_rq_ids;
       .offer_i       (offer),
       .offer_next_i  (offer_next),
       .list_drains_i (list_drains),
-      .port_stuck_i  (port_stuck),
       .peer_limited_i(peer_limited),
       .flags_o       (flags),
       .flags_next_o  (flags_next),
@@ -104,7 +102,6 @@ module tb_rq_ids;
   int unsigned seen_waits;
   int unsigned seen_deferred;
   int unsigned seen_limited;
-  int unsigned seen_stuck;
   int unsigned seen_cleared;
   int unsigned seen_kept_by_defer[4];
   int unsigned seen_fold_pair;
@@ -189,9 +186,8 @@ module tb_rq_ids;
     set = model_bit(row);
     drains = list_drains[list_of[row]];
     result.peer_limited = peer_limited[head.peer];
-    result.id_waits = set && drains && !port_stuck[2*head.port+dir];
-    result.id_deferred = set && !result.id_waits;
-    if (set && drains && port_stuck[2*head.port+dir]) seen_stuck++;
+    result.id_waits = set && drains;
+    result.id_deferred = set && !drains;
     return result;
   endfunction
 
@@ -299,7 +295,6 @@ module tb_rq_ids;
   int wide_id_percent;
   int queued_id_percent;
   int drain_percent;
-  int stuck_percent;
   int valid_percent;
   int port_span;
   int id_span;
@@ -411,9 +406,6 @@ module tb_rq_ids;
     for (int list = 0; list < NumDeferLists; list++) begin
       list_drains[list] = $urandom_range(99) < drain_percent;
     end
-    for (int list = 0; list < NumPortLists; list++) begin
-      port_stuck[list] = $urandom_range(99) < stuck_percent;
-    end
     peer_limited = {$urandom(), $urandom()};
 
     // Offered heads
@@ -447,7 +439,6 @@ module tb_rq_ids;
     queued_id_percent = 40;
     same_row_percent = 10;
     drain_percent = 50;
-    stuck_percent = 20;
     valid_percent = 80;
     entry_pool = RqEntries;
     case (phase % 4)
@@ -471,7 +462,6 @@ module tb_rq_ids;
         defer_percent = 20;
         return_percent = 90;
         drain_percent = 80;
-        stuck_percent = 5;
       end
     endcase
   endfunction
@@ -625,7 +615,6 @@ module tb_rq_ids;
     offer = '0;
     offer_next = '0;
     list_drains = '0;
-    port_stuck = '0;
     peer_limited = '0;
     choose_port = '0;
     choose_dir = DirRead;
@@ -669,8 +658,8 @@ module tb_rq_ids;
     end
     drain_all();
 
-    $display("coverage: waits %0d deferred %0d limited %0d stuck %0d cleared %0d",
-             seen_waits, seen_deferred, seen_limited, seen_stuck, seen_cleared);
+    $display("coverage: waits %0d deferred %0d limited %0d cleared %0d",
+             seen_waits, seen_deferred, seen_limited, seen_cleared);
     $display("coverage: kept by a deferral at r-1 %0d r %0d r+1 %0d, deferred at r+2 %0d",
              seen_kept_by_defer[0], seen_kept_by_defer[1], seen_kept_by_defer[2],
              seen_kept_by_defer[3]);
@@ -678,7 +667,7 @@ module tb_rq_ids;
              seen_fold_pair, seen_reused, seen_choose_new, seen_choose_stale);
     $display("coverage: bit_new %0d list_new %0d", seen_bit_new, seen_list_new);
     if (seen_waits < CoverMin || seen_deferred < CoverMin || seen_limited < CoverMin ||
-        seen_stuck < CoverMin || seen_cleared < CoverMin || seen_choose_new < CoverMin ||
+        seen_cleared < CoverMin || seen_choose_new < CoverMin ||
         seen_choose_stale < CoverMin || seen_bit_new < CoverMin || seen_list_new < CoverMin) begin
       $display("coverage goal missed");
       errors++;

@@ -70,6 +70,9 @@ module tb_rq_peer;
   logic [NumPeers-1:0] peer_limited_in;
   logic peer_limits_on;
   logic peer_limits_on_in;
+  logic [NumClasses-1:0] front_due;
+  logic [NumClasses-1:0] front_held;
+  logic [NumClasses-1:0] front_taken;
   rq_ret_head_t ret_head;
   rq_ret_head_t ret_if_kept;
   logic [NumPortLists-1:0] port_busy;
@@ -116,6 +119,9 @@ module tb_rq_peer;
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited_in),
       .peer_limits_on_i  (peer_limits_on_in),
+      .front_due_i       (front_due),
+      .front_held_o      (front_held),
+      .front_taken_o     (front_taken),
       .ret_head_o        (ret_head),
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
@@ -243,7 +249,6 @@ module tb_rq_peer;
   int entry_list[RqEntries];
   int unsigned entry_defer_cycle[RqEntries];
   bit entry_may_stage[RqEntries];
-  bit entry_rule_own[RqEntries];
   int ret_entry;
 
   // Per-ID rows and bits. A row's queue holds its deferred entries not yet loaded, in deferral
@@ -449,7 +454,9 @@ module tb_rq_peer;
     return (l == last_pop_list) ? head_next_flags[l/2][l%2] : head_flags[l/2][l%2];
   endfunction
 
-  // What the scheduler does with a class head: 0 nothing, 1 grant, 2 defer, 3 defer for port
+  // What the scheduler does with a class head: 0 nothing, 1 grant, 2 defer, 3 defer for port. A
+  // head of a busy port list waits, and is deferred for its port only while the port stalls,
+  // which stands for its age at PORT_WAIT.
   function automatic int head_action(int l, rq_head_t h, head_flags_t f);
     int port_list;
     bit own_busy;
@@ -458,11 +465,11 @@ module tb_rq_peer;
     own_busy = own_busy_list[0] == port_list || own_busy_list[1] == port_list;
     own_id = (own_list[0] == port_list && own_fold[0] == fold_of(h.id)) ||
         (own_list[1] == port_list && own_fold[1] == fold_of(h.id));
-    if (f.id_waits && !own_id) return 0;
     if (port_busy[port_list] || own_busy) begin
-      if (port_drain[port_list] && !own_busy) return (f.id_deferred || own_id) ? 2 : 0;
-      return 3;
+      if (port_drain[port_list] && !own_busy) return 0;
+      return port_stalled[h.port] ? 3 : 0;
     end
+    if (f.id_waits && !own_id) return 0;
     if (port_stalled[h.port]) return ($urandom_range(99) < stall_defer_percent) ? 3 : 0;
     if (f.id_deferred || own_id) return 2;
     if (f.peer_limited && peer_limits_on_in) return 2;
@@ -575,6 +582,8 @@ module tb_rq_peer;
   logic [NumClasses-1:0] class_limited_before;
   logic [NumPeers-1:0] peer_limited_before;
   logic [NumPeers-1:0] peer_limited_before2;
+  logic staged_load_before;
+  logic [NumClasses-1:0] front_due_before;
   logic limits_on_before;
   logic limits_on_before2;
   grant_t grant_q[3];
@@ -746,7 +755,6 @@ module tb_rq_peer;
       return NumPortLists + entry_peer[e];
     end
     rule_unknown++;
-    entry_rule_own[e] = 1'b1;
     return -1;
   endfunction
 
@@ -757,7 +765,6 @@ module tb_rq_peer;
     int dir;
     int fold;
     row = row_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
-    entry_rule_own[e] = 1'b0;
     list = choose_list(e, kind);
     port = int'(entry_port[e]);
     dir = int'(entry_req[e].dir);
@@ -865,24 +872,14 @@ module tb_rq_peer;
       end
     end
 
-    if (class_limited_before[entry_class[e]]) begin
-      fail($sformatf("entry %0d loaded while its class was limited", e));
-    end
-    // A port list front goes only when its own peer is free, and a peer list front when the
-    // list's peer is free. A front of a peer list may have been moved to its port list.
-    if (limits_on_before) begin
-      bit own_limited;
-      bit list_limited;
-      own_limited = peer_limited_before[entry_peer[e]];
-      list_limited = list >= int'(NumPortLists) && peer_limited_before[list - NumPortLists];
-      if (list < 0 && entry_rule_own[e] && own_limited) begin
-        fail($sformatf("entry %0d loaded while its peer %0d was limited", e, entry_peer[e]));
+    // A port list front goes whatever the limits. A staged front waits for its class and the
+    // peer of its list while peer limits are on, unless its class is due.
+    if (limits_on_before && staged_load_before && !front_due_before[entry_class[e]]) begin
+      if (class_limited_before[entry_class[e]]) begin
+        fail($sformatf("entry %0d loaded from a peer list while its class was limited", e));
       end
-      if (list >= 0 && list < int'(NumPortLists) && own_limited) begin
-        fail($sformatf("entry %0d loaded from port list %0d while its peer %0d was limited", e,
-                       list, entry_peer[e]));
-      end
-      if (list >= int'(NumPortLists) && list_limited && (own_limited || !entry_may_stage[e])) begin
+      if (list >= int'(NumPortLists) && peer_limited_before[list - NumPortLists] &&
+          (peer_limited_before[entry_peer[e]] || !entry_may_stage[e])) begin
         fail($sformatf("entry %0d of peer %0d loaded while the peer of its list %0d was limited",
                        e, entry_peer[e], list));
       end
@@ -925,13 +922,13 @@ module tb_rq_peer;
       check_load();
     end
 
-    // An entry on a peer list may be staged once the list's peer is free, whatever its own
-    // peer. An entry whose list the model cannot tell may be staged at any time.
+    // An entry on a peer list may be staged once the list's peer is free or its class is due,
+    // whatever its own peer. An entry whose list the model cannot tell may be staged at any time.
     foreach (deferred[i]) begin
       int e;
       e = deferred[i];
       if (!entry_loaded[e] && entry_list[e] != port_list_of(e) && cycle > entry_defer_cycle[e] &&
-          (entry_list[e] < 0 ||
+          (entry_list[e] < 0 || front_due[entry_class[e]] ||
            !(peer_limits_on_in && peer_limited_in[entry_list[e] - NumPortLists]))) begin
         entry_may_stage[e] = 1'b1;
       end
@@ -1281,6 +1278,8 @@ module tb_rq_peer;
     limits_on_before2 = limits_on_before;
     peer_limited_before = peer_limited_in;
     limits_on_before = peer_limits_on_in;
+    staged_load_before = u_dut.u_defer.stage_load;
+    front_due_before = front_due;
     defer_grants_before[1] = defer_grants_before[0];
     defer_grants_before[0] = defer_grants;
     grant_q[2] = grant_q[1];
@@ -1361,6 +1360,7 @@ module tb_rq_peer;
     port_room = '0;
     class_limited = '0;
     peer_limited = '0;
+    front_due = '0;
     for (int e = 0; e < RqEntries; e++) begin
       entry_held[e] = 1'b0;
       entry_deferred[e] = 1'b0;
@@ -1715,6 +1715,71 @@ module tb_rq_peer;
 
   // A request on P's list is loaded, or moved with port 0 refusing it, while a request of its
   // row for another peer is deferred behind it at every offset around the load or move
+  // Peers 20 to 39 stay limited for good. Their lists return nothing while no class is due, and
+  // every front once all classes are due. The queue reports the classes of the held fronts and
+  // each front it loads past its limits.
+  task automatic test_front_due();
+    int unsigned waited;
+    int unsigned held_count;
+    int unsigned taken_seen;
+    int unsigned loads_start;
+    int unsigned returns_start;
+    set_caps(0, RqEntries / 4, RqEntries / 4);
+    step(8);
+    random_traffic();
+    peer_first = 20;
+    peer_count = 20;
+    read_percent = 75;
+    class_limit_percent = 0;
+    extra_defer_percent = 0;
+    room_all = 1'b1;
+    return_percent = 100;
+    peer_limits_on = 1'b1;
+    for (int p = 0; p < NumPeers; p++) peer_limited[p] = p >= 20 && p < 40;
+    waited = 0;
+    while (deferred.size() < 100 && waited < 20000) begin
+      step(1);
+      waited++;
+    end
+    if (deferred.size() < 100) fail($sformatf("only %0d requests deferred", deferred.size()));
+    burst_percent = 0;
+    step(200);
+
+    // Held for good while no class is due
+    returns_start = returns;
+    held_count = 0;
+    for (int n = 0; n < 500; n++) begin
+      step(1);
+      held_count += front_held != '0;
+    end
+    if (returns != returns_start) fail($sformatf("%0d requests returned to limited peers",
+                                                 returns - returns_start));
+    if (held_count != 500) fail($sformatf("held fronts reported in %0d of 500 cycles", held_count));
+
+    // Every class due: the lists return past their limits
+    front_due = '1;
+    loads_start = loads;
+    taken_seen = 0;
+    waited = 0;
+    while (deferred.size() > 0 && waited < 20000) begin
+      step(1);
+      waited++;
+      taken_seen += $countones(front_taken);
+    end
+    if (deferred.size() > 0) fail($sformatf("%0d requests still deferred with every class due",
+                                            deferred.size()));
+    step(2);
+    taken_seen += $countones(front_taken);
+    $display("front_due: lists empty %0d cycles after every class was due, %0d loads, %0d taken past their limits",
+             waited, loads - loads_start, taken_seen);
+    if (taken_seen != loads - loads_start) begin
+      fail($sformatf("%0d fronts reported taken past their limits, %0d loaded", taken_seen,
+                     loads - loads_start));
+    end
+    front_due = '0;
+    drain(10000);
+  endtask
+
   task automatic test_append();
     int peer_p;
     int peer_q;
@@ -2282,6 +2347,7 @@ module tb_rq_peer;
       "link_reuse": test_link_reuse();
       "drop_pick": test_drop_pick();
       "queued_append": test_queued_append();
+      "front_due": test_front_due();
       default: fail($sformatf("no test %s", test));
     endcase
 

@@ -14,6 +14,7 @@ module tb_sched;
   localparam real LinkBytesX4 = 64.0 * 125.0 / 144.0;
   localparam int unsigned PortWaitMax = (1 << CycleCountWidth) - 1;
   localparam int unsigned TakeDrop = 8;
+  localparam int unsigned StaleCycles = 32;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the units under test
@@ -52,6 +53,9 @@ module tb_sched;
   logic [NumClasses-1:0] class_limited;
   cfg_wd_t wd_cfg;
   wd_status_t wd_status;
+  logic [NumClasses-1:0] front_held = '0;
+  logic [NumClasses-1:0] front_taken = '0;
+  logic [NumClasses-1:0] front_due;
   cc_mode_e cc_mode;
   head_flags_t [NumClasses-1:0][NumDirs-1:0] head_flags;
   head_flags_t [NumClasses-1:0][NumDirs-1:0] head_next_flags;
@@ -89,14 +93,17 @@ module tb_sched;
   );
 
   tl_watchdog u_watchdog (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .cfg_i      (wd_cfg),
-      .head_i     (head),
-      .head_next_i(head_next),
-      .grant_i    (grant),
-      .expired_o  (expired),
-      .status_o   (wd_status)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (wd_cfg),
+      .head_i       (head),
+      .head_next_i  (head_next),
+      .grant_i      (grant),
+      .front_held_i (front_held),
+      .front_taken_i(front_taken),
+      .expired_o    (expired),
+      .front_due_o  (front_due),
+      .status_o     (wd_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -380,28 +387,28 @@ module tb_sched;
     return peer_limits_on && peer_limited[peer];
   endfunction
 
-  // A port can take the front of its list under its caps, and neither its class nor its peer
-  // is limited
+  // A port can take the front of its list under its caps, whatever its class's and peer's
+  // limits
   function automatic bit front_ready(int list);
     parked_t front;
     if (port_lists[list].size() == 0) return 0;
     front = port_lists[list][0];
-    return cap_fits(front.entry.head, front.dir) && (is_fifo() || !class_limited[front.cls]) &&
-        !peer_held(front.entry.head.peer);
+    return cap_fits(front.entry.head, front.dir);
+  endfunction
+
+  // A peer list front is held while peer limits are on and its peer or its class is limited
+  function automatic bit peer_list_limited(int peer);
+    parked_t front;
+    if (peer_lists[peer].size() == 0) return 0;
+    front = peer_lists[peer][0];
+    return peer_limits_on && !is_fifo() && (peer_limited[peer] || class_limited[front.cls]);
   endfunction
 
   // The front of a peer list is loaded when its port list is empty and its port can take it,
   // and moved to its port list when not
   function automatic bit peer_front_free(int peer);
-    parked_t front;
     if (peer_lists[peer].size() == 0 || peer_lists_held) return 0;
-    front = peer_lists[peer][0];
-    return !peer_held(peer_t'(peer)) && (is_fifo() || !class_limited[front.cls]);
-  endfunction
-
-  function automatic bit list_drains(int list);
-    if (list < NumPortLists) return port_lists[list].size() == 0 || front_ready(list);
-    return peer_lists[list-NumPortLists].size() == 0 || peer_front_free(list - NumPortLists);
+    return !peer_list_limited(peer);
   endfunction
 
   // Flags of a shown head, from the queue state after this cycle's appends and returns
@@ -409,16 +416,14 @@ module tb_sched;
     head_flags_t flags;
     int key;
     int list;
-    bit busy;
     flags = '0;
     if (!entry.valid) return flags;
     flags.peer_limited = peer_limited[entry.peer];
     key = id_key(entry, dir);
     if (id_count.exists(key) && id_count[key] != 0) begin
-      list = list_of(entry, dir);
-      busy = port_lists[list].size() != 0 && !front_ready(list);
-      flags.id_waits = list_drains(id_list[key]) && !busy;
-      flags.id_deferred = !flags.id_waits;
+      list = id_list[key];
+      flags.id_deferred = list >= NumPortLists && peer_list_limited(list - NumPortLists);
+      flags.id_waits = !flags.id_deferred;
     end
     return flags;
   endfunction
@@ -514,6 +519,9 @@ module tb_sched;
   // Stall ages per port list, their registered PORT_WAIT and PORT_WAIT/4 flags and the busy
   // flags of the previous cycle
   int unsigned model_age[NumPortLists];
+  int unsigned model_since[NumPortLists];
+  bit model_stale[NumPortLists];
+  int model_ret_list;
   bit model_reached[NumPortLists];
   bit model_stalling[NumPortLists];
   bit model_busy[NumPortLists];
@@ -566,6 +574,7 @@ module tb_sched;
   longint unsigned empty_cycles[NumClasses];
   longint unsigned simultaneous_expiries;
   bit last_expired[NumClasses];
+  bit last_front_due[NumClasses];
   longint unsigned return_grants;
   longint unsigned return_floor_grants;
   longint unsigned room_wait_writes;
@@ -609,8 +618,11 @@ module tb_sched;
       max_wait[cls] = 0;
       expect_limited[cls] = 0;
     end
+    model_ret_list = -1;
     for (int list = 0; list < NumPortLists; list++) begin
       model_age[list] = 0;
+      model_since[list] = 0;
+      model_stale[list] = 0;
       model_reached[list] = 0;
       model_stalling[list] = 0;
       model_busy[list] = 0;
@@ -676,6 +688,8 @@ module tb_sched;
     bit list_busy[NumPortLists];
     bit restart[NumPortLists];
     bit reached[NumPortLists];
+    bit stale[NumPortLists];
+    int ret_list_now;
     bit stalling[NumPortLists];
     bit stalled[NumPortLists];
     bit due[NumClasses][NumDirs];
@@ -756,6 +770,7 @@ module tb_sched;
       list_busy[list] = port_busy[list] || sent_busy(list);
       restart[list] = model_busy[list] && !list_busy[list];
       reached[list] = model_reached[list] && !restart[list];
+      stale[list] = model_stale[list] && list_busy[list];
       stalling[list] = model_stalling[list] && !restart[list];
     end
 
@@ -929,8 +944,9 @@ module tb_sched;
             u_sched.under_cc[cls] && candidate[cls][dir] &&
             (model_deficit[cls] >= lists[cls][dir][0].head.cost ||
              (strict && model_group[cls] != scope_group) || none_can_go));
-        for_port[cls][dir] = busy_head[cls][dir] ||
-            (cap_held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]);
+        for_port[cls][dir] = (cap_held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]) ||
+            (busy_head[cls][dir] && stale[list_of(lists[cls][dir][0].head, dir)]) ||
+            (valid[cls][dir] && list_busy[list_of(lists[cls][dir][0].head, dir)] && expired[cls]);
         peer_only[cls][dir] = limit_held[cls][dir] && !cap_held[cls][dir];
         deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir] || peer_only[cls][dir];
         any_deferrable |= deferrable[cls][dir];
@@ -984,6 +1000,7 @@ module tb_sched;
     cls_granted = -1;
     dir_granted = -1;
     ret_cls_granted = -1;
+    ret_list_now = -1;
     deferred_cls = -1;
     deferred_dir = -1;
     if (grant.valid === 1'b1 && grant.kind == GrantReturn) begin
@@ -997,6 +1014,7 @@ module tb_sched;
           fail("returned grant home differs");
         end
         ret_cls_granted = ret_entry.cls;
+        ret_list_now = list_of(ret_entry.entry.head, ret_entry.dir);
       end
     end else if (grant_defers(grant) === 1'b1) begin
       if (!defer_go) fail("deferral out of its level");
@@ -1227,9 +1245,18 @@ module tb_sched;
         model_age[list] = risen;
       end
       model_reached[list] = model_age[list] >= defer_cfg.port_wait;
+
+      // Cycles since the list's last returned grant, counted from the grant of the cycle before
+      if (!list_busy[list] || model_ret_list == list) begin
+        model_since[list] = 0;
+      end else if (model_since[list] < StaleCycles - 1) begin
+        model_since[list]++;
+      end
+      model_stale[list] = model_since[list] == StaleCycles - 1;
       model_stalling[list] = model_age[list] >= defer_cfg.port_wait / 4;
       model_busy[list] = list_busy[list];
     end
+    model_ret_list = ret_list_now;
 
     // The hold of an expired class held by its port, against service of the other ports
     if (measuring && expired[hold_class] && held[hold_class][DirRead] && !ok[hold_class][DirWrite]) begin
@@ -1253,10 +1280,13 @@ module tb_sched;
              wait_count[cls]
              ));
       end
-      if (wd_status.expire_evt[cls] !== (expect_expired && !last_expired[cls])) begin
+      // A class whose held deferred fronts become due counts as an expiry as well
+      if (wd_status.expire_evt[cls] !== ((expect_expired && !last_expired[cls]) ||
+                                         (front_due[cls] && !last_front_due[cls]))) begin
         fail($sformatf("class %0d expiry event is %b", cls, wd_status.expire_evt[cls]));
       end
       last_expired[cls] = expect_expired;
+      last_front_due[cls] = front_due[cls];
       if (!backlogged[cls] || cls == cls_granted || cls == deferred_cls) begin
         wait_count[cls] = 0;
       end else begin
@@ -2098,6 +2128,124 @@ module tb_sched;
   // head is held with a deficit of zero and no class can start a round. The ports must still
   // age and defer at PORT_WAIT. The twin keeps class 7 granting small reads on port 2
   // meanwhile, and there the short held heads must not age their ports.
+  // Port 0 stalls until its heads go to its port lists, then runs again while its master keeps
+  // issuing and its own requests keep it at its caps. Its age falls below PORT_WAIT as it takes
+  // responses, so its heads must wait for the lists instead of joining them, and the lists must
+  // empty. The model checks that no head of a busy list is deferred below PORT_WAIT.
+  localparam int unsigned BusyWaitLimit = 5000;
+
+  function automatic bit port0_lists_busy();
+    bit busy;
+    busy = port_lists[0].size() != 0 || port_lists[1].size() != 0 ||
+        (ret_valid && ret_entry.entry.head.port == 0);
+    for (int stage = 0; stage < 2; stage++) begin
+      busy |= append_valid[stage] && append_entry[stage].entry.head.port == 0;
+    end
+    return busy;
+  endfunction
+
+  task automatic test_busy_wait();
+    int unsigned waited;
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    defer_cfg.port_wait = cycles_t'(200);
+    port_cap_lines[0] = 8;
+    port_write_cap[0] = 4;
+    port_requests_max = 24;
+    latency_min = 4;
+    latency_max = 30;
+    program_cfg(weights_cfg(weights_8421, 4));
+    for (int round = 0; round < 4; round++) begin
+      port_stalled[0] = 1;
+      run_cycles(1500);
+      if (!port0_lists_busy()) fail("port 0 stalled without filling its port lists");
+      port_stalled[0] = 0;
+      clear_counts();
+      measuring = 1;
+      waited = 0;
+      while (port0_lists_busy() && waited < BusyWaitLimit) begin
+        run_cycles(1);
+        waited++;
+      end
+      measuring = 0;
+      $display("BUSY round %0d: port 0 lists empty after %0d cycles with its master issuing, %0d deferrals behind a busy list, %0d at PORT_WAIT, %0d head cycles waiting",
+               round, waited, busy_deferrals, wait_deferrals, id_wait_cycles);
+      if (port0_lists_busy()) fail($sformatf("port 0 lists still busy %0d cycles after it ran again",
+                                             BusyWaitLimit));
+      run_cycles(500);
+    end
+  endtask
+
+  // Deferred fronts held by a limit. Once class 2 has had a held front for the threshold, it is
+  // due until a front of it is taken past its limit, which restarts the count, and a class whose
+  // fronts are no longer held starts afresh. Every rise of the due flag counts as an expiry.
+  localparam int unsigned FrontThreshold = 100;
+
+  bit front_counting;
+  int unsigned front_events;
+
+  always @(posedge clk) begin
+    if (front_counting) front_events += wd_status.expire_evt[2];
+  end
+
+  task automatic front_wait_due(int cls, bit due, int unsigned limit, output int unsigned waited);
+    waited = 0;
+    while (front_due[cls] !== due && waited < limit) begin
+      run_cycles(1);
+      waited++;
+    end
+  endtask
+
+  task automatic test_front_watchdog();
+    int unsigned waited;
+    wd_cfg.threshold = cycles_t'(FrontThreshold);
+    for (int cls = 0; cls < NumClasses; cls++) traffic_on[cls] = 0;
+    run_cycles(20);
+    front_events = 0;
+    front_counting = 1;
+
+    // Held: due one threshold later, and for good until a front is taken
+    front_held[2] = 1'b1;
+    front_wait_due(2, 1'b1, 2 * FrontThreshold, waited);
+    $display("FRONT class 2 due %0d cycles after its front was held", waited);
+    if (waited < FrontThreshold || waited > FrontThreshold + 3) begin
+      fail($sformatf("class 2 due %0d cycles after its front was held, threshold %0d", waited,
+                     FrontThreshold));
+    end
+    if (front_due != 8'b0000_0100) fail($sformatf("front due flags %b", front_due));
+    run_cycles(3 * FrontThreshold);
+    if (!front_due[2]) fail("class 2 no longer due with its front still held");
+
+    // A front taken past its limit restarts the count
+    front_taken[2] = 1'b1;
+    run_cycles(1);
+    front_taken[2] = 1'b0;
+    run_cycles(1);
+    if (front_due[2]) fail("class 2 still due after a front was taken");
+    front_wait_due(2, 1'b1, 2 * FrontThreshold, waited);
+    if (waited + 2 < FrontThreshold || waited > FrontThreshold + 3) begin
+      fail($sformatf("class 2 due again %0d cycles after the take, threshold %0d", waited,
+                     FrontThreshold));
+    end
+
+    // No front held for a cycle: the count starts afresh
+    front_held[2] = 1'b0;
+    run_cycles(1);
+    front_held[2] = 1'b1;
+    run_cycles(2);
+    if (front_due[2]) fail("class 2 still due after its fronts were free");
+    front_wait_due(2, 1'b1, 2 * FrontThreshold, waited);
+    if (waited + 2 < FrontThreshold || waited > FrontThreshold + 3) begin
+      fail($sformatf("class 2 due %0d cycles after its front was held again", waited));
+    end
+    front_held[2] = 1'b0;
+    run_cycles(2);
+    front_counting = 0;
+    $display("FRONT %0d expiry events of class 2", front_events);
+    if (front_events != 3) fail($sformatf("%0d expiry events of class 2, expected 3", front_events));
+    if (front_due != '0) fail("a class is due with no front held");
+  endtask
+
   task automatic push_read(int cls, int port, int unsigned bytes, int unsigned id);
     entry_t entry;
     entry.head = '0;
@@ -2227,8 +2375,8 @@ module tb_sched;
   // classes send to peers 8 and up with IDs 4 to 15 and are granted in every other cycle. A
   // limited head must be deferred within three cycles, and heads of an ID with requests on a
   // limited peer's list follow them there. Once the limits clear, those heads wait for their
-  // lists. FIFO mode lifts the limits, so it starts with the lists that DRR mode filled, and
-  // they are held there to keep their IDs deferred.
+  // lists. FIFO mode lifts the limits, so it starts with the lists that DRR mode filled, held
+  // there as if the staging were busy, and the heads of their IDs must wait, never deferred.
   task automatic test_peer_defer();
     cfg_sched_t next;
     check_wait_bound = 0;
@@ -2264,7 +2412,11 @@ module tb_sched;
       report_peer({next.mode.name(), " limited"});
       if (next.mode != SchedFifo && peer_deferrals < 10) fail("few deferrals for the peer");
       if (next.mode == SchedFifo && peer_deferrals != 0) fail("deferral for a peer in FIFO mode");
-      if (id_deferrals == 0) fail("no head deferred behind its ID");
+      if (next.mode != SchedFifo && id_deferrals == 0) fail("no head deferred behind its ID");
+      if (next.mode == SchedFifo && id_deferrals != 0) begin
+        fail("head deferred behind a list that no limit holds");
+      end
+      if (next.mode == SchedFifo && id_wait_cycles == 0) fail("no head waited for its ID's list");
       if (next.mode != SchedFifo && class_grants[3] == 0) fail("class 3 never reached its free peers");
       if (total_grants() + peer_deferrals + id_deferrals < measured_cycles * 9 / 10) begin
         fail("grant slots went unused");
@@ -2552,6 +2704,8 @@ module tb_sched;
       "port_wait_peer": test_port_wait_peer();
       "two_stalled_short": test_two_stalled_short();
       "two_stalled_contender": test_two_stalled_contender();
+      "busy_wait": test_busy_wait();
+      "front_watchdog": test_front_watchdog();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
