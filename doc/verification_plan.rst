@@ -69,7 +69,7 @@ Testbench
        PORT_WAIT
    * - ``dv/tb/tl_tb_tests_isolation_atomic.svh``
      - port isolation with an atomic at the front of a port list, returned
-       next to a read of its port
+       past its class's cap
    * - ``dv/tb/tl_lane_switch.sv``
      - the switch stage in each direction of the lanes, ahead of the error
        injection: sets ``ce`` on requests to chosen peers, can send every
@@ -670,10 +670,9 @@ time works. Two plusargs change the link setup:
        5 is deferred behind as many writes as the port takes with B held.
        Port 0 then sends 256-byte reads of class 5 on its other 15 IDs under
        a MAX_RATE of 32, and B is released once 13 of them are on the wire,
-       so the atomic can only be loaded when the class bucket lets the next
-       read go. The atomic must be the request right after a read of port 0
-       on the wire, within 16 cycles of it and with at least 56 of the 64
-       streaming lines taken, and must get its B with R still held. Ports 1
+       while the class is over its cap. The atomic must be on the wire
+       within 64 cycles of the release, past the cap, with at least 13
+       reads of port 0 before it, and must get its B with R still held. Ports 1
        and 2 hold B and R with their lists busy, and after their release
        each list must be empty within 4(n + 1) cycles (n from DEFERRALS of
        its class) plus one latency of that kind with no port stalled per cap

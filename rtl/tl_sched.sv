@@ -304,14 +304,6 @@ module tl_sched
   assign ret_go = can_link && ret_eligible && !watchdog_go;
   assign side_go = ret_go || defer_go;
 
-  // Port list of the returned grant of the cycle before
-  logic [NumPortLists-1:0] ret_took;
-
-  always_comb begin
-    ret_took = '0;
-    ret_took[{inflight_q.port, inflight_q.dir}] = inflight_q.ret;
-  end
-
   tl_sched_defer u_defer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -334,7 +326,6 @@ module tl_sched
       .limit_held_i   (limit_held),
       .port_busy_i    (port_busy_i),
       .port_take_i    (port_take_i),
-      .returned_i     (ret_took),
       .defer_ok_i     (defer_ok_i),
       .refill_req_i   (refill_req_i),
       .slot_taken_i   (watchdog_go || ret_go),

@@ -1,8 +1,8 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
 // grows while its port holds a due head and shrinks while the port takes responses, and a head
 // held by its port is deferrable once that age reaches PORT_WAIT. A head that waits for a busy port
-// list goes behind it once the list has returned nothing for StaleCycles cycles without draining,
-// or once its class has expired. A head that must go behind deferred requests of its ID, or whose
+// list goes behind it once its port has taken nothing for StaleCycles cycles while the list does
+// not drain, or once its class has expired. A head that must go behind deferred requests of its ID, or whose
 // peer is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
 // keep our own deferrals of the two cycles before the request queue's flags show them.
 
@@ -35,7 +35,6 @@ module tl_sched_defer
     input logic     [  NumClasses-1:0][1:0] limit_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
     input logic     [NumPortLists-1:0]      port_take_i,
-    input logic     [NumPortLists-1:0]      returned_i,
 
     input logic                  defer_ok_i,
     input logic                  refill_req_i,
@@ -200,10 +199,13 @@ module tl_sched_defer
   // Busy lists that return nothing
   // ---------------------------------------------------------------------------
 
-  // A busy list that returns a front every few cycles keeps its port's new heads waiting, so it
-  // only shrinks. One that has returned nothing for StaleCycles cycles is held by a stall, and
-  // a head that finds it not draining goes behind it. A port at its caps in ordinary saturation
-  // returns well within that, every 4 to 20 cycles.
+  // A busy list whose port takes responses keeps the port's new heads waiting, so it only
+  // shrinks. Once the port has taken nothing for StaleCycles cycles the list is held by a stall,
+  // and a head of a class under its limits that finds it not draining goes behind it. A port at
+  // its caps in ordinary saturation takes a response every few cycles, even behind a long
+  // memory latency. We count takes rather than returns, because the returns of such a port can
+  // be more than StaleCycles apart, and its capped heads would then be deferred and return past
+  // their cap for good.
   localparam int unsigned StaleCycles = 32;
 
   typedef logic [$clog2(StaleCycles)-1:0] stale_count_t;
@@ -216,7 +218,7 @@ module tl_sched_defer
 
   always_comb begin
     for (int unsigned list = 0; list < NumPortLists; list++) begin
-      if (!list_busy[list] || returned_i[list]) begin
+      if (!list_busy[list] || port_take_i[list]) begin
         since_d[list] = '0;
       end else begin
         since_d[list] = (since_q[list] == '1) ? since_q[list] : since_q[list] + 1'b1;
@@ -259,7 +261,7 @@ module tl_sched_defer
       dir = index % NumDirs;
       list = {head_i[cls][dir].port, 1'(dir)};
       for_port[index] = (cap_held_i[cls][dir] && reached[list]) ||
-          (head_busy_i[cls][dir] && stale[list]) ||
+          (head_busy_i[cls][dir] && stale[list] && (limits_ok[cls] || fifo_mode_i)) ||
           (head_i[cls][dir].valid && list_busy[list] && wd_expired_i[cls]);
       for_peer[index] = limit_held_i[cls][dir] && !cap_held_i[cls][dir];
       deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];

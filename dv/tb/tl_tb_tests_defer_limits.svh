@@ -9,7 +9,9 @@
 // keeps six reads waiting at its master. R is held until the read list is
 // busy and for 500 cycles more. Once R is taken again, the list must empty
 // within max(4, 2k) x (n + 1) cycles, with k = 1, plus the tracker's time,
-// whatever the class caps, and every read must be answered.
+// whatever the class caps, and every read must be answered. The tracker's
+// time is one turn of the port's 64 cap lines per 64 lines the list holds,
+// each as long as the longest read of a reference run with R free.
 localparam int unsigned FrontCapClass = 3;
 localparam int unsigned FrontCapThreshold = 1000;
 localparam int unsigned FrontCapPortWait = 64;
@@ -18,9 +20,7 @@ localparam int unsigned FrontCapQueued = 6;
 localparam int unsigned FrontCapHold = 500;
 localparam int unsigned FrontCapDone = 30000;
 
-// Tracker time for the fronts: the port's 64 lines turn over once per
-// read latency, and the list holds at most two caps of lines
-localparam int unsigned FrontCapTracker = 1000;
+localparam int unsigned FrontCapReference = 32;
 
 tl_txn front_cap_txns[$];
 
@@ -54,10 +54,27 @@ task automatic test_defer_capped_front();
   longint unsigned bound;
   longint unsigned limit;
   logic [ApbDataWidth-1:0] expiries;
+  longint unsigned turn;
+  longint unsigned turns;
   int unsigned errors = error_count;
 
   iso_setup();
   wait_link_up();
+
+  // Reference latency with R free
+  turn = 0;
+  for (int n = 0; n < FrontCapReference; n++) begin
+    tl_txn txn = make_txn(0, 0, KindRead, n % 8, region_base(0) + addr_t'(BlockBytes * (n % 256)),
+                          LinesPerBlock - 1, 6, BurstIncr, 0);
+    submit(txn);
+    front_cap_txns.push_back(txn);
+  end
+  wait_drain();
+  foreach (front_cap_txns[i])
+    if (front_cap_txns[i].done_cycle - front_cap_txns[i].issue_cycle > turn)
+      turn = front_cap_txns[i].done_cycle - front_cap_txns[i].issue_cycle;
+  front_cap_txns.delete();
+
   csr_write(0, RegRate + 12'(4 * FrontCapClass), 32'h0);
   review_apply_sched();
   csr_write(0, RegWdThreshold, 32'(FrontCapThreshold));
@@ -80,9 +97,10 @@ task automatic test_defer_capped_front();
   iso_wait_list(0, KindRead, 0, FrontCapDone, emptied);
   iso_deferrals(deferrals_end);
   deferred = deferrals_end - deferrals_start;
-  bound = 4 * (deferred + 1) + FrontCapTracker;
-  $display("MEASURE defer_capped_front list empty after %0d cycles, bound %0d, %0d deferred",
-           emptied == 0 ? 0 : emptied - released, bound, deferred);
+  turns = (deferred * LinesPerBlock + IsoLineCap - 1) / IsoLineCap;
+  bound = 4 * (deferred + 1) + turns * (turn + IsoLargestBeats);
+  $display("MEASURE defer_capped_front list empty after %0d cycles, bound %0d, %0d deferred, %0d turns of %0d",
+           emptied == 0 ? 0 : emptied - released, bound, deferred, turns, turn);
   if (emptied == 0)
     tb_error($sformatf("defer_capped_front: read list still busy %0d cycles after R was released", FrontCapDone));
   else if (emptied - released > bound)
@@ -176,8 +194,10 @@ endtask
 // its master, all on ID 5, to peers 1 and 2 in turn. Peer 1 is marked down
 // to a floor of 128 until PEER_BUSY is set, the marks stop, and the mode is
 // then left while port 2 keeps issuing. The heads of ID 5 must wait while
-// its list drains, so DEFER_STATUS must read 0 within the drain bound of at
-// most 128 requests, max(6, 2k) x n with k = 2, plus the tracker's time.
+// its list drains, so DEFER_STATUS must read 0 within the drain bound,
+// max(6, 2k) x n with k = 2 and n every deferral since per-peer mode was
+// entered, plus one turn of the longest read with nothing marked per 64
+// lines deferred.
 localparam int unsigned ModeLeftPort = 2;
 localparam int unsigned ModeLeftId = 5;
 localparam int unsigned ModeLeftPeerMarked = 1;
@@ -185,17 +205,22 @@ localparam int unsigned ModeLeftPeerFree = 2;
 localparam int unsigned ModeLeftFloor = 128;
 localparam int unsigned ModeLeftQueued = 6;
 localparam int unsigned ModeLeftFlight = 1500;
-localparam int unsigned ModeLeftBound = 6 * 128 + 1000;
+localparam int unsigned ModeLeftReference = 3000;
 localparam int unsigned ModeLeftWatch = 8000;
 
 bit mode_left_on;
+tl_txn mode_left_txns[$];
+longint unsigned mode_left_turn;
+longint unsigned mode_left_deferrals;
 
 task automatic mode_left_reader();
   int n = 0;
   while (mode_left_on && !hung()) begin
     if (ar_fifo[0][ModeLeftPort].size() < ModeLeftQueued) begin
       int peer = n % 2 == 0 ? ModeLeftPeerMarked : ModeLeftPeerFree;
-      peer_submit(peer_request(ModeLeftPort, KindRead, ModeLeftId, peer, ModeLeftPort + 1, LinesPerBlock, 0));
+      tl_txn txn = peer_request(ModeLeftPort, KindRead, ModeLeftId, peer, ModeLeftPort + 1, LinesPerBlock, 0);
+      peer_submit(txn);
+      mode_left_txns.push_back(txn);
       n++;
     end
     @(posedge clk);
@@ -204,6 +229,7 @@ endtask
 
 task automatic mode_left_arm(string when);
   longint unsigned at;
+  peer_deferrals(mode_left_deferrals);
   peer_set_mode(CcPeer);
   peer_mark(PeerCount'(1) << ModeLeftPeerMarked);
   peer_wait_floor(ModeLeftPeerMarked, ModeLeftFloor, "defer_mode_left");
@@ -215,15 +241,22 @@ endtask
 
 task automatic mode_left_check(string label, longint unsigned changed);
   longint unsigned emptied;
+  longint unsigned deferrals;
+  longint unsigned n;
+  longint unsigned bound;
   peer_wait_status(32'(DeferAllBits), 0, ModeLeftWatch, emptied);
-  $display("MEASURE defer_mode_left %s DEFER_STATUS 0 after %0d cycles, bound %0d", label,
-           emptied == 0 ? 0 : emptied - changed, ModeLeftBound);
+  peer_deferrals(deferrals);
+  n = deferrals - mode_left_deferrals;
+  bound = peer_drain_bound(n, 2, n * LinesPerBlock, mode_left_turn);
+  $display("MEASURE defer_mode_left %s DEFER_STATUS 0 after %0d cycles, bound %0d, n %0d, turn %0d", label,
+           emptied == 0 ? 0 : emptied - changed, bound, n, mode_left_turn);
+  if (n == 0) tb_error($sformatf("defer_mode_left %s: nothing deferred in per-peer mode", label));
   if (emptied == 0)
     tb_error($sformatf("defer_mode_left %s: DEFER_STATUS not 0 within %0d cycles while ID %0d kept issuing", label,
                        ModeLeftWatch, ModeLeftId));
-  else if (emptied - changed > ModeLeftBound)
+  else if (emptied - changed > bound)
     tb_error($sformatf("defer_mode_left %s: DEFER_STATUS 0 only after %0d cycles, bound %0d", label,
-                       emptied - changed, ModeLeftBound));
+                       emptied - changed, bound));
   else cover_hit($sformatf("defer_mode_left_%s", label));
 endtask
 
@@ -238,6 +271,13 @@ task automatic test_defer_mode_left();
   fork
     mode_left_reader();
   join_none
+
+  // Longest read with nothing marked
+  wait_cycles(ModeLeftReference);
+  mode_left_turn = 0;
+  foreach (mode_left_txns[i])
+    if (mode_left_txns[i].done_cycle != 0 && mode_left_txns[i].done_cycle - mode_left_txns[i].issue_cycle > mode_left_turn)
+      mode_left_turn = mode_left_txns[i].done_cycle - mode_left_txns[i].issue_cycle;
 
   mode_left_arm("before per-peer mode was left for off");
   changed = cycle;

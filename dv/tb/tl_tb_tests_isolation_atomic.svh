@@ -1,8 +1,9 @@
-// Port isolation: an atomic at the front of a port list, returned next to a read of its port
+// Port isolation: an atomic at the front of a port list, returned past its class's cap
 
 // Port 0 sends its reads and its atomic in one class, kept under a max-rate
-// cap so that a read grant and the load of the atomic wait for the same
-// bucket. Ports 1 and 2 keep their lists busy on their own classes.
+// cap, and the atomic must return as soon as its write tag is back, whatever
+// the class's bucket. Ports 1 and 2 keep their lists busy on their own
+// classes.
 localparam int unsigned FrontClass = 5;
 localparam int unsigned FrontWriteClass = 6;
 localparam int unsigned FrontProbeWrites = 8;
@@ -26,7 +27,9 @@ localparam int unsigned FrontReference = 4000;
 localparam int unsigned FrontDeferLimit = AllListsWdThreshold + FrontPortWait + ReviewPollMargin;
 localparam int unsigned FrontWireLimit = 4000;
 localparam int unsigned FrontWriteWait = 1000;
-localparam int unsigned FrontAdjacent = 16;
+// From B taken to the atomic on the wire: the write tag's release, the
+// tracker's registered level, the load, the grant and the packer
+localparam int unsigned FrontAfterRelease = 64;
 localparam int unsigned FrontReturnLimit = 4000;
 localparam int unsigned FrontServiceGap = 1024;
 localparam int unsigned FrontServiceWindow = 4000;
@@ -230,8 +233,8 @@ task automatic test_isolation_atomic_front();
     submit(txn);
   end
 
-  // The write tag comes back while the class is over its cap, so the
-  // atomic can only be loaded when the bucket lets the next read go
+  // The write tag comes back while the class is over its cap, and the
+  // atomic must return at once, past the cap
   limit = cycle + FrontWireLimit * FrontReads;
   while (front_read_count - reads_before < FrontReleaseAfter && cycle < limit && !hung()) @(posedge clk);
   if (front_read_count - reads_before < FrontReleaseAfter)
@@ -250,15 +253,14 @@ task automatic test_isolation_atomic_front();
   if (front_atomic_seen == 0) begin
     tb_error($sformatf("port 0: atomic not sent within %0d cycles after its write tag came back, R held",
                        FrontWireLimit));
-  end else if (front_read_before <= released || front_atomic_seen - front_read_before > FrontAdjacent ||
-               front_atomic_message != front_read_message + 1) begin
-    tb_error($sformatf("port 0: atomic sent %0d cycles and %0d messages after the last read, not returned next to a read grant",
-                       front_atomic_seen - front_read_before, front_atomic_message - front_read_message));
-  end else if (reads_sent < int'(FrontReleaseAfter) + 1) begin
+  end else if (front_atomic_seen - released > FrontAfterRelease) begin
+    tb_error($sformatf("port 0: atomic sent %0d cycles after its write tag came back, limit %0d",
+                       front_atomic_seen - released, FrontAfterRelease));
+  end else if (reads_sent < int'(FrontReleaseAfter)) begin
     tb_error($sformatf("port 0: %0d reads sent when the atomic went, expected at least %0d", reads_sent,
-                       FrontReleaseAfter + 1));
+                       FrontReleaseAfter));
   end else begin
-    cover_hit("isolation_atomic_front_after_read");
+    cover_hit("isolation_atomic_front_past_cap");
   end
 
   // The atomic's B with R still held, and port 0's write list empty

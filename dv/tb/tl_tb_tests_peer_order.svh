@@ -1080,7 +1080,8 @@ endtask
 // Class 7 is capped at MAX_RATE 8, and a background reader of class 7 is
 // served by a watchdog of 256 cycles at about twice that rate, so class 7
 // stays over its cap. Its read r7 (port 0, ID 0) is the front of P's list,
-// and r1 (port 0, ID 0) to another limited peer is deferred behind it.
+// held there until the watchdog of class 7's held fronts lets it go, and
+// r1 (port 0, ID 0) to another limited peer is deferred behind it.
 // Further reads of ID 0 to the free peer Q follow, and ten more limited
 // peers keep fronts on their own lists, one port and ID each. Class 1's
 // reads and those lists must keep moving while r7 is stuck. The ingress
@@ -1202,8 +1203,11 @@ task automatic test_peer_capped_front();
       tb_error($sformatf("peer %0d moved %.0f bytes while r7 was stuck, its floor gives %.0f", CappedFirstOther + k,
                          bytes, least));
   end
-  if (r7 != null && r7.done_cycle != 0)
-    tb_error("r7 left P's list while class 7 was over its cap, so the capped front was not held");
+  // Class 7 stays over its cap, so r7 leaves only through the watchdog of its held front
+  if (r7 != null && r7.done_cycle == 0)
+    tb_error($sformatf("r7 still held on P's list %0d cycles after its deferral, threshold %0d", cycle - r7.issue_cycle,
+                       CappedThreshold));
+  else if (r7 != null) cover_hit("peer_capped_front_front_watchdog");
 
   // Class 7 under its cap again lets r7, r1 and the reads of their ID to Q go, in that order
   front_class.on = 0;

@@ -521,7 +521,6 @@ module tb_sched;
   int unsigned model_age[NumPortLists];
   int unsigned model_since[NumPortLists];
   bit model_stale[NumPortLists];
-  int model_ret_list;
   bit model_reached[NumPortLists];
   bit model_stalling[NumPortLists];
   bit model_busy[NumPortLists];
@@ -618,7 +617,6 @@ module tb_sched;
       max_wait[cls] = 0;
       expect_limited[cls] = 0;
     end
-    model_ret_list = -1;
     for (int list = 0; list < NumPortLists; list++) begin
       model_age[list] = 0;
       model_since[list] = 0;
@@ -689,7 +687,6 @@ module tb_sched;
     bit restart[NumPortLists];
     bit reached[NumPortLists];
     bit stale[NumPortLists];
-    int ret_list_now;
     bit stalling[NumPortLists];
     bit stalled[NumPortLists];
     bit due[NumClasses][NumDirs];
@@ -945,7 +942,8 @@ module tb_sched;
             (model_deficit[cls] >= lists[cls][dir][0].head.cost ||
              (strict && model_group[cls] != scope_group) || none_can_go));
         for_port[cls][dir] = (cap_held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]) ||
-            (busy_head[cls][dir] && stale[list_of(lists[cls][dir][0].head, dir)]) ||
+            (busy_head[cls][dir] && stale[list_of(lists[cls][dir][0].head, dir)] &&
+             (fifo || (u_sched.under_max[cls] && u_sched.under_cc[cls]))) ||
             (valid[cls][dir] && list_busy[list_of(lists[cls][dir][0].head, dir)] && expired[cls]);
         peer_only[cls][dir] = limit_held[cls][dir] && !cap_held[cls][dir];
         deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir] || peer_only[cls][dir];
@@ -1000,7 +998,6 @@ module tb_sched;
     cls_granted = -1;
     dir_granted = -1;
     ret_cls_granted = -1;
-    ret_list_now = -1;
     deferred_cls = -1;
     deferred_dir = -1;
     if (grant.valid === 1'b1 && grant.kind == GrantReturn) begin
@@ -1014,7 +1011,6 @@ module tb_sched;
           fail("returned grant home differs");
         end
         ret_cls_granted = ret_entry.cls;
-        ret_list_now = list_of(ret_entry.entry.head, ret_entry.dir);
       end
     end else if (grant_defers(grant) === 1'b1) begin
       if (!defer_go) fail("deferral out of its level");
@@ -1246,8 +1242,8 @@ module tb_sched;
       end
       model_reached[list] = model_age[list] >= defer_cfg.port_wait;
 
-      // Cycles since the list's last returned grant, counted from the grant of the cycle before
-      if (!list_busy[list] || model_ret_list == list) begin
+      // Cycles in which the busy list's port took nothing
+      if (!list_busy[list] || port_take[list]) begin
         model_since[list] = 0;
       end else if (model_since[list] < StaleCycles - 1) begin
         model_since[list]++;
@@ -1256,7 +1252,6 @@ module tb_sched;
       model_stalling[list] = model_age[list] >= defer_cfg.port_wait / 4;
       model_busy[list] = list_busy[list];
     end
-    model_ret_list = ret_list_now;
 
     // The hold of an expired class held by its port, against service of the other ports
     if (measuring && expired[hold_class] && held[hold_class][DirRead] && !ok[hold_class][DirWrite]) begin
