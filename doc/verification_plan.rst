@@ -680,6 +680,58 @@ time works. Two plusargs change the link setup:
        cycles for a response. DEFERRALS of class 5 must rise by exactly 1.
        Note that the other 15 IDs hold at most 60 streaming lines, so at
        this ID width the returned atomic always finds its streaming line
+   * - ``defer_return_class``
+     - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64. Port 0 keeps six
+       256-byte reads queued, read n on ID and class n mod 8, 200 in all,
+       with R held until its read list is busy and 500 cycles more. After
+       the release the list must empty within 4(n + 1) cycles (n from
+       DEFERRALS) plus one tracker turn per PORT_CAP of lines still needed,
+       each turn the longest latency of 16 reads with no port stalled plus 4
+       beats. Every read must be answered within 28,000 cycles, no class may
+       wait past 1,064 cycles and WD_EXPIRIES[3] must rise. The same with
+       MAX_RATE 1 (``+RETURN_MAX_RATE_ONE``) and with class 3 cut to rate 0
+       by one marked response in per-class mode at SHIFT 0 and MIN_RATE 0
+       (``+RETURN_CC``)
+   * - ``defer_return_peer``
+     - per-peer mode at SHIFT 0 with STEP 0 and MIN_RATE 0, and peer 5 cut to
+       rate 0 by one marked response. 49 class 2 reads to peer 5 must all be
+       answered within 49 times 1,064 cycles, and the longest wait is printed
+   * - ``defer_leave_peer``
+     - port 2 keeps six 256-byte reads of ID 5 queued to peers 1 and 2 in
+       turn, with PORT_CAP 256. Peer 1 is marked down to rate 128 with a
+       peer list busy, and per-peer mode is then left for MODE 0, MODE 1
+       (``+LEAVE_CLASS``) or FIFO with MODE 0 (``+LEAVE_FIFO``) while port 2
+       keeps issuing. DEFER_STATUS must read 0 within 6n cycles plus one
+       tracker turn (as in ``defer_return_class``) per 256 lines, n being
+       the reads accepted and not on the wire at the change plus later
+       deferrals, and every read must reach the far memory in ID order
+   * - ``space_min_full_blocks``
+     - RQ_MIN0 is written 0x00464010, so the block minimums add up to the
+       128 blocks. A class 1 write of five pieces on port 1 and a class 3
+       write of 16 pieces on port 3 must be accepted within 2,000 cycles and
+       complete. RQ_MIN0 is read back and printed, not checked
+   * - ``space_min_over_pool``
+     - RQ_MIN0 and RQ_MIN1 at 300 headers and 60 blocks, then random traffic
+       on every port. Every request must be answered and no assertion may fire
+   * - ``space_min_own_first``
+     - link disabled, class 0 holds 388 single reads after class 7 lent it
+       its minimums and took them back, so the shared pool is over-held by
+       20. Classes 3 and 7 must each take exactly their own 16 single reads
+       within 400 cycles. With ``+OWN_WRITES`` class 0 holds 368 and RQ_MIN5
+       is raised to 40 headers, and class 5 must take exactly 44 single
+       writes. The counts come from the reservation model of
+       ``rq_accept_writes`` with a minimum per class
+   * - ``space_min_lowered``
+     - link disabled, class 0 holds its minimum and the shared pool, class 3
+       its own 16 reads, and RQ_MIN3.HEADERS is lowered to 10. With
+       ``+LOWER_BLOCKS`` the same with writes and BLOCKS lowered from 4 to 2.
+       No assertion may fire, no burst may be accepted after the change, and
+       everything completes once the link is enabled
+   * - ``space_min_random`` (four seeds)
+     - random traffic without atomics against a 400-cycle memory, while
+       RQ_MIN of a random class is rewritten every 0 to 150 cycles with sums
+       16 below the pools. Every request must be answered and no assertion
+       may fire
 
 Per-peer congestion control
 ---------------------------
