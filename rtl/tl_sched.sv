@@ -325,6 +325,7 @@ module tl_sched
       .id_held_i      (id_held),
       .limit_held_i   (limit_held),
       .port_busy_i    (port_busy_i),
+      .port_drain_i   (port_drain_i),
       .port_take_i    (port_take_i),
       .defer_ok_i     (defer_ok_i),
       .refill_req_i   (refill_req_i),

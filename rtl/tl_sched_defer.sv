@@ -1,8 +1,8 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
-// grows while its port holds a due head and shrinks while the port takes responses, and a head
-// held by its port is deferrable once that age reaches PORT_WAIT. A head that waits for a busy port
-// list goes behind it once its port has taken nothing for StaleCycles cycles while the list does
-// not drain, or once its class has expired. A head that must go behind deferred requests of its ID, or whose
+// grows while its port holds a due head, or up to PORT_WAIT while its busy list cannot return its
+// front, and shrinks while the port takes responses. A head held by its port, or waiting for a
+// busy list that does not drain, is deferrable once that age reaches PORT_WAIT, and a head waiting
+// for a busy list once its class has expired. A head that must go behind deferred requests of its ID, or whose
 // peer is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
 // keep our own deferrals of the two cycles before the request queue's flags show them.
 
@@ -34,6 +34,7 @@ module tl_sched_defer
     input logic     [  NumClasses-1:0][1:0] id_held_i,
     input logic     [  NumClasses-1:0][1:0] limit_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
+    input logic     [NumPortLists-1:0]      port_drain_i,
     input logic     [NumPortLists-1:0]      port_take_i,
 
     input logic                  defer_ok_i,
@@ -128,9 +129,12 @@ module tl_sched_defer
 
   // An age rises by one in a cycle in which its port holds a due head, and falls by TakeDrop in
   // a cycle in which the port took a response. A port that takes a response in at least one
-  // cycle of every eight never ages, however long its heads sit at its caps. The age restarts
-  // when the port list empties after a busy spell. We mask the registered flags in that cycle,
-  // or the first head after the drain would be deferred on the old age.
+  // cycle of every eight never ages, however long its heads sit at its caps. A busy list that
+  // cannot return its front raises the age as well, but only up to PORT_WAIT, so the first
+  // responses that the port takes after a stall bring it below PORT_WAIT again and the port's
+  // new heads wait for the list, which then only shrinks. The age restarts when the port list
+  // empties after a busy spell. We mask the registered flags in that cycle, or the first head
+  // after the drain would be deferred on the old age.
   //
   // A port whose age reached a quarter of PORT_WAIT counts as stalling, and its held classes
   // no longer keep the DRR round from ending. Both flags are registered from the next age, so
@@ -155,7 +159,7 @@ module tl_sched_defer
   assign reached = reached_q & ~restart;
 
   always_comb begin
-    stalled = '0;
+    stalled = port_busy_i & ~port_drain_i & ~reached_q;
     for (int unsigned index = 0; index < NumHeads; index++) begin
       int unsigned cls;
       int unsigned dir;
@@ -196,50 +200,6 @@ module tl_sched_defer
   end
 
   // ---------------------------------------------------------------------------
-  // Busy lists that return nothing
-  // ---------------------------------------------------------------------------
-
-  // A busy list whose port takes responses keeps the port's new heads waiting, so it only
-  // shrinks. Once the port has taken nothing for StaleCycles cycles the list is held by a stall,
-  // and a head of a class under its limits that finds it not draining goes behind it. A port at
-  // its caps in ordinary saturation takes a response every few cycles, even behind a long
-  // memory latency. We count takes rather than returns, because the returns of such a port can
-  // be more than StaleCycles apart, and its capped heads would then be deferred and return past
-  // their cap for good.
-  localparam int unsigned StaleCycles = 32;
-
-  typedef logic [$clog2(StaleCycles)-1:0] stale_count_t;
-
-  stale_count_t [NumPortLists-1:0] since_q;
-  stale_count_t [NumPortLists-1:0] since_d;
-  logic [NumPortLists-1:0] stale_q;
-  logic [NumPortLists-1:0] stale_d;
-  logic [NumPortLists-1:0] stale;
-
-  always_comb begin
-    for (int unsigned list = 0; list < NumPortLists; list++) begin
-      if (!list_busy[list] || port_take_i[list]) begin
-        since_d[list] = '0;
-      end else begin
-        since_d[list] = (since_q[list] == '1) ? since_q[list] : since_q[list] + 1'b1;
-      end
-      stale_d[list] = since_d[list] == '1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_q <= '0;
-      stale_q <= '0;
-    end else begin
-      since_q <= since_d;
-      stale_q <= stale_d;
-    end
-  end
-
-  assign stale = stale_q & list_busy;
-
-  // ---------------------------------------------------------------------------
   // Deferrable heads and the round robin
   // ---------------------------------------------------------------------------
 
@@ -260,8 +220,7 @@ module tl_sched_defer
       cls = index / NumDirs;
       dir = index % NumDirs;
       list = {head_i[cls][dir].port, 1'(dir)};
-      for_port[index] = (cap_held_i[cls][dir] && reached[list]) ||
-          (head_busy_i[cls][dir] && stale[list] && (limits_ok[cls] || fifo_mode_i)) ||
+      for_port[index] = ((cap_held_i[cls][dir] || head_busy_i[cls][dir]) && reached[list]) ||
           (head_i[cls][dir].valid && list_busy[list] && wd_expired_i[cls]);
       for_peer[index] = limit_held_i[cls][dir] && !cap_held_i[cls][dir];
       deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];

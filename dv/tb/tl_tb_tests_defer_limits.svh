@@ -9,7 +9,8 @@
 // keeps six reads waiting at its master. R is held until the read list is
 // busy and for 500 cycles more. Once R is taken again, the list must empty
 // within max(4, 2k) x (n + 1) cycles, with k = 1, plus the tracker's time,
-// whatever the class caps, and every read must be answered. The tracker's
+// whatever the class caps, and every read must be answered. Reads of class 3
+// sent after that are served by its watchdog, as without a stall. The tracker's
 // time is one turn of the port's 64 cap lines per 64 lines the list holds,
 // each as long as the longest read of a reference run with R free.
 localparam int unsigned FrontCapClass = 3;
@@ -21,6 +22,7 @@ localparam int unsigned FrontCapHold = 500;
 localparam int unsigned FrontCapDone = 30000;
 
 localparam int unsigned FrontCapReference = 32;
+localparam int unsigned FrontCapLate = 4;
 
 tl_txn front_cap_txns[$];
 
@@ -54,6 +56,7 @@ task automatic test_defer_capped_front();
   longint unsigned bound;
   longint unsigned limit;
   logic [ApbDataWidth-1:0] expiries;
+  logic [ApbDataWidth-1:0] expiries_start;
   longint unsigned turn;
   longint unsigned turns;
   int unsigned errors = error_count;
@@ -115,10 +118,26 @@ task automatic test_defer_capped_front();
     tb_error($sformatf("defer_capped_front: %0d of %0d reads unanswered %0d cycles after R was released",
                        front_cap_open() + FrontCapReads - front_cap_txns.size(), FrontCapReads,
                        cycle - released));
+  $display("MEASURE defer_capped_front all reads answered %0d cycles after the release", cycle - released);
+
+  // Class 3 alone, after the list: one read per watchdog threshold
+  csr_read(0, RegWdExpiries + 12'(4 * FrontCapClass), expiries_start);
+  front_cap_txns.delete();
+  for (int n = 0; n < FrontCapLate; n++) begin
+    tl_txn txn = make_txn(0, 0, KindRead, FrontCapClass, region_base(0) + addr_t'(BlockBytes * n),
+                          LinesPerBlock - 1, 6, BurstIncr, FrontCapClass);
+    submit(txn);
+    front_cap_txns.push_back(txn);
+  end
+  limit = cycle + FrontCapLate * (FrontCapThreshold + 64) + 1000;
+  while (front_cap_open() != 0 && cycle < limit && !hung()) wait_cycles(IsoPollCycles);
   csr_read(0, RegWdExpiries + 12'(4 * FrontCapClass), expiries);
-  $display("MEASURE defer_capped_front all reads answered %0d cycles after the release, WD_EXPIRIES3 %0d",
-           cycle - released, expiries);
-  if (expiries == 0) tb_error("defer_capped_front: class 3 at rate 0 was never served by its watchdog");
+  $display("MEASURE defer_capped_front %0d late reads of class 3, %0d unanswered, %0d expiries",
+           FrontCapLate, front_cap_open(), counter_delta(expiries, expiries_start));
+  if (front_cap_open() != 0)
+    tb_error($sformatf("defer_capped_front: %0d late reads of class 3 unanswered", front_cap_open()));
+  if (counter_delta(expiries, expiries_start) < FrontCapLate)
+    tb_error("defer_capped_front: class 3 at rate 0 was not served by its watchdog");
 
   wait_drain();
   iso_expect_idle("after defer_capped_front");

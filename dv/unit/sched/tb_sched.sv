@@ -14,7 +14,6 @@ module tb_sched;
   localparam real LinkBytesX4 = 64.0 * 125.0 / 144.0;
   localparam int unsigned PortWaitMax = (1 << CycleCountWidth) - 1;
   localparam int unsigned TakeDrop = 8;
-  localparam int unsigned StaleCycles = 32;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the units under test
@@ -519,8 +518,6 @@ module tb_sched;
   // Stall ages per port list, their registered PORT_WAIT and PORT_WAIT/4 flags and the busy
   // flags of the previous cycle
   int unsigned model_age[NumPortLists];
-  int unsigned model_since[NumPortLists];
-  bit model_stale[NumPortLists];
   bit model_reached[NumPortLists];
   bit model_stalling[NumPortLists];
   bit model_busy[NumPortLists];
@@ -619,8 +616,6 @@ module tb_sched;
     end
     for (int list = 0; list < NumPortLists; list++) begin
       model_age[list] = 0;
-      model_since[list] = 0;
-      model_stale[list] = 0;
       model_reached[list] = 0;
       model_stalling[list] = 0;
       model_busy[list] = 0;
@@ -686,7 +681,6 @@ module tb_sched;
     bit list_busy[NumPortLists];
     bit restart[NumPortLists];
     bit reached[NumPortLists];
-    bit stale[NumPortLists];
     bit stalling[NumPortLists];
     bit stalled[NumPortLists];
     bit due[NumClasses][NumDirs];
@@ -767,7 +761,6 @@ module tb_sched;
       list_busy[list] = port_busy[list] || sent_busy(list);
       restart[list] = model_busy[list] && !list_busy[list];
       reached[list] = model_reached[list] && !restart[list];
-      stale[list] = model_stale[list] && list_busy[list];
       stalling[list] = model_stalling[list] && !restart[list];
     end
 
@@ -941,9 +934,8 @@ module tb_sched;
             u_sched.under_cc[cls] && candidate[cls][dir] &&
             (model_deficit[cls] >= lists[cls][dir][0].head.cost ||
              (strict && model_group[cls] != scope_group) || none_can_go));
-        for_port[cls][dir] = (cap_held[cls][dir] && reached[list_of(lists[cls][dir][0].head, dir)]) ||
-            (busy_head[cls][dir] && stale[list_of(lists[cls][dir][0].head, dir)] &&
-             (fifo || (u_sched.under_max[cls] && u_sched.under_cc[cls]))) ||
+        for_port[cls][dir] = ((cap_held[cls][dir] || busy_head[cls][dir]) &&
+                              reached[list_of(lists[cls][dir][0].head, dir)]) ||
             (valid[cls][dir] && list_busy[list_of(lists[cls][dir][0].head, dir)] && expired[cls]);
         peer_only[cls][dir] = limit_held[cls][dir] && !cap_held[cls][dir];
         deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir] || peer_only[cls][dir];
@@ -1209,9 +1201,12 @@ module tb_sched;
       end
     end
 
-    // Stall ages: one up while the port holds a due head, eight down when it took a response,
-    // both in one cycle, never below zero, and zero after the list drained
-    for (int list = 0; list < NumPortLists; list++) stalled[list] = 0;
+    // Stall ages: one up while the port holds a due head, or while its busy list does not drain
+    // up to PORT_WAIT, eight down when it took a response, both in one cycle, never below zero,
+    // and zero after the list drained
+    for (int list = 0; list < NumPortLists; list++) begin
+      stalled[list] = port_busy[list] && !port_drain[list] && !model_reached[list];
+    end
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < NumDirs; dir++) begin
         if (cap_held[cls][dir] && due[cls][dir]) begin
@@ -1241,14 +1236,6 @@ module tb_sched;
         model_age[list] = risen;
       end
       model_reached[list] = model_age[list] >= defer_cfg.port_wait;
-
-      // Cycles in which the busy list's port took nothing
-      if (!list_busy[list] || port_take[list]) begin
-        model_since[list] = 0;
-      end else if (model_since[list] < StaleCycles - 1) begin
-        model_since[list]++;
-      end
-      model_stale[list] = model_since[list] == StaleCycles - 1;
       model_stalling[list] = model_age[list] >= defer_cfg.port_wait / 4;
       model_busy[list] = list_busy[list];
     end
