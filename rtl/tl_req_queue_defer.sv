@@ -68,6 +68,7 @@ module tl_req_queue_defer
 
     output logic          [ NumPortLists-1:0] port_busy_o,
     output logic          [ NumPortLists-1:0] port_drain_o,
+    output logic          [ NumPortLists-1:0] port_limited_o,
     output logic          [NumDeferLists-1:0] list_drains_o,
     output logic          [   NumClasses-1:0] front_held_o,
     output logic          [   NumClasses-1:0] front_taken_o,
@@ -118,6 +119,8 @@ module tl_req_queue_defer
   logic       [NumPortLists-1:0] port_busy_d;
   logic       [NumPortLists-1:0] port_drain_q;
   logic       [NumPortLists-1:0] port_drain_d;
+  logic       [NumPortLists-1:0] port_limited_q;
+  logic       [NumPortLists-1:0] port_limited_d;
   logic                          refill_req_q;
   logic                          refill_req_d;
   logic                          peer_busy_q;
@@ -618,6 +621,7 @@ module tl_req_queue_defer
       logic head_known;
       head_info_t front_info;
       class_t front_cls;
+      logic front_limited_now;
       logic front_fits;
       returned = ret_valid_d &&
           ((load ? port_list_index(load_front.info.summary.port, load_front.dir) :
@@ -635,14 +639,16 @@ module tl_req_queue_defer
         front_info = pl_info_q[l];
         front_cls = pl_cls_q[l];
       end
+      front_limited_now = peer_limits_on_i && peer_limited_i[front_info.summary.peer] &&
+          !front_due_i[front_cls];
       front_fits = port_fits(front_info, dir_of(port_list_t'(l)),
                              port_room_i[port_of(port_list_t'(l))],
-                             taken[port_of(port_list_t'(l))]) &&
-          !(peer_limits_on_i && peer_limited_i[front_info.summary.peer] &&
-            !front_due_i[front_cls]);
+                             taken[port_of(port_list_t'(l))]) && !front_limited_now;
       port_busy_d[l] = pl_busy_d[l] || returned || staged;
       port_drain_d[l] = port_busy_d[l] &&
           (!pl_busy_d[l] || (head_known ? front_fits : port_drain_q[l]));
+      port_limited_d[l] = pl_busy_d[l] &&
+          (head_known ? front_limited_now : port_limited_q[l]);
     end
   end
 
@@ -674,6 +680,7 @@ module tl_req_queue_defer
     if (!rst_ni) begin
       port_busy_q   <= '0;
       port_drain_q  <= '0;
+      port_limited_q <= '0;
       refill_req_q  <= 1'b0;
       peer_busy_q   <= 1'b0;
       front_held_q  <= '0;
@@ -681,6 +688,7 @@ module tl_req_queue_defer
     end else begin
       port_busy_q   <= port_busy_d;
       port_drain_q  <= port_drain_d;
+      port_limited_q <= port_limited_d;
       refill_req_q  <= refill_req_d;
       peer_busy_q   <= peer_busy;
       front_held_q  <= front_held_d;
@@ -690,6 +698,7 @@ module tl_req_queue_defer
 
   assign port_busy_o    = port_busy_q;
   assign port_drain_o   = port_drain_q;
+  assign port_limited_o = port_limited_q;
   assign refill_req_o   = refill_req_q;
   assign defer_status_o = '{port_busy: port_busy_q, returned: ret_valid_q, peer_busy: peer_busy_q};
   assign front_held_o   = front_held_q;

@@ -1,8 +1,9 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
 // grows while its port holds a due head, or up to PORT_WAIT while its busy list cannot return its
 // front, and shrinks while the port takes responses. A head held by its port, or waiting for a
-// busy list that does not drain, is deferrable once that age reaches PORT_WAIT, and a head waiting
-// for a busy list once its class has expired. A head that must go behind deferred requests of its ID, or whose
+// busy list that does not drain, is deferrable once that age reaches PORT_WAIT, a head waiting
+// for a list whose front a peer limit holds at once, and a head waiting for a busy list once its
+// class has expired. A head that must go behind deferred requests of its ID, or whose
 // peer is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
 // keep our own deferrals of the two cycles before the request queue's flags show them.
 
@@ -35,6 +36,7 @@ module tl_sched_defer
     input logic     [  NumClasses-1:0][1:0] limit_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
     input logic     [NumPortLists-1:0]      port_drain_i,
+    input logic     [NumPortLists-1:0]      port_limited_i,
     input logic     [NumPortLists-1:0]      port_take_i,
 
     input logic                  defer_ok_i,
@@ -159,7 +161,7 @@ module tl_sched_defer
   assign reached = reached_q & ~restart;
 
   always_comb begin
-    stalled = port_busy_i & ~port_drain_i & ~reached_q;
+    stalled = port_busy_i & ~port_drain_i & ~port_limited_i & ~reached_q;
     for (int unsigned index = 0; index < NumHeads; index++) begin
       int unsigned cls;
       int unsigned dir;
@@ -221,6 +223,7 @@ module tl_sched_defer
       dir = index % NumDirs;
       list = {head_i[cls][dir].port, 1'(dir)};
       for_port[index] = ((cap_held_i[cls][dir] || head_busy_i[cls][dir]) && reached[list]) ||
+          (head_busy_i[cls][dir] && port_limited_i[list]) ||
           (head_i[cls][dir].valid && list_busy[list] && wd_expired_i[cls]);
       for_peer[index] = limit_held_i[cls][dir] && !cap_held_i[cls][dir];
       deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];

@@ -98,6 +98,7 @@ module grant_path_units
   logic [NumClasses-1:0] class_limited;
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
+  logic [NumPortLists-1:0] port_limited;
   logic [NumPortLists-1:0] port_take;
   logic defer_ok;
   logic refill_req;
@@ -158,6 +159,7 @@ module grant_path_units
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
       .port_drain_o      (port_drain),
+      .port_limited_o    (port_limited),
       .defer_ok_o        (defer_ok),
       .refill_req_o      (refill_req),
       .defer_status_o    (defer_status)
@@ -185,6 +187,7 @@ module grant_path_units
       .ret_fit_i      (ret_fit),
       .port_busy_i    (port_busy),
       .port_drain_i   (port_drain),
+      .port_limited_i (port_limited),
       .port_take_i    (port_take),
       .defer_ok_i     (defer_ok),
       .refill_req_i   (refill_req),

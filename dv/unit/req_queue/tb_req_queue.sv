@@ -46,6 +46,7 @@ module tb_req_queue;
   rq_ret_head_t ret_if_kept;
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
+  logic [NumPortLists-1:0] port_limited;
   logic defer_ok;
   logic refill_req;
   logic [NumPeers-1:0] peer_limited;
@@ -102,6 +103,7 @@ module tb_req_queue;
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
       .port_drain_o      (port_drain),
+      .port_limited_o    (port_limited),
       .defer_ok_o        (defer_ok),
       .refill_req_o      (refill_req),
       .defer_status_o    (defer_status)
@@ -407,7 +409,7 @@ module tb_req_queue;
     fwd = own_id_fwd(pl, id_fold(h.id));
     if (busy) begin
       if (port_drain[pl] && own_defer_last != pl && own_defer_before != pl) return -1;
-      if (port_stalled[h.port]) return defer_ok ? int'(GrantDeferPort) : -1;
+      if (port_stalled[h.port] || port_limited[pl]) return defer_ok ? int'(GrantDeferPort) : -1;
       return -1;
     end
     if (f.id_waits && !fwd) return -1;

@@ -77,6 +77,7 @@ module tb_rq_peer;
   rq_ret_head_t ret_if_kept;
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
+  logic [NumPortLists-1:0] port_limited;
   logic defer_ok;
   logic refill_req;
   defer_status_t defer_status;
@@ -126,6 +127,7 @@ module tb_rq_peer;
       .ret_if_kept_o     (ret_if_kept),
       .port_busy_o       (port_busy),
       .port_drain_o      (port_drain),
+      .port_limited_o    (port_limited),
       .defer_ok_o        (defer_ok),
       .refill_req_o      (refill_req),
       .defer_status_o    (defer_status)
@@ -467,7 +469,7 @@ module tb_rq_peer;
         (own_list[1] == port_list && own_fold[1] == fold_of(h.id));
     if (port_busy[port_list] || own_busy) begin
       if (port_drain[port_list] && !own_busy) return 0;
-      return port_stalled[h.port] ? 3 : 0;
+      return (port_stalled[h.port] || port_limited[port_list]) ? 3 : 0;
     end
     if (f.id_waits && !own_id) return 0;
     if (port_stalled[h.port]) return ($urandom_range(99) < stall_defer_percent) ? 3 : 0;

@@ -44,6 +44,7 @@ module tb_sched;
   head_fit_t ret_fit;
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
+  logic [NumPortLists-1:0] port_limited;
   logic [NumPortLists-1:0] port_take;
   logic defer_ok;
   logic refill_req;
@@ -82,6 +83,7 @@ module tb_sched;
       .ret_fit_i      (ret_fit),
       .port_busy_i    (port_busy),
       .port_drain_i   (port_drain),
+      .port_limited_i (port_limited),
       .port_take_i    (port_take),
       .defer_ok_i     (defer_ok),
       .refill_req_i   (refill_req),
@@ -386,13 +388,18 @@ module tb_sched;
     return peer_limits_on && peer_limited[peer];
   endfunction
 
-  // A port can take the front of its list under its caps, whatever its class's and peer's
-  // limits
+  // A port list front to a limited peer waits for its peer
+  function automatic bit front_peer_held(int list);
+    if (port_lists[list].size() == 0) return 0;
+    return peer_held(port_lists[list][0].entry.head.peer);
+  endfunction
+
+  // A port can take the front of its list under its caps, whatever its class's limits
   function automatic bit front_ready(int list);
     parked_t front;
     if (port_lists[list].size() == 0) return 0;
     front = port_lists[list][0];
-    return cap_fits(front.entry.head, front.dir);
+    return cap_fits(front.entry.head, front.dir) && !front_peer_held(list);
   endfunction
 
   // A peer list front is held while peer limits are on and its peer or its class is limited
@@ -440,6 +447,7 @@ module tb_sched;
     head_status_t [NumClasses-1:0][NumDirs-1:0] new_status;
     logic [NumPortLists-1:0] new_busy;
     logic [NumPortLists-1:0] new_drain;
+    logic [NumPortLists-1:0] new_limited;
     logic [NumPortLists-1:0] new_take;
     read_before = free_read_tags + (last_valid && last_taken.read_tag);
     write_before = free_write_tags + (last_valid && !last_taken.read_tag);
@@ -488,9 +496,11 @@ module tb_sched;
           (ret_valid && list_of(ret_entry.entry.head, ret_entry.dir) == list);
       new_busy[list] = busy;
       new_drain[list] = busy && (port_lists[list].size() == 0 || front_ready(list));
+      new_limited[list] = front_peer_held(list);
     end
     port_busy <= new_busy;
     port_drain <= new_drain;
+    port_limited <= new_limited;
     if (ret_valid) begin
       ret_head <= '{head: ret_entry.entry.head, cls: class_t'(ret_entry.cls), dir: dir_e'(ret_entry.dir)};
       ret_fit <= fit_flags(ret_entry.entry.head, ret_entry.dir);
@@ -936,6 +946,7 @@ module tb_sched;
              (strict && model_group[cls] != scope_group) || none_can_go));
         for_port[cls][dir] = ((cap_held[cls][dir] || busy_head[cls][dir]) &&
                               reached[list_of(lists[cls][dir][0].head, dir)]) ||
+            (busy_head[cls][dir] && port_limited[list_of(lists[cls][dir][0].head, dir)]) ||
             (valid[cls][dir] && list_busy[list_of(lists[cls][dir][0].head, dir)] && expired[cls]);
         peer_only[cls][dir] = limit_held[cls][dir] && !cap_held[cls][dir];
         deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir] || peer_only[cls][dir];
@@ -1205,7 +1216,8 @@ module tb_sched;
     // up to PORT_WAIT, eight down when it took a response, both in one cycle, never below zero,
     // and zero after the list drained
     for (int list = 0; list < NumPortLists; list++) begin
-      stalled[list] = port_busy[list] && !port_drain[list] && !model_reached[list];
+      stalled[list] = port_busy[list] && !port_drain[list] && !port_limited[list] &&
+          !model_reached[list];
     end
     for (int cls = 0; cls < NumClasses; cls++) begin
       for (int dir = 0; dir < NumDirs; dir++) begin
@@ -2586,6 +2598,7 @@ module tb_sched;
     ret_fit = '0;
     port_busy = '0;
     port_drain = '0;
+    port_limited = '0;
     port_take = '0;
     defer_ok = 1'b0;
     refill_req = 1'b0;
