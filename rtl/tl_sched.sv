@@ -311,6 +311,7 @@ module tl_sched
       .cfg_i          (cfg_defer_i),
       .fifo_mode_i    (fifo_mode),
       .strict_mode_i  (strict_mode),
+      .peer_limits_on_i(limits_on),
       .lower_groups_i (lower_groups),
       .same_group_i   (same_group),
       .wd_expired_i   (wd_expired_i),

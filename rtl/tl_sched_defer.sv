@@ -1,9 +1,10 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
 // grows while its port holds a due head, or up to PORT_WAIT while its busy list cannot return its
 // front, and shrinks while the port takes responses. A head held by its port, or waiting for a
-// busy list that does not drain, is deferrable once that age reaches PORT_WAIT, a head waiting
-// for a list whose front a peer limit holds at once, and a head waiting for a busy list once its
-// class has expired. A head that must go behind deferred requests of its ID, or whose
+// busy list that does not drain, is deferrable once that age reaches PORT_WAIT, or at once in
+// per-peer mode, where moves and peer limits keep lists busy without a stall, and a head waiting
+// for a busy list once its class has expired. Outside per-peer mode a list that no stall holds
+// therefore only shrinks. A head that must go behind deferred requests of its ID, or whose
 // peer is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
 // keep our own deferrals of the two cycles before the request queue's flags show them.
 
@@ -18,6 +19,7 @@ module tl_sched_defer
     input cfg_defer_t cfg_i,
     input logic       fifo_mode_i,
     input logic       strict_mode_i,
+    input logic       peer_limits_on_i,
 
     input logic [NumClasses-1:0][NumClasses-1:0] lower_groups_i,
     input logic [NumClasses-1:0][NumClasses-1:0] same_group_i,
@@ -223,7 +225,7 @@ module tl_sched_defer
       dir = index % NumDirs;
       list = {head_i[cls][dir].port, 1'(dir)};
       for_port[index] = ((cap_held_i[cls][dir] || head_busy_i[cls][dir]) && reached[list]) ||
-          (head_busy_i[cls][dir] && port_limited_i[list]) ||
+          (head_busy_i[cls][dir] && (port_limited_i[list] || peer_limits_on_i)) ||
           (head_i[cls][dir].valid && list_busy[list] && wd_expired_i[cls]);
       for_peer[index] = limit_held_i[cls][dir] && !cap_held_i[cls][dir];
       deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];

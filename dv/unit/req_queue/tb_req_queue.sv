@@ -403,13 +403,15 @@ module tb_req_queue;
 
   // A head under the port rules and the flags: -1 waits, otherwise the grant kind. A head of a
   // busy port list waits, and is deferred for its port only while the port stalls, which stands
-  // for its age at PORT_WAIT.
+  // for its age at PORT_WAIT, or in per-peer mode.
   function automatic int peer_kind(rq_head_t h, head_flags_t f, int pl, bit busy);
     bit fwd;
     fwd = own_id_fwd(pl, id_fold(h.id));
     if (busy) begin
       if (port_drain[pl] && own_defer_last != pl && own_defer_before != pl) return -1;
-      if (port_stalled[h.port] || port_limited[pl]) return defer_ok ? int'(GrantDeferPort) : -1;
+      if (port_stalled[h.port] || port_limited[pl] || peer_limits_on) begin
+        return defer_ok ? int'(GrantDeferPort) : -1;
+      end
       return -1;
     end
     if (f.id_waits && !fwd) return -1;

@@ -458,7 +458,7 @@ module tb_rq_peer;
 
   // What the scheduler does with a class head: 0 nothing, 1 grant, 2 defer, 3 defer for port. A
   // head of a busy port list waits, and is deferred for its port only while the port stalls,
-  // which stands for its age at PORT_WAIT.
+  // which stands for its age at PORT_WAIT, or in per-peer mode.
   function automatic int head_action(int l, rq_head_t h, head_flags_t f);
     int port_list;
     bit own_busy;
@@ -469,7 +469,7 @@ module tb_rq_peer;
         (own_list[1] == port_list && own_fold[1] == fold_of(h.id));
     if (port_busy[port_list] || own_busy) begin
       if (port_drain[port_list] && !own_busy) return 0;
-      return (port_stalled[h.port] || port_limited[port_list]) ? 3 : 0;
+      return (port_stalled[h.port] || port_limited[port_list] || peer_limits_on_in) ? 3 : 0;
     end
     if (f.id_waits && !own_id) return 0;
     if (port_stalled[h.port]) return ($urandom_range(99) < stall_defer_percent) ? 3 : 0;

@@ -946,7 +946,7 @@ module tb_sched;
              (strict && model_group[cls] != scope_group) || none_can_go));
         for_port[cls][dir] = ((cap_held[cls][dir] || busy_head[cls][dir]) &&
                               reached[list_of(lists[cls][dir][0].head, dir)]) ||
-            (busy_head[cls][dir] && port_limited[list_of(lists[cls][dir][0].head, dir)]) ||
+            (busy_head[cls][dir] && (port_limited[list_of(lists[cls][dir][0].head, dir)] || limits_on)) ||
             (valid[cls][dir] && list_busy[list_of(lists[cls][dir][0].head, dir)] && expired[cls]);
         peer_only[cls][dir] = limit_held[cls][dir] && !cap_held[cls][dir];
         deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir] || peer_only[cls][dir];
