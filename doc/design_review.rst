@@ -1057,3 +1057,100 @@ written it.
      - minor
      - None.
      - ``make model``
+
+Deferred list drain review
+--------------------------
+
+Two faults were found in the deferral rules. A list front held by its
+class's or its peer's limit, at a rate of 0 or close to it, never returned and
+held its whole port behind it. And a head of an ID or port with a busy list
+was deferred behind it in every cycle in which the list did not drain, so an
+ID that kept issuing kept its list busy for good, after per-peer mode was left
+or at a port held at its caps. The plan for the new return and wait rules was
+reviewed before the RTL by an engineer who had not written it. The review
+found five major and two minor cases, all taken into the design, and the
+rows give what the test runs of the built design changed in their fixes. Two
+top-level tests of the old rules changed with it: ``isolation_atomic_front``
+now requires the atomic to return past its class's cap, and
+``peer_capped_front`` requires its capped front to leave through the watchdog
+of its held front.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A busy list that ages its port only while it cannot return its front.
+       A port that takes R in one cycle of eight loses that age as fast as it
+       gains it, so its heads wait for the whole drain of up to 128 reads,
+       and every read class of the other ports stops about 2,300 cycles, or
+       past 12,000 with the caps raised.
+     - major
+     - A waiting head goes behind its busy list once its class has expired,
+       so no class waits past its threshold behind it, or once the list does
+       not drain and its port has aged to PORT_WAIT, where a stuck list now
+       holds the age. The review proposed to count cycles without a return,
+       and a trial also counted cycles without a response taken, but a port
+       at its caps behind a long memory latency under contention goes more
+       than 32 cycles without either, and its capped heads were then
+       deferred and returned past the cap for good (class 7 at 327 KiB in
+       30,000 cycles against 104 KiB).
+     - ``sched_busy_wait``, ``tb_defer_mode_left``,
+       ``tb_review_capped_class_return``, ``tb_peer_moved_port_stall``
+   * - Port list fronts that ignore their peer's limit return a whole list to
+       a peer at its floor, and the peer's level stops at -4,096 bytes, so
+       about 26 KiB of its debt is lost.
+     - major
+     - In per-peer mode a port list front still waits for its peer, and the
+       watchdog of held fronts bounds that wait. The heads of its port go
+       behind such a list at once, since a limit holds it, which kept the
+       other ports' classes at 0.83 of their rate in
+       ``tb_peer_port_list_limited`` until they did.
+     - ``tb_peer_port_list_limited``, ``rq_defer_limited``
+   * - A capped class's port list fronts return at once. With a cap of 0 the
+       class's 16 reads on the list of the issue's case go past the cap, and
+       the case "Deferred requests of a capped class return above DRR" is
+       reopened.
+     - major
+     - Kept in a bounded form. Port list fronts return whatever their class's
+       limits, because a class at rate 0 would otherwise hold its port's
+       whole list for a threshold per front. The returns charge the buckets
+       in full and the max-rate and congestion levels now hold the debt of
+       every queued request, so the cap holds over long windows, and a class
+       can run above it only by the requests on its port lists, at most the
+       port's header cap of 256-byte requests per list (Register Map, RATE).
+     - ``tb_review_capped_class_return`` (30,000-cycle window within its
+       bound), ``tb_defer_capped_front``
+   * - The deeper floor applied to the min-rate bucket as well, so a class
+       that ran alone above its minimum for a while got no min-rate grant
+       for about 23,700 cycles after.
+     - major
+     - Only the max-rate and congestion levels go down to the debt of every
+       queued request. The min-rate level keeps its floor of -512 bytes.
+     - ``sched_min_rate``
+   * - With more than 32 lists that drain, the round robins delay a due
+       front past the requirements' threshold plus 64 cycles.
+     - major
+     - The peer picker searches the lists with a due front first, and a due
+       staged front loads ahead of the port lists.
+     - ``rq_peer_front_due`` (every class due); no test with 64 lists
+       draining at once
+   * - The watchdog and the scheduler had no flip-flops left in their
+       budgets for the new counts.
+     - minor
+     - The budgets of ``tl_watchdog`` and ``tl_sched`` are planned again
+       within the 60,000 of the block.
+     - ``make flops``
+   * - The head r2 behind a moved front on a stalled port's list waits until
+       the port ages to PORT_WAIT, so the case "A read moved from P's list to
+       port list 0 while port 0 holds R low" is reopened.
+     - minor
+     - In per-peer mode a head of a busy port list that does not drain is
+       deferred at once, as before. A test run showed the same for ordinary
+       saturation, where moves keep port lists busy: heads that waited held
+       class 1 of ports 1 to 3 at 0.80 of its rate in
+       ``tb_peer_capped_front``.
+     - ``tb_peer_moved_port_stall``, ``tb_peer_capped_front``

@@ -267,13 +267,15 @@ A request of the stalled port that reaches the head of its class and cannot
 be granted for its port's caps stays there until it has been passed over for
 PORT_WAIT cycles (1,024 after reset) in which its class would have been
 served. It is then deferred, that is moved off its class to a list of its
-port and direction, and while that list holds requests every later request of
-the same port and direction joins it at once. The other ports' requests of
-every class keep flowing, with the resources that the stalled port's caps
-leave them. Once the master takes responses again, the deferred requests are
-sent in list order and the port's requests go by their classes again. The
-Tartu-LSL Specification, Port isolation and deferral, gives the bound on how
-long the list takes to empty.
+port and direction, and while that list holds requests and the port stays
+stalled every later request of the same port and direction joins it. The
+other ports' requests of every class keep flowing, with the resources that the
+stalled port's caps leave them. Once the master takes responses again, the
+deferred requests are sent in list order, whatever the rate caps and
+congestion limits of their classes and peers, while the port's new requests
+wait at their classes until the list is empty, and then go by their classes
+again. The Tartu-LSL Specification, Port isolation and deferral, gives the
+bound on how long the list takes to empty.
 
 Deferral keeps the AXI order. Requests of one port, ID and direction are sent
 and answered in request order across a deferral and the return. The order
@@ -312,9 +314,13 @@ four bits by an XOR of its halves, and the IDs of one fold share the state,
 so one of them can wait behind the deferred requests of another.
 
 When per-peer mode is left, or the scheduler goes to FIFO mode, every
-deferred request is sent in list order. DEFER_STATUS reads nonzero while any
-request is deferred, so software that changes the mode waits for it to read
-0 before it relies on the new mode. A deferral is shown only once it reaches
+deferred request is sent in list order, and later requests of their IDs wait
+for them, so the lists empty even while the IDs keep issuing. DEFER_STATUS
+reads nonzero while any request is deferred, so software that changes the mode
+waits for it to read 0 before it relies on the new mode. A peer whose rate has
+fallen to 0 (CC_STEP with MIN_RATE 0) still returns one deferred request of
+each class per watchdog threshold, as a class at rate 0 is served by its
+watchdog. A deferral is shown only once it reaches
 its list, and one granted in cycle t sets PORT_BUSY from cycle t + 3 and
 PEER_BUSY from cycle t + 4. CC_PEER_INDEX and CC_PEER_RATE read the
 rate of one peer at a time.

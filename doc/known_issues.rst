@@ -9,7 +9,19 @@ Failing tests are also listed in ``dv/known_failures.txt``, which lets
 Failing tests
 -------------
 
-No test is known to fail.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``tb_defer_return_rate_zero``, ``tb_defer_return_max_rate_one``,
+       ``tb_defer_return_cc``
+     - Each expects WD_EXPIRIES[3] to rise after port 0's read list drains
+       with class 3 at rate 0 (or MAX_RATE 1). Every class 3 read is deferred
+       onto the list during the stall and returns with it past the cap, as
+       the Port isolation and deferral chapter (Return) states, so none waits
+       for the class watchdog. The drain, the class waits (331 cycles at most
+       against 1,064) and the answers meet the tests' other checks.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -79,6 +91,30 @@ Missed targets and unmeasured figures
 
 Weaknesses
 ----------
+
+* A class runs above its MAX_RATE or congestion limit while its port's lists
+  drain after a stall, by at most the requests on them (the port's header cap
+  of 256-byte requests per list). The buckets keep the debt, so the rate comes
+  back to the limit over a long window (``tb_review_capped_class_return``,
+  104,704 bytes in 30,000 cycles against 104,073), but at a rate of 0 these
+  requests go past the limit for good. Found by the review of the deferral
+  rules.
+* A head that waits for a port list that drains slowly, for example while its
+  port takes one response in eight cycles, holds its class for the other
+  ports until the list is empty or the class expires, at most WD_THRESHOLD
+  cycles. Found by the same review and not measured.
+* In per-peer mode a port list front to a limited peer holds its port's list
+  until the peer refills or the front's class is due, so at rate 0 the list
+  returns one front per WD_THRESHOLD.
+* While per-peer mode is on, a head of a busy port list that does not drain
+  is deferred at once, so a port held at its caps while moves keep its list
+  busy can keep that list busy for as long as its master issues. The lists
+  empty once per-peer mode is left (``tb_defer_mode_left``,
+  ``tb_defer_leave_peer_*``).
+* A class whose class head and held deferred fronts expire in the same cycle
+  counts one expiry in WD_EXPIRIES. No test puts more than a few peer lists
+  behind a due front, so the priority of due fronts in the picker is covered
+  only by ``rq_peer_front_due`` with every class due.
 
 * A port takes a burst on an open grant of the request queue only while the
   shared pool covers 16 pieces for every open grant, and a port that keeps

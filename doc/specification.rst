@@ -404,11 +404,12 @@ The block must stay under 60,000 flip-flops outside the SRAM macros. Each unit
 has a budget. The budgets were planned again for port isolation and per-peer
 congestion control together, from the units as measured with port isolation
 and the estimates of the per-peer plan (see Per-peer congestion control,
-Flip-flops), and they add up to 59,580. The count comes from a generic synthesis
+Flip-flops), and the watchdog's again for the counts of held deferred fronts
+(Scheduler, Watchdog). They add up to 59,730. The count comes from a generic synthesis
 of the whole block in which every unit keeps its own boundary, and
 ``make flops`` prints each unit's share beside the total and fails at 60,000 or
-more. The measured column is from ``make flops``, which gives 59,151 for the
-whole block, so 849 are left under the limit. The tracker holds more than the other units, because its
+more. The measured column is from ``make flops``, which gives 59,431 for the
+whole block, so 569 are left under the limit. The tracker holds more than the other units, because its
 per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
 and they are read for all tags at once.
 
@@ -434,7 +435,7 @@ and they are read for all tags at once.
    * - ``tl_req_queue``
      - 1
      - 7,950
-     - 7,907
+     - 7,931
    * - ``tl_flit_pack``
      - 1
      - 4,450
@@ -454,15 +455,15 @@ and they are read for all tags at once.
    * - ``tl_sched``
      - 1
      - 1,720
-     - 1,552
+     - 1,664
    * - ``tl_cc``
      - 1
      - 1,300
      - 1,261
    * - ``tl_watchdog``
      - 1
-     - 160
-     - 160
+     - 310
+     - 304
    * - ``tl_link_ctrl``
      - 1
      - 40

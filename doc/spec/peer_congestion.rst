@@ -408,39 +408,40 @@ deferral flag) and the macro of 280.9 um2.
 Draining and waiting
 ~~~~~~~~~~~~~~~~~~~~
 
-A list drains while its front can go:
+A peer list drains unless a limit holds its front: while peer limits are on,
+its peer is limited or its front's class is over its limits (the class of
+every peer list's front is kept in flip-flops, 64 x 3 bits), and the class is
+not due (Watchdog below). With peer limits off, nothing new stays on a peer
+list, so the lists only shrink and return whatever the class limits. A port
+list drains when its port can take its front, as in the port isolation
+chapter, whatever its front's class, and while peer limits are on only when
+its front's peer is not limited or the front's class is due.
 
-* a peer list while its peer is not limited and its front's class is not
-  limited (the class of every peer list's front is kept in flip-flops, 64 x 3
-  bits),
-* a port list as in the port isolation chapter, and while peer limits are on
-  only when its front's peer is not limited as well.
+A head whose bit is set waits at its class head, neither granted nor
+deferred, until its bit clears, unless its ID's list is a peer list that a
+limit holds. The waiting head takes no DRR turn, forms no hold and does not
+keep the round from ending. Without this rule an ID that keeps issuing faster
+than its list returns would never get its list empty again, and would run at
+the list's return rate for good, also after per-peer mode is left.
 
-A head whose bit is set and whose ID's list drains waits at its class
-head, neither granted nor deferred, until its bit clears. The waiting head
-takes no DRR turn, forms no hold and does not keep the round from ending.
-Without this rule an ID that keeps issuing faster than its list returns would
-never get its list empty again, and would run at the list's return rate for
-good.
+A head whose ID's list a limit holds is deferred behind it instead, because a
+waiting head stops its whole class for every port. For example, read r1 (port
+0, ID 5) is on P's list with P at its floor. If r2 (port 0, ID 5) waited, its
+class would stop for ports 1 to 3 until P refills, about 1,300 cycles at the
+reset floor with a debt of 4,096 bytes. The same holds for a peer list whose
+front belongs to a class over its MAX_RATE cap.
 
-Both conditions on the front are needed because a waiting head stops its
-whole class for every port. For example, port 0 stalls past PORT_WAIT, and
-its reads to P and Q go to port list 0. Port 0 then recovers while P is at its
-floor. If port list 0 counted as draining, every read head of port 0 would
-wait at its class head until P refills, about 1,300 cycles at the reset floor
-with a debt of 4,096 bytes, and its classes would stop for ports 1 to 3 as
-well. With the rule, those heads are deferred onto port list 0 instead. The
-same holds for a peer list whose front belongs to a class over its MAX_RATE
-cap.
-
-A head whose bit is set is deferred, not kept waiting, when its port list is
-busy and does not drain. Rule 1 below sends it to its ID's list, and when
-it is staged it is moved to the port list behind the requests of its ID. For
-example, read r1 (port 0, ID 5, class 2) is staged from P's list while port 0
-holds R low, and is moved to port list 0. Its row still names P's list,
-which drains, so without this rule r2 (port 0, ID 5, class 2) would wait at
-the head of class 2 as long as port 0 stalls, and the class-2 reads of ports
-1 to 3 with it. This holds in every CC mode.
+A head whose port list is busy follows the port isolation rules whatever its
+bit. While peer limits are on it is deferred as soon as the list does not
+drain, because moves and peer limits keep port lists busy without a stall,
+and a waiting head would hold its class for the other ports. With peer limits
+off it waits until its class expires or its port has aged to PORT_WAIT, so
+that the list only shrinks once per-peer mode is left. Rule 1 below then sends
+it to its ID's list, and a staged front is moved to the port list behind the
+requests of its ID. For example, read r1 (port 0, ID 5, class 2) is staged
+from P's list while port 0 holds R low, and is moved to port list 0. Read r2
+(port 0, ID 5, class 2) is then deferred behind r1 at once, and does not wait
+at the head of class 2 as long as port 0 stalls.
 
 Choosing the list
 ~~~~~~~~~~~~~~~~~
@@ -540,13 +541,13 @@ follows:
 
    * - Staged front
      - Action
-   * - its peer has become limited
+   * - its peer has become limited, with peer limits on
      - dropped from the stage, the list keeps it
    * - its port list (port and direction) holds requests
      - moved to the port list
    * - its port cannot take it (the port isolation rules)
      - moved to the port list
-   * - its class is limited
+   * - its class is limited, with peer limits on
      - dropped from the stage, the list keeps it
    * - otherwise
      - loaded when it wins the round robin and the register is empty
@@ -556,10 +557,11 @@ enqueue waits) and the refill read of the peer list, as a load does, and
 neither the grant slot nor a DEFERRALS count. Moving the front of a busy port
 list's port keeps that port and direction in order behind the port list, and
 moving a front that its port cannot take keeps a stalled port from holding a
-list that every port shares. A port list front is loaded only when its peer
-is not limited, besides the port isolation conditions. It is never moved to
-a peer list, because a later request of its ID on the port list could then
-pass it.
+list that every port shares. A limit does not hold a staged front whose class
+is due. A port list front is loaded whatever its class's limits, and while
+peer limits are on only when its peer is not limited or its class is due. It
+is never moved to a peer list, because a later request of its ID on the port
+list could then pass it.
 
 A staged front, or a loaded one from a peer list, counts in ``port_busy`` of
 its port and direction for the class heads. Such a port drains, since a front
@@ -611,9 +613,10 @@ The scheduler's levels stay as in the port isolation chapter: watchdog,
 returned head, deferral, min rate, DRR. The request queue registers three
 flags for every head it shows (both heads of each list), from the next-head
 offers it already makes for the tracker: ``peer_limited``, ``id_deferred``
-and ``id_waits``. A head is ``id_waits`` when its ID's bit is set, its ID's
-list drains, and its port list is not busy without draining. A head
-with its bit set that is not ``id_waits`` is ``id_deferred``.
+and ``id_waits``. A head is ``id_waits`` when its ID's bit is set and its
+ID's list drains, where a port list always counts as draining because the
+port rules decide for a head of a busy port list. A head with its bit set that
+is not ``id_waits`` is ``id_deferred``.
 
 A head is deferrable when it is ``id_deferred``, or ``peer_limited`` with
 ``peer_limits_on``, or under the port isolation rules. It waits when it is
@@ -624,9 +627,9 @@ watchdog level whatever its peer's limit, but an ``id_deferred`` head of an
 expired class is deferred and an ``id_waits`` head waits, because the order
 of its ID comes first.
 
-The returned head's peer was not limited at its load. It is granted on the
-block-wide flags alone, as now, and a peer that becomes limited after the
-load does not hold the register. A returned grant charges its class's
+A returned head was loaded while its list's peer was not limited or its class
+was due. It is granted on the block-wide flags alone, as now, and a peer that
+becomes limited after the load does not hold the register. A returned grant charges its class's
 deficit only as far as zero and its peer's bucket in full.
 
 The flags are one cycle behind the head and the limited flags two more
@@ -644,8 +647,9 @@ an ID with deferred requests are still deferred behind them or wait, and the
 returned level keeps serving the lists.
 
 When per-peer mode is left, or the scheduler goes to FIFO mode, every peer
-list drains at once: no peer is limited, so every staged front is loaded or
-moved, and heads of IDs with deferred requests wait. DEFER_STATUS is
+list drains at once: no peer or class limit holds a front, so every staged
+front is loaded or moved, and heads of IDs with deferred requests wait, even
+while their IDs keep issuing. DEFER_STATUS is
 nonzero while any of the 72 lists or the returned-head register holds a
 request, and software waits for it to read 0 before it relies on the new
 mode. Going back to per-peer mode while the lists drain is allowed, and the
@@ -655,7 +659,13 @@ Watchdog
 ~~~~~~~~
 
 The watchdog times the class list head as before, and a deferral restarts
-the count, since the head changes. A head to a limited peer is deferred
+the count, since the head changes. A second count per class times the list
+fronts of the class that a limit holds, and once it reaches the threshold the
+class is due: the picker searches the lists with a due front first, a due
+staged front loads ahead of the port lists, and the first front loaded past
+its limits restarts the count (Scheduler, Watchdog). A peer at rate 0 for good
+(MIN_RATE 0 and STEP 0) so gets one request of each class held on its lists
+back per threshold. A head to a limited peer is deferred
 within a few cycles (the deferral level is above min rate and DRR), so a
 class rarely expires on it, and if it does its head is granted on the
 watchdog level. A waiting head is timed and can expire its class, but it is
@@ -684,9 +694,15 @@ P at the reset floor (MIN_RATE 64, 1/16 of the link) at x4, the 16th read of
 64 bytes on P's list with a debt of 256 bytes returns within
 (1,024 + 256) / 3.47 + 64 + 96, about 530 cycles.
 
+While a limit holds P's fronts for good, each class with a held front gets one
+of them back within its threshold plus 32 cycles (the pick, the staging and a
+turn of the nine load candidates) of the last one loaded past its limits, plus
+the tracker's time, so such a class is served at least once per threshold, as
+by its own watchdog.
+
 With per-peer mode off the same bound holds with the first term dropped, so
 a list of n requests drains within max(6, 2k) x n cycles plus the tracker's
-time.
+time, whatever the class limits.
 
 Link down and width changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -746,6 +762,20 @@ Interfaces
    * - ``defer_status_o.peer_busy``
      - request queue to registers
      - DEFER_STATUS.PEER_BUSY, registered
+   * - ``front_held_o``
+     - request queue to watchdog
+     - per class: a list front of the class is held by a limit, registered
+   * - ``front_taken_o``
+     - request queue to watchdog
+     - per class: a front of the class was loaded past its limits in the
+       cycle before, registered
+   * - ``front_due_o``
+     - watchdog to request queue
+     - per class: held fronts of the class go past their limits, registered
+   * - ``port_limited_o``
+     - request queue to scheduler
+     - per port list: busy with a front that its peer's limit holds,
+       registered
 
 Registers
 ---------
@@ -802,8 +832,8 @@ since reset. Every entry of an ID sits on the ID's list or on its port list
 ahead of it, and entries of one ID are appended in sequence order. A move
 takes only a staged
 front whose port list holds requests or whose port refuses it, and a load
-only a front whose peer and class are not limited and whose port can take
-it. For a staged front the peer rule is covered by the unit test
+only a front whose port can take it, and from a peer list while peer limits
+are on only one whose class is not limited or is due. For a staged front the peer rule is covered by the unit test
 ``rq_defer_peer`` instead. The staging register and the returned-head
 register each hold at most one front, by counts kept apart from their valid
 flags. A refill never reads the link word of its list's tail. The link RAM
@@ -812,7 +842,7 @@ write.
 
 The scheduler asserts that no ``id_deferred`` or ``id_waits`` head is granted
 on any level, the watchdog included, counting its own deferrals in flight,
-and that no head whose port list is busy without draining is kept waiting.
+and that a deferral for the port is made only at PORT_WAIT.
 A deferral is ``GrantDeferPort`` exactly when the head is deferred for its
 port.
 No ``peer_limited`` head is granted at the min-rate or DRR level while
@@ -1064,7 +1094,8 @@ overshoot.
        ID to another limited peer deferred behind it, more reads of that ID
        to a free peer, and fronts on ten other peer lists. The ingress keeps
        the later reads of the ID in class 7. Class 1 and the other lists keep
-       moving
+       moving, and r7 leaves through the watchdog of its held front while
+       class 7 stays over its cap
      - peer list drain with a limited class
    * - ``peer_link_events``
      - peers limited with full lists, a link down and up, then x4 to x2.
@@ -1306,10 +1337,13 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
 
-With everything built, ``make flops`` gives 59,151 in all, 849 under the
+With everything built, ``make flops`` gives 59,431 in all, 569 under the
 limit, and every unit is within its budget. The second refill slot of the
 peer lists added 16 to the request queue, and the scheduler lost the
-register that masked the returned head after its grant.
+register that masked the returned head after its grant. The watchdog of held
+deferred fronts added 144 to the watchdog, whose budget went to 310, the
+deeper max-rate and congestion levels 112 to the scheduler, and the held,
+loaded and peer-limited front flags 24 to the request queue.
 
 .. list-table::
    :header-rows: 1
@@ -1325,7 +1359,7 @@ register that masked the returned head after its grant.
      - 10,576
    * - ``tl_req_queue``
      - 7,950
-     - 7,907
+     - 7,931
    * - ``tl_target``
      - 7,800
      - 7,782
@@ -1343,17 +1377,17 @@ register that masked the returned head after its grant.
      - 2,510
    * - ``tl_sched``
      - 1,720
-     - 1,552
+     - 1,664
    * - ``tl_cc``
      - 1,300
      - 1,261
    * - ``tl_watchdog``
-     - 160
-     - 160
+     - 310
+     - 304
    * - ``tl_link_ctrl``
      - 40
      - 40
    * - block
-     - 59,580
-     - 59,151
+     - 59,730
+     - 59,431
 

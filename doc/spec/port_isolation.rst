@@ -118,7 +118,9 @@ all. The age rises by one in a cycle in which some class list head of that port
 and direction is held by its port and its class would otherwise be served: the
 class is expired, or it is in scope (its strict-priority group) and under its
 limits with a deficit that covers the head, or, in FIFO mode, the head is the
-oldest valid head. In a cycle in which no class is eligible and under its
+oldest valid head. It also rises by one, but not past PORT_WAIT, in a cycle in
+which the port list of that port and direction is busy and the port cannot
+take its front. In a cycle in which no class is eligible and under its
 limits, a held head of a class in scope and under its limits counts as due even
 when its deficit falls short, because no DRR round can end to refill the class.
 The age falls by 8, but not below zero, in a cycle in which the port took a
@@ -158,21 +160,36 @@ heads wait at its caps, for example behind a long memory latency, ages as well
 and is deferred like a stalled port.
 
 While a port list is busy (it holds requests, or the returned-head register
-holds one of its requests), every head of that port and direction is deferred
-onto the list at once, whatever it waits for. This keeps the port's own order
-across the list, and leaves the lines and tags that the port frees for the
-list's front. It holds in every scheduler mode, FIFO included. An expired
-class, and the class whose DRR turn it is, never hold room or tags for a head
-that is deferred this way, because the head is deferred instead of waiting.
-
-A port list drains when the port can take its front (see below). While it
-drains, a new head of that port and direction is neither granted nor deferred.
-It waits at its class head until the list and the returned-head register hold
-nothing of the port and direction, after which the port's heads go by DRR
+holds one of its requests), no head of that port and direction is granted. A
+new head waits at its class head until the list and the returned-head register
+hold nothing of the port and direction, after which the port's heads go by DRR
 again. Such a waiting head takes no DRR turn, forms no hold and does not keep
-the round from ending. Without this rule a master that keeps issuing at full rate would keep
-the list from ever emptying. If the port stops taking its front again, the
-list stops draining and new heads are deferred behind it once more.
+the round from ending. This keeps the port's own order across the list and
+leaves the lines and tags that the port frees for the list's front. The rule
+holds in every scheduler mode, FIFO included.
+
+A waiting head is deferred onto the busy list in three cases:
+
+* the list cannot return its front and the stall age of its port and
+  direction has reached PORT_WAIT, that is while the port stalls,
+* the list cannot return its front and per-peer mode is on, where moves of
+  peer list fronts and peer limits keep port lists busy without a stall (see
+  the Per-peer congestion control chapter), or
+* its class has expired, so that the class gets its next head within its
+  watchdog threshold, whatever the list does.
+
+A busy list that cannot return its front keeps its port's age at PORT_WAIT,
+so during a stall every head of the port joins the list at once. The first
+responses that the port takes afterwards bring the age below PORT_WAIT, and
+from then on its new heads wait, so outside per-peer mode a list that no stall
+holds only shrinks.
+Without this rule a master that keeps issuing at full rate would keep the list
+from ever emptying, for example a port held at its caps by ordinary
+saturation, whose list cannot return its front in many cycles while the port
+takes responses in most of them. A head that waits while its port drains
+slowly (one response in eight cycles, say) holds its class for the other
+ports until the list is empty or the class expires, at most WD_THRESHOLD
+cycles.
 
 A deferral takes the grant slot of its cycle (no request is granted in it) and
 the request queue's append slot of the cycle after, so the link RAM keeps one
@@ -189,11 +206,15 @@ Return
 
 Deferred requests come back through one returned-head register in the request
 queue. In a cycle in which the register is empty, it is loaded with the front
-of a port list whose port can take it and, outside FIFO mode, whose class is
-under its max-rate cap and congestion limit (flags that the scheduler
-registers), round robin over the eight lists. A list whose front's class is
-limited waits, counts as not draining, and other lists go meanwhile, so
-deferred requests never run above their class's rate. The
+of a port list whose port can take it, round robin over the eight lists,
+whatever the front's class limits. A port list holds at most n requests of a
+port that stalled, and a class limit that held them (a MAX_RATE or congestion
+rate of 0, say) would keep the whole port behind its front. The returned
+grants charge the rate buckets in full, and the class repays the debt before
+it is under its limits again (Tartu-LSL Specification, Scheduler, Rate
+buckets), so a class runs above its cap only while its port's lists drain, by
+at most the requests they hold. In per-peer mode a front to a limited peer
+waits for its peer, as the Per-peer congestion control chapter describes. The
 port can take its front when the front fits under the port's caps by the
 tracker's registered per-port levels: a read's lines within the port's free
 PORT_CAP lines, a write or atomic with the port below its WRITE_TAGS cap (and an
@@ -236,7 +257,8 @@ reset caps), but it may return one more while it drains. Its drain flag is
 registered, so in the load cycle of a port that has just started to take its
 front again the flag still shows the older room and is clear, and the list
 keeps that flag until its next head is back from the link RAM. A read of the
-port that reaches its class head in those cycles is deferred behind the list.
+port that reaches its class head in those cycles is deferred behind the list
+while the port's age is still at PORT_WAIT.
 Every queued read of the port already counts in n, and only the returned grant
 of those cycles frees a header, so the read that was just returned, granted
 and issued again is the one request that can be added this way. The port
@@ -244,7 +266,8 @@ deferral model (Protocol models, Port deferral and return) finds it, with a
 list of three requests busy for 14 cycles, 4n + 2. Once its port can take its
 front, a port list therefore empties within max(4, 2k) x (n + 1) cycles
 (16(n + 1) with all eight lists loadable), plus the time the tracker needs to
-free block-wide resources for each front.
+free block-wide resources for each front, whatever the limits of the fronts'
+classes.
 
 Link down
 ---------
@@ -302,7 +325,7 @@ Interfaces
    * - ``class_limited_o``
      - scheduler to request queue, registered
      - per class: over its max-rate cap or congestion limit (never set in FIFO
-       mode)
+       mode), for peer list fronts only
    * - ``head_fit_t.cap`` of a write head
      - tracker to scheduler
      - flag e set: the port's write tags plus one plus e stay within its
@@ -317,9 +340,6 @@ deferred head's port and direction as busy. ``port_room_o`` in cycle t
 includes every grant of cycle t - 2 and earlier, and the request queue takes
 a returned grant of cycle t - 1 off it (a returned grant in cycle t leaves the
 register busy, so no load can meet it).
-
-The scheduler also registers ``class_limited_o`` (per class, over its max-rate
-cap or congestion limit) for the request queue's loads.
 
 Registers
 ---------
@@ -372,8 +392,8 @@ returned register (entry ownership bits), a port list holds only requests of
 its own port and direction, a deferral and an append never write the link RAM
 in the same cycle, no per-port count goes above its cap or below zero. In the
 scheduler: no class head of a busy, non-draining port and direction is granted,
-a deferral is made only of a head whose port and direction has aged to
-PORT_WAIT or whose port list is busy, an age is zero after its list has
+a deferral for the port is made only of a head whose port and direction has
+aged to PORT_WAIT or whose port list is busy, an age is zero after its list has
 emptied, and the returned head is granted only when its corrected status fits.
 
 Flip-flops
@@ -397,6 +417,16 @@ Flip-flops
    * - eight 16-bit stall ages with their flags, class limit flags
      - scheduler
      - about 150
+   * - 7 more bits in each max-rate and congestion level, for the debt of
+       returns past the limits
+     - scheduler
+     - 112
+   * - eight 16-bit counts of held deferred fronts, due and event flags
+     - watchdog
+     - 144
+   * - per-class held and loaded front flags, per-list peer-limited flags
+     - request queue
+     - 24
    * - per-port write tag counts, returned-head fit flags and shown head,
        response taken flags
      - tracker

@@ -588,11 +588,12 @@ any cycle, so every stall pattern of R is covered.
 In each cycle the scheduler first grants the returned head, else makes a
 deferral that is due, else grants a class head that fits the cap. A head is
 held by its port while it lacks only cap room. The port's stall age rises by
-one in a cycle in which a class head is held, and falls by ``AGE_FALL`` (not
+one in a cycle in which a class head is held, or, up to PORT_WAIT, in which
+the port list is busy and does not drain, and falls by ``AGE_FALL`` (not
 below zero) in the cycle after one in which the port took a line. Once the
-age has reached PORT_WAIT a held head is deferred, and while the port is busy
-every head is deferred at once, unless the list drains, in which case the
-head waits. The age restarts at zero when the list is no longer busy. A
+age has reached PORT_WAIT a held head is deferred, and so is a head of a busy
+list that does not drain. Any other head of a busy list waits
+(``BUSY_WAIT``), so a list that no stall holds only shrinks. The age restarts at zero when the list is no longer busy. A
 deferral pops the class head and is appended to the port list one cycle
 later, in the append slot that an enqueue would otherwise use. The request
 queue loads the returned-head register from the list front when the register
@@ -659,10 +660,10 @@ Sizes
      - 2 lines
    * - PORT_WAIT
      - 1,024 cycles
-     - 2 cycles
+     - 4 cycles
    * - Fall of the stall age for a take
      - 8
-     - 2 (``AGE_FALL``)
+     - 4 (``AGE_FALL``)
    * - Lines per read
      - 1 to 4
      - 1
@@ -706,6 +707,10 @@ Checks
        register are empty again within 4(n + 1) cycles, n being the most
        requests the list can hold (``port list drain bound``)
      - assertion
+   * - While the port misses at most one cycle in three, its list and
+       returned-head register are empty again within 12(n + 1) cycles
+       (``port list slow drain bound``)
+     - assertion
    * - A port that has taken every line it had since its age was last zero
        never ages to PORT_WAIT (``draining port aged to PORT_WAIT``)
      - assertion
@@ -724,8 +729,14 @@ Results
 ``make murphi-pipeline`` runs ``murphi-deferral`` ahead of the first model,
 and ``make model`` runs both. All runs used rumur 2025.02.02 with the
 verifier compiled by ``cc -O2 -mcx16``, on eight cores that other jobs
-shared. The design build gave 865,744 states with no error in 39 s, and the
-whole ``make murphi-pipeline`` took 4 min 15 s. The ``drain_tight`` build is the
+shared. The stuck list's ageing needs PORT_WAIT above the few cycles of a
+refill at the model's scale, so PORT_WAIT and ``AGE_FALL`` went from 2 to 4
+with ``BUSY_WAIT``. The design build then gave 1,055,056 states with no
+error in 216 s, and ``no_BUSY_WAIT`` (the earlier rule, two headers) ended in
+``port list slow drain bound`` after 115,632 states in 5 s: a master that
+keeps issuing keeps the list busy while the port misses one cycle in three.
+The other rows below were measured at the earlier scale and rule and have not
+been run again. The ``drain_tight`` build is the
 design with the bound lowered to 14 cycles, and ``drain_at_load`` is the
 variant that sets the drain flag at a load, checked against 4n. Every other
 row clears one switch or zeroes one size and must end in the check named.
@@ -1114,7 +1125,13 @@ took 7 min 54 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
 without it the checker takes every core.
 The state counts and times are from the model whose picker stages a front in
 the cycle after its read. The counterexamples were described from the runs
-before that change and have not been traced again.
+before that change and have not been traced again. The model now also lets a
+port list front to a limited peer wait unless its class is due, makes a due
+class's held fronts go past their limits (``FRONT_DUE``), and lets a head of a
+busy port list wait or be deferred for its port. With these, the ``peer``
+build gave 4,916,352 states with no error in 817 s when its verifier was run
+without the runner's five-minute limit. The other rows are from the earlier
+model and have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -1207,12 +1224,14 @@ before that change and have not been traced again.
        stalls and is moved to the port list. B of ID 0 follows its row to
        P's list. The port recovers, B is staged and wins the round robin
        while A still waits on the port list, so B is granted first.
-   * - ``peer_no_floor`` (``LIMITS_CLEAR`` cleared, one header)
+   * - ``peer_no_FRONT_DUE`` (``LIMITS_CLEAR`` and ``FRONT_DUE`` cleared, one
+       header)
      - 5,600
      - 1 s
      - ``all requests granted``. A peer that becomes limited stays limited,
-       so a read deferred to it never returns. The rate floor of the peer
-       entries is what rules this out.
+       so a read deferred to it never returns. The watchdog of held fronts
+       rules this out. With ``FRONT_DUE`` set (``peer_limited_for_good``)
+       the model is expected to pass, and has not been run yet.
 
 The first plan's ``ID_BIT_CHECK`` correction held a head by its bucket only
 when its own bit was set. Without buckets there is nothing to correct, so the

@@ -218,9 +218,15 @@ Each class has three buckets, all in bytes with eight fraction bits:
 Rates are fractions of the current link bandwidth, where ``RateOne`` (1024)
 is the full rate. Every cycle each active bucket gains its fill, the rate
 times the link's bytes per cycle at the current width, and loses the cost of
-every grant of its class, including watchdog and min-rate grants. The level
-is kept between -512 and +512 bytes, so an idle class can burst at most two
-full requests. An inactive bucket sits at zero.
+every grant of its class, including watchdog, min-rate and returned grants.
+The level stays at or below +512 bytes, so an idle class can burst at most two
+full requests. The max-rate and congestion levels stay at or above
+-(128 KiB + 512) bytes, enough for the cost of every request the queue can
+hold, so the debt of grants made past the class's limits (deferred requests
+that return whatever the limits, among them) is repaid in full before the
+class is under its limits again. The min-rate level stays at or above -512
+bytes, so a class that took more than its minimum soon holds tokens again. An
+inactive bucket sits at zero.
 
 .. list-table::
    :header-rows: 1
@@ -256,6 +262,18 @@ of the returned head does not, because no class list moves. In the cycle after t
 ``threshold`` the class is expired, and it stays expired until it is granted.
 Each expiry gives one pulse on ``status_o.expire_evt`` for the counters and
 the interrupt. The count saturates at its 16-bit maximum.
+
+A second count per class times the deferred fronts of the class that a limit
+holds in per-peer mode: a peer list front whose peer is limited or whose class
+is over its limits, or a port list front whose peer is limited. It rises in
+every cycle in which such a front exists, and restarts when none does or when
+one of them is loaded past its limits. Once it reaches ``threshold`` the
+class's held fronts are due: the request queue treats them as free and takes
+them ahead of its round robins, and the first one it loads restarts the
+count. A class whose peer sits at
+rate 0 for good therefore gets one deferred request back per threshold, as a
+class at rate 0 gets one grant per threshold from its class head. Each time a
+class becomes due counts as an expiry in ``status_o.expire_evt``.
 
 While an expired class waits only for a tag or for response buffer room, no
 other class may take that resource, so freed tags and room collect for it.
@@ -334,9 +352,14 @@ The request queue registers ``port_busy_i`` and ``port_drain_i`` per port
 list (index 2 x port + direction, reads 0). A deferral of cycle t shows in
 ``port_busy_i`` only in t + 2, so the scheduler keeps its own deferrals for
 one cycle (``sent_q``) and counts that list as busy in t + 1. A head whose
-list is busy and not draining is deferrable at once. A head whose list drains
-waits: it is neither granted nor deferred, takes no turn, forms no hold and
-does not keep the round from ending. We call the other valid heads live.
+list is busy waits: it is neither granted nor deferred, takes no turn, forms no
+hold and does not keep the round from ending. We call the other valid heads
+live. A waiting head becomes deferrable when its class has expired, or when its
+list does not drain and either the age of its port and direction has reached
+PORT_WAIT, a peer limit holds the list's front (``port_limited_i``) or peer
+limits are on. Outside per-peer mode a port held at its caps by ordinary
+saturation takes responses, so its age stays below PORT_WAIT, its heads wait
+and its list only shrinks.
 
 Stall ages and PORT_WAIT
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -344,7 +367,11 @@ Stall ages and PORT_WAIT
 Each port and direction has a 16-bit stall age (``age_q``, index 2 x port +
 direction, as for the port lists). The age rises by one in a cycle in which
 some live class list head of that port and direction is held by its port and
-its class is due. A class is due when it is expired, or when it is in scope,
+its class is due, or, while ``reached_q`` is clear, in which the port list is
+busy and not draining and no peer limit holds its front (``port_busy_i``,
+``port_drain_i`` and ``port_limited_i``). The second term
+stops at PORT_WAIT, so one response taken after a stall brings the age below
+it again. A class is due when it is expired, or when it is in scope,
 under its max-rate cap and congestion limit and its deficit covers the head,
 or, in FIFO mode, when the head is the oldest live head. In strict priority
 the scope for the age is the lowest group with a class under its limits that
@@ -371,9 +398,9 @@ steps.
      - Next age
    * - port list emptied after a busy spell
      - 0
-   * - held and due head, no response taken
+   * - held and due head, or stuck list below PORT_WAIT, no response taken
      - age + 1
-   * - response taken, no held and due head
+   * - response taken, neither of those
      - age - 8, at least 0
    * - both
      - age + 1 - 8, at least 0
@@ -401,8 +428,9 @@ stall.
 Deferrals
 ~~~~~~~~~
 
-A head is deferrable when its list is busy and not draining, or when it is
-held by its port and the age of its port and direction has reached PORT_WAIT. At most one head is
+A head is deferrable for its port when it is held by its port and the age of
+its port and direction has reached PORT_WAIT, or when it waits for its busy
+list under the rules above. At most one head is
 deferred per cycle, round robin over the sixteen heads. A deferral is made
 only with ``defer_ok_i`` set and ``refill_req_i`` clear, and only when no
 watchdog grant and no returned grant takes the slot. It is driven on
@@ -444,7 +472,7 @@ corrected block-wide status fits.
 
 The scheduler registers ``class_limited_o`` per class, set while the class is
 over its max-rate cap or congestion limit and clear in FIFO mode, for the
-request queue's loads.
+request queue's peer list fronts.
 
 Ports
 ~~~~~
@@ -468,6 +496,9 @@ Ports
    * - ``port_busy_i``, ``port_drain_i``
      - 8
      - per port list: busy, and busy with a front its port can take
+   * - ``port_limited_i``
+     - 8
+     - per port list: busy with a front that its peer's limit holds
    * - ``port_take_i``
      - 8
      - per port list: the port took a response of that direction, registered

@@ -7,15 +7,21 @@ const
   -- The port's read header cap, so also the most requests the port has queued
   HDR_CAP : 3;
   PORT_CAP : 2;
-  PORT_WAIT : 2;
+  -- A stuck port list ages its port for the few cycles of a refill while its drain flag is kept,
+  -- so PORT_WAIT must stay above them at the model's scale
+  PORT_WAIT : 4;
   -- The scheduler's age falls by 8 against a PORT_WAIT of 1,024. Scaled down with it, a port
   -- that takes a line in every other cycle still never reaches PORT_WAIT.
-  AGE_FALL : 2;
+  AGE_FALL : 4;
   SEQ_COUNT : 4;
   -- Cycles a port list may stay busy while its port takes a line in every cycle, four for
   -- each request the list can hold and four more for the one that a drain flag kept through
   -- the first refill lets in behind it
   DRAIN_BOUND : 4 * (HDR_CAP + 1);
+  -- Cycles a port list may stay busy while its port misses at most one cycle in three. Such a
+  -- port keeps its age below PORT_WAIT, so its heads wait instead of joining the list, and the
+  -- list only shrinks.
+  SLOW_DRAIN_BOUND : 12 * (HDR_CAP + 1);
   CHECK_DRAINING : true;
 
   -- Forwarding and rule switches. The design has all of them set. The make rule also builds
@@ -26,6 +32,9 @@ const
   INFLIGHT_CAP : true;
   -- Scheduler: heads wait at their class head while the port list drains
   DRAIN_WAIT : true;
+  -- Scheduler: a head of a busy port list that does not drain waits too, unless its port has
+  -- aged to PORT_WAIT, and such a list ages its port up to PORT_WAIT
+  BUSY_WAIT : true;
   -- Request queue: its returned grant of the last cycle, which port_room_o misses, is taken
   -- off the room
   LOAD_CORRECT : true;
@@ -101,6 +110,8 @@ var
   issue_seq : array [id_t] of seq_t;
   grant_seq : array [id_t] of seq_t;
   drain_age : age_t;
+  slow_age : 0..SLOW_DRAIN_BOUND;
+  since_miss : 0..2;
   -- The port has left a line waiting since the stall age was last zero
   lagging : boolean;
 
@@ -166,7 +177,7 @@ end;
 function defer_due(c : class_t) : boolean;
 begin
   return class_lists[c].fill > 0 & refill != 1 & !head_waits(c) &
-         (busy_seen() | (reached() & held(c)));
+         ((busy_seen() & (!BUSY_WAIT | reached())) | (reached() & held(c)));
 end;
 
 function grant_ok(c : class_t) : boolean;
@@ -272,6 +283,8 @@ begin
     grant_seq[i] := 0;
   end;
   drain_age := 0;
+  slow_age := 0;
+  since_miss := 0;
   lagging := false;
 end;
 
@@ -311,7 +324,7 @@ begin
   end;
   fits := front_fits();
   load_valid := !returned.valid & port_list.fill > 0 & refill = 0 & fits;
-  stalled := false;
+  stalled := BUSY_WAIT & port_busy() & !port_drain() & age < PORT_WAIT;
   for c : class_t do
     hold[c] := held(c);
     stalled := stalled | hold[c];
@@ -447,6 +460,19 @@ begin
     drain_age := drain_age + 1;
   else
     drain_age := 0;
+  end;
+
+  -- Drain bound while the port misses at most one cycle in three
+  if old_busy & (port_ready | since_miss = 2) & CHECK_DRAINING then
+    assert slow_age + 1 < SLOW_DRAIN_BOUND "port list slow drain bound";
+    slow_age := slow_age + 1;
+  else
+    slow_age := 0;
+  end;
+  if !port_ready then
+    since_miss := 0;
+  elsif since_miss < 2 then
+    since_miss := since_miss + 1;
   end;
 end;
 endruleset;

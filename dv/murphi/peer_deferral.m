@@ -14,8 +14,8 @@ const
   -- lists.
   DRAIN_BOUND : 6 * (OTHER_PORT ? HDR_CAP + 1 : HDR_CAP);
   CHECK_DRAIN : true;
-  -- A limited peer can become free again. Cleared, a peer stays limited for good, as one
-  -- without a rate floor could.
+  -- A limited peer can become free again. Cleared, a peer stays limited for good, as one at
+  -- rate 0 with a MIN_RATE of 0 does.
   LIMITS_CLEAR : true;
   -- The limit of class 0 can change at any time. Without it the peer list fronts are never
   -- dropped for their class.
@@ -37,6 +37,9 @@ const
   BLOCK_SAME_ROW : true;
   -- Request queue: a staged front whose port list holds requests is moved behind them
   MOVE_BUSY_PORT : true;
+  -- Watchdog: a class whose list front a limit holds becomes due at some point, and its held
+  -- fronts then return past their limits until one of them is loaded
+  FRONT_DUE : true;
 
   -- Each ID has its own row. Cleared, IDs 0 and 1 share one bucket whose count and list decide
   -- rule 1 and the list a held head waits for, as first planned. The bits stay per ID and keep
@@ -167,6 +170,7 @@ var
   limited_seen : array [peer_t] of boolean;
   class_limited : array [class_t] of boolean;
   port_ok : boolean;
+  due : array [class_t] of boolean;
 
   -- Checker state
   -- Entry e was issued before entry f of the same ID, and both are still queued
@@ -226,9 +230,13 @@ begin
          (staged.valid & local(staged.entry));
 end;
 
-function front_can_go(e : entry_t; seen : boolean) : boolean;
+-- A port list front goes once its port can take it, whatever its class's limits, and while
+-- its peer is limited only once its class is due
+function port_front_free(seen : boolean) : boolean;
+var e : entry_t;
 begin
-  return !limited(requests[e].peer, seen) & !class_limited[requests[e].class];
+  e := lists[0].slots[0];
+  return !limited(requests[e].peer, seen) | due[requests[e].class];
 end;
 
 function port_drain() : boolean;
@@ -236,15 +244,17 @@ begin
   if lists[0].fill = 0 then
     return port_busy();
   end;
-  return port_ok & front_can_go(lists[0].slots[0], true);
+  return port_ok & port_front_free(true);
 end;
 
+-- A head whose ID's requests are on its port list follows the port rules, so for the ID rule
+-- the port list always drains
 function list_drains(l : list_t; seen : boolean) : boolean;
 begin
-  if l = 0 then
-    return lists[0].fill = 0 | port_drain();
+  if l = 0 | !nonempty[l - 1] then
+    return true;
   end;
-  if !nonempty[l - 1] then
+  if lists[l].fill > 0 & due[requests[lists[l].slots[0]].class] then
     return true;
   end;
   if limited(l - 1, seen) then
@@ -260,7 +270,7 @@ end;
 
 function id_waits(i : id_t) : boolean;
 begin
-  return id_bit[i] & list_drains(held_list(i), true) & !(port_busy() & !port_drain());
+  return id_bit[i] & list_drains(held_list(i), true);
 end;
 
 -- The ID was placed on another ID's list and is held there by a limited peer that none of
@@ -305,12 +315,7 @@ function head_waits(c : class_t) : boolean;
 var i : id_t;
 begin
   i := requests[head_of(c)].id;
-  return (id_waits(i) & !id_forwarded(i)) | (port_busy() & port_drain());
-end;
-
-function port_defer_due(c : class_t) : boolean;
-begin
-  return busy_seen() & !(port_busy() & port_drain());
+  return id_waits(i) & !id_forwarded(i);
 end;
 
 function defer_due(c : class_t) : boolean;
@@ -332,8 +337,14 @@ var c : class_t;
 begin
   if pick >= 2 * NUM_CLASSES then return NoGrant; end;
   c := pick % NUM_CLASSES;
-  if class_lists[c].fill = 0 | refill_request() | head_waits(c) then return NoGrant; end;
-  if port_defer_due(c) then return GrantDeferPort; end;
+  if class_lists[c].fill = 0 | refill_request() then return NoGrant; end;
+  -- A head of a busy port list waits, and is deferred for its port only by the pick that stands
+  -- for PORT_WAIT, never while the list drains
+  if busy_seen() then
+    if pick >= NUM_CLASSES & !(port_busy() & port_drain()) then return GrantDeferPort; end;
+    return NoGrant;
+  end;
+  if head_waits(c) then return NoGrant; end;
   if defer_due(c) then return GrantDefer; end;
   if pick >= NUM_CLASSES then
     return port_ok ? NoGrant : GrantDeferPort;
@@ -458,6 +469,7 @@ begin
     undefine class_lists[c];
     class_lists[c].fill := 0;
     class_limited[c] := false;
+    due[c] := false;
   end;
   for l : list_t do
     undefine lists[l];
@@ -538,6 +550,21 @@ rule "port changes"
 begin
   port_ok := !port_ok;
 end;
+
+-- The watchdog threshold of a class passes while a limit holds a list front of it
+ruleset c : class_t do
+rule "front due"
+  FRONT_DUE & !due[c] &
+  exists l : list_t do
+    lists[l].fill > 0 & requests[lists[l].slots[0]].class = c &
+    (l = 0 ? peer_limited[requests[lists[0].slots[0]].peer] :
+             peer_limited[l - 1] | class_limited[c])
+  end
+==>
+begin
+  due[c] := true;
+end;
+endruleset;
 
 -- The master's read of a cycle is issued after the cycle's other steps, into a free header,
 -- when the cycle left the link RAM's append slot free
@@ -636,13 +663,13 @@ begin
   for l : list_t do candidate[l] := false; end;
   if staged.valid then
     staged_list := peer_list(staged_peer);
-    if peer_limited[staged_peer] then
+    if peer_limited[staged_peer] & !due[requests[staged.entry].class] then
       undefine staged;
       staged.valid := false;
       undefine staged_peer;
     elsif local(staged.entry) & ((MOVE_BUSY_PORT & lists[0].fill > 0) | !port_ok) then
       move := !append.valid;
-    elsif class_limited[requests[staged.entry].class] then
+    elsif class_limited[requests[staged.entry].class] & !due[requests[staged.entry].class] then
       undefine staged;
       staged.valid := false;
       undefine staged_peer;
@@ -652,7 +679,7 @@ begin
   end;
 
   -- Port list front
-  if lists[0].fill > 0 & port_refill = 0 & port_ok & front_can_go(lists[0].slots[0], false) then
+  if lists[0].fill > 0 & port_refill = 0 & port_ok & port_front_free(false) then
     candidate[0] := true;
   end;
 
@@ -671,10 +698,16 @@ begin
     returned.valid := true;
     if load = 0 then
       returned.entry := lists[0].slots[0];
+      if peer_limited[requests[lists[0].slots[0]].peer] then
+        due[requests[lists[0].slots[0]].class] := false;
+      end;
       take_front(0, lists[0].slots[0]);
       if lists[0].fill > 0 then port_refill := 1; end;
     else
       returned.entry := staged.entry;
+      if peer_limited[staged_peer] | class_limited[requests[staged.entry].class] then
+        due[requests[staged.entry].class] := false;
+      end;
       leave_peer(staged_peer, staged.entry);
       undefine staged;
       staged.valid := false;

@@ -21,9 +21,11 @@ murphi-pipeline:
 
 # Port deferral and return. The design keeps the drain flag through a refill, as the request
 # queue does, and must drain within 4(n + 1) cycles. The tight build shows that a list does stay
-# busy for 4n + 2 cycles, and the variant that sets the flag at a load meets 4n. The zero cap
-# build shows that a port whose cap takes no line never drains, which is why the cap registers
-# have a floor. It leaves out the drain checks, which would otherwise fail first.
+# busy for 4n + 2 cycles, and the variant that sets the flag at a load meets 4n. Without the
+# wait of a head behind a busy list that still returns, a port that misses one cycle in three
+# keeps its list busy. The zero cap build shows that a port whose cap takes no line never
+# drains, which is why the cap registers have a floor. It leaves out the drain checks, which
+# would otherwise fail first.
 DEFERRAL_RUN := bash dv/murphi/run_model.sh dv/murphi/deferral.m $(PIPELINE_BUILD)
 
 .PHONY: murphi-deferral
@@ -37,6 +39,7 @@ murphi-deferral:
 	$(DEFERRAL_RUN) no_FORWARD_DEFER_BUSY "ID order broken" FORWARD_DEFER_BUSY=false
 	$(DEFERRAL_RUN) no_INFLIGHT_CAP "port cap overdrawn" INFLIGHT_CAP=false
 	$(DEFERRAL_RUN) no_DRAIN_WAIT "port list drain bound" DRAIN_WAIT=false
+	$(DEFERRAL_RUN) no_BUSY_WAIT "port list slow drain bound" BUSY_WAIT=false HDR_CAP=2
 	$(DEFERRAL_RUN) no_LOAD_CORRECT "returned head loaded over its port's cap" LOAD_CORRECT=false
 	$(DEFERRAL_RUN) zero_cap "all requests granted" PORT_CAP=0 CHECK_DRAINING=false
 
@@ -44,7 +47,7 @@ murphi-deferral:
 # that defers reads of its own to the peer lists. Each cleared switch must break the check
 # named beside it. The two tight builds show that the drain bound is within three cycles of the
 # longest drain, and that the append rule needs the deferral's grant cycle as well. A peer that
-# stays limited for good never returns its list, which is why the peer rates have a floor.
+# stays limited for good returns its lists only by the front watchdog.
 # The bucket build is the first plan for the per-ID state, and it pins an ID behind another
 # ID's list. The two builds without the bit checks show that a wrong clear also breaks the
 # grants.
@@ -67,4 +70,5 @@ murphi-peer:
 	$(PEER_RUN) peer_no_BLOCK_SAME_ROW_grants "head of a free ID deferred" BLOCK_SAME_ROW=false CHECK_BITS=false
 	$(PEER_RUN) peer_buckets "ID held behind another ID's list" ID_ROWS=false
 	$(PEER_RUN) peer_no_MOVE_BUSY_PORT "ID order broken" MOVE_BUSY_PORT=false
-	$(PEER_RUN) peer_no_floor "all requests granted" LIMITS_CLEAR=false HDR_CAP=1
+	$(PEER_RUN) peer_limited_for_good pass LIMITS_CLEAR=false HDR_CAP=1
+	$(PEER_RUN) peer_no_FRONT_DUE "all requests granted" LIMITS_CLEAR=false FRONT_DUE=false HDR_CAP=1
