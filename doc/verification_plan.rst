@@ -705,6 +705,16 @@ time works. Two plusargs change the link setup:
        tracker turn (as in ``defer_return_class``) per 256 lines, n being
        the reads accepted and not on the wire at the change plus later
        deferrals, and every read must reach the far memory in ID order
+   * - ``defer_capped_front``
+     - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64, with port 0's R held
+       until its read list is busy and 500 cycles more, as in
+       ``defer_return_class``. The list must empty within 4(n + 1) cycles
+       plus one turn of the longest of 32 reference reads per 64 lines, all
+       200 reads must be answered within 30,000 cycles, and four class 3
+       reads sent after that must each be served by the class's watchdog
+   * - ``defer_zero_peer``, ``defer_mode_left``
+     - listed in the Tartu-LSL Specification, Per-peer congestion control,
+       Tests
    * - ``space_min_full_blocks``
      - RQ_MIN0 is written 0x00464010, so the block minimums add up to the
        128 blocks. A class 1 write of five pieces on port 1 and a class 3

@@ -974,6 +974,32 @@ top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
        one peer list (tail forwarding), a move meeting a deferral, and a load
        and a move of a list's only entry in the pop cycle and in the append
        cycle of a deferral to that list, with the ownership assertion on
+   * - ``rq_peer_front_due``
+     - peers 20 to 39 limited for good with 100 or more requests deferred.
+       Nothing returns in 500 cycles while no class is due and the held
+       fronts are reported in every cycle, and with every class due all
+       lists empty, each load reported as taken past its limits
+   * - ``rq_defer_limited``
+     - port 0 stalls and runs again with every class limited, and in
+       alternate rounds every peer limited with peer limits on. Its port
+       lists return everything whatever the class limits, and with peer
+       limits on nothing while no class is due and everything once all are
+   * - ``sched_front_watchdog``
+     - a class with a held front is due within its threshold plus three
+       cycles and stays due, a front taken past its limits restarts the
+       count, a free front restarts it too, and each rise is one expiry
+   * - ``sched_busy_wait``
+     - port 0 stalls until its lists are busy and then runs again while its
+       master keeps issuing. No head of a busy list is deferred below
+       PORT_WAIT, and the lists empty
+   * - ``tb_defer_zero_peer``
+     - peer 5 cut to rate 0 for good (SHIFT 0, STEP 0, MIN_RATE 0) with 48
+       class 2 reads. Every read is answered within 48 times WD_THRESHOLD
+       plus 256 cycles
+   * - ``tb_defer_mode_left``
+     - ID 5 of port 2 issuing to peers 1 and 2 with PORT_CAP 256 while
+       per-peer mode is left for off, per class and FIFO. DEFER_STATUS reads
+       0 within the drain bound each time
    * - ``rq_peer_drain_bound``
      - 1, 2, 3, 4 and 8 peer lists (and port lists with per-peer mode off) of
        4 and 16 requests, limits lifted at once, quiet and beside class
