@@ -901,9 +901,9 @@ tests of the next section.
        deferred for its peer. It stays under the port isolation rules, ages
        its port and goes to its port list at PORT_WAIT as ``GrantDeferPort``,
        which review case "a stalled port's read to a limited peer" asks for.
-       A head whose port list is busy without draining is deferred for its
-       port, and a draining port list or ``id_waits`` makes a head wait,
-       before ``id_deferred`` and the peer limit are looked at.
+       The port list rules of Draining and waiting decide for a head whose
+       port list is busy, and ``id_waits`` makes a head wait, before
+       ``id_deferred`` and the peer limit are looked at.
    * - ``tl_sched``
      - An expired class's head to a limited peer is granted on the watchdog
        level only when it is otherwise eligible. While it waits for a tag or
