@@ -70,7 +70,7 @@ Testbench
        PORT_WAIT
    * - ``dv/tb/tl_tb_tests_isolation_atomic.svh``
      - port isolation with an atomic at the front of a port list, returned
-       next to a read of its port
+       past its class's cap
    * - ``dv/tb/tl_tb_tests_faults.svh``
      - atomic and read order on one ID, AtomicCompare at the AXI5 master,
        LOCAL_ERRORS for refused bursts on AW and AR, CC_PEER_RATE after an
@@ -699,10 +699,9 @@ time works. Two plusargs change the link setup:
        5 is deferred behind as many writes as the port takes with B held.
        Port 0 then sends 256-byte reads of class 5 on its other 15 IDs under
        a MAX_RATE of 32, and B is released once 13 of them are on the wire,
-       so the atomic can only be loaded when the class bucket lets the next
-       read go. The atomic must be the request right after a read of port 0
-       on the wire, within 16 cycles of it and with at least 56 of the 64
-       streaming lines taken, and must get its B with R still held. Ports 1
+       while the class is over its cap. The atomic must be on the wire
+       within 64 cycles of the release, past the cap, with at least 13
+       reads of port 0 before it, and must get its B with R still held. Ports 1
        and 2 hold B and R with their lists busy, and after their release
        each list must be empty within 4(n + 1) cycles (n from DEFERRALS of
        its class) plus one latency of that kind with no port stalled per cap
@@ -753,6 +752,16 @@ time works. Two plusargs change the link setup:
        tracker turn (as in ``defer_return_class``) per 256 lines, n being
        the reads accepted and not on the wire at the change plus later
        deferrals, and every read must reach the far memory in ID order
+   * - ``defer_capped_front``
+     - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64, with port 0's R held
+       until its read list is busy and 500 cycles more, as in
+       ``defer_return_class``. The list must empty within 4(n + 1) cycles
+       plus one turn of the longest of 32 reference reads per 64 lines, all
+       200 reads must be answered within 30,000 cycles, and four class 3
+       reads sent after that must each be served by the class's watchdog
+   * - ``defer_zero_peer``, ``defer_mode_left``
+     - listed in the Tartu-LSL Specification, Per-peer congestion control,
+       Tests
    * - ``space_min_full_blocks``
      - RQ_MIN0 is written 0x00464010, so the block minimums add up to the
        128 blocks. A class 1 write of five pieces on port 1 and a class 3

@@ -1,8 +1,11 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
-// grows while its port holds a due head and shrinks while the port takes responses, and a head
-// held by its port is deferrable once that age reaches PORT_WAIT, or at once while its port list
-// is busy and not draining. A head that must go behind deferred requests of its ID, or whose peer
-// is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
+// grows while its port holds a due head, or up to PORT_WAIT while its busy list cannot return its
+// front, and shrinks while the port takes responses. A head held by its port, or waiting for a
+// busy list that does not drain, is deferrable once that age reaches PORT_WAIT, or at once in
+// per-peer mode, where moves and peer limits keep lists busy without a stall, and a head waiting
+// for a busy list once its class has expired. Outside per-peer mode a list that no stall holds
+// therefore only shrinks. A head that must go behind deferred requests of its ID, or whose
+// peer is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
 // keep our own deferrals of the two cycles before the request queue's flags show them.
 
 `include "tl_assert.svh"
@@ -16,6 +19,7 @@ module tl_sched_defer
     input cfg_defer_t cfg_i,
     input logic       fifo_mode_i,
     input logic       strict_mode_i,
+    input logic       peer_limits_on_i,
 
     input logic [NumClasses-1:0][NumClasses-1:0] lower_groups_i,
     input logic [NumClasses-1:0][NumClasses-1:0] same_group_i,
@@ -33,6 +37,8 @@ module tl_sched_defer
     input logic     [  NumClasses-1:0][1:0] id_held_i,
     input logic     [  NumClasses-1:0][1:0] limit_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
+    input logic     [NumPortLists-1:0]      port_drain_i,
+    input logic     [NumPortLists-1:0]      port_limited_i,
     input logic     [NumPortLists-1:0]      port_take_i,
 
     input logic                  defer_ok_i,
@@ -127,9 +133,12 @@ module tl_sched_defer
 
   // An age rises by one in a cycle in which its port holds a due head, and falls by TakeDrop in
   // a cycle in which the port took a response. A port that takes a response in at least one
-  // cycle of every eight never ages, however long its heads sit at its caps. The age restarts
-  // when the port list empties after a busy spell. We mask the registered flags in that cycle,
-  // or the first head after the drain would be deferred on the old age.
+  // cycle of every eight never ages, however long its heads sit at its caps. A busy list that
+  // cannot return its front raises the age as well, but only up to PORT_WAIT, so the first
+  // responses that the port takes after a stall bring it below PORT_WAIT again and the port's
+  // new heads wait for the list, which then only shrinks. The age restarts when the port list
+  // empties after a busy spell. We mask the registered flags in that cycle, or the first head
+  // after the drain would be deferred on the old age.
   //
   // A port whose age reached a quarter of PORT_WAIT counts as stalling, and its held classes
   // no longer keep the DRR round from ending. Both flags are registered from the next age, so
@@ -154,7 +163,7 @@ module tl_sched_defer
   assign reached = reached_q & ~restart;
 
   always_comb begin
-    stalled = '0;
+    stalled = port_busy_i & ~port_drain_i & ~port_limited_i & ~reached_q;
     for (int unsigned index = 0; index < NumHeads; index++) begin
       int unsigned cls;
       int unsigned dir;
@@ -206,13 +215,18 @@ module tl_sched_defer
   logic go;
 
   always_comb begin
+    // An expired class's head that waits for its port list, draining or not, goes behind it, so
+    // that the class gets its next head within its threshold
     for (int unsigned index = 0; index < NumHeads; index++) begin
       int unsigned cls;
       int unsigned dir;
+      logic [$clog2(NumPortLists)-1:0] list;
       cls = index / NumDirs;
       dir = index % NumDirs;
-      for_port[index] = head_busy_i[cls][dir] ||
-          (cap_held_i[cls][dir] && reached[NumDirs*int'(head_i[cls][dir].port)+dir]);
+      list = {head_i[cls][dir].port, 1'(dir)};
+      for_port[index] = ((cap_held_i[cls][dir] || head_busy_i[cls][dir]) && reached[list]) ||
+          (head_busy_i[cls][dir] && (port_limited_i[list] || peer_limits_on_i)) ||
+          (head_i[cls][dir].valid && list_busy[list] && wd_expired_i[cls]);
       for_peer[index] = limit_held_i[cls][dir] && !cap_held_i[cls][dir];
       deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];
     end
@@ -293,8 +307,9 @@ module tl_sched_defer
   `TL_ASSERT(DeferOneHot_A, $onehot0(onehot))
   `TL_ASSERT(DeferOnlyDeferrable_A, (onehot & ~deferrable) == '0)
   `TL_ASSERT(DeferWhenDeferrable_A, (onehot != '0) == (deferrable != '0))
-  `TL_ASSERT(DeferHeldOrBusy_A, go && go_port_o |-> (onehot & head_busy_i) != '0 ||
-             reached[NumDirs*int'(head_o.port)+int'(dir_o)])
+  `TL_ASSERT(DeferPortReason_A, go && go_port_o |->
+             reached[NumDirs*int'(head_o.port)+int'(dir_o)] ||
+             list_busy[NumDirs*int'(head_o.port)+int'(dir_o)])
   `TL_ASSERT(DeferForReason_A, go && !go_port_o |-> (onehot & (id_held_i | for_peer)) != '0)
   for (genvar list = 0; list < NumPortLists; list++) begin : gen_list_assert
     `TL_ASSERT(AgeRestart_A, restart[list] |=> age_q[list] == '0 && !reached_q[list] ||
