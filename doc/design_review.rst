@@ -1203,3 +1203,59 @@ of its held front.
        class 1 of ports 1 to 3 at 0.80 of its rate in
        ``tb_peer_capped_front``.
      - ``tb_peer_moved_port_stall``, ``tb_peer_capped_front``
+
+Faults found in the released design
+-----------------------------------
+
+A reading of release 1.1 against its documents found the faults below. They
+were slips in the RTL rather than in a plan, so each was mended at its cause
+without a plan review. The request queue minimums and the deferred list drains
+of the same reading are in the two sections above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A write of port 0, ID 1 is held at the far end. An AtomicLoad of ID 1
+       waits at the AW head for it, and a read of ID 1 accepted 50 cycles
+       later goes out first. Its R beat reaches the master where the
+       atomic's original value is due, also when the atomic is refused.
+     - critical
+     - Every queued read counts the atomics of its ID that AW took before
+       it and still holds, and waits while its count is not zero. An atomic
+       waits for a queued read of its ID that is older. A read taken in the
+       same cycle as an atomic counts as the older.
+     - ``tb_atomic_read_order``, ``ingress_atomic_order``
+   * - An AtomicCompare of 2 bytes at 0x...1041 leaves the memory master as
+       INCR with strobes on 0x41 and 0x42, where AXI5 requires WRAP and
+       strobes on the window 0x40 and 0x41.
+     - critical
+     - The target strobes the window aligned to the outbound size, and the
+       memory master issues WRAP for an AtomicCompare whose address is not
+       aligned to its outbound size.
+     - ``tb_atomic_compare_upper``, ``unpack_mixed``, ``target_random``
+   * - A refused write and a refused read of one port accepted in the same
+       cycle count one in LOCAL_ERRORS.
+     - minor
+     - The ingress reports a count of 0 to 2 per cycle.
+     - ``tb_local_errors_same_cycle``, ``ingress_split``
+   * - A read of CC_PEER_RATE in the APB transfer right after a write of
+       CC_PEER_INDEX shows VALID with the rate of the previous peer.
+     - minor
+     - VALID is shown only while the registered index equals the written
+       index, from the first cycle of the new index.
+     - ``tb_peer_rate_index``, ``cc_peer_window``
+   * - With B held and PORT_WAIT at 4,096, ports 1 to 3 kept 0.77 of their
+       rate after port 0's write list turned busy.
+     - major
+     - None in the logic. The held phase stops the other ports' writes of
+       the held classes for up to PORT_WAIT counted cycles, and an ID that
+       drains meanwhile takes the class of its next request, which it keeps
+       while its master keeps it busy. The drop follows the changed class
+       mix, not the stall, and is listed in the known issues.
+     - ``tb_isolation_b_long_wait``, ``tb_isolation_b_long_wait_max``,
+       ``tb_isolation_b_long_wait_mixed``
