@@ -200,7 +200,8 @@ module tl_csr_status
         counter_add[CntGrants+c] = CostWidth'(1);
         counter_add[CntGrantBytes+c] = sched_status_i.bytes;
       end
-      counter_add[CntWdExpiries+c] = CostWidth'(wd_status_i.expire_evt[c]);
+      counter_add[CntWdExpiries+c] = CostWidth'(wd_status_i.expire_evt[c]) +
+          CostWidth'(wd_status_i.front_evt[c]);
       if (cc_status_i.mark_evt && cc_status_i.mark_cls == ClassWidth'(c)) begin
         counter_add[CntCcMarks+c] = CostWidth'(1);
       end
@@ -240,7 +241,7 @@ module tl_csr_status
     intr_event[IntrLinkDown] = link_status_i.link_down_evt;
     intr_event[IntrLinkUp] = link_status_i.link_up_evt;
     intr_event[IntrRetrain] = link_status_i.retrain_evt;
-    intr_event[IntrWatchdog] = |wd_status_i.expire_evt;
+    intr_event[IntrWatchdog] = |{wd_status_i.expire_evt, wd_status_i.front_evt};
     intr_event[IntrNodeError] = tgt_status_i.node_error_evt;
     intr_event[IntrPoison] = tgt_status_i.poison_evt;
   end

@@ -616,6 +616,7 @@ package tl_pkg;
   typedef struct packed {
     logic [NumClasses-1:0] expired;
     logic [NumClasses-1:0] expire_evt;
+    logic [NumClasses-1:0] front_evt;
   } wd_status_t;
 
   // valid repeats a grant, defer a deferral of a head of class cls

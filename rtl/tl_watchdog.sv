@@ -114,7 +114,8 @@ module tl_watchdog
   assign expired_o = expired_q;
   assign front_due_o = front_due_q;
   assign status_o.expired = expired_q;
-  assign status_o.expire_evt = expire_evt_q | front_evt_q;
+  assign status_o.expire_evt = expire_evt_q;
+  assign status_o.front_evt = front_evt_q;
 
   `TL_ASSERT(GrantOnlyBacklogged_A, pop |-> backlogged[grant_i.cls])
 

@@ -1274,10 +1274,12 @@ module tb_sched;
              wait_count[cls]
              ));
       end
-      // A class whose held deferred fronts become due counts as an expiry as well
-      if (wd_status.expire_evt[cls] !== ((expect_expired && !last_expired[cls]) ||
-                                         (front_due[cls] && !last_front_due[cls]))) begin
+      // A class whose held deferred fronts become due gives an expiry event of its own
+      if (wd_status.expire_evt[cls] !== (expect_expired && !last_expired[cls])) begin
         fail($sformatf("class %0d expiry event is %b", cls, wd_status.expire_evt[cls]));
+      end
+      if (wd_status.front_evt[cls] !== (front_due[cls] && !last_front_due[cls])) begin
+        fail($sformatf("class %0d front expiry event is %b", cls, wd_status.front_evt[cls]));
       end
       last_expired[cls] = expect_expired;
       last_front_due[cls] = front_due[cls];
@@ -2179,7 +2181,7 @@ module tb_sched;
   int unsigned front_events;
 
   always @(posedge clk) begin
-    if (front_counting) front_events += wd_status.expire_evt[2];
+    if (front_counting) front_events += wd_status.front_evt[2];
   end
 
   task automatic front_wait_due(int cls, bit due, int unsigned limit, output int unsigned waited);

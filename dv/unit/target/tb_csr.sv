@@ -535,6 +535,7 @@ module tb_csr;
     link_status.link_up_evt = events[1];
     link_status.retrain_evt = events[2];
     wd_status.expire_evt = events[3] ? 8'h01 : 8'h00;
+    wd_status.front_evt = '0;
     tgt_status.node_error_evt = events[4];
     tgt_status.poison_evt = events[5];
     @(negedge clk);
@@ -542,6 +543,7 @@ module tb_csr;
     link_status.link_up_evt = 1'b0;
     link_status.retrain_evt = 1'b0;
     wd_status.expire_evt = '0;
+    wd_status.front_evt = '0;
     tgt_status.node_error_evt = 1'b0;
     tgt_status.poison_evt = 1'b0;
   endtask
@@ -634,6 +636,7 @@ module tb_csr;
       sched_status.dir = dir_e'($urandom_range(0, 1));
       sched_status.bytes = cost_t'($urandom());
       wd_status.expire_evt = 8'($urandom()) & 8'($urandom());
+      wd_status.front_evt = 8'($urandom()) & 8'($urandom());
       cc_status.mark_evt = 1'($urandom_range(0, 1));
       cc_status.mark_cls = class_t'($urandom());
       tgt_status.node_error_evt = 1'($urandom_range(0, 3) == 0);
@@ -653,7 +656,9 @@ module tb_csr;
         grant_bytes[sched_status.cls] += sched_status.bytes;
       end
       if (sched_status.defer) deferrals[sched_status.cls]++;
-      for (int c = 0; c < NumClasses; c++) expiries[c] += wd_status.expire_evt[c];
+      for (int c = 0; c < NumClasses; c++) begin
+        expiries[c] += wd_status.expire_evt[c] + wd_status.front_evt[c];
+      end
       if (cc_status.mark_evt) marks[cc_status.mark_cls]++;
       target_events[0] += tgt_status.node_error_evt;
       target_events[1] += tgt_status.poison_evt;
@@ -666,6 +671,7 @@ module tb_csr;
     ingress_status = '0;
     sched_status = '0;
     wd_status.expire_evt = '0;
+    wd_status.front_evt = '0;
     cc_status.mark_evt = 1'b0;
     tgt_status = '0;
 
