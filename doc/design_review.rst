@@ -1082,9 +1082,8 @@ case and three minor ones, all taken into the design or the documents.
      - One side whose burst is on offer within its port caps is followed.
        After 32 cycles no other side draws on the shared pools that it is
        short of.
-     - ``rq_shared_wait`` (fails without the waiting side), and
-       ``tb_rq_accept_writes``, which failed while the waiting side held
-       back both pools whatever it lacked
+     - ``rq_shared_wait``, and ``tb_rq_accept_writes`` for a waiting side
+       that holds back only the pools it lacks
    * - A stalled port can hold the whole shared pool of 16 headers, and every
        burst of another port that needs shared headers then waits as long
        as the stall.
@@ -1098,13 +1097,12 @@ case and three minor ones, all taken into the design or the documents.
      - The room of the class that PADDR addresses is summed and registered
        in every cycle, 16 flip-flops.
      - ``make flops``
-   * - The documents were not in the plan, two sentences on minimums above
-       the pool became untrue, and the request queue bench drives the
-       minimums itself.
+   * - The plan left out the documents and the request queue bench, which
+       drives the minimums itself.
      - minor
-     - The Register Map, the register block, the Request queue chapter and
-       the interface state the new rules. The bench keeps 16 headers and 16
-       blocks shared, and the queue asserts it.
+     - The Register Map, the Interface Specification and the Request queue
+       chapter give the limit. The bench keeps 16 headers and 16 blocks
+       shared, and the queue asserts it.
      - ``rq_min_random``, ``MinimumsLeaveBurst_A``
 
 Deferred list drain review
@@ -1117,12 +1115,8 @@ was deferred behind it in every cycle in which the list did not drain, so an
 ID that kept issuing kept its list busy for good, after per-peer mode was left
 or at a port held at its caps. The plan for the new return and wait rules was
 reviewed before the RTL by an engineer who had not written it. The review
-found five major and two minor cases, all taken into the design, and the
-rows give what the test runs of the built design changed in their fixes. Two
-top-level tests of the old rules changed with it: ``isolation_atomic_front``
-now requires the atomic to return past its class's cap, and
-``peer_capped_front`` requires its capped front to leave through the watchdog
-of its held front.
+found five major and two minor cases, all taken into the design. The fixes
+below are those of the built design.
 
 .. list-table::
    :header-rows: 1
@@ -1140,37 +1134,35 @@ of its held front.
      - major
      - A waiting head goes behind its busy list once its class has expired,
        so no class waits past its threshold behind it, or once the list does
-       not drain and its port has aged to PORT_WAIT, where a stuck list now
-       holds the age. The review proposed to count cycles without a return,
-       and a trial also counted cycles without a response taken, but a port
-       at its caps behind a long memory latency under contention goes more
-       than 32 cycles without either, and its capped heads were then
-       deferred and returned past the cap for good (class 7 at 327 KiB in
-       30,000 cycles against 104 KiB).
+       not drain and its port has aged to PORT_WAIT, where a stuck list holds
+       the age. A count of cycles without a return, or without a response
+       taken, does not serve, because a port at its caps behind a long memory
+       latency under contention goes more than 32 cycles without either. Its
+       capped heads would then be deferred and returned past the cap for good
+       (class 7 at 327 KiB in 30,000 cycles against 104 KiB).
      - ``sched_busy_wait``, ``tb_defer_mode_left``,
        ``tb_review_capped_class_return``, ``tb_peer_moved_port_stall``
    * - Port list fronts that ignore their peer's limit return a whole list to
        a peer at its floor, and the peer's level stops at -4,096 bytes, so
        about 26 KiB of its debt is lost.
      - major
-     - In per-peer mode a port list front still waits for its peer, and the
+     - In per-peer mode a port list front waits for its peer, and the
        watchdog of held fronts bounds that wait. The heads of its port go
-       behind such a list at once, since a limit holds it, which kept the
-       other ports' classes at 0.83 of their rate in
-       ``tb_peer_port_list_limited`` until they did.
+       behind such a list at once, since a limit holds it. Heads that waited
+       for it instead held the other ports' classes at 0.83 of their rate in
+       ``tb_peer_port_list_limited``.
      - ``tb_peer_port_list_limited``, ``rq_defer_limited``
    * - A capped class's port list fronts return at once. With a cap of 0 the
-       class's 16 reads on the list of the issue's case go past the cap, and
-       the case "Deferred requests of a capped class return above DRR" is
-       reopened.
+       class's 16 reads on a stalled port's list go past the cap, and the
+       case "Deferred requests of a capped class return above DRR" of the
+       port isolation review comes back.
      - major
      - Kept in a bounded form. Port list fronts return whatever their class's
        limits, because a class at rate 0 would otherwise hold its port's
        whole list for a threshold per front. The returns charge the buckets
-       in full and the max-rate and congestion levels now hold the debt of
-       every queued request, so the cap holds over long windows, and a class
-       can run above it only by the requests on its port lists, at most the
-       port's header cap of 256-byte requests per list (Register Map, RATE).
+       in full and the max-rate and congestion levels hold the debt of every
+       queued request, so the cap holds over long windows (Tartu-LSL
+       Specification, Port isolation and deferral, Return).
      - ``tb_review_capped_class_return`` (30,000-cycle window within its
        bound), ``tb_defer_capped_front``
    * - The deeper floor applied to the min-rate bucket as well, so a class
@@ -1187,28 +1179,28 @@ of its held front.
        staged front loads ahead of the port lists.
      - ``rq_peer_front_due`` (every class due); no test with 64 lists
        draining at once
-   * - The watchdog and the scheduler had no flip-flops left in their
+   * - The watchdog and the scheduler have no flip-flops left in their
        budgets for the new counts.
      - minor
      - The budgets of ``tl_watchdog`` and ``tl_sched`` are planned again
-       within the 60,000 of the block.
+       within the 60,000 of the block (Tartu-LSL Specification, Flip-flop
+       budget).
      - ``make flops``
    * - The head r2 behind a moved front on a stalled port's list waits until
        the port ages to PORT_WAIT, so the case "A read moved from P's list to
-       port list 0 while port 0 holds R low" is reopened.
+       port list 0 while port 0 holds R low" comes back.
      - minor
      - In per-peer mode a head of a busy port list that does not drain is
-       deferred at once, as before. A test run showed the same for ordinary
-       saturation, where moves keep port lists busy: heads that waited held
-       class 1 of ports 1 to 3 at 0.80 of its rate in
-       ``tb_peer_capped_front``.
+       deferred at once. Moves keep port lists busy under ordinary
+       saturation too, and heads that waited there held class 1 of ports 1
+       to 3 at 0.80 of its rate in ``tb_peer_capped_front``.
      - ``tb_peer_moved_port_stall``, ``tb_peer_capped_front``
 
 Faults found in the released design
 -----------------------------------
 
 A reading of release 1.1 against its documents found the faults below. They
-were slips in the RTL rather than in a plan, so each was mended at its cause
+are slips in the RTL rather than in a plan, so each is mended at its cause
 without a plan review. The request queue minimums and the deferred list drains
 of the same reading are in the two sections above.
 
@@ -1249,8 +1241,8 @@ of the same reading are in the two sections above.
      - VALID is shown only while the registered index equals the written
        index, from the first cycle of the new index.
      - ``tb_peer_rate_index``, ``cc_peer_window``
-   * - With B held and PORT_WAIT at 4,096, ports 1 to 3 kept 0.77 of their
-       rate after port 0's write list turned busy.
+   * - With B held and PORT_WAIT at 4,096, ports 1 to 3 keep 0.77 of their
+       rate after port 0's write list turns busy.
      - major
      - None in the logic. The held phase stops the other ports' writes of
        the held classes for up to PORT_WAIT counted cycles, and an ID that

@@ -19,8 +19,8 @@ synchronizer), within the input delay that the constraints give every input
 (30% of the period). The block has no reset synchronizer of its own, and the
 constraints time ``rst_ni`` as a data input. Every output is driven to its
 idle value while ``rst_ni`` is low: every ``valid`` and ``ready`` output is
-low, ``irq_o`` is low and ``pcs_retrain_o`` is low. No port accepts a transfer while the block is in
-reset, and the first transfer can be accepted in the first cycle after
+low, ``irq_o`` is low and ``pcs_retrain_o`` is low. No port accepts a
+transfer while the block is in reset, and the first transfer can be accepted in the first cycle after
 ``rst_ni`` rises. AW and AR accept nothing in the first five cycles after
 reset (see `Acceptance on AW and AR`_).
 
@@ -37,8 +37,8 @@ Ports
 
 All AXI4 slave signals are packed per port, so ``s_axi_awaddr_i[p]`` is the
 write address of port ``p``. ``AxiIdWidth`` is a parameter of ``tl_top`` with
-a default of 4. The flip-flop figure of the requirements (under 60,000) is met
-at four ID bits only (see the known issues).
+a default of 4. The block meets the flip-flop target of the requirements
+(under 60,000) at four ID bits only (see the known issues).
 
 .. list-table:: AXI4 slave ports (four)
    :header-rows: 1
@@ -282,14 +282,16 @@ issuing, holds up only its own traffic once its held heads have been deferred
 be served, the stalled port holds those classes back on every port. With
 PORT_WAIT at 65,535 the other ports moved 2.4 (B held) and 6.4 (R held) bytes
 per cycle, against about 38.8 before the stall, until the deferral some 66,000
-cycles into it, measured outside the registered tests. The isolation figures
-of the README are at the reset PORT_WAIT of 1,024.
+cycles into it. These figures were measured outside the registered tests. The
+port isolation figures of the Tartu-LSL README (Measured results) are at the
+reset PORT_WAIT of 1,024.
 
 The stalled port's requests stop at per-port caps on every resource they hold
 while they wait for the port (see the Tartu-LSL Register Map, Port caps).
 With the reset caps, a port whose R channel is stalled stops accepting reads
-once 128 headers of its reads are queued, and ARREADY then stays low. Its AW channel keeps working, because reads and writes
-have separate header caps, and the other ports keep accepting.
+once 128 headers of its reads are queued, and ARREADY then stays low. Its AW
+channel keeps working, because reads and writes have separate header caps,
+and the other ports keep accepting.
 
 A request of the stalled port that reaches the head of its class and cannot
 be granted for its port's caps stays there until it has been passed over for
@@ -300,7 +302,8 @@ stalled every later request of the same port and direction joins it. The
 other ports' requests of every class keep flowing, with the resources that the
 stalled port's caps leave them. Once the master takes responses again, the
 deferred requests are sent in list order, whatever the rate caps and
-congestion limits of their classes and peers, while the port's new requests
+congestion limits of their classes (in per-peer mode a request to a limited
+peer still waits for its peer), while the port's new requests
 wait at their classes until the list is empty, and then go by their classes
 again. The Tartu-LSL Specification, Port isolation and deferral, gives the
 bound on how long the list takes to empty.
@@ -330,8 +333,10 @@ mark lowers the rate of the peer the request went to, and each peer has a
 token bucket filled at its rate. A request whose peer is over its bucket is
 deferred to a list of that peer, as a stalled port's requests are deferred to
 a list of their port, and the requests of the same class to other peers keep
-their class's share. In per-class mode a mark lowers the rate of the whole
-class, as before.
+their class's share. A peer whose rate has fallen to 0 (MIN_RATE 0) still
+returns one deferred request of each class per watchdog threshold, as a class
+at rate 0 is served by its watchdog. In per-class mode a mark lowers the rate
+of the whole class.
 
 Deferral keeps the AXI order here too. A request whose port, ID and direction
 has deferred requests is sent after them, whatever its own peer, so an ID
@@ -345,13 +350,10 @@ When per-peer mode is left, or the scheduler goes to FIFO mode, every
 deferred request is sent in list order, and later requests of their IDs wait
 for them, so the lists empty even while the IDs keep issuing. DEFER_STATUS
 reads nonzero while any request is deferred, so software that changes the mode
-waits for it to read 0 before it relies on the new mode. A peer whose rate has
-fallen to 0 (CC_STEP with MIN_RATE 0) still returns one deferred request of
-each class per watchdog threshold, as a class at rate 0 is served by its
-watchdog. A deferral is shown only once it reaches
-its list, and one granted in cycle t sets PORT_BUSY from cycle t + 3 and
-PEER_BUSY from cycle t + 4. CC_PEER_INDEX and CC_PEER_RATE read the
-rate of one peer at a time.
+waits for it to read 0 before it relies on the new mode. A deferral is shown
+only once it reaches its list, and one granted in cycle t sets PORT_BUSY from
+cycle t + 3 and PEER_BUSY from cycle t + 4. CC_PEER_INDEX and CC_PEER_RATE
+read the rate of one peer at a time.
 
 Local errors
 ~~~~~~~~~~~~
@@ -374,9 +376,9 @@ Some requests are answered by the ingress without reaching the link.
      - SLVERR
 
 An address outside the aperture gives DECERR whatever else applies to the
-burst. The W data of a refused write is taken and dropped, and a refused read
-gets its full burst of beats with the error code and zero data. A local error keeps its
-place in the per-ID order: it is answered only after every older request of
+burst. The W data of a refused write is taken and dropped, and a refused
+read gets its full burst of beats with the error code and zero data. A local
+error keeps its place in the per-ID order: it is answered only after every older request of
 its port, ID and direction has been answered, and younger requests of that
 port, ID and direction are held until its B has entered the port's B output
 register, or the master has taken the last beat of its R burst. The B output
@@ -465,9 +467,9 @@ completed is answered with SLVERR, exactly once and in per-ID order. A write
 answered this way may or may not have been performed at the peer, and an
 atomic likewise. A read has no effect on memory. A read whose response is cut
 by the link down gets SLVERR on every beat not yet delivered, also where its
-data had arrived, so one piece can carry OKAY and then SLVERR. Requests still
-in the request queue stay there and are sent once the link is active again. Deferred
-requests are queued requests as well. They stay on their port lists and wait
+data had arrived, so one piece can carry OKAY and then SLVERR. Requests
+still in the request queue stay there and are sent once the link is active
+again. Deferred requests are queued requests as well. They stay on their port lists and wait
 for the link, also when the link goes down because the peer was reset. At the
 target side, transactions already on the AXI5 master complete to memory and
 their responses are dropped, and requests still in the inbound queue are dropped

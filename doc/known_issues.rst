@@ -14,14 +14,20 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tb_defer_return_rate_zero``, ``tb_defer_return_max_rate_one``,
-       ``tb_defer_return_cc``
-     - Each expects WD_EXPIRIES[3] to rise after port 0's read list drains
-       with class 3 at rate 0 (or MAX_RATE 1). Every class 3 read is deferred
-       onto the list during the stall and returns with it past the cap, as
-       the Port isolation and deferral chapter (Return) states, so none waits
-       for the class watchdog. The drain, the class waits (331 cycles at most
-       against 1,064) and the answers meet the tests' other checks.
+   * - ``tb_defer_return_rate_zero``
+     - WD_EXPIRIES[3] does not rise, because every class 3 read returns with
+       port 0's read list past the cap and none waits for the class watchdog.
+   * - ``tb_defer_return_max_rate_one``
+     - The same as ``tb_defer_return_rate_zero``, with MAX_RATE 1.
+   * - ``tb_defer_return_cc``
+     - The same as ``tb_defer_return_rate_zero``, with class 3 cut to rate 0
+       by congestion control.
+
+The three tests expect the class watchdog to serve class 3, but the port
+list returns its fronts whatever their class's limits (Tartu-LSL
+Specification, Port isolation and deferral, Return). Their other checks pass
+in ``make test``, the drain bound, the class waits (331 cycles at most
+against 1,064) and the answers among them.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -78,12 +84,12 @@ Missed targets and unmeasured figures
        unit's port budgets, not of the block.
    * - flip-flops outside SRAM macros at eight ID bits, under 60,000
        (``make flops FLOPS_ID_WIDTH=8``)
-     - Missed: 105,375. The ingress and the tracker keep state for every AXI
-       ID, 1 << ``AxiIdWidth`` entries, so eight ID bits take 16 times as many
-       entries as four: ``tl_ingress`` goes from 10,576 to 39,824 for its four
-       instances and ``tl_tracker`` from 16,665 to 33,641, and the other units
-       keep their counts. The target is met at four ID bits only (59,151,
-       ``make flops``).
+     - Missed with 105,375. The ingress and the tracker keep state for every
+       AXI ID, 1 << ``AxiIdWidth`` entries, so eight ID bits take 16 times as
+       many entries as four. ``tl_ingress`` has 39,824 flip-flops in its four
+       instances against 10,576 at four ID bits, and ``tl_tracker`` 33,641
+       against 16,665. The other units keep their counts. The target is met
+       at four ID bits only (59,151, ``make flops``).
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose
@@ -103,14 +109,13 @@ Weaknesses
 * A class runs above its MAX_RATE or congestion limit while its port's lists
   drain after a stall, by at most the requests on them (the port's header cap
   of 256-byte requests per list). The buckets keep the debt, so the rate comes
-  back to the limit over a long window (``tb_review_capped_class_return``,
-  104,704 bytes in 30,000 cycles against 104,073), but at a rate of 0 these
-  requests go past the limit for good. Found by the review of the deferral
-  rules.
+  back to the limit over a long window (104,704 bytes in 30,000 cycles
+  against 104,073 in ``tb_review_capped_class_return``, ``make test``), but
+  at a rate of 0 these requests go past the limit for good.
 * A head that waits for a port list that drains slowly, for example while its
   port takes one response in eight cycles, holds its class for the other
   ports until the list is empty or the class expires, at most WD_THRESHOLD
-  cycles. Found by the same review and not measured.
+  cycles. This has not been measured.
 * In per-peer mode a port list front to a limited peer holds its port's list
   until the peer refills or the front's class is due, so at rate 0 the list
   returns one front per WD_THRESHOLD.
@@ -119,11 +124,9 @@ Weaknesses
   busy can keep that list busy for as long as its master issues. The lists
   empty once per-peer mode is left (``tb_defer_mode_left``,
   ``tb_defer_leave_peer_*``).
-* A class whose class head and held deferred fronts expire in the same cycle
-  counts one expiry in WD_EXPIRIES. No test puts more than a few peer lists
-  behind a due front, so the priority of due fronts in the picker is covered
-  only by ``rq_peer_front_due`` with every class due.
-
+* No test puts more than a few peer lists behind a due front, so the
+  priority of due fronts in the picker is covered only by
+  ``rq_peer_front_due`` with every class due.
 * A port takes a burst on an open grant of the request queue only while the
   shared pool covers 16 pieces for every open grant, and a port that keeps
   one ties up 32. With the reset minimums two or three of the four AW sides
@@ -134,9 +137,9 @@ Weaknesses
 * The counts of the request queue miss the charges of the current cycle, so
   a class charged in a cycle gets no grant from its own minimums in it. While
   another class holds the whole shared pool, a class below its own minimums
-  therefore takes a burst at most every other cycle over all its ports
-  (``rq_over_held``: 16 reads on four ports in 32 cycles, 6 on one port in
-  17).
+  therefore takes a burst at most every other cycle over all its ports. In
+  ``rq_over_held`` (``make test``) 16 reads on four ports took 32 cycles,
+  and 6 on one port took 17.
 * A burst that lacks shared space for 32 cycles holds back every other
   burst's draws on that space until it is accepted. With the link down, or
   a far end that gives no credits, nothing frees, so the other classes then
@@ -268,8 +271,8 @@ Weaknesses
   the class of its next request's QoS, and keeps it for as long as its master
   keeps it busy, so traffic that carries two QoS values on one ID can come out
   of the stall in other classes and at another rate. In a copy of
-  ``tb_isolation_b_long_wait`` (``make test``) whose write and read IDs each
-  carried two classes, ports 1 to 3 moved 0.86 and 0.85 of their rate before
+  ``tb_isolation_b_long_wait``, run outside the registered tests, whose write
+  and read IDs each carried two classes, ports 1 to 3 moved 0.86 and 0.85 of their rate before
   the stall at PORT_WAIT 1,024 and 4,096, and 0.93 and 0.88 after port 0 had
   been released and its list had emptied. Without any stall the same traffic
   ran at 0.87 to 0.98 of that rate with its IDs started in other classes. The

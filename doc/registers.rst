@@ -370,8 +370,9 @@ When a class list head has been held by its own port's caps for PORT_WAIT
 cycles, in cycles in which its class would otherwise be served, the scheduler
 moves it to the deferred list of its port and direction, where it waits
 without holding back other ports. Cycles in which that list holds requests
-that the port cannot take count the same way, so a head behind the list joins
-it only while the port stalls. The reset value of 1,024 cycles is longer
+that the port cannot take count the same way, up to PORT_WAIT. The Tartu-LSL
+Specification, Port isolation and deferral, gives the rules by which a later
+head of the port joins the list or waits for it. The reset value of 1,024 cycles is longer
 than a round trip plus the memory latency, so ordinary saturation never
 reaches it and heads are not taken out of DRR order. A PORT_WAIT under 16 is
 stored as 16. PORT_WAIT is not a shadow register and applies without waiting
@@ -449,13 +450,15 @@ scheduler configuration), and the scheduler takes the new values at its next
 round boundary and then clears the flag. PENDING is also set by reset, so the
 scheduler loads the reset values at its first round boundary. MODE is 0 for
 DRR, 1 for strict priority over DRR groups and 2 for FIFO, and a MODE of 3
-acts as 0 (DRR). Quanta are in 64-byte units. Rates are fractions of the current link bandwidth where 1024
-stands for the full rate, so MAX_RATE = 1024 means no cap and MIN_RATE = 0
-means no minimum. Requests deferred to a stalled port's list return past the
-cap, so a class can run above MAX_RATE while that list drains, by at most the
-list's requests (the port's header cap of 256-byte requests), and then repays
-them before it is under its cap again. GROUP gives the strict-priority group of each class, where
-the lowest group number wins.
+acts as 0 (DRR). Quanta are in 64-byte units. Rates are fractions of the
+current link bandwidth where 1024 stands for the full rate, so MAX_RATE =
+1024 means no cap and MIN_RATE = 0 means no minimum. GROUP gives the
+strict-priority group of each class, where the lowest group number wins.
+
+Requests deferred to a stalled port's list return past MAX_RATE, so a class
+can run above its cap while that list drains, by at most the list's
+requests. It repays them before it is under its cap again (Tartu-LSL
+Specification, Port isolation and deferral, Return).
 
 Congestion
 ----------
@@ -593,10 +596,11 @@ Counters
      - COUNT [31:0]
 
 GRANTS and GRANT_BYTES count the scheduler's grants of each class and the
-bytes charged for them. WD_EXPIRIES counts watchdog expiries per class,
-those of the class list head and those of the class's deferred requests that
-a peer or class limit holds on a peer list, and CC_MARKS the marked responses
-received per class. The target
+bytes charged for them. WD_EXPIRIES counts watchdog expiries per class.
+Both the expiry of the class list head and the expiry of the class's
+deferred fronts that a limit holds count, and the two count two when they
+fall in the same cycle (Tartu-LSL Specification, Scheduler, Watchdog).
+CC_MARKS counts the marked responses received per class. The target
 counters count requests answered for another node, error responses from memory
 and requests that left the inbound queue marked, by a threshold or by ``ce``.
 DEFERRALS counts per class the class list heads moved to a port or peer list.

@@ -404,17 +404,18 @@ The block must stay under 60,000 flip-flops outside the SRAM macros. Each unit
 has a budget. The budgets were planned again for port isolation and per-peer
 congestion control together, from the units as measured with port isolation
 and the estimates of the per-peer plan (see Per-peer congestion control,
-Flip-flops), and the watchdog's again for the counts of held deferred fronts
-(Scheduler, Watchdog). They add up to 59,730. The count comes from a generic synthesis
-of the whole block in which every unit keeps its own boundary, and
-``make flops`` prints each unit's share beside the total and fails at 60,000 or
-more. The measured column is from ``make flops``, which gives 59,431 for the
-whole block at four ID bits (``AxiIdWidth`` 4, the default), so 569 are left
-under the limit. At eight ID bits the target is missed (Known issues). The
-ingress is one flip-flop per port over its budget, taken by the order of reads
-against atomics (Ingress, Atomics). The tracker holds more than the other
-units, because its per-tag arrays are small enough that the RAM wrappers keep them in flip-flops
-and they are read for all tags at once.
+Flip-flops). The watchdog's budget covers the counts of held deferred fronts
+as well (Scheduler, Watchdog). The budgets add up to 59,730. The count comes
+from a generic synthesis of the whole block in which every unit keeps its
+own boundary, and ``make flops`` prints each unit's share beside the total
+and fails at 60,000 or more. The measured column is from ``make flops``,
+which gives 59,431 for the whole block at four ID bits (``AxiIdWidth`` 4, the
+default), so 569 are left under the limit. At eight ID bits the target is
+missed (see the known issues). The ingress is one flip-flop per port over
+its budget, taken by the order of reads against atomics (Ingress, Atomics).
+The tracker holds more than the other units, because its per-tag arrays are
+small enough that the RAM wrappers keep them in flip-flops and they are read
+for all tags at once.
 
 .. list-table::
    :header-rows: 1

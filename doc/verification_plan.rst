@@ -75,6 +75,18 @@ Testbench
      - atomic and read order on one ID, AtomicCompare at the AXI5 master,
        LOCAL_ERRORS for refused bursts on AW and AR, CC_PEER_RATE after an
        index change
+   * - ``dv/tb/tl_tb_tests_space_min.svh``
+     - request queue minimums at and over the pool size, raised, lowered and
+       rewritten under traffic
+   * - ``dv/tb/tl_tb_tests_defer_return.svh``
+     - return of deferred fronts whose class or peer is limited, and list
+       drains after per-peer mode is left
+   * - ``dv/tb/tl_tb_tests_defer_limits.svh``
+     - a stalled port's list with a class capped at zero, a peer at rate 0
+       for good, and lists that one ID keeps busy when per-peer mode is left
+   * - ``dv/tb/tl_tb_tests_slow_port.svh``
+     - port isolation with B held for good at a PORT_WAIT above its reset
+       value
    * - ``dv/tb/tl_lane_switch.sv``
      - the switch stage in each direction of the lanes, ahead of the error
        injection: sets ``ce`` on requests to chosen peers, can send every
@@ -738,7 +750,9 @@ time works. Two plusargs change the link setup:
        wait past 1,064 cycles and WD_EXPIRIES[3] must rise. The same with
        MAX_RATE 1 (``+RETURN_MAX_RATE_ONE``) and with class 3 cut to rate 0
        by one marked response in per-class mode at SHIFT 0 and MIN_RATE 0
-       (``+RETURN_CC``)
+       (``+RETURN_CC``). They are registered as ``tb_defer_return_rate_zero``,
+       ``tb_defer_return_max_rate_one`` and ``tb_defer_return_cc``, and fail
+       on the check of WD_EXPIRIES (see the known issues)
    * - ``defer_return_peer``
      - per-peer mode at SHIFT 0 with STEP 0 and MIN_RATE 0, and peer 5 cut to
        rate 0 by one marked response. 49 class 2 reads to peer 5 must all be
@@ -746,9 +760,10 @@ time works. Two plusargs change the link setup:
    * - ``defer_leave_peer``
      - port 2 keeps six 256-byte reads of ID 5 queued to peers 1 and 2 in
        turn, with PORT_CAP 256. Peer 1 is marked down to rate 128 with a
-       peer list busy, and per-peer mode is then left for MODE 0, MODE 1
-       (``+LEAVE_CLASS``) or FIFO with MODE 0 (``+LEAVE_FIFO``) while port 2
-       keeps issuing. DEFER_STATUS must read 0 within 6n cycles plus one
+       peer list busy, and per-peer mode is then left for MODE 0
+       (``tb_defer_leave_peer_off``), MODE 1 (``+LEAVE_CLASS``,
+       ``tb_defer_leave_peer_class``) or FIFO with MODE 0 (``+LEAVE_FIFO``,
+       ``tb_defer_leave_peer_fifo``) while port 2 keeps issuing. DEFER_STATUS must read 0 within 6n cycles plus one
        tracker turn (as in ``defer_return_class``) per 256 lines, n being
        the reads accepted and not on the wire at the change plus later
        deferrals, and every read must reach the far memory in ID order
@@ -763,10 +778,11 @@ time works. Two plusargs change the link setup:
      - listed in the Tartu-LSL Specification, Per-peer congestion control,
        Tests
    * - ``space_min_full_blocks``
-     - RQ_MIN0 is written 0x00464010, so the block minimums add up to the
-       128 blocks. A class 1 write of five pieces on port 1 and a class 3
+     - RQ_MIN0 is written 0x00464010, which asks for block minimums that add
+       up to the 128 blocks. A class 1 write of five pieces on port 1 and a class 3
        write of 16 pieces on port 3 must be accepted within 2,000 cycles and
-       complete. RQ_MIN0 is read back and printed, not checked
+       complete. RQ_MIN0 is read back and printed, and ``rq_min_clamp``
+       checks the value
    * - ``space_min_over_pool``
      - RQ_MIN0 and RQ_MIN1 at 300 headers and 60 blocks, then random traffic
        on every port. Every request must be answered and no assertion may fire
@@ -774,15 +790,16 @@ time works. Two plusargs change the link setup:
      - link disabled, class 0 holds 388 single reads after class 7 lent it
        its minimums and took them back, so the shared pool is over-held by
        20. Classes 3 and 7 must each take exactly their own 16 single reads
-       within 400 cycles. With ``+OWN_WRITES`` class 0 holds 368 and RQ_MIN5
-       is raised to 40 headers, and class 5 must take exactly 44 single
+       within 400 cycles. With ``+OWN_WRITES``
+       (``tb_space_min_own_first_writes``) class 0 holds 368 and RQ_MIN5 is
+       raised to 40 headers, and class 5 must take exactly 44 single
        writes. The counts come from the reservation model of
        ``rq_accept_writes`` with a minimum per class
    * - ``space_min_lowered``
      - link disabled, class 0 holds its minimum and the shared pool, class 3
        its own 16 reads, and RQ_MIN3.HEADERS is lowered to 10. With
-       ``+LOWER_BLOCKS`` the same with writes and BLOCKS lowered from 4 to 2.
-       No assertion may fire, no burst may be accepted after the change, and
+       ``+LOWER_BLOCKS`` (``tb_space_min_lowered_blocks``) the same with
+       writes and BLOCKS lowered from 4 to 2. No assertion may fire, no burst may be accepted after the change, and
        everything completes once the link is enabled
    * - ``space_min_random`` (four seeds)
      - random traffic with atomics against a 400-cycle memory, while

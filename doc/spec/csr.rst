@@ -40,7 +40,7 @@ register reads back the value in force.
 
 An RQ_MIN write is limited so that the minimums of all classes leave 16
 headers and 16 blocks shared, HEADERS first, then WRITE_HEADERS and BLOCKS
-(Tartu-LSL Register Map, RQ_MIN). The room of a class is what the other seven
+(Tartu-LSL Register Map, Requester). The room of a class is what the other seven
 stored values leave of 496 headers and 112 blocks. Summing seven words is too
 long a path in front of the compares, so we sum in every cycle the stored
 values of every class but the one PADDR addresses and register the two
@@ -111,7 +111,8 @@ timeouts) and from link control (retrains, link downs).
    * - 2
      - retrain request (``link_status_i.retrain_evt``)
    * - 3
-     - watchdog expiry of any class (``wd_status_i.expire_evt``)
+     - watchdog expiry of any class, of its head or of its held fronts
+       (``wd_status_i.expire_evt``, ``wd_status_i.front_evt``)
    * - 4
      - request for another node at the target (``tgt_status_i.node_error_evt``)
    * - 5

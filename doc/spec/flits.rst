@@ -333,7 +333,7 @@ the init credits from the peer's last init flit plus the cumulative returns
 from the peer's last good header of any kind, modulo 1024. It counts the
 credits it has used from zero, and the difference is what it may still use.
 The limit is updated one cycle after the header arrives, which only delays a
-return. A peer advertises at most 256 credits of each kind; more is forbidden.
+return. A peer must not advertise more than 256 credits of each kind.
 
 For the other direction the packer counts our own returns (the target's
 ``req_hdr_credit`` and ``req_data_credit`` pulses and the tracker's

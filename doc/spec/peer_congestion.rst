@@ -630,9 +630,9 @@ expired class is deferred and an ``id_waits`` head waits, because the order
 of its ID comes first.
 
 A returned head was loaded while its list's peer was not limited or its class
-was due. It is granted on the block-wide flags alone, as now, and a peer that
-becomes limited after the load does not hold the register. A returned grant charges its class's
-deficit only as far as zero and its peer's bucket in full.
+was due. It is granted on the block-wide flags alone, and a peer that
+becomes limited after the load does not hold the register. A returned grant
+charges its class's deficit only as far as zero and its peer's bucket in full.
 
 The flags are one cycle behind the head and the limited flags two more
 behind the grant, so up to four requests to a peer can be granted after its
@@ -666,8 +666,8 @@ fronts of the class that a limit holds, and once it reaches the threshold the
 class is due: the picker searches the lists with a due front first, a due
 staged front loads ahead of the port lists, and the first front loaded past
 its limits restarts the count (Scheduler, Watchdog). A peer at rate 0 for good
-(MIN_RATE 0 and STEP 0) so gets one request of each class held on its lists
-back per threshold. A head to a limited peer is deferred
+(MIN_RATE 0 and STEP 0) therefore gets one request of each class held on its
+lists back per threshold. A head to a limited peer is deferred
 within a few cycles (the deferral level is above min rate and DRR), so a
 class rarely expires on it, and if it does its head is granted on the
 watchdog level. A waiting head is timed and can expire its class, but it is
@@ -1366,13 +1366,13 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
 
-With everything built, ``make flops`` gives 59,431 in all at four ID bits, 569 under the
-limit, and every unit is within its budget. The second refill slot of the
+With everything built, ``make flops`` gives 59,431 in all at four ID bits,
+569 under the limit, and every unit is within its budget. The second refill slot of the
 peer lists added 16 to the request queue, and the scheduler lost the
 register that masked the returned head after its grant. The watchdog of held
-deferred fronts added 144 to the watchdog, whose budget went to 310, the
-deeper max-rate and congestion levels 112 to the scheduler, and the held,
-loaded and peer-limited front flags 24 to the request queue.
+deferred fronts takes 144 in the watchdog, whose budget is 310, the deeper
+max-rate and congestion levels 112 in the scheduler, and the held, loaded and
+peer-limited front flags 24 in the request queue.
 
 .. list-table::
    :header-rows: 1

@@ -183,6 +183,7 @@ so during a stall every head of the port joins the list at once. The first
 responses that the port takes afterwards bring the age below PORT_WAIT, and
 from then on its new heads wait, so outside per-peer mode a list that no stall
 holds only shrinks.
+
 Without this rule a master that keeps issuing at full rate would keep the list
 from ever emptying, for example a port held at its caps by ordinary
 saturation, whose list cannot return its front in many cycles while the port
@@ -207,8 +208,8 @@ Return
 Deferred requests come back through one returned-head register in the request
 queue. In a cycle in which the register is empty, it is loaded with the front
 of a port list whose port can take it, round robin over the eight lists,
-whatever the front's class limits. A port list holds at most n requests of a
-port that stalled, and a class limit that held them (a MAX_RATE or congestion
+whatever the front's class limits. A port list holds up to the port's header
+cap of requests, and a class limit that held them (a MAX_RATE or congestion
 rate of 0, say) would keep the whole port behind its front. The returned
 grants charge the rate buckets in full, and the class repays the debt before
 it is under its limits again (Tartu-LSL Specification, Scheduler, Rate

@@ -729,14 +729,14 @@ Results
 ``make murphi-pipeline`` runs ``murphi-deferral`` ahead of the first model,
 and ``make model`` runs both. All runs used rumur 2025.02.02 with the
 verifier compiled by ``cc -O2 -mcx16``, on eight cores that other jobs
-shared. The stuck list's ageing needs PORT_WAIT above the few cycles of a
-refill at the model's scale, so PORT_WAIT and ``AGE_FALL`` went from 2 to 4
-with ``BUSY_WAIT``. The design build then gave 1,055,056 states with no
-error in 216 s, and ``no_BUSY_WAIT`` (the earlier rule, two headers) ended in
-``port list slow drain bound`` after 115,632 states in 5 s: a master that
+shared. PORT_WAIT and ``AGE_FALL`` are 4 at the model's scale, because the
+ageing of a stuck list needs PORT_WAIT above the few cycles of a refill. The
+design build gives 1,055,056 states with no error in 216 s. The
+``no_BUSY_WAIT`` build (``BUSY_WAIT`` cleared, two headers) ends in ``port
+list slow drain bound`` after 115,632 states in 5 s, because a master that
 keeps issuing keeps the list busy while the port misses one cycle in three.
-The other rows below were measured at the earlier scale and rule and have not
-been run again. The ``drain_tight`` build is the
+The other rows below were measured with PORT_WAIT and ``AGE_FALL`` at 2 and
+without ``BUSY_WAIT``, and have not been run again. The ``drain_tight`` build is the
 design with the bound lowered to 14 cycles, and ``drain_at_load`` is the
 variant that sets the drain flag at a load, checked against 4n. Every other
 row clears one switch or zeroes one size and must end in the check named.
@@ -1125,13 +1125,14 @@ took 7 min 54 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
 without it the checker takes every core.
 The state counts and times are from the model whose picker stages a front in
 the cycle after its read. The counterexamples were described from the runs
-before that change and have not been traced again. The model now also lets a
-port list front to a limited peer wait unless its class is due, makes a due
+before that change and have not been traced again. The model lets a port
+list front to a limited peer wait unless its class is due, makes a due
 class's held fronts go past their limits (``FRONT_DUE``), and lets a head of a
-busy port list wait or be deferred for its port. With these, the ``peer``
-build gave 4,916,352 states with no error in 817 s when its verifier was run
-without the runner's five-minute limit. The other rows are from the earlier
-model and have not been run again.
+busy port list wait or be deferred for its port. With these rules the
+``peer`` build gives 4,916,352 states with no error in 817 s. That run was
+made outside the make targets, with its verifier free of the runner's
+five-minute limit. The other rows are from the model without these rules
+and have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -1231,7 +1232,7 @@ model and have not been run again.
      - ``all requests granted``. A peer that becomes limited stays limited,
        so a read deferred to it never returns. The watchdog of held fronts
        rules this out. With ``FRONT_DUE`` set (``peer_limited_for_good``)
-       the model is expected to pass, and has not been run yet.
+       the model is expected to pass, and has not been run.
 
 The first plan's ``ID_BIT_CHECK`` correction held a head by its bucket only
 when its own bit was set. Without buckets there is nothing to correct, so the

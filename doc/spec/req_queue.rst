@@ -359,7 +359,7 @@ draws fit in the shared pools, whose caps are 512 less the sum of every
 class's ``min_headers`` and ``min_write_headers`` and 128 less the sum of
 every ``min_blocks``, and when n fits in the free headers and blocks of the
 queue. The register block keeps both caps at 16 or more, so that every class
-can reach a burst of 16 pieces (Tartu-LSL Register Map, RQ_MIN).
+can reach a burst of 16 pieces (Tartu-LSL Register Map, Requester).
 
 Each pool is checked on its own. Where the class's own minimum covers all n,
 the burst draws nothing from that shared pool, so it needs only the free
@@ -447,8 +447,8 @@ A class that is below its own minimums is granted from them whatever the
 shared pool holds, but not in a cycle in which it is charged. When another
 class holds the whole shared pool, such a class therefore gets a burst every
 other cycle over all its ports, and one port of it a burst every third cycle.
-In ``rq_over_held`` 16 reads of one class on four ports took 32 cycles and 6
-on one port 17.
+In ``rq_over_held`` (``make test``) 16 reads of one class on four ports
+took 32 cycles, and 6 on one port took 17.
 
 Bursts of one piece that keep coming can keep the shared pool from ever
 emptying, and a burst that needs more of it would then never be reserved.
@@ -461,8 +461,8 @@ other side gets an open grant or a grant that draws on a shared pool it is
 short of, so the pool drains to it. Its wait is then bounded by those 32
 cycles and the time the scheduler takes to grant what the pool holds. A side
 that its port caps hold back is dropped, because the caps decide when it
-goes. In ``rq_shared_wait`` such a read of 16 pieces was reserved 42 cycles
-after it was shown and a write 61 to 64 cycles.
+goes. In ``rq_shared_wait`` (``make test``) such a read of 16 pieces was
+reserved 42 cycles after it was shown, and a write 61 to 64 cycles after.
 
 No grant is made while the queue is in reset or in the first four cycles
 after it, so the first grants reach the ports in the sixth cycle after reset.

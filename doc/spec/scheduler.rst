@@ -270,10 +270,11 @@ every cycle in which such a front exists, and restarts when none does or when
 one of them is loaded past its limits. Once it reaches ``threshold`` the
 class's held fronts are due: the request queue treats them as free and takes
 them ahead of its round robins, and the first one it loads restarts the
-count. A class whose peer sits at
-rate 0 for good therefore gets one deferred request back per threshold, as a
-class at rate 0 gets one grant per threshold from its class head. Each time a
-class becomes due counts as an expiry in ``status_o.expire_evt``.
+count. A class whose peer sits at rate 0 for good therefore gets one deferred
+request back per threshold, as a class at rate 0 gets one grant per threshold
+from its class head. Each time a class becomes due gives one pulse on
+``status_o.front_evt``. WD_EXPIRIES and the watchdog interrupt count it as an
+expiry, so a head expiry and a due class in the same cycle count two.
 
 While an expired class waits only for a tag or for response buffer room, no
 other class may take that resource, so freed tags and room collect for it.
