@@ -1,6 +1,41 @@
 Release notes
 =============
 
+Since release 1.1
+-----------------
+
+The following has changed since release 1.1, each change with its tests:
+
+* Reads and atomics of one ID are sent and answered in the order AW and AR
+  took them (``tb_atomic_read_order``, ``ingress_atomic_order``).
+* An AtomicCompare at the upper half of its window leaves the memory master
+  as WRAP with strobes on its window (``tb_atomic_compare_upper``).
+* A refused write and a refused read of one port in the same cycle count two
+  in LOCAL_ERRORS (``tb_local_errors_same_cycle``).
+* CC_PEER_RATE shows VALID only for the peer in CC_PEER_INDEX, from the first
+  cycle of a new index (``tb_peer_rate_index``, ``cc_peer_window``).
+* An RQ_MIN write is limited so that the minimums leave 16 headers and 16
+  blocks shared (``tb_rq_min_clamp``, ``rq_min_random``).
+* A class below its own minimums is granted from them while the shared pool
+  is over-held (``rq_over_held``, ``tb_space_min_own_first``).
+* A burst that has waited 32 cycles for shared space keeps every other burst
+  from drawing on the space it lacks (``rq_shared_wait``).
+* Port list fronts return whatever their class's limits, and the max-rate and
+  congestion levels keep the debt of every queued request
+  (``tb_review_capped_class_return``, ``tb_defer_capped_front``).
+* A per-class watchdog returns a deferred front that a limit holds within
+  WD_THRESHOLD (``sched_front_watchdog``, ``rq_peer_front_due``,
+  ``tb_defer_zero_peer``).
+* A head behind a busy port list waits for the list to empty unless its port
+  stalls, per-peer mode is on or its class has expired
+  (``sched_busy_wait``, ``tb_defer_mode_left``).
+* WD_EXPIRIES counts the expiries of a class's head and of its held fronts,
+  two when both fall in one cycle.
+* ``make flops`` takes the ID width from ``FLOPS_ID_WIDTH``, and the
+  flip-flop target is met at four ID bits and missed at eight.
+* Three top-level tests of the deferred list returns fail on their check of
+  WD_EXPIRIES and are listed in the known issues.
+
 Release 1.1
 -----------
 
@@ -114,8 +149,8 @@ The README gives every figure in full (Measured results and Layout).
 Known issues
 ~~~~~~~~~~~~
 
-No test is known to fail. The known issues (``doc/known_issues.rst``) give
-each of the following with its reason and figures:
+No test is known to fail. The known issues give each of the following with
+its reason and figures:
 
 * ``tl_sched`` laid out on its own misses setup at WC (185.60 ps) against the
   unit port budgets.

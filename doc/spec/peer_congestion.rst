@@ -410,10 +410,10 @@ deferral flag) and the macro of 280.9 um2.
 Draining and waiting
 ~~~~~~~~~~~~~~~~~~~~
 
-A peer list drains unless a limit holds its front: while peer limits are on,
-its peer is limited or its front's class is over its limits (the class of
-every peer list's front is kept in flip-flops, 64 x 3 bits), and the class is
-not due (Watchdog below). With peer limits off, nothing new stays on a peer
+A peer list drains unless a limit holds its front. A limit holds it while
+peer limits are on, its peer is limited or its front's class is over its
+limits (the class of every peer list's front is kept in flip-flops, 64 x 3
+bits), and the class is not due (Watchdog below). With peer limits off, nothing new stays on a peer
 list, so the lists only shrink and return whatever the class limits. A port
 list drains when its port can take its front, as in the port isolation
 chapter, whatever its front's class, and while peer limits are on only when
@@ -660,15 +660,14 @@ lists then hold their fronts again as their peers fill.
 Watchdog
 ~~~~~~~~
 
-The watchdog times the class list head as before, and a deferral restarts
-the count, since the head changes. A second count per class times the list
-fronts of the class that a limit holds, and once it reaches the threshold the
-class is due: the picker searches the lists with a due front first, a due
-staged front loads ahead of the port lists, and the first front loaded past
-its limits restarts the count (Scheduler, Watchdog). A peer at rate 0 for good
-(MIN_RATE 0 and STEP 0) therefore gets one request of each class held on its
-lists back per threshold. A head to a limited peer is deferred
-within a few cycles (the deferral level is above min rate and DRR), so a
+The watchdog times the class list head as in the Scheduler chapter, and a
+deferral restarts the count, since the head changes. The list fronts of a
+class that a limit holds have a count of their own, which makes the class
+due at the threshold (Scheduler, Watchdog). The picker then searches the
+lists with a due front first, and a due staged front loads ahead of the port
+lists. A peer at rate 0 for good (MIN_RATE 0 and STEP 0) therefore gets one
+request of each class held on its lists back per threshold. A head to a
+limited peer is deferred within a few cycles (the deferral level is above min rate and DRR), so a
 class rarely expires on it, and if it does its head is granted on the
 watchdog level. A waiting head is timed and can expire its class, but it is
 not granted until its ID's bit clears. The watchdog target of the threshold

@@ -591,10 +591,10 @@ held by its port while it lacks only cap room. The port's stall age rises by
 one in a cycle in which a class head is held, or, up to PORT_WAIT, in which
 the port list is busy and does not drain, and falls by ``AGE_FALL`` (not
 below zero) in the cycle after one in which the port took a line. Once the
-age has reached PORT_WAIT a held head is deferred, and so is a head of a busy
-list that does not drain. Any other head of a busy list waits
-(``BUSY_WAIT``), so a list that no stall holds only shrinks. The age restarts at zero when the list is no longer busy. A
-deferral pops the class head and is appended to the port list one cycle
+age has reached PORT_WAIT, a held head is deferred, and so is a head of a
+busy list that does not drain. Any other head of a busy list waits
+(``BUSY_WAIT``), so a list that no stall holds only shrinks. The age restarts
+at zero when the list is empty again. A deferral pops the class head and is appended to the port list one cycle
 later, in the append slot that an enqueue would otherwise use. The request
 queue loads the returned-head register from the list front when the register
 is empty and the front fits by the tracker's port room, and the returned head

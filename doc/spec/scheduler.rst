@@ -268,9 +268,9 @@ holds in per-peer mode: a peer list front whose peer is limited or whose class
 is over its limits, or a port list front whose peer is limited. It rises in
 every cycle in which such a front exists, and restarts when none does or when
 one of them is loaded past its limits. Once it reaches ``threshold`` the
-class's held fronts are due: the request queue treats them as free and takes
-them ahead of its round robins, and the first one it loads restarts the
-count. A class whose peer sits at rate 0 for good therefore gets one deferred
+class's held fronts are due. The request queue then treats them as free and
+takes them ahead of its round robins, and the first one it loads restarts
+the count. A class whose peer sits at rate 0 for good therefore gets one deferred
 request back per threshold, as a class at rate 0 gets one grant per threshold
 from its class head. Each time a class becomes due gives one pulse on
 ``status_o.front_evt``. WD_EXPIRIES and the watchdog interrupt count it as an
