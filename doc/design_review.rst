@@ -1108,15 +1108,15 @@ case and three minor ones, all taken into the design or the documents.
 Deferred list drain review
 --------------------------
 
-Two faults were found in the deferral rules. A list front held by its
-class's or its peer's limit, at a rate of 0 or close to it, never returned and
-held its whole port behind it. And a head of an ID or port with a busy list
-was deferred behind it in every cycle in which the list did not drain, so an
-ID that kept issuing kept its list busy for good, after per-peer mode was left
-or at a port held at its caps. The plan for the new return and wait rules was
-reviewed before the RTL by an engineer who had not written it. The review
-found five major and two minor cases, all taken into the design. The fixes
-below are those of the built design.
+The deferral rules of release 1.1 have two faults. A list front held by its
+class's or its peer's limit, at a rate of 0 or close to it, never returns and
+holds its whole port behind it. And a head of an ID or port with a busy list
+is deferred behind it in every cycle in which the list does not drain, so an
+ID that keeps issuing keeps its list busy for good, after per-peer mode is
+left or at a port held at its caps. The plan for the return and wait rules
+that mend them was reviewed before the RTL by an engineer who had not written
+it. The review found five major and two minor cases, all taken into the
+design, and the fixes below are those of the built design.
 
 .. list-table::
    :header-rows: 1

@@ -136,8 +136,8 @@ follow the interface specification:
 
 A response must belong to the oldest outstanding request of its port, ID and
 direction, and the R beat of an atomic takes its place among the reads of its
-ID in acceptance order, so a response out of per-ID order, a second response, or a
-response with nothing outstanding is an error. At the end of a test every
+ID in acceptance order. A response out of per-ID order, a second response, or
+a response with nothing outstanding is therefore an error. At the end of a test every
 request must have had exactly one response and every byte that the model
 knows must match the memory model.
 
