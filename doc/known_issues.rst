@@ -26,8 +26,8 @@ Failing tests
 The three tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
 Specification, Port isolation and deferral, Return). Their other checks pass
-in ``make test``, the drain bound, the class waits (331 cycles at most
-against 1,064) and the answers among them.
+in ``make test``, among them the drain bound, the answers and the class
+waits (331 cycles at most against 1,064).
 
 Missed targets and unmeasured figures
 -------------------------------------
