@@ -410,10 +410,10 @@ deferral flag) and the macro of 280.9 um2.
 Draining and waiting
 ~~~~~~~~~~~~~~~~~~~~
 
-A peer list drains unless a limit holds its front: while peer limits are on,
-its peer is limited or its front's class is over its limits (the class of
-every peer list's front is kept in flip-flops, 64 x 3 bits), and the class is
-not due (Watchdog below). With peer limits off, nothing new stays on a peer
+A peer list drains unless a limit holds its front. A limit holds it while
+peer limits are on, its peer is limited or its front's class is over its
+limits (the class of every peer list's front is kept in flip-flops, 64 x 3
+bits), and the class is not due (Watchdog below). With peer limits off, nothing new stays on a peer
 list, so the lists only shrink and return whatever the class limits. A port
 list drains when its port can take its front, as in the port isolation
 chapter, whatever its front's class, and while peer limits are on only when
@@ -630,9 +630,9 @@ expired class is deferred and an ``id_waits`` head waits, because the order
 of its ID comes first.
 
 A returned head was loaded while its list's peer was not limited or its class
-was due. It is granted on the block-wide flags alone, as now, and a peer that
-becomes limited after the load does not hold the register. A returned grant charges its class's
-deficit only as far as zero and its peer's bucket in full.
+was due. It is granted on the block-wide flags alone, and a peer that
+becomes limited after the load does not hold the register. A returned grant
+charges its class's deficit only as far as zero and its peer's bucket in full.
 
 The flags are one cycle behind the head and the limited flags two more
 behind the grant, so up to four requests to a peer can be granted after its
@@ -660,15 +660,14 @@ lists then hold their fronts again as their peers fill.
 Watchdog
 ~~~~~~~~
 
-The watchdog times the class list head as before, and a deferral restarts
-the count, since the head changes. A second count per class times the list
-fronts of the class that a limit holds, and once it reaches the threshold the
-class is due: the picker searches the lists with a due front first, a due
-staged front loads ahead of the port lists, and the first front loaded past
-its limits restarts the count (Scheduler, Watchdog). A peer at rate 0 for good
-(MIN_RATE 0 and STEP 0) so gets one request of each class held on its lists
-back per threshold. A head to a limited peer is deferred
-within a few cycles (the deferral level is above min rate and DRR), so a
+The watchdog times the class list head as in the Scheduler chapter, and a
+deferral restarts the count, since the head changes. The list fronts of a
+class that a limit holds have a count of their own, which makes the class
+due at the threshold (Scheduler, Watchdog). The picker then searches the
+lists with a due front first, and a due staged front loads ahead of the port
+lists. A peer at rate 0 for good (MIN_RATE 0 and STEP 0) therefore gets one
+request of each class held on its lists back per threshold. A head to a
+limited peer is deferred within a few cycles (the deferral level is above min rate and DRR), so a
 class rarely expires on it, and if it does its head is granted on the
 watchdog level. A waiting head is timed and can expire its class, but it is
 not granted until its ID's bit clears. The watchdog target of the threshold
@@ -1366,13 +1365,13 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
 
-With everything built, ``make flops`` gives 59,431 in all at four ID bits, 569 under the
-limit, and every unit is within its budget. The second refill slot of the
+With everything built, ``make flops`` gives 59,431 in all at four ID bits,
+569 under the limit, and every unit is within its budget. The second refill slot of the
 peer lists added 16 to the request queue, and the scheduler lost the
 register that masked the returned head after its grant. The watchdog of held
-deferred fronts added 144 to the watchdog, whose budget went to 310, the
-deeper max-rate and congestion levels 112 to the scheduler, and the held,
-loaded and peer-limited front flags 24 to the request queue.
+deferred fronts takes 144 in the watchdog, whose budget is 310, the deeper
+max-rate and congestion levels 112 in the scheduler, and the held, loaded and
+peer-limited front flags 24 in the request queue.
 
 .. list-table::
    :header-rows: 1
