@@ -685,7 +685,8 @@ time works. Two plusargs change the link setup:
        deferred until AR stays low. Over 30,000 cycles after R is released,
        GRANT_BYTES of class 7 must be within 0.2% of the bucket fill plus
        1,024 bytes (a full bucket at the start and a level down to -512 at
-       the end). Then the same under the congestion limit, with every
+       the end), the reads that the port list returns past the cap being
+       charged in full. Then the same under the congestion limit, with every
        response marked by the target and CC_STEP at STEP 0 and MIN_RATE 64
    * - ``review_all_lists_drain``
      - every port holds R and B with bursts of 64 bytes to 1 KiB until no

@@ -798,11 +798,12 @@ endtask
 
 // Class 7 is held to 64/1024 of the link, by MAX_RATE and then by the
 // congestion rate, which every marked response lowers to CC_STEP.MIN_RATE
-// and a STEP of zero never raises again. A bucket level stays within
-// +-512 bytes, so over any window the granted bytes differ from the fill by
-// at most 1,024: a full bucket at the start (the two-request burst) and a
-// level down to -512 at the end, where a grant lands before the charge of
-// the one before it.
+// and a STEP of zero never raises again. The port list returns its class 7
+// reads past the cap as R is released, and the bucket is charged for them in
+// full, so the class sends nothing more until that debt is repaid. Over the
+// window the granted bytes then differ from the fill by at most 1,024: a full
+// bucket at the start and a level down to -512 at the end, where a grant lands
+// before the charge of the one before it.
 localparam int unsigned CappedClass = 7;
 localparam int unsigned CappedRate = 64;
 localparam int unsigned CappedWindow = 30000;
