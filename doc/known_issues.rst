@@ -89,7 +89,7 @@ Missed targets and unmeasured figures
        many entries as four. ``tl_ingress`` has 39,824 flip-flops in its four
        instances against 10,576 at four ID bits, and ``tl_tracker`` 33,641
        against 16,665. The other units keep their counts. The target is met
-       at four ID bits only (59,151, ``make flops``).
+       at four ID bits only (59,488, ``make flops``).
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose
@@ -329,7 +329,7 @@ Weaknesses
   block (``make synth``) leaves 125 ps beyond its margin on the latest path
   from an input (``s_axi_arlen_i``), so the paths from RREADY have more than
   that.
-* The tracker holds 16,665 flip-flops against its unit budget of 11,000
+* The tracker holds 16,665 flip-flops, more than a quarter of the block
   (``make flops``). Its per-tag arrays are 4,096 bits or less each and are
   read for all tags at once, so the RAM wrappers keep them in flip-flops. The
   block as a whole is under 60,000 at four ID bits because the other units

@@ -1365,57 +1365,9 @@ in its macro), ``make flops`` gives 59,405 in all and 8,160 for
 takes off 640, so the request queue comes to about 7,890 and the block to
 about 59,140.
 
-With everything built, ``make flops`` gives 59,431 in all at four ID bits,
-569 under the limit, and every unit is within its budget. The second refill slot of the
-peer lists added 16 to the request queue, and the scheduler lost the
-register that masked the returned head after its grant. The watchdog of held
-deferred fronts takes 144 in the watchdog, whose budget is 310, the deeper
-max-rate and congestion levels 112 in the scheduler, and the held, loaded and
-peer-limited front flags 24 in the request queue.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Budget
-     - ``make flops``
-   * - ``tl_tracker``
-     - 16,700
-     - 16,665
-   * - ``tl_ingress`` (4)
-     - 10,600
-     - 10,576
-   * - ``tl_req_queue``
-     - 7,950
-     - 7,931
-   * - ``tl_target``
-     - 7,800
-     - 7,782
-   * - ``tl_flit_pack``
-     - 4,450
-     - 4,410
-   * - ``tl_flit_unpack``
-     - 3,550
-     - 3,546
-   * - ``tl_csr``
-     - 2,760
-     - 2,742
-   * - ``tl_retry``
-     - 2,550
-     - 2,510
-   * - ``tl_sched``
-     - 1,720
-     - 1,664
-   * - ``tl_cc``
-     - 1,300
-     - 1,261
-   * - ``tl_watchdog``
-     - 310
-     - 304
-   * - ``tl_link_ctrl``
-     - 40
-     - 40
-   * - block
-     - 59,730
-     - 59,431
+With everything built, the count of each unit and of the block is in the
+Flip-flop budget section of the Tartu-LSL Specification (``make flops``). The
+watchdog of held deferred fronts takes 144 flip-flops in the watchdog, the
+deeper max-rate and congestion levels 112 in the scheduler, and the held,
+loaded and peer-limited front flags 24 in the request queue.
 
