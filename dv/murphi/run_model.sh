@@ -39,7 +39,8 @@ first_error() {
 
 status=0
 timeout 300 "$out_dir/$name" > "$out_dir/$name.log" 2>&1 || status=$?
-summary=$(grep -E '^\s+[0-9]+ states' "$out_dir/$name.log" | tail -1 | sed 's/^\s*//')
+# A run cut off by the time limit prints no count, and must still report why it failed
+summary=$(grep -E '^\s+[0-9]+ states' "$out_dir/$name.log" | tail -1 | sed 's/^\s*//' || true)
 
 if [ "$status" -eq 124 ]; then
   echo "FAIL $name: ran past five minutes"
