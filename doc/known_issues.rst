@@ -215,9 +215,12 @@ Weaknesses
   the lists are not model-checked, and it leaves out writes, atomics, DRR
   and the round-end rule, the header caps, cap changes and link down. The
   per-peer deferral model checks one class of reads of one port at two
-  headers and two peers, and a second port that only defers to the peer
-  lists at one header. It leaves out the cap lines, writes, the watchdog,
-  the rate buckets and the refill bypass.
+  headers and two peers, of which only one can become limited, and without
+  the class limit, because with both its design build ran for 817 s. A
+  limit on two peer lists at once and the class limit are checked at one
+  header, as is a second port that only defers to the peer lists. It leaves
+  out the cap lines, writes, the class head watchdog, the rate buckets and
+  the refill bypass.
 * The retrain count of NAKs and replay-timer expiries is left out of the
   protocol model, because the count cannot be expressed there. The retry
   unit test and the top-level ``retrain_count`` test cover it.

@@ -1009,8 +1009,9 @@ r reads the entry of its row before the append of r writes it. In r + 1 the
 bit is cleared if the entry is the granted one and no deferral of the same
 row was appended in r or r + 1. The pop in r + 1 does not see that clear.
 
-The environment can change every peer's limit, the limit of class 0 and
-whether the port takes a front, before any cycle. The scheduler sees the
+The environment can change the limit of peer 0 and whether the port takes a
+front before any cycle, and in the ``peer_two_limited`` build also the limit
+of peer 1 and that of class 0. The scheduler sees the
 peer limits of the cycle before, as it does through the registered head
 flags, and the request queue's own steps see those of the cycle. A held head
 may be deferred for its port in any cycle, which stands for PORT_WAIT. The
@@ -1039,19 +1040,29 @@ Sizes
      - 1
    * - Peers, peer lists
      - 64
-     - 2
+     - 2, of which only peer 0 can become limited except in
+       ``peer_two_limited``
    * - IDs per port, per-ID rows
      - 16, one row per port, direction and ID
      - 2, and 1 shared bucket in the bucket build
    * - Read headers of the port
      - 128
-     - 2, and 1 in the second build
+     - 2, and 1 in ``peer_two_limited`` and ``peer_other_port``
 
 One class is enough because every queued read of one ID is in the same class
 list. Two IDs give a free ID beside a deferred one, and in the bucket build
 two IDs that share a bucket. Two headers let a list hold an entry behind the
 one that leaves. At three headers and two classes the checker ran past five
 minutes on two cores.
+
+With two headers, both peers able to become limited and the class limit
+free, the design build took 4,916,352 states and 817 s, past the five-minute
+limit of ``make model``. The builds at two headers therefore keep peer 1 free
+and the class limit off. Reads still reach peer 1's list, but a limit never
+holds it there. Two limited peers at once, a limit on each of two peer lists
+and the class limit are checked at one header (``peer_two_limited``). The
+list of a returned read, and the kinds of grant that no later cycle tells
+apart, are dropped from the state as well, which changes no behaviour.
 
 Checks
 ^^^^^^
@@ -1119,19 +1130,16 @@ Results
 ^^^^^^^
 
 ``make murphi-pipeline`` runs ``murphi-peer``, and ``make model`` runs it with
-the other models. The runs below are from ``make murphi-peer`` with
-``MURPHI_THREADS=2`` on a machine that other jobs shared, and the whole target
-took 7 min 54 s. ``MURPHI_THREADS`` caps the threads of a passing build, and
-without it the checker takes every core.
-The state counts and times are from the model whose picker stages a front in
-the cycle after its read. The counterexamples were described from the runs
-before that change and have not been traced again. The model now also lets a
-port list front to a limited peer wait unless its class is due, makes a due
-class's held fronts go past their limits (``FRONT_DUE``), and lets a head of a
-busy port list wait or be deferred for its port. With these, the ``peer``
-build gave 4,916,352 states with no error in 817 s when its verifier was run
-without the runner's five-minute limit. The other rows are from the earlier
-model and have not been run again.
+the other models. The runs below are the lines of ``make murphi-peer``, run
+four at a time with ``MURPHI_THREADS=3`` on a machine whose eight cores other
+jobs shared at a load of 40 to 65, so the times are upper figures. The times
+are those the checker reports, and each build spent another 5 to 30 s in the
+C compiler. ``MURPHI_THREADS`` caps the threads of a passing build, and
+without it the checker takes every core. The counterexamples were described
+from runs of earlier forms of the model, before the picker staged a front in
+the cycle after its read, before the port list peer condition, ``FRONT_DUE``
+and the wait of a head of a busy port list, and at the larger setting above.
+They have not been traced again.
 
 .. list-table::
    :header-rows: 1
@@ -1142,21 +1150,25 @@ model and have not been run again.
      - Time
      - Result
    * - ``peer``
-     - 2,180,608
-     - 128 s
+     - 363,680
+     - 55 s
+     - no error, drains from every state
+   * - ``peer_two_limited`` (both peers and class 0 limited, one header)
+     - 48,896
+     - 7 s
      - no error, drains from every state
    * - ``peer_other_port``
-     - 329,184
-     - 15 s
+     - 37,836
+     - 5 s
      - no error, drains from every state
    * - ``peer_drain_tight`` (``DRAIN_BOUND`` 9)
-     - 210,463
-     - 8 s
+     - 37,887
+     - 5 s
      - ``deferral lists drain bound``, so the bound of 12 is at most three
        cycles above the longest drain
    * - ``peer_window_2`` (``LEAVE_WINDOW`` 2, second build)
-     - 122,489
-     - 3 s
+     - 11,756
+     - 0 s
      - ``list front is not its oldest entry``. Read A is alone on P's list
        and staged. In t A is loaded, and the scheduler, which still sees P
        limited, defers the other port's read B to P. B is popped in t+1 with
@@ -1165,52 +1177,52 @@ model and have not been run again.
        tail RAM, with B forwarded, does not match A, so the refill takes A's
        old link word and stages A again.
    * - ``peer_no_FORWARD_TWO``
-     - 4,302
-     - 0 s
+     - 1,282
+     - 1 s
      - ``head granted past its ID's deferred requests``. Read A of ID 0 is
        deferred to a limited peer in t. Read B of ID 0 reaches the class head
        in t+2, when A is being appended, and is granted.
    * - ``peer_no_TAIL_COMPARE``
-     - 66,562
-     - 3 s
+     - 13,098
+     - 1 s
      - ``list front is not its oldest entry``. A alone on P's list is loaded,
        and the refill reads A's link word, which was never written, and
        stages A again.
    * - ``peer_no_APPEND_LEAVING``
-     - 267,949
-     - 12 s
+     - 27,631
+     - 3 s
      - ``list front is not its oldest entry``. A of ID 0 is alone on P's
        list. B of ID 0 is deferred while A is being staged and goes to P's
        list by rule 1. A is moved to the stalled port's list in B's pop
        cycle, and in B's append cycle the refill reads A's link word before
        the append writes it.
    * - ``peer_no_CLEAR_BLOCK``
-     - 34,035
-     - 1 s
+     - 6,448
+     - 0 s
      - ``bit clear with a request deferred``. A of ID 0 is on port list 0
        and B of ID 0 is deferred behind it. A's returned grant falls in B's
        append cycle, the row read returns A's entry, and the bit is cleared
        in the next cycle with B on the list.
    * - ``peer_no_CLEAR_BLOCK_grants`` (``CHECK_BITS`` cleared)
-     - 641,380
-     - 24 s
+     - 140,496
+     - 8 s
      - ``head granted past its ID's deferred requests``. The same clear on
        P's list, after which the next read of ID 0 is granted while B is
        still on the list.
    * - ``peer_no_BLOCK_SAME_ROW``
-     - 34,067
-     - 2 s
+     - 6,503
+     - 1 s
      - ``bit set with nothing deferred``. As above with B of ID 1. B's
        append stops the clear of ID 0, whose bit stays set with nothing
        deferred.
    * - ``peer_no_BLOCK_SAME_ROW_grants`` (``CHECK_BITS`` cleared)
-     - 1,752,952
-     - 76 s
+     - 43,941
+     - 2 s
      - ``head of a free ID deferred``. The bit of ID 0 stays set, and the
        next read of ID 0, to free peer Q, is deferred behind P's list.
    * - ``peer_buckets`` (``ID_ROWS`` cleared)
-     - 247,808
-     - 9 s
+     - 44,643
+     - 2 s
      - ``ID held behind another ID's list``. A of ID 0 is deferred to
        limited P. B of ID 1 is deferred for Q, which the scheduler still sees
        limited, and goes to P's list because the bucket holds A. A returns
@@ -1218,20 +1230,23 @@ model and have not been run again.
        free Q is then deferred behind B, held by P, to which no read of ID 1
        goes.
    * - ``peer_no_MOVE_BUSY_PORT``
-     - 1,410,329
-     - 72 s
+     - 183,428
+     - 9 s
      - ``ID order broken``. A of ID 0 is staged from P's list while the port
        stalls and is moved to the port list. B of ID 0 follows its row to
        P's list. The port recovers, B is staged and wins the round robin
        while A still waits on the port list, so B is granted first.
    * - ``peer_no_FRONT_DUE`` (``LIMITS_CLEAR`` and ``FRONT_DUE`` cleared, one
        header)
-     - 5,600
-     - 1 s
+     - 600
+     - 0 s
      - ``all requests granted``. A peer that becomes limited stays limited,
        so a read deferred to it never returns. The watchdog of held fronts
-       rules this out. With ``FRONT_DUE`` set (``peer_limited_for_good``)
-       the model is expected to pass, and has not been run yet.
+       rules this out.
+   * - ``peer_limited_for_good`` (``LIMITS_CLEAR`` cleared, one header)
+     - 916
+     - 0 s
+     - no error, drains from every state
 
 The first plan's ``ID_BIT_CHECK`` correction held a head by its bucket only
 when its own bit was set. Without buckets there is nothing to correct, so the
@@ -1315,6 +1330,9 @@ What the model leaves out
   after the entry is freed and reused or by the port list after a move. The
   unit benches of the request queue check this with ``LinkKept_A``.
 * The other port's own port list, its stalls and its order.
+* At two headers, a limit on peer 1 and the class limit, so a limit never
+  holds two peer lists at once and no staged front is dropped for its class.
+  Both are checked at one header only.
 * The folding of eight-bit IDs. Every ID has a row of its own here.
 * The variant that registers the match and clears the bit in r + 2.
 

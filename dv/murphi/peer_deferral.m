@@ -17,9 +17,13 @@ const
   -- A limited peer can become free again. Cleared, a peer stays limited for good, as one at
   -- rate 0 with a MIN_RATE of 0 does.
   LIMITS_CLEAR : true;
+  -- Peers whose limit can change. At 1 peer 1 stays free, so no limit ever holds its list.
+  -- Both peers and the class limit are left free only at one header, because at two the
+  -- checker runs past five minutes.
+  LIMITED_PEERS : 1;
   -- The limit of class 0 can change at any time. Without it the peer list fronts are never
   -- dropped for their class.
-  CLASS_LIMITS : true;
+  CLASS_LIMITS : false;
 
   -- Corrections of the per-peer plan. The design has all of them set. The make rule also
   -- builds each one cleared and requires the named check to fail.
@@ -528,7 +532,7 @@ end;
 -- Limits and the port can change before any cycle
 ruleset p : peer_t do
 rule "peer limit changes"
-  LIMITS_CLEAR | !peer_limited[p]
+  p < LIMITED_PEERS & (LIMITS_CLEAR | !peer_limited[p])
 ==>
 begin
   peer_limited[p] := !peer_limited[p];
@@ -714,6 +718,7 @@ begin
       undefine staged_peer;
     end;
     requests[returned.entry].place := Returned;
+    undefine requests[returned.entry].list;
   end;
 
   -- Move to the port list, in the append slot
@@ -931,9 +936,16 @@ begin
       pop_front(class_lists[class]);
     end;
   end;
-  before := last;
+  -- Later cycles tell apart only the deferrals of the scheduler and the class pops, so a
+  -- returned grant is kept as no grant, and an older grant only if it was a deferral
+  if last.kind = GrantDefer | last.kind = GrantDeferPort then
+    before := last;
+  else
+    undefine before;
+    before.kind := NoGrant;
+  end;
   undefine last;
-  last.kind := kind;
+  last.kind := kind = GrantReturn ? NoGrant : kind;
   if kind = GrantDefer | kind = GrantDeferPort then
     last.id := requests[entry].id;
   end;

@@ -43,8 +43,9 @@ murphi-deferral:
 	$(DEFERRAL_RUN) no_LOAD_CORRECT "returned head loaded over its port's cap" LOAD_CORRECT=false
 	$(DEFERRAL_RUN) zero_cap "all requests granted" PORT_CAP=0 CHECK_DRAINING=false
 
-# Per-peer deferral and return. The design must pass in both builds, the second with a port
-# that defers reads of its own to the peer lists. Each cleared switch must break the check
+# Per-peer deferral and return. The design must pass in the three builds, the second with both
+# peers and the class limit free at one header, the third with a port that defers reads of its
+# own to the peer lists. Each cleared switch must break the check
 # named beside it. The two tight builds show that the drain bound is within three cycles of the
 # longest drain, and that the append rule needs the deferral's grant cycle as well. A peer that
 # stays limited for good returns its lists only by the front watchdog.
@@ -58,6 +59,7 @@ murphi-pipeline: murphi-peer
 
 murphi-peer:
 	$(PEER_RUN) peer pass
+	$(PEER_RUN) peer_two_limited pass LIMITED_PEERS=2 CLASS_LIMITS=true HDR_CAP=1
 	$(PEER_RUN) peer_other_port pass OTHER_PORT=true HDR_CAP=1
 	$(PEER_RUN) peer_drain_tight "deferral lists drain bound" DRAIN_BOUND=9
 	$(PEER_RUN) peer_window_2 "list front is not its oldest entry" OTHER_PORT=true HDR_CAP=1 LEAVE_WINDOW=2
