@@ -262,9 +262,11 @@ while the port's age is still at PORT_WAIT.
 Every queued read of the port already counts in n, and only the returned grant
 of those cycles frees a header, so the read that was just returned, granted
 and issued again is the one request that can be added this way. The port
-deferral model (Protocol models, Port deferral and return) finds it, with a
-list of three requests busy for 14 cycles, 4n + 2. Once its port can take its
-front, a port list therefore empties within max(4, 2k) x (n + 1) cycles
+deferral model (Protocol models, Port deferral and return) found it at a
+PORT_WAIT of 2 and without the wait of heads behind a busy list, with a list
+of three requests busy for 14 cycles, 4n + 2. With that wait and a PORT_WAIT
+of 4, the same list stays busy for at most 10 cycles. Once its port can take
+its front, a port list therefore empties within max(4, 2k) x (n + 1) cycles
 (16(n + 1) with all eight lists loadable), plus the time the tracker needs to
 free block-wide resources for each front, whatever the limits of the fronts'
 classes.

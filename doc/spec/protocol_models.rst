@@ -735,11 +735,18 @@ with ``BUSY_WAIT``. The design build then gave 1,055,056 states with no
 error in 216 s, and ``no_BUSY_WAIT`` (the earlier rule, two headers) ended in
 ``port list slow drain bound`` after 115,632 states in 5 s: a master that
 keeps issuing keeps the list busy while the port misses one cycle in three.
-The other rows below were measured at the earlier scale and rule and have not
-been run again. The ``drain_tight`` build is the
-design with the bound lowered to 14 cycles, and ``drain_at_load`` is the
-variant that sets the drain flag at a load, checked against 4n. Every other
-row clears one switch or zeroes one size and must end in the check named.
+The ``drain_tight`` build is the design with the bound lowered, and
+``drain_at_load`` is the variant that sets the drain flag at a load, checked
+against 4n. Every other row clears one switch or zeroes one size and must end
+in the check named. The rows for ``deferral``, ``drain_tight`` and
+``drain_at_load`` are from the current model, run by hand with the lines of
+``make murphi-deferral`` on a machine at a load of 40 to 65 (passing builds on
+three or four threads). With ``BUSY_WAIT`` the list of three requests stays
+busy for at most 10 cycles: a bound of 10 fails and one of 11 passes the
+whole state space (1,055,056 states). The read that is returned, granted and
+issued again no longer joins the list at this scale, so the longest drain is
+below the 4n + 2 of the earlier rule. The other rows were measured at the
+earlier scale and rule, and their counterexamples have not been traced again.
 
 .. list-table::
    :header-rows: 1
@@ -750,13 +757,14 @@ row clears one switch or zeroes one size and must end in the check named.
      - Time
      - Result
    * - ``deferral``
-     - 865,744
-     - 39 s
+     - 1,055,056
+     - 203 s
      - no error, no deadlock, drains from every state
-   * - ``drain_tight`` (``DRAIN_BOUND`` 14)
-     - 825,909
-     - 40 s
-     - ``port list drain bound``. Two reads are deferred while the port
+   * - ``drain_tight`` (``DRAIN_BOUND`` 10)
+     - 686,692
+     - 30 s
+     - ``port list drain bound``, not traced again. At the earlier scale, with
+       a bound of 14: two reads are deferred while the port
        stalls at its cap, and then the port takes a line in every cycle. The
        front is loaded in the third cycle, but the drain flag of that cycle
        was registered from the room of the cycle before, which showed no
@@ -765,8 +773,8 @@ row clears one switch or zeroes one size and must end in the check named.
        returned grant are both deferred behind the list, which returns four
        requests in all and is still busy after 14 cycles.
    * - ``drain_at_load`` (``DRAIN_AT_LOAD`` set, ``DRAIN_BOUND`` 12)
-     - 682,400
-     - 29 s
+     - 950,512
+     - 52 s
      - no error, no deadlock, drains from every state
    * - ``no_AGE_FALL`` (``AGE_FALL`` 0)
      - 3,098
@@ -810,8 +818,8 @@ row clears one switch or zeroes one size and must end in the check named.
        read is deferred and never returns. This build leaves out the drain
        bound and the draining port's age, which would fail first.
 
-We also ran the design once by hand with a bound of 15 cycles (4n + 3), and
-it passed, so the longest time the list stayed busy while the port took a
+At the earlier scale we also ran the design once by hand with a bound of 15
+cycles (4n + 3), and it passed, so the longest time the list stayed busy while the port took a
 line in every cycle is 14 cycles: two until the line freed by the port shows
 in ``port_room_o``, then three for each of four returns (load, then the link
 RAM read of the next head and its data, with the grant in the cycle after the

@@ -20,8 +20,8 @@ murphi-pipeline:
 	$(PIPELINE_RUN) no_INFLIGHT_ID "streamed read behind an older read of its ID" INFLIGHT_ID=false
 
 # Port deferral and return. The design keeps the drain flag through a refill, as the request
-# queue does, and must drain within 4(n + 1) cycles. The tight build shows that a list does stay
-# busy for 4n + 2 cycles, and the variant that sets the flag at a load meets 4n. Without the
+# queue does, and must drain within 4(n + 1) cycles. The tight build shows that a list of three
+# stays busy for 10 cycles, and the variant that sets the flag at a load meets 4n. Without the
 # wait of a head behind a busy list that still returns, a port that misses one cycle in three
 # keeps its list busy. The zero cap build shows that a port whose cap takes no line never
 # drains, which is why the cap registers have a floor. It leaves out the drain checks, which
@@ -33,7 +33,7 @@ murphi-pipeline: murphi-deferral
 
 murphi-deferral:
 	$(DEFERRAL_RUN) deferral pass
-	$(DEFERRAL_RUN) drain_tight "port list drain bound" DRAIN_BOUND=14
+	$(DEFERRAL_RUN) drain_tight "port list drain bound" DRAIN_BOUND=10
 	$(DEFERRAL_RUN) drain_at_load pass DRAIN_AT_LOAD=true DRAIN_BOUND=12
 	$(DEFERRAL_RUN) no_AGE_FALL "draining port aged to PORT_WAIT" AGE_FALL=0
 	$(DEFERRAL_RUN) no_FORWARD_DEFER_BUSY "ID order broken" FORWARD_DEFER_BUSY=false
