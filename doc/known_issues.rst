@@ -221,6 +221,13 @@ Weaknesses
   header, as is a second port that only defers to the peer lists. It leaves
   out the cap lines, writes, the class head watchdog, the rate buckets and
   the refill bypass.
+* In the deferral model the drain wait (``DRAIN_WAIT``) no longer changes
+  anything. With the wait of heads behind a busy list, a head is deferred
+  behind the list only once its port has aged to PORT_WAIT, and a draining
+  port never has. With the switch cleared the model explores the design's own
+  1,055,056 states without an error, so the ``no_DRAIN_WAIT`` build fails
+  ``make model``. With both waits cleared no counterexample turned up within
+  3.6 million states.
 * The retrain count of NAKs and replay-timer expiries is left out of the
   protocol model, because the count cannot be expressed there. The retry
   unit test and the top-level ``retrain_count`` test cover it.
@@ -316,8 +323,10 @@ Weaknesses
   removes it is caught by no test.
 * The drain flag of a port list is not set by the load that takes its front,
   so new heads of the port can be deferred onto a list that is already
-  draining. The deferral model (``make model``) shows the list busy up to 14
-  cycles for three requests against 12 with the flag set at the load.
+  draining. The deferral model (``make model``) showed the list busy up to
+  14 cycles for three requests, against 12 with the flag set at the load, at
+  a PORT_WAIT of 2 and without the wait of heads behind a busy list. With
+  that wait and a PORT_WAIT of 4 it finds at most 10.
 * Counted without blank and comment lines, every RTL file is within about
   600 lines of logic, the split size of the requirements (RTL style). ``tl_top.sv`` has
   619, all of it the instances and wiring of the units, and

@@ -738,8 +738,8 @@ keeps issuing keeps the list busy while the port misses one cycle in three.
 The ``drain_tight`` build is the design with the bound lowered, and
 ``drain_at_load`` is the variant that sets the drain flag at a load, checked
 against 4n. Every other row clears one switch or zeroes one size and must end
-in the check named. The rows for ``deferral``, ``drain_tight`` and
-``drain_at_load`` are from the current model, run by hand with the lines of
+in the check named. The rows for ``deferral``, ``drain_tight``,
+``drain_at_load`` and ``no_DRAIN_WAIT`` are from the current model, run by hand with the lines of
 ``make murphi-deferral`` on a machine at a load of 40 to 65 (passing builds on
 three or four threads). With ``BUSY_WAIT`` the list of three requests stays
 busy for at most 10 cycles: a bound of 10 fails and one of 11 passes the
@@ -798,9 +798,14 @@ earlier scale and rule, and their counterexamples have not been traced again.
      - ``port cap overdrawn``. Three reads of class 0 are granted in three
        cycles in a row, and the third sees only the first in its cap flags.
    * - ``no_DRAIN_WAIT``
-     - 1,234,648
-     - 55 s
-     - ``port list drain bound``. Three reads sit on the list. The port takes
+     - 1,055,056
+     - 168 s
+     - no error in the current model, so this build fails ``make model``.
+       The busy-list wait defers a head only once its port has aged to
+       PORT_WAIT, which a draining port never reaches, so the drain wait
+       changes nothing and the search covers the design's own states. At
+       the earlier scale and rule it ended in ``port list drain bound`` after
+       1,234,648 states: three reads sit on the list. The port takes
        a line in every cycle, and each read that is returned and granted is
        issued again by the master, reaches its class head while the list is
        still busy and is deferred behind it, so the list never empties.
