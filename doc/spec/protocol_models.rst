@@ -739,9 +739,9 @@ The ``drain_tight`` build is the design with the bound lowered, and
 ``drain_at_load`` is the variant that sets the drain flag at a load, checked
 against 4n. Every other row clears one switch or zeroes one size and must end
 in the check named. The rows for ``deferral``, ``drain_tight``,
-``drain_at_load`` and ``no_DRAIN_WAIT`` are from the current model, run by hand with the lines of
-``make murphi-deferral`` on a machine at a load of 40 to 65 (passing builds on
-three or four threads). With ``BUSY_WAIT`` the list of three requests stays
+``drain_at_load`` and ``no_DRAIN_WAIT`` are from the current model, run by
+hand with the lines of ``make murphi-deferral`` on a machine at a load of 40
+to 65 (passing builds on three or four threads). With ``BUSY_WAIT`` the list of three requests stays
 busy for at most 10 cycles: a bound of 10 fails and one of 11 passes the
 whole state space (1,055,056 states). The read that is returned, granted and
 issued again no longer joins the list at this scale, so the longest drain is
