@@ -1030,10 +1030,10 @@ flags, and the request queue's own steps see those of the cycle. A held head
 may be deferred for its port in any cycle, which stands for PORT_WAIT. The
 cap lines and the stall age are left to the port deferral model above.
 
-The second build adds a port that never stalls and defers one read of its
-own at a time to a limited peer, in an entry of its own. Such a read goes to
-its peer's list by rule 3 and can be loaded in the same cycle in which this
-port defers a head. With one port that cannot happen, because a staged front
+The ``peer_other_port`` build adds a port that never stalls and defers one
+read of its own at a time to a limited peer, in an entry of its own. Such a
+read goes to its peer's list by rule 3 and can be loaded in the same cycle in
+which this port defers a head. With one port that cannot happen, because a staged front
 keeps its port busy and its heads wait.
 
 Sizes
@@ -1047,7 +1047,7 @@ Sizes
      - Model
    * - Ports
      - 4
-     - 1, and 1 that only defers in the second build
+     - 1, and 1 that only defers in ``peer_other_port``
    * - Class lists holding the port's reads
      - 16
      - 1
@@ -1179,7 +1179,7 @@ They have not been traced again.
      - 5 s
      - ``deferral lists drain bound``, so the bound of 12 is at most three
        cycles above the longest drain
-   * - ``peer_window_2`` (``LEAVE_WINDOW`` 2, second build)
+   * - ``peer_window_2`` (``LEAVE_WINDOW`` 2, as ``peer_other_port``)
      - 11,756
      - 0 s
      - ``list front is not its oldest entry``. Read A is alone on P's list
