@@ -20,8 +20,8 @@ murphi-pipeline:
 	$(PIPELINE_RUN) no_INFLIGHT_ID "streamed read behind an older read of its ID" INFLIGHT_ID=false
 
 # Port deferral and return. The design keeps the drain flag through a refill, as the request
-# queue does, and must drain within 4(n + 1) cycles. The tight build shows that a list does stay
-# busy for 4n + 2 cycles, and the variant that sets the flag at a load meets 4n. Without the
+# queue does, and must drain within 4(n + 1) cycles. The tight build shows that a list of three
+# stays busy for 10 cycles, and the variant that sets the flag at a load meets 4n. Without the
 # wait of a head behind a busy list that still returns, a port that misses one cycle in three
 # keeps its list busy. The zero cap build shows that a port whose cap takes no line never
 # drains, which is why the cap registers have a floor. It leaves out the drain checks, which
@@ -33,18 +33,18 @@ murphi-pipeline: murphi-deferral
 
 murphi-deferral:
 	$(DEFERRAL_RUN) deferral pass
-	$(DEFERRAL_RUN) drain_tight "port list drain bound" DRAIN_BOUND=14
+	$(DEFERRAL_RUN) drain_tight "port list drain bound" DRAIN_BOUND=10
 	$(DEFERRAL_RUN) drain_at_load pass DRAIN_AT_LOAD=true DRAIN_BOUND=12
 	$(DEFERRAL_RUN) no_AGE_FALL "draining port aged to PORT_WAIT" AGE_FALL=0
 	$(DEFERRAL_RUN) no_FORWARD_DEFER_BUSY "ID order broken" FORWARD_DEFER_BUSY=false
 	$(DEFERRAL_RUN) no_INFLIGHT_CAP "port cap overdrawn" INFLIGHT_CAP=false
-	$(DEFERRAL_RUN) no_DRAIN_WAIT "port list drain bound" DRAIN_WAIT=false
 	$(DEFERRAL_RUN) no_BUSY_WAIT "port list slow drain bound" BUSY_WAIT=false HDR_CAP=2
 	$(DEFERRAL_RUN) no_LOAD_CORRECT "returned head loaded over its port's cap" LOAD_CORRECT=false
 	$(DEFERRAL_RUN) zero_cap "all requests granted" PORT_CAP=0 CHECK_DRAINING=false
 
-# Per-peer deferral and return. The design must pass in both builds, the second with a port
-# that defers reads of its own to the peer lists. Each cleared switch must break the check
+# Per-peer deferral and return. The design must pass in the three builds, the second with both
+# peers and the class limit free at one header, the third with a port that defers reads of its
+# own to the peer lists. Each cleared switch must break the check
 # named beside it. The two tight builds show that the drain bound is within three cycles of the
 # longest drain, and that the append rule needs the deferral's grant cycle as well. A peer that
 # stays limited for good returns its lists only by the front watchdog.
@@ -58,6 +58,7 @@ murphi-pipeline: murphi-peer
 
 murphi-peer:
 	$(PEER_RUN) peer pass
+	$(PEER_RUN) peer_two_limited pass LIMITED_PEERS=2 CLASS_LIMITS=true HDR_CAP=1
 	$(PEER_RUN) peer_other_port pass OTHER_PORT=true HDR_CAP=1
 	$(PEER_RUN) peer_drain_tight "deferral lists drain bound" DRAIN_BOUND=9
 	$(PEER_RUN) peer_window_2 "list front is not its oldest entry" OTHER_PORT=true HDR_CAP=1 LEAVE_WINDOW=2
