@@ -488,10 +488,12 @@ module tl_req_queue_space
 
   // Small bursts can keep the shared pools from ever emptying, and a burst that needs more of
   // them than they leave would then wait for good. We follow one side whose burst is on offer
-  // within its port caps and not granted, and note each cycle which pools it was short of. Once
+  // within its port caps and not granted, and note every pool it has been short of since. Once
   // it has waited WaitCycles, the other sides take nothing from those shared pools, by open
-  // grants or otherwise, so they drain to the waiting burst. A side held back by its port caps
-  // is not followed, because there the caps and not the pools decide when it goes.
+  // grants or otherwise, so they drain to the waiting burst. The pools stay noted until the
+  // burst goes, or other sides could refill each pool while the other one drains. A side held
+  // back by its port caps is not followed, because there the caps and not the pools decide when
+  // it goes.
   localparam int unsigned WaitCycles = 32;
   localparam int unsigned WaitWidth = $clog2(WaitCycles);
 
@@ -523,8 +525,8 @@ module tl_req_queue_space
       waiter_short_hdr_q <= 1'b0;
       waiter_short_blk_q <= 1'b0;
     end else if (waiter_valid_q) begin
-      waiter_short_hdr_q <= short_hdr[waiter_q];
-      waiter_short_blk_q <= short_blk[waiter_q];
+      waiter_short_hdr_q <= waiter_short_hdr_q || short_hdr[waiter_q];
+      waiter_short_blk_q <= waiter_short_blk_q || short_blk[waiter_q];
       if (!waiting[waiter_q]) begin
         waiter_valid_q <= 1'b0;
       end else if (!waiter_due) begin

@@ -1,7 +1,8 @@
 // Starvation watchdog. Per class we count the cycles that a backlogged class has gone
 // without a change of its list head and restart when a grant or a deferral pops it. Once the
-// count reaches the threshold the class is expired until its next pop, and each expiry gives
-// one event. The list popped in the last cycle is popped a cycle late, so we look behind its
+// count reaches the threshold the class is expired until its next grant, and each expiry gives
+// one event. A deferral of an expired class's head leaves the class expired, because the class
+// has still not been served and its next head must not wait a whole threshold again. The list popped in the last cycle is popped a cycle late, so we look behind its
 // head. A grant of the returned head pops no class list and leaves the count alone.
 //
 // A second count per class times deferred fronts of the class that a peer or class limit holds
@@ -39,6 +40,7 @@ module tl_watchdog
   logic [NumClasses-1:0] expire_evt_q;
   logic [NumClasses-1:0] backlogged;
   logic [NumClasses-1:0] granted;
+  logic [NumClasses-1:0] restarted;
   logic [NumClasses-1:0][1:0] popping_q;
   logic [NumClasses-1:0][1:0] head_valid;
   logic pop;
@@ -64,10 +66,11 @@ module tl_watchdog
       end
       backlogged[cls] = head_valid[cls] != '0;
       granted[cls] = pop && grant_i.cls == class_t'(cls);
+      restarted[cls] = granted[cls] && !(grant_defers(grant_i) && expired_q[cls]);
 
       wait_d[cls] = '0;
       expired_d[cls] = 1'b0;
-      if (backlogged[cls] && !granted[cls]) begin
+      if (backlogged[cls] && !restarted[cls]) begin
         wait_d[cls] = (wait_q[cls] == '1) ? wait_q[cls] : wait_q[cls] + 1'b1;
         expired_d[cls] = expired_q[cls] || wait_q[cls] >= cfg_i.threshold;
       end
@@ -124,7 +127,9 @@ module tl_watchdog
         ExpiredAfterThreshold_A,
         expired_q[cls] |-> $past(wait_q[cls]) >= $past(cfg_i.threshold) || $past(expired_q[cls]))
     `TL_ASSERT(GrantClearsExpiry_A,
-               pop && grant_i.cls == class_t'(cls) |=> !expired_q[cls])
+               pop && !grant_defers(grant_i) && grant_i.cls == class_t'(cls) |=> !expired_q[cls])
+    `TL_ASSERT(DeferKeepsExpiry_A, pop && grant_defers(grant_i) && grant_i.cls == class_t'(cls) &&
+               expired_q[cls] && backlogged[cls] |=> expired_q[cls])
     `TL_ASSERT(EventOnRise_A, expire_evt_q[cls] |-> expired_q[cls] && !$past(expired_q[cls]))
     `TL_ASSERT(FrontEventOnRise_A,
                front_evt_q[cls] |-> front_due_q[cls] && !$past(front_due_q[cls]))

@@ -1283,7 +1283,8 @@ module tb_sched;
       end
       last_expired[cls] = expect_expired;
       last_front_due[cls] = front_due[cls];
-      if (!backlogged[cls] || cls == cls_granted || cls == deferred_cls) begin
+      // A deferral of an expired class's head keeps the class expired
+      if (!backlogged[cls] || cls == cls_granted || (cls == deferred_cls && !expect_expired)) begin
         wait_count[cls] = 0;
       end else begin
         wait_count[cls]++;
