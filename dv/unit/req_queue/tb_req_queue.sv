@@ -256,6 +256,7 @@ module tb_req_queue;
   int unsigned bypasses;
   logic [NumPeers-1:0] peer_limited_set;
   bit peer_limits_on_set;
+  logic [NumClasses-1:0] front_due_set;
   bit room_all;
   int unsigned grants_port[NumPorts];
   bit [NumPorts-1:0] port_stalled;
@@ -460,6 +461,7 @@ module tb_req_queue;
     end
     peer_limited = peer_limited_set;
     peer_limits_on = peer_limits_on_set;
+    front_due = front_due_set;
 
     // Grants from the current heads. The returned head goes first when it is taken. A class
     // head is granted or deferred, but not while the queue asks for the link RAM's read port,
@@ -2047,7 +2049,7 @@ module tb_req_queue;
                          port0_listed()));
         end
         if (front_held == '0) fail("no front reported held by its peer");
-        front_due = '1;
+        front_due_set = '1;
       end
       waited = 0;
       taken_seen = 0;
@@ -2064,7 +2066,7 @@ module tb_req_queue;
       end
       if (peer_held && taken_seen == 0) fail("no front reported taken past its peer's limit");
       if (!peer_held && taken_seen != 0) fail("front reported taken past a limit that was off");
-      front_due = '0;
+      front_due_set = '0;
       peer_limited_set = '0;
       peer_limits_on_set = 1'b0;
       drain();
@@ -2295,6 +2297,7 @@ module tb_req_queue;
     peer_limits_on_set = 1'b0;
     peer_limited = '0;
     peer_limits_on = 1'b0;
+    front_due_set = '0;
     front_due = '0;
     moves = 0;
     drops = 0;

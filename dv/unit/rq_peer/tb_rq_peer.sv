@@ -71,6 +71,7 @@ module tb_rq_peer;
   logic peer_limits_on;
   logic peer_limits_on_in;
   logic [NumClasses-1:0] front_due;
+  logic [NumClasses-1:0] front_due_in;
   logic [NumClasses-1:0] front_held;
   logic [NumClasses-1:0] front_taken;
   rq_ret_head_t ret_head;
@@ -120,7 +121,7 @@ module tb_rq_peer;
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited_in),
       .peer_limits_on_i  (peer_limits_on_in),
-      .front_due_i       (front_due),
+      .front_due_i       (front_due_in),
       .front_held_o      (front_held),
       .front_taken_o     (front_taken),
       .ret_head_o        (ret_head),
@@ -930,7 +931,7 @@ module tb_rq_peer;
       int e;
       e = deferred[i];
       if (!entry_loaded[e] && entry_list[e] != port_list_of(e) && cycle > entry_defer_cycle[e] &&
-          (entry_list[e] < 0 || front_due[entry_class[e]] ||
+          (entry_list[e] < 0 || front_due_in[entry_class[e]] ||
            !(peer_limits_on_in && peer_limited_in[entry_list[e] - NumPortLists]))) begin
         entry_may_stage[e] = 1'b1;
       end
@@ -1281,7 +1282,7 @@ module tb_rq_peer;
     peer_limited_before = peer_limited_in;
     limits_on_before = peer_limits_on_in;
     staged_load_before = u_dut.u_defer.stage_load;
-    front_due_before = front_due;
+    front_due_before = front_due_in;
     defer_grants_before[1] = defer_grants_before[0];
     defer_grants_before[0] = defer_grants;
     grant_q[2] = grant_q[1];
@@ -1297,13 +1298,15 @@ module tb_rq_peer;
   bit loop_on;
   event sampled;
 
-  // The phases set the configuration and the limits right after the rising edge, and the
-  // queue's flops in that time slot may see either value. We pass them on at the falling edge.
+  // The phases set the configuration, the limits and the due classes right after the rising
+  // edge, and the queue's flops in that time slot may see either value. We pass them on at the
+  // falling edge.
   always begin
     @(negedge clk);
     cfg_in = cfg;
     peer_limited_in = peer_limited;
     peer_limits_on_in = peer_limits_on;
+    front_due_in = front_due;
     if (loop_on) drive();
     @(posedge clk);
     if (loop_on) sample();
