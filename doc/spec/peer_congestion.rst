@@ -993,6 +993,12 @@ top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
      - port 0 stalls until its lists are busy and then runs again while its
        master keeps issuing. No head of a busy list is deferred below
        PORT_WAIT, and the lists empty
+   * - ``sched_expired_defer``
+     - an expired class with two to four reads of port 0 behind its busy,
+       undrained read list and two of port 1 behind them. The port 0 reads
+       are deferred, the first port 1 read is granted within WD_THRESHOLD
+       plus one cycle per port 0 read and four more, and the class expires
+       once
    * - ``tb_defer_zero_peer``
      - peer 5 cut to rate 0 for good (SHIFT 0, STEP 0, MIN_RATE 0) with 48
        class 2 reads. Every read is answered within 48 times WD_THRESHOLD

@@ -2243,6 +2243,87 @@ module tb_sched;
     if (front_due != '0) fail("a class is due with no front held");
   endtask
 
+  // Heads of an expired class behind a busy port list. Class 7 fills port 0's line cap, and its
+  // third read goes to port 0's read list at a short PORT_WAIT. PORT_WAIT is then raised out of
+  // reach, so the list stays busy, does not drain and defers nothing for its age. Class 2 then
+  // queues several reads of port 0 ahead of two of port 1. Once class 2 expires, its port 0
+  // heads are deferred one per cycle and the class stays expired, so its first port 1 read is
+  // granted within the threshold plus ExpiredDeferMargin, with one expiry event per round.
+  localparam int unsigned ExpiredThreshold = 200;
+  localparam int unsigned ExpiredRounds = 3;
+
+  bit expiry_counting;
+  int unsigned expiry_events;
+
+  always @(posedge clk) begin
+    if (expiry_counting) expiry_events += wd_status.expire_evt[2];
+  end
+
+  task automatic test_expired_defer();
+    int unsigned waited;
+    int unsigned margin;
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    defer_cfg.port_wait = cycles_t'(100);
+    latency_min = 4;
+    latency_max = 12;
+    for (int cls = 0; cls < NumClasses; cls++) traffic_on[cls] = 0;
+    port_cap_lines[0] = 2 * BlockBytes / LineBytes;
+    port_stalled[0] = 1;
+    program_cfg(weights_cfg(weights_8421, 4));
+
+    // Port 0's read list busy for good
+    for (int index = 0; index < 3; index++) push_read(7, 0, BlockBytes, index);
+    waited = 0;
+    while ((lists[7][DirRead].size() != 0 || port_lists[DirRead].size() == 0) && waited < 1000) begin
+      run_cycles(1);
+      waited++;
+    end
+    defer_cfg.port_wait = '1;
+    run_cycles(10);
+    if (port_lists[DirRead].size() != 1 || port_lines[0] != port_cap_lines[0]) begin
+      fail("port 0 did not reach its cap with one read on its port list");
+    end
+
+    wd_cfg.threshold = cycles_t'(ExpiredThreshold);
+    for (int round = 0; round < ExpiredRounds; round++) begin
+      int unsigned held;
+      held = 2 + round;
+      // One cycle per deferral, and four for the registered expiry, the pop a cycle late and
+      // the grant
+      margin = held + 4;
+      clear_counts();
+      measuring = 1;
+      expiry_events = 0;
+      expiry_counting = 1;
+      // Queued at the edge, so that the heads are driven in the cycle the model first sees them
+      @(posedge clk);
+      for (int index = 0; index < held; index++) push_read(2, 0, LineBytes, 8 + index);
+      for (int index = 0; index < 2; index++) push_read(2, 1, LineBytes, 16 + index);
+      waited = 0;
+      while (class_grants[2] == 0 && waited < (held + 1) * ExpiredThreshold + 100) begin
+        run_cycles(1);
+        waited++;
+      end
+      run_cycles(20);
+      expiry_counting = 0;
+      measuring = 0;
+      $display("EXPIRED round %0d: %0d port 0 heads deferred, port 1 granted after %0d cycles (threshold %0d, margin %0d), %0d expiry events",
+               round, class_deferrals[2], waited, ExpiredThreshold, margin, expiry_events);
+      if (class_grants[2] != 2) fail($sformatf("class 2 granted %0d port 1 reads, expected 2",
+                                               class_grants[2]));
+      if (class_deferrals[2] != held) begin
+        fail($sformatf("%0d port 0 heads of class 2 deferred, expected %0d", class_deferrals[2],
+                       held));
+      end
+      if (waited > ExpiredThreshold + margin) begin
+        fail($sformatf("port 1 read of class 2 granted %0d cycles after it was queued", waited));
+      end
+      if (expiry_events != 1) fail($sformatf("%0d expiry events of class 2, expected 1", expiry_events));
+      run_cycles(20);
+    end
+  endtask
+
   task automatic push_read(int cls, int port, int unsigned bytes, int unsigned id);
     entry_t entry;
     entry.head = '0;
@@ -2704,6 +2785,7 @@ module tb_sched;
       "two_stalled_contender": test_two_stalled_contender();
       "busy_wait": test_busy_wait();
       "front_watchdog": test_front_watchdog();
+      "expired_defer": test_expired_defer();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
