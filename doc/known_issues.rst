@@ -134,6 +134,14 @@ Weaknesses
   ``ingress_queue`` (``make test``, seeds 1 to 8) 1,500 random bursts took 5.4% more cycles
   than with space taken at enqueue, and the top-level throughput figures did
   not move.
+* No test fails if a waiting burst of the request queue holds back only the
+  shared pools it was short of in the cycle before, instead of every pool it
+  has been short of since it was followed. With 16 shared headers and 16
+  shared blocks a burst of 16 pieces is short of both pools in every cycle,
+  because its own open grant would take the whole of a free pool, so both
+  rules hold back the same pools. ``rq_shared_wait_mixed`` (``make test``,
+  seeds 1 to 3) takes its write of 16 pieces in 48 to 54 cycles, and in the
+  same cycles with the pools noted for one cycle only.
 * The counts of the request queue miss the charges of the current cycle, so
   a class charged in a cycle gets no grant from its own minimums in it. While
   another class holds the whole shared pool, a class below its own minimums

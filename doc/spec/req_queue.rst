@@ -706,6 +706,12 @@ five cycles after the write.
      - 16 shared headers and blocks, single reads (then writes) of a class
        without minimums on two ports. A burst of 16 pieces of another such
        class must be taken within 3,000 cycles
+   * - ``rq_shared_wait_mixed``
+     - 16 shared headers and blocks, single writes of a class with only 16
+       write headers of its own on port 2 and single reads of a class
+       without minimums on port 3. A write of 16 pieces of another such
+       class on port 1 must be taken within 176 cycles, while ports 2 and 3
+       keep having bursts taken
    * - ``rq_port_caps``
      - exact counts at the port caps when nothing is granted (reads, writes
        bound by headers or by blocks, bursts of five), a read taken only

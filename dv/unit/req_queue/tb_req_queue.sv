@@ -1866,6 +1866,77 @@ module tb_req_queue;
     drain();
   endtask
 
+  // Again 16 headers and 16 blocks are shared. Port 2 sends single writes of class 2, whose
+  // headers come from its own 16 write headers, so they draw on the block pool alone, and port 3
+  // sends single reads of class 3, which draw on the header pool alone. A write of 16 pieces of
+  // class 1 on port 1 needs both pools whole. Once it has waited WaitCycles, neither pool takes
+  // anything of the other ports until it goes, and what the pools hold then leaves within
+  // SharedDrainCycles. A header leaves at its grant. A block leaves once its at most
+  // LinesPerBlock lines were written on the one write data port and read by the one packer, so
+  // 16 blocks take at most 2 * 16 * LinesPerBlock cycles, and 16 more cover the start of the
+  // follow and the offer, append, pop and read latencies.
+  localparam int unsigned SharedWaitCycles = 32;
+  localparam int unsigned SharedDrainCycles = 2 * RsvMax * LinesPerBlock + 16;
+
+  task automatic shared_wait_mixed();
+    int unsigned start;
+    int unsigned waited;
+    int unsigned bound;
+    int other_before[2];
+    int other_after[2];
+    set_reservations(16, 4, 4);
+    cfg.min_headers[0] = RqEntryWidth'(RqEntries - 2 * RsvMax - 4 * 20);
+    cfg.min_write_headers[0] = '0;
+    cfg.min_blocks[0] = RqBlockWidth'(RqBlocks - RsvMax - 4 * 4);
+    for (int c = 1; c <= 3; c++) begin
+      cfg.min_headers[c] = '0;
+      cfg.min_write_headers[c] = (c == 2) ? RqEntryWidth'(RsvMax) : '0;
+      cfg.min_blocks[c] = '0;
+    end
+    step(8);
+    freeze();
+    grant_percent = 100;
+    wdata_percent = 100;
+    packer_percent = 100;
+
+    // Both pools in use before the write is shown
+    start = cycle;
+    while (cycle - start < 200) begin
+      if (!shown[2][DirWrite]) show(2, '{cls: class_t'(2), dir: DirWrite, count: 1, atomic: 1'b0});
+      if (!shown[3][DirRead]) show(3, '{cls: class_t'(3), dir: DirRead, count: 1, atomic: 1'b0});
+      step(1);
+    end
+
+    bound = SharedWaitCycles + SharedDrainCycles;
+    other_before = '{taken_count[2][DirWrite], taken_count[3][DirRead]};
+    show(1, '{cls: class_t'(1), dir: DirWrite, count: RsvMax, atomic: 1'b0});
+    start = cycle;
+    while (cycle - start < 4 * bound && (shown[1][DirWrite] || cycle - start < 2 * bound)) begin
+      if (!shown[2][DirWrite]) show(2, '{cls: class_t'(2), dir: DirWrite, count: 1, atomic: 1'b0});
+      if (!shown[3][DirRead]) show(3, '{cls: class_t'(3), dir: DirRead, count: 1, atomic: 1'b0});
+      step(1);
+    end
+    other_after = '{taken_count[2][DirWrite], taken_count[3][DirRead]};
+
+    if (shown[1][DirWrite]) begin
+      fail($sformatf("write of 16 pieces not taken in %0d cycles beside single writes and reads",
+                     cycle - start));
+    end else begin
+      waited = taken_cycle[1][DirWrite] - start;
+      $display("shared_wait_mixed: write of 16 pieces taken %0d cycles after it was shown, bound %0d",
+               waited, bound);
+      if (waited > bound) fail($sformatf("write of 16 pieces taken after %0d cycles", waited));
+    end
+    $display("shared_wait_mixed: %0d single writes and %0d single reads taken in %0d cycles",
+             other_after[0] - other_before[0], other_after[1] - other_before[1], cycle - start);
+    if (other_after[0] == other_before[0] || other_after[1] == other_before[1]) begin
+      fail("the single writes or reads stopped");
+    end
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
   // New minimums for one class that keep 16 headers and 16 blocks shared, as the register block
   // stores them, at random
   task automatic random_minimums(int cls);
@@ -2465,6 +2536,10 @@ module tb_req_queue;
     if (test == "all" || test == "shared_wait") begin
       shared_wait(DirRead);
       shared_wait(DirWrite);
+    end
+
+    if (test == "all" || test == "shared_wait_mixed") begin
+      shared_wait_mixed();
     end
 
     if (test == "all" || test == "min_random") begin
