@@ -455,8 +455,8 @@ emptying, and a burst that needs more of it would then never be reserved.
 For example, with 16 shared headers and two ports sending single reads of a
 class without minimums, a read of 16 pieces of another such class never
 fits. We therefore follow one side, in the order of the open grants, whose
-burst is on offer within its port caps and not granted, and note in each
-cycle whether it was short of headers, blocks or both. After 32 cycles no
+burst is on offer within its port caps and not granted, and note each pool,
+headers or blocks, that it has been short of since. After 32 cycles no
 other side gets an open grant or a grant that draws on a shared pool it is
 short of, so the pool drains to it. Its wait is then bounded by those 32
 cycles and the time the scheduler takes to grant what the pool holds. A side

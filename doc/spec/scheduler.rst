@@ -260,6 +260,10 @@ backlogged (either head valid) without a change of its list heads. A grant or
 a deferral of one of its heads, or an empty class, restarts the count. A grant
 of the returned head does not, because no class list moves. In the cycle after the count reaches
 ``threshold`` the class is expired, and it stays expired until it is granted.
+A deferral of an expired class's head leaves the class expired and its count
+running, because the class has still not been served. Otherwise every further
+head of the class that waits for the same busy port list would wait a whole
+threshold again.
 Each expiry gives one pulse on ``status_o.expire_evt`` for the counters and
 the interrupt. The count saturates at its 16-bit maximum.
 
@@ -437,7 +441,8 @@ only with ``defer_ok_i`` set and ``refill_req_i`` clear, and only when no
 watchdog grant and no returned grant takes the slot. It is driven on
 ``grant_o`` with ``kind`` set to ``GrantDefer`` and ``stream`` clear. It needs
 neither the link nor the tracker, charges no deficit and no rate bucket,
-restarts the class's watchdog and ends no DRR round. ``status_o.defer``
+restarts the class's watchdog unless the class has expired, and ends no DRR
+round. ``status_o.defer``
 repeats it for the DEFERRALS counters. All of this holds in every mode, FIFO
 included.
 
