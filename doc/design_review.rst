@@ -1104,6 +1104,23 @@ case and three minor ones, all taken into the design or the documents.
        chapter give the limit. The bench keeps 16 headers and 16 blocks
        shared, and the queue asserts it.
      - ``rq_min_random``, ``MinimumsLeaveBurst_A``
+   * - Built design. The waiting burst holds back only the pools it was short
+       of in the cycle before, so with 16 shared headers and 16 shared
+       blocks, single writes and single reads of other ports could refill
+       the two pools in turn and a 4 KiB write would never fit.
+     - major
+     - Every pool that the waiting burst has been short of stays held back
+       until it goes.
+     - ``rq_shared_wait_mixed``, which passes with and without the fix,
+       because in it a 16-piece burst is short of both pools in every cycle
+       (see the known issues)
+   * - Built design. A stalled port that holds a 16-header shared pool also
+       costs every other side its open grants behind a due waiting burst.
+     - minor
+     - None in the logic. The Register Map states the condition on the pool
+       sizes and the port caps.
+     - none needed
+
 
 Deferred list drain review
 --------------------------
@@ -1195,6 +1212,30 @@ design, and the fixes below are those of the built design.
        saturation too, and heads that waited there held class 1 of ports 1
        to 3 at 0.80 of its rate in ``tb_peer_capped_front``.
      - ``tb_peer_moved_port_stall``, ``tb_peer_capped_front``
+   * - Built design. A deferral of an expired class's head restarts the
+       class's watchdog, so with PORT_WAIT at 65,535 and class 2 holding
+       three heads of port 0 ahead of port 1's reads, port 1 waits about
+       three thresholds with no class 2 grant.
+     - major
+     - A deferral of an expired class's head leaves the class expired until
+       its next grant (Tartu-LSL Specification, Scheduler, Watchdog).
+     - ``sched_expired_defer`` (fails without the fix)
+   * - Built design. In per-peer mode every busy port list defers its port's
+       heads at once, so a port that recovers from a stall while its master
+       keeps issuing sends everything through its list, above DRR, and
+       DEFER_STATUS stays set.
+     - major
+     - None in the logic. Waiting on a list that drains in per-peer mode
+       held the other ports' classes at 0.80 of their rate under ordinary
+       saturation (row above). Listed in the known issues.
+     - ``tb_defer_mode_left`` (the lists empty once per-peer mode is left)
+   * - Built design. A port that takes one response in eight cycles never
+       reaches PORT_WAIT, so its heads wait for the whole drain of its list.
+     - major
+     - Bounded by the expiry rule: a waiting head goes behind the list once
+       its class has expired. Listed in the known issues.
+     - ``sched_busy_wait``, ``sched_expired_defer``
+
 
 Faults found in the released design
 -----------------------------------
