@@ -286,7 +286,9 @@ A port whose R or B channel stalls can keep as much of the shared pools as
 its caps allow (see Port caps below). The other ports keep their bursts going
 only while the shared pools exceed one port's header and block caps by the
 bursts they need, or while their classes' own minimums cover those bursts.
-The reset values leave 352 shared headers and 96 shared blocks against caps
+Otherwise a burst of another port waits for shared space as long as the
+stall lasts, and once it has waited 32 cycles every other side also goes
+without open grants on the pools it lacks. The reset values leave 352 shared headers and 96 shared blocks against caps
 of 192 headers and 32 blocks.
 
 LOCAL_ERRORS counts the requests each port answered locally. A refused write
