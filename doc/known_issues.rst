@@ -65,7 +65,7 @@ Missed targets and unmeasured figures
        head flags and the compare of each head's port and ID with the
        deferrals of the last two cycles. The stall rule for cycles without
        a contender then added the eligibility of every class to the path to
-       the stall flags. The unit now misses by 185.60 ps at WC after layout (166.07 ps
+       the stall flags. The unit misses by 181.03 ps at WC after layout (185.60 ps before the return rules of the deferred lists, 166.07 ps
        before that rule, 138.04 ps with port isolation alone; hold, the BC
        corner, routing, router DRC and equivalence pass). The latest path
        runs from a class head's input, which the unit constraints give 30%
