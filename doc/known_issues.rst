@@ -66,7 +66,7 @@ Missed targets and unmeasured figures
        deferrals of the last two cycles. The stall rule for cycles without
        a contender then added the eligibility of every class to the path to
        the stall flags. The unit misses by 181.03 ps at WC after layout (185.60 ps before the return rules of the deferred lists, 166.07 ps
-       before that rule, 138.04 ps with port isolation alone; hold, the BC
+       before the stall rule, 138.04 ps with port isolation alone; hold, the BC
        corner, routing, router DRC and equivalence pass). The latest path
        runs from a class head's input, which the unit constraints give 30%
        of the period, through the due rule to the stalling flags. Two attempts in the RTL of the held-head logic took
