@@ -22,6 +22,17 @@ Failing tests
    * - ``tb_defer_return_cc``
      - The same as ``tb_defer_return_rate_zero``, with class 3 cut to rate 0
        by congestion control.
+   * - ``tb_peer_capped_front`` (seed 2)
+     - Class 1 of ports 1 to 3 keeps 0.761 of its rate against the 0.90 the
+       test asks (0.742 with seed 5, outside the registered seeds, and 0.86
+       with seed 2 in the Verilator build of ``make coverage`` before the
+       watchdog kept an expired class expired across a deferral). The test
+       passed with release 1.1. A read to a limited peer at the front of a
+       port list holds every later read of that port, also those to free
+       peers, because in per-peer mode a head of a busy port list that does
+       not drain is deferred behind it at once. Port 3's read list was busy
+       and not draining for 9,920 of the 12,000 cycles measured, against none
+       in the passing seeds.
 
 The three tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
