@@ -668,9 +668,15 @@ package tl_tb_pkg;
     tl_txn atomic = null;
     tl_txn read = null;
     int beat;
-    if (write_queue[inst][port][id].size() != 0 && write_queue[inst][port][id][0].kind == KindAtomic &&
-        write_queue[inst][port][id][0].exp_rdata && !write_queue[inst][port][id][0].r_seen)
-      atomic = write_queue[inst][port][id][0];
+
+    // Oldest atomic still owing its R beat. It can sit behind an older write
+    // whose B the master has not taken yet, because R and B are independent.
+    foreach (write_queue[inst][port][id][i])
+      if (write_queue[inst][port][id][i].kind == KindAtomic && write_queue[inst][port][id][i].exp_rdata &&
+          !write_queue[inst][port][id][i].r_seen) begin
+        atomic = write_queue[inst][port][id][i];
+        break;
+      end
     if (read_queue[inst][port][id].size() != 0) read = read_queue[inst][port][id][0];
 
     // R beats of one ID follow acceptance order, so an atomic accepted
@@ -709,7 +715,7 @@ package tl_tb_pkg;
     if (txn.kind == KindAtomic) begin
       if (!last) tb_error($sformatf("%s: atomic R beat without RLAST", txn.describe()));
       txn.r_seen = 1;
-      if (txn.b_seen) begin
+      if (txn.b_seen && write_queue[inst][port][id][0] == txn) begin
         void'(write_queue[inst][port][id].pop_front());
         finish(txn);
       end
