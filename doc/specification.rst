@@ -512,9 +512,13 @@ once with the grant arriving at 1,554 ps and met the clock with the margin.
 Worst paths
 ~~~~~~~~~~~
 
-The table gives the worst paths that ``make synth`` reports in
-``synth_estimate.txt`` for the current design (334,967 cells, 57,310
-registers). Synthesis lists four paths of each kind, register to register,
+The table gives the worst paths that ``make synth`` reported in
+``synth_estimate.txt`` for the design of release 1.1 (334,967 cells, 57,310
+registers). With the changes since then (335,583 cells, 57,630 registers) the
+latest path runs inside the request queue's space accounting, from a write
+count (``u_space.writes_q``) through the fit check with the waiting burst's
+hold to ``u_space.grant_charge_q``, and meets the clock 6 ps beyond the
+margin. Synthesis lists four paths of each kind, register to register,
 input to register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will
 buffer as they stand and puts thousands of picoseconds of negative slack on
