@@ -358,7 +358,7 @@ Weaknesses
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving
   R from the tracker's line, the path starts at RREADY. Synthesis of the whole
-  block (``make synth``) leaves 125 ps beyond its margin on the latest path
+  block (``make synth``) leaves 102 ps beyond its margin on the latest path
   from an input (``s_axi_arlen_i``), so the paths from RREADY have more than
   that.
 * The tracker holds 16,665 flip-flops, more than a quarter of the block
