@@ -54,17 +54,16 @@ Missed targets and unmeasured figures
        Eleven of the twelve units have no negative slack at either corner,
        and ``tl_sched`` misses setup at WC (next row). Every routed netlist
        is proved equal to its RTL. Some units keep less setup slack at WC
-       than the 222 ps that synthesis aims for: ``tl_req_queue`` 68 ps, ``tl_cc``
-       190 ps, ``tl_tracker`` 199 ps.
-       The hold slack at BC is thin in ``tl_retry`` (8 ps), ``tl_target``
-       (9 ps), ``tl_flit_unpack`` (13 ps), ``tl_cc`` (14 ps),
-       ``tl_tracker`` (15 ps) and ``tl_req_queue`` (19 ps).
+       than the 222 ps that synthesis aims for: ``tl_req_queue`` 75 ps,
+       ``tl_tracker`` 199 ps and ``tl_cc`` 202 ps. The hold slack at BC is
+       thin in ``tl_retry`` (8 ps), ``tl_target`` (10 ps), ``tl_cc``
+       (14 ps), ``tl_tracker`` (15 ps), ``tl_req_queue`` (18 ps) and
+       ``tl_flit_unpack`` (19 ps).
    * - hold slack of the whole block laid out flat (``make pnr-top``)
-     - Met at both corners, but thin at BC on macro inputs: 11.66 ps into the
-       request line ring of ``tl_flit_unpack``, 18.53 ps from
-       ``tl_flit_pack`` into the replay RAM of ``tl_retry`` and 18.84 ps
-       from ``tl_flit_unpack`` into the target's header FIFO. Setup at WC
-       keeps 162.68 ps. The block meets setup only with the request queue's
+     - Met at both corners, but thin at BC on macro inputs: 16.29 ps into the
+       line ring of ``tl_flit_pack``, 20.96 ps from ``tl_flit_unpack`` into
+       the target's header FIFO and 26.51 ps from ``tl_flit_pack`` into the
+       replay RAM of ``tl_retry``. Setup at WC keeps 119.34 ps. The block meets setup only with the request queue's
        macros in the order of the floorplan script, and missed by 67.79 ps
        at WC with the order that its submodule names gave.
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
