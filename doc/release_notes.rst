@@ -33,8 +33,16 @@ The following has changed since release 1.1, each change with its tests:
   two when both fall in one cycle.
 * ``make flops`` takes the ID width from ``FLOPS_ID_WIDTH``, and the
   flip-flop target is met at four ID bits and missed at eight.
+* A deferral of an expired class's head leaves the class expired
+  (``sched_expired_defer``), and a burst waiting for shared space holds every
+  pool it has been short of until it goes.
 * Three top-level tests of the deferred list returns fail on their check of
-  WD_EXPIRIES and are listed in the known issues.
+  WD_EXPIRIES, and the second seed of ``tb_peer_capped_front``, which passed
+  in release 1.1, fails its rate check. All four are listed in the known
+  issues.
+* The whole block is laid out again on the present RTL (``make pnr-top``,
+  worst setup slack 119.34 ps at WC, worst hold slack 16.29 ps at BC, routed
+  netlist proved equal), with the eight changed units (``make pnr``).
 
 Release 1.1
 -----------
