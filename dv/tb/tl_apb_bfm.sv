@@ -32,11 +32,12 @@ module tl_apb_bfm
     pprot_o <= '0;
   end
 
-  task automatic transfer(input bit write, input logic [ApbAddrWidth-1:0] addr,
-                          input logic [ApbDataWidth-1:0] wdata, input logic [ApbStrbWidth-1:0] strb,
-                          output logic [ApbDataWidth-1:0] rdata, output bit slverr);
+  // Setup and access phases of one transfer, from the clock edge the task is called at. A next
+  // transfer may start at the edge that ends this one.
+  task automatic phases(input bit write, input logic [ApbAddrWidth-1:0] addr,
+                        input logic [ApbDataWidth-1:0] wdata, input logic [ApbStrbWidth-1:0] strb,
+                        output logic [ApbDataWidth-1:0] rdata, output bit slverr);
     int waited = 0;
-    @(posedge clk_i);
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;
@@ -56,45 +57,26 @@ module tl_apb_bfm
     penable_o <= 1'b0;
   endtask
 
+  task automatic transfer(input bit write, input logic [ApbAddrWidth-1:0] addr,
+                          input logic [ApbDataWidth-1:0] wdata, input logic [ApbStrbWidth-1:0] strb,
+                          output logic [ApbDataWidth-1:0] rdata, output bit slverr);
+    @(posedge clk_i);
+    phases(write, addr, wdata, strb, rdata, slverr);
+  endtask
+
   // A write and a read back to back, the read's setup phase in the cycle
   // after the write completes
   task automatic write_then_read(input logic [ApbAddrWidth-1:0] write_addr,
                                  input logic [ApbDataWidth-1:0] data,
                                  input logic [ApbAddrWidth-1:0] read_addr,
                                  output logic [ApbDataWidth-1:0] rdata);
-    int waited = 0;
+    logic [ApbDataWidth-1:0] unused;
+    bit slverr;
     @(posedge clk_i);
-    psel_o <= 1'b1;
-    penable_o <= 1'b0;
-    pwrite_o <= 1'b1;
-    paddr_o <= write_addr;
-    pwdata_o <= data;
-    pstrb_o <= '1;
-    @(posedge clk_i);
-    penable_o <= 1'b1;
-    do begin
-      @(posedge clk_i);
-      waited++;
-    end while (!pready_i && waited < MaxWaitCycles);
-    if (!pready_i) tb_error($sformatf("apb %0d: no PREADY for %h", Inst, write_addr));
-    if (pslverr_i) tb_error($sformatf("apb %0d: write of %h to %h failed", Inst, data, write_addr));
-    penable_o <= 1'b0;
-    pwrite_o <= 1'b0;
-    paddr_o <= read_addr;
-    pwdata_o <= '0;
-    pstrb_o <= '0;
-    @(posedge clk_i);
-    penable_o <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk_i);
-      waited++;
-    end while (!pready_i && waited < MaxWaitCycles);
-    if (!pready_i) tb_error($sformatf("apb %0d: no PREADY for %h", Inst, read_addr));
-    if (pslverr_i) tb_error($sformatf("apb %0d: read of %h failed", Inst, read_addr));
-    rdata = prdata_i;
-    psel_o <= 1'b0;
-    penable_o <= 1'b0;
+    phases(1, write_addr, data, '1, unused, slverr);
+    if (slverr) tb_error($sformatf("apb %0d: write of %h to %h failed", Inst, data, write_addr));
+    phases(0, read_addr, '0, '0, rdata, slverr);
+    if (slverr) tb_error($sformatf("apb %0d: read of %h failed", Inst, read_addr));
   endtask
 
   task automatic write(input logic [ApbAddrWidth-1:0] addr, input logic [ApbDataWidth-1:0] data,
