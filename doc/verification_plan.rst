@@ -778,6 +778,16 @@ time works. Two plusargs change the link setup:
    * - ``defer_zero_peer``, ``defer_mode_left``
      - listed in the Tartu-LSL Specification, Per-peer congestion control,
        Tests
+   * - ``peer_capped_port_list`` (four seeds)
+     - per-peer mode with CC_CTRL.SHIFT 1, MIN_RATE 16, PEER_FIELD.SHIFT 4
+       and PORT_CAP of port 3 at 8 lines. Port 3 keeps six 256-byte reads of
+       class 1 queued, one in three on ID 1 to peer 30 (A, at most 16 of
+       them open) and the others on IDs 2 to 5 to peer 31 (B). Port 0 reads
+       from A and port 1 from B. A is then marked down to its floor and kept
+       there. Over 12,000 cycles port 3's reads to B must move at least 90%
+       of the bytes per cycle they moved in 10,000 cycles before the marks,
+       DEFERRALS of class 1 must rise, ID 1's reads must be answered in
+       order, and everything must drain once per-peer mode is left
    * - ``space_min_full_blocks``
      - RQ_MIN0 is written 0x00464010, which asks for block minimums that add
        up to the 128 blocks. A class 1 write of five pieces on port 1 and a class 3
@@ -1147,6 +1157,9 @@ the logs in ``build/dv``.
    * - ``watchdog_cap``
      - ``MEASURE watchdog_cap_max_wait W bound B threshold T waits N expiries E``
      - W at most T + 64 with T = 2,000
+   * - ``peer_capped_port_list``
+     - ``MEASURE peer_capped_port_list port 3 to B R bytes per cycle, P before, ratio Q floor 0.90``
+     - Q at least 0.90
 
 The write fraction counts the write-data slots of new data flits against all
 flits sent, control and replayed flits included. The DRR shares are the bytes
@@ -1271,7 +1284,9 @@ at the end of each test.
 * each scheduler mode taken by the scheduler, a min rate that lifts its class
   above its weight share, a cap and a congestion limit that hold their class
   below it, x2 and x1 with classes capped, and two watchdogs that fire in the
-  same cycle.
+  same cycle;
+* in per-peer mode, reads of one ID deferred for a limited peer on a port
+  whose cap is full, while the port's reads to a free peer keep their rate.
 
 Proofs
 ------

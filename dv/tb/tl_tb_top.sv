@@ -321,6 +321,7 @@ module tl_tb_top;
   `include "tl_tb_tests_slow_port.svh"
   `include "tl_tb_tests_peer.svh"
   `include "tl_tb_tests_peer_order.svh"
+  `include "tl_tb_tests_peer_capped.svh"
   `include "tl_tb_tests_faults.svh"
   `include "tl_tb_tests_defer_limits.svh"
   `include "tl_tb_tests_defer_return.svh"
