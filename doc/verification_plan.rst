@@ -740,6 +740,23 @@ time works. Two plusargs change the link setup:
        ``isolation_b_long_wait_mixed`` (three seeds) gives ID k of ports 1
        to 3 the classes k and k + 4 and checks the bytes only, because each
        ID then stays in one of its two classes
+   * - ``isolation_long_wait`` (two seeds)
+     - far end at 10 to 60 cycles. Ports 1 to 3 keep six 256-byte bursts
+       waiting at their masters, a read and a write in turn, reads on IDs 4
+       and 6 in classes 0 and 2 and writes on IDs 1 and 3 in classes 1 and
+       3. Port 0 keeps six single-beat reads of every class waiting on IDs 8
+       to 15, and after 20,000 cycles of reference six single-beat writes as
+       well with B held for good. Ports 1 to 3 must keep 90% of their bytes
+       per cycle before the stall over 20,000 cycles from 3,000 cycles after
+       port 0's write list is busy, and again over 20,000 cycles once B has
+       been released, port 0's lists have emptied and its writes have
+       completed, with every class of theirs sending and port 0 reading in
+       both. Each window prints the mean pieces that each port holds
+       accepted and not yet on the wire. It runs at PORT_WAIT 4,096
+       (``tb_isolation_long_wait_one_class``) and 1,024
+       (``tb_isolation_long_wait_one_class_reset``), and at 65,535 with every
+       second burst of an ID asking for the class four above
+       (``tb_isolation_long_wait_two_classes_max``, bytes only)
    * - ``defer_return_class``
      - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64. Port 0 keeps six
        256-byte reads queued, read n on ID and class n mod 8, 200 in all,
@@ -1281,6 +1298,9 @@ at the end of each test.
   every scheduler mode and with congestion control, a deferred read granted
   within its bound, an atomic returned from its port list right behind a read
   of its port, and the single-port figures with raised caps;
+* a port that holds B at a PORT_WAIT of 1,024, 4,096 and 65,535 while the
+  other ports keep their service once its heads are deferred and after its
+  release;
 * each scheduler mode taken by the scheduler, a min rate that lifts its class
   above its weight share, a cap and a congestion limit that hold their class
   below it, x2 and x1 with classes capped, and two watchdogs that fire in the
