@@ -740,6 +740,25 @@ time works. Two plusargs change the link setup:
        ``isolation_b_long_wait_mixed`` (three seeds) gives ID k of ports 1
        to 3 the classes k and k + 4 and checks the bytes only, because each
        ID then stays in one of its two classes
+   * - ``isolation_shared_blocks`` (two seeds)
+     - every register at its reset value and the far memory answering 10 to
+       60 cycles after a request. Ports 1 to 3 keep six 256-byte bursts
+       waiting at their masters, reads and writes in turn with the QoS
+       stepping through 0 to 7, so reads stay in classes 0 and 2 (IDs 4 and
+       6) and writes in classes 1 and 3 (IDs 1 and 3). Port 0 keeps six
+       64-byte reads of every class waiting on IDs 8 to 15, and after a
+       reference window of 15,000 cycles six 64-byte writes of every class
+       as well, with B held for good. From 6,000 cycles into the stall ports
+       1 to 3 must keep 90% of their bytes per cycle over 15,000 cycles and
+       each of their classes must send. Port 0 must go on reading,
+       DEFER_STATUS must read 0x002 and DEFERRALS must have risen by 32,
+       the block cap of port 0
+   * - ``isolation_shared_blocks_strict`` (two seeds)
+     - the traffic of ``isolation_shared_blocks`` in strict priority with
+       GROUP 0x33221100 and congestion control per class, with R of port 0
+       held instead of B. Only the bytes and classes of ports 1 to 3 are
+       checked, because port 0's low groups are then served by the watchdog
+       alone and the port need not reach its caps
    * - ``defer_return_class``
      - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64. Port 0 keeps six
        256-byte reads queued, read n on ID and class n mod 8, 200 in all,
@@ -1265,7 +1284,8 @@ at the end of each test.
   off;
 * each link width;
 * a port stalled on R and on B while the other ports keep their service, in
-  every scheduler mode and with congestion control, a deferred read granted
+  every scheduler mode and with congestion control, also with the stalled
+  port's deferred writes holding its whole block cap, a deferred read granted
   within its bound, an atomic returned from its port list right behind a read
   of its port, and the single-port figures with raised caps;
 * each scheduler mode taken by the scheduler, a min rate that lifts its class

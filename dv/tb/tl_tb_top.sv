@@ -319,6 +319,7 @@ module tl_tb_top;
   `include "tl_tb_tests_isolation_review.svh"
   `include "tl_tb_tests_isolation_atomic.svh"
   `include "tl_tb_tests_slow_port.svh"
+  `include "tl_tb_tests_shared_blocks.svh"
   `include "tl_tb_tests_peer.svh"
   `include "tl_tb_tests_peer_order.svh"
   `include "tl_tb_tests_faults.svh"
