@@ -418,11 +418,14 @@ package tl_pkg;
 
   // Deferral state of a shown head, registered by the request queue. id_deferred says that
   // the head's port, ID and direction has deferred requests it must go behind, id_waits that
-  // their list drains and the head waits for it at its class head.
+  // their list drains and the head waits for it at its class head. port_pass says that it has
+  // none and its port list's front waits only for its peer, so the head need not wait for the
+  // list.
   typedef struct packed {
     logic peer_limited;
     logic id_deferred;
     logic id_waits;
+    logic port_pass;
   } head_flags_t;
 
   // The returned head, with the class and direction that its list does not imply

@@ -59,6 +59,7 @@ module tl_req_queue
     output logic          [NumPortLists-1:0] port_busy_o,
     output logic          [NumPortLists-1:0] port_drain_o,
     output logic          [NumPortLists-1:0] port_limited_o,
+    input  logic          [NumPortLists-1:0] port_stalling_i,
     output logic                           defer_ok_o,
     output logic                           refill_req_o,
     output defer_status_t                  defer_status_o,
@@ -423,6 +424,7 @@ module tl_req_queue
   defer_list_t defer_rec_list;
   rq_entry_t defer_rec_entry;
   logic [NumDeferLists-1:0] list_drains;
+  logic [ NumPortLists-1:0] port_pass;
 
   tl_req_queue_defer u_defer (
       .clk_i            (clk_i),
@@ -464,6 +466,8 @@ module tl_req_queue
       .port_busy_o      (port_busy_o),
       .port_drain_o     (port_drain_o),
       .port_limited_o   (port_limited_o),
+      .port_stalling_i  (port_stalling_i),
+      .port_pass_o      (port_pass),
       .list_drains_o    (list_drains),
       .front_held_o     (front_held_o),
       .front_taken_o    (front_taken_o),
@@ -501,6 +505,7 @@ module tl_req_queue
       .offer_i       (head_if_kept_o),
       .offer_next_i  (head_if_popped_o),
       .list_drains_i (list_drains),
+      .port_pass_i   (port_pass),
       .peer_limited_i(peer_limited_i),
       .flags_o       (head_flags_o),
       .flags_next_o  (head_next_flags_o),

@@ -3,7 +3,8 @@
 // in the cycle after. The eight port lists keep their heads in flip-flops, the 64 peer lists
 // offer one staged front at a time. An empty register is loaded round robin over the 72 lists,
 // and a staged front that its port list or its port would hold back is moved to the port list.
-// A port list front goes once its port can take it, whatever its class's limits.
+// A port list front goes once its port can take it, whatever its class's limits, and waits for
+// its peer only until the peer is first free while it is the front.
 
 `include "tl_assert.svh"
 
@@ -69,6 +70,8 @@ module tl_req_queue_defer
     output logic          [ NumPortLists-1:0] port_busy_o,
     output logic          [ NumPortLists-1:0] port_drain_o,
     output logic          [ NumPortLists-1:0] port_limited_o,
+    input  logic          [ NumPortLists-1:0] port_stalling_i,
+    output logic          [ NumPortLists-1:0] port_pass_o,
     output logic          [NumDeferLists-1:0] list_drains_o,
     output logic          [   NumClasses-1:0] front_held_o,
     output logic          [   NumClasses-1:0] front_taken_o,
@@ -206,10 +209,19 @@ module tl_req_queue_defer
   assign defer_fire = pop_fire_i && (pop_kind_i inside {GrantDefer, GrantDeferPort});
   assign pop_port_list = port_list_index(pop_info_i.summary.port, pop_dir_i);
 
+  // A head whose peer is limited goes to a peer list, so that it waits for its peer there and
+  // not in front of the other requests of its port. While its ID's youngest deferred request is
+  // on the port list, the move of its staged front keeps it behind that list.
+  logic pop_limited;
+
+  assign pop_limited = peer_limits_on_i &&
+      peer_limited_in(peer_limited_i, pop_info_i.summary.peer);
+
   always_comb begin
-    if (choose_held_i) begin
+    if (choose_held_i && (is_peer_list(choose_list_i) || !pop_limited)) begin
       defer_choice = choose_list_i;
-    end else if (port_holds[pop_port_list] || pop_kind_i == GrantDeferPort) begin
+    end else if (!pop_limited && (port_holds[pop_port_list] || pop_kind_i == GrantDeferPort))
+    begin
       defer_choice = defer_list_t'(pop_port_list);
     end else begin
       defer_choice = peer_list_index(pop_info_i.summary.peer);
@@ -293,11 +305,22 @@ module tl_req_queue_defer
   // own list. The peer limits come late and need a wide select, so the pick is made without them
   // and a pick whose peer is limited loads nothing. The pointer still moves past it, so that the
   // next list gets its turn in the next cycle. A port list front holds only for its peer, and
-  // not once its class is due.
+  // not once its class is due or its peer has been free while it was the front (claimed).
+  //
+  // While a front waits for its peer alone and the returned register holds nothing of its list,
+  // the list passes: heads of its port and direction with nothing deferred are scheduled as if it
+  // were empty. The scheduler sees the flag a cycle later, so a list is not loaded while its
+  // registered flag is set. A class grant to the port is then never beside the load, and the
+  // load's room check takes off the one of the cycle before.
   logic [NumPortLists-1:0] head_valid;
   logic [NumPortLists-1:0] load_req;
   logic [NumPortLists-1:0] front_limited;
   logic [NumPortLists-1:0] front_peer_held;
+  logic [NumPortLists-1:0] claim_q;
+  logic [NumPortLists-1:0] claim_d;
+  logic [NumPortLists-1:0] pass_q;
+  logic [NumPortLists-1:0] pass_d;
+  port_list_t ret_port_list;
   logic stage_due;
   logic pick_held;
   logic [NumPortLists-1:0] port_after;
@@ -314,13 +337,15 @@ module tl_req_queue_defer
     for (int unsigned l = 0; l < NumPortLists; l++) begin
       head_valid[l] = pl_busy_q[l] && !pl_pend_q[l] &&
           !(fetch_valid_q && fetch_list_q == port_list_t'(l));
-      load_req[l] = running_i && !ret_valid_q && head_valid[l] &&
+      load_req[l] = running_i && !ret_valid_q && head_valid[l] && !pass_q[l] &&
           port_fits(pl_info_q[l], dir_of(port_list_t'(l)), port_room_i[port_of(port_list_t'(l))],
                     taken_load[port_of(port_list_t'(l))]);
-      front_limited[l] = peer_limits_on_i &&
+      front_limited[l] = peer_limits_on_i && !port_stalling_i[l] &&
           peer_limited_in(peer_limited_i, pl_info_q[l].summary.peer);
-      front_peer_held[l] = front_limited[l] && !front_due_i[pl_cls_q[l]];
+      front_peer_held[l] = front_limited[l] && !front_due_i[pl_cls_q[l]] && !claim_q[l];
       port_after[l] = defer_list_t'(l) > load_ptr_q;
+      pass_d[l] = head_valid[l] && front_peer_held[l] &&
+          !(ret_valid_q && ret_port_list == port_list_t'(l));
     end
   end
 
@@ -385,6 +410,28 @@ module tl_req_queue_defer
       load_ptr_q <= load_index;
     end
   end
+
+  // A claim is made only while peer limits are on and the peer itself is free, so a due class
+  // releases one front as before. It ends with its front, which leaves only through a load.
+  always_comb begin
+    for (int unsigned l = 0; l < NumPortLists; l++) begin
+      claim_d[l] = head_valid[l] && !(port_load && load_onehot[l]) &&
+          (claim_q[l] || peer_limits_on_i &&
+           !peer_limited_in(peer_limited_i, pl_info_q[l].summary.peer));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+      pass_q  <= '0;
+    end else begin
+      claim_q <= claim_d;
+      pass_q  <= pass_d;
+    end
+  end
+
+  assign port_pass_o = pass_d;
 
   // ---------------------------------------------------------------------------------------------
   // Peer lists
@@ -557,8 +604,6 @@ module tl_req_queue_defer
   // ---------------------------------------------------------------------------------------------
 
   // Loaded only while empty, cleared by its grant
-  port_list_t ret_port_list;
-
   assign ret_valid_d = load || (ret_valid_q && !ret_grant);
   assign ret_port_list = port_list_index(ret_front_q.info.summary.port, ret_front_q.dir);
 
@@ -639,8 +684,10 @@ module tl_req_queue_defer
         front_info = pl_info_q[l];
         front_cls = pl_cls_q[l];
       end
-      front_limited_now = peer_limits_on_i && peer_limited_i[front_info.summary.peer] &&
-          !front_due_i[front_cls];
+      front_limited_now = peer_limits_on_i && !port_stalling_i[l] &&
+          peer_limited_i[front_info.summary.peer] &&
+          !front_due_i[front_cls] &&
+          !(claim_q[l] && !(port_append && append_direct && append_target == port_list_t'(l)));
       front_fits = port_fits(front_info, dir_of(port_list_t'(l)),
                              port_room_i[port_of(port_list_t'(l))],
                              taken[port_of(port_list_t'(l))]) && !front_limited_now;
@@ -667,13 +714,13 @@ module tl_req_queue_defer
   always_comb begin
     front_held_d = peer_front_held;
     for (int unsigned l = 0; l < NumPortLists; l++) begin
-      if (head_valid[l] && front_limited[l]) begin
+      if (head_valid[l] && front_limited[l] && !claim_q[l]) begin
         front_held_d[pl_cls_q[l]] = 1'b1;
       end
     end
     front_taken_d = '0;
     front_taken_d[load_front.cls] = stage_load ? stage_limited :
-        port_load && (load_onehot & front_limited) != '0;
+        port_load && (load_onehot & front_limited & ~claim_q) != '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -792,7 +839,9 @@ module tl_req_queue_defer
              port_takes(load_front.info, load_front.dir, room_load[load_front.info.summary.port]))
   `TL_ASSERT(LoadUnderLimits_A, stage_load && stage_limited |-> front_due_i[stage_front.cls])
   `TL_ASSERT(LoadPeerFree_A, port_load && peer_limits_on_i &&
-             peer_limited_i[load_front.info.summary.peer] |-> front_due_i[load_front.cls])
+             peer_limited_i[load_front.info.summary.peer] |->
+             front_due_i[load_front.cls] || (load_onehot & (claim_q | port_stalling_i)) != '0)
+  `TL_ASSERT(LoadNotPassing_A, port_load |-> (load_onehot & pass_q) == '0)
   `TL_ASSERT(LoadStagedAlone_A, stage_load |-> pl_count_q[stage_port_list] == 0)
   `TL_ASSERT(PeerLimitsOff_A, stage_drop |-> peer_limits_on_i)
   `TL_ASSERT(MoveRule_A, stage_move |->

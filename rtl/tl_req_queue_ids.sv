@@ -37,6 +37,7 @@ module tl_req_queue_ids
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [NumDeferLists-1:0] list_drains_i,
+    input logic [ NumPortLists-1:0] port_pass_i,
     input logic [     NumPeers-1:0] peer_limited_i,
 
     output head_flags_t [NumClasses-1:0][1:0] flags_o,
@@ -227,6 +228,8 @@ module tl_req_queue_ids
       flags.peer_limited = peer_limited_i[peer];
       flags.id_waits = waits[port][dir][id_fold(id)] && !cleared;
       flags.id_deferred = deferred[port][dir][id_fold(id)] && !cleared;
+      flags.port_pass = port_pass_i[{port, 1'(dir)}] &&
+          (!held[port][dir][id_fold(id)] || cleared);
     end
     return flags;
   endfunction

@@ -43,7 +43,8 @@ module tl_sched
     output grant_t                         grant_o,
     output sched_status_t                  status_o,
     output logic          [NumClasses-1:0] class_limited_o,
-    output logic                           peer_limits_on_o
+    output logic                           peer_limits_on_o,
+    output logic        [NumPortLists-1:0] port_stalling_o
 );
 
   // Reset values of the active configuration: one block per round, a group per class, no
@@ -195,6 +196,9 @@ module tl_sched
   logic [NumPortLists-1:0] defer_sent;
   sent_t [1:0] sent_heads;
   logic [NumClasses-1:0][NumDirs-1:0] id_held;
+  logic [NumClasses-1:0][NumDirs-1:0] id_tied;
+  logic [NumClasses-1:0][NumDirs-1:0] port_pass;
+  logic [NumClasses-1:0][NumDirs-1:0] to_peer;
   logic [NumClasses-1:0][NumDirs-1:0] limit_held;
   logic [NumClasses-1:0][NumDirs-1:0] id_sent;
   head_flags_t [NumClasses-1:0][NumDirs-1:0] flags;
@@ -244,6 +248,9 @@ module tl_sched
       .port_busy_o      (head_busy),
       .cap_held_o       (cap_held),
       .id_held_o        (id_held),
+      .id_tied_o        (id_tied),
+      .port_pass_o      (port_pass),
+      .to_peer_o        (to_peer),
       .limit_held_o     (limit_held),
       .id_sent_o        (id_sent),
       .flags_o          (flags),
@@ -311,7 +318,6 @@ module tl_sched
       .cfg_i          (cfg_defer_i),
       .fifo_mode_i    (fifo_mode),
       .strict_mode_i  (strict_mode),
-      .peer_limits_on_i(limits_on),
       .lower_groups_i (lower_groups),
       .same_group_i   (same_group),
       .wd_expired_i   (wd_expired_i),
@@ -325,6 +331,9 @@ module tl_sched
       .cap_held_i     (cap_held),
       .head_busy_i    (head_busy),
       .id_held_i      (id_held),
+      .id_tied_i      (id_tied),
+      .port_pass_i    (port_pass),
+      .to_peer_i      (to_peer),
       .limit_held_i   (limit_held),
       .port_busy_i    (port_busy_i),
       .port_drain_i   (port_drain_i),
@@ -347,6 +356,8 @@ module tl_sched
       .stalling_o     (port_stalling),
       .class_limited_o(class_limited_o)
   );
+
+  assign port_stalling_o = port_stalling;
 
   // ---------------------------------------------------------------------------
   // Round end
@@ -554,6 +565,7 @@ module tl_sched
 
   // Checked on the request queue's own flags, apart from the corrected heads
   `TL_ASSERT(GrantNotBusyList_A, class_grant_out |->
-             !port_busy_i[grant_list] || port_drain_i[grant_list])
+             !port_busy_i[grant_list] || port_drain_i[grant_list] ||
+             port_pass[grant_o.cls][grant_o.dir])
 
 endmodule

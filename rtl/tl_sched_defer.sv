@@ -1,12 +1,12 @@
 // Deferral of class list heads to their port lists. Each port and direction has a stall age that
 // grows while its port holds a due head, or up to PORT_WAIT while its busy list cannot return its
 // front, and shrinks while the port takes responses. A head held by its port, or waiting for a
-// busy list that does not drain, is deferrable once that age reaches PORT_WAIT, or at once in
-// per-peer mode, where moves and peer limits keep lists busy without a stall, and a head waiting
-// for a busy list once its class has expired. Outside per-peer mode a list that no stall holds
-// therefore only shrinks. A head that must go behind deferred requests of its ID, or whose
-// peer is limited, is deferrable as well. We pick one deferrable head per cycle round robin, and we
-// keep our own deferrals of the two cycles before the request queue's flags show them.
+// busy list that does not drain, is deferrable once that age reaches PORT_WAIT, a head waiting
+// for a busy list once its class has expired, and a head whose ID has deferred requests at once
+// while the list's front waits for its peer. Heads with nothing deferred pass such a list. A head
+// that must go behind deferred requests of its ID, or whose peer is limited, is deferrable as
+// well. We pick one deferrable head per cycle round robin, and we keep our own deferrals of the
+// two cycles before the request queue's flags show them.
 
 `include "tl_assert.svh"
 
@@ -19,7 +19,6 @@ module tl_sched_defer
     input cfg_defer_t cfg_i,
     input logic       fifo_mode_i,
     input logic       strict_mode_i,
-    input logic       peer_limits_on_i,
 
     input logic [NumClasses-1:0][NumClasses-1:0] lower_groups_i,
     input logic [NumClasses-1:0][NumClasses-1:0] same_group_i,
@@ -35,6 +34,9 @@ module tl_sched_defer
     input logic     [  NumClasses-1:0][1:0] cap_held_i,
     input logic     [  NumClasses-1:0][1:0] head_busy_i,
     input logic     [  NumClasses-1:0][1:0] id_held_i,
+    input logic     [  NumClasses-1:0][1:0] id_tied_i,
+    input logic     [  NumClasses-1:0][1:0] port_pass_i,
+    input logic     [  NumClasses-1:0][1:0] to_peer_i,
     input logic     [  NumClasses-1:0][1:0] limit_held_i,
     input logic     [NumPortLists-1:0]      port_busy_i,
     input logic     [NumPortLists-1:0]      port_drain_i,
@@ -216,7 +218,8 @@ module tl_sched_defer
 
   always_comb begin
     // An expired class's head that waits for its port list, draining or not, goes behind it, so
-    // that the class gets its next head within its threshold
+    // that the class gets its next head within its threshold. A head that passes its list is
+    // scheduled as any other.
     for (int unsigned index = 0; index < NumHeads; index++) begin
       int unsigned cls;
       int unsigned dir;
@@ -225,8 +228,9 @@ module tl_sched_defer
       dir = index % NumDirs;
       list = {head_i[cls][dir].port, 1'(dir)};
       for_port[index] = ((cap_held_i[cls][dir] || head_busy_i[cls][dir]) && reached[list]) ||
-          (head_busy_i[cls][dir] && (port_limited_i[list] || peer_limits_on_i)) ||
-          (head_i[cls][dir].valid && list_busy[list] && wd_expired_i[cls]);
+          (head_busy_i[cls][dir] && id_tied_i[cls][dir] && port_limited_i[list]) ||
+          (head_i[cls][dir].valid && list_busy[list] && wd_expired_i[cls] &&
+           !port_pass_i[cls][dir]);
       for_peer[index] = limit_held_i[cls][dir] && !cap_held_i[cls][dir];
       deferrable[index] = for_port[index] || id_held_i[cls][dir] || for_peer[index];
     end
@@ -266,7 +270,9 @@ module tl_sched_defer
 
   // The request queue appends a deferral two cycles after its grant and shows it in its flags
   // from the cycle after that. Until then we mark the port list busy ourselves for a deferral
-  // made for its port, and hold back heads of the deferred head's port, direction and ID.
+  // made for its port, and hold back heads of the deferred head's port, direction and ID. A
+  // head whose peer is limited goes to a peer list even when deferred for its port, so it marks
+  // nothing, or the list would look emptied and restart the port's age.
   sent_t [1:0] sent_q;
   logic [NumClasses-1:0] class_limited_q;
 
@@ -276,7 +282,7 @@ module tl_sched_defer
       class_limited_q <= '0;
     end else begin
       sent_q[0].valid    <= go;
-      sent_q[0].for_port <= go && go_port_o;
+      sent_q[0].for_port <= go && go_port_o && (onehot & to_peer_i) == '0;
       sent_q[0].port     <= head_o.port;
       sent_q[0].dir      <= dir_o;
       sent_q[0].id       <= head_o.id;

@@ -64,6 +64,9 @@ module tl_sched_heads
     output logic         [NumClasses-1:0][1:0] port_busy_o,
     output logic         [NumClasses-1:0][1:0] cap_held_o,
     output logic         [NumClasses-1:0][1:0] id_held_o,
+    output logic         [NumClasses-1:0][1:0] id_tied_o,
+    output logic         [NumClasses-1:0][1:0] port_pass_o,
+    output logic         [NumClasses-1:0][1:0] to_peer_o,
     output logic         [NumClasses-1:0][1:0] limit_held_o,
     output logic         [NumClasses-1:0][1:0] id_sent_o,
     output head_flags_t  [NumClasses-1:0][1:0] flags_o,
@@ -104,6 +107,8 @@ module tl_sched_heads
   logic [NumClasses-1:0][NumDirs-1:0] port_held;
   logic [NumClasses-1:0][NumDirs-1:0] port_stalling;
   logic [NumClasses-1:0][NumDirs-1:0] id_held;
+  logic [NumClasses-1:0][NumDirs-1:0] id_tied;
+  logic [NumClasses-1:0][NumDirs-1:0] port_pass;
   logic [NumClasses-1:0][NumDirs-1:0] id_sent;
   logic [NumClasses-1:0][NumDirs-1:0] limit_held;
   logic [NumClasses-1:0][NumDirs-1:0] cap_held;
@@ -142,11 +147,8 @@ module tl_sched_heads
             inflight_i.dir == dir_e'(dir);
         head[cls][dir] = use_next[cls][dir] ? head_next_i[cls][dir] : head_i[cls][dir];
 
-        // A head whose port list is busy or drains waits for the list and is not scheduled
         list = use_next[cls][dir] ? {head_next_i[cls][dir].port, 1'(dir)} :
             {head_i[cls][dir].port, 1'(dir)};
-        port_busy[cls][dir] = head[cls][dir].valid && (port_busy_i[list] || defer_sent_i[list]) &&
-            !port_drain_i[list];
 
         // Our deferrals that the flags do not show yet hold back later heads of their ID
         sent_head = 1'b0;
@@ -165,8 +167,17 @@ module tl_sched_heads
         // nor deferred. A head to a limited peer is granted only on the watchdog level.
         flags[cls][dir] = use_next[cls][dir] ? head_next_flags_i[cls][dir] :
             head_flags_i[cls][dir];
-        port_free = head[cls][dir].valid && !port_busy_i[list] && !defer_sent_i[list] &&
-            !port_drain_i[list];
+        id_tied[cls][dir] = flags[cls][dir].id_waits || flags[cls][dir].id_deferred ||
+            id_sent[cls][dir];
+
+        // A head whose port list is busy or drains waits for the list and is not scheduled,
+        // unless the list passes and the head's ID has nothing deferred. The pass flag leaves
+        // out our deferrals in flight, so they are checked here.
+        port_pass[cls][dir] = flags[cls][dir].port_pass && !id_sent[cls][dir];
+        port_busy[cls][dir] = head[cls][dir].valid && (port_busy_i[list] || defer_sent_i[list]) &&
+            !port_drain_i[list] && !port_pass[cls][dir];
+        port_free = head[cls][dir].valid && (!port_busy_i[list] && !defer_sent_i[list] &&
+            !port_drain_i[list] || port_pass[cls][dir]);
         id_held[cls][dir] = port_free && !flags[cls][dir].id_waits &&
             (flags[cls][dir].id_deferred || id_sent[cls][dir]);
         candidate = port_free && !flags[cls][dir].id_waits && !id_held[cls][dir];
@@ -452,9 +463,20 @@ module tl_sched_heads
   assign port_busy_o     = port_busy;
   assign cap_held_o      = cap_held;
   assign id_held_o       = id_held;
+  assign id_tied_o       = id_tied;
+  assign port_pass_o     = port_pass;
   assign limit_held_o    = limit_held;
   assign id_sent_o       = id_sent;
   assign flags_o         = flags;
+
+  // A deferral of a head whose peer is limited goes to a peer list, whatever its kind
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned dir = 0; dir < NumDirs; dir++) begin
+        to_peer_o[cls][dir] = peer_limits_on_i && flags[cls][dir].peer_limited;
+      end
+    end
+  end
   assign active_o        = active;
   assign class_held_o    = class_held;
   assign class_stalled_o = class_stalled;

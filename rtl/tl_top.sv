@@ -189,6 +189,7 @@ module tl_top
   logic            [  NumPortLists-1:0]      port_busy;
   logic            [  NumPortLists-1:0]      port_drain;
   logic            [  NumPortLists-1:0]      port_limited;
+  logic            [  NumPortLists-1:0]      port_stalling;
   logic            [  NumPortLists-1:0]      port_take;
   logic                                      defer_ok;
   logic                                      refill_req;
@@ -368,6 +369,7 @@ module tl_top
       .port_busy_o       (port_busy),
       .port_drain_o      (port_drain),
       .port_limited_o    (port_limited),
+      .port_stalling_i   (port_stalling),
       .defer_ok_o        (defer_ok),
       .refill_req_o      (refill_req),
       .defer_status_o    (defer_status)
@@ -396,6 +398,7 @@ module tl_top
       .port_busy_i    (port_busy),
       .port_drain_i   (port_drain),
       .port_limited_i (port_limited),
+      .port_stalling_o(port_stalling),
       .port_take_i    (port_take),
       .defer_ok_i     (defer_ok),
       .refill_req_i   (refill_req),

@@ -44,6 +44,19 @@ const
   -- Watchdog: a class whose list front a limit holds becomes due at some point, and its held
   -- fronts then return past their limits until one of them is loaded
   FRONT_DUE : true;
+  -- Scheduler: a head whose ID has nothing deferred passes a port list whose front waits for
+  -- its peer. It sees the request queue's pass flag a cycle late, and its own deferrals of the
+  -- last two cycles.
+  PASS_FREE_IDS : true;
+  -- Request queue: a port list front whose peer was free once while it was the front no longer
+  -- waits for its peer
+  CLAIM_FRONT : true;
+  -- Request queue: a head whose peer is limited at its pop goes to a peer list, its ID's if
+  -- that is one, else its own peer's, and the scheduler marks no port list busy for it
+  PEER_FIRST : true;
+  -- Request queue: the list of a stalling port returns its front whatever the front's peer. The
+  -- port may count as stalling in any cycle.
+  STALLING_GATE : true;
 
   -- Each ID has its own row. Cleared, IDs 0 and 1 share one bucket whose count and list decide
   -- rule 1 and the list a held head waits for, as first planned. The bits stay per ID and keep
@@ -113,6 +126,7 @@ type
   history_t : record
     kind : kind_t;
     id : id_t;
+    to_peer : boolean;
   end;
 
   -- Returned grant of cycle r, compared with its row's youngest entry in r + 1
@@ -155,6 +169,10 @@ var
   staged_peer : peer_t;
   pointer : list_t;
   returned : holder_t;
+  -- The port list front has claimed its peer, and the pass flag as the scheduler sees it
+  claimed : boolean;
+  pass_seen : boolean;
+  stalling : boolean;
 
   -- Per-ID rows. The youngest entries are in a RAM without reset.
   id_bit : array [id_t] of boolean;
@@ -240,7 +258,16 @@ function port_front_free(seen : boolean) : boolean;
 var e : entry_t;
 begin
   e := lists[0].slots[0];
-  return !limited(requests[e].peer, seen) | due[requests[e].class];
+  return !limited(requests[e].peer, seen) | due[requests[e].class] | (CLAIM_FRONT & claimed) |
+         (STALLING_GATE & stalling);
+end;
+
+-- The port list's front waits for its peer alone, and the returned-head register holds nothing
+-- of the port
+function pass_now() : boolean;
+begin
+  return PASS_FREE_IDS & lists[0].fill > 0 & port_refill = 0 & !port_front_free(false) &
+         !(returned.valid & local(returned.entry));
 end;
 
 function port_drain() : boolean;
@@ -306,13 +333,20 @@ end;
 
 function busy_seen() : boolean;
 begin
-  return port_busy() | last.kind = GrantDeferPort |
-         (FORWARD_TWO & before.kind = GrantDeferPort);
+  return port_busy() | (last.kind = GrantDeferPort & !last.to_peer) |
+         (FORWARD_TWO & before.kind = GrantDeferPort & !before.to_peer);
 end;
 
 function head_of(c : class_t) : entry_t;
 begin
   return class_lists[c].slots[0];
+end;
+
+function head_passes(c : class_t) : boolean;
+var i : id_t;
+begin
+  i := requests[head_of(c)].id;
+  return pass_seen & !id_bit[i] & !id_forwarded(i);
 end;
 
 function head_waits(c : class_t) : boolean;
@@ -344,7 +378,7 @@ begin
   if class_lists[c].fill = 0 | refill_request() then return NoGrant; end;
   -- A head of a busy port list waits, and is deferred for its port only by the pick that stands
   -- for PORT_WAIT, never while the list drains
-  if busy_seen() then
+  if busy_seen() & !head_passes(c) then
     if pick >= NUM_CLASSES & !(port_busy() & port_drain()) then return GrantDeferPort; end;
     return NoGrant;
   end;
@@ -510,6 +544,9 @@ begin
   pointer := 0;
   undefine returned;
   returned.valid := false;
+  claimed := false;
+  pass_seen := false;
+  stalling := false;
   for i : id_t do
     id_bit[i] := false;
     undefine id_list[i];
@@ -523,8 +560,10 @@ begin
   undefine bucket_list;
   undefine last;
   last.kind := NoGrant;
+  last.to_peer := false;
   undefine before;
   before.kind := NoGrant;
+  before.to_peer := false;
   port_ok := true;
   drain_age := 0;
 end;
@@ -555,13 +594,20 @@ begin
   port_ok := !port_ok;
 end;
 
+rule "port stalling changes"
+  STALLING_GATE
+==>
+begin
+  stalling := !stalling;
+end;
+
 -- The watchdog threshold of a class passes while a limit holds a list front of it
 ruleset c : class_t do
 rule "front due"
   FRONT_DUE & !due[c] &
   exists l : list_t do
     lists[l].fill > 0 & requests[lists[l].slots[0]].class = c &
-    (l = 0 ? peer_limited[requests[lists[0].slots[0]].peer] :
+    (l = 0 ? peer_limited[requests[lists[0].slots[0]].peer] & !(CLAIM_FRONT & claimed) :
              peer_limited[l - 1] | class_limited[c])
   end
 ==>
@@ -621,9 +667,12 @@ var
   popped : id_t;
   blocked : boolean;
   anything_deferred : boolean;
+  pass_next : boolean;
+  front : entry_t;
 begin
   -- Cycle state seen by every step
   class_pop := deferral(last.kind) | last.kind = GrantHead;
+  pass_next := pass_now();
   calm := port_ok & forall p : peer_t do !peer_limited[p] & !limited_seen[p] end &
           forall c : class_t do !class_limited[c] end;
   for e : entry_t do old_link[e] := link[e]; end;
@@ -683,7 +732,7 @@ begin
   end;
 
   -- Port list front
-  if lists[0].fill > 0 & port_refill = 0 & port_ok & port_front_free(false) then
+  if lists[0].fill > 0 & port_refill = 0 & port_ok & port_front_free(false) & !pass_seen then
     candidate[0] := true;
   end;
 
@@ -701,6 +750,7 @@ begin
     pointer := (load + 1) % (NUM_PEERS + 1);
     returned.valid := true;
     if load = 0 then
+      claimed := false;
       returned.entry := lists[0].slots[0];
       if peer_limited[requests[lists[0].slots[0]].peer] then
         due[requests[lists[0].slots[0]].class] := false;
@@ -774,11 +824,13 @@ begin
     popped := requests[popping.entry].id;
     if !local(popping.entry) then
       target := peer_list(requests[popping.entry].peer);
-    elsif ID_ROWS & id_bit[popped] then
+    elsif ID_ROWS & id_bit[popped] &
+          !(PEER_FIRST & id_list[popped] = 0 & peer_limited[requests[popping.entry].peer]) then
       target := id_list[popped];
     elsif !ID_ROWS & bucket_count > 0 then
       target := bucket_list;
-    elsif lists[0].fill > 0 | popping_port then
+    elsif (lists[0].fill > 0 | popping_port) &
+          !(PEER_FIRST & peer_limited[requests[popping.entry].peer]) then
       target := 0;
     else
       target := peer_list(requests[popping.entry].peer);
@@ -943,14 +995,25 @@ begin
   else
     undefine before;
     before.kind := NoGrant;
+    before.to_peer := false;
   end;
   undefine last;
   last.kind := kind = GrantReturn ? NoGrant : kind;
+  last.to_peer := false;
   if kind = GrantDefer | kind = GrantDeferPort then
     last.id := requests[entry].id;
+    last.to_peer := PEER_FIRST & limited_seen[requests[entry].peer];
   end;
 
   enqueue_open := !append_slot;
+  -- The claim is set from the front's live peer limit, and a front loaded now leaves it clear
+  if CLAIM_FRONT & lists[0].fill > 0 & port_refill = 0 & !(load_valid & load = 0) then
+    front := lists[0].slots[0];
+    if !peer_limited[requests[front].peer] | due[requests[front].class] then
+      claimed := true;
+    end;
+  end;
+  pass_seen := pass_next;
   for p : peer_t do
     limited_seen[p] := peer_limited[p];
   end;

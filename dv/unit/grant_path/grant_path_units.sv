@@ -99,6 +99,7 @@ module grant_path_units
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
   logic [NumPortLists-1:0] port_limited;
+  logic [NumPortLists-1:0] port_stalling;
   logic [NumPortLists-1:0] port_take;
   logic defer_ok;
   logic refill_req;
@@ -160,6 +161,7 @@ module grant_path_units
       .port_busy_o       (port_busy),
       .port_drain_o      (port_drain),
       .port_limited_o    (port_limited),
+      .port_stalling_i   (port_stalling),
       .defer_ok_o        (defer_ok),
       .refill_req_o      (refill_req),
       .defer_status_o    (defer_status)
@@ -193,6 +195,7 @@ module grant_path_units
       .refill_req_i   (refill_req),
       .class_limited_o(class_limited),
       .peer_limits_on_o(peer_limits_on),
+      .port_stalling_o(port_stalling),
       .grant_o        (grant),
       .status_o       (sched_status)
   );

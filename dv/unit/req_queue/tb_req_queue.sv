@@ -47,6 +47,7 @@ module tb_req_queue;
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
   logic [NumPortLists-1:0] port_limited;
+  logic [NumPortLists-1:0] port_stalling;
   logic defer_ok;
   logic refill_req;
   logic [NumPeers-1:0] peer_limited;
@@ -104,6 +105,7 @@ module tb_req_queue;
       .port_busy_o       (port_busy),
       .port_drain_o      (port_drain),
       .port_limited_o    (port_limited),
+      .port_stalling_i   (port_stalling),
       .defer_ok_o        (defer_ok),
       .refill_req_o      (refill_req),
       .defer_status_o    (defer_status)
@@ -260,6 +262,11 @@ module tb_req_queue;
   bit room_all;
   int unsigned grants_port[NumPorts];
   bit [NumPorts-1:0] port_stalled;
+
+  // A port stalled past PORT_WAIT is stalling as well, and its list returns fronts past their peers
+  always_comb begin
+    for (int unsigned l = 0; l < NumPortLists; l++) port_stalling[l] = port_stalled[l/2];
+  end
   bit grant_one_list;
   int grant_list;
   bit flush_all;
@@ -404,13 +411,16 @@ module tb_req_queue;
 
   // A head under the port rules and the flags: -1 waits, otherwise the grant kind. A head of a
   // busy port list waits, and is deferred for its port only while the port stalls, which stands
-  // for its age at PORT_WAIT, or in per-peer mode.
+  // for its age at PORT_WAIT, or when its ID has deferred requests and the list's front waits
+  // for its peer. A head with nothing deferred passes a list whose front waits for its peer.
   function automatic int peer_kind(rq_head_t h, head_flags_t f, int pl, bit busy);
     bit fwd;
+    bit tied;
     fwd = own_id_fwd(pl, id_fold(h.id));
-    if (busy) begin
+    tied = f.id_waits || f.id_deferred || fwd;
+    if (busy && !(f.port_pass && !fwd)) begin
       if (port_drain[pl] && own_defer_last != pl && own_defer_before != pl) return -1;
-      if (port_stalled[h.port] || port_limited[pl] || peer_limits_on) begin
+      if (port_stalled[h.port] || (port_limited[pl] && tied)) begin
         return defer_ok ? int'(GrantDeferPort) : -1;
       end
       return -1;
@@ -2079,9 +2089,10 @@ module tb_req_queue;
     end
   endtask
 
-  // Port 0 stalls and runs again while every class is over its limits and every peer is
-  // limited. Its port lists must return every request once it can take them, whatever the class
-  // limits, and with peer limits on once the classes of their fronts are due.
+  // Port 0 stalls while every class is over its limits and every peer is limited, and runs again
+  // with peer limits on in every other round. Its port lists must return every request once it
+  // can take them, whatever the class limits, and with peer limits on once the classes of their
+  // fronts are due.
   localparam int unsigned LimitedDrainLimit = 3000;
   localparam int unsigned LimitedHeldCycles = 500;
 
@@ -2104,12 +2115,16 @@ module tb_req_queue;
       limit_percent = 100;
       room_all = 1'b1;
       peer_limited_set = '1;
-      peer_limits_on_set = peer_held;
       port_stalled = 4'b0001;
       step(1500);
       if (port0_listed() == 0) fail("port 0 stalled without deferrals");
       burst_percent = 0;
       port_stalled = '0;
+
+      // Limits come on after the stall, with no more deferrals, because a head whose peer is
+      // limited would go to its peer's list, which this model does not keep
+      if (peer_held) defer_percent = 0;
+      peer_limits_on_set = peer_held;
 
       // Fronts to limited peers stay while their classes are not due
       if (peer_held) begin

@@ -30,6 +30,7 @@ module tb_rq_ids;
   rq_head_t [NumClasses-1:0][1:0] offer;
   rq_head_t [NumClasses-1:0][1:0] offer_next;
   logic [NumDeferLists-1:0] list_drains;
+  logic [NumPortLists-1:0] port_pass;
   logic [NumPeers-1:0] peer_limited;
   head_flags_t [NumClasses-1:0][1:0] flags;
   head_flags_t [NumClasses-1:0][1:0] flags_next;
@@ -57,6 +58,7 @@ module tb_rq_ids;
       .offer_i       (offer),
       .offer_next_i  (offer_next),
       .list_drains_i (list_drains),
+      .port_pass_i   (port_pass),
       .peer_limited_i(peer_limited),
       .flags_o       (flags),
       .flags_next_o  (flags_next),
@@ -102,6 +104,8 @@ module tb_rq_ids;
   int unsigned seen_waits;
   int unsigned seen_deferred;
   int unsigned seen_limited;
+  int unsigned seen_pass;
+  int unsigned seen_pass_held;
   int unsigned seen_cleared;
   int unsigned seen_kept_by_defer[4];
   int unsigned seen_fold_pair;
@@ -188,6 +192,8 @@ module tb_rq_ids;
     result.peer_limited = peer_limited[head.peer];
     result.id_waits = set && drains;
     result.id_deferred = set && !drains;
+    result.port_pass = !set && port_pass[2 * head.port + dir];
+    seen_pass_held += set && port_pass[2 * head.port + dir];
     return result;
   endfunction
 
@@ -207,6 +213,7 @@ module tb_rq_ids;
         seen_waits += flags[cls][dir].id_waits + flags_next[cls][dir].id_waits;
         seen_deferred += flags[cls][dir].id_deferred + flags_next[cls][dir].id_deferred;
         seen_limited += flags[cls][dir].peer_limited + flags_next[cls][dir].peer_limited;
+        seen_pass += flags[cls][dir].port_pass + flags_next[cls][dir].port_pass;
       end
     end
   endfunction
@@ -407,6 +414,7 @@ module tb_rq_ids;
       list_drains[list] = $urandom_range(99) < drain_percent;
     end
     peer_limited = {$urandom(), $urandom()};
+    port_pass = NumPortLists'($urandom());
 
     // Offered heads
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -615,6 +623,7 @@ module tb_rq_ids;
     offer = '0;
     offer_next = '0;
     list_drains = '0;
+    port_pass = '0;
     peer_limited = '0;
     choose_port = '0;
     choose_dir = DirRead;
@@ -658,8 +667,8 @@ module tb_rq_ids;
     end
     drain_all();
 
-    $display("coverage: waits %0d deferred %0d limited %0d cleared %0d",
-             seen_waits, seen_deferred, seen_limited, seen_cleared);
+    $display("coverage: waits %0d deferred %0d limited %0d cleared %0d pass %0d pass held %0d",
+             seen_waits, seen_deferred, seen_limited, seen_cleared, seen_pass, seen_pass_held);
     $display("coverage: kept by a deferral at r-1 %0d r %0d r+1 %0d, deferred at r+2 %0d",
              seen_kept_by_defer[0], seen_kept_by_defer[1], seen_kept_by_defer[2],
              seen_kept_by_defer[3]);
@@ -667,7 +676,7 @@ module tb_rq_ids;
              seen_fold_pair, seen_reused, seen_choose_new, seen_choose_stale);
     $display("coverage: bit_new %0d list_new %0d", seen_bit_new, seen_list_new);
     if (seen_waits < CoverMin || seen_deferred < CoverMin || seen_limited < CoverMin ||
-        seen_cleared < CoverMin || seen_choose_new < CoverMin ||
+        seen_cleared < CoverMin || seen_pass < CoverMin || seen_pass_held < CoverMin || seen_choose_new < CoverMin ||
         seen_choose_stale < CoverMin || seen_bit_new < CoverMin || seen_list_new < CoverMin) begin
       $display("coverage goal missed");
       errors++;

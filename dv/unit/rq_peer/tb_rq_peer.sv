@@ -79,6 +79,7 @@ module tb_rq_peer;
   logic [NumPortLists-1:0] port_busy;
   logic [NumPortLists-1:0] port_drain;
   logic [NumPortLists-1:0] port_limited;
+  logic [NumPortLists-1:0] port_stalling;
   logic defer_ok;
   logic refill_req;
   defer_status_t defer_status;
@@ -129,6 +130,7 @@ module tb_rq_peer;
       .port_busy_o       (port_busy),
       .port_drain_o      (port_drain),
       .port_limited_o    (port_limited),
+      .port_stalling_i   (port_stalling),
       .defer_ok_o        (defer_ok),
       .refill_req_o      (refill_req),
       .defer_status_o    (defer_status)
@@ -379,6 +381,11 @@ module tb_rq_peer;
   int peer_count;
   bit room_all;
   bit [NumPorts-1:0] port_stalled;
+
+  // A port stalled past PORT_WAIT is stalling as well, and its list returns fronts past their peers
+  always_comb begin
+    for (int unsigned l = 0; l < NumPortLists; l++) port_stalling[l] = port_stalled[l/2];
+  end
   bit [NumPorts-1:0] port_quiet;
   bit [NumPorts-1:0] read_only;
   int held_list;
@@ -459,18 +466,22 @@ module tb_rq_peer;
 
   // What the scheduler does with a class head: 0 nothing, 1 grant, 2 defer, 3 defer for port. A
   // head of a busy port list waits, and is deferred for its port only while the port stalls,
-  // which stands for its age at PORT_WAIT, or in per-peer mode.
+  // which stands for its age at PORT_WAIT, or when its ID has deferred requests and the list's
+  // front waits for its peer. A head with nothing deferred passes a list whose front waits for
+  // its peer.
   function automatic int head_action(int l, rq_head_t h, head_flags_t f);
     int port_list;
     bit own_busy;
     bit own_id;
+    bit tied;
     port_list = 2 * int'(h.port) + (l % 2);
     own_busy = own_busy_list[0] == port_list || own_busy_list[1] == port_list;
     own_id = (own_list[0] == port_list && own_fold[0] == fold_of(h.id)) ||
         (own_list[1] == port_list && own_fold[1] == fold_of(h.id));
-    if (port_busy[port_list] || own_busy) begin
+    tied = f.id_waits || f.id_deferred || own_id;
+    if ((port_busy[port_list] || own_busy) && !(f.port_pass && !own_id)) begin
       if (port_drain[port_list] && !own_busy) return 0;
-      return (port_stalled[h.port] || port_limited[port_list] || peer_limits_on_in) ? 3 : 0;
+      return (port_stalled[h.port] || (port_limited[port_list] && tied)) ? 3 : 0;
     end
     if (f.id_waits && !own_id) return 0;
     if (port_stalled[h.port]) return ($urandom_range(99) < stall_defer_percent) ? 3 : 0;
@@ -487,7 +498,44 @@ module tb_rq_peer;
   // Ports with deferred requests not yet loaded
   bit [NumPorts-1:0] port_waiting;
 
+  // A head whose peer is limited at its pop goes to a peer list: its ID's list if that is one,
+  // else its own peer's. The pop sees the limits passed on at this falling edge.
+  int limit_pending[$];
+  int row_moved_at[NumRows];
+
+  task automatic settle_limits();
+    foreach (limit_pending[i]) begin
+      int e;
+      int list;
+      int row;
+      e = limit_pending[i];
+      list = entry_list[e];
+      row = row_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
+      if (peer_limits_on_in && peer_limited_in[entry_peer[e]] && list >= 0 &&
+          list < int'(NumPortLists)) begin
+        foreach (known[list][k]) begin
+          if (known[list][k] == e) begin
+            known[list].delete(k);
+            break;
+          end
+        end
+        to_port_list--;
+        list = NumPortLists + entry_peer[e];
+        entry_list[e] = list;
+        if (row_queue[row].size() > 0 && row_queue[row][$] == e) begin
+          row_list[row] = list;
+          row_moved_at[row] = int'(cycle);
+        end
+        known[list].push_back(e);
+        to_peer_list++;
+        rule_peer++;
+      end
+    end
+    limit_pending.delete();
+  endtask
+
   task automatic drive();
+    settle_limits();
     port_waiting = '0;
     foreach (deferred[i]) begin
       if (!entry_loaded[deferred[i]]) port_waiting[entry_port[deferred[i]]] = 1'b1;
@@ -677,7 +725,9 @@ module tb_rq_peer;
       int list;
       row = row_of(port, l % 2, h.id);
       list = row_list[row];
+      // A row sent to its peer's list at the pop shows that list in the flags two cycles later
       if (row_count[row] > 0 && list >= int'(NumPortLists) && limits_on_before &&
+          int'(cycle) > row_moved_at[row] + 3 &&
           limits_on_before2 && peer_limited_before[list - NumPortLists] &&
           peer_limited_before2[list - NumPortLists] && list_holds(list)) begin
         waits_checked++;
@@ -731,6 +781,12 @@ module tb_rq_peer;
     int of_port;
     row = row_of(int'(entry_port[e]), int'(entry_req[e].dir), entry_req[e].id);
     port_list = port_list_of(e);
+    if ((row_count[row] > 0 || int'(cycle) <= row_emptied_at[row] + 1) &&
+        row_list[row] >= int'(NumPortLists)) begin
+      rule_row++;
+      return row_list[row];
+    end
+
     if (row_count[row] > 0 || int'(cycle) <= row_emptied_at[row] + 1) begin
       rule_row++;
       return row_list[row];
@@ -783,6 +839,7 @@ module tb_rq_peer;
     entry_defer_cycle[e] = cycle;
     entry_may_stage[e] = 1'b0;
     if (list >= 0) known[list].push_back(e);
+    limit_pending.push_back(e);
     to_port_list += list >= 0 && list < int'(NumPortLists);
     to_peer_list += list >= int'(NumPortLists);
     if (list >= 0 && list == last_defer_list && cycle == last_defer_cycle + 1) back_to_back++;
@@ -1338,6 +1395,8 @@ module tb_rq_peer;
       row_emptied_at[r] = -100;
     end
     foreach (known[l]) known[l].delete();
+    limit_pending.delete();
+    foreach (row_moved_at[r]) row_moved_at[r] = -100;
     foreach (id_bit[p, d, f]) begin
       id_bit[p][d][f] = 1'b0;
       bit_set_at[p][d][f] = -100;

@@ -60,6 +60,7 @@ module tb_sched;
   head_flags_t [NumClasses-1:0][NumDirs-1:0] head_flags;
   head_flags_t [NumClasses-1:0][NumDirs-1:0] head_next_flags;
   logic peer_limits_on;
+  logic [NumPortLists-1:0] port_stalling;
 
   tl_sched u_sched (
       .clk_i          (clk),
@@ -90,7 +91,8 @@ module tb_sched;
       .grant_o        (grant),
       .status_o       (sched_status),
       .class_limited_o(class_limited),
-      .peer_limits_on_o(peer_limits_on)
+      .peer_limits_on_o(peer_limits_on),
+      .port_stalling_o(port_stalling)
   );
 
   tl_watchdog u_watchdog (
@@ -319,6 +321,7 @@ module tb_sched;
   int last_dir;
   rq_head_t last_head;
   head_flags_t last_flags;
+  head_flags_t taken_flags;
 
   function automatic int unsigned room_needed(rq_head_t entry, int dir);
     if (dir == DirRead) return entry.lines_m1 + 1;
@@ -388,10 +391,19 @@ module tb_sched;
     return peer_limits_on && peer_limited[peer];
   endfunction
 
-  // A port list front to a limited peer waits for its peer
+  // A port list front to a limited peer waits for its peer, until its peer is first free
+  bit front_claimed[NumPortLists];
+
   function automatic bit front_peer_held(int list);
-    if (port_lists[list].size() == 0) return 0;
+    if (port_lists[list].size() == 0 || front_claimed[list] || port_stalling[list]) return 0;
     return peer_held(port_lists[list][0].entry.head.peer);
+  endfunction
+
+  // Heads of a port list whose front waits for its peer alone pass it, unless the returned
+  // register holds a request of the list
+  function automatic bit list_passes(int list);
+    return front_peer_held(list) &&
+        !(ret_valid && list_of(ret_entry.entry.head, ret_entry.dir) == list);
   endfunction
 
   // A port can take the front of its list under its caps, whatever its class's limits
@@ -430,6 +442,8 @@ module tb_sched;
       list = id_list[key];
       flags.id_deferred = list >= NumPortLists && peer_list_limited(list - NumPortLists);
       flags.id_waits = !flags.id_deferred;
+    end else begin
+      flags.port_pass = list_passes(list_of(entry, dir));
     end
     return flags;
   endfunction
@@ -449,6 +463,11 @@ module tb_sched;
     logic [NumPortLists-1:0] new_drain;
     logic [NumPortLists-1:0] new_limited;
     logic [NumPortLists-1:0] new_take;
+    for (int list = 0; list < NumPortLists; list++) begin
+      if (port_lists[list].size() != 0 && !peer_held(port_lists[list][0].entry.head.peer)) begin
+        front_claimed[list] = 1;
+      end
+    end
     read_before = free_read_tags + (last_valid && last_taken.read_tag);
     write_before = free_write_tags + (last_valid && !last_taken.read_tag);
     for (int cls = 0; cls < NumClasses; cls++) begin
@@ -585,6 +604,8 @@ module tb_sched;
   longint unsigned return_floor_grants;
   longint unsigned room_wait_writes;
   longint unsigned busy_deferrals;
+  longint unsigned pass_grants;
+  longint unsigned free_busy_deferrals;
   longint unsigned id_deferrals;
   longint unsigned peer_deferrals;
   longint unsigned expired_id_deferrals;
@@ -675,6 +696,8 @@ module tb_sched;
     bit valid[NumClasses][NumDirs];
     bit live[NumClasses][NumDirs];
     bit busy_head[NumClasses][NumDirs];
+    bit passes[NumClasses][NumDirs];
+    bit tied[NumClasses][NumDirs];
     bit id_held[NumClasses][NumDirs];
     bit id_waiting[NumClasses][NumDirs];
     bit limit_held[NumClasses][NumDirs];
@@ -780,6 +803,8 @@ module tb_sched;
       for (int dir = 0; dir < NumDirs; dir++) begin
         valid[cls][dir] = lists[cls][dir].size() != 0;
         busy_head[cls][dir] = 0;
+        passes[cls][dir] = 0;
+        tied[cls][dir] = 0;
         id_held[cls][dir] = 0;
         id_waiting[cls][dir] = 0;
         limit_held[cls][dir] = 0;
@@ -797,8 +822,10 @@ module tb_sched;
           flags = model_flags[cls][dir];
           list = list_of(entry, dir);
           busy = port_busy[list] || sent_busy(list);
-          busy_head[cls][dir] = busy && !port_drain[list];
-          port_free = !busy && !port_drain[list];
+          passes[cls][dir] = flags.port_pass && !sent_id_match(entry, dir);
+          tied[cls][dir] = flags.id_waits || flags.id_deferred || sent_id_match(entry, dir);
+          busy_head[cls][dir] = busy && !port_drain[list] && !passes[cls][dir];
+          port_free = (!busy && !port_drain[list]) || passes[cls][dir];
           id_waiting[cls][dir] = port_free && flags.id_waits;
           id_held[cls][dir] = port_free && !flags.id_waits &&
               (flags.id_deferred || sent_id_match(entry, dir));
@@ -946,8 +973,10 @@ module tb_sched;
              (strict && model_group[cls] != scope_group) || none_can_go));
         for_port[cls][dir] = ((cap_held[cls][dir] || busy_head[cls][dir]) &&
                               reached[list_of(lists[cls][dir][0].head, dir)]) ||
-            (busy_head[cls][dir] && (port_limited[list_of(lists[cls][dir][0].head, dir)] || limits_on)) ||
-            (valid[cls][dir] && list_busy[list_of(lists[cls][dir][0].head, dir)] && expired[cls]);
+            (busy_head[cls][dir] && tied[cls][dir] &&
+             port_limited[list_of(lists[cls][dir][0].head, dir)]) ||
+            (valid[cls][dir] && list_busy[list_of(lists[cls][dir][0].head, dir)] && expired[cls] &&
+             !passes[cls][dir]);
         peer_only[cls][dir] = limit_held[cls][dir] && !cap_held[cls][dir];
         deferrable[cls][dir] = for_port[cls][dir] || id_held[cls][dir] || peer_only[cls][dir];
         any_deferrable |= deferrable[cls][dir];
@@ -1036,6 +1065,8 @@ module tb_sched;
         end
         if (busy_head[grant.cls][grant.dir]) begin
           busy_deferrals++;
+          free_busy_deferrals += !tied[grant.cls][grant.dir] && !expired[grant.cls] &&
+              !reached[list_of(lists[grant.cls][grant.dir][0].head, grant.dir)];
         end else if (id_held[grant.cls][grant.dir]) begin
           id_deferrals++;
         end else if (!for_port[grant.cls][grant.dir]) begin
@@ -1053,6 +1084,7 @@ module tb_sched;
       cls_granted = grant.cls;
       dir_granted = grant.dir;
       if (grant.kind != GrantHead) fail("grant of an unknown kind");
+      pass_grants += passes[cls_granted][dir_granted];
       if (!can_grant) fail("grant without link, tracker or slot");
       if (side_go) fail("class grant while the returned head or a deferral goes first");
       if (!usable[cls_granted][dir_granted]) begin
@@ -1153,6 +1185,7 @@ module tb_sched;
                                             deferred_cls >= 0);
     taken_kind = grant.kind;
     taken_cls = grant.cls;
+    taken_flags = model_flags[grant.cls][grant.dir];
     taken_dir = grant.dir;
 
     // Work conservation
@@ -1368,6 +1401,7 @@ module tb_sched;
       list = (load_next + step) % (NumPortLists + NumPeers);
       if (list < NumPortLists && front_ready(list)) begin
         ret_entry = port_lists[list].pop_front();
+        front_claimed[list] = 0;
         ret_valid = 1;
         load_next = list + 1;
         break;
@@ -1385,11 +1419,13 @@ module tb_sched;
   task automatic append_deferral(parked_t entry, grant_kind_e kind);
     int key;
     int list;
+    bit limited;
     key = id_key(entry.entry.head, entry.dir);
-    if (id_count.exists(key) && id_count[key] != 0) begin
+    limited = peer_held(entry.entry.head.peer);
+    if (id_count.exists(key) && id_count[key] != 0 && (id_list[key] >= NumPortLists || !limited)) begin
       list = id_list[key];
-    end else if (port_lists[list_of(entry.entry.head, entry.dir)].size() != 0 ||
-                 kind == GrantDeferPort) begin
+    end else if (!limited && (port_lists[list_of(entry.entry.head, entry.dir)].size() != 0 ||
+                              kind == GrantDeferPort)) begin
       list = list_of(entry.entry.head, entry.dir);
     end else begin
       list = NumPortLists + entry.entry.head.peer;
@@ -1426,7 +1462,8 @@ module tb_sched;
           append_entry[0] = '{entry: lists[taken_cls][taken_dir][0], cls: taken_cls, dir: taken_dir};
           append_kind[0] = taken_kind;
           last_defer = 1;
-          sent[0] = '{valid: 1, for_port: taken_kind == GrantDeferPort,
+          sent[0] = '{valid: 1, for_port: taken_kind == GrantDeferPort &&
+                          !(peer_limits_on && taken_flags.peer_limited),
                       list: list_of(granted, taken_dir), port: granted.port, dir: taken_dir,
                       id: granted.id};
         end else begin
@@ -1535,6 +1572,8 @@ module tb_sched;
     return_floor_grants = 0;
     room_wait_writes = 0;
     busy_deferrals = 0;
+    pass_grants = 0;
+    free_busy_deferrals = 0;
     id_deferrals = 0;
     peer_deferrals = 0;
     expired_id_deferrals = 0;
@@ -2514,6 +2553,99 @@ module tb_sched;
     end
   endtask
 
+  // Port 0's read list holds twelve class 1 reads to peer 5, which is limited, as after a
+  // stall. Its class 2 reads to free peers, on IDs that have nothing deferred, pass the list
+  // while its front waits for peer 5, and no head without deferred requests goes behind the
+  // list. When peer 5 is free, the front claims it and the list empties.
+  task automatic park_reads(int port, int cls, int first_id, int peer, int count);
+    for (int n = 0; n < count; n++) begin
+      entry_t entry;
+      int key;
+      entry.head = '0;
+      entry.head.valid = 1'b1;
+      entry.head.port = port_t'(port);
+      entry.head.id = axi_id_t'(first_id + n % 4);
+      entry.head.peer = peer_t'(peer);
+      entry.head.lines_m1 = line_index_t'(BlockBytes / LineBytes - 1);
+      entry.head.cost = cost_t'(BlockBytes);
+      entry.seq = next_seq;
+      entry.head.seq = enq_seq_t'(next_seq);
+      next_seq++;
+      port_lists[2 * port].push_back('{entry: entry, cls: cls, dir: DirRead});
+      key = id_key(entry.head, DirRead);
+      id_count[key] = (id_count.exists(key) ? id_count[key] : 0) + 1;
+      id_list[key] = 2 * port;
+    end
+  endtask
+
+  task automatic test_peer_pass();
+    cfg_sched_t next;
+    check_wait_bound = 0;
+    wd_cfg.threshold = '1;
+    defer_cfg.port_wait = cycles_t'(200);
+    cc_mode = CcPeer;
+    port_cap_lines[0] = 64;
+    port_requests_max = 48;
+    latency_min = 20;
+    latency_max = 60;
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      read_percent[cls] = 100;
+      min_bytes[cls] = BlockBytes;
+      traffic_on[cls] = cls > 2;
+      for (int port = 0; port < NumPorts; port++) class_ports[cls][port] = (cls < 3) == (port == 0);
+      id_low[cls] = 4 * (cls % 4);
+      id_high[cls] = 4 * (cls % 4) + 3;
+      peer_low[cls] = (cls == 1) ? 5 : 8;
+      peer_high[cls] = (cls == 1) ? 5 : NumPeers - 1;
+    end
+    next = weights_cfg(weights_8421, 4);
+    program_cfg(next);
+    peer_limited[5] = 1;
+    run_cycles(10);
+    park_reads(0, 1, 4, 5, 12);
+    traffic_on[2] = 1;
+    clear_counts();
+    measuring = 1;
+    run_cycles(4000);
+    measuring = 0;
+    report_deferrals("pass");
+    $display("PASS %0d grants past a busy list, %0d class 2 grants, %0d deferrals behind a busy list, %0d of them without deferred requests, port list 0 holds %0d",
+             pass_grants, class_grants[2], busy_deferrals, free_busy_deferrals, port_lists[0].size());
+    if (port_lists[0].size() == 0) fail("port list 0 emptied while peer 5 was limited");
+    if (pass_grants == 0 || class_grants[2] < 20) fail("class 2 reads of port 0 did not pass its list");
+    if (free_busy_deferrals != 0) fail("a head without deferred requests went behind a busy list");
+
+    // The front claims peer 5 once it is free and the list empties
+    peer_limited[5] = 0;
+    traffic_on[2] = 0;
+    wait_lists_empty();
+    while (lists[2][DirRead].size() != 0) run_cycles(1);
+    run_cycles(100);
+
+    // Port 0 at its line cap but taking its responses. Class 1 reads go to peer 5's list while
+    // it is limited, and once it is free its fronts are moved to the port list, which cannot
+    // return them until the port frees room. The class 2 heads without deferred requests wait
+    // for that list instead of going behind it.
+    port_cap_lines[0] = 8;
+    peer_limited[5] = 1;
+    traffic_on[1] = 1;
+    traffic_on[2] = 1;
+    run_cycles(1000);
+    peer_limited[5] = 0;
+    clear_counts();
+    measuring = 1;
+    run_cycles(3000);
+    measuring = 0;
+    report_deferrals("moved fronts");
+    $display("PASS moved fronts: %0d deferrals behind a busy list, %0d of them at once without deferred requests, %0d class 2 grants",
+             busy_deferrals, free_busy_deferrals, class_grants[2]);
+    if (busy_deferrals == 0) fail("no head met a busy list of port 0");
+    if (free_busy_deferrals != 0) fail("a head without deferred requests went behind a busy list");
+    traffic_on[1] = 0;
+    traffic_on[2] = 0;
+    wait_lists_empty();
+  endtask
+
   // Class 5 sends to the limited peer 0 and to peer 1, with IDs 0 to 15. With no deferral slot
   // its limited heads are granted once the class expires. After some deferrals, heads of the
   // deferred IDs are never granted, expired or not, and are deferred as soon as there is a slot.
@@ -2560,8 +2692,8 @@ module tb_sched;
 
   // Port 0 stalls with its reads at its line cap, and after the cap is full their peer becomes
   // limited. Its held heads stay under the port rules: the first is deferred at PORT_WAIT for
-  // its port and lands on the port list, and the later ones follow at once. Nothing of port 0
-  // goes to the peer's list.
+  // its port, and the later ones follow at once. Their peer is limited, so they wait on the
+  // peer's list, and the port list stays empty without restarting the port's age.
   task automatic test_port_wait_peer();
     cfg_sched_t next;
     check_wait_bound = 0;
@@ -2598,9 +2730,9 @@ module tb_sched;
                peer_lists[5].size());
       if (port0_first_kind != GrantDeferPort) fail("the first deferral of port 0 was not for its port");
       if (exact_wait_deferrals == 0) fail("no head deferred at PORT_WAIT");
-      if (busy_deferrals == 0) fail("no head deferred behind a busy list");
-      if (port0_peer_deferrals != 0) fail("a head of the stalled port was deferred for its peer");
-      if (peer_lists[5].size() != 0) fail("requests of the stalled port on the peer's list");
+      if (wait_deferrals < 2 * exact_wait_deferrals) fail("later heads did not follow at once");
+      if (port_lists[0].size() != 0) fail("requests to the limited peer on the port list");
+      if (peer_lists[5].size() == 0) fail("no request of the stalled port on the peer's list");
       if (total_grants() < measured_cycles / 2) fail("the other ports stalled");
       port_stalled[0] = 0;
       peer_limited[5] = 0;
@@ -2732,6 +2864,7 @@ module tb_sched;
     peer_lists_held = 0;
     for (int peer = 0; peer < NumPeers; peer++) peer_limited[peer] = 0;
     for (int port = 0; port < NumPorts; port++) port_peer[port] = -1;
+    for (int list = 0; list < NumPortLists; list++) front_claimed[list] = 0;
     for (int list = 0; list < NumPortLists; list++) begin
       take_now[list] = 0;
       last_take[list] = 0;
@@ -2779,6 +2912,7 @@ module tb_sched;
       "port_hold": test_port_hold();
       "returned": test_returned();
       "peer_defer": test_peer_defer();
+      "peer_pass": test_peer_pass();
       "peer_expired": test_peer_expired();
       "port_wait_peer": test_port_wait_peer();
       "two_stalled_short": test_two_stalled_short();
