@@ -1292,3 +1292,61 @@ of the same reading are in the two sections above.
        mix, not the stall, and is listed in the known issues.
      - ``tb_isolation_b_long_wait``, ``tb_isolation_b_long_wait_max``,
        ``tb_isolation_b_long_wait_mixed``
+
+Port lists in per-peer mode
+---------------------------
+
+The plan to keep a port's reads to free peers going while its port list waits
+for a limited peer was reviewed before its RTL was written. The reviewer ran
+two cases of their own in the peer list bench against a prototype, and the
+report's own test then showed a second regime, which changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A class becomes due while every port list has a front of it to a
+       limited peer. Each front claims its peer at once, and after the first
+       load has cleared the due state the others still load past their
+       peers' limits, so a peer at rate 0 gets more than one request of the
+       class per threshold.
+     - major
+     - A claim is made only while peer limits are on and the front's own
+       peer is free. A due front is released by the due state alone.
+     - ``LoadPeerFree_A``, ``rq_peer_front_due``
+   * - A claimed front loads after its peer is limited again and counts as
+       taken past its limits, so the held-front count of its class restarts.
+       A class with fronts claimed more often than once per threshold never
+       becomes due, and a front of that class held for good on another list
+       waits without bound.
+     - major
+     - Only a load that needed the due state raises ``front_taken``.
+     - ``rq_peer_front_due``, ``tb_peer_capped_front``
+   * - The candidate of a passing head was written so that the pass flag
+       bypassed the ID flags, which left the order to the row bit alone.
+     - major
+     - The pass only widens the port test; the ID flags keep holding a head
+       whose ID has deferred requests or a deferral in flight.
+     - ``sched_peer_pass``, ``rq_peer_id_order``, per-peer model
+   * - The pass adds one level after the list select on the way from a
+       head's input to its candidate.
+     - minor
+     - Measured once with ``make synth`` on the whole block.
+     - ``make synth``
+   * - The bound of requests past a peer's level left out the returned head.
+     - minor
+     - The bound is 13 requests of 256 bytes, 3,328 bytes.
+     - Tartu-LSL Specification, Per-peer congestion control, Grant levels
+   * - Report's own case. Port 3 at PORT_CAP 8 lines takes fewer than one
+       line in eight cycles, so it ages to PORT_WAIT and every read of it goes
+       through its read list. A read to the limited peer at the list's front
+       then stops the reads to the free peer behind it (0.50 to 0.55 of their
+       rate with the pass alone).
+     - major
+     - A head whose peer is limited at its pop goes to a peer list, and the
+       list of a stalling port returns its fronts whatever their peers.
+     - ``tb_peer_capped_port_list``, ``sched_port_wait_peer``

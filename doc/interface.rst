@@ -302,11 +302,13 @@ stalled every later request of the same port and direction joins it. The
 other ports' requests of every class keep flowing, with the resources that the
 stalled port's caps leave them. Once the master takes responses again, the
 deferred requests are sent in list order, whatever the rate caps and
-congestion limits of their classes (in per-peer mode a request to a limited
-peer still waits for its peer), while the port's new requests
+congestion limits of their classes, while the port's new requests
 wait at their classes until the list is empty, and then go by their classes
 again. The Tartu-LSL Specification, Port isolation and deferral, gives the
-bound on how long the list takes to empty.
+bound on how long the list takes to empty. In per-peer mode a request whose
+peer is limited is deferred to a list of that peer instead, and the port's
+list waits for the peer of its front only in the case that the next section
+describes.
 
 Deferral keeps the AXI order. Requests of one port, ID and direction are sent
 and answered in request order across a deferral and the return. The order
@@ -345,6 +347,19 @@ peer's pace, while the other IDs of the port go at full rate. The block keeps
 this state per port, direction and ID. At eight ID bits the ID is folded to
 four bits by an XOR of its halves, and the IDs of one fold share the state,
 so one of them can wait behind the deferred requests of another.
+
+A request to a limited peer waits on that peer's list, not on its port's
+list, so it does not hold the port's requests to other peers. A request can
+still reach its port's list when its peer was free at the time, for example
+when its port was at its caps or stalled. Such a request waits for its peer
+only until the peer is next free, and meanwhile the port's requests of IDs
+with nothing deferred go past the list. While the port is stalling (its stall
+age at PORT_WAIT / 4 or more), the list does not wait for peers at all, so a
+port that keeps its list busy for a long time, such as a port at a small
+PORT_CAP with a long round trip, still moves its requests to free peers. For
+example, with PORT_CAP(3) at 8 lines and one read in three of port 3 going to
+a peer at its floor, port 3's reads to other peers keep their rate, and only
+the reads of the ID that goes to the limited peer wait for it.
 
 When per-peer mode is left, or the scheduler goes to FIFO mode, every
 deferred request is sent in list order, and later requests of their IDs wait

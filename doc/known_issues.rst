@@ -22,17 +22,6 @@ Failing tests
    * - ``tb_defer_return_cc``
      - The same as ``tb_defer_return_rate_zero``, with class 3 cut to rate 0
        by congestion control.
-   * - ``tb_peer_capped_front`` (seed 2)
-     - Class 1 of ports 1 to 3 keeps 0.761 of its rate against the 0.90 the
-       test asks (0.742 with seed 5, outside the registered seeds, and 0.86
-       with seed 2 in the Verilator build of ``make coverage`` before the
-       watchdog kept an expired class expired across a deferral). The test
-       passed with release 1.1. A read to a limited peer at the front of a
-       port list holds every later read of that port, also those to free
-       peers, because in per-peer mode a head of a busy port list that does
-       not drain is deferred behind it at once. Port 3's read list was busy
-       and not draining for 9,920 of the 12,000 cycles measured, against none
-       in the passing seeds.
 
 The three tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
@@ -126,14 +115,30 @@ Weaknesses
   port takes one response in eight cycles, holds its class for the other
   ports until the list is empty or the class expires, at most WD_THRESHOLD
   cycles. This has not been measured.
-* In per-peer mode a port list front to a limited peer holds its port's list
-  until the peer refills or the front's class is due, so at rate 0 the list
-  returns one front per WD_THRESHOLD.
-* While per-peer mode is on, a head of a busy port list that does not drain
-  is deferred at once, so a port held at its caps while moves keep its list
-  busy can keep that list busy for as long as its master issues. The lists
-  empty once per-peer mode is left (``tb_defer_mode_left``,
-  ``tb_defer_leave_peer_*``).
+* In per-peer mode a port list front to a limited peer holds its list until
+  the peer is first free while it is the front, or its class is due, so at
+  rate 0 the list returns one front per WD_THRESHOLD. The port's heads of IDs
+  with nothing deferred pass the list meanwhile; an ID with requests behind
+  the front waits for it, and while it keeps issuing to the limited peer its
+  new heads join the list at that peer's pace.
+* The list of a stalling port (stall age at PORT_WAIT / 4 or more) returns its
+  fronts whatever their peers. Each of them had its peer free when it was
+  deferred or moved, but the peer may have become limited since. After a
+  stall this lets a list return requests past their peers until the port's
+  age is below PORT_WAIT / 4, which takes 96 taken responses at the reset
+  PORT_WAIT, and a port that stays slow (at a small PORT_CAP with a long round
+  trip) is stalling for good, so its list returns at its own pace. In
+  ``tb_peer_capped_port_list`` (``make test``) the limited peer A got 0.83 to
+  0.88 bytes per cycle in all against its floor of about 0.87. A port list's
+  claims allow up to eight more requests past a peer's level beside the four
+  of the flag delay and the returned head, 3,328 bytes in all, within the
+  4,096 bytes that the level takes.
+* Requests that a limited peer shares between a fast and a slow port go by
+  the order of the peer's list and the slow port's list. In
+  ``tb_peer_capped_port_list`` port 3's ID 1 got 0.11 to 0.17 bytes per cycle
+  of peer A against 0.66 to 0.77 for port 0, because port 3's reads to A are
+  moved to its slow read list when A frees. No fairness between ports for one
+  peer is specified.
 * No test puts more than a few peer lists behind a due front, so the
   priority of due fronts in the picker is covered only by
   ``rq_peer_front_due`` with every class due.
@@ -241,7 +246,11 @@ Weaknesses
   limit on two peer lists at once and the class limit are checked at one
   header, as is a second port that only defers to the peer lists. It leaves
   out the cap lines, writes, the class head watchdog, the rate buckets and
-  the refill bypass.
+  the refill bypass. It has no stall age, so a port may count as stalling in
+  any cycle, and the pass of heads past a port list whose front waits for its
+  peer has no build that must fail: a head that passed with its ID's bit set
+  or a deferral in flight would still be held by the ID rules behind the
+  flag, which the model checks.
 * In the deferral model the drain wait (``DRAIN_WAIT``) no longer changes
   anything. With the wait of heads behind a busy list, a head is deferred
   behind the list only once its port has aged to PORT_WAIT, and a draining

@@ -416,8 +416,10 @@ limits (the class of every peer list's front is kept in flip-flops, 64 x 3
 bits), and the class is not due (Watchdog below). With peer limits off, nothing new stays on a peer
 list, so the lists only shrink and return whatever the class limits. A port
 list drains when its port can take its front, as in the port isolation
-chapter, whatever its front's class, and while peer limits are on only when
-its front's peer is not limited or the front's class is due.
+chapter, whatever its front's class. While peer limits are on, a front to a
+limited peer whose class is not due holds the list only until the peer is
+first free while it is the front (it claims the peer then), and not at all
+while its port is stalling (its stall age at PORT_WAIT / 4 or more).
 
 A head whose bit is set waits at its class head, neither granted nor
 deferred, until its bit clears, unless its ID's list is a peer list that a
@@ -433,17 +435,25 @@ class would stop for ports 1 to 3 until P refills, about 1,300 cycles at the
 reset floor with a debt of 4,096 bytes. The same holds for a peer list whose
 front belongs to a class over its MAX_RATE cap.
 
-A head whose port list is busy follows the port isolation rules whatever its
-bit. While peer limits are on it is deferred as soon as the list does not
-drain, because moves and peer limits keep port lists busy without a stall,
-and a waiting head would hold its class for the other ports. With peer limits
-off it waits until its class expires or its port has aged to PORT_WAIT, so
-that the list only shrinks once per-peer mode is left. Rule 1 below then sends
-it to its ID's list, and a staged front is moved to the port list behind the
-requests of its ID. For example, read r1 (port 0, ID 5, class 2) is staged
-from P's list while port 0 holds R low, and is moved to port list 0. Read r2
-(port 0, ID 5, class 2) is then deferred behind r1 at once, and does not wait
-at the head of class 2 as long as port 0 stalls.
+A head whose port list is busy follows the port isolation rules. When the
+list's front waits for its peer, a head whose bit is set is deferred behind
+the list at once, since it must follow its ID and a waiting head would hold
+its class for the other ports while the peer refills, and a head whose bit is
+clear passes the list (Port isolation and deferral, Deferral to a port list).
+Otherwise a head of a busy list that does not drain waits until its class
+expires or its port has aged to PORT_WAIT, in per-peer mode as outside it, so
+a list that no stall holds only shrinks. Rule 1 below then sends it to its
+ID's list, and a staged front is moved to the port list behind the requests of
+its ID. For example, read r1 (port 0, ID 5, class 2) is staged from P's list
+while port 0 holds R low, and is moved to port list 0. Read r2 (port 0, ID 5,
+class 2) waits at the head of class 2 until port 0's age is at PORT_WAIT,
+which a list that cannot return its front brings about, and is then deferred
+behind r1.
+
+For example, port 3 has PORT_CAP 8 and reads ID 1 from a limited peer A and
+IDs 2 to 5 from a free peer B. A front of A's list from port 3 that port 3
+cannot take is moved to port 3's read list. While it waits there for A, the
+reads of IDs 2 to 5 pass the list, and only ID 1 waits for A.
 
 Choosing the list
 ~~~~~~~~~~~~~~~~~
@@ -453,22 +463,30 @@ where it goes, at the pop, from its own state, which includes every
 deferral and returned grant before it:
 
 #. If the head's ID has deferred requests (its bit is set), it goes to the
-   list of the ID's youngest deferred request.
-#. Otherwise, if its port list holds requests or the grant kind is
-   ``GrantDeferPort``, it goes to its port list.
+   list of the ID's youngest deferred request, unless that list is a port
+   list and the head's peer is limited.
+#. Otherwise, if its peer is not limited and its port list holds requests or
+   the grant kind is ``GrantDeferPort``, it goes to its port list.
 #. Otherwise it goes to its peer's list.
 
 The deferral then sets the ID's bit and records the list and its entry in
-the ID's row.
+the ID's row. Peer limits count here only while they are on, and they are
+taken at the pop. A head whose peer is limited therefore never goes to a port
+list, where it would hold every later request of its port, and waits for its
+peer on its peer's list. When its ID's youngest request is on the port list,
+its staged front is moved behind the port list, so the ID's order holds.
 
 The PORT_WAIT counts live in the scheduler, so it tells the request queue why
 it defers. A deferral for the port is granted as ``GrantDeferPort``, the
 fourth value of ``grant_kind_e``, when the port isolation rules defer the
 head for its port (PORT_WAIT) or its port list is busy. Every other deferral
-stays ``GrantDefer``. Without the kind a stalled port's read to a limited
-peer would go to the peer's list, the port list would stay empty, and every
-later read of that port would hold its class for another full PORT_WAIT
-before it is deferred.
+stays ``GrantDefer``. Without the kind a stalled port's read to a free peer
+would go to the peer's list, the port list would stay empty, and every later
+read of that port would hold its class for another full PORT_WAIT before it
+is deferred. A stalled port's read to a limited peer does go to the peer's
+list, and the scheduler does not count that deferral as making the port list
+busy (``to_peer``), or the list would look emptied two cycles later and
+restart the port's age.
 
 Deferral timing
 ~~~~~~~~~~~~~~~
@@ -560,10 +578,32 @@ neither the grant slot nor a DEFERRALS count. Moving the front of a busy port
 list's port keeps that port and direction in order behind the port list, and
 moving a front that its port cannot take keeps a stalled port from holding a
 list that every port shares. A limit does not hold a staged front whose class
-is due. A port list front is loaded whatever its class's limits, and while
-peer limits are on only when its peer is not limited or its class is due. It
-is never moved to a peer list, because a later request of its ID on the port
-list could then pass it.
+is due. A port list front is loaded whatever its class's limits. While peer
+limits are on, a front to a limited peer whose class is not due is held
+until it claims its peer, that is until its peer is free in a cycle in which
+it is the front, and it is not held at all while its port is stalling. Every
+request on a port list had its peer free when it got there (rules 1 and 2,
+and a move only of a free front), so the claim only bounds how far a list
+returns ahead of a peer that became limited later. Without it a front needs
+its peer free and its port's room in the same cycle, and the heads that pass
+the list take the room first. In a copy of the testbench run outside the
+registered tests, with PORT_CAP(3) at 8 lines, a lane delay of 20 cycles and
+one read of port 3 in three to a peer A at its floor, port 3's ID 1 got 0.06
+to 0.09 bytes per cycle of A against 0.77 to 0.81 for port 0 without the
+claim, and 0.41 to 0.43 against 0.43 with it. A claim is made only
+while peer limits are on and the peer itself is free, so a due class still
+releases one front, and a load of a claimed front does not count as taken
+past its limits for the watchdog. A stalling port's list is the only place
+where its requests can wait, and a front held there for its peer would hold
+every other request of the port. A port list front is never moved to a peer
+list, because a later request of its ID on the port list could then pass it.
+
+While a port list's front is held for its peer and the returned-head register
+holds nothing of the port and direction, the list passes: the request queue
+sets ``port_pass`` in the head flags of the heads of that port and direction
+whose row has nothing deferred, and the scheduler treats them as if the list
+were empty (Port isolation and deferral, Deferral to a port list). The list
+is not loaded while its registered pass flag is set.
 
 A staged front, or a loaded one from a peer list, counts in ``port_busy`` of
 its port and direction for the class heads. Such a port drains, since a front
@@ -612,13 +652,14 @@ Grant levels
 ------------
 
 The scheduler's levels stay as in the port isolation chapter: watchdog,
-returned head, deferral, min rate, DRR. The request queue registers three
+returned head, deferral, min rate, DRR. The request queue registers four
 flags for every head it shows (both heads of each list), from the next-head
-offers it already makes for the tracker: ``peer_limited``, ``id_deferred``
-and ``id_waits``. A head is ``id_waits`` when its ID's bit is set and its
-ID's list drains, where a port list always counts as draining because the
-port rules decide for a head of a busy port list. A head with its bit set that
-is not ``id_waits`` is ``id_deferred``.
+offers it already makes for the tracker: ``peer_limited``, ``id_deferred``,
+``id_waits`` and ``port_pass``. A head is ``id_waits`` when its ID's bit is
+set and its ID's list drains, where a port list always counts as draining
+because the port rules decide for a head of a busy port list. A head with its
+bit set that is not ``id_waits`` is ``id_deferred``. A head is ``port_pass``
+when its bit is clear and its port list passes (Return).
 
 A head is deferrable when it is ``id_deferred``, or ``peer_limited`` with
 ``peer_limits_on``, or under the port isolation rules. It waits when it is
@@ -636,8 +677,12 @@ charges its class's deficit only as far as zero and its peer's bucket in full.
 
 The flags are one cycle behind the head and the limited flags two more
 behind the grant, so up to four requests to a peer can be granted after its
-level went below zero. The level takes them, down to -4,096 bytes, and the
-peer pays them back before it is free again.
+level went below zero. With the returned head loaded while the peer was free
+and one claimed front on each of the eight port lists, up to 13 requests of
+256 bytes (3,328 bytes) can be granted past the level in this way. The level
+takes them, down to -4,096 bytes, and the peer pays them back before it is
+free again. A stalling port's list returns its fronts past their peers
+without this bound (see the known issues).
 
 Modes and order
 ---------------
@@ -1038,10 +1083,20 @@ top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
    * - ``sched_peer_expired``
      - an expired class's head to a limited peer is granted on the watchdog
        level, and one whose ID has deferred requests is not
-   * - ``sched_port_wait`` in per-peer mode
+   * - ``sched_port_wait_peer``
      - the stalled port's reads go to a limited peer. The first deferral is
-       ``GrantDeferPort`` and lands on the port list, and later heads follow
-       at once
+       ``GrantDeferPort`` at PORT_WAIT and lands on the peer's list, and later
+       heads follow at once, without restarting the port's age
+   * - ``sched_peer_pass``
+     - a read list holding reads to a limited peer: class heads of the port
+       with nothing deferred are granted past it, and none of them is
+       deferred behind it; once the peer is free its front claims it and the
+       list empties; a moved front that its port cannot take makes such heads
+       wait, not join the list
+   * - ``tb_peer_capped_port_list`` (seeds 1 to 4)
+     - port 3 at PORT_CAP 8 lines with one read in three to a peer at its
+       floor keeps at least 0.90 of its rate to a free peer, and the limited
+       ID keeps its order
    * - ``trk_returned`` with peer lists
      - class grants of the front's port in the two cycles before each load,
        with ``ReturnWithinLoadCap_A`` on

@@ -172,17 +172,29 @@ A waiting head is deferred onto the busy list in three cases:
 
 * the list cannot return its front and the stall age of its port and
   direction has reached PORT_WAIT, that is while the port stalls,
-* the list cannot return its front and per-peer mode is on, where moves of
-  peer list fronts and peer limits keep port lists busy without a stall (see
-  the Per-peer congestion control chapter), or
+* the list's front waits for its peer (per-peer mode) and the head's port, ID
+  and direction has deferred requests, which it must follow, or
 * its class has expired, so that the class gets its next head within its
   watchdog threshold, whatever the list does.
+
+A head whose port, ID and direction has nothing deferred does not wait for a
+list whose front waits only for its peer. It is scheduled as if the list were
+empty, so it can be granted, held by its port's caps (and age the port), or
+deferred for its own peer. The request queue shows this per head in the
+``port_pass`` flag, set while the list's front waits for its peer, the
+returned-head register holds nothing of the port and direction, and the
+head's row has no deferred requests; the scheduler adds its own deferrals of
+the last two cycles. A list is not loaded in a cycle in which its registered
+pass flag is set, so a class grant that passes the list is never beside a
+load of its front, whose room check takes off the class grant of the cycle
+before.
 
 A busy list that cannot return its front keeps its port's age at PORT_WAIT,
 so during a stall every head of the port joins the list at once. The first
 responses that the port takes afterwards bring the age below PORT_WAIT, and
-from then on its new heads wait, so outside per-peer mode a list that no stall
-holds only shrinks.
+from then on its new heads wait, so a list that no stall holds only shrinks,
+but for the heads that follow their ID behind a front that waits for its
+peer.
 
 Without this rule a master that keeps issuing at full rate would keep the list
 from ever emptying, for example a port held at its caps by ordinary
@@ -215,7 +227,8 @@ grants charge the rate buckets in full, and the class repays the debt before
 it is under its limits again (Tartu-LSL Specification, Scheduler, Rate
 buckets), so a class runs above its cap only while its port's lists drain, by
 at most the requests they hold. In per-peer mode a front to a limited peer
-waits for its peer, as the Per-peer congestion control chapter describes. The
+waits for its peer in the cases that the Per-peer congestion control chapter
+describes (Return). The
 port can take its front when the front fits under the port's caps by the
 tracker's registered per-port levels: a read's lines within the port's free
 PORT_CAP lines, a write or atomic with the port below its WRITE_TAGS cap (and an
@@ -394,7 +407,8 @@ Assertions in the request queue: a request is in exactly one list or the
 returned register (entry ownership bits), a port list holds only requests of
 its own port and direction, a deferral and an append never write the link RAM
 in the same cycle, no per-port count goes above its cap or below zero. In the
-scheduler: no class head of a busy, non-draining port and direction is granted,
+scheduler: no class head of a busy, non-draining port and direction is granted
+unless it passes the list,
 a deferral for the port is made only of a head whose port and direction has
 aged to PORT_WAIT or whose port list is busy, an age is zero after its list has
 emptied, and the returned head is granted only when its corrected status fits.
