@@ -489,18 +489,31 @@ module tl_req_queue_space
   // Small bursts can keep the shared pools from ever emptying, and a burst that needs more of
   // them than they leave would then wait for good. We follow one side whose burst is on offer
   // within its port caps and not granted, and note every pool it has been short of since. Once
-  // it has waited WaitCycles, the other sides take nothing from those shared pools, by open
-  // grants or otherwise, so they drain to the waiting burst. The pools stay noted until the
-  // burst goes, or other sides could refill each pool while the other one drains. A side held
-  // back by its port caps is not followed, because there the caps and not the pools decide when
-  // it goes.
-  localparam int unsigned WaitCycles = 32;
-  localparam int unsigned WaitWidth = $clog2(WaitCycles);
+  // it has been passed over WaitPasses times, the other sides take nothing from those shared
+  // pools, by open grants or otherwise, so they drain to the waiting burst. The pools stay noted
+  // until the burst goes, or other sides could refill each pool while the other one drains. A
+  // side held back by its port caps is not followed, because there the caps and not the pools
+  // decide when it goes.
+  //
+  // We count passes and not cycles, so that bursts of one size that take turns at a full pool
+  // never hold each other back. A pass is a cycle in which another side got the grant for one
+  // burst while the followed burst fit, or, while it did not fit, got a grant that needs a noted
+  // pool or a share of it that the open grants set aside. While the burst also lacks the other
+  // pool, such a draw counts only against an earlier draw on that pool, one pass for each.
+  // Otherwise that pool only drains and holds the burst anyway, and the shares of the open
+  // grants, which come in nearly every cycle, would count every cycle again. What a cycle
+  // decided is registered and counted in the next, to keep the count off the grant path.
+  localparam int unsigned WaitPasses = 32;
+  localparam int unsigned WaitWidth = $clog2(WaitPasses);
 
   logic [RsvIndexWidth-1:0] turn_q;
   logic [NumRsv-1:0] waiting;
   logic [NumRsv-1:0] short_hdr;
   logic [NumRsv-1:0] short_blk;
+  logic [NumRsv-1:0] eligible;
+  logic [NumRsv-1:0] open_able;
+  token_t used_hdr;
+  token_t used_blk;
   logic waiter_valid_q;
   logic [RsvIndexWidth-1:0] waiter_q;
   logic [WaitWidth-1:0] wait_q;
@@ -508,14 +521,61 @@ module tl_req_queue_space
   logic waiter_short_blk_q;
   logic waiter_due;
 
+  // The followed side and the draws of the other sides, as the last cycle saw them
+  logic seen_q;
+  logic seen_fit_q;
+  logic seen_short_hdr_q;
+  logic seen_short_blk_q;
+  logic set_aside_hdr_q;
+  logic set_aside_blk_q;
+  logic drawn_hdr_q;
+  logic drawn_blk_q;
+  logic [NumRsv-1:0] other_sides;
+  logic [NumRsv-1:0] write_sides;
+  logic hit_hdr;
+  logic hit_blk;
+  logic passed;
+
   always_comb begin
     for (int unsigned k = 0; k < NumRsv; k++) begin
       waiting[k] = rsv[k].offer && (rsv[k].count != '0) && !open_q[k] && !grant_q[k] &&
           port_grant_ok[k];
+      other_sides[k] = waiter_q != RsvIndexWidth'(k);
+      write_sides[k] = is_write(k);
     end
   end
 
-  assign waiter_due = waiter_valid_q && (wait_q == WaitWidth'(WaitCycles - 1));
+  assign waiter_due = waiter_valid_q && (wait_q == WaitWidth'(WaitPasses - 1));
+
+  // Passes of the last cycle
+  always_comb begin
+    logic lost;
+    logic gate;
+    hit_hdr = waiter_short_hdr_q && (set_aside_hdr_q || |(grant_q & other_sides));
+    hit_blk = waiter_short_blk_q && (set_aside_blk_q || |(grant_q & write_sides & other_sides));
+    lost = seen_fit_q && |(grant_q & other_sides);
+    gate = (!seen_short_hdr_q || hit_hdr || drawn_hdr_q) &&
+        (!seen_short_blk_q || hit_blk || drawn_blk_q);
+    passed = seen_q && (lost || (!seen_fit_q && (hit_hdr || hit_blk) && gate));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q           <= 1'b0;
+      seen_fit_q       <= 1'b0;
+      seen_short_hdr_q <= 1'b0;
+      seen_short_blk_q <= 1'b0;
+      set_aside_hdr_q  <= 1'b0;
+      set_aside_blk_q  <= 1'b0;
+    end else begin
+      seen_q           <= waiter_valid_q && waiting[waiter_q];
+      seen_fit_q       <= eligible[waiter_q];
+      seen_short_hdr_q <= short_hdr[waiter_q];
+      seen_short_blk_q <= short_blk[waiter_q];
+      set_aside_hdr_q  <= !hold && (used_hdr != '0) && |(open_able & other_sides);
+      set_aside_blk_q  <= !hold && (used_blk != '0) && |(open_able & write_sides & other_sides);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -524,12 +584,18 @@ module tl_req_queue_space
       wait_q             <= '0;
       waiter_short_hdr_q <= 1'b0;
       waiter_short_blk_q <= 1'b0;
+      drawn_hdr_q        <= 1'b0;
+      drawn_blk_q        <= 1'b0;
     end else if (waiter_valid_q) begin
       waiter_short_hdr_q <= waiter_short_hdr_q || short_hdr[waiter_q];
       waiter_short_blk_q <= waiter_short_blk_q || short_blk[waiter_q];
+      drawn_hdr_q <= (drawn_hdr_q && !(passed && seen_short_hdr_q && !hit_hdr)) ||
+          (seen_q && !seen_fit_q && hit_hdr);
+      drawn_blk_q <= (drawn_blk_q && !(passed && seen_short_blk_q && !hit_blk)) ||
+          (seen_q && !seen_fit_q && hit_blk);
       if (!waiting[waiter_q]) begin
         waiter_valid_q <= 1'b0;
-      end else if (!waiter_due) begin
+      end else if (!waiter_due && passed) begin
         wait_q <= wait_q + 1'b1;
       end
     end else begin
@@ -548,6 +614,8 @@ module tl_req_queue_space
       wait_q             <= '0;
       waiter_short_hdr_q <= 1'b0;
       waiter_short_blk_q <= 1'b0;
+      drawn_hdr_q        <= 1'b0;
+      drawn_blk_q        <= 1'b0;
     end
   end
 
@@ -562,12 +630,9 @@ module tl_req_queue_space
   // every cycle. We use XOR and not a rotation because a rotation over all eight requesters puts
   // the AR side ahead of its own AW side in seven cycles of eight.
   logic [NumRsv-1:0] active;
-  logic [NumRsv-1:0] open_able;
   logic [NumRsv-1:0] open_d;
   token_t tokens_hdr;
   token_t tokens_blk;
-  token_t used_hdr;
-  token_t used_blk;
 
   // Only the sides within their port caps take open grants, so only they go ahead of others, and
   // the open grants of a cycle use at most as many tokens as there are such sides. Behind a due
@@ -594,6 +659,11 @@ module tl_req_queue_space
       end
     end
     used_hdr = (able_all < tokens_hdr) ? able_all : tokens_hdr;
+
+    // An open grant on AW needs a header token as well, so without one no block is set aside
+    if (tokens_hdr == '0) begin
+      able_writes = '0;
+    end
     used_blk = (able_writes < tokens_blk) ? able_writes : tokens_blk;
 
     for (int unsigned k = 0; k < NumRsv; k++) begin
@@ -625,7 +695,6 @@ module tl_req_queue_space
 
   // A burst on offer that gets no open grant may be granted exactly what it needs, from the
   // budget that the open grants of this cycle leave. One such grant is made per cycle.
-  logic [NumRsv-1:0] eligible;
   logic [NumRsv-1:0] grant_d;
   logic grant_valid;
   logic [RsvIndexWidth-1:0] grant_index;
@@ -906,6 +975,26 @@ module tl_req_queue_space
     `TL_ASSERT(PortWithinPool_A, port_hdr_q[p][0] + port_hdr_q[p][1] <= hdr_count_t'(RqEntries) &&
                port_blk_q[p] <= blk_count_t'(RqBlocks))
   end
+
+  // Every pass needs a grant or an open grant share of another side in the cycle before, so a
+  // side is due only after that many such cycles of its follow
+  int unsigned other_draws;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_draws <= 0;
+    end else if (!waiter_valid_q) begin
+      other_draws <= 0;
+    end else if (seen_q &&
+                 ((grant_q & other_sides) != '0 || set_aside_hdr_q || set_aside_blk_q)) begin
+      other_draws <= other_draws + 1;
+    end
+  end
+
+  `TL_ASSERT(DueAfterPasses_A, waiter_due |-> other_draws >= WaitPasses - 1)
+  `TL_ASSERT(DrawnOnlyNoted_A,
+             (!drawn_hdr_q || waiter_short_hdr_q) && (!drawn_blk_q || waiter_short_blk_q))
+
   // The unused enqueue port is kept for symmetry with the class events
   logic unused_enq_port;
   assign unused_enq_port = ^enq_port_i;

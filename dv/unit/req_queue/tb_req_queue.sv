@@ -1871,13 +1871,14 @@ module tb_req_queue;
   // Again 16 headers and 16 blocks are shared. Port 2 sends single writes of class 2, whose
   // headers come from its own 16 write headers, so they draw on the block pool alone, and port 3
   // sends single reads of class 3, which draw on the header pool alone. A write of 16 pieces of
-  // class 1 on port 1 needs both pools whole. Once it has waited WaitCycles, neither pool takes
+  // class 1 on port 1 needs both pools whole. Once it has been passed over WaitPasses times,
+  // which here happens with nearly every grant of the other ports, neither pool takes
   // anything of the other ports until it goes, and what the pools hold then leaves within
   // SharedDrainCycles. A header leaves at its grant. A block leaves once its at most
   // LinesPerBlock lines were written on the one write data port and read by the one packer, so
   // 16 blocks take at most 2 * 16 * LinesPerBlock cycles, and 16 more cover the start of the
   // follow and the offer, append, pop and read latencies.
-  localparam int unsigned SharedWaitCycles = 32;
+  localparam int unsigned SharedWaitPasses = 32;
   localparam int unsigned SharedDrainCycles = 2 * RsvMax * LinesPerBlock + 16;
 
   task automatic shared_wait_mixed();
@@ -1909,7 +1910,7 @@ module tb_req_queue;
       step(1);
     end
 
-    bound = SharedWaitCycles + SharedDrainCycles;
+    bound = SharedWaitPasses + SharedDrainCycles;
     other_before = '{taken_count[2][DirWrite], taken_count[3][DirRead]};
     show(1, '{cls: class_t'(1), dir: DirWrite, count: RsvMax, atomic: 1'b0});
     start = cycle;
@@ -1933,6 +1934,258 @@ module tb_req_queue;
              other_after[0] - other_before[0], other_after[1] - other_before[1], cycle - start);
     if (other_after[0] == other_before[0] || other_after[1] == other_before[1]) begin
       fail("the single writes or reads stopped");
+    end
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
+  // Classes 0 and 1 have no minimums, and the others leave 95 shared blocks, one fewer than
+  // three ports' block caps, and TurnsSharedHeaders shared headers. The scheduler grants a head
+  // in every TurnsGrantEvery-th cycle.
+  localparam int unsigned TurnsWarmUp = 2000;
+  localparam int unsigned TurnsWindow = 10000;
+  localparam int unsigned TurnsSharedHeaders = 32;
+  localparam int unsigned TurnsGrantEvery = 10;
+  localparam int unsigned TurnsGrants = TurnsWindow / TurnsGrantEvery;
+  localparam int unsigned TurnsSlowPacker = 1;
+  localparam real TurnsSpread = 0.10;
+  localparam real TurnsFloor = 0.95;
+
+  task automatic turns_setup(int block_cap);
+    int minimums;
+    set_reservations(16, 4, 0);
+    for (int c = 0; c <= 1; c++) begin
+      cfg.min_headers[c] = '0;
+      cfg.min_write_headers[c] = '0;
+    end
+    for (int c = 4; c < NumClasses; c++) cfg.min_blocks[c] = RqBlockWidth'(8);
+    cfg.min_blocks[4] = RqBlockWidth'(9);
+    minimums = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      minimums += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
+    end
+    cfg.min_headers[7] = RqEntryWidth'(int'(cfg.min_headers[7]) + RqEntries - minimums -
+                                       TurnsSharedHeaders);
+    set_port_caps(128, 64, block_cap);
+    step(8);
+    freeze();
+    wdata_percent = 100;
+  endtask
+
+  // Ports 1 to 3 keep a write of class 1 and, with reads set, a single read of class 0 on offer.
+  // Port 1's writes have first_pieces pieces, the others one.
+  task automatic turns_traffic(int unsigned cycles, int first_pieces, bit reads);
+    repeat (cycles) begin
+      for (int p = 1; p < NumPorts; p++) begin
+        if (!shown[p][DirWrite]) begin
+          show(p, '{cls: class_t'(1), dir: DirWrite, count: (p == 1) ? first_pieces : 1,
+                    atomic: 1'b0});
+        end
+        if (reads && !shown[p][DirRead]) begin
+          show(p, '{cls: class_t'(0), dir: DirRead, count: 1, atomic: 1'b0});
+        end
+      end
+      grant_percent = (cycle % TurnsGrantEvery == 0) ? 100 : 0;
+      step(1);
+    end
+  endtask
+
+  function automatic int turns_taken(int earlier[NumPorts][2], dir_e dir);
+    int sum;
+    sum = 0;
+    for (int p = 1; p < NumPorts; p++) sum += taken_count[p][dir] - earlier[p][dir];
+    return sum;
+  endfunction
+
+  // Ports 1 to 3 send single writes and single reads. While blocks come back the ports take
+  // turns at the blocks, and each must get its share of the writes and of the reads. While
+  // blocks come back slowly, a write waits for one in turn, but every grant still finds a read
+  // or a write of ports 1 to 3 queued, so they must take TurnsFloor of the grants or more. Once
+  // the packer stops, every write waits for good, and the reads must do the same.
+  task automatic shared_turns();
+    int earlier[NumPorts][2];
+    int taken;
+
+    turns_setup(32);
+    packer_percent = 100;
+    turns_traffic(TurnsWarmUp, 1, 1'b1);
+    earlier = taken_count;
+    turns_traffic(TurnsWindow, 1, 1'b1);
+    for (int d = 0; d < 2; d++) begin
+      real mean;
+      mean = real'(turns_taken(earlier, dir_e'(d))) / real'(NumPorts - 1);
+      $display("shared_turns: %s per port %0d %0d %0d in %0d cycles",
+               (d == int'(DirWrite)) ? "writes" : "reads", taken_count[1][d] - earlier[1][d],
+               taken_count[2][d] - earlier[2][d], taken_count[3][d] - earlier[3][d], TurnsWindow);
+      for (int p = 1; p < NumPorts; p++) begin
+        real share;
+        share = real'(taken_count[p][d] - earlier[p][d]);
+        if (mean == 0.0 || share < (1.0 - TurnsSpread) * mean ||
+            share > (1.0 + TurnsSpread) * mean) begin
+          fail($sformatf("port %0d took %0.0f bursts of direction %0d, the mean of ports 1 to 3 is %0.1f",
+                         p, share, d, mean));
+        end
+      end
+    end
+
+    packer_percent = TurnsSlowPacker;
+    turns_traffic(TurnsWarmUp, 1, 1'b1);
+    earlier = taken_count;
+    turns_traffic(TurnsWindow, 1, 1'b1);
+    taken = turns_taken(earlier, DirWrite) + turns_taken(earlier, DirRead);
+    $display("shared_turns: %0d writes and %0d reads for %0d grants with blocks coming back slowly",
+             turns_taken(earlier, DirWrite), turns_taken(earlier, DirRead), TurnsGrants);
+    if (real'(taken) < TurnsFloor * real'(TurnsGrants)) begin
+      fail($sformatf("%0d bursts taken for %0d grants with blocks coming back slowly", taken,
+                     TurnsGrants));
+    end
+
+    packer_percent = 0;
+    turns_traffic(TurnsWarmUp, 1, 1'b1);
+    earlier = taken_count;
+    turns_traffic(TurnsWindow, 1, 1'b1);
+    taken = turns_taken(earlier, DirRead);
+    $display("shared_turns: %0d reads for %0d grants with no block coming back", taken,
+             TurnsGrants);
+    if (real'(taken) < TurnsFloor * real'(TurnsGrants)) begin
+      fail($sformatf("%0d reads taken for %0d grants while the writes waited for blocks", taken,
+                     TurnsGrants));
+    end
+
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
+  // No block ever comes back. Port 1 sends writes of four pieces and ports 2 and 3 single
+  // writes, under block caps that do not bind, so a single write can take the last shared
+  // blocks while port 1's write does not fit. Then ports 1 to 3 also send single reads, which
+  // need no block, and they must take TurnsFloor of the grants or more.
+  localparam int unsigned StuckFillCycles = 1500;
+  localparam int unsigned StuckWindow = 5000;
+
+  task automatic shared_stuck();
+    int earlier[NumPorts][2];
+    int taken;
+
+    turns_setup(64);
+    packer_percent = 0;
+    turns_traffic(StuckFillCycles, 4, 1'b0);
+    earlier = taken_count;
+    turns_traffic(StuckWindow, 4, 1'b1);
+    taken = turns_taken(earlier, DirRead);
+    $display("shared_stuck: %0d reads for %0d grants beside writes of four pieces that wait",
+             taken, StuckWindow / TurnsGrantEvery);
+    if (real'(taken) < TurnsFloor * real'(StuckWindow / TurnsGrantEvery)) begin
+      fail($sformatf("%0d reads taken for %0d grants while the writes waited for blocks", taken,
+                     StuckWindow / TurnsGrantEvery));
+    end
+
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
+  // As in shared_wait_mixed, port 2 refills the block pool with single writes and port 3 the
+  // header pool with single reads, but the write of port 1 has two pieces and so fits whenever
+  // both pools have two free. The scheduler grants a head every fifth cycle, so the pools stay
+  // full and the two refills take turns at what each grant frees. Each refill is a pass, or
+  // arms one for the next refill of the other pool, so the write is due within two grants per
+  // pass. The pools then drain to it within one grant per entry they hold, and 16 cycles cover
+  // the latencies.
+  localparam int unsigned SmallGrantEvery = 5;
+  localparam int unsigned SmallBound =
+      SmallGrantEvery * (2 * SharedWaitPasses + 2 * RsvMax) + 16;
+
+  task automatic shared_wait_small();
+    int unsigned start;
+    set_reservations(16, 4, 4);
+    cfg.min_headers[0] = RqEntryWidth'(RqEntries - 2 * RsvMax - 4 * 20);
+    cfg.min_write_headers[0] = '0;
+    cfg.min_blocks[0] = RqBlockWidth'(RqBlocks - RsvMax - 4 * 4);
+    for (int c = 1; c <= 3; c++) begin
+      cfg.min_headers[c] = '0;
+      cfg.min_write_headers[c] = (c == 2) ? RqEntryWidth'(RsvMax) : '0;
+      cfg.min_blocks[c] = '0;
+    end
+    step(8);
+    freeze();
+    wdata_percent = 100;
+    packer_percent = 100;
+
+    start = cycle;
+    while (cycle - start < 4 * SmallBound && (cycle - start <= 200 || shown[1][DirWrite])) begin
+      if (cycle - start == 200) show(1, '{cls: class_t'(1), dir: DirWrite, count: 2, atomic: 1'b0});
+      if (!shown[2][DirWrite]) show(2, '{cls: class_t'(2), dir: DirWrite, count: 1, atomic: 1'b0});
+      if (!shown[3][DirRead]) show(3, '{cls: class_t'(3), dir: DirRead, count: 1, atomic: 1'b0});
+      grant_percent = ((cycle - start) % SmallGrantEvery == 0) ? 100 : 0;
+      step(1);
+    end
+    start += 200;
+    if (shown[1][DirWrite]) begin
+      fail($sformatf("write of 2 pieces not taken in %0d cycles beside single writes and reads",
+                     cycle - start));
+    end else begin
+      $display("shared_wait_small: write of 2 pieces taken %0d cycles after it was shown, bound %0d",
+               taken_cycle[1][DirWrite] - start, SmallBound);
+      if (taken_cycle[1][DirWrite] - start > SmallBound) fail("write of 2 pieces taken too late");
+    end
+    withdraw_ports = '1;
+    step(2);
+    drain();
+  endtask
+
+  // Port 1's read header cap is 15, so a read of 15 pieces fits it but gets no open grant, which
+  // needs 16. Ports 2 and 3 keep single reads on offer and take them on open grants, whose
+  // shares leave fewer shared headers than the read needs in every cycle, although nothing is
+  // granted to them for one burst. Each such cycle is a pass, so the read is due after
+  // SharedWaitPasses cycles and is taken once the 48 shared headers have drained at one grant
+  // per cycle, with 16 cycles for the latencies.
+  localparam int unsigned OpenSharedHeaders = 48;
+  localparam int unsigned OpenPieces = 15;
+  localparam int unsigned OpenBound = SharedWaitPasses + OpenSharedHeaders + 16;
+
+  task automatic shared_wait_open();
+    int unsigned start;
+    int minimums;
+    set_reservations(16, 4, 4);
+    for (int c = 1; c <= 2; c++) begin
+      cfg.min_headers[c] = '0;
+      cfg.min_write_headers[c] = '0;
+    end
+    minimums = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      minimums += int'(cfg.min_headers[c]) + int'(cfg.min_write_headers[c]);
+    end
+    cfg.min_headers[0] = RqEntryWidth'(int'(cfg.min_headers[0]) + RqEntries - minimums -
+                                       OpenSharedHeaders);
+    set_port_caps(128, 64, 32);
+    cfg.port_read_headers[1] = (RqEntryWidth + 1)'(OpenPieces);
+    step(8);
+    freeze();
+    grant_percent = 100;
+    wdata_percent = 100;
+    packer_percent = 100;
+
+    start = cycle;
+    while (cycle - start < 4 * OpenBound + 200 && (cycle - start <= 200 || shown[1][DirRead])) begin
+      if (cycle - start == 200) begin
+        show(1, '{cls: class_t'(1), dir: DirRead, count: OpenPieces, atomic: 1'b0});
+      end
+      for (int p = 2; p < NumPorts; p++) begin
+        if (!shown[p][DirRead]) show(p, '{cls: class_t'(2), dir: DirRead, count: 1, atomic: 1'b0});
+      end
+      step(1);
+    end
+    start += 200;
+    if (shown[1][DirRead]) begin
+      fail($sformatf("read of %0d pieces not taken in %0d cycles beside reads on open grants",
+                     OpenPieces, cycle - start));
+    end else begin
+      $display("shared_wait_open: read of %0d pieces taken %0d cycles after it was shown, bound %0d",
+               OpenPieces, taken_cycle[1][DirRead] - start, OpenBound);
+      if (taken_cycle[1][DirRead] - start > OpenBound) fail("read taken too late");
     end
     withdraw_ports = '1;
     step(2);
@@ -2543,6 +2796,22 @@ module tb_req_queue;
 
     if (test == "all" || test == "shared_wait_mixed") begin
       shared_wait_mixed();
+    end
+
+    if (test == "all" || test == "shared_turns") begin
+      shared_turns();
+    end
+
+    if (test == "all" || test == "shared_stuck") begin
+      shared_stuck();
+    end
+
+    if (test == "all" || test == "shared_wait_small") begin
+      shared_wait_small();
+    end
+
+    if (test == "all" || test == "shared_wait_open") begin
+      shared_wait_open();
     end
 
     if (test == "all" || test == "min_random") begin
