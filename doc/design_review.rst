@@ -1292,3 +1292,75 @@ of the same reading are in the two sections above.
        mix, not the stall, and is listed in the known issues.
      - ``tb_isolation_b_long_wait``, ``tb_isolation_b_long_wait_max``,
        ``tb_isolation_b_long_wait_mixed``
+
+Waiting burst passes review
+---------------------------
+
+A waiting burst of the request queue became due after 32 cycles of waiting,
+also when the other ports' bursts only took turns with it at a full block
+pool, and it then held back the other ports' draws on every pool it had
+lacked. While a stalled port's caps left the shared blocks just full, that
+cost the other ports part of their rate. The plan to count the times it is
+passed over instead of cycles was reviewed before the RTL by an engineer who
+had not written it. The review found one critical, two major and four minor
+cases. All were taken into the design, the tests or the documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With the link held and the shared headers full, the four AW sides
+       keep 64 shared blocks aside for open grants that need a header token
+       and can never be made. Class 5 takes 36 of the 44 writes its
+       minimums allow, because the followed AR side is never passed over
+       and so never clears the open grants.
+     - critical
+     - No blocks are set aside for AW sides while the header budget has no
+       whole 16. Shares of header tokens that AR sides use first are left,
+       and listed in the known issues.
+     - ``tb_space_min_own_first_writes``
+   * - One draw on the pool that holds the waiter opened the gate for the
+       rest of the follow, so the header shares of the open grants counted
+       in every cycle again. A write of four pieces beside single writes
+       with no block coming back became due and stopped every read.
+     - major
+     - Each draw on a pool that the waiter lacks opens the gate for one pass
+       only.
+     - ``rq_shared_stuck``
+   * - The planned unit test failed on the present design only where blocks
+       never come back, which stands for the link being down, and not for
+       the loss of rate.
+     - major
+     - The scheduler grants at a fixed rate, and a phase with blocks coming
+       back slowly asks ports 1 to 3 to take 0.95 of the grants. Counting
+       cycles, they took 0.88 to 0.94.
+     - ``rq_shared_turns``
+   * - An assertion planned to require another side's draw for every pass
+       compared the mask of the other sides with zero before the AND, so it
+       would have fired on legal passes.
+     - minor
+     - The assertion as built counts those cycles with the parentheses in
+       place.
+     - ``DueAfterPasses_A``
+   * - The shares of the open grants counted as passes in the three cycles
+       after an RQ_MIN write, in which nothing is granted.
+     - minor
+     - The shares count only while no settings are being taken over.
+     - none needed
+   * - The plan added hand-picked rows to the mutant table.
+     - minor
+     - No row was added. Each part of the rule was dropped in a copy, and a
+       registered test failed for every part except the round robin losses,
+       the settling condition and the flags that let a draw on one pool
+       count against an earlier draw on the other, which only shorten the
+       waits (see the known issues).
+     - ``rq_shared_*``, ``tb_space_min_own_first_writes``
+   * - The bound checked by ``rq_shared_wait_small`` (10,032 cycles) was 30
+       to 50 times the wait.
+     - minor
+     - A bound derived for the test's traffic, 496 cycles.
+     - ``rq_shared_wait_small``

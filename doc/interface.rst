@@ -261,11 +261,18 @@ AWREADY and ARREADY are driven from registers. Each is low:
 
 A burst that does not fit holds back the bursts behind it on its channel, but
 not the other channel of its port or the other ports, so bursts of other
-classes that fit are still accepted there. Once a burst within its port's
-caps has waited 32 cycles, no other burst takes any of the shared space that
-it lacks until it is accepted, one such burst at a time. Small bursts
-therefore cannot keep a large one out, and it waits at most those 32 cycles
-and the time the link takes to carry what the shared space holds.
+classes that fit are still accepted there. So that small bursts cannot keep a
+large one out, one waiting burst within its port's caps at a time counts how
+often it is passed over. It is passed over in a cycle in which it fits and
+another burst is granted instead, or in which it does not fit and another
+burst is granted shared headers or blocks of a kind that it has lacked, or
+has 16 of them set aside for an open grant. While it lacks both kinds, a draw
+on one kind counts only once for each earlier draw on the other kind. After
+32 passes no other burst takes any of the shared space that it has lacked
+until it is accepted. Between two passes, and after the last, it waits at
+most as long as the link takes to carry what the shared space holds. Bursts
+that take turns at full shared space, as bursts of one size do, do not pass
+each other over, so they do not hold each other back.
 
 While space is plentiful a port can accept a burst in every cycle on each
 channel, and AWREADY and ARREADY are often high before the master raises

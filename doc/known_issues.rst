@@ -99,7 +99,7 @@ Missed targets and unmeasured figures
        many entries as four. ``tl_ingress`` has 39,824 flip-flops in its four
        instances against 10,576 at four ID bits, and ``tl_tracker`` 33,641
        against 16,665. The other units keep their counts. The target is met
-       at four ID bits only (59,488, ``make flops``).
+       at four ID bits only (59,496, ``make flops``).
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose
@@ -144,24 +144,42 @@ Weaknesses
   ``ingress_queue`` (``make test``, seeds 1 to 8) 1,500 random bursts took 5.4% more cycles
   than with space taken at enqueue, and the top-level throughput figures did
   not move.
-* No test fails if a waiting burst of the request queue holds back only the
-  shared pools it was short of in the cycle before, instead of every pool it
-  has been short of since it was followed. With 16 shared headers and 16
-  shared blocks a burst of 16 pieces is short of both pools in every cycle,
-  because its own open grant would take the whole of a free pool, so both
-  rules hold back the same pools. ``rq_shared_wait_mixed`` (``make test``,
-  seeds 1 to 3) takes its write of 16 pieces in 48 to 54 cycles, and in the
-  same cycles with the pools noted for one cycle only.
+* If a waiting burst of the request queue noted only the shared pools it was
+  short of in the cycle before, instead of every pool it has been short of
+  since it was followed, only the assertion ``DrawnOnlyNoted_A`` would fail
+  (in ``rq_shared_stuck``, ``rq_shared_wait_open`` and
+  ``rq_shared_wait_small``, ``make test``). The checks of the waiting tests
+  pass either way.
+* Without the flags that let a draw on one pool count against an earlier
+  draw on the other, every registered test still passes, but the waits grow
+  (``rq_shared_wait_mixed``: 113 and 114 cycles against 69 to 72,
+  ``rq_shared_wait_small``: 322 to 430 against 205 to 237).
 * The counts of the request queue miss the charges of the current cycle, so
   a class charged in a cycle gets no grant from its own minimums in it. While
   another class holds the whole shared pool, a class below its own minimums
   therefore takes a burst at most every other cycle over all its ports. In
   ``rq_over_held`` (``make test``) 16 reads on four ports took 32 cycles,
   and 6 on one port took 17.
-* A burst that lacks shared space for 32 cycles holds back every other
-  burst's draws on that space until it is accepted. With the link down, or
-  a far end that gives no credits, nothing frees, so the other classes then
-  get only their own minimums of that pool.
+* A burst that has been passed over 32 times holds back every other burst's
+  draws on the shared space it has lacked until it is accepted. If the link
+  goes down, or the far end gives no credits, while it holds them back,
+  nothing frees, so the other classes then get only their own minimums of
+  that space until the link carries traffic again.
+* The bound on a waiting burst's wait is 32 passes and, between them and
+  after the last, the time the scheduler takes to grant what the shared
+  pools hold, so in the worst case 33 such times. The tests take their
+  bursts much sooner, because a pass comes with nearly every burst of
+  another port (``rq_shared_wait``, ``make test``: 58 to 97 cycles).
+* A followed burst that fits and loses the round robin to another side is
+  passed over. No registered test fails when such losses are not counted,
+  although the bound relies on them, and none fails when the open grant
+  shares count as passes in the three cycles after an RQ_MIN write, which
+  they do not.
+* An AW side within its port caps takes 16 of the block budget for an open
+  grant whenever the header budget has a whole 16 left, also when the AR
+  sides ahead of it in the order take every header 16. In such a cycle the
+  grants for one burst find up to 16 blocks fewer per such AW side than the
+  open grants use. This has not been measured.
 * The W ready of every ingress port follows the request queue's W line
   arbiter in the same cycle, and a W beat is taken only once its piece has
   been accepted, because no W beat is stored at the port.

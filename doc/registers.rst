@@ -287,8 +287,9 @@ its caps allow (see Port caps below). The other ports keep their bursts going
 only while the shared pools exceed one port's header and block caps by the
 bursts they need, or while their classes' own minimums cover those bursts.
 Otherwise a burst of another port waits for shared space as long as the
-stall lasts, and once it has waited 32 cycles every other side also goes
-without open grants on the pools it lacks. The reset values leave 352 shared headers and 96 shared blocks against caps
+stall lasts, and once other bursts have passed it over 32 times by taking
+shared space it lacks, every other side also goes without open grants on
+those pools. The reset values leave 352 shared headers and 96 shared blocks against caps
 of 192 headers and 32 blocks.
 
 LOCAL_ERRORS counts the requests each port answered locally. A refused write

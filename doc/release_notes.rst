@@ -18,8 +18,10 @@ The following has changed since release 1.1, each change with its tests:
   blocks shared (``tb_rq_min_clamp``, ``rq_min_random``).
 * A class below its own minimums is granted from them while the shared pool
   is over-held (``rq_over_held``, ``tb_space_min_own_first``).
-* A burst that has waited 32 cycles for shared space keeps every other burst
-  from drawing on the space it lacks (``rq_shared_wait``).
+* A burst that other bursts have passed over 32 times for shared space keeps
+  every other burst from drawing on the space it lacks, and bursts that take
+  turns at a full shared pool do not hold each other back
+  (``rq_shared_wait``, ``rq_shared_wait_small``, ``rq_shared_turns``).
 * Port list fronts return whatever their class's limits, and the max-rate and
   congestion levels keep the debt of every queued request
   (``tb_review_capped_class_return``, ``tb_defer_capped_front``).

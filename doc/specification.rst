@@ -409,8 +409,8 @@ as well (Scheduler, Watchdog). The budgets add up to 59,730. The count comes
 from a generic synthesis of the whole block in which every unit keeps its
 own boundary, and ``make flops`` prints each unit's share beside the total
 and fails at 60,000 or more. The measured column is from ``make flops``,
-which gives 59,488 for the whole block at four ID bits (``AxiIdWidth`` 4, the
-default), so 512 are left under the limit. At eight ID bits the target is
+which gives 59,496 for the whole block at four ID bits (``AxiIdWidth`` 4, the
+default), so 504 are left under the limit. At eight ID bits the target is
 missed (see the known issues). The ingress is one flip-flop per port over
 its budget, taken by the order of reads against atomics (Ingress, Atomics).
 The tracker holds more than the other units, because its per-tag arrays are
@@ -439,7 +439,7 @@ for all tags at once.
    * - ``tl_req_queue``
      - 1
      - 7,950
-     - 7,942
+     - 7,950
    * - ``tl_flit_pack``
      - 1
      - 4,450
@@ -514,12 +514,12 @@ Worst paths
 
 The table gives the worst paths that ``make synth`` reported in
 ``synth_estimate.txt`` for the design of release 1.1 (334,967 cells, 57,310
-registers). With the changes since then (335,583 cells, 57,630 registers) the
-latest path runs inside the request queue's space accounting, from a write
-count (``u_space.writes_q``) through the fit check with the waiting burst's
-hold to ``u_space.grant_charge_q``, and meets the clock 6 ps beyond the
-margin. Synthesis lists four paths of each kind, register to register,
-input to register and register to output, so the table has twelve rows. Its
+registers). With the changes since then (336,029 cells, 57,638 registers) the
+latest path runs inside the request queue's space accounting, from a class's
+minimum of write headers (``u_space.cfg_q``) through the fit check to
+``u_space.grant_charge_q``, and meets the clock 41 ps beyond the margin.
+Synthesis lists four paths of each kind, register to register, input to
+register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will
 buffer as they stand and puts thousands of picoseconds of negative slack on
 paths that the estimate meets, so it cannot give more. The four latest paths

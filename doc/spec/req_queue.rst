@@ -427,12 +427,15 @@ one side per cycle would not do that, because AR 0 comes first whenever the
 rotation starts anywhere but at AW 0, in seven cycles of eight.
 
 A port with a burst on offer and no open grant may get a grant for exactly
-that burst, from the budget that the open grants of the cycle leave. We make
-one such grant per cycle, round robin over the sides whose burst fits, in the
-same numbering, starting after the side granted last. A side that holds an
-open grant is left out, so with one open grant in play the other side of a
-busy port gets the grant for one burst. A local error needs no space and is
-granted whenever it is picked.
+that burst, from the budget that the open grants of the cycle leave. The open
+grants take one 16 for every side within its port caps, up to the whole 16s
+of the budget. An open grant on AW needs 16 headers as well, so while the
+header budget has no whole 16 left, no blocks are set aside for the AW sides.
+We make one such grant per cycle, round robin over the sides whose burst
+fits, in the same numbering, starting after the side granted last. A side
+that holds an open grant is left out, so with one open grant in play the
+other side of a busy port gets the grant for one burst. A local error needs
+no space and is granted whenever it is picked.
 
 For example, with the reset minimums the shared pool has 96 blocks, so two or
 three of the four AW sides hold an open grant at a time, the busy ones first,
@@ -456,13 +459,47 @@ For example, with 16 shared headers and two ports sending single reads of a
 class without minimums, a read of 16 pieces of another such class never
 fits. We therefore follow one side, in the order of the open grants, whose
 burst is on offer within its port caps and not granted, and note each pool,
-headers or blocks, that it has been short of since. After 32 cycles no
-other side gets an open grant or a grant that draws on a shared pool it is
-short of, so the pool drains to it. Its wait is then bounded by those 32
-cycles and the time the scheduler takes to grant what the pool holds. A side
-that its port caps hold back is dropped, because the caps decide when it
-goes. In ``rq_shared_wait`` (``make test``) such a read of 16 pieces was
-reserved 42 cycles after it was shown, and a write 61 to 64 cycles after.
+headers or blocks, that it has been short of since. We count the cycles in
+which it is passed over, that is:
+
+* its burst fits and another side gets the grant for one burst, or
+* its burst does not fit and another side gets a grant for one burst that
+  needs a noted pool, or the 16 of a noted pool that the open grants of the
+  cycle set aside for it.
+
+While the followed burst lacks both pools, a draw of the second kind on one
+of them counts only against an earlier draw on the other, made while the
+burst did not fit, one pass for each. A pool that nobody else draws on only
+drains and holds the burst in any case, and the shares of the open grants,
+which come in nearly every cycle, would otherwise count every cycle. After 32
+passes no other side gets an open grant or a grant that draws on a noted
+pool, so the pools drain to it. A side that its port caps hold back is
+dropped, because the caps decide when it goes. The passes of a cycle are
+counted in the next from registers, so the hold stays a register compare in
+the fit check.
+
+A followed burst is passed over at most 32 times. Between two passes, and
+after the last, a pool that it lacks gets nothing new from other sides, so
+each such stretch lasts at most as long as the scheduler takes to grant what
+the shared pools hold. In ``rq_shared_wait`` (``make test``) a read of 16
+pieces was reserved 58 cycles after it was shown, and a write 87 to 97 cycles
+after. In ``rq_shared_wait_mixed`` a write of 16 pieces took 69 to 72 cycles,
+in ``rq_shared_wait_small`` a write of two pieces took 205 to 237 cycles
+beside single writes and single reads that refill the two pools in turn, and
+in ``rq_shared_wait_open`` a read of 15 pieces that its port cap keeps from
+open grants took 65 cycles beside single reads taken on open grants.
+
+Bursts of one size that take turns at a full pool do not pass each other
+over. While the pool is full all of them lack it and none draws on it, and
+when an entry comes back the followed burst fits and either is granted or
+loses one turn of the round robin. For example, with three ports of single
+writes whose block caps add up to one more than the shared blocks, and single
+reads on 32 shared headers, ``rq_shared_turns`` takes 166 or 167 writes and
+166 or 167 reads per port in 10,000 cycles at a grant in every tenth cycle.
+When blocks come back slowly, the reads fill the grants that the writes leave
+(934 to 946 reads and 54 to 66 writes for 1,000 grants). A burst that waits
+for blocks that nobody can take is not passed over either, so when the packer
+stops, the reads of the same ports still take every grant.
 
 No grant is made while the queue is in reset or in the first four cycles
 after it, so the first grants reach the ports in the sixth cycle after reset.
@@ -712,6 +749,26 @@ five cycles after the write.
        without minimums on port 3. A write of 16 pieces of another such
        class on port 1 must be taken within 176 cycles, while ports 2 and 3
        keep having bursts taken
+   * - ``rq_shared_wait_small``
+     - as ``rq_shared_wait_mixed`` with a write of two pieces and a grant in
+       every fifth cycle, so that the single writes and reads refill the two
+       pools in turn. The write must be taken within 496 cycles (two grants
+       per pass, one grant per entry of the two pools and 16 cycles)
+   * - ``rq_shared_wait_open``
+     - 48 shared headers, a read of 15 pieces on a port whose read cap is 15,
+       so it gets no open grant, beside single reads of two ports taken on
+       open grants. The read must be taken within 96 cycles
+   * - ``rq_shared_turns``
+     - 95 shared blocks against three block caps of 32 and 32 shared headers,
+       single writes and single reads on ports 1 to 3, a grant in every tenth
+       cycle. Each port's writes and reads must lie within 10% of the mean of
+       the three in 10,000 cycles, and with blocks coming back at 1% of the
+       packer's rate, and again with the packer stopped, ports 1 to 3 must
+       take at least 0.95 of the grants
+   * - ``rq_shared_stuck``
+     - as ``rq_shared_turns`` with block caps that do not bind, the packer
+       stopped, writes of four pieces on port 1 beside single writes, and then
+       single reads. The reads must take at least 0.95 of the grants
    * - ``rq_port_caps``
      - exact counts at the port caps when nothing is granted (reads, writes
        bound by headers or by blocks, bursts of five), a read taken only
