@@ -631,6 +631,11 @@ minimums must leave 16 of each pool shared. No grant is made in reset or while n
 never has an open grant and a grant for its burst at once, and a grant goes
 only to a burst on offer.
 
+For the waiting burst a check counts, in each follow, the cycles in which
+another side got a grant for one burst or a share of the open grants. A side
+is due only after 31 of them, so the passes cannot be counted from plain
+cycles. A pool counts as drawn on only while it is noted.
+
 No per-port count is released below zero. A count may lie above its cap only
 after the cap was lowered, so the cap assertions are made once every charge
 in flight was decided under the caps in force. From then on a count is within
