@@ -103,10 +103,10 @@ Testbench
        peer list shared by two ports
 
 The lanes accept 125 beats in every 144 cycles at x4, half of that at x2 and a
-quarter at x1. The one-way delay is 135 cycles, so the round trip is the 270
-cycles (600 ns) of the specification. Each direction applies a width change
-from its sender's ``pcs_width_req_o`` at its next flit boundary and reports it
-on that sender's ``pcs_width_i``. A retrain request keeps link up and loses
+quarter at x1. The one-way delay is 135 cycles by default, so the round trip
+is the 270 cycles (600 ns) of the specification. Each direction applies a
+width change from its sender's ``pcs_width_req_o`` at its next flit boundary
+and reports it on that sender's ``pcs_width_i``. A retrain request keeps link up and loses
 every beat on both directions for 300 cycles.
 
 The memory model performs a write when it picks the write's B response, and
@@ -258,7 +258,7 @@ No test assumes how long a handshake takes. A test that needs traffic on the
 link first reads ``LINK_STATUS.STATE`` of both endpoints over APB until each
 shows active (3) or retrain (4), and counts its own cycles from there. The
 handshake takes about ``QUIET_TIME`` plus a round trip, so any legal quiet
-time works. Two plusargs change the link setup:
+time works. Three plusargs change the link and its setup:
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +272,9 @@ time works. Two plusargs change the link setup:
    * - ``+RESET_AFTER=N``
      - ``reset_0`` and ``reset_1`` reset their endpoint N cycles after the link
        is active (4,000 by default)
+   * - ``+LANE_DELAY=N``
+     - both lane directions delay every beat by N cycles instead of 135, for
+       the whole test
 
 .. list-table::
    :header-rows: 1
@@ -776,6 +779,18 @@ time works. Two plusargs change the link setup:
        held instead of B. Only the bytes and classes of ports 1 to 3 are
        checked, because port 0's low groups are then served by the watchdog
        alone and the port need not reach its caps
+   * - ``isolation_shared_blocks`` with short lanes (two seeds)
+     - ``isolation_shared_blocks`` with ``+LANE_DELAY=5``, registered as
+       ``tb_isolation_shared_blocks_short_lanes``. A read of port 0 then
+       comes back within a few tens of cycles, and its capped reads in
+       flight turn over fast enough for its read rate to rise during the
+       stall, which the 135-cycle lanes do not allow.
+       The checks and the 90% floor are those of the 135-cycle run
+   * - ``isolation_long_wait`` with short lanes (two seeds)
+     - ``isolation_long_wait`` with ``+LANE_DELAY=5`` at PORT_WAIT 4,096
+       (``tb_isolation_long_wait_one_class_short_lanes``) and 1,024
+       (``tb_isolation_long_wait_one_class_reset_short_lanes``), with the
+       checks and floors of the 135-cycle runs
    * - ``defer_return_class``
      - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64. Port 0 keeps six
        256-byte reads queued, read n on ID and class n mod 8, 200 in all,

@@ -12,6 +12,7 @@ bit whole_blocks;
 int unsigned read_percent;
 bit writers_running = 1;
 int unsigned quiet_time;
+int unsigned lane_delay_cycles;
 
 localparam int unsigned PortRegionShift = 18;
 localparam int unsigned RegionBytes = 1 << PortRegionShift;
@@ -1140,6 +1141,8 @@ initial begin : main
   if (!$value$plusargs("HANG_CYCLES=%d", hang_cycles)) hang_cycles = 30000;
   if (!$value$plusargs("QUIET=%d", quiet_time)) quiet_time = 0;
   if (quiet_time >= (1 << QuietTimeWidth)) tb_error($sformatf("+QUIET=%0d does not fit QUIET_TIME", quiet_time));
+  if ($value$plusargs("LANE_DELAY=%d", lane_delay_cycles))
+    for (int inst = 0; inst < NumInst; inst++) lane_delay[inst] = lane_delay_cycles;
   void'($urandom(seed));
   port_outstanding_limit = 24;
   read_percent = 50;
@@ -1149,6 +1152,7 @@ initial begin : main
   whole_blocks = 0;
   tb_info($sformatf("test %s seed %0d", test_name, seed));
   if (quiet_time != 0) tb_info($sformatf("quiet time %0d cycles", quiet_time));
+  tb_info($sformatf("lane delay %0d and %0d cycles", lane_delay[0], lane_delay[1]));
 
   repeat (ResetCycles) @(negedge clk);
   rst_n = '1;
