@@ -175,6 +175,13 @@ Weaknesses
   although the bound relies on them, and none fails when the open grant
   shares count as passes in the three cycles after an RQ_MIN write, which
   they do not.
+* While port 0's B is held, the other ports do not share alike. In
+  ``tb_isolation_shared_blocks_short_lanes`` (seeds 1 and 2) ports 1 and 2
+  move 14.2 to 14.5 bytes per cycle and port 3 8.2, against 13.5 each before
+  the stall. In ``tb_isolation_long_wait_one_class_reset_short_lanes`` port 3
+  holds 34 queued pieces during the stall against 60 of each other port. Port
+  3 falls as far with the waiting-burst rule switched off in a copy of the
+  design, and the cause has not been located.
 * An AW side within its port caps takes 16 of the block budget for an open
   grant whenever the header budget has a whole 16 left, also when the AR
   sides ahead of it in the order take every header 16. In such a cycle the
