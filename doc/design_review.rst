@@ -1285,10 +1285,73 @@ of the same reading are in the two sections above.
    * - With B held and PORT_WAIT at 4,096, ports 1 to 3 keep 0.77 of their
        rate after port 0's write list turns busy.
      - major
-     - None in the logic. The held phase stops the other ports' writes of
-       the held classes for up to PORT_WAIT counted cycles, and an ID that
-       drains meanwhile takes the class of its next request, which it keeps
-       while its master keeps it busy. The drop follows the changed class
-       mix, not the stall, and is listed in the known issues.
-     - ``tb_isolation_b_long_wait``, ``tb_isolation_b_long_wait_max``,
-       ``tb_isolation_b_long_wait_mixed``
+     - Not mended. The drop is the same with IDs that keep one class, so it
+       does not follow a changed class mix. The held phase stops the other
+       ports' writes of the held classes for up to PORT_WAIT counted cycles,
+       and when their masters issue reads only after their writes, the
+       request queue comes out of it shared differently and the loss stays
+       after B is released. The two ways it costs the other ports, the
+       traffic that avoids it and the changes tried are in the known issues.
+     - ``tb_isolation_long_wait_one_class``,
+       ``tb_isolation_long_wait_one_class_short_lanes``,
+       ``tb_isolation_long_wait_two_classes_max`` (failing),
+       ``tb_isolation_b_long_wait``, ``tb_isolation_b_long_wait_mixed``
+
+
+Long PORT_WAIT review
+---------------------
+
+The cause of the loss after a B stall at a PORT_WAIT above its reset value
+was reviewed by an engineer who had not looked for it, against the registered
+long-wait tests and variants of their traffic. The review found the cases
+below. None of them is mended in the RTL, and the known issues carry the cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The cause named the request queue alone. With reads of ports 1 to 3
+       that do not wait for their writes and at most 40 outstanding per port,
+       the same stall keeps 0.964 to 0.983 of their rate in the stall and
+       0.965 to 1.024 after it, at both lane delays.
+     - major
+     - The known issue names the traffic that shows the loss (reads issued
+       only after the previous write was taken, with no bound on outstanding
+       reads) and the traffic that avoids it.
+     - a testbench variant outside the registered tests
+   * - The cause took the split of the stalled port's queued reads as the
+       loss at both lane delays. With 135-cycle lanes the stalled port keeps
+       10.9 bytes per cycle, the four ports together fall from 49.6 to 45.9,
+       and at 1,024 the split comes back after the release.
+     - major
+     - The known issue gives two mechanisms: with long lanes the DRR round
+       held open by the stalled port's reads at its PORT_CAP, with short
+       lanes the split that nothing brings back.
+     - ``tb_isolation_long_wait_one_class``,
+       ``tb_isolation_long_wait_one_class_reset``,
+       ``tb_isolation_long_wait_one_class_short_lanes``
+   * - Closing the loss by a rule in the interface that isolation holds only
+       while the other ports' queued entries are not displaced would weaken
+       the requirement to fit the result.
+     - major
+     - The interface and the specification keep their rule. The failing runs
+       are listed as known failures, and the loss as a weakness.
+     - ``tb_isolation_long_wait_*`` (failing)
+   * - The writes of each other port were given as 16 in the counts of the
+       cause. Each port holds about 31 writes of one block each, about 16 in
+       each of classes 1 and 3.
+     - minor
+     - Corrected in the figures of the known issue.
+     - counters in a copy of the RTL
+   * - Port 0's reads were thought to be deferred at 1,024 and not at 4,096.
+       Every run at both values defers exactly port 0's 32 writes and no
+       read.
+     - minor
+     - None needed. The known issue states that the stalled port is
+       deferred only for its writes.
+     - ``tb_isolation_long_wait_one_class``,
+       ``tb_isolation_long_wait_one_class_reset`` (32 deferrals in all)

@@ -33,6 +33,21 @@ Failing tests
        not drain is deferred behind it at once. Port 3's read list was busy
        and not draining for 9,920 of the 12,000 cycles measured, against none
        in the passing seeds.
+   * - ``tb_isolation_long_wait_one_class`` (seeds 1 and 2)
+     - With B of port 0 held at PORT_WAIT 4,096, ports 1 to 3 keep 0.830 and
+       0.860 of their rate in the stall and 0.903 and 0.885 after B is
+       released, against the 0.90 the test asks. The cause is in the
+       weakness on held heads below.
+   * - ``tb_isolation_long_wait_one_class_short_lanes`` (seeds 1 and 2)
+     - The same with 5-cycle lanes: 0.764 and 0.753 in the stall, 0.839 after
+       the release.
+   * - ``tb_isolation_long_wait_one_class_reset_short_lanes`` (seeds 1 and 2)
+     - The same at PORT_WAIT 1,024: 0.875 and 0.886 in the stall. After the
+       release they keep 0.950 and 0.966, and the test with the reset lane
+       delay passes.
+   * - ``tb_isolation_long_wait_two_classes_max`` (seeds 1 and 2)
+     - The same at PORT_WAIT 65,535 with two classes on every ID of ports 1
+       to 3: 0.878 and 0.656 in the stall, 0.715 and 0.880 after the release.
 
 The three tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
@@ -296,19 +311,62 @@ Weaknesses
   direction wait behind it, for up to PORT_WAIT cycles in which the class is
   due. With B held and PORT_WAIT at 4,096 the AW channels of the other ports,
   whose writes of the held classes waited, stopped for up to 2,123 cycles (398
-  to 663 cycles at 1,024). An ID whose requests all complete meanwhile takes
-  the class of its next request's QoS, and keeps it for as long as its master
-  keeps it busy, so traffic that carries two QoS values on one ID can come out
-  of the stall in other classes and at another rate. In a copy of
-  ``tb_isolation_b_long_wait``, run outside the registered tests, whose write
-  and read IDs each carried two classes, ports 1 to 3 moved 0.86 and 0.85 of their rate before
-  the stall at PORT_WAIT 1,024 and 4,096, and 0.93 and 0.88 after port 0 had
-  been released and its list had emptied. Without any stall the same traffic
-  ran at 0.87 to 0.98 of that rate with its IDs started in other classes. The
-  isolation figures are therefore measured with IDs that keep one class. The
-  registered variant ``tb_isolation_b_long_wait_mixed`` (``make test``), in
-  which ID k of ports 1 to 3 carries classes k and k + 4, keeps 0.962, 0.948
-  and 0.989 at PORT_WAIT 4,096 with seeds 1 to 3.
+  to 663 cycles at 1,024). When the masters of the other ports issue each read
+  only after their previous write has been taken, and do not bound their
+  outstanding reads, their reads stop as well. The held phase then leaves the
+  request queue shared differently, and the other ports lose rate in the
+  stall and also after B is released and the stalled port's lists have
+  emptied (the ``tb_isolation_long_wait_*`` tests in the table above). The
+  stalled port keeps its 128 read headers throughout, with one read of every
+  class in turn, and is deferred only for its 32 writes. The loss comes about
+  in two ways, depending on the round trip.
+
+  * With the reset lane delay of 135 cycles the stalled port is also at its
+    PORT_CAP (63 of 64 lines), and a class whose candidate is one of its reads
+    waiting for room keeps the DRR round open (Tartu-LSL Specification, Port
+    isolation and deferral, Deferral to a port list). The classes of the
+    other ports wait for their refill meanwhile. In the stall at 4,096 the stalled port's queued reads
+    sit mostly in classes 1 and 3 (11, 52, 11 and 50 in classes 0 to 3,
+    against 31, 32, 31 and 30 before), the scheduler idles with the round held
+    open in 54% to 56% of the cycles against 47% before, and the four ports
+    together move 45.9 bytes per cycle after the release against 49.6 before,
+    the stalled port keeping its 10.9. At 1,024 the split comes back, and the
+    other ports keep 0.955 and 0.980 of their rate after the release.
+  * With 5-cycle lanes the tracker's send queue is full in 60% of the cycles
+    and no round is held open. A class serves its entries in enqueue order, so
+    each port's share of a class follows its share of that class's entries,
+    and as the stalled port refills one read for every read it sends, nothing
+    brings that split back once the held phase has moved it. After the stall
+    at 4,096 it holds 18, 43, 20 and 43 entries in classes 0 to 3 against 33,
+    29, 33 and 29 before, and reads 15.6 bytes per cycle against 12.7.
+
+  The figures of the two mechanisms come from counters in a copy of the RTL,
+  outside the registered tests. With reads that do not wait for writes and at
+  most 40 outstanding reads per port, the same stall leaves the other ports
+  at 0.964 to 0.983 of their rate in the stall and 0.965 to 1.024 after it,
+  with both lane delays, in a testbench variant outside the registered tests.
+  Masters that issue reads apart from their writes, with a bound on
+  outstanding reads, therefore avoid the loss. Three changes were tried in
+  copies of the RTL and not kept:
+
+  * A one-burst grant round robin that does not move on grants from a class's
+    own minimums gave 0.902 and 0.840 in the stall and 0.945 and 0.911 after
+    it with the reset lane delay (seeds 1 and 2), and left the short-lane
+    figures unchanged.
+  * Held classes of a draining port that no longer keep the round open gave
+    1.012 and 0.970 with the reset lane delay, with the other ports at 56.3
+    bytes per cycle before the stall against 38.7. The stalled port's reads
+    fell from 10.9 to 6.8 bytes per cycle, the short-lane test kept 0.736 and
+    0.859, and the change would give up the same-port class shares that the
+    rule protects (not measured).
+  * A class that takes its read and write heads in turn, instead of the older
+    first, passed all ten long-wait runs in one form. With 5-cycle lanes,
+    though, the other ports moved 32.3 to 34.3 bytes per cycle before the
+    stall against 40.5, the stalled port read about 17 against 12.7, and in
+    another form one run kept 0.900 after the release with its queued entries
+    still displaced. It would also change the rule of the older head (Tartu-LSL
+    Specification, Scheduler, watchdog and congestion control, Candidates) and
+    its unit tests.
 * Returned requests are granted on a level above min-rate, DRR and strict
   priority, so while a port list drains its requests go ahead of higher
   priority classes of other ports, at most one in every two cycles and only
