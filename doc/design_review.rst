@@ -1285,13 +1285,147 @@ of the same reading are in the two sections above.
    * - With B held and PORT_WAIT at 4,096, ports 1 to 3 keep 0.77 of their
        rate after port 0's write list turns busy.
      - major
-     - None in the logic. The held phase stops the other ports' writes of
-       the held classes for up to PORT_WAIT counted cycles, and an ID that
-       drains meanwhile takes the class of its next request, which it keeps
-       while its master keeps it busy. The drop follows the changed class
-       mix, not the stall, and is listed in the known issues.
-     - ``tb_isolation_b_long_wait``, ``tb_isolation_b_long_wait_max``,
-       ``tb_isolation_b_long_wait_mixed``
+     - Not mended. The drop is the same with IDs that keep one class, so it
+       does not follow a changed class mix. The held phase stops the other
+       ports' writes of the held classes for up to PORT_WAIT counted cycles,
+       and when their masters issue reads only after their writes, the
+       request queue comes out of it shared differently and the loss stays
+       after B is released. The two ways it costs the other ports, the
+       traffic that avoids it and the changes tried are in the known issues.
+     - ``tb_isolation_long_wait_one_class``,
+       ``tb_isolation_long_wait_one_class_short_lanes``,
+       ``tb_isolation_long_wait_two_classes_max`` (failing),
+       ``tb_isolation_b_long_wait``, ``tb_isolation_b_long_wait_mixed``
+
+Waiting burst passes review
+---------------------------
+
+A waiting burst of the request queue became due after 32 cycles of waiting,
+also when the other ports' bursts only took turns with it at a full block
+pool, and it then held back the other ports' draws on every pool it had
+lacked. While a stalled port's caps left the shared blocks just full, that
+cost the other ports part of their rate. The plan to count the times it is
+passed over instead of cycles was reviewed before the RTL by an engineer who
+had not written it. The review found one critical, two major and four minor
+cases. All were taken into the design, the tests or the documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With the link held and the shared headers full, the four AW sides
+       keep 64 shared blocks aside for open grants that need a header token
+       and can never be made. Class 5 takes 36 of the 44 writes its
+       minimums allow, because the followed AR side is never passed over
+       and so never clears the open grants.
+     - critical
+     - No blocks are set aside for AW sides while the header budget has no
+       whole 16. Shares of header tokens that AR sides use first are left,
+       and listed in the known issues.
+     - ``tb_space_min_own_first_writes``
+   * - One draw on the pool that holds the waiter opened the gate for the
+       rest of the follow, so the header shares of the open grants counted
+       in every cycle again. A write of four pieces beside single writes
+       with no block coming back became due and stopped every read.
+     - major
+     - Each draw on a pool that the waiter lacks opens the gate for one pass
+       only.
+     - ``rq_shared_stuck``
+   * - The planned unit test failed on the present design only where blocks
+       never come back, which stands for the link being down, and not for
+       the loss of rate.
+     - major
+     - The scheduler grants at a fixed rate, and a phase with blocks coming
+       back slowly asks ports 1 to 3 to take 0.95 of the grants. Counting
+       cycles, they took 0.88 to 0.94.
+     - ``rq_shared_turns``
+   * - An assertion planned to require another side's draw for every pass
+       compared the mask of the other sides with zero before the AND, so it
+       would have fired on legal passes.
+     - minor
+     - The assertion as built counts those cycles with the parentheses in
+       place.
+     - ``DueAfterPasses_A``
+   * - The shares of the open grants counted as passes in the three cycles
+       after an RQ_MIN write, in which nothing is granted.
+     - minor
+     - The shares count only while no settings are being taken over.
+     - none needed
+   * - The plan added hand-picked rows to the mutant table.
+     - minor
+     - No row was added. Each part of the rule was dropped in a copy, and a
+       registered test failed for every part except the round robin losses,
+       the settling condition and the flags that let a draw on one pool
+       count against an earlier draw on the other, which only shorten the
+       waits (see the known issues).
+     - ``rq_shared_*``, ``tb_space_min_own_first_writes``
+   * - The bound checked by ``rq_shared_wait_small`` (10,032 cycles) was 30
+       to 50 times the wait.
+     - minor
+     - A bound derived for the test's traffic, 496 cycles.
+     - ``rq_shared_wait_small``
+
+Long PORT_WAIT review
+---------------------
+
+The cause of the loss after a B stall at a PORT_WAIT above its reset value
+was reviewed by an engineer who had not looked for it, against the registered
+long-wait tests and variants of their traffic. The review found the cases
+below. None of them is mended in the RTL, and the known issues carry the cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The cause named the request queue alone. With reads of ports 1 to 3
+       that do not wait for their writes and at most 40 outstanding per port,
+       the same stall keeps 0.964 to 0.983 of their rate in the stall and
+       0.965 to 1.024 after it, at both lane delays.
+     - major
+     - The known issue names the traffic that shows the loss (reads issued
+       only after the previous write was taken, with no bound on outstanding
+       reads) and the traffic that avoids it.
+     - a testbench variant outside the registered tests
+   * - The cause took the split of the stalled port's queued reads as the
+       loss at both lane delays. With 135-cycle lanes the stalled port keeps
+       10.9 bytes per cycle, the four ports together fall from 49.6 to 45.9,
+       and at 1,024 the split comes back after the release.
+     - major
+     - The known issue gives two mechanisms: with long lanes the DRR round
+       held open by the stalled port's reads at its PORT_CAP, with short
+       lanes the split that nothing brings back.
+     - ``tb_isolation_long_wait_one_class``,
+       ``tb_isolation_long_wait_one_class_reset``,
+       ``tb_isolation_long_wait_one_class_short_lanes``
+   * - Closing the loss by a rule in the interface that isolation holds only
+       while the other ports' queued entries are not displaced would weaken
+       the requirement to fit the result.
+     - major
+     - The interface and the specification keep their rule. The failing runs
+       are listed as known failures, and the loss as a weakness.
+     - ``tb_isolation_long_wait_*`` (failing)
+   * - The writes of each other port were given as 16 in the counts of the
+       cause. Each port holds about 31 writes of one block each, about 16 in
+       each of classes 1 and 3.
+     - minor
+     - Corrected in the figures of the known issue.
+     - counters in a copy of the RTL
+   * - Port 0's reads were thought to be deferred at 1,024 and not at 4,096.
+       Every run at both values defers exactly port 0's 32 writes and no
+       read.
+     - minor
+     - None needed. The known issue states that the stalled port is
+       deferred only for its writes.
+     - ``tb_isolation_long_wait_one_class``,
+       ``tb_isolation_long_wait_one_class_reset`` (32 deferrals in all)
 
 Port lists in per-peer mode
 ---------------------------
