@@ -140,6 +140,7 @@ module tl_sched_heads
         logic sent_next;
         logic port_free;
         logic candidate;
+        logic [NumPortLists-1:0] list_open;
         logic [$clog2(NumPortLists)-1:0] list;
 
         // The list popped at the end of this cycle shows the entry behind its head
@@ -176,8 +177,13 @@ module tl_sched_heads
         port_pass[cls][dir] = flags[cls][dir].port_pass && !id_sent[cls][dir];
         port_busy[cls][dir] = head[cls][dir].valid && (port_busy_i[list] || defer_sent_i[list]) &&
             !port_drain_i[list] && !port_pass[cls][dir];
-        port_free = head[cls][dir].valid && (!port_busy_i[list] && !defer_sent_i[list] &&
-            !port_drain_i[list] || port_pass[cls][dir]);
+        // The pass goes into every list's term ahead of the select by the head's port, which
+        // arrives late. A deferral in flight of the head's ID holds it through id_held.
+        for (int unsigned other = 0; other < NumPortLists; other++) begin
+          list_open[other] = !port_busy_i[other] && !defer_sent_i[other] &&
+              !port_drain_i[other] || flags[cls][dir].port_pass;
+        end
+        port_free = head[cls][dir].valid && list_open[list];
         id_held[cls][dir] = port_free && !flags[cls][dir].id_waits &&
             (flags[cls][dir].id_deferred || id_sent[cls][dir]);
         candidate = port_free && !flags[cls][dir].id_waits && !id_held[cls][dir];

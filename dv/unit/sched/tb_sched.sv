@@ -825,7 +825,7 @@ module tb_sched;
           passes[cls][dir] = flags.port_pass && !sent_id_match(entry, dir);
           tied[cls][dir] = flags.id_waits || flags.id_deferred || sent_id_match(entry, dir);
           busy_head[cls][dir] = busy && !port_drain[list] && !passes[cls][dir];
-          port_free = (!busy && !port_drain[list]) || passes[cls][dir];
+          port_free = (!busy && !port_drain[list]) || flags.port_pass;
           id_waiting[cls][dir] = port_free && flags.id_waits;
           id_held[cls][dir] = port_free && !flags.id_waits &&
               (flags.id_deferred || sent_id_match(entry, dir));
