@@ -25,6 +25,7 @@ module tl_cc
 
     output rate_t      [NumClasses-1:0] rate_o,
     output logic       [  NumPeers-1:0] peer_limited_o,
+    output logic       [  NumPeers-1:0] peer_deep_o,
     output cc_status_t                  status_o
 );
 
@@ -65,6 +66,7 @@ module tl_cc
       .charge_peer_i    (grant_status_i.peer),
       .charge_bytes_i   (grant_status_i.bytes),
       .peer_limited_o   (peer_limited_o),
+      .peer_deep_o      (peer_deep_o),
       .peer_rate_o      (status_o.peer_rate),
       .peer_rate_valid_o(status_o.peer_rate_valid)
   );

@@ -22,6 +22,7 @@ module tl_cc_peer
     input cost_t charge_bytes_i,
 
     output logic  [NumPeers-1:0] peer_limited_o,
+    output logic  [NumPeers-1:0] peer_deep_o,
     output rate_t                peer_rate_o,
     output logic                 peer_rate_valid_o
 );
@@ -70,6 +71,11 @@ module tl_cc_peer
   };
   localparam level_sum_t LevelMax = level_sum_t'((1 << (LevelWidth - 1)) - 1);
   localparam level_sum_t LevelMin = -level_sum_t'(1 << (LevelWidth - 1));
+
+  // Half of the floor. A stalling port list returns its fronts past a limited peer only while
+  // the peer's level is at this mark or above.
+  localparam int unsigned DeepBytes = 2048;
+  localparam level_t DeepLevel = -level_t'(DeepBytes >> UnitShift);
 
   // Stage offsets behind the sweep pointer
   localparam peer_t S2Offset = peer_t'(2);
@@ -303,6 +309,8 @@ module tl_cc_peer
   logic [NumPeers-1:0] active_d;
   logic [NumPeers-1:0] limited_q;
   logic [NumPeers-1:0] limited_d;
+  logic [NumPeers-1:0] deep_q;
+  logic [NumPeers-1:0] deep_d;
 
   logic charge_on;
   logic charge_at_visit;
@@ -347,6 +355,7 @@ module tl_cc_peer
         active_d[p] = visit_active;
       end
       limited_d[p] = live && active_d[p] && level_d[p][LevelWidth-1];
+      deep_d[p] = live && active_d[p] && $signed(level_d[p]) < $signed(DeepLevel);
     end
   end
 
@@ -355,14 +364,17 @@ module tl_cc_peer
       level_q   <= '0;
       active_q  <= '0;
       limited_q <= '0;
+      deep_q    <= '0;
     end else begin
       level_q   <= level_d;
       active_q  <= active_d;
       limited_q <= limited_d;
+      deep_q    <= deep_d;
     end
   end
 
   assign peer_limited_o = limited_q;
+  assign peer_deep_o = deep_q;
 
   // Register window
   peer_t index_q;
@@ -396,6 +408,7 @@ module tl_cc_peer
   `TL_ASSERT_KNOWN(LimitedKnown_A, peer_limited_o)
   `TL_ASSERT(NoLimitOutsidePeerMode_A, !peer_mode_q |-> peer_limited_o == '0)
   `TL_ASSERT(NoLimitInFirstEpoch_A, first_epoch_q |-> peer_limited_o == '0)
+  `TL_ASSERT(DeepIsLimited_A, (peer_deep_o & ~peer_limited_o) == '0)
   // A wrapped level would move against its update
   `TL_ASSERT(ChargeNoWrap_A, charge_on && !charge_at_visit |-> $signed(charged_level) <= $signed
                              (level_q[charge_peer_q]))

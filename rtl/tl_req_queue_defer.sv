@@ -38,6 +38,7 @@ module tl_req_queue_defer
     input port_room_t [  NumPorts-1:0] port_room_i,
     input logic       [NumClasses-1:0] class_limited_i,
     input logic       [  NumPeers-1:0] peer_limited_i,
+    input logic       [  NumPeers-1:0] peer_deep_i,
     input logic                        peer_limits_on_i,
     input logic       [NumClasses-1:0] front_due_i,
 
@@ -307,6 +308,11 @@ module tl_req_queue_defer
   // next list gets its turn in the next cycle. A port list front holds only for its peer, and
   // not once its class is due or its peer has been free while it was the front (claimed).
   //
+  // A stalling port's list does not hold its front for a limited peer while the peer's level is
+  // at half its floor or above (not deep), because the list is the only place where the port's
+  // requests can wait. Only one returned head is loaded at a time and the deep flag trails its
+  // grant by three cycles, so these loads take the level at most two requests below that mark.
+  //
   // While a front waits for its peer alone and the returned register holds nothing of its list,
   // the list passes: heads of its port and direction with nothing deferred are scheduled as if it
   // were empty. The scheduler sees the flag a cycle later, so a list is not loaded while its
@@ -314,6 +320,8 @@ module tl_req_queue_defer
   // load's room check takes off the one of the cycle before.
   logic [NumPortLists-1:0] head_valid;
   logic [NumPortLists-1:0] load_req;
+  logic [NumPortLists-1:0] front_peer_limited;
+  logic [NumPortLists-1:0] stall_return;
   logic [NumPortLists-1:0] front_limited;
   logic [NumPortLists-1:0] front_peer_held;
   logic [NumPortLists-1:0] claim_q;
@@ -340,8 +348,11 @@ module tl_req_queue_defer
       load_req[l] = running_i && !ret_valid_q && head_valid[l] && !pass_q[l] &&
           port_fits(pl_info_q[l], dir_of(port_list_t'(l)), port_room_i[port_of(port_list_t'(l))],
                     taken_load[port_of(port_list_t'(l))]);
-      front_limited[l] = peer_limits_on_i && !port_stalling_i[l] &&
+      front_peer_limited[l] = peer_limits_on_i &&
           peer_limited_in(peer_limited_i, pl_info_q[l].summary.peer);
+      stall_return[l] = port_stalling_i[l] &&
+          !peer_limited_in(peer_deep_i, pl_info_q[l].summary.peer);
+      front_limited[l] = front_peer_limited[l] && !stall_return[l];
       front_peer_held[l] = front_limited[l] && !front_due_i[pl_cls_q[l]] && !claim_q[l];
       port_after[l] = defer_list_t'(l) > load_ptr_q;
       pass_d[l] = head_valid[l] && front_peer_held[l] &&
@@ -684,7 +695,8 @@ module tl_req_queue_defer
         front_info = pl_info_q[l];
         front_cls = pl_cls_q[l];
       end
-      front_limited_now = peer_limits_on_i && !port_stalling_i[l] &&
+      front_limited_now = peer_limits_on_i &&
+          !(port_stalling_i[l] && !peer_deep_i[front_info.summary.peer]) &&
           peer_limited_i[front_info.summary.peer] &&
           !front_due_i[front_cls] &&
           !(claim_q[l] && !(port_append && append_direct && append_target == port_list_t'(l)));
@@ -705,7 +717,9 @@ module tl_req_queue_defer
       grant_pops_class(grant_i);
 
   // Classes with a list front that a limit holds, and a front loaded past its limits, which
-  // restarts its class's count in the watchdog
+  // restarts its class's count in the watchdog. A stalling list's front still counts as held,
+  // since its port may have no room for it, and its load past the peer does not restart the
+  // count.
   logic [NumClasses-1:0] front_held_d;
   logic [NumClasses-1:0] front_held_q;
   logic [NumClasses-1:0] front_taken_d;
@@ -714,7 +728,7 @@ module tl_req_queue_defer
   always_comb begin
     front_held_d = peer_front_held;
     for (int unsigned l = 0; l < NumPortLists; l++) begin
-      if (head_valid[l] && front_limited[l] && !claim_q[l]) begin
+      if (head_valid[l] && front_peer_limited[l] && !claim_q[l]) begin
         front_held_d[pl_cls_q[l]] = 1'b1;
       end
     end
@@ -840,7 +854,7 @@ module tl_req_queue_defer
   `TL_ASSERT(LoadUnderLimits_A, stage_load && stage_limited |-> front_due_i[stage_front.cls])
   `TL_ASSERT(LoadPeerFree_A, port_load && peer_limits_on_i &&
              peer_limited_i[load_front.info.summary.peer] |->
-             front_due_i[load_front.cls] || (load_onehot & (claim_q | port_stalling_i)) != '0)
+             front_due_i[load_front.cls] || (load_onehot & (claim_q | stall_return)) != '0)
   `TL_ASSERT(LoadNotPassing_A, port_load |-> (load_onehot & pass_q) == '0)
   `TL_ASSERT(LoadStagedAlone_A, stage_load |-> pl_count_q[stage_port_list] == 0)
   `TL_ASSERT(PeerLimitsOff_A, stage_drop |-> peer_limits_on_i)

@@ -86,8 +86,9 @@ module tl_sched_defer
   // we leave its deficit out.
   //
   // A head to a limited peer that its port holds is due whatever its class, and it is not
-  // deferred for its peer. It goes to the port list at PORT_WAIT instead, because on its peer's
-  // list it would only be moved to the port list later and leave the port list empty meanwhile.
+  // deferred for its peer, so its port keeps ageing. At PORT_WAIT it is deferred for its port,
+  // and the request queue still puts it on its peer's list while the peer is limited, so the
+  // port list can stay empty through the first part of a stall.
   //
   // While no class is eligible and under its limits, no DRR round ends, so a class short of
   // deficit is never refilled. We then take its held head as due as well, or ports that all stall

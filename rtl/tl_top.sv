@@ -170,6 +170,7 @@ module tl_top
   peer_t                                     trk_rsp_peer;
   logic                                      trk_rsp_mark;
   logic            [      NumPeers-1:0]      peer_limited;
+  logic            [      NumPeers-1:0]      peer_deep;
   logic                                      peer_limits_on;
   head_flags_t     [NumClasses-1:0][1:0]     rq_head_flags;
   head_flags_t     [NumClasses-1:0][1:0]     rq_head_next_flags;
@@ -360,6 +361,7 @@ module tl_top
       .port_room_i       (port_room),
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited),
+      .peer_deep_i       (peer_deep),
       .peer_limits_on_i  (peer_limits_on),
       .front_due_i       (front_due),
       .front_held_o      (front_held),
@@ -448,6 +450,7 @@ module tl_top
       .grant_status_i(sched_status),
       .rate_o        (cc_rate),
       .peer_limited_o(peer_limited),
+      .peer_deep_o   (peer_deep),
       .status_o      (cc_status)
   );
 

@@ -725,6 +725,100 @@ task automatic test_peer_link_events();
   wait_defer_clear(0, 4000);
 endtask
 
+// ---------------------------------------------------------------------
+// A stalled port's list returned past a peer at rate 0
+// ---------------------------------------------------------------------
+
+// Port 0 keeps reads open to P on IDs 0 to 7 with its R held, so they go to
+// its read list at PORT_WAIT while P is still free. Port 1 then reads P with
+// every response marked until P is at rate 0 for good (MIN_RATE 0, STEP 0).
+// Once port 0's R is released, the port still stalls and its list returns
+// fronts past P only while P's level is above half its floor, so P's bytes
+// after the release must stay within the model's bound.
+localparam int unsigned StallReturnPeer = 9;
+localparam int unsigned StallReturnPort = 0;
+localparam int unsigned StallReturnMarker = 1;
+localparam int unsigned StallReturnIds = 8;
+localparam int unsigned StallReturnOpen = 8;
+localparam int unsigned StallReturnMarkerIds = 4;
+localparam int unsigned StallReturnMarkerOpen = 2;
+localparam int unsigned StallReturnMarkerInterval = 4;
+localparam int unsigned StallReturnQos = 2;
+localparam int unsigned StallReturnLines = 4;
+localparam int unsigned StallReturnWindow = 256;
+localparam int unsigned StallReturnPeriod = 1024;
+localparam int unsigned StallReturnListLimit = 40000;
+localparam int unsigned StallReturnFilled = 3000;
+localparam int unsigned StallReturnMarking = 4000;
+localparam int unsigned StallReturnQuiet = 2000;
+localparam int unsigned StallReturnMeasure = 3000;
+
+task automatic test_peer_stall_return_floor();
+  int port_wait = PortWaitReset;
+  longint unsigned busy_at;
+  longint unsigned listed_at;
+  longint unsigned first;
+  longint unsigned start;
+  longint unsigned bytes;
+  int unsigned errors = error_count;
+
+  void'($value$plusargs("PORT_WAIT=%d", port_wait));
+  port_outstanding_limit = 64;
+  mem_stall_percent[1] = 0;
+  for (int port = 0; port < NumPorts; port++) begin
+    wvalid_percent[0][port] = 100;
+    bready_percent[0][port] = 100;
+    rready_percent[0][port] = 100;
+  end
+  routed_setup();
+  peer_cc_program(0, CcModePeer, 0, StallReturnWindow, StallReturnPeriod, 0, 0);
+  csr_write(0, RegPortWait, 32'(port_wait));
+  csr_expect(0, RegPortWait, 32'(port_wait), "PORT_WAIT");
+
+  // Port 0's reads stall on its held R and go to its read list
+  routed_streams_on = 1;
+  hold_channel(StallReturnPort, KindRead, 1);
+  fork
+    routed_stream(0, StallReturnPort, 0, StallReturnIds, StallReturnPeer, 1, StallReturnOpen, StallReturnQos, StallReturnLines, 0);
+  join_none
+  iso_wait_list(StallReturnPort, KindRead, 1, StallReturnListLimit, busy_at);
+  if (busy_at == 0) tb_error("peer_stall_return_floor: port 0's read list never busy");
+  wait_cycles(StallReturnFilled);
+
+  // P marked down to rate 0 by port 1's reads
+  switch_ce_peers[0] = PeerCount'(1) << StallReturnPeer;
+  fork
+    routed_stream(0, StallReturnMarker, 0, StallReturnMarkerIds, StallReturnPeer, StallReturnMarkerInterval,
+                  StallReturnMarkerOpen, StallReturnQos, StallReturnLines, 0);
+  join_none
+  wait_cycles(StallReturnMarking);
+  switch_ce_peers[0] = '0;
+  wait_cycles(StallReturnQuiet);
+  if (peer_model[0].rate_at(peer_t'(StallReturnPeer), cycle) != 0)
+    tb_error($sformatf("peer_stall_return_floor: peer %0d at rate %0d before the release", StallReturnPeer,
+                       peer_model[0].rate_at(peer_t'(StallReturnPeer), cycle)));
+  iso_wait_list(StallReturnPort, KindRead, 1, IsoPollCycles, listed_at);
+  if (listed_at == 0) tb_error("peer_stall_return_floor: port 0's read list empty at the release");
+
+  // P's bytes after the release
+  first = cycle;
+  start = peer_bytes[0][StallReturnPeer];
+  hold_channel(StallReturnPort, KindRead, 0);
+  wait_cycles(StallReturnMeasure);
+  bytes = peer_bytes[0][StallReturnPeer] - start;
+  $display("MEASURE peer_stall_return_floor PORT_WAIT %0d: %0d bytes to peer %0d in %0d cycles after the release",
+           port_wait, bytes, StallReturnPeer, StallReturnMeasure);
+  check_peer_bytes(0, StallReturnPeer, first, bytes, 0, "peer_stall_return_floor");
+
+  // Per-peer mode is left so that P's list and port 0's list drain
+  routed_streams_on = 0;
+  wait fork;
+  peer_cc_program(0, CcModeClass, 0, StallReturnWindow, StallReturnPeriod, 0, 0);
+  wait_drain();
+  wait_defer_clear(0, 4000);
+  if (error_count == errors && listed_at != 0) cover_hit("peer_stall_return_floor");
+endtask
+
 `define TL_PEER_TEST(NAME, CALL) \
   initial begin \
     wait (test_started); \
@@ -739,5 +833,6 @@ endtask
 `TL_PEER_TEST("peer_many_marked", test_peer_many_marked())
 `TL_PEER_TEST("peer_one_congested", test_peer_one_congested())
 `TL_PEER_TEST("peer_link_events", test_peer_link_events())
+`TL_PEER_TEST("peer_stall_return_floor", test_peer_stall_return_floor())
 
 `undef TL_PEER_TEST

@@ -88,6 +88,7 @@ module grant_path_units
   peer_t rsp_peer;
   logic rsp_mark;
   logic [NumPeers-1:0] peer_limited;
+  logic [NumPeers-1:0] peer_deep;
   logic peer_limits_on;
   head_flags_t [NumClasses-1:0][1:0] head_flags;
   head_flags_t [NumClasses-1:0][1:0] head_next_flags;
@@ -152,6 +153,7 @@ module grant_path_units
       .port_room_i       (port_room),
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited),
+      .peer_deep_i       (peer_deep),
       .peer_limits_on_i  (peer_limits_on),
       .front_due_i       (front_due),
       .front_held_o      (front_held),
@@ -226,6 +228,7 @@ module grant_path_units
       .grant_status_i(sched_status),
       .rate_o        (cc_rate),
       .peer_limited_o(peer_limited),
+      .peer_deep_o   (peer_deep),
       .status_o      (cc_status)
   );
 

@@ -96,6 +96,7 @@ module tb_req_queue;
       .port_room_i       (port_room),
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited),
+      .peer_deep_i       ('0),
       .peer_limits_on_i  (peer_limits_on),
       .front_due_i       (front_due),
       .front_held_o      (front_held),

@@ -68,6 +68,8 @@ module tb_rq_peer;
   logic [NumClasses-1:0] class_limited;
   logic [NumPeers-1:0] peer_limited;
   logic [NumPeers-1:0] peer_limited_in;
+  logic [NumPeers-1:0] peer_deep_in;
+  bit [NumPeers-1:0] deep_mask;
   logic peer_limits_on;
   logic peer_limits_on_in;
   logic [NumClasses-1:0] front_due;
@@ -121,6 +123,7 @@ module tb_rq_peer;
       .port_room_i       (port_room),
       .class_limited_i   (class_limited),
       .peer_limited_i    (peer_limited_in),
+      .peer_deep_i       (peer_deep_in),
       .peer_limits_on_i  (peer_limits_on_in),
       .front_due_i       (front_due_in),
       .front_held_o      (front_held),
@@ -1362,6 +1365,7 @@ module tb_rq_peer;
     @(negedge clk);
     cfg_in = cfg;
     peer_limited_in = peer_limited;
+    peer_deep_in = peer_limited & deep_mask;
     peer_limits_on_in = peer_limits_on;
     front_due_in = front_due;
     if (loop_on) drive();
@@ -1485,6 +1489,7 @@ module tb_rq_peer;
     peer_count = NumPeers;
     room_all = 1'b0;
     port_stalled = '0;
+    deep_mask = '0;
     port_quiet = '0;
     read_only = '0;
     held_list = -1;
@@ -1506,6 +1511,7 @@ module tb_rq_peer;
     extra_defer_percent = 0;
     room_all = 1'b1;
     port_stalled = '0;
+    deep_mask = '0;
     peer_limited = '0;
     held_list = -1;
     held_defers = 1'b0;
@@ -1588,6 +1594,7 @@ module tb_rq_peer;
       for (int phase = 0; phase < 4; phase++) begin
         if (round == 2) begin
           for (int p = 0; p < NumPorts; p++) port_stalled[p] = $urandom_range(99) < 40;
+          deep_mask = {$urandom(), $urandom()};
         end
         if (round == 1) peer_limits_on = phase != 2;
         if (round == 3) begin

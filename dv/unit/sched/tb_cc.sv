@@ -31,6 +31,7 @@ module tb_cc;
       .grant_status_i('0),
       .rate_o        (rate),
       .peer_limited_o(),
+      .peer_deep_o   (),
       .status_o      (status)
   );
   /* verilator lint_on PINCONNECTEMPTY */

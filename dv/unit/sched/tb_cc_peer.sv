@@ -7,6 +7,7 @@ module tb_cc_peer;
   localparam int AgeMax = 1023;
   localparam int LevelMax = 255;
   localparam int LevelMin = -256;
+  localparam int DeepLevel = -128;
   localparam int BytesPerCycle[3] = '{3555, 7111, 14222};
 
   typedef struct {
@@ -29,6 +30,7 @@ module tb_cc_peer;
   sched_status_t grant;
   rate_t [NumClasses-1:0] class_rate;
   logic [NumPeers-1:0] limited;
+  logic [NumPeers-1:0] deep;
   cc_status_t status;
 
   initial begin
@@ -48,6 +50,7 @@ module tb_cc_peer;
       .grant_status_i(grant),
       .rate_o        (class_rate),
       .peer_limited_o(limited),
+      .peer_deep_o   (deep),
       .status_o      (status)
   );
 
@@ -139,6 +142,7 @@ module tb_cc_peer;
   int m_level[NumPeers];
   bit m_active[NumPeers];
   bit m_limited[NumPeers];
+  bit m_deep[NumPeers];
   bit m_mark[NumPeers];
   int m_peer_run;
   int m_win_rate;
@@ -177,6 +181,7 @@ module tb_cc_peer;
   int total_ignored;
   int total_charges;
   int limited_cycles;
+  int deep_cycles;
 
   function automatic int epochs_of(int cycles);
     int epochs = (cycles + Epoch - 1) / Epoch;
@@ -195,6 +200,7 @@ module tb_cc_peer;
       m_level[p] = 0;
       m_active[p] = 0;
       m_limited[p] = 0;
+      m_deep[p] = 0;
       m_mark[p] = 0;
       written_rate[p] = RateOne;
       visit_rate[p] = RateOne;
@@ -305,6 +311,7 @@ module tb_cc_peer;
     m_active[visit_peer] = visit_active;
     for (int p = 0; p < NumPeers; p++) begin
       m_limited[p] = live && m_active[p] && m_level[p] < 0;
+      m_deep[p] = live && m_active[p] && m_level[p] < DeepLevel;
     end
 
     // s2: new rate and ages, fill at the old rate, register window
@@ -381,6 +388,10 @@ module tb_cc_peer;
         fail($sformatf("peer %0d limited %b, model %0d (level %0d)", p, limited[p], m_limited[p],
                        m_level[p]));
       end
+      if (deep[p] !== m_deep[p]) begin
+        fail($sformatf("peer %0d deep %b, model %0d (level %0d)", p, deep[p], m_deep[p],
+                       m_level[p]));
+      end
       if (u_cc.u_peer.level_q[p] !== 9'(m_level[p])) begin
         fail($sformatf("peer %0d level %0d, model %0d", p, $signed(u_cc.u_peer.level_q[p]),
                        m_level[p]));
@@ -400,6 +411,7 @@ module tb_cc_peer;
     end
     for (int p = 0; p < NumPeers; p++) begin
       if (limited[p] === 1'b1) limited_cycles++;
+      if (deep[p] === 1'b1) deep_cycles++;
     end
     // The per-class counters see every marked response, in every mode
     if (status.mark_evt !== m_mark_valid) begin
@@ -907,8 +919,11 @@ module tb_cc_peer;
       end
       "bucket": begin
         test_bucket();
-        $display("bucket: %0d charges, %0d limited peer cycles", total_charges, limited_cycles);
-        if (total_charges == 0 || limited_cycles == 0) fail("no charge or no limit");
+        $display("bucket: %0d charges, %0d limited peer cycles, %0d deep", total_charges,
+                 limited_cycles, deep_cycles);
+        if (total_charges == 0 || limited_cycles == 0 || deep_cycles == 0) begin
+          fail("no charge, no limit or no deep level");
+        end
       end
       "window": begin
         test_window();
