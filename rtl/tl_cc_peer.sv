@@ -309,8 +309,6 @@ module tl_cc_peer
   logic [NumPeers-1:0] active_d;
   logic [NumPeers-1:0] limited_q;
   logic [NumPeers-1:0] limited_d;
-  logic [NumPeers-1:0] deep_q;
-  logic [NumPeers-1:0] deep_d;
 
   logic charge_on;
   logic charge_at_visit;
@@ -355,7 +353,6 @@ module tl_cc_peer
         active_d[p] = visit_active;
       end
       limited_d[p] = live && active_d[p] && level_d[p][LevelWidth-1];
-      deep_d[p] = live && active_d[p] && $signed(level_d[p]) < $signed(DeepLevel);
     end
   end
 
@@ -364,17 +361,22 @@ module tl_cc_peer
       level_q   <= '0;
       active_q  <= '0;
       limited_q <= '0;
-      deep_q    <= '0;
     end else begin
       level_q   <= level_d;
       active_q  <= active_d;
       limited_q <= limited_d;
-      deep_q    <= deep_d;
     end
   end
 
   assign peer_limited_o = limited_q;
-  assign peer_deep_o = deep_q;
+
+  // Deep is taken from the level flops behind the limited flag, so it costs no flip-flops and
+  // changes in the same cycle as the limit
+  always_comb begin
+    for (int unsigned p = 0; p < NumPeers; p++) begin
+      peer_deep_o[p] = limited_q[p] && $signed(level_q[p]) < $signed(DeepLevel);
+    end
+  end
 
   // Register window
   peer_t index_q;
