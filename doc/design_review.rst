@@ -1482,5 +1482,31 @@ report's own test then showed a second regime, which changed the plan.
        rate with the pass alone).
      - major
      - A head whose peer is limited at its pop goes to a peer list, and the
-       list of a stalling port returns its fronts whatever their peers.
+       list of a stalling port returns its fronts past their peers while
+       the peers' levels are at -2,048 bytes or above.
      - ``tb_peer_capped_port_list``, ``sched_port_wait_peer``
+   * - After a stall the list of a stalling port returned its fronts past
+       their peers until the port's age fell below PORT_WAIT / 4, whatever
+       the peers' levels. A peer at rate 0 took 8,192 bytes in 3,000 cycles
+       at PORT_WAIT 1,024 and 10,496 at 4,096, against 5,120 that the model
+       allows.
+     - major
+     - A stalling list goes past a limited peer only while the peer is not
+       deep (level at -2,048 bytes or above), which bounds it to two
+       requests below that mark.
+     - ``tb_peer_stall_return_floor``, ``tb_peer_stall_return_floor_long``,
+       ``LoadPeerFree_A``, ``cc_peer_bucket``
+   * - A stalling list's front was left out of the held-front count even when
+       its port had no room for it, so the count of its class could restart
+       at every stalling spell and the front wait past the threshold.
+     - minor
+     - The front counts as held while its peer is limited, and its load past
+       the peer under the stall rule still does not restart the count.
+     - no test that fails without it
+   * - With the port list empty early in a stall, a deferral whose peer
+       turned limited after the scheduler's flag, or a staged front dropped
+       after its pick, makes the list look busy for a cycle or two and
+       restarts the port's stall age.
+     - minor
+     - Not changed. Listed in the known issues.
+     - none

@@ -361,9 +361,12 @@ still reach its port's list when its peer was free at the time, for example
 when its port was at its caps or stalled. Such a request waits for its peer
 only until the peer is next free, and meanwhile the port's requests of IDs
 with nothing deferred go past the list. While the port is stalling (its stall
-age at PORT_WAIT / 4 or more), the list does not wait for peers at all, so a
-port that keeps its list busy for a long time, such as a port at a small
-PORT_CAP with a long round trip, still moves its requests to free peers. For
+age at PORT_WAIT / 4 or more), the list does not wait for a peer whose debt
+is under 2,048 bytes, so a port that keeps its list busy for a long time,
+such as a port at a small PORT_CAP with a long round trip, still moves its
+requests to free peers. A peer with a larger debt holds the front as usual,
+which bounds what a stalled port can send to a limited peer once it is
+released. For
 example, with PORT_CAP(3) at 8 lines and one read in three of port 3 going to
 a peer at its floor, port 3's reads to other peers keep their rate, and only
 the reads of the ID that goes to the limited peer wait for it.

@@ -103,7 +103,7 @@ Missed targets and unmeasured figures
        many entries as four. ``tl_ingress`` has 39,824 flip-flops in its four
        instances against 10,576 at four ID bits, and ``tl_tracker`` 33,641
        against 16,665. The other units keep their counts. The target is met
-       at four ID bits only (59,496, ``make flops``).
+       at four ID bits only (59,544, ``make flops``).
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
      - Not reached. The proof runs at a reduced size and is bounded at 28
        cycles, the depth at which the sequence first wraps after a loss whose
@@ -137,17 +137,33 @@ Weaknesses
   the front waits for it, and while it keeps issuing to the limited peer its
   new heads join the list at that peer's pace.
 * The list of a stalling port (stall age at PORT_WAIT / 4 or more) returns its
-  fronts whatever their peers. Each of them had its peer free when it was
-  deferred or moved, but the peer may have become limited since. After a
-  stall this lets a list return requests past their peers until the port's
-  age is below PORT_WAIT / 4, which takes 96 taken responses at the reset
-  PORT_WAIT, and a port that stays slow (at a small PORT_CAP with a long round
-  trip) is stalling for good, so its list returns at its own pace. In
-  ``tb_peer_capped_port_list`` (``make test``) the limited peer A got 0.83 to
-  0.88 bytes per cycle in all against its floor of about 0.87. A port list's
-  claims allow up to eight more requests past a peer's level beside the four
-  of the flag delay and the returned head, 3,328 bytes in all, within the
-  4,096 bytes that the level takes.
+  fronts past a limited peer while the peer's level is at -2,048 bytes or
+  above. Each of them had its peer free when it was deferred or moved, but
+  the peer may have become limited since. Such returns take a peer at most
+  two requests below that mark, so after a stall a peer at rate 0 can get
+  up to 2,560 bytes beyond its level before its watchdog serves it again
+  (``tb_peer_stall_return_floor``, ``make test``: 2,048 bytes in 3,000
+  cycles at PORT_WAIT 1,024 and 4,096). A port that stays slow (at a small
+  PORT_CAP with a long round trip) is stalling for good, so its list returns
+  at its own pace within the same mark. In ``tb_peer_capped_port_list``
+  the limited peer A got 0.83 to 0.92 bytes per cycle in all against its
+  floor of about 0.87. A port list's claims allow up to eight more requests
+  past a peer's level beside the four of the flag delay and the returned
+  head, 3,328 bytes in all, within the 4,096 bytes that the level takes.
+* In per-peer mode a stalled port's deferrals to a limited peer go to that
+  peer's list, so its port list can stay empty through the first part of a
+  stall. Two short busy spells of the empty list can then restart the port's
+  stall age. A deferral whose peer turns limited between the scheduler's
+  flag and the pop is counted by the scheduler for the port list but lands
+  on the peer's list, and a staged front of the port that is dropped in the
+  cycle after its pick marks the port busy for a cycle. Each restart costs
+  one more PORT_WAIT in which the port's heads hold their classes. A run of
+  this case with a peer that turns limited and free under a held port
+  showed no restart, and no registered test covers it. Carrying the
+  scheduler's list choice with the deferral, and taking the restart from
+  the port list and the returned register alone, would remove both. That
+  change touches the age that every port isolation test measures, so it was
+  left out.
 * Requests that a limited peer shares between a fast and a slow port go by
   the order of the peer's list and the slow port's list. In
   ``tb_peer_capped_port_list`` port 3's ID 1 got 0.11 to 0.17 bytes per cycle

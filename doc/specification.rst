@@ -409,8 +409,9 @@ as well (Scheduler, Watchdog). The budgets add up to 59,730. The count comes
 from a generic synthesis of the whole block in which every unit keeps its
 own boundary, and ``make flops`` prints each unit's share beside the total
 and fails at 60,000 or more. The measured column is from ``make flops``,
-which gives 59,496 for the whole block at four ID bits (``AxiIdWidth`` 4, the
-default), so 504 are left under the limit. At eight ID bits the target is
+which gives 59,544 for the whole block at four ID bits (``AxiIdWidth`` 4, the
+default), so 456 are left under the limit. The request queue is 48 over its
+budget. At eight ID bits the target is
 missed (see the known issues). The ingress is one flip-flop per port over
 its budget, taken by the order of reads against atomics (Ingress, Atomics).
 The tracker holds more than the other units, because its per-tag arrays are
@@ -439,7 +440,7 @@ for all tags at once.
    * - ``tl_req_queue``
      - 1
      - 7,950
-     - 7,950
+     - 7,998
    * - ``tl_flit_pack``
      - 1
      - 4,450

@@ -839,6 +839,15 @@ time works. Three plusargs change the link and its setup:
        of the bytes per cycle they moved in 10,000 cycles before the marks,
        DEFERRALS of class 1 must rise, ID 1's reads must be answered in
        order, and everything must drain once per-peer mode is left
+   * - ``peer_stall_return_floor`` (PORT_WAIT 1,024 and 4,096)
+     - per-peer mode with CC_CTRL.SHIFT 0, STEP 0 and MIN_RATE 0. Port 0
+       keeps 64 reads of 256 bytes open to peer 9 with its R held until its
+       read list is busy and 3,000 cycles more. Port 1 then reads peer 9 with
+       every response marked for 4,000 cycles, and 2,000 cycles later the
+       model must show rate 0 and port 0's read list must still be busy.
+       Port 0's R is released, and peer 9's bytes over the next 3,000 cycles
+       must stay within the model's bound. Everything must drain once
+       per-peer mode is left
    * - ``space_min_full_blocks``
      - RQ_MIN0 is written 0x00464010, which asks for block minimums that add
        up to the 128 blocks. A class 1 write of five pieces on port 1 and a class 3

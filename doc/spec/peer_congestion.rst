@@ -418,8 +418,9 @@ list, so the lists only shrink and return whatever the class limits. A port
 list drains when its port can take its front, as in the port isolation
 chapter, whatever its front's class. While peer limits are on, a front to a
 limited peer whose class is not due holds the list only until the peer is
-first free while it is the front (it claims the peer then), and not at all
-while its port is stalling (its stall age at PORT_WAIT / 4 or more).
+first free while it is the front (it claims the peer then). While its port
+is stalling (its stall age at PORT_WAIT / 4 or more) it does not hold the
+list unless the peer's level is below -2,048 bytes (Return).
 
 A head whose bit is set waits at its class head, neither granted nor
 deferred, until its bit clears, unless its ID's list is a peer list that a
@@ -581,7 +582,8 @@ list that every port shares. A limit does not hold a staged front whose class
 is due. A port list front is loaded whatever its class's limits. While peer
 limits are on, a front to a limited peer whose class is not due is held
 until it claims its peer, that is until its peer is free in a cycle in which
-it is the front, and it is not held at all while its port is stalling. Every
+it is the front. While its port is stalling it is held only while its
+peer is deep, that is while the peer's level is below -2,048 bytes. Every
 request on a port list had its peer free when it got there (rules 1 and 2,
 and a move only of a free front), so the claim only bounds how far a list
 returns ahead of a peer that became limited later. Without it a front needs
@@ -595,8 +597,12 @@ while peer limits are on and the peer itself is free, so a due class still
 releases one front, and a load of a claimed front does not count as taken
 past its limits for the watchdog. A stalling port's list is the only place
 where its requests can wait, and a front held there for its peer would hold
-every other request of the port. A port list front is never moved to a peer
-list, because a later request of its ID on the port list could then pass it.
+every other request of the port. The deep mark keeps such a list from taking
+a limited peer's level down to its floor (Grant levels). A stalling list's
+front to a limited peer still counts as held for the watchdog, since its
+port may have no room for it, and its load past the peer does not restart
+its class's count. A port list front is never moved to a peer list, because
+a later request of its ID on the port list could then pass it.
 
 While a port list's front is held for its peer and the returned-head register
 holds nothing of the port and direction, the list passes: the request queue
@@ -681,8 +687,22 @@ level went below zero. With the returned head loaded while the peer was free
 and one claimed front on each of the eight port lists, up to 13 requests of
 256 bytes (3,328 bytes) can be granted past the level in this way. The level
 takes them, down to -4,096 bytes, and the peer pays them back before it is
-free again. A stalling port's list returns its fronts past their peers
-without this bound (see the known issues).
+free again.
+
+A stalling port's list loads a front past its limited peer only while the
+peer's deep flag is clear. ``tl_cc_peer`` sets that flag while the
+limited flag is set and the level is below -2,048 bytes, half the floor. It
+is decoded from the level flip-flops, so it changes in the same cycle as the
+limited flag and costs no flip-flops. Only one returned head is loaded at a time, and the flag
+trails the grant by three cycles, so at most two such requests are granted
+beyond the mark. A stalling list therefore sends a limited peer no more than
+its level above -2,048 bytes, plus the fill of the span, plus 512 bytes, and
+never takes the level below -2,560 bytes by itself. For example, a peer at
+rate 0 with a level of 0 gets at most 2,560 bytes from stalling lists, and
+after that one request of each class per threshold from its watchdog. In
+``tb_peer_stall_return_floor`` a peer at rate 0 took 2,048 bytes in the
+3,000 cycles after a stalled port with 64 reads to it on its list was
+released, at PORT_WAIT 1,024 and at 4,096, where the model allows 5,120.
 
 Modes and order
 ---------------
@@ -744,7 +764,8 @@ While a limit holds P's fronts for good, each class with a held front gets one
 of them back within its threshold plus 32 cycles (the pick, the staging and a
 turn of the nine load candidates) of the last one loaded past its limits, plus
 the tracker's time, so such a class is served at least once per threshold, as
-by its own watchdog.
+by its own watchdog. A front on a stalling port's list counts as held while
+its peer is limited, so this holds for it as well.
 
 With per-peer mode off the same bound holds with the first term dropped, so
 a list of n requests drains within max(6, 2k) x n cycles plus the tracker's
@@ -785,6 +806,10 @@ Interfaces
      - ``tl_cc`` to request queue
      - 64 limited flags, registered, two cycles after the charging grant's
        status
+   * - ``peer_deep_i``
+     - ``tl_cc`` to request queue
+     - 64 flags, set while a peer is limited and its level is below -2,048
+       bytes, decoded from flip-flops in step with ``peer_limited_i``
    * - ``peer_limits_on_o``
      - scheduler to request queue
      - per-peer mode and not FIFO mode, registered
@@ -810,7 +835,8 @@ Interfaces
      - DEFER_STATUS.PEER_BUSY, registered
    * - ``front_held_o``
      - request queue to watchdog
-     - per class: a list front of the class is held by a limit, registered
+     - per class: a list front of the class is held by a limit, or is a
+       stalling port list's front to a limited peer, registered
    * - ``front_taken_o``
      - request queue to watchdog
      - per class: a front of the class was loaded past its limits in the
@@ -879,7 +905,9 @@ ahead of it, and entries of one ID are appended in sequence order. A move
 takes only a staged
 front whose port list holds requests or whose port refuses it, and a load
 only a front whose port can take it, and from a peer list while peer limits
-are on only one whose class is not limited or is due. For a staged front the peer rule is covered by the unit test
+are on only one whose class is not limited or is due. A port list front goes
+past a limited peer only when its class is due, it has claimed the peer, or
+its port is stalling and the peer is not deep. For a staged front the peer rule is covered by the unit test
 ``rq_defer_peer`` instead. The staging register and the returned-head
 register each hold at most one front, by counts kept apart from their valid
 flags. A refill never reads the link word of its list's tail. The link RAM
@@ -900,7 +928,8 @@ mode, that the rate stays at or above MIN_RATE in per-peer mode, and at or
 below full rate unless MIN_RATE has been above full rate since the epoch
 that last wrote every entry, that a peer is cut at most once in any WINDOW rounded up to epochs and
 clamped to 1,023, that the sweep visits every entry once in 64 cycles, and
-that no limited flag is set during the epoch that writes every entry.
+that no limited flag is set during the epoch that writes every entry. A deep
+flag is set only with its limited flag.
 
 As built
 --------
@@ -1097,6 +1126,11 @@ top-level tests below carry the prefix ``tb_`` in ``dv/tests.list``.
      - port 3 at PORT_CAP 8 lines with one read in three to a peer at its
        floor keeps at least 0.90 of its rate to a free peer, and the limited
        ID keeps its order
+   * - ``tb_peer_stall_return_floor``, ``tb_peer_stall_return_floor_long``
+     - a port held with 64 reads to a peer on its read list, the peer cut to
+       rate 0 for good, then the port released at PORT_WAIT 1,024 and 4,096.
+       The peer's bytes over the next 3,000 cycles stay within the model's
+       bound
    * - ``trk_returned`` with peer lists
      - class grants of the front's port in the two cycles before each load,
        with ``ReturnWithinLoadCap_A`` on
