@@ -22,6 +22,7 @@ module tl_cc_peer
     input cost_t charge_bytes_i,
 
     output logic  [NumPeers-1:0] peer_limited_o,
+    output logic  [NumPeers-1:0] peer_deep_o,
     output rate_t                peer_rate_o,
     output logic                 peer_rate_valid_o
 );
@@ -70,6 +71,11 @@ module tl_cc_peer
   };
   localparam level_sum_t LevelMax = level_sum_t'((1 << (LevelWidth - 1)) - 1);
   localparam level_sum_t LevelMin = -level_sum_t'(1 << (LevelWidth - 1));
+
+  // Half of the floor. A stalling port list returns its fronts past a limited peer only while
+  // the peer's level is at this mark or above.
+  localparam int unsigned DeepBytes = 2048;
+  localparam level_t DeepLevel = -level_t'(DeepBytes >> UnitShift);
 
   // Stage offsets behind the sweep pointer
   localparam peer_t S2Offset = peer_t'(2);
@@ -364,6 +370,14 @@ module tl_cc_peer
 
   assign peer_limited_o = limited_q;
 
+  // Deep is taken from the level flops behind the limited flag, so it costs no flip-flops and
+  // changes in the same cycle as the limit
+  always_comb begin
+    for (int unsigned p = 0; p < NumPeers; p++) begin
+      peer_deep_o[p] = limited_q[p] && $signed(level_q[p]) < $signed(DeepLevel);
+    end
+  end
+
   // Register window
   peer_t index_q;
   rate_t peer_rate_q;
@@ -396,6 +410,7 @@ module tl_cc_peer
   `TL_ASSERT_KNOWN(LimitedKnown_A, peer_limited_o)
   `TL_ASSERT(NoLimitOutsidePeerMode_A, !peer_mode_q |-> peer_limited_o == '0)
   `TL_ASSERT(NoLimitInFirstEpoch_A, first_epoch_q |-> peer_limited_o == '0)
+  `TL_ASSERT(DeepIsLimited_A, (peer_deep_o & ~peer_limited_o) == '0)
   // A wrapped level would move against its update
   `TL_ASSERT(ChargeNoWrap_A, charge_on && !charge_at_visit |-> $signed(charged_level) <= $signed
                              (level_q[charge_peer_q]))
