@@ -38,7 +38,7 @@ Failing tests
      - The same at PORT_WAIT 65,535 with two classes on every ID of ports 1
        to 3: 0.878 and 0.656 in the stall, 0.715 and 0.880 after the release.
 
-The three tests expect the class watchdog to serve class 3, but the port
+The three ``tb_defer_return`` tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
 Specification, Port isolation and deferral, Return). Their other checks pass
 in ``make test``, among them the drain bound, the answers and the class
@@ -217,7 +217,15 @@ Weaknesses
   the stall. In ``tb_isolation_long_wait_one_class_reset_short_lanes`` port 3
   holds 34 queued pieces during the stall against 60 of each other port. Port
   3 falls as far with the waiting-burst rule switched off in a copy of the
-  design, and the cause has not been located.
+  design. A likely cause was seen in a probe of the request queue's grants
+  for one burst in a long-wait run, with a copy of the RTL: port 0's reads
+  of classes 4 to 7 are often granted from their class's own minimums while
+  no other side fits, and every such grant moves the round robin's pointer
+  past port 0, so the next grant from the shared pool goes to port 1 and
+  port 3 comes last. There ports 1, 2 and 3 got 420, 342 and 317 grants in
+  5,000 cycles and moved 21.7, 17.6 and 16.1 bytes per cycle with the same
+  traffic. A pointer that stays put on such grants was tried only against
+  the long-wait tests (above), not against this spread.
 * An AW side within its port caps takes 16 of the block budget for an open
   grant whenever the header budget has a whole 16 left, also when the AR
   sides ahead of it in the order take every header 16. In such a cycle the
