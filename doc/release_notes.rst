@@ -38,10 +38,22 @@ The following has changed since release 1.1, each change with its tests:
 * A deferral of an expired class's head leaves the class expired
   (``sched_expired_defer``), and a burst waiting for shared space holds every
   pool it has been short of until it goes.
+* In per-peer mode, while a port list's front waits for its peer alone, the
+  port's heads whose ID has nothing deferred pass the list, and a front waits
+  for its peer only until the peer is first free while it is the front. A
+  head whose peer is limited is deferred to a peer list, never to its port's
+  list, and a stalling port's list returns its fronts past a limited peer
+  while the peer's level is at -2,048 bytes or above
+  (``tb_peer_capped_port_list``, ``tb_peer_capped_front``,
+  ``tb_peer_stall_return_floor``, ``sched_peer_pass``).
+* The peer controller shows, beside each peer's limited flag, whether its
+  level is below -2,048 bytes.
 * Three top-level tests of the deferred list returns fail on their check of
-  WD_EXPIRIES, and the second seed of ``tb_peer_capped_front``, which passed
-  in release 1.1, fails its rate check. All four are listed in the known
-  issues.
+  WD_EXPIRIES, and the top-level tests of a B stall at a long PORT_WAIT
+  (``tb_isolation_long_wait_*``) fail their rate checks when the other
+  ports' masters issue reads only after their writes. They are listed in the
+  known issues with their causes.
+* A plusarg of the testbench sets the lane delay (``+LANE_DELAY``).
 * The whole block is laid out again on the present RTL (``make pnr-top``,
   worst setup slack 119.34 ps at WC, worst hold slack 16.29 ps at BC, routed
   netlist proved equal), with the eight changed units (``make pnr``).
