@@ -58,16 +58,17 @@ Missed targets and unmeasured figures
        Eleven of the twelve units have no negative slack at either corner,
        and ``tl_sched`` misses setup at WC (next row). Every routed netlist
        is proved equal to its RTL. Some units keep less setup slack at WC
-       than the 222 ps that synthesis aims for: ``tl_req_queue`` 75 ps,
-       ``tl_tracker`` 199 ps and ``tl_cc`` 202 ps. The hold slack at BC is
+       than the 222 ps that synthesis aims for: ``tl_req_queue`` 80 ps and
+       ``tl_tracker`` 199 ps. The hold slack at BC is
        thin in ``tl_retry`` (8 ps), ``tl_target`` (10 ps), ``tl_cc``
-       (14 ps), ``tl_tracker`` (15 ps), ``tl_req_queue`` (18 ps) and
+       (14 ps), ``tl_tracker`` (15 ps), ``tl_req_queue`` (17 ps) and
        ``tl_flit_unpack`` (19 ps).
    * - hold slack of the whole block laid out flat (``make pnr-top``)
-     - Met at both corners, but thin at BC on macro inputs: 16.29 ps into the
-       line ring of ``tl_flit_pack``, 20.96 ps from ``tl_flit_unpack`` into
-       the target's header FIFO and 26.51 ps from ``tl_flit_pack`` into the
-       replay RAM of ``tl_retry``. Setup at WC keeps 119.34 ps. The block meets setup only with the request queue's
+     - Met at both corners, but thin at BC: 12.84 ps into the receive
+       staging register file of ``tl_retry``, 23.28 ps from ``tl_tracker``
+       into the mark register of ``tl_cc``, 23.96 ps from ``tl_flit_unpack``
+       into the target's header FIFO and 24.23 ps from ``tl_flit_pack`` into
+       the replay RAM of ``tl_retry``. Setup at WC keeps 165.75 ps. The block meets setup only with the request queue's
        macros in the order of the floorplan script, and missed by 67.79 ps
        at WC with the order that its submodule names gave.
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
@@ -79,7 +80,7 @@ Missed targets and unmeasured figures
        head flags and the compare of each head's port and ID with the
        deferrals of the last two cycles. The stall rule for cycles without
        a contender then added the eligibility of every class to the path to
-       the stall flags. The unit misses by 181.03 ps at WC after layout (185.60 ps before the return rules of the deferred lists, 166.07 ps
+       the stall flags. The unit misses by 155.70 ps at WC after layout (181.03 ps before the pass of a port list whose front waits for its peer, which moved the pass flag ahead of the list select, 185.60 ps before the return rules of the deferred lists, 166.07 ps
        before the stall rule, 138.04 ps with port isolation alone; hold, the BC
        corner, routing, router DRC and equivalence pass). The latest path
        runs from a class head's input, which the unit constraints give 30%

@@ -55,8 +55,8 @@ The following has changed since release 1.1, each change with its tests:
   known issues with their causes.
 * A plusarg of the testbench sets the lane delay (``+LANE_DELAY``).
 * The whole block is laid out again on the present RTL (``make pnr-top``,
-  worst setup slack 119.34 ps at WC, worst hold slack 16.29 ps at BC, routed
-  netlist proved equal), with the eight changed units (``make pnr``).
+  worst setup slack 165.75 ps at WC, worst hold slack 12.84 ps at BC, routed
+  netlist proved equal), with the three changed units (``make pnr``).
 
 Release 1.1
 -----------

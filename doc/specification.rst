@@ -515,11 +515,11 @@ Worst paths
 
 The table gives the worst paths that ``make synth`` reported in
 ``synth_estimate.txt`` for the design of release 1.1 (334,967 cells, 57,310
-registers). With the changes since then (339,445 cells, 57,686 registers) the
-latest path runs from a class list's dequeue part in the request queue
-(``u_lists.deq_part_q``) through the scheduler's heads and due rule to a stall
-flag (``u_sched.u_defer.reached_q``), and meets the clock 55 ps beyond the
-margin.
+registers). With the changes since then (340,466 cells, 57,686 registers) the
+latest path runs from a class's minimum of write headers in the request
+queue's space accounting (``u_space.cfg_q``) through the fit check to its
+grant charge (``u_space.grant_charge_q``), and meets the clock 36 ps beyond
+the margin.
 Synthesis lists four paths of each kind, register to register, input to
 register and register to output, so the table has twelve rows. Its
 other timing report (``report_checks``) times the wide nets that layout will
