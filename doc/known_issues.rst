@@ -23,20 +23,19 @@ Failing tests
      - The same as ``tb_defer_return_rate_zero``, with class 3 cut to rate 0
        by congestion control.
    * - ``tb_isolation_long_wait_one_class`` (seeds 1 and 2)
-     - With B of port 0 held at PORT_WAIT 4,096, ports 1 to 3 keep 0.830 and
-       0.860 of their rate in the stall and 0.903 and 0.885 after B is
-       released, against the 0.90 the test asks. The cause is in the
-       weakness on held heads below.
+     - With B of port 0 held at PORT_WAIT 4,096, ports 1 to 3 keep 0.815 and
+       0.814 of their rate in the stall, against the 0.90 the test asks, and
+       0.932 and 0.995 after B is released. The cause is in the weakness on
+       held heads below.
    * - ``tb_isolation_long_wait_one_class_short_lanes`` (seeds 1 and 2)
-     - The same with 5-cycle lanes: 0.764 and 0.753 in the stall, 0.839 after
-       the release.
+     - The same with 5-cycle lanes: 0.731 and 0.745 in the stall, 0.828 and
+       0.858 after the release.
    * - ``tb_isolation_long_wait_one_class_reset_short_lanes`` (seeds 1 and 2)
-     - The same at PORT_WAIT 1,024: 0.875 and 0.886 in the stall. After the
-       release they keep 0.950 and 0.966, and the test with the reset lane
-       delay passes.
+     - The same at PORT_WAIT 1,024: 0.878 and 0.881 in the stall, 0.933 and
+       0.937 after the release. With the reset lane delay the test passes.
    * - ``tb_isolation_long_wait_two_classes_max`` (seeds 1 and 2)
      - The same at PORT_WAIT 65,535 with two classes on every ID of ports 1
-       to 3: 0.878 and 0.656 in the stall, 0.715 and 0.880 after the release.
+       to 3: 0.705 and 0.830 in the stall, 0.715 and 0.810 after the release.
 
 The three ``tb_defer_return`` tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
@@ -399,8 +398,10 @@ Weaknesses
     at 4,096 it holds 18, 43, 20 and 43 entries in classes 0 to 3 against 33,
     29, 33 and 29 before, and reads 15.6 bytes per cycle against 12.7.
 
-  The figures of the two mechanisms come from counters in a copy of the RTL,
-  outside the registered tests. With reads that do not wait for writes and at
+  The figures of the two mechanisms come from counters in a copy of the RTL
+  as it was before a waiting burst counted passes instead of cycles, outside
+  the registered tests. The registered figures of the present RTL are in the
+  table of failing tests. With reads that do not wait for writes and at
   most 40 outstanding reads per port, the same stall leaves the other ports
   at 0.964 to 0.983 of their rate in the stall and 0.965 to 1.024 after it,
   with both lane delays, in a testbench variant outside the registered tests.
