@@ -1432,8 +1432,11 @@ Port lists in per-peer mode
 
 The plan to keep a port's reads to free peers going while its port list waits
 for a limited peer was reviewed before its RTL was written. The reviewer ran
-two cases of their own in the peer list bench against a prototype, and the
-report's own test then showed a second regime, which changed the plan.
+two cases of their own in the peer list bench against a prototype. The
+report's own test then showed a second regime, and two rules were added for
+it, the peer-first list choice and the return of a stalling port's list past
+its peers. Those two were reviewed by a second engineer while their RTL was
+being written, and the last three rows come from that review.
 
 .. list-table::
    :header-rows: 1
