@@ -1433,7 +1433,7 @@ Port lists in per-peer mode
 The plan to keep a port's reads to free peers going while its port list waits
 for a limited peer was reviewed before its RTL was written. The reviewer ran
 two cases of their own in the peer list bench against a prototype. The
-report's own test then showed a second regime, and two rules were added for
+registered test ``tb_peer_capped_port_list`` then showed a second regime, and two rules were added for
 it, the peer-first list choice and the return of a stalling port's list past
 its peers. Those two were reviewed by a second engineer while their RTL was
 being written, and the last three rows come from that review.
@@ -1478,7 +1478,7 @@ being written, and the last three rows come from that review.
      - minor
      - The bound is 13 requests of 256 bytes, 3,328 bytes.
      - Tartu-LSL Specification, Per-peer congestion control, Grant levels
-   * - Report's own case. Port 3 at PORT_CAP 8 lines takes fewer than one
+   * - ``tb_peer_capped_port_list``. Port 3 at PORT_CAP 8 lines takes fewer than one
        line in eight cycles, so it ages to PORT_WAIT and every read of it goes
        through its read list. A read to the limited peer at the list's front
        then stops the reads to the free peer behind it (0.50 to 0.55 of their
