@@ -145,7 +145,6 @@ endtask
 // write list has emptied and its writes have completed.
 task automatic test_isolation_long_wait();
   int unsigned port_wait = LongWaitPortWait;
-  int unsigned errors = error_count;
   longint unsigned held_at;
   longint unsigned busy_at;
   longint unsigned released_at;
@@ -232,13 +231,19 @@ task automatic test_isolation_long_wait();
     wait_cycles(LongWaitSettleCycles);
     long_wait_window("released", released, own_released, silent);
     long_wait_check("released", released, reference, own_released, silent);
+
+    // The case is covered once both windows have been measured, whatever their shares
+    if (busy_at != 0) begin
+      string point;
+      point = $sformatf("isolation_long_wait_%0d", port_wait);
+      if (long_wait_two_classes) point = {point, "_two_classes"};
+      cover_hit(point);
+    end
   end
 
   long_wait_on = 0;
   wait_drain();
   iso_expect_idle("after the traffic drained");
-  if (error_count == errors)
-    cover_hit($sformatf("isolation_long_wait_%0d%s", port_wait, long_wait_two_classes ? "_two_classes" : ""));
 endtask
 
 initial begin
