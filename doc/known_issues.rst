@@ -33,6 +33,14 @@ Failing tests
    * - ``tb_isolation_long_wait_one_class_reset_short_lanes`` (seeds 1 and 2)
      - The same at PORT_WAIT 1,024: 0.878 and 0.881 in the stall, 0.933 and
        0.937 after the release. With the reset lane delay the test passes.
+   * - ``tb_isolation_shared_blocks_short_lanes`` (seed 1, in the Verilator
+       build of ``make coverage`` only)
+     - Ports 1 to 3 keep 0.872 of their rate during port 0's B stall, against
+       the 0.90 the test asks. The same seed keeps 0.909 in ``make test`` and
+       seed 2 keeps 0.906 and 0.920, because the two simulators draw other
+       random streams from one seed. Port 3 falls to 7.6 bytes per cycle
+       while ports 1 and 2 keep about 13.8, the uneven shares of the weakness
+       below.
    * - ``tb_isolation_long_wait_two_classes_max`` (seeds 1 and 2)
      - The same at PORT_WAIT 65,535 with two classes on every ID of ports 1
        to 3: 0.705 and 0.830 in the stall, 0.715 and 0.810 after the release.

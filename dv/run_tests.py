@@ -78,7 +78,8 @@ def registered_tests():
     return tests
 
 
-def known_failures():
+def known_failures(build_kind):
+    """Listed failures; a name ending in @kind applies to that build kind only."""
     path = REPO / "dv" / "known_failures.txt"
     known = {}
     if path.exists():
@@ -86,7 +87,9 @@ def known_failures():
             line = raw.strip()
             if line and not line.startswith("#"):
                 name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+                name, _, kind = name.partition("@")
+                if not kind or kind == build_kind:
+                    known[name] = reason.strip()
     return known
 
 
@@ -196,6 +199,8 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated test names or prefixes")
     parser.add_argument("--seed", type=int, help="seed for every test instead of its own")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--build-kind", default="simulator",
+                        help="which known failures apply (simulator or coverage)")
     args = parser.parse_args()
 
     tests = registered_tests()
@@ -220,7 +225,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    known = known_failures()
+    known = known_failures(args.build_kind)
     passed = failed = expected = 0
     # Longest tests first so the slow top-level runs start early.
     tests.sort(key=lambda t: -t.timeout)

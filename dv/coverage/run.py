@@ -203,7 +203,7 @@ def main():
         run = (f"{sys.executable} {Path(__file__).resolve()} --exec --out {out} "
                "--flist {flist} --top {top} --seed {seed} --test-dir {build} -- {plusargs}")
         command = [sys.executable, str(REPO / "dv" / "run_tests.py"), "--build", str(tests_dir),
-                   "--jobs", str(args.jobs), "--run", run]
+                   "--jobs", str(args.jobs), "--run", run, "--build-kind", "coverage"]
         if args.only:
             command += ["--only", args.only]
         runner = subprocess.run(command, cwd=REPO)
