@@ -1892,12 +1892,8 @@ module tb_req_queue;
   localparam int unsigned SharedWaitPasses = 32;
   localparam int unsigned SharedDrainCycles = 2 * RsvMax * LinesPerBlock + 16;
 
-  task automatic shared_wait_mixed();
-    int unsigned start;
-    int unsigned waited;
-    int unsigned bound;
-    int other_before[2];
-    int other_after[2];
+  // 16 shared headers and 16 shared blocks, class 2 writes from their own 16 write headers
+  task automatic two_pools_setup();
     set_reservations(16, 4, 4);
     cfg.min_headers[0] = RqEntryWidth'(RqEntries - 2 * RsvMax - 4 * 20);
     cfg.min_write_headers[0] = '0;
@@ -1909,6 +1905,15 @@ module tb_req_queue;
     end
     step(8);
     freeze();
+  endtask
+
+  task automatic shared_wait_mixed();
+    int unsigned start;
+    int unsigned waited;
+    int unsigned bound;
+    int other_before[2];
+    int other_after[2];
+    two_pools_setup();
     grant_percent = 100;
     wdata_percent = 100;
     packer_percent = 100;
@@ -2111,17 +2116,7 @@ module tb_req_queue;
 
   task automatic shared_wait_small();
     int unsigned start;
-    set_reservations(16, 4, 4);
-    cfg.min_headers[0] = RqEntryWidth'(RqEntries - 2 * RsvMax - 4 * 20);
-    cfg.min_write_headers[0] = '0;
-    cfg.min_blocks[0] = RqBlockWidth'(RqBlocks - RsvMax - 4 * 4);
-    for (int c = 1; c <= 3; c++) begin
-      cfg.min_headers[c] = '0;
-      cfg.min_write_headers[c] = (c == 2) ? RqEntryWidth'(RsvMax) : '0;
-      cfg.min_blocks[c] = '0;
-    end
-    step(8);
-    freeze();
+    two_pools_setup();
     wdata_percent = 100;
     packer_percent = 100;
 
