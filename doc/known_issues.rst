@@ -195,9 +195,12 @@ Weaknesses
   ``rq_shared_wait_small``, ``make test``). The checks of the waiting tests
   pass either way.
 * Without the flags that let a draw on one pool count against an earlier
-  draw on the other, every registered test still passes, but the waits grow
-  (``rq_shared_wait_mixed``: 113 and 114 cycles against 69 to 72,
-  ``rq_shared_wait_small``: 322 to 430 against 205 to 237).
+  draw on the other, every registered test still passes, but the waits grow.
+  Measured once on a copy of an earlier build of the rule,
+  ``rq_shared_wait_mixed`` took 113 and 114 cycles without them against 69
+  to 72 with them, and ``rq_shared_wait_small`` 322 to 430 against 205 to
+  237. The present RTL takes 68 and 211 to 266 cycles with them (``make
+  test``, seeds 1 to 3); the copy without them was not run again.
 * The counts of the request queue miss the charges of the current cycle, so
   a class charged in a cycle gets no grant from its own minimums in it. While
   another class holds the whole shared pool, a class below its own minimums
@@ -213,7 +216,7 @@ Weaknesses
   after the last, the time the scheduler takes to grant what the shared
   pools hold, so in the worst case 33 such times. The tests take their
   bursts much sooner, because a pass comes with nearly every burst of
-  another port (``rq_shared_wait``, ``make test``: 58 to 97 cycles).
+  another port (``rq_shared_wait``, ``make test``: 58 to 95 cycles).
 * A followed burst that fits and loses the round robin to another side is
   passed over. No registered test fails when such losses are not counted,
   although the bound relies on them, and none fails when the open grant

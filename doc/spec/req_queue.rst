@@ -482,9 +482,9 @@ A followed burst is passed over at most 32 times. Between two passes, and
 after the last, a pool that it lacks gets nothing new from other sides, so
 each such stretch lasts at most as long as the scheduler takes to grant what
 the shared pools hold. In ``rq_shared_wait`` (``make test``) a read of 16
-pieces was reserved 58 cycles after it was shown, and a write 87 to 97 cycles
-after. In ``rq_shared_wait_mixed`` a write of 16 pieces took 69 to 72 cycles,
-in ``rq_shared_wait_small`` a write of two pieces took 205 to 237 cycles
+pieces was reserved 58 cycles after it was shown, and a write 86 to 95 cycles
+after. In ``rq_shared_wait_mixed`` a write of 16 pieces took 68 cycles,
+in ``rq_shared_wait_small`` a write of two pieces took 211 to 266 cycles
 beside single writes and single reads that refill the two pools in turn, and
 in ``rq_shared_wait_open`` a read of 15 pieces that its port cap keeps from
 open grants took 65 cycles beside single reads taken on open grants.
