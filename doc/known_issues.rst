@@ -106,10 +106,10 @@ Missed targets and unmeasured figures
        unit's port budgets, not of the block.
    * - flip-flops outside SRAM macros at eight ID bits, under 60,000
        (``make flops FLOPS_ID_WIDTH=8``)
-     - Missed with 105,375. The ingress and the tracker keep state for every
+     - Missed with 105,768. The ingress and the tracker keep state for every
        AXI ID, 1 << ``AxiIdWidth`` entries, so eight ID bits take 16 times as
-       many entries as four. ``tl_ingress`` has 39,824 flip-flops in its four
-       instances against 10,576 at four ID bits, and ``tl_tracker`` 33,641
+       many entries as four. ``tl_ingress`` has 39,852 flip-flops in its four
+       instances against 10,604 at four ID bits, and ``tl_tracker`` 33,641
        against 16,665. The other units keep their counts. The target is met
        at four ID bits only (59,544, ``make flops``).
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
