@@ -80,18 +80,16 @@ Missed targets and unmeasured figures
        at WC with the order that its submodule names gave.
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
-     - Missed. Best figure -11.12 ps at WC before port isolation. Port
-       isolation added the per-port holds, the held-by-port flags, the port
-       list masks and the returned and deferral levels to the path from a
-       head's registers to ``grant_o``, and per-peer congestion control the
-       head flags and the compare of each head's port and ID with the
-       deferrals of the last two cycles. The stall rule for cycles without
-       a contender then added the eligibility of every class to the path to
-       the stall flags. The unit misses by 155.70 ps at WC after layout (181.03 ps before the pass of a port list whose front waits for its peer, which moved the pass flag ahead of the list select, 185.60 ps before the return rules of the deferred lists, 166.07 ps
-       before the stall rule, 138.04 ps with port isolation alone; hold, the BC
-       corner, routing, router DRC and equivalence pass). The latest path
-       runs from a class head's input, which the unit constraints give 30%
-       of the period, through the due rule to the stalling flags. Two attempts in the RTL of the held-head logic took
+     - Missed by 155.70 ps at WC after layout. Hold, the BC corner, routing,
+       router DRC and equivalence pass. The latest path runs from a class
+       head's input, which the unit constraints give 30% of the period,
+       through the due rule to the stalling flags. The path from a head's
+       registers to ``grant_o`` passes the per-port holds, the held-by-port
+       flags, the port list masks and the returned and deferral levels, and
+       in per-peer mode the head flags and the compare of each head's port
+       and ID with the deferrals of the last two cycles. The path to the
+       stall flags also takes the eligibility of every class.
+       Two attempts in the RTL of the held-head logic took
        unit synthesis from 168 ps to 149 ps short of its 222 ps margin, and a
        third, which registered the deficit compares a cycle ahead from the
        request queue's offered heads and the port and ID matches of the grant
