@@ -193,12 +193,16 @@ Weaknesses
   ``rq_shared_wait_small``, ``make test``). The checks of the waiting tests
   pass either way.
 * Without the flags that let a draw on one pool count against an earlier
-  draw on the other, every registered test still passes, but the waits grow.
-  Measured once on a copy of an earlier build of the rule,
-  ``rq_shared_wait_mixed`` took 113 and 114 cycles without them against 69
-  to 72 with them, and ``rq_shared_wait_small`` 322 to 430 against 205 to
-  237. The present RTL takes 68 and 211 to 266 cycles with them (``make
-  test``, seeds 1 to 3); the copy without them was not run again.
+  draw on the other, no unit test of the request queue fails, but the waits
+  grow. With ``make test`` on a copy of the RTL without them,
+  ``rq_shared_wait_mixed`` took 111 to 113 cycles against 68 with them, and
+  ``rq_shared_wait_small`` 335 to 370 against 211 to 266 (seeds 1 to 3).
+  Two top-level runs of that copy failed, because ports 1 to 3 kept less
+  than the 0.90 of their rate that the tests ask.
+  ``tb_isolation_long_wait_one_class_reset`` (seed 2) kept 0.866 in the
+  stall against 0.958 with the flags, and
+  ``tb_isolation_shared_blocks_short_lanes`` (seed 2) 0.870 against 0.920.
+  Every other registered test passed, apart from the failures listed above.
 * The counts of the request queue miss the charges of the current cycle, so
   a class charged in a cycle gets no grant from its own minimums in it. While
   another class holds the whole shared pool, a class below its own minimums
