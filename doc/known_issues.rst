@@ -80,18 +80,16 @@ Missed targets and unmeasured figures
        at WC with the order that its submodule names gave.
    * - ``tl_sched`` laid out on its own with no negative setup slack at the
        slow corner (``make pnr``)
-     - Missed. Best figure -11.12 ps at WC before port isolation. Port
-       isolation added the per-port holds, the held-by-port flags, the port
-       list masks and the returned and deferral levels to the path from a
-       head's registers to ``grant_o``, and per-peer congestion control the
-       head flags and the compare of each head's port and ID with the
-       deferrals of the last two cycles. The stall rule for cycles without
-       a contender then added the eligibility of every class to the path to
-       the stall flags. The unit misses by 155.70 ps at WC after layout (181.03 ps before the pass of a port list whose front waits for its peer, which moved the pass flag ahead of the list select, 185.60 ps before the return rules of the deferred lists, 166.07 ps
-       before the stall rule, 138.04 ps with port isolation alone; hold, the BC
-       corner, routing, router DRC and equivalence pass). The latest path
-       runs from a class head's input, which the unit constraints give 30%
-       of the period, through the due rule to the stalling flags. Two attempts in the RTL of the held-head logic took
+     - Missed by 155.70 ps at WC after layout. Hold, the BC corner, routing,
+       router DRC and equivalence pass. The latest path runs from a class
+       head's input, which the unit constraints give 30% of the period,
+       through the due rule to the stalling flags. The path from a head's
+       registers to ``grant_o`` passes the per-port holds, the held-by-port
+       flags, the port list masks and the returned and deferral levels, and
+       in per-peer mode the head flags and the compare of each head's port
+       and ID with the deferrals of the last two cycles. The path to the
+       stall flags also takes the eligibility of every class.
+       Two attempts in the RTL of the held-head logic took
        unit synthesis from 168 ps to 149 ps short of its 222 ps margin, and a
        third, which registered the deficit compares a cycle ahead from the
        request queue's offered heads and the port and ID matches of the grant
@@ -106,10 +104,10 @@ Missed targets and unmeasured figures
        unit's port budgets, not of the block.
    * - flip-flops outside SRAM macros at eight ID bits, under 60,000
        (``make flops FLOPS_ID_WIDTH=8``)
-     - Missed with 105,375. The ingress and the tracker keep state for every
+     - Missed with 105,768. The ingress and the tracker keep state for every
        AXI ID, 1 << ``AxiIdWidth`` entries, so eight ID bits take 16 times as
-       many entries as four. ``tl_ingress`` has 39,824 flip-flops in its four
-       instances against 10,576 at four ID bits, and ``tl_tracker`` 33,641
+       many entries as four. ``tl_ingress`` has 39,852 flip-flops in its four
+       instances against 10,604 at four ID bits, and ``tl_tracker`` 33,641
        against 16,665. The other units keep their counts. The target is met
        at four ID bits only (59,544, ``make flops``).
    * - unbounded proof of go-back-N delivery (``make formal``, ``retry``)
@@ -195,12 +193,16 @@ Weaknesses
   ``rq_shared_wait_small``, ``make test``). The checks of the waiting tests
   pass either way.
 * Without the flags that let a draw on one pool count against an earlier
-  draw on the other, every registered test still passes, but the waits grow.
-  Measured once on a copy of an earlier build of the rule,
-  ``rq_shared_wait_mixed`` took 113 and 114 cycles without them against 69
-  to 72 with them, and ``rq_shared_wait_small`` 322 to 430 against 205 to
-  237. The present RTL takes 68 and 211 to 266 cycles with them (``make
-  test``, seeds 1 to 3); the copy without them was not run again.
+  draw on the other, no unit test of the request queue fails, but the waits
+  grow. With ``make test`` on a copy of the RTL without them,
+  ``rq_shared_wait_mixed`` took 111 to 113 cycles against 68 with them, and
+  ``rq_shared_wait_small`` 335 to 370 against 211 to 266 (seeds 1 to 3).
+  Two top-level runs of that copy failed, because ports 1 to 3 kept less
+  than the 0.90 of their rate that the tests ask.
+  ``tb_isolation_long_wait_one_class_reset`` (seed 2) kept 0.866 in the
+  stall against 0.958 with the flags, and
+  ``tb_isolation_shared_blocks_short_lanes`` (seed 2) 0.870 against 0.920.
+  Every other registered test passed, apart from the failures listed above.
 * The counts of the request queue miss the charges of the current cycle, so
   a class charged in a cycle gets no grant from its own minimums in it. While
   another class holds the whole shared pool, a class below its own minimums
