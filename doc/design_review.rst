@@ -1358,10 +1358,10 @@ cases. All were taken into the design, the tests or the documents.
    * - The plan added hand-picked rows to the mutant table.
      - minor
      - No row was added. Each part of the rule was dropped in a copy, and a
-       registered test failed for every part except the round robin losses,
-       the settling condition and the flags that let a draw on one pool
-       count against an earlier draw on the other, which only shorten the
-       waits (see the known issues).
+       registered test failed for every part except the round robin losses
+       and the settling condition. Without the flags that let a draw on one
+       pool count against an earlier draw on the other, no unit test fails
+       but two top-level isolation runs do (see the known issues).
      - ``rq_shared_*``, ``tb_space_min_own_first_writes``
    * - The bound checked by ``rq_shared_wait_small`` (10,032 cycles) was 30
        to 50 times the wait.
