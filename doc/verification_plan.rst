@@ -791,7 +791,7 @@ time works. Three plusargs change the link and its setup:
        (``tb_isolation_long_wait_one_class_short_lanes``) and 1,024
        (``tb_isolation_long_wait_one_class_reset_short_lanes``), with the
        checks and floors of the 135-cycle runs
-   * - ``isolation_b_stall_ordered``
+   * - ``isolation_ordered_masters``
      - every register at its reset value but PORT_WAIT, far end at 10 to 60
        cycles. The masters of ports 1 to 3 each keep one ordered queue of
        256-byte bursts, a read and a write in turn, reads on IDs 4 and 6

@@ -321,7 +321,7 @@ module tl_tb_top;
   `include "tl_tb_tests_slow_port.svh"
   `include "tl_tb_tests_long_wait.svh"
   `include "tl_tb_tests_shared_blocks.svh"
-  `include "tl_tb_tests_b_stall.svh"
+  `include "tl_tb_tests_ordered_masters.svh"
   `include "tl_tb_tests_peer.svh"
   `include "tl_tb_tests_peer_order.svh"
   `include "tl_tb_tests_peer_capped.svh"

@@ -113,7 +113,7 @@ task automatic ordered_window(string phase, int cycles, output real others, outp
   long_wait_sampling = 0;
   for (int port = 0; port < NumPorts; port++)
     queued = {queued, $sformatf(" %.1f", real'(long_wait_queued_sum[port]) / real'(long_wait_samples))};
-  $display("MEASURE isolation_b_stall_ordered %s ports 1 to 3 %.2f, ports 0 to 3%s bytes per cycle, queued pieces of ports 0 to 3%s, DEFER_STATUS bits seen %h",
+  $display("MEASURE isolation_ordered_masters %s ports 1 to 3 %.2f, ports 0 to 3%s bytes per cycle, queued pieces of ports 0 to 3%s, DEFER_STATUS bits seen %h",
            phase, others_rate, ports, queued, seen);
   others = others_rate;
   own = own_rate;
@@ -123,7 +123,7 @@ endtask
 task automatic ordered_check(string phase, real rate, real reference, real floor, real own);
   real share = reference == 0.0 ? 0.0 : rate / reference;
 
-  $display("MEASURE isolation_b_stall_ordered %s share %.3f of %.2f bytes per cycle, floor %.2f, port 0 %.2f",
+  $display("MEASURE isolation_ordered_masters %s share %.3f of %.2f bytes per cycle, floor %.2f, port 0 %.2f",
            phase, share, reference, floor, own);
   if (share < floor)
     tb_error($sformatf("%s: ports 1 to 3 moved %.2f bytes per cycle, %.2f before the stall (share %.3f, floor %.2f)",
@@ -135,9 +135,8 @@ endtask
 // its write list has been deferred, and then reads alone again with B
 // taken. Ports 1 to 3 are measured before the stall, in it and in four
 // windows once every port list is empty.
-task automatic test_isolation_b_stall_ordered();
+task automatic test_isolation_ordered_masters();
   int unsigned port_wait = IsoPortWait;
-  int unsigned errors = error_count;
   bit port_wait_given;
   logic [ApbDataWidth-1:0] status;
   logic [ApbDataWidth-1:0] lists_before;
@@ -178,7 +177,7 @@ task automatic test_isolation_b_stall_ordered();
   end
   wait_cycles(OrderedSettleCycles);
   ordered_window("before the stall", OrderedReferenceWindow, reference, own_reference, lists_before);
-  $display("MEASURE isolation_b_stall_ordered PORT_WAIT %0d %s QoS per ID, before the stall ports 1 to 3 %.2f bytes per cycle, port 0 %.2f",
+  $display("MEASURE isolation_ordered_masters PORT_WAIT %0d %s QoS per ID, before the stall ports 1 to 3 %.2f bytes per cycle, port 0 %.2f",
            port_wait, ordered_two_qos ? "two" : "one", reference, own_reference);
   if (reference == 0.0) tb_error("ports 1 to 3 moved nothing before the stall");
 
@@ -196,7 +195,7 @@ task automatic test_isolation_b_stall_ordered();
     ordered_window("in the stall", OrderedWindow, stalled, own_stalled, lists);
     csr_read(0, RegDeferStatus, status);
     iso_deferrals(deferrals_stalled);
-    $display("MEASURE isolation_b_stall_ordered PORT_WAIT %0d B held at cycle %0d of the traffic, write list busy %0d cycles later, DEFER_STATUS %h and %0d deferrals at the end of the window",
+    $display("MEASURE isolation_ordered_masters PORT_WAIT %0d B held at cycle %0d of the traffic, write list busy %0d cycles later, DEFER_STATUS %h and %0d deferrals at the end of the window",
              port_wait, held_at - traffic_at, busy_at - held_at, status,
              deferrals_stalled - deferrals_start);
     ordered_check("in the stall", stalled, reference, OrderedStallFloor, own_stalled);
@@ -223,7 +222,7 @@ task automatic test_isolation_b_stall_ordered();
     tb_error($sformatf("DEFER_STATUS %h (%h before the stall) and %0d writes of port 0 outstanding %0d cycles after B was released",
                        status, lists_before, port_kind_outstanding(0, KindWrite), OrderedReturnLimit));
   end else begin
-    $display("MEASURE isolation_b_stall_ordered PORT_WAIT %0d DEFER_STATUS %h and port 0's writes done %0d cycles after B was released",
+    $display("MEASURE isolation_ordered_masters PORT_WAIT %0d DEFER_STATUS %h and port 0's writes done %0d cycles after B was released",
              port_wait, status, emptied_at - released_at);
     for (int window = 0; window < OrderedReleaseWindows; window++) begin
       string phase = $sformatf("after the release, window %0d", window + 1);
@@ -232,18 +231,20 @@ task automatic test_isolation_b_stall_ordered();
     end
   end
 
+  // The case is covered once every window has been measured, whatever the shares
+  if (busy_at != 0 && emptied_at != 0)
+    cover_hit(ordered_two_qos ? "isolation_ordered_masters_two_qos" : "isolation_ordered_masters");
+
   ordered_on = 0;
   wait_drain();
   iso_expect_idle("after the traffic drained");
-  if (error_count == errors)
-    cover_hit(ordered_two_qos ? "isolation_b_stall_ordered_two_qos" : "isolation_b_stall_ordered");
 endtask
 
 initial begin
   wait (test_started);
-  if (test_name == "isolation_b_stall_ordered") begin
+  if (test_name == "isolation_ordered_masters") begin
     test_matches++;
-    test_isolation_b_stall_ordered();
+    test_isolation_ordered_masters();
     test_done = 1;
   end
 end
