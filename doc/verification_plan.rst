@@ -795,20 +795,26 @@ time works. Three plusargs change the link and its setup:
      - every register at its reset value but PORT_WAIT, far end at 10 to 60
        cycles. The masters of ports 1 to 3 each keep one ordered queue of
        256-byte bursts, a read and a write in turn, reads on IDs 4 and 6
-       with QoS 0 and 2 and writes on IDs 1 and 3 with QoS 1 and 3, and add
-       the next burst only while fewer than six wait on AW and fewer than six
-       on AR. Port 0 keeps six single-beat reads waiting on IDs 8 to 15, and
-       from 18,000 cycles into the traffic single-beat writes on IDs 0 to 7 as
-       well, in turn with its reads, with B held. Ports 1 to 3 are measured
+       with QoS 0 and 2 and writes on IDs 1 and 3 with QoS 1 and 3. With
+       ``+ORDERED_EITHER`` a master adds the next burst while either address
+       channel has fewer than six waiting and fewer than 24 wait on both, so
+       a stopped AW can grow past six while its reads go on. Without it the
+       next burst waits until both channels have fewer than six. Port 0
+       keeps six single-beat reads waiting on IDs 8 to 15, and from 18,000
+       cycles into the traffic single-beat writes on IDs 0 to 7 as well, in
+       turn with its reads, with B held. Ports 1 to 3 are measured
        from 3,000 to 18,000 cycles, over 20,000 cycles from 2,000 cycles after
        port 0's write list is busy, and, once B is taken again, port 0 reads
        alone and DEFER_STATUS reads 0, over four windows of 20,000 cycles.
        They must keep 90% of their bytes per cycle before the stall in the
        stall and 95% in every window after it. At PORT_WAIT 16 port 0's
        reads are deferred before the stall too, so its read list may stay
-       busy after it. Registered at PORT_WAIT 16, 1,024, 4,096 (two seeds)
-       and 65,535, and with the QoS of ports 1 to 3 stepping through 0 to 7
-       (``+B_STALL_TWO_QOS``) at 1,024 (four seeds) and 256
+       busy after it. Registered with ``+ORDERED_EITHER`` at PORT_WAIT 16,
+       1,024, 4,096 (two seeds) and 65,535, and with the QoS of ports 1 to 3
+       stepping through 0 to 7 (``+B_STALL_TWO_QOS``) at 1,024 (four seeds)
+       and 256. The ``tb_isolation_ordered_masters_each_*`` runs use the
+       other master at PORT_WAIT 16, 4,096 (two seeds) and 65,535 and with
+       two QoS values at 1,024 (four seeds)
    * - ``defer_return_class``
      - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64. Port 0 keeps six
        256-byte reads queued, read n on ID and class n mod 8, 200 in all,

@@ -1,6 +1,7 @@
 // Port isolation through a B stall and after it, with ordered masters on the other ports
 
 localparam int unsigned OrderedChannelQueued = 6;
+localparam int unsigned OrderedQueuedInAll = 24;
 localparam int unsigned OrderedMemLatency = 10;
 localparam int unsigned OrderedMemJitter = 50;
 localparam int unsigned OrderedSettleCycles = 3000;
@@ -19,13 +20,16 @@ localparam real OrderedReleaseFloor = 0.95;
 bit ordered_on;
 bit ordered_writes_on;
 bit ordered_two_qos;
+bit ordered_either;
 
 // Ports 1 to 3 keep one ordered queue of 256-byte bursts, a read and a write
 // in turn. Reads go on IDs 4 and 6 with QoS 0 and 2, writes on IDs 1 and 3
 // with QoS 1 and 3. With ordered_two_qos the QoS steps through 0 to 7 from
 // burst to burst, so each ID carries two QoS values four apart. The next
 // burst is added only while fewer than six wait on AW and fewer than six on
-// AR, and it holds back the ones behind it.
+// AR, and it holds back the ones behind it. With ordered_either it is added
+// while either channel has fewer than six waiting and fewer than 24 wait in
+// all, so a stopped AW can grow past six while the reads still go.
 //
 // Port 0 keeps six 64-byte reads waiting, QoS 0 to 7 in turn on IDs 8 to 15,
 // and while ordered_writes_on is set six 64-byte writes as well on IDs 0 to 7
@@ -41,6 +45,8 @@ task automatic ordered_source(int port);
   while (ordered_on && !hung()) begin
     bit write;
     bit room;
+    int aw_queued;
+    int ar_queued;
     int count;
     int qos;
     int id;
@@ -52,8 +58,13 @@ task automatic ordered_source(int port);
       room = (write ? aw_fifo[0][port].size() : ar_fifo[0][port].size()) < OrderedChannelQueued;
     end else begin
       write = (reads + writes) % 2 == 1;
-      room = aw_fifo[0][port].size() < OrderedChannelQueued &&
-             ar_fifo[0][port].size() < OrderedChannelQueued;
+      aw_queued = aw_fifo[0][port].size();
+      ar_queued = ar_fifo[0][port].size();
+      if (ordered_either)
+        room = (aw_queued < OrderedChannelQueued || ar_queued < OrderedChannelQueued) &&
+               aw_queued + ar_queued < OrderedQueuedInAll;
+      else
+        room = aw_queued < OrderedChannelQueued && ar_queued < OrderedChannelQueued;
     end
     count = write ? writes : reads;
 
@@ -157,6 +168,7 @@ task automatic test_isolation_ordered_masters();
 
   port_wait_given = $value$plusargs("PORT_WAIT=%d", port_wait);
   ordered_two_qos = $test$plusargs("B_STALL_TWO_QOS");
+  ordered_either = $test$plusargs("ORDERED_EITHER");
   iso_setup();
   mem_latency[1] = OrderedMemLatency;
   mem_jitter[1] = OrderedMemJitter;
@@ -177,8 +189,9 @@ task automatic test_isolation_ordered_masters();
   end
   wait_cycles(OrderedSettleCycles);
   ordered_window("before the stall", OrderedReferenceWindow, reference, own_reference, lists_before);
-  $display("MEASURE isolation_ordered_masters PORT_WAIT %0d %s QoS per ID, before the stall ports 1 to 3 %.2f bytes per cycle, port 0 %.2f",
-           port_wait, ordered_two_qos ? "two" : "one", reference, own_reference);
+  $display("MEASURE isolation_ordered_masters PORT_WAIT %0d %s QoS per ID, %s, before the stall ports 1 to 3 %.2f bytes per cycle, port 0 %.2f",
+           port_wait, ordered_two_qos ? "two" : "one",
+           ordered_either ? "six on either channel" : "six on each channel", reference, own_reference);
   if (reference == 0.0) tb_error("ports 1 to 3 moved nothing before the stall");
 
   // B held. The held heads wait PORT_WAIT counted cycles after port 0 has
