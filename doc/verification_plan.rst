@@ -814,7 +814,14 @@ time works. Three plusargs change the link and its setup:
        stepping through 0 to 7 (``+B_STALL_TWO_QOS``) at 1,024 (four seeds)
        and 256. The ``tb_isolation_ordered_masters_each_*`` runs use the
        other master at PORT_WAIT 16, 4,096 (two seeds) and 65,535 and with
-       two QoS values at 1,024 (four seeds)
+       two QoS values at 1,024 (four seeds). With ``+ORDERED_SHARED_READS``
+       port 0 uses only the classes of ports 1 to 3, reads with QoS 0 and 2
+       on IDs 8 and 10 and writes with QoS 1 and 3 on IDs 1 and 3, so its
+       held writes wait in the other ports' write classes. It runs at
+       PORT_WAIT 4,096 with 5-cycle lanes
+       (``tb_isolation_ordered_masters_shared_reads``) and with the default
+       lanes (``tb_isolation_ordered_masters_shared_reads_long``), two seeds
+       each
    * - ``defer_return_class``
      - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64. Port 0 keeps six
        256-byte reads queued, read n on ID and class n mod 8, 200 in all,

@@ -21,6 +21,7 @@ bit ordered_on;
 bit ordered_writes_on;
 bit ordered_two_qos;
 bit ordered_either;
+bit ordered_shared_reads;
 
 // Ports 1 to 3 keep one ordered queue of 256-byte bursts, a read and a write
 // in turn. Reads go on IDs 4 and 6 with QoS 0 and 2, writes on IDs 1 and 3
@@ -34,7 +35,9 @@ bit ordered_either;
 // Port 0 keeps six 64-byte reads waiting, QoS 0 to 7 in turn on IDs 8 to 15,
 // and while ordered_writes_on is set six 64-byte writes as well on IDs 0 to 7
 // with QoS equal to the ID. Its turns alternate and a full channel's turn is
-// passed over, so its reads go on while AW is stopped.
+// passed over, so its reads go on while AW is stopped. With
+// ordered_shared_reads port 0 uses the classes of ports 1 to 3 alone: reads
+// with QoS 0 and 2 on IDs 8 and 10, writes with QoS 1 and 3 on IDs 1 and 3.
 task automatic ordered_source(int port);
   int n = 0;
   int reads = 0;
@@ -68,7 +71,11 @@ task automatic ordered_source(int port);
     end
     count = write ? writes : reads;
 
-    if (port == 0) begin
+    if (port == 0 && ordered_shared_reads) begin
+      qos = 2 * (count % 2) + (write ? 1 : 0);
+      id = write ? qos : NumClasses + qos;
+      addr = base + addr_t'(LineBytes) * addr_t'(count % (2 * slots));
+    end else if (port == 0) begin
       qos = count % NumClasses;
       id = write ? qos : NumClasses + qos;
       addr = base + addr_t'(LineBytes) * addr_t'(count % (2 * slots));
@@ -169,6 +176,7 @@ task automatic test_isolation_ordered_masters();
   port_wait_given = $value$plusargs("PORT_WAIT=%d", port_wait);
   ordered_two_qos = $test$plusargs("B_STALL_TWO_QOS");
   ordered_either = $test$plusargs("ORDERED_EITHER");
+  ordered_shared_reads = $test$plusargs("ORDERED_SHARED_READS");
   iso_setup();
   mem_latency[1] = OrderedMemLatency;
   mem_jitter[1] = OrderedMemJitter;
@@ -189,9 +197,10 @@ task automatic test_isolation_ordered_masters();
   end
   wait_cycles(OrderedSettleCycles);
   ordered_window("before the stall", OrderedReferenceWindow, reference, own_reference, lists_before);
-  $display("MEASURE isolation_ordered_masters PORT_WAIT %0d %s QoS per ID, %s, before the stall ports 1 to 3 %.2f bytes per cycle, port 0 %.2f",
+  $display("MEASURE isolation_ordered_masters PORT_WAIT %0d %s QoS per ID, %s, port 0 in %s, before the stall ports 1 to 3 %.2f bytes per cycle, port 0 %.2f",
            port_wait, ordered_two_qos ? "two" : "one",
-           ordered_either ? "six on either channel" : "six on each channel", reference, own_reference);
+           ordered_either ? "six on either channel" : "six on each channel",
+           ordered_shared_reads ? "classes 0 to 3" : "every class", reference, own_reference);
   if (reference == 0.0) tb_error("ports 1 to 3 moved nothing before the stall");
 
   // B held. The held heads wait PORT_WAIT counted cycles after port 0 has
