@@ -410,8 +410,13 @@ localparam int unsigned BusyWindow = 20000;
 localparam int unsigned BusyShareIntervals = 12;
 localparam int unsigned BusyShareLimit = 300000;
 
+localparam int unsigned BusyOtherClass = 5;
+localparam int unsigned BusyOtherPort = 1;
+localparam int unsigned BusyOtherOutstanding = 32;
+
 bit busy_high_on;
 bit busy_low_on;
+bit busy_other_on;
 
 task automatic busy_high_source();
   int n = 0;
@@ -432,6 +437,21 @@ task automatic busy_low_source();
       sched_submit(make_txn(0, 0, KindRead, BusyLowId,
                             sched_base(BusyLowClass) + addr_t'(BlockBytes) * addr_t'(n % 1024), 3, 6, BurstIncr,
                             BusyLowClass));
+      n++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// 64-byte reads of class 5 on port 1, which keep that class busy beside port 0
+task automatic busy_other_source();
+  int n = 0;
+  while (busy_other_on && !hung()) begin
+    if (port_kind_outstanding(BusyOtherPort, KindRead) < BusyOtherOutstanding &&
+        ar_fifo[0][BusyOtherPort].size() < 2) begin
+      sched_submit(make_txn(0, BusyOtherPort, KindRead, n % 4,
+                            sched_base(BusyOtherClass) + addr_t'(LineBytes) * addr_t'(n % 4096), 0, 6,
+                            BurstIncr, BusyOtherClass));
       n++;
     end
     @(posedge clk);
@@ -485,11 +505,15 @@ endtask
 
 // DRR at quanta 255 and 1. Class 3 earns one 256-byte read in four rounds,
 // so its share is taken between its own grants on the wire, where the
-// rounds in between are whole.
-task automatic busy_drr();
+// rounds in between are whole. With other set, class 5 keeps port 1 busy
+// at the reset quantum, and the share of class 3 against class 0 stays
+// that of their quanta.
+task automatic busy_drr(bit other);
   tl_service_model model = new();
   longint unsigned high_first;
   longint unsigned low_first;
+  longint unsigned other_first;
+  longint unsigned window_start;
   longint unsigned high_bytes;
   longint unsigned low_bytes;
   longint unsigned limit;
@@ -505,19 +529,31 @@ task automatic busy_drr();
   model.backlogged[BusyLowClass] = 1;
   model.mean_cost[0] = real'(LineBytes);
   model.mean_cost[BusyLowClass] = real'(BlockBytes);
+  if (other) begin
+    model.backlogged[BusyOtherClass] = 1;
+    model.mean_cost[BusyOtherClass] = real'(LineBytes);
+  end
   sched_program(model);
   busy_high_on = 1;
   busy_low_on = 1;
+  busy_other_on = other;
   fork
     busy_high_source();
     busy_low_source();
   join_none
+  if (other) begin
+    fork
+      busy_other_source();
+    join_none
+  end
   wait_cycles(ReviewSettleCycles);
 
   limit = cycle + BusyShareLimit;
   low_first = u_flits.class_messages[0][BusyLowClass] + 1;
   while (u_flits.class_messages[0][BusyLowClass] < low_first && cycle < limit && !hung()) @(posedge clk);
   high_first = u_flits.class_messages[0][0];
+  other_first = u_flits.class_messages[0][BusyOtherClass];
+  window_start = cycle;
   while (u_flits.class_messages[0][BusyLowClass] < low_first + BusyShareIntervals && cycle < limit && !hung())
     @(posedge clk);
   high_bytes = (u_flits.class_messages[0][0] - high_first) * LineBytes;
@@ -528,8 +564,11 @@ task automatic busy_drr();
   predicted = model.rate[BusyLowClass] / (model.rate[0] + model.rate[BusyLowClass]);
   measured = high_bytes + low_bytes == 0 ? 0.0 : real'(low_bytes) / real'(high_bytes + low_bytes);
   off = rate_deviation(measured, predicted);
-  $display("MEASURE review_strict_busy_port drr class 3 share %.5f predicted %.5f deviation %.2f%%, class 0 %0d bytes, class 3 %0d bytes",
-           measured, predicted, off, high_bytes, low_bytes);
+  $display("MEASURE review_strict_busy_port drr%s class 3 share %.5f predicted %.5f deviation %.2f%%, class 0 %0d bytes, class 3 %0d bytes",
+           other ? " with port 1 busy" : "", measured, predicted, off, high_bytes, low_bytes);
+  if (other)
+    $display("MEASURE review_strict_busy_port drr with port 1 busy class 5 %0d bytes in %0d cycles",
+             (u_flits.class_messages[0][BusyOtherClass] - other_first) * LineBytes, cycle - window_start);
   if (u_flits.class_messages[0][BusyLowClass] < low_first + BusyShareIntervals)
     tb_error($sformatf("class 3 sent %0d reads in %0d cycles", u_flits.class_messages[0][BusyLowClass] - low_first,
                        BusyShareLimit));
@@ -539,18 +578,25 @@ endtask
 
 task automatic test_review_strict_busy_port();
   bit drr = $test$plusargs("REVIEW_DRR");
+  bit other = $test$plusargs("REVIEW_OTHER_PORT");
   int unsigned errors = error_count;
   rready_percent[0][0] = 100;
+  rready_percent[0][BusyOtherPort] = 100;
   mem_stall_percent[1] = 0;
   wait_link_up();
-  if (drr) busy_drr();
+  if (drr) busy_drr(other);
   else busy_strict();
   busy_high_on = 0;
   busy_low_on = 0;
+  busy_other_on = 0;
   wait_drain();
   sched_check_totals();
   busy_expect_no_deferral("at the end");
-  if (error_count == errors) cover_hit(drr ? string'("review_strict_busy_port_drr") : string'("review_strict_busy_port_strict"));
+  if (error_count == errors) begin
+    if (!drr) cover_hit("review_strict_busy_port_strict");
+    else if (other) cover_hit("review_strict_busy_port_drr_other");
+    else cover_hit("review_strict_busy_port_drr");
+  end
 endtask
 
 // ---------------------------------------------------------------------
