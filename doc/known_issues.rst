@@ -44,6 +44,30 @@ Failing tests
    * - ``tb_isolation_long_wait_two_classes_max`` (seeds 1 and 2)
      - The same at PORT_WAIT 65,535 with two classes on every ID of ports 1
        to 3: 0.705 and 0.830 in the stall, 0.715 and 0.810 after the release.
+   * - ``tb_isolation_ordered_masters`` and its ``_two_qos`` runs (seeds 1
+       to 4)
+     - Ports 1 to 3 issue a write and a read in turn from one queue, adding a
+       burst while a channel has fewer than six waiting and fewer than 24
+       wait in all. With B of port 0 held at the reset PORT_WAIT they keep
+       0.868 to 0.905 of their rate in the stall and 0.892 to 0.938 after the
+       release, against 0.90 and 0.95. The cause is in the weakness on held
+       heads below.
+   * - ``tb_isolation_ordered_masters_wait4096`` (seeds 1 and 2) and ``_max``
+     - The same at PORT_WAIT 4,096 and 65,535: 0.756 to 0.816 in the stall,
+       0.698 to 0.871 after the release.
+   * - ``tb_isolation_ordered_masters_shared_reads`` and ``_shared_reads_long``
+       (seeds 1 and 2)
+     - Port 0 reads in the other ports' read classes and writes in their
+       write classes. With 5-cycle lanes 0.905 to 0.943 after the release, with
+       the reset lanes 0.876 and 0.878 in the stall, where port 3 falls to 15.0
+       bytes per cycle.
+   * - ``tb_isolation_ordered_masters_each_*`` (``_wait16``, ``_wait4096``
+       seeds 1 and 2, ``_max``, ``_two_qos`` seed 3)
+     - Masters that add a burst only while both channels have fewer than six
+       waiting: 0.829 to 0.865 in the stall at 4,096 and 65,535, and 0.840 to
+       0.949 after the release. At PORT_WAIT 16 port 0's reads are deferred
+       before the stall as well, and the other ports keep 0.909 to 0.913
+       after it.
 
 The three ``tb_defer_return`` tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
@@ -227,18 +251,18 @@ Weaknesses
 * While port 0's B is held, the other ports do not share alike. In
   ``tb_isolation_shared_blocks_short_lanes`` (seeds 1 and 2) ports 1 and 2
   move 14.2 to 14.5 bytes per cycle and port 3 8.2, against 13.5 each before
-  the stall. In ``tb_isolation_long_wait_one_class_reset_short_lanes`` port 3
-  holds 34 queued pieces during the stall against 60 of each other port. Port
-  3 falls as far with the waiting-burst rule switched off in a copy of the
-  design. A likely cause was seen in a probe of the request queue's grants
-  for one burst in a long-wait run, with a copy of the RTL: port 0's reads
-  of classes 4 to 7 are often granted from their class's own minimums while
-  no other side fits, and every such grant moves the round robin's pointer
-  past port 0, so the next grant from the shared pool goes to port 1 and
-  port 3 comes last. There ports 1, 2 and 3 got 420, 342 and 317 grants in
-  5,000 cycles and moved 21.7, 17.6 and 16.1 bytes per cycle with the same
-  traffic. A pointer that stays put on such grants was tried only against
-  the long-wait tests (above), not against this spread.
+  the stall, and in the ordered-masters runs port 3 falls to 7.2 to 9.1
+  while ports 1 and 2 keep or gain. Counters in a copy of the design, in the
+  stall of ``tb_isolation_long_wait_one_class`` (seed 1), show the cause. The
+  AR sides of ports 1 to 3 hold open grants all the time, and their AW sides
+  get only grants for one burst, because port 0's deferred writes keep their
+  blocks. Port 0's AR side gets a grant for one burst every 5.8 cycles from
+  the same round robin, and each moves the pointer to just behind side 0.
+  When a block comes back all three AW sides are usually eligible, so the
+  grant goes to port 1, then port 2, and rarely to port 3 (505, 504 and 353
+  bursts in 20,000 cycles). A copy with one round robin for the AR sides and
+  one for the AW sides, taking turns, gave ports 1 to 3 10.65 bytes per cycle
+  each, but the same sum (31.9 against 31.5), because the blocks bind.
 * An AW side within its port caps takes 16 of the block budget for an open
   grant whenever the header budget has a whole 16 left, also when the AR
   sides ahead of it in the order take every header 16. In such a cycle the
@@ -383,63 +407,72 @@ Weaknesses
   due. With B held and PORT_WAIT at 4,096 the AW channels of the other ports,
   whose writes of the held classes waited, stopped for up to 2,123 cycles (398
   to 663 cycles at 1,024). When the masters of the other ports issue each read
-  only after their previous write has been taken, and do not bound their
-  outstanding reads, their reads stop as well. The held phase then leaves the
-  request queue shared differently, and the other ports lose rate in the
-  stall and also after B is released and the stalled port's lists have
-  emptied (the ``tb_isolation_long_wait_*`` tests in the table above). The
-  stalled port keeps its 128 read headers throughout, with one read of every
-  class in turn, and is deferred only for its 32 writes. The loss comes about
-  in two ways, depending on the round trip.
+  only after their previous write has been taken (ordered masters), their
+  reads stop as well and drain from the request queue. Nothing in the design
+  brings them back. How many of their reads are queued is pinned by nothing,
+  and the split of the shared class lists, and with it their rate, stays
+  where the held phase left it. In a copy with counters
+  (``tb_isolation_long_wait_one_class``, seed 1) ports 1 to 3 held 108.7
+  queued reads before the stall and 40.6 after it (35.9 bytes per cycle
+  against 38.6). Masters that issued only reads for 181 cycles after the
+  release raised them to 161 and 44.2 bytes per cycle. Each level held for
+  as long as it was measured (up to 280,000 cycles). Two things tie the rate
+  to that split.
 
-  * With the reset lane delay of 135 cycles the stalled port is also at its
-    PORT_CAP (63 of 64 lines), and a class whose candidate is one of its reads
-    waiting for room keeps the DRR round open (Tartu-LSL Specification, Port
-    isolation and deferral, Deferral to a port list). The classes of the
-    other ports wait for their refill meanwhile. In the stall at 4,096 the stalled port's queued reads
-    sit mostly in classes 1 and 3 (11, 52, 11 and 50 in classes 0 to 3,
-    against 31, 32, 31 and 30 before), the scheduler idles with the round held
-    open in 54% to 56% of the cycles against 47% before, and the four ports
-    together move 45.9 bytes per cycle after the release against 49.6 before,
-    the stalled port keeping its 10.9. At 1,024 the split comes back, and the
-    other ports keep 0.955 and 0.980 of their rate after the release.
-  * With 5-cycle lanes the tracker's send queue is full in 60% of the cycles
-    and no round is held open. A class serves its entries in enqueue order, so
-    each port's share of a class follows its share of that class's entries,
-    and as the stalled port refills one read for every read it sends, nothing
-    brings that split back once the held phase has moved it. After the stall
-    at 4,096 it holds 18, 43, 20 and 43 entries in classes 0 to 3 against 33,
-    29, 33 and 29 before, and reads 15.6 bytes per cycle against 12.7.
+  * With the reset lane delay about half of all cycles are idle with the DRR
+    round held open by port 0's read heads at its PORT_CAP. Port 0 drains
+    and is held only by its own cap (Tartu-LSL Specification, Port isolation
+    and deferral, Deferral to a port list), but the other ports' classes
+    wait for their refill meanwhile, so their rate follows the round ends,
+    which follow the mix of the class lists. The same hold costs a class of
+    another port more when it shares no list with port 0. In
+    ``tb_review_strict_busy_port_drr_other`` (``make test``) port 1's class 5
+    moves 0.19 bytes per cycle, its quantum share of the rounds that port
+    0's class 0 (quantum 255) holds open, while the link is mostly idle.
+  * With 5-cycle lanes no round is held, and each class serves its entries in
+    enqueue order, so each port's share of a class follows its share of the
+    class's entries.
 
-  The figures of the two mechanisms come from counters in a copy of the RTL
-  as it was before a waiting burst counted passes instead of cycles, outside
-  the registered tests. The registered figures of the present RTL are in the
-  table of failing tests. With reads that do not wait for writes and at
-  most 40 outstanding reads per port, the same stall leaves the other ports
-  at 0.964 to 0.983 of their rate in the stall and 0.965 to 1.024 after it,
-  with both lane delays, in a testbench variant outside the registered tests.
-  Masters that issue reads apart from their writes, with a bound on
-  outstanding reads, therefore avoid the loss. Three changes were tried in
-  copies of the RTL and not kept:
+  The failing ``tb_isolation_ordered_masters_*`` and
+  ``tb_isolation_long_wait_*`` runs in the table above measure it. The
+  changes below were tried in copies of the design and not kept.
 
-  * A one-burst grant round robin that does not move on grants from a class's
-    own minimums gave 0.902 and 0.840 in the stall and 0.945 and 0.911 after
-    it with the reset lane delay (seeds 1 and 2), and left the short-lane
-    figures unchanged.
-  * Held classes of a draining port that no longer keep the round open gave
-    1.012 and 0.970 with the reset lane delay, with the other ports at 56.3
-    bytes per cycle before the stall against 38.7. The stalled port's reads
-    fell from 10.9 to 6.8 bytes per cycle, the short-lane test kept 0.736 and
-    0.859, and the change would give up the same-port class shares that the
-    rule protects (not measured).
-  * A class that takes its read and write heads in turn, instead of the older
-    first, passed all ten long-wait runs in one form. With 5-cycle lanes,
-    though, the other ports moved 32.3 to 34.3 bytes per cycle before the
-    stall against 40.5, the stalled port read about 17 against 12.7, and in
-    another form one run kept 0.900 after the release with its queued entries
-    still displaced. It would also change the rule of the older head (Tartu-LSL
-    Specification, Scheduler, watchdog and congestion control, Candidates) and
-    its unit tests.
+  * Held classes never keep the round. This gives one state with the reset
+    lanes, but port 0 falls from 10.9 to 6 or 7 bytes per cycle, and
+    ``tb_review_strict_busy_port_drr`` fails (class 3 takes 15 times its
+    share of port 0's bytes).
+  * Held classes keep the round only beside a contender of their own port
+    and direction. That test passes, but with a busy class on another port
+    class 3 takes 0.059 against 0.0039, and
+    ``tb_isolation_shared_blocks_strict`` fails (0.873 and 0.875).
+  * Added to the above, a class takes the head of a port it has not served
+    in its pass before the older one. 15 of the 18 ordered-masters runs
+    pass, but port 0's PORT_CAP in ``tb_review_bursty_r`` fills a stall
+    later, so its first deferral comes after about 3,600 cycles against the
+    bound of 3,090. The rule only chooses between a class's read and write
+    heads, not within one list.
+  * Held classes never keep the round, but the classes of their port and
+    direction get no quantum while they have deficit left, and a port's
+    headers of a class may lead every other port's by 16 at most, with the
+    grants for one burst made by direction. 16 of 18 ordered-masters runs and
+    all long-wait runs but one pass, and so do the review tests above, but
+    ``tb_isolation_ordered_masters_wait16`` (which passes now) keeps 0.89 to
+    0.90 after the release, the split still moves after a stall (port 0 from
+    8.7 to about 6 bytes per cycle), and a review showed that the lead cap
+    can stop a port's AR side for tens of thousands of cycles when one burst
+    of another port joins a class it had to itself, and that a round can end
+    in every cycle when every contender is kept from its quantum.
+  * Deferring a held head of a list shared with other ports after 256
+    counted cycles without a response, whatever PORT_WAIT, passes the runs at
+    4,096 and 65,535. It changes what ``tb_review_held_at_shared_full``
+    checks and leaves the split free. A class taking its read and write
+    heads in turn passed the long-wait runs in one form but moved the split
+    before the stall (other ports 32 to 34 bytes per cycle against 40.5).
+
+  A mend needs either the requests of one port in a class to be served
+  apart from the others' (a list per port and class, several thousand
+  flip-flops more by estimate, against 456 left under the limit) or a rule
+  that restores the split without the costs above. Neither is built.
 * Returned requests are granted on a level above min-rate, DRR and strict
   priority, so while a port list drains its requests go ahead of higher
   priority classes of other ports, at most one in every two cycles and only
