@@ -1513,3 +1513,58 @@ being written, and the last three rows come from that review.
      - minor
      - Not changed. Listed in the known issues.
      - none
+
+Shared class split review
+-------------------------
+
+Two plans to give the shared class lists one split after a B stall were
+reviewed by engineers who had no part in them. Neither plan is built (see the
+known issues, weakness on held heads). Their findings stand for any later
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Held classes keep the round only beside a contender of their own
+       port. Port 0 at its PORT_CAP with classes 0 and 3 at quanta 255 and 1,
+       and a busy class on port 1: rounds end on port 1's class and refill
+       class 3, which takes 0.059 of port 0's bytes against 0.0039.
+     - major
+     - A round may end past a held class, but the classes of its port and
+       direction get no quantum while it has deficit left.
+     - ``tb_review_strict_busy_port_drr_other``
+   * - A class taking the head of a port it has not served first delays the
+       fill of a bursty port's PORT_CAP by a stall, and its first deferral
+       misses the bound of the chapter's first example.
+     - critical
+     - The rule is not taken.
+     - ``tb_review_bursty_r``
+   * - A choice between a class's read and write heads cannot act when one
+       read list holds the reads of several ports.
+     - major
+     - A mend must act on a port's share of a list.
+     - ``tb_isolation_ordered_masters_shared_reads``
+   * - A cap on how far one port's headers of a class lead the others'. One
+       burst of another port joining a class that port 0 had to itself stops
+       port 0's AR side until 200 reads of that class are granted, and under
+       strict priority for good. A crowded side also loses its waiting-burst
+       passes.
+     - major
+     - Refuse only while another port's burst of that class is on offer,
+       with hysteresis, and keep the pass count of a crowded side.
+     - none, not built
+   * - A round ends in every cycle when every contender is kept from its
+       quantum, and classes waiting for tags are refilled each cycle.
+     - major
+     - A round ends only when a contender in scope can take a quantum.
+     - none, not built
+   * - The release check has only a lower bound, so a split moved the other
+       way passes.
+     - major
+     - Not changed. The test reports the rate of every port in every window.
+     - ``tb_isolation_ordered_masters``
