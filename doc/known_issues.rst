@@ -68,6 +68,12 @@ Failing tests
        0.949 after the release. At PORT_WAIT 16 port 0's reads are deferred
        before the stall as well, and the other ports keep 0.909 to 0.913
        after it.
+   * - ``tb_isolation_ordered_masters_wait16`` (in the Verilator build of
+       ``make coverage`` only)
+     - At PORT_WAIT 16 the reads of busy ports are deferred in ordinary
+       traffic. In that build port 1's read list is still busy 100,000 cycles
+       after the release, where the test waits for every list that was not
+       busy before the stall to empty. It passes in ``make test``.
 
 The three ``tb_defer_return`` tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
