@@ -49,7 +49,7 @@ Failing tests
      - Ports 1 to 3 issue a write and a read in turn from one queue, adding a
        burst while a channel has fewer than six waiting and fewer than 24
        wait in all. With B of port 0 held at the reset PORT_WAIT they keep
-       0.868 to 0.905 of their rate in the stall and 0.892 to 0.938 after the
+       0.868 to 0.913 of their rate in the stall and 0.892 to 0.938 after the
        release, against 0.90 and 0.95. The cause is in the weakness on held
        heads below.
    * - ``tb_isolation_ordered_masters_wait4096`` (seeds 1 and 2) and ``_max``
