@@ -451,9 +451,9 @@ Weaknesses
     and direction. That test passes, but with a busy class on another port
     class 3 takes 0.059 against 0.0039, and
     ``tb_isolation_shared_blocks_strict`` fails (0.873 and 0.875).
-  * Added to the above, a class takes the head of a port it has not served
-    in its pass before the older one. 15 of the 18 ordered-masters runs
-    pass, but port 0's PORT_CAP in ``tb_review_bursty_r`` fills a stall
+  * Added to the above, with the grants for one burst made by direction, a
+    class takes the head of a port it has not served in its pass before the
+    older one. 15 of the 18 ordered-masters runs pass, but port 0's PORT_CAP in ``tb_review_bursty_r`` fills a stall
     later, so its first deferral comes after about 3,600 cycles against the
     bound of 3,090. The rule only chooses between a class's read and write
     heads, not within one list.
@@ -463,7 +463,8 @@ Weaknesses
     grants for one burst made by direction. 16 of 18 ordered-masters runs and
     all long-wait runs but one pass, and so do the review tests above, but
     ``tb_isolation_ordered_masters_wait16`` (which passes now) keeps 0.89 to
-    0.90 after the release, the split still moves after a stall (port 0 from
+    0.90 after the release, ``tb_isolation_shared_blocks_strict`` seed 2
+    fails its check that classes 0 to 3 of ports 1 to 3 send, the split still moves after a stall (port 0 from
     8.7 to about 6 bytes per cycle), and a review showed that the lead cap
     can stop a port's AR side for tens of thousands of cycles when one burst
     of another port joins a class it had to itself, and that a round can end
