@@ -520,10 +520,12 @@ Weaknesses
   14 cycles for three requests, against 12 with the flag set at the load, at
   a PORT_WAIT of 2 and without the wait of heads behind a busy list. With
   that wait and a PORT_WAIT of 4 it finds at most 10.
-* Counted without blank and comment lines, every RTL file is within about
-  600 lines of logic, the split size of the requirements (RTL style). ``tl_top.sv`` has
-  619, all of it the instances and wiring of the units, and
-  ``tl_req_queue_space.sv`` 593.
+* Counted without blank and comment lines, four RTL files are over 600
+  lines of logic, the split size of the requirements (RTL style):
+  ``tl_req_queue_space.sv`` has 766 (608 without its assertion block),
+  ``tl_req_queue_defer.sv`` 655 (578), ``tl_top.sv`` 637, all of it the
+  instances and wiring of the units, and ``tl_ingress.sv`` 618. Every other
+  file is within 600.
 * The room check of each tracker port counts the line handed out in the same
   cycle, so ``rd_line_ready_i`` reaches the read enables of the streaming RAMs
   and the read address of the shared response buffer. With the ingress driving
