@@ -1615,6 +1615,10 @@ module tb_sched;
         total_weight += weight[cls];
       end
     end
+    if (total_bytes == 0) begin
+      fail("no bytes granted to the classes whose shares are checked");
+      return;
+    end
     for (int cls = 0; cls < NumClasses; cls++) begin
       if (mask[cls]) begin
         real expected, seen, deviation;
