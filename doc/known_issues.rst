@@ -480,32 +480,42 @@ Weaknesses
     ends only for a contender that may take its quantum. This was tried
     alone, with the grants for one burst made by direction, and with both
     and a lead cap that refuses only while another port offers a burst of
-    the class. After every stall the ordered-masters traffic with 135-cycle
-    lanes settles at one split (ports 1 to 3 at about 55 bytes per cycle,
-    port 0 at 6 to 7), whatever PORT_WAIT, seed or QoS mix, and with all
-    three rules 14 of the 17 listed ordered-masters runs pass. But the same
-    traffic moves to that split with no stall at all, from about 50 or from
-    58 to 64 bytes per cycle in the reference window by PORT_WAIT and seed
-    (1.10 to 1.17 of the reference in later windows at PORT_WAIT 4,096), so
-    the verdict of the test follows the start.
-    ``tb_isolation_ordered_masters_wait16`` fails (0.89 to 0.91 after the
-    release, and the same with no stall), and runs that pass do so at up to
-    1.14. Port 0 reads 5 to 9 bytes per cycle before any stall, against
-    10.7. ``tb_isolation_shared_blocks_short_lanes`` fails (0.809 to 0.864).
-    ``tb_isolation_shared_blocks_strict`` fails (0.811 to 0.895), because
-    port 0's reads now stand in the shared read lists of classes 0 and 2,
-    are held there when R is held, and the write IDs of ports 1 to 3 drain
-    meanwhile and come back at QoS 5 and 7, whose groups are served only
-    when groups 0 and 1 have nothing to send. The scheduler's grant path
-    gains 55 ps in its unit synthesis. The lead cap moved 18 of the 22
-    ordered-masters runs by 0.022 at most.
+    the class (+352 flip-flops). With the rule alone the ordered-masters
+    traffic moves with no stall at all (1.10 to 1.17 of its reference at
+    PORT_WAIT 4,096). With all three it holds its reference without a stall
+    at PORT_WAIT 1,024 and 4,096 (0.994 to 1.031 over twelve windows of
+    20,000 cycles), ports 1 to 3 keep their rate or more in and after the
+    stall, and 14 of the 17 listed ordered-masters runs pass. But the stall
+    still moves the split for good, the other way: after the release port 0
+    reads about 6 bytes per cycle against 8.4 to 9.1 before, and ports 1 to
+    3 become uneven (about 21.0, 17.7 and 15.1). Port 0 reads 5 to 9 bytes
+    per cycle before any stall, against 10.7 now. At PORT_WAIT 16 the
+    traffic sinks from its reference without a stall (0.888 after 240,000
+    cycles), so ``tb_isolation_ordered_masters_wait16`` fails (0.89 to 0.90
+    after the release). ``tb_isolation_shared_blocks_strict`` fails (0.811
+    to 0.898), because port 0's reads now stand in the shared read lists of
+    classes 0 and 2, are held there when R is held, and the write IDs of
+    ports 1 to 3 drain meanwhile and come back at QoS 5 and 7, whose groups
+    are served only when groups 0 and 1 have nothing to send. With the rule
+    alone, keeping the present rule in strict priority mends that test but
+    no other. Without the lead cap
+    ``tb_isolation_shared_blocks_short_lanes`` fails (0.809 to 0.864), and
+    with it the request queue unit test ``rq_defer_limited`` fails. The
+    scheduler's grant path gains 55 ps in its unit synthesis.
 
   A mend needs either the requests of one port in a class to be served
   apart from the others' (a list per port and class, several thousand
   flip-flops more by estimate, against 456 left under the limit) or a rule
-  that restores the split without the costs above. It must also leave the
-  same traffic without a stall at one split, so that the rate before a stall
-  is a fair reference. Neither is built.
+  that restores the split without the costs above. Neither is built.
+
+  The same traffic without a stall holds its reference on the present design
+  at PORT_WAIT 1,024 and 4,096 (0.998 to 1.020 over twelve windows, port 0
+  at 10.7 bytes per cycle), so the listed failures are the stall's. At
+  PORT_WAIT 16, where the reads of busy ports are deferred in ordinary
+  traffic, it does not: it rises to 1.18 of its reference in the first
+  window and settles at 1.06, on the uneven split that the test reaches
+  after the release. ``tb_isolation_ordered_masters_wait16`` passes for that
+  drift, not because the stall leaves no trace.
 * Returned requests are granted on a level above min-rate, DRR and strict
   priority, so while a port list drains its requests go ahead of higher
   priority classes of other ports, at most one in every two cycles and only
