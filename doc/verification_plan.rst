@@ -822,6 +822,17 @@ time works. Three plusargs change the link and its setup:
        (``tb_isolation_ordered_masters_shared_reads``) and with the default
        lanes (``tb_isolation_ordered_masters_shared_reads_long``), two seeds
        each
+   * - ``isolation_ordered_masters`` without a stall
+     - the traffic, settle time and reference window of
+       ``isolation_ordered_masters`` with ``+ORDERED_NO_STALL``. Port 0 goes
+       on reading alone, B is never held, and seven windows of 20,000 cycles
+       follow the reference window back to back. In every window ports 1 to
+       3 together must move 95% to 105% of their bytes per cycle in the
+       reference window and port 0 90% to 110% of its own. The run is a
+       control for the stall windows, because it shows how far the rates
+       drift with the same traffic. Registered with ``+ORDERED_EITHER`` at
+       the reset PORT_WAIT (``tb_isolation_ordered_masters_no_stall``, two
+       seeds) and at 16 (``tb_isolation_ordered_masters_no_stall_wait16``)
    * - ``defer_return_class``
      - RATE3 at 0, WD_THRESHOLD 1,000 and PORT_WAIT 64. Port 0 keeps six
        256-byte reads queued, read n on ID and class n mod 8, 200 in all,

@@ -17,11 +17,19 @@ localparam real OrderedStallFloor = 0.90;
 // traffic, and the reference window is shorter, so we allow 5 percent below it.
 localparam real OrderedReleaseFloor = 0.95;
 
+// Control without a stall
+localparam int unsigned OrderedSteadyWindows = 7;
+localparam real OrderedSteadyLow = 0.95;
+localparam real OrderedSteadyHigh = 1.05;
+localparam real OrderedOwnLow = 0.90;
+localparam real OrderedOwnHigh = 1.10;
+
 bit ordered_on;
 bit ordered_writes_on;
 bit ordered_two_qos;
 bit ordered_either;
 bit ordered_shared_reads;
+bit ordered_no_stall;
 
 // Ports 1 to 3 keep one ordered queue of 256-byte bursts, a read and a write
 // in turn. Reads go on IDs 4 and 6 with QoS 0 and 2, writes on IDs 1 and 3
@@ -149,10 +157,37 @@ task automatic ordered_check(string phase, real rate, real reference, real floor
   if (own == 0.0) tb_error($sformatf("%s: port 0 read nothing", phase));
 endtask
 
+task automatic ordered_band(string phase, string ports, real rate, real reference, real low, real high);
+  real share = reference == 0.0 ? 0.0 : rate / reference;
+
+  $display("MEASURE isolation_ordered_masters %s %s share %.3f of %.2f bytes per cycle, band %.2f to %.2f",
+           phase, ports, share, reference, low, high);
+  if (share < low || share > high)
+    tb_error($sformatf("%s: %s moved %.2f bytes per cycle, %.2f in the reference window (share %.3f, band %.2f to %.2f)",
+                       phase, ports, rate, reference, share, low, high));
+endtask
+
+// Port 0 goes on reading alone and B is never held. Every window is
+// compared with the reference window on both sides.
+task automatic ordered_steady(real reference, real own_reference);
+  logic [ApbDataWidth-1:0] lists;
+  real steady;
+  real own_steady;
+
+  for (int window = 0; window < OrderedSteadyWindows; window++) begin
+    string phase = $sformatf("without a stall, window %0d", window + 1);
+    ordered_window(phase, OrderedWindow, steady, own_steady, lists);
+    ordered_band(phase, "ports 1 to 3", steady, reference, OrderedSteadyLow, OrderedSteadyHigh);
+    ordered_band(phase, "port 0", own_steady, own_reference, OrderedOwnLow, OrderedOwnHigh);
+  end
+  cover_hit("isolation_ordered_masters_no_stall");
+endtask
+
 // Port 0 reads beside ports 1 to 3, then writes as well with B held until
 // its write list has been deferred, and then reads alone again with B
 // taken. Ports 1 to 3 are measured before the stall, in it and in four
-// windows once every port list is empty.
+// windows once every port list is empty. With ordered_no_stall the same
+// traffic runs without the stall, as a control for its drift.
 task automatic test_isolation_ordered_masters();
   int unsigned port_wait = IsoPortWait;
   bit port_wait_given;
@@ -177,6 +212,7 @@ task automatic test_isolation_ordered_masters();
   ordered_two_qos = $test$plusargs("B_STALL_TWO_QOS");
   ordered_either = $test$plusargs("ORDERED_EITHER");
   ordered_shared_reads = $test$plusargs("ORDERED_SHARED_READS");
+  ordered_no_stall = $test$plusargs("ORDERED_NO_STALL");
   iso_setup();
   mem_latency[1] = OrderedMemLatency;
   mem_jitter[1] = OrderedMemJitter;
@@ -202,6 +238,14 @@ task automatic test_isolation_ordered_masters();
            ordered_either ? "six on either channel" : "six on each channel",
            ordered_shared_reads ? "classes 0 to 3" : "every class", reference, own_reference);
   if (reference == 0.0) tb_error("ports 1 to 3 moved nothing before the stall");
+
+  if (ordered_no_stall) begin
+    ordered_steady(reference, own_reference);
+    ordered_on = 0;
+    wait_drain();
+    iso_expect_idle("after the traffic drained");
+    return;
+  end
 
   // B held. The held heads wait PORT_WAIT counted cycles after port 0 has
   // filled its write tags, so we allow twice PORT_WAIT.
