@@ -1517,10 +1517,9 @@ being written, and the last three rows come from that review.
 Shared class split review
 -------------------------
 
-Two plans to give the shared class lists one split after a B stall were
-reviewed by engineers who had no part in them. Neither plan is built (see the
-known issues, weakness on held heads). Their findings stand for any later
-plan.
+Three plans to give the shared class lists one split after a B stall were
+reviewed by engineers who had no part in them. None is built (see the known
+issues, weakness on held heads). Their findings stand for any later plan.
 
 .. list-table::
    :header-rows: 1
@@ -1568,3 +1567,43 @@ plan.
      - major
      - Not changed. The test reports the rate of every port in every window.
      - ``tb_isolation_ordered_masters``
+   * - Held classes never keep the round, with the refill hold of their
+       port. In strict priority port 0's reads enter the shared read lists
+       and are held there when R is held, the write IDs of ports 1 to 3
+       drain and come back in classes 5 and 7, which the strict groups serve
+       last. Ports 1 to 3 keep 0.811 to 0.895.
+     - critical
+     - The rule is not taken.
+     - ``tb_isolation_shared_blocks_strict``
+   * - The same rule with 5-cycle lanes. Port 0 reads more in the B stall and
+       ports 1 to 3 keep 0.809 to 0.864.
+     - critical
+     - The rule is not taken.
+     - ``tb_isolation_shared_blocks_short_lanes``
+   * - With the same rule the ordered-masters traffic moves from its
+       reference window to another split with no stall at all, so a pass or
+       a failure of the ordered-masters test can follow the start and not
+       the stall.
+     - critical
+     - A run of the same traffic without a stall, with the same windows, is
+       registered beside the test and must hold its reference.
+     - ``tb_isolation_ordered_masters_no_stall``
+   * - The refill hold lies on the scheduler's grant path behind the
+       direction select of every class pair and costs 55 ps in the unit
+       synthesis. Registered one cycle late it breaks the quantum share of
+       a port at its cap (0.053 against 0.0039).
+     - major
+     - The rule is not taken.
+     - none, not built
+   * - Grants for one burst made by direction lose isolation with 5-cycle
+       lanes (0.891 to 0.896 alone).
+     - major
+     - The rule is not taken.
+     - none, not built
+   * - A lead cap that refuses a port while another port offers a burst of
+       the class also refuses it for the stuck offer of a stalled port, so
+       the stalled port bounds the other ports' share of its classes.
+     - major
+     - Count only offers within the offering port's caps and not from a
+       port whose list of that direction is busy.
+     - none, not built
