@@ -2365,14 +2365,17 @@ module tb_req_queue;
       room_all = 1'b1;
       peer_limited_set = '1;
       port_stalled = 4'b0001;
-      step(1500);
+
+      // Limits come on after the stall, with no more deferrals, because a head whose peer is
+      // limited would go to its peer's list, which this model does not keep. The deferrals stop
+      // one cycle early, because a deferral granted in the last stalled cycle pops in the next
+      // one and would then see the limits.
+      step(1499);
+      if (peer_held) defer_percent = 0;
+      step(1);
       if (port0_listed() == 0) fail("port 0 stalled without deferrals");
       burst_percent = 0;
       port_stalled = '0;
-
-      // Limits come on after the stall, with no more deferrals, because a head whose peer is
-      // limited would go to its peer's list, which this model does not keep
-      if (peer_held) defer_percent = 0;
       peer_limits_on_set = peer_held;
 
       // Fronts to limited peers stay while their classes are not due
