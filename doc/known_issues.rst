@@ -75,15 +75,22 @@ Failing tests
        after the release, where the test waits for every list that was not
        busy before the stall to empty. It passes in ``make test``.
    * - ``tb_isolation_ordered_masters_no_stall_wait16``
-     - The ordered-masters traffic at PORT_WAIT 16 with no stall. The rates
-       change after the reference window and hold the new level from the
-       second window on. Ports 1 to 3 move 1.179 of their reference rate in
-       the first window and 1.050 to 1.059 in the other six, of which only
-       the last stays under the ceiling of 1.05. Port 0 moves 0.715 of its
-       rate in the first window and 0.916 to 0.930 after it, against a floor
-       of 0.90. The stalled run at PORT_WAIT 16
+     - The ordered-masters traffic at PORT_WAIT 16 with no stall. During the
+       run the rates switch to a second level, where ports 1 to 3 move more
+       and unevenly (about 20.6, 18.5 and 16.4 bytes per cycle against 17.5
+       each) and port 0 less, after a window in which port 0 falls to about
+       0.7 of its reference rate. In ``make test`` the switch comes in the
+       first window after the reference: ports 1 to 3 move 1.179 of their
+       reference rate there and 1.050 to 1.059 in the other six, of which
+       only the last stays under the ceiling of 1.05, and port 0 moves 0.715
+       in the first window and 0.916 to 0.930 after it, against a floor of
+       0.90. In the Verilator build of ``make coverage`` the first four
+       windows are within the bands and the switch comes in the fifth (1.174,
+       1.081 and 1.061 for ports 1 to 3 in windows 5 to 7, 0.680 and 0.878
+       for port 0 in windows 5 and 6). The stalled run at PORT_WAIT 16
        (``tb_isolation_ordered_masters_wait16``) keeps 1.186 in the stall and
-       1.048 to 1.062 after the release, close to the levels of this run.
+       1.048 to 1.062 after the release in ``make test``, close to the levels
+       of this run.
 
 The three ``tb_defer_return`` tests expect the class watchdog to serve class 3, but the port
 list returns its fronts whatever their class's limits (Tartu-LSL
