@@ -1571,7 +1571,7 @@ issues, weakness on held heads). Their findings stand for any later plan.
        port. In strict priority port 0's reads enter the shared read lists
        and are held there when R is held, the write IDs of ports 1 to 3
        drain and come back in classes 5 and 7, which the strict groups serve
-       last. Ports 1 to 3 keep 0.811 to 0.895.
+       last. Ports 1 to 3 keep 0.811 to 0.898.
      - critical
      - The rule is not taken.
      - ``tb_isolation_shared_blocks_strict``
