@@ -502,7 +502,7 @@ Weaknesses
     PORT_WAIT 4,096). With all three it holds its reference without a stall
     at PORT_WAIT 1,024 and 4,096 (0.994 to 1.031 over twelve windows of
     20,000 cycles), ports 1 to 3 keep their rate or more in and after the
-    stall, and 14 of the 17 listed ordered-masters runs pass. But the stall
+    stall in most runs, and 14 of the 17 listed ordered-masters runs pass. But the stall
     still moves the split for good, the other way: after the release port 0
     reads about 6 bytes per cycle against 8.4 to 9.1 before, and ports 1 to
     3 become uneven (about 21.0, 17.7 and 15.1). Port 0 reads 5 to 9 bytes
@@ -516,8 +516,7 @@ Weaknesses
     are served only when groups 0 and 1 have nothing to send. With the rule
     alone, keeping the present rule in strict priority mends that test but
     no other. Without the lead cap
-    ``tb_isolation_shared_blocks_short_lanes`` fails (0.809 to 0.864), and
-    with it the request queue unit test ``rq_defer_limited`` fails. The
+    ``tb_isolation_shared_blocks_short_lanes`` fails (0.809 to 0.864). The
     scheduler's grant path gains 55 ps in its unit synthesis.
 
   A mend needs either the requests of one port in a class to be served
