@@ -826,7 +826,7 @@ time works. Three plusargs change the link and its setup:
      - the traffic, settle time and reference window of
        ``isolation_ordered_masters`` with ``+ORDERED_NO_STALL``. Port 0 goes
        on reading alone, B is never held, and seven windows of 20,000 cycles
-       follow the reference window back to back. In every window ports 1 to
+       follow the reference window, a few cycles apart for the status reads. In every window ports 1 to
        3 together must move 95% to 105% of their bytes per cycle in the
        reference window and port 0 90% to 110% of its own. The run is a
        control for the stall windows, because it shows how far the rates
