@@ -18,6 +18,14 @@ PNR_FLOW_TARGET ?= finish
 
 comma := ,
 
+# Each step of a unit leaves its result in PNR_RESULTS/UNIT.STEP for the summary at the end of
+# make pnr. The file says failed, with the step's log, from the start of the step and pass once
+# the step has passed, so a step that stops half way reads as failed and one never started has
+# no file.
+PNR_RESULTS = $(PNR_DIR)/results
+pnr_step_start = mkdir -p $(PNR_RESULTS) && echo "failed (log $(2))" > $(PNR_RESULTS)/$(1)
+pnr_step_pass = echo pass > $(PNR_RESULTS)/$(1)
+
 # The unit constraints time the ports against a virtual clock, which is given the insertion delay
 # of the unit's tree before every step that times the design. Each corner has its own delay, so
 # the hook makes a timing mode per corner itself, and the flow is given no CORNERS to load.
@@ -68,6 +76,8 @@ $(addprefix tools-pnr-synth-,$(PNR_DESIGNS)): tools-pnr-synth-%: tools-pnr-check
 	@for file in $(SYNTH_MACRO_LIBS) $(call pnr_sdc,$*) $(PNR_PRE_LAYOUT_SDC) rtl/$*.f; do \
 	  [ -f $$file ] || { echo "pnr: $$file is missing"; exit 1; }; done
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
+	@rm -f $(addprefix $(PNR_RESULTS)/$*.,layout report equivalence)
+	@$(call pnr_step_start,$*.synthesis,$(PNR_DIR)/$*/synth/$*.log)
 	@echo "pnr: synthesis of $*"
 	@DESIGN_NAME=$* $(GATESYN) --top $* \
 	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
@@ -83,10 +93,12 @@ $(addprefix tools-pnr-synth-,$(PNR_DESIGNS)): tools-pnr-synth-%: tools-pnr-check
 	  echo "pnr: synthesis of $* FAILED (exit $$status, $(PNR_DIR)/$*/synth/$*.log)"; exit 1; fi
 	@! grep -E 'FLOW-040.* is missed by' $(PNR_DIR)/$*/synth/$*.log \
 	  || echo "pnr: synthesis of $* misses the clock by its estimate, laid out all the same"
+	@$(call pnr_step_pass,$*.synthesis)
 
 # Layout of one unit. The netlist and constraints are put where the flow's own synthesis would
 # leave them, and make is told they are up to date, so that no later call redoes the stages.
 $(addprefix tools-pnr-flow-,$(PNR_DESIGNS)): tools-pnr-flow-%: tools-pnr-synth-%
+	@$(call pnr_step_start,$*.layout,$(PNR_DIR)/$*/flow.log)
 	@mkdir -p $(call pnr_results,$*)
 	@cp -p $(PNR_DIR)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
 	@cp -p $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc
@@ -96,9 +108,11 @@ $(addprefix tools-pnr-flow-,$(PNR_DESIGNS)): tools-pnr-flow-%: tools-pnr-synth-%
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "pnr: layout of $* FAILED"; exit 1; }
 	@! grep -h 'STA-1140' $(PNR_DIR)/$*/flow/logs/asap7/$*/base/*.log \
 	  || { echo "pnr: a corner of $* was timed without one of its libraries"; exit 1; }
+	@$(call pnr_step_pass,$*.layout)
 
 # Figures of the routed unit, taken by the router's timer from the final database
 $(addprefix tools-pnr-report-,$(PNR_DESIGNS)): tools-pnr-report-%:
+	@$(call pnr_step_start,$*.report,$(PNR_DIR)/$*/report.log)
 	@$(call pnr_copy_macro_libs,$*)
 	@$(call pnr_flow,$*) run RUN_SCRIPT=$(call pnr_report_script,$*) \
 	  RUN_LOG_NAME_STEM=unit_report > $(PNR_DIR)/$*/report.log 2>&1 \
@@ -107,6 +121,7 @@ $(addprefix tools-pnr-report-,$(PNR_DESIGNS)): tools-pnr-report-%:
 	  || { echo "pnr: report of $* FAILED ($(PNR_DIR)/$*/report.log)"; exit 1; }
 	@! grep -h 'STA-1140' $(PNR_DIR)/$*/report.log \
 	  || { echo "pnr: a corner of $* was timed without one of its libraries"; exit 1; }
+	@$(call pnr_step_pass,$*.report)
 
 # Equivalence of the routed netlist and the RTL. eqcheck wants its inputs one folder below the
 # folder it runs in, so everything is copied into in/ first. The macros are boxes of the reference
@@ -119,6 +134,7 @@ PNR_EQ_WALL ?= 3600
 PNR_EQ_THREADS ?= 2
 
 $(addprefix tools-equivalence-,$(PNR_DESIGNS)): tools-equivalence-%:
+	@$(call pnr_step_start,$*.equivalence,$(PNR_DIR)/$*/eqcheck/run.log)
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "eqcheck: no routed netlist of $*"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/eqcheck && mkdir -p $(PNR_DIR)/$*/eqcheck/in
 	@cp $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/eqcheck/in/net.v
@@ -153,6 +169,7 @@ $(addprefix tools-equivalence-,$(PNR_DESIGNS)): tools-equivalence-%:
 	if [ $$status -ne 0 ]; then \
 	  echo "eqcheck: $* FAILED (exit $$status, $(PNR_DIR)/$*/eqcheck/run.log)"; exit 1; fi
 	@echo "eqcheck: $* routed netlist equals its RTL"
+	@$(call pnr_step_pass,$*.equivalence)
 
 tools-equivalence: $(addprefix tools-equivalence-,$(PNR_UNITS))
 
@@ -174,17 +191,21 @@ GATESIM_TIMEOUT ?= 7200
 
 .PHONY: tools-gatesim tools-gatesim-setup tools-gatesim-reset tools-gatesim-test
 
+# A failed set-up check is also the result of the set-up step
+gatesim_setup_fail = { echo "gatesim: $(1)"; echo "failed: $(1)" > $(PNR_RESULTS)/gate_level.setup; exit 1; }
+
 tools-gatesim-setup:
-	@command -v $(POPPY) >/dev/null || { echo "gatesim: $(POPPY) not found on PATH"; exit 1; }
-	@test -f $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST) (run make synth)"; exit 1; }
-	@[ -n "$(GATESIM_CELLS)" ] || { echo "gatesim: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@$(call pnr_step_start,gate_level.setup,$(GATESIM_DIR))
+	@command -v $(POPPY) >/dev/null || $(call gatesim_setup_fail,$(POPPY) not found on PATH)
+	@test -f $(GATESIM_NETLIST) || $(call gatesim_setup_fail,no netlist $(GATESIM_NETLIST) (run make synth))
+	@[ -n "$(GATESIM_CELLS)" ] || $(call gatesim_setup_fail,no ASAP7 cell models under FLOW_HOME)
 	@grep -qE 'TbIdWidth = 4;' dv/tb/tl_tb_pkg.sv && grep -qE 'AxiIdWidth = 4$$' rtl/tl_top.sv \
-	  || { echo "gatesim: the testbench ID width is not the netlist's"; exit 1; }
+	  || $(call gatesim_setup_fail,the testbench ID width is not the netlist's)
 	@mkdir -p $(GATESIM_DIR)
 	@sed -e '/^ *tl_top #($$/,/^ *) u_dut ($$/c\    tl_top u_dut (' dv/tb/tl_tb_top.sv \
 	  > $(GATESIM_DIR)/tl_tb_top.sv
 	@! grep -q 'AxiIdWidth' $(GATESIM_DIR)/tl_tb_top.sv \
-	  || { echo "gatesim: the testbench top did not take the netlist"; exit 1; }
+	  || $(call gatesim_setup_fail,the testbench top did not take the netlist)
 	@{ echo "+incdir+rtl/common"; echo "rtl/common/tl_crc_pkg.sv"; echo "rtl/tl_pkg.sv"; \
 	  for file in $(GATESIM_CELLS) $(MACRO_MODELS) $(GATESIM_NETLIST); do echo $$file; done; \
 	  } > $(GATESIM_DIR)/gates.f
@@ -192,17 +213,21 @@ tools-gatesim-setup:
 	  sed -e '/^-f rtl/d' -e 's|^dv/tb/tl_tb_top.sv|$(GATESIM_DIR)/tl_tb_top.sv|' dv/tb/tl_tb.f; \
 	  } > $(GATESIM_DIR)/test.f
 	@{ echo "-f $(GATESIM_DIR)/gates.f"; echo "dv/gate/tl_gate_reset_tb.sv"; } > $(GATESIM_DIR)/reset.f
+	@$(call pnr_step_pass,gate_level.setup)
 
 # Both runs start from unknown state: no random start values are given
 tools-gatesim-reset: tools-gatesim-setup
+	@$(call pnr_step_start,gate_level.reset,$(GATESIM_DIR)/reset.log)
 	@echo "gatesim: reset from unknown state"
 	@timeout $(GATESIM_TIMEOUT) $(POPPY) sim $(GATESIM_FLAGS) -f $(GATESIM_DIR)/reset.f \
 	  --top tl_gate_reset_tb --seed $(GATESIM_SEED) > $(GATESIM_DIR)/reset.log 2>&1; status=$$?; \
 	grep -E '^ERROR|TEST (PASSED|FAILED)' $(GATESIM_DIR)/reset.log | head -n 20; \
 	if [ $$status -ne 0 ] || ! grep -q 'TEST PASSED' $(GATESIM_DIR)/reset.log; then \
 	  echo "gatesim: reset check FAILED (exit $$status, $(GATESIM_DIR)/reset.log)"; exit 1; fi
+	@$(call pnr_step_pass,gate_level.reset)
 
 tools-gatesim-test: tools-gatesim-setup
+	@$(call pnr_step_start,gate_level.test,$(GATESIM_DIR)/test.log)
 	@echo "gatesim: test $(GATESIM_TEST), seed $(GATESIM_SEED)"
 	@timeout $(GATESIM_TIMEOUT) $(POPPY) sim $(GATESIM_FLAGS) -f $(GATESIM_DIR)/test.f \
 	  --top tl_tb_top --seed $(GATESIM_SEED) +TEST=$(GATESIM_TEST) > $(GATESIM_DIR)/test.log 2>&1; \
@@ -210,7 +235,9 @@ tools-gatesim-test: tools-gatesim-setup
 	grep -E '^ERROR|TEST (PASSED|FAILED)' $(GATESIM_DIR)/test.log | head -n 20; \
 	if [ $$status -ne 0 ] || ! grep -q 'TEST PASSED' $(GATESIM_DIR)/test.log; then \
 	  echo "gatesim: $(GATESIM_TEST) FAILED (exit $$status, $(GATESIM_DIR)/test.log)"; exit 1; fi
+	@$(call pnr_step_pass,gate_level.test)
 
+# The test runs also when the reset check fails
 tools-gatesim:
-	@$(MAKE) --no-print-directory tools-gatesim-reset
-	@$(MAKE) --no-print-directory tools-gatesim-test
+	@rm -f $(addprefix $(PNR_RESULTS)/gate_level.,setup reset test)
+	@$(MAKE) --no-print-directory -k tools-gatesim-reset tools-gatesim-test
