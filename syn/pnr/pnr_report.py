@@ -10,6 +10,10 @@ CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
 AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization")
 DRC_COUNT = re.compile(r"Number of violations = (\d+)\.")
+# Register inputs, ports (including paths from input to output) and the reset pins
+PATH_GROUPS = ("clk", "clk_ports", "asynchronous")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*\[get_ports \{([^}]*)\}\]\s*$")
+CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports \{([^}]*)\}\]\s*$")
 
 
 class ReportError(Exception):
@@ -22,10 +26,32 @@ def read(path):
     return path.read_text(errors="replace")
 
 
-def worst_slack(path):
-    slacks = [float(m.group(1)) for line in read(path).splitlines() if (m := SLACK.match(line))]
+def worst_slack(path, corner=None):
+    """Worst slack of a path report. With a corner, every path must be of that corner and the
+    report must hold a path of each group in PATH_GROUPS."""
+    slacks = []
+    groups = []
+    corners = []
+    for line in read(path).splitlines():
+        if m := SLACK.match(line):
+            slacks.append(float(m.group(1)))
+        elif "slack (" in line:
+            raise ReportError(f"unparsed slack line '{line.strip()}' in {path}")
+        elif line.startswith("Path Group:"):
+            groups.append(line.split(":", 1)[1].strip())
+        elif line.startswith("Corner:"):
+            corners.append(line.split(":", 1)[1].strip())
     if not slacks:
         raise ReportError(f"no slack line in {path}")
+    if corner is not None:
+        if len(groups) != len(slacks) or len(corners) != len(slacks):
+            raise ReportError(f"{len(slacks)} slacks, {len(groups)} path groups and "
+                              f"{len(corners)} corners in {path}")
+        if any(name != corner for name in corners):
+            raise ReportError(f"a path of another corner than {corner} in {path}")
+        missing = [group for group in PATH_GROUPS if group not in groups]
+        if missing:
+            raise ReportError(f"no path of group {', '.join(missing)} in {path}")
     return min(slacks)
 
 
@@ -68,6 +94,63 @@ def check_macro_timing(report_dir):
         worst_slack(path)
 
 
+def port_delays(path):
+    """Ports with a delay in a written SDC, as the set of (direction, port, edge, min or max)
+    that it gives, and the ports that are clock sources."""
+    given = set()
+    clock_ports = set()
+    for line in read(path).splitlines():
+        if m := CLOCK_PORT.match(line):
+            clock_ports.update(m.group(1).split())
+        elif line.startswith(("set_input_delay", "set_output_delay")):
+            m = PORT_DELAY.match(line)
+            if not m:
+                raise ReportError(f"unparsed port delay '{line}' in {path}")
+            words = line.split()
+            edges = [edge for edge in ("rise", "fall") if f"-{edge}" in words] or ["rise", "fall"]
+            bounds = [bound for bound in ("min", "max") if f"-{bound}" in words] or ["both"]
+            for port in m.group(2).split():
+                for edge in edges:
+                    for bound in bounds:
+                        given.add((m.group(1), port, edge, bound))
+    return given, clock_ports
+
+
+def constraint_faults(report_dir):
+    """Every signal port needs its own min and max delay at each corner, and the timer's own
+    check of the constraints must find nothing."""
+    ports = []
+    for line in read(report_dir / "ports.txt").splitlines():
+        words = line.split()
+        if len(words) != 2 or words[0] not in ("input", "output", "inout"):
+            raise ReportError(f"unparsed line '{line}' in {report_dir / 'ports.txt'}")
+        ports.append(words)
+    if not ports:
+        raise ReportError(f"no ports in {report_dir / 'ports.txt'}")
+    found = []
+    for corner in CORNERS:
+        given, clock_ports = port_delays(report_dir / f"constraints_{corner}.sdc")
+        if not clock_ports:
+            raise ReportError(f"no clock port in {report_dir / f'constraints_{corner}.sdc'}")
+        lacking = []
+        for direction, port in ports:
+            sides = {"input": ["input"], "output": ["output"], "inout": ["input", "output"]}
+            for side in sides[direction]:
+                if side == "input" and port in clock_ports:
+                    continue
+                for bound in ("min", "max"):
+                    if any((side, port, edge, bound) not in given for edge in ("rise", "fall")):
+                        lacking.append(f"{port} {bound}")
+        if lacking:
+            found.append(f"{corner}: {len(lacking)} missing port delays ({', '.join(lacking[:3])}"
+                         f"{', ...' if len(lacking) > 3 else ''})")
+        check = [line.strip() for line in read(report_dir / f"check_setup_{corner}.rpt").splitlines()
+                 if line.strip()]
+        if check:
+            found.append(f"{corner}: constraint check: {' '.join(check)[:160]}")
+    return found
+
+
 def router_drc(log_path, drc_path):
     counts = DRC_COUNT.findall(read(log_path))
     if not counts:
@@ -82,8 +165,11 @@ def unit_figures(build, unit):
     logs = base / "logs" / "asap7" / unit / "base"
     figures = {}
     for corner in CORNERS:
-        figures[f"setup_{corner}"] = worst_slack(reports / "unit_report" / f"setup_{corner}.rpt")
-        figures[f"hold_{corner}"] = worst_slack(reports / "unit_report" / f"hold_{corner}.rpt")
+        figures[f"setup_{corner}"] = worst_slack(reports / "unit_report" / f"setup_{corner}.rpt",
+                                                 corner)
+        figures[f"hold_{corner}"] = worst_slack(reports / "unit_report" / f"hold_{corner}.rpt",
+                                                corner)
+    figures["constraints"] = constraint_faults(reports / "unit_report")
     area = [m for line in read(reports / "unit_report" / "area.rpt").splitlines()
             if (m := AREA.match(line))]
     if not area:
@@ -109,6 +195,7 @@ def faults(figures):
         found.append(f"{figures['unrouted']} unrouted nets or wiring faults")
     if figures["drc"]:
         found.append(f"{figures['drc']} router DRC violations")
+    found.extend(figures["constraints"])
     return found
 
 

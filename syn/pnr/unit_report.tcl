@@ -18,6 +18,15 @@ foreach corner $::env(CORNERS) {
     > $out_dir/hold_$corner.rpt
 }
 
+# Constraint gaps in each corner's mode: a port without a min or max delay, an untimed endpoint,
+# a loop or an unclocked register. The constraints as timed go beside them, for the port count.
+foreach corner $::env(CORNERS) {
+  set_mode $corner
+  check_setup -verbose > $out_dir/check_setup_$corner.rpt
+  write_sdc $out_dir/constraints_$corner.sdc
+}
+set_mode [lindex $::env(CORNERS) 0]
+
 report_design_area > $out_dir/area.rpt
 
 # Cells, with fillers, taps and decaps counted apart. The area of the standard cells leaves out
@@ -75,6 +84,15 @@ if { [llength $macros] > 0 } {
       >> $out_dir/macro_$corner.rpt
   }
 }
+
+# Signal ports by direction
+set ports [open $out_dir/ports.txt w]
+foreach bterm [$block getBTerms] {
+  if { [$bterm getSigType] ni {POWER GROUND} } {
+    puts $ports "[string tolower [$bterm getIoType]] [$bterm getName]"
+  }
+}
+close $ports
 
 set wiring_faults [check_wiring]
 
