@@ -135,18 +135,20 @@ synth: tools-synth
 
 # Layout of each unit in PNR_UNITS from syn/pnr/config.mk, its figures, the equivalence of every
 # routed netlist, and gate-level runs of the full-size netlist of make synth. Every part runs,
-# and the target fails if any of them fails. PNR_JOBS units are laid out and checked side by side.
+# and the target fails if any of them fails. PNR_JOBS units are laid out and checked side by side,
+# and the closing lines name each unit or gate-level run that failed, with its first failed step.
 PNR_JOBS ?= 3
 # Units that the block holds more than once, for the area total
 PNR_INSTANCES := tl_ingress=4
 
 pnr:
-	@status=0; \
+	@status=0; rm -rf $(PNR_RESULTS); \
 	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) tools-pnr || status=1; \
 	$(PYTHON) syn/pnr/pnr_report.py --build $(abspath $(BUILD))/pnr --units "$(PNR_UNITS)" \
-	  --instances "$(PNR_INSTANCES)" || status=1; \
+	  --instances "$(PNR_INSTANCES)" --results $(PNR_RESULTS) || status=1; \
 	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) tools-equivalence || status=1; \
 	$(MAKE) --no-print-directory tools-gatesim || status=1; \
+	$(PYTHON) syn/pnr/pnr_summary.py --results $(PNR_RESULTS) --units "$(PNR_UNITS)" || status=1; \
 	[ $$status -eq 0 ] && echo "pnr: passed" || { echo "pnr: FAILED"; exit 1; }
 
 # Layout of the whole block, flat, from the same configuration, its figures with the worst

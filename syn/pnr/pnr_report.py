@@ -218,6 +218,8 @@ def main():
     parser.add_argument("--units", required=True, help="units, separated by spaces")
     parser.add_argument("--instances", default="",
                         help="instances of a unit in the block, for example tl_ingress=4")
+    parser.add_argument("--results", type=Path,
+                        help="folder for the result of each unit's figures (UNIT.figures)")
     args = parser.parse_args()
 
     units = args.units.split()
@@ -235,16 +237,23 @@ def main():
     rows = []
     failed = 0
     areas = {}
+    if args.results:
+        args.results.mkdir(parents=True, exist_ok=True)
     for unit in units:
         try:
             figures = unit_figures(args.build, unit)
         except ReportError as error:
             rows.append((unit,) + ("-",) * (len(header) - 2) + (f"FAIL: {error}",))
             failed += 1
+            if args.results:
+                (args.results / f"{unit}.figures").write_text(f"failed: {error}\n")
             continue
         areas[unit] = (figures["cell_area"], figures["macro_area"])
         found = faults(figures)
         failed += bool(found)
+        if args.results:
+            (args.results / f"{unit}.figures").write_text(
+                f"failed: {', '.join(found)}\n" if found else "pass\n")
         rows.append((
             unit,
             f"{figures['setup_WC']:.2f}", f"{figures['hold_WC']:.2f}",
