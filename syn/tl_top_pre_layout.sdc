@@ -1,7 +1,7 @@
 # Added for synthesis only
 
-# The reset net is not buffered before placement, so its timing is left to the layout flow,
-# which reads tl_top.sdc alone.
+# The reset net is not buffered before placement, so its timing is left to the layout, which
+# times it from syn/pnr/top.sdc (make pnr-top) and syn/pnr/unit.sdc (make pnr) with no exception.
 set_false_path -from [get_ports rst_ni]
 
 # Synthesis sizes every path only until it meets the clock, so without a margin all long paths
