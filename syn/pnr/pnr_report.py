@@ -13,6 +13,7 @@ DRC_COUNT = re.compile(r"Number of violations = (\d+)\.")
 # Register inputs, ports (including paths from input to output) and the reset pins
 PATH_GROUPS = ("clk", "clk_ports", "asynchronous")
 PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*\[get_ports \{([^}]*)\}\]\s*$")
+ANNOTATION = re.compile(r"^Found (\d+) (partially )?unannotated drivers\.$")
 CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports \{([^}]*)\}\]\s*$")
 
 
@@ -55,7 +56,7 @@ def worst_slack(path, corner=None):
     return min(slacks)
 
 
-COUNT_KEYS = ("cells", "macros", "unrouted_nets", "wiring_faults")
+COUNT_KEYS = ("cells", "macros", "unrouted_nets", "wiring_faults", "unannotated_loaded_drivers")
 AREA_KEYS = ("cell_area_um2", "macro_area_um2")
 AREA_VALUE = re.compile(r"^\d+\.\d+$")
 
@@ -151,6 +152,16 @@ def constraint_faults(report_dir):
     return found
 
 
+def check_annotation(path):
+    """The report of report_parasitic_annotation must hold both counts and nothing but pins."""
+    counts = [m for line in read(path).splitlines() if (m := ANNOTATION.match(line))]
+    if sorted(bool(m.group(2)) for m in counts) != [False, True]:
+        raise ReportError(f"no count of unannotated drivers in {path}")
+    listed = sum(1 for line in read(path).splitlines() if line.startswith(" "))
+    if listed != sum(int(m.group(1)) for m in counts):
+        raise ReportError(f"{listed} pins listed against the counts in {path}")
+
+
 def router_drc(log_path, drc_path):
     counts = DRC_COUNT.findall(read(log_path))
     if not counts:
@@ -184,6 +195,8 @@ def unit_figures(build, unit):
     if fields["macros"]:
         check_macro_timing(reports / "unit_report")
     figures["unrouted"] = fields["unrouted_nets"] + fields["wiring_faults"]
+    check_annotation(reports / "unit_report" / "parasitics.rpt")
+    figures["unannotated"] = fields["unannotated_loaded_drivers"]
     figures["drc"] = router_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
     return figures
 
@@ -195,6 +208,8 @@ def faults(figures):
         found.append(f"{figures['unrouted']} unrouted nets or wiring faults")
     if figures["drc"]:
         found.append(f"{figures['drc']} router DRC violations")
+    if figures["unannotated"]:
+        found.append(f"{figures['unannotated']} loaded drivers without extracted parasitics")
     found.extend(figures["constraints"])
     return found
 

@@ -27,11 +27,42 @@ foreach corner $::env(CORNERS) {
 }
 set_mode [lindex $::env(CORNERS) 0]
 
+# Drivers that the extracted parasitics miss. An unused output (a carry or macro output with no
+# net or no load) is harmless, so only drivers with loads, with part of their parasitics or
+# that cannot be found are counted.
+report_parasitic_annotation -report_unannotated > $out_dir/parasitics.rpt
+set block [ord::get_db_block]
+set unannotated_loads 0
+set partial 0
+set channel [open $out_dir/parasitics.rpt]
+foreach line [split [read $channel] "\n"] {
+  set pin [string map {\\ {}} [string trim $line]]
+  if { $pin eq "" } {
+    continue
+  } elseif { [string match "Found * partially unannotated drivers." $pin] } {
+    set partial 1
+    continue
+  } elseif { [string match "Found * unannotated drivers." $pin] } {
+    continue
+  }
+  set slash [string last / $pin]
+  set inst [$block findInst [string range $pin 0 [expr {$slash - 1}]]]
+  set iterm [expr {$inst eq "NULL" ? "NULL" : [$inst findITerm [string range $pin [expr {$slash + 1}] end]]}]
+  if { $partial || $iterm eq "NULL" } {
+    incr unannotated_loads
+    continue
+  }
+  set net [$iterm getNet]
+  if { $net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1 } {
+    incr unannotated_loads
+  }
+}
+close $channel
+
 report_design_area > $out_dir/area.rpt
 
 # Cells, with fillers, taps and decaps counted apart. The area of the standard cells leaves out
 # those three and the macros, which have an area of their own.
-set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set logic_cells 0
 set physical_cells 0
@@ -102,6 +133,7 @@ puts $summary "physical_cells $physical_cells"
 puts $summary "macros [llength $macros]"
 puts $summary "unrouted_nets $unrouted"
 puts $summary "wiring_faults $wiring_faults"
+puts $summary "unannotated_loaded_drivers $unannotated_loads"
 puts $summary [format "cell_area_um2 %.3f" $cell_area]
 puts $summary [format "macro_area_um2 %.3f" $macro_area]
 close $summary
