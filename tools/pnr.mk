@@ -182,6 +182,8 @@ tools-pnr: $(addprefix tools-pnr-,$(PNR_UNITS))
 # one top-level test. The testbench sets AxiIdWidth, which a netlist has no longer, so a copy of
 # its top without the override is compiled; it holds only because the width is the default.
 GATESIM_NETLIST = $(SYNTH_DIR)/tl_top.v
+GATESIM_LOG = $(dir $(GATESIM_NETLIST))tl_top.log
+GATESIM_RTL_SUMS = $(dir $(GATESIM_NETLIST))rtl.sha256
 GATESIM_DIR = $(abspath $(TOOLS_BUILD))/gatesim
 GATESIM_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 GATESIM_TEST ?= basic_rw
@@ -198,6 +200,11 @@ tools-gatesim-setup:
 	@$(call pnr_step_start,gate_level.setup,$(GATESIM_DIR))
 	@command -v $(POPPY) >/dev/null || $(call gatesim_setup_fail,$(POPPY) not found on PATH)
 	@test -f $(GATESIM_NETLIST) || $(call gatesim_setup_fail,no netlist $(GATESIM_NETLIST) (run make synth))
+	@grep -qE 'FLOW-040.* is met' $(GATESIM_LOG) && grep -q '^==== end$$' $(GATESIM_LOG) \
+	  || $(call gatesim_setup_fail,$(GATESIM_NETLIST) is not from a passed make synth ($(GATESIM_LOG)))
+	@test -f $(GATESIM_RTL_SUMS) && [ "$$(find rtl -type f | wc -l)" -eq "$$(wc -l < $(GATESIM_RTL_SUMS))" ] \
+	  && sha256sum --check --quiet --strict $(GATESIM_RTL_SUMS) >/dev/null 2>&1 \
+	  || $(call gatesim_setup_fail,the RTL is not that of $(GATESIM_NETLIST) (run make synth))
 	@[ -n "$(GATESIM_CELLS)" ] || $(call gatesim_setup_fail,no ASAP7 cell models under FLOW_HOME)
 	@grep -qE 'TbIdWidth = 4;' dv/tb/tl_tb_pkg.sv && grep -qE 'AxiIdWidth = 4$$' rtl/tl_top.sv \
 	  || $(call gatesim_setup_fail,the testbench ID width is not the netlist's)

@@ -103,4 +103,5 @@ tools-synth:
 	done
 	@grep -q '^Path from' $(SYNTH_DIR)/synth_estimate.txt || \
 	  { echo "synth: no path in $(SYNTH_DIR)/synth_estimate.txt"; exit 1; }
+	@find rtl -type f | sort | xargs sha256sum > $(SYNTH_DIR)/rtl.sha256
 	@echo "synth: clock met; netlist, cell counts and synth_estimate.txt in $(SYNTH_DIR)"
