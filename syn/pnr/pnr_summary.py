@@ -56,7 +56,7 @@ def main():
               f"{' (' + ' '.join(failed_units) + ')' if failed_units else ''}, "
               f"gate-level runs {'failed' if gate_level else 'passed'}")
         return 1
-    print(f"pnr: all {len(units)} units and the gate-level runs passed")
+    print(f"pnr: {len(units)} of {len(units)} units and the gate-level runs passed")
     return 0
 
 
