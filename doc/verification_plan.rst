@@ -809,10 +809,20 @@ time works. Three plusargs change the link and its setup:
        They must keep 90% of their bytes per cycle before the stall in the
        stall and 95% in every window after it. At PORT_WAIT 16 port 0's
        reads are deferred before the stall too, so its read list may stay
-       busy after it. Registered with ``+ORDERED_EITHER`` at PORT_WAIT 16,
+       busy after it. Every window after the reference also prints each of
+       ports 1 to 3 as a share of its own rate before the stall. These
+       shares are not checked, because the 90% and 95% apply to the three
+       ports together. Registered with ``+ORDERED_EITHER`` at PORT_WAIT 16,
        1,024, 4,096 (two seeds) and 65,535, and with the QoS of ports 1 to 3
-       stepping through 0 to 7 (``+B_STALL_TWO_QOS``) at 1,024 (four seeds)
-       and 256. The ``tb_isolation_ordered_masters_each_*`` runs use the
+       stepping through 0 to 7 (``+B_STALL_TWO_QOS``) at 1,024 (four seeds),
+       256, 4,096 (two seeds) and 65,535. With ``+ORDERED_QUANTA`` QUANTUM0
+       is set to 0x05060707 and QUANTUM1 to 0x12061708 (quanta of 7, 7, 6,
+       5, 8, 23, 6 and 18 for classes 0 to 7) and WD_THRESHOLD to 5,093 after
+       link up. The registers are read back, and SCHED_STATUS.PENDING must
+       clear before the traffic starts. This runs at the reset PORT_WAIT with
+       one and with two QoS values per ID
+       (``tb_isolation_ordered_masters_quanta`` and ``_quanta_two_qos``, two
+       seeds each). The ``tb_isolation_ordered_masters_each_*`` runs use the
        other master at PORT_WAIT 16, 4,096 (two seeds) and 65,535 and with
        two QoS values at 1,024 (four seeds). With ``+ORDERED_SHARED_READS``
        port 0 uses only the classes of ports 1 to 3, reads with QoS 0 and 2
@@ -1384,9 +1394,10 @@ at the end of each test.
   port's deferred writes holding its whole block cap, a deferred read granted
   within its bound, an atomic returned from its port list right behind a read
   of its port, and the single-port figures with raised caps;
-* a port that holds B at a PORT_WAIT of 1,024, 4,096 and 65,535, with the
-  other ports measured once its heads are deferred and after its release
-  (covered whatever their shares, which the tests check);
+* a port that holds B at a PORT_WAIT of 1,024, 4,096 and 65,535, also with
+  uneven quanta, with the other ports measured once its heads are deferred
+  and after its release (covered whatever their shares, which the tests
+  check);
 * each scheduler mode taken by the scheduler, a min rate that lifts its class
   above its weight share, a cap and a congestion limit that hold their class
   below it, x2 and x1 with classes capped, and two watchdogs that fire in the

@@ -24,12 +24,19 @@ localparam real OrderedSteadyHigh = 1.05;
 localparam real OrderedOwnLow = 0.90;
 localparam real OrderedOwnHigh = 1.10;
 
+// Quanta case, classes 0 to 7 at 7, 7, 6, 5, 8, 23, 6 and 18
+localparam logic [ApbDataWidth-1:0] OrderedQuantum0 = 32'h0506_0707;
+localparam logic [ApbDataWidth-1:0] OrderedQuantum1 = 32'h1206_1708;
+localparam int unsigned OrderedWdThreshold = 5093;
+
 bit ordered_on;
 bit ordered_writes_on;
 bit ordered_two_qos;
 bit ordered_either;
 bit ordered_shared_reads;
 bit ordered_no_stall;
+bit ordered_quanta;
+real ordered_port_reference[NumPorts];
 
 // Ports 1 to 3 keep one ordered queue of 256-byte bursts, a read and a write
 // in turn. Reads go on IDs 4 and 6 with QoS 0 and 2, writes on IDs 1 and 3
@@ -112,9 +119,11 @@ endtask
 // port holds accepted and not yet on the link and every DEFER_STATUS bit
 // seen set in the window
 task automatic ordered_window(string phase, int cycles, output real others, output real own,
-                              output logic [ApbDataWidth-1:0] lists);
+                              output logic [ApbDataWidth-1:0] lists, output real port_rates[NumPorts]);
   logic [NumClasses-1:0] silent;
   logic [ApbDataWidth-1:0] seen = '0;
+  longint unsigned port_start[NumPorts];
+  real rates[NumPorts];
   real others_rate;
   real own_rate;
   string ports;
@@ -124,9 +133,12 @@ task automatic ordered_window(string phase, int cycles, output real others, outp
   long_wait_queued_sum = '{default: 0};
   long_wait_samples = 0;
   long_wait_sampling = 1;
+  for (int port = 0; port < NumPorts; port++) port_start[port] = review_port_bytes(port, port);
   fork
     begin
       shared_measure(cycles, others_rate, own_rate, silent, ports);
+      for (int port = 0; port < NumPorts; port++)
+        rates[port] = real'(review_port_bytes(port, port) - port_start[port]) / real'(cycles);
       measured = 1;
     end
     while (!measured) begin
@@ -144,7 +156,27 @@ task automatic ordered_window(string phase, int cycles, output real others, outp
   others = others_rate;
   own = own_rate;
   lists = seen;
+  port_rates = rates;
 endtask
+
+// Each of ports 1 to 3 against its own rate before the stall. This is
+// printed only, because the floors apply to the three ports together.
+function automatic void ordered_port_shares(string phase, real rates[NumPorts]);
+  real low = 0.0;
+  real high = 0.0;
+  string shares = "";
+  string own_before = "";
+
+  for (int port = 1; port < NumPorts; port++) begin
+    real share = ordered_port_reference[port] == 0.0 ? 0.0 : rates[port] / ordered_port_reference[port];
+    if (port == 1 || share < low) low = share;
+    if (port == 1 || share > high) high = share;
+    shares = {shares, $sformatf(" %.3f", share)};
+    own_before = {own_before, $sformatf(" %.2f", ordered_port_reference[port])};
+  end
+  $display("MEASURE isolation_ordered_masters %s ports 1 to 3 each%s of its own rate before the stall (%s bytes per cycle), spread %.3f, no floor",
+           phase, shares, own_before.substr(1, own_before.len() - 1), high - low);
+endfunction
 
 task automatic ordered_check(string phase, real rate, real reference, real floor, real own);
   real share = reference == 0.0 ? 0.0 : rate / reference;
@@ -171,23 +203,49 @@ endtask
 // compared with the reference window on both sides.
 task automatic ordered_steady(real reference, real own_reference);
   logic [ApbDataWidth-1:0] lists;
+  real port_rates[NumPorts];
   real steady;
   real own_steady;
 
   for (int window = 0; window < OrderedSteadyWindows; window++) begin
     string phase = $sformatf("without a stall, window %0d", window + 1);
-    ordered_window(phase, OrderedWindow, steady, own_steady, lists);
+    ordered_window(phase, OrderedWindow, steady, own_steady, lists, port_rates);
+    ordered_port_shares(phase, port_rates);
     ordered_band(phase, "ports 1 to 3", steady, reference, OrderedSteadyLow, OrderedSteadyHigh);
     ordered_band(phase, "port 0", own_steady, own_reference, OrderedOwnLow, OrderedOwnHigh);
   end
   cover_hit("isolation_ordered_masters_no_stall");
 endtask
 
+// The scheduler takes new quanta at a round boundary, which with no class
+// backlogged comes at once, so PENDING must clear before the traffic starts
+task automatic ordered_set_quanta();
+  logic [ApbDataWidth-1:0] status;
+  longint unsigned limit;
+
+  csr_write(0, RegQuantum0, OrderedQuantum0);
+  csr_write(0, RegQuantum1, OrderedQuantum1);
+  csr_write(0, RegWdThreshold, 32'(OrderedWdThreshold));
+  csr_expect(0, RegQuantum0, OrderedQuantum0, "QUANTUM0");
+  csr_expect(0, RegQuantum1, OrderedQuantum1, "QUANTUM1");
+  csr_expect(0, RegWdThreshold, 32'(OrderedWdThreshold), "WD_THRESHOLD");
+
+  limit = cycle + SchedApplyCycles;
+  do begin
+    csr_read(0, RegSchedStatus, status);
+  end while (status[0] && cycle < limit);
+  if (status[0])
+    tb_error($sformatf("SCHED_STATUS.PENDING still set %0d cycles after QUANTUM0 and QUANTUM1 were written",
+                       SchedApplyCycles));
+endtask
+
 // Port 0 reads beside ports 1 to 3, then writes as well with B held until
 // its write list has been deferred, and then reads alone again with B
 // taken. Ports 1 to 3 are measured before the stall, in it and in four
 // windows once every port list is empty. With ordered_no_stall the same
-// traffic runs without the stall, as a control for its drift.
+// traffic runs without the stall, as a control for its drift. With
+// ordered_quanta the quanta and WD_THRESHOLD are set before the traffic and
+// every other register keeps its reset value.
 task automatic test_isolation_ordered_masters();
   int unsigned port_wait = IsoPortWait;
   bit port_wait_given;
@@ -207,12 +265,14 @@ task automatic test_isolation_ordered_masters();
   real own_stalled;
   real released;
   real own_released;
+  real port_rates[NumPorts];
 
   port_wait_given = $value$plusargs("PORT_WAIT=%d", port_wait);
   ordered_two_qos = $test$plusargs("B_STALL_TWO_QOS");
   ordered_either = $test$plusargs("ORDERED_EITHER");
   ordered_shared_reads = $test$plusargs("ORDERED_SHARED_READS");
   ordered_no_stall = $test$plusargs("ORDERED_NO_STALL");
+  ordered_quanta = $test$plusargs("ORDERED_QUANTA");
   iso_setup();
   mem_latency[1] = OrderedMemLatency;
   mem_jitter[1] = OrderedMemJitter;
@@ -220,6 +280,7 @@ task automatic test_isolation_ordered_masters();
   wait_link_up();
   if (port_wait_given) csr_write(0, RegPortWait, 32'(port_wait));
   csr_expect(0, RegPortWait, 32'(port_wait), "PORT_WAIT");
+  if (ordered_quanta) ordered_set_quanta();
   iso_deferrals(deferrals_start);
 
   // Before the stall
@@ -232,11 +293,15 @@ task automatic test_isolation_ordered_masters();
     join_none
   end
   wait_cycles(OrderedSettleCycles);
-  ordered_window("before the stall", OrderedReferenceWindow, reference, own_reference, lists_before);
-  $display("MEASURE isolation_ordered_masters PORT_WAIT %0d %s QoS per ID, %s, port 0 in %s, before the stall ports 1 to 3 %.2f bytes per cycle, port 0 %.2f",
+  ordered_window("before the stall", OrderedReferenceWindow, reference, own_reference, lists_before,
+                 ordered_port_reference);
+  $display("MEASURE isolation_ordered_masters PORT_WAIT %0d %s QoS per ID, %s, port 0 in %s%s, before the stall ports 1 to 3 %.2f bytes per cycle, port 0 %.2f",
            port_wait, ordered_two_qos ? "two" : "one",
            ordered_either ? "six on either channel" : "six on each channel",
-           ordered_shared_reads ? "classes 0 to 3" : "every class", reference, own_reference);
+           ordered_shared_reads ? "classes 0 to 3" : "every class",
+           ordered_quanta ? $sformatf(", QUANTUM0 %h, QUANTUM1 %h, WD_THRESHOLD %0d",
+                                      OrderedQuantum0, OrderedQuantum1, OrderedWdThreshold) : "",
+           reference, own_reference);
   if (reference == 0.0) tb_error("ports 1 to 3 moved nothing before the stall");
 
   if (ordered_no_stall) begin
@@ -258,12 +323,13 @@ task automatic test_isolation_ordered_masters();
                        2 * port_wait + OrderedSettleCycles));
   end else begin
     wait_cycles(OrderedStallSettle);
-    ordered_window("in the stall", OrderedWindow, stalled, own_stalled, lists);
+    ordered_window("in the stall", OrderedWindow, stalled, own_stalled, lists, port_rates);
     csr_read(0, RegDeferStatus, status);
     iso_deferrals(deferrals_stalled);
     $display("MEASURE isolation_ordered_masters PORT_WAIT %0d B held at cycle %0d of the traffic, write list busy %0d cycles later, DEFER_STATUS %h and %0d deferrals at the end of the window",
              port_wait, held_at - traffic_at, busy_at - held_at, status,
              deferrals_stalled - deferrals_start);
+    ordered_port_shares("in the stall", port_rates);
     ordered_check("in the stall", stalled, reference, OrderedStallFloor, own_stalled);
   end
 
@@ -292,14 +358,17 @@ task automatic test_isolation_ordered_masters();
              port_wait, status, emptied_at - released_at);
     for (int window = 0; window < OrderedReleaseWindows; window++) begin
       string phase = $sformatf("after the release, window %0d", window + 1);
-      ordered_window(phase, OrderedWindow, released, own_released, lists);
+      ordered_window(phase, OrderedWindow, released, own_released, lists, port_rates);
+      ordered_port_shares(phase, port_rates);
       ordered_check(phase, released, reference, OrderedReleaseFloor, own_released);
     end
   end
 
   // The case is covered once every window has been measured, whatever the shares
-  if (busy_at != 0 && emptied_at != 0)
+  if (busy_at != 0 && emptied_at != 0) begin
     cover_hit(ordered_two_qos ? "isolation_ordered_masters_two_qos" : "isolation_ordered_masters");
+    if (ordered_quanta) cover_hit("isolation_ordered_masters_quanta");
+  end
 
   ordered_on = 0;
   wait_drain();
