@@ -55,6 +55,22 @@ Failing tests
    * - ``tb_isolation_ordered_masters_wait4096`` (seeds 1 and 2) and ``_max``
      - The same at PORT_WAIT 4,096 and 65,535: 0.756 to 0.816 in the stall,
        0.698 to 0.871 after the release.
+   * - ``tb_isolation_ordered_masters_two_qos_wait4096`` (seeds 1 and 2) and
+       ``_two_qos_max``
+     - The ``_two_qos`` traffic at PORT_WAIT 4,096 and 65,535: 0.694 to 0.756
+       in the stall and 0.731 to 0.871 after the release. In the stall port
+       3 keeps 0.423 to 0.485 of its own rate before the stall, while ports
+       1 and 2 keep 0.827 to 0.897 of theirs.
+   * - ``tb_isolation_ordered_masters_quanta`` and ``_quanta_two_qos`` (seeds
+       1 and 2)
+     - The traffic of ``tb_isolation_ordered_masters`` and its ``_two_qos``
+       runs with QUANTUM0 0x05060707, QUANTUM1 0x12061708 (quanta of 7, 7,
+       6, 5, 8, 23, 6 and 18) and WD_THRESHOLD 5,093. Ports 1 to 3 move
+       about 33 bytes per cycle before the stall, against 43 with the reset
+       quanta. They keep 0.914 to 0.952 in the stall, which meets the 0.90,
+       but only 0.808 to 0.880 in the first window after the release, against
+       0.95. Seed 2 of the one-QoS run stays under 0.95 in all four windows
+       (0.808 to 0.947), and the other runs reach it by the third or second.
    * - ``tb_isolation_ordered_masters_shared_reads`` and ``_shared_reads_long``
        (seeds 1 and 2)
      - Port 0 reads in the other ports' read classes and writes in their
@@ -169,6 +185,11 @@ Missed targets and unmeasured figures
      - Bounded at 16 cycles, because the packer and unpacker have no size
        parameters and run at full size. The packer alone is proved unbounded
        (``credit``).
+   * - cover point ``isolation_ordered_masters_quanta`` (``make coverage``)
+     - Not measured. Only ``tb_isolation_ordered_masters_quanta`` and
+       ``_quanta_two_qos`` hit it, and both fail (Failing tests above).
+       ``make coverage`` merges the cover points of passing tests alone, so
+       it will report the point as missed until one of them passes.
 
 Weaknesses
 ----------
