@@ -285,8 +285,7 @@ Stalled ports
 
 A port whose master stops taking R or B, for however long and while it keeps
 issuing, holds up only its own traffic once its held heads have been deferred
-(below), except for the ordered masters described further below.
-Until then, which takes PORT_WAIT cycles in which their classes would
+(below). Until then, which takes PORT_WAIT cycles in which their classes would
 be served, the stalled port holds those classes back on every port. With
 PORT_WAIT at 65,535 the other ports moved 2.4 (B held) and 6.4 (R held) bytes
 per cycle, against about 38.8 before the stall, until the deferral some 66,000
@@ -317,16 +316,6 @@ bound on how long the list takes to empty. In per-peer mode a request whose
 peer is limited is deferred to a list of that peer instead, and the port's
 list waits for the peer of its front only in the case that the next section
 describes.
-
-The exception is a master of another port that issues each read only after
-its previous write has been taken, as a master with one ordered queue of reads
-and writes does. While the stalled port's held write heads wait, such a master
-stops, and its reads queued in the block drain. Nothing brings its share of
-the shared class lists back, so it can keep a lower rate in the stall and after
-it. With B held at the reset PORT_WAIT the other three ports kept 0.868 to
-0.913 of their rate in the stall and 0.892 to 0.938 after it, and at a
-PORT_WAIT of 4,096 or 65,535 0.756 to 0.816 and 0.698 to 0.871 (``make test``,
-``tb_isolation_ordered_masters``). The known issues give the cause.
 
 Deferral keeps the AXI order. Requests of one port, ID and direction are sent
 and answered in request order across a deferral and the return. The order

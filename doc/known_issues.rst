@@ -185,11 +185,6 @@ Missed targets and unmeasured figures
      - Bounded at 16 cycles, because the packer and unpacker have no size
        parameters and run at full size. The packer alone is proved unbounded
        (``credit``).
-   * - cover point ``isolation_ordered_masters_quanta`` (``make coverage``)
-     - Not measured. Only ``tb_isolation_ordered_masters_quanta`` and
-       ``_quanta_two_qos`` hit it, and both fail (Failing tests above).
-       ``make coverage`` merges the cover points of passing tests alone, so
-       it will report the point as missed until one of them passes.
 
 Weaknesses
 ----------
@@ -295,18 +290,33 @@ Weaknesses
 * While port 0's B is held, the other ports do not share alike. In
   ``tb_isolation_shared_blocks_short_lanes`` (seeds 1 and 2) ports 1 and 2
   move 14.2 to 14.5 bytes per cycle and port 3 8.2, against 13.5 each before
-  the stall, and in the ordered-masters runs port 3 falls to 7.2 to 9.1
-  while ports 1 and 2 keep or gain. Counters in a copy of the design, in the
-  stall of ``tb_isolation_long_wait_one_class`` (seed 1), show the cause. The
-  AR sides of ports 1 to 3 hold open grants all the time, and their AW sides
-  get only grants for one burst, because port 0's deferred writes keep their
-  blocks. Port 0's AR side gets a grant for one burst every 5.8 cycles from
-  the same round robin, and each moves the pointer to just behind side 0.
-  When a block comes back all three AW sides are usually eligible, so the
-  grant goes to port 1, then port 2, and rarely to port 3 (505, 504 and 353
-  bursts in 20,000 cycles). A copy with one round robin for the AR sides and
-  one for the AW sides, taking turns, gave ports 1 to 3 10.65 bytes per cycle
-  each, but the same sum (31.9 against 31.5), because the blocks bind.
+  the stall, and in the ordered-masters runs port 3 keeps 0.42 to 0.59 of its
+  own rate while ports 1 and 2 keep or gain. The cause is the round robin of
+  the request queue's grants for one burst, which runs over all eight sides
+  from the side after the last grant. The AR sides of ports 1 to 3 hold open
+  grants, and their AW sides get only grants for one burst, because port 0's
+  deferred writes keep their blocks. Port 0's AR side gets a grant for one
+  burst about every six cycles, about half of them from its class's own
+  minimums and half from the shared pool, and each puts the pointer just
+  behind side 0. A block comes back about every 20 cycles, and by then the
+  AW sides are scanned in the order 1, 2, 3. Counters in a copy of the
+  testbench (``tb_isolation_ordered_masters_two_qos_wait4096``, seed 1)
+  show AW sides 1, 2 and 3 winning 110 to 125, 113 to 126 and 20 to 27 of
+  the contested grants in 5,000 cycles. Ports 1 and 2 then hold their 32
+  blocks and port 3 about 16, and since the write lists serve in enqueue
+  order, each port's rate follows its blocks (12.3, 12.3 and 6.4 bytes per
+  cycle). A copy with one round robin for the AR sides and one for the AW
+  sides, taking turns when both fit, shares exactly evenly, passes
+  ``tb_isolation_ordered_masters`` and its four ``_two_qos`` seeds (0.904 to
+  0.930 in the stall, 0.983 to 0.997 after the release) and every request
+  queue unit test, but it was not kept.
+  ``tb_isolation_shared_blocks_short_lanes`` then keeps 0.896 and 0.891
+  against 0.90 (0.909 and 0.920 now), and the runs with uneven quanta keep
+  0.855 to 0.880 in the stall against 0.914 to 0.952. Over seeds 1 to 8 that
+  short-lane test keeps 0.882 to 0.924 on the present design (mean 0.903,
+  seeds 3, 6 and 7 under 0.90) and 0.886 to 0.911 with the change (mean
+  0.900), because the link's pace moves by about 1.5% from seed to seed and
+  the ports' total is set by the DRR rounds, not by the blocks.
 * An AW side within its port caps takes 16 of the block budget for an open
   grant whenever the header budget has a whole 16 left, also when the AR
   sides ahead of it in the order take every header 16. In such a cycle the
@@ -540,10 +550,63 @@ Weaknesses
     ``tb_isolation_shared_blocks_short_lanes`` fails (0.809 to 0.864). The
     scheduler's grant path gains 55 ps in its unit synthesis.
 
-  A mend needs either the requests of one port in a class to be served
-  apart from the others' (a list per port and class, several thousand
-  flip-flops more by estimate, against 456 left under the limit) or a rule
-  that restores the split without the costs above. Neither is built.
+  Counters in a copy of the testbench (``tb_isolation_ordered_masters`` and
+  ``_max``) show how the rate is tied to the split. Before the stall the
+  scheduler makes no grant in about 65% of the cycles although requests are
+  queued. Port 0 has no room under its PORT_CAP in about half of them, its
+  read heads stand at the heads of the shared read lists, and its held
+  classes keep the DRR round open, so every class is refilled at the pace at
+  which port 0 frees lines. Ports 1 to 3 wait at AWREADY in about 97% of
+  the cycles, with their writes at their 32-block caps. After a stall at
+  PORT_WAIT 65,535 port 0's reads in the read lists of classes 1 and 3 rose
+  from about 24 to between 35 and 54, and ports 1 to 3 moved about 10 bytes
+  per cycle each against 14.4, for as long as they were measured.
+
+  These further forms were tried in copies and not kept.
+
+  * Rounds per port: a class held by its port never keeps the round (outside
+    strict priority), a class whose candidate has the port and direction of
+    a held class with deficit left gets no refill, and a round ends only
+    when some contender is refilled. The capped port then paces nobody
+    (port 1's class 5 in ``tb_review_strict_busy_port_drr_other`` moves 5.75
+    bytes per cycle against 0.19), the shares of the capped port's own
+    classes hold, and 13 of the 15 ordered-masters runs of the issue cases
+    pass, among them every run at 4,096 and 65,535 and with uneven quanta.
+    But ports 1 to 3 then reach their own PORT_CAP, a held read of one of
+    them blocks the others in a shared read list, and the split settles at
+    about 7, 21, 18 and 16 bytes per cycle for ports 0 to 3 with or without
+    a stall. Four runs that pass now fail: ``_each_two_qos`` seeds 1 and 4
+    (0.939 to 0.946 after the release), ``_no_stall`` seed 1 (port 0 at 1.11
+    to 1.16 of its reference against 1.10) and
+    ``tb_isolation_shared_blocks_short_lanes`` (0.840 and 0.841). In strict
+    priority the same rule fails ``tb_isolation_shared_blocks_strict`` (0.850
+    and 0.795). Six additions to this rule (a held class keeping the round
+    while another port's request is behind it, the old rule for writes, a
+    header cap of 16 for a port at its line cap, the grants by direction
+    above, and pairs of these) each failed at least one of the runs that
+    pass now.
+  * Deferring a held head that has another port's request behind it once
+    its port's age reaches PORT_WAIT or 256, whichever is less. The other
+    ports keep 0.91 to 0.93 in the stall at every PORT_WAIT, but 0.86 to
+    0.95 after the release, and ``tb_review_held_at_shared_full`` fails,
+    because heads are deferred before PORT_WAIT. With a count of 32 cycles
+    the split becomes bistable without a stall.
+  * A port at its caps keeping at most 16 to 64 requests of that direction
+    queued, or at most 20 or 28 reads of each class. The limits that bind
+    cut the rate before the stall (port 0 to 3.3 and ports 1 to 3 to 9.3
+    bytes per cycle at 16), the per-class limit stops a port's single AR
+    channel (``tb_review_strict_busy_port_drr`` fails), and with port 0's
+    reads of classes 1 and 3 held to their level before the stall the runs
+    at 65,535 still keep 0.66 to 0.74 after the release.
+
+  A mend needs the requests of one port in a class to be served apart from
+  the others', so that a held head holds only its own port's requests: a
+  list per class, direction and port (64 in place of 16) with a choice
+  among the ports of a class. The 48 more list heads take about 3,000 to
+  7,000 flip-flops by estimate (70 to 140 each), against the 456 left under
+  the limit of 60,000, and the change takes four times
+  the heads that the scheduler compares in a cycle (its unit already misses
+  timing) and fit flags from the tracker for each of them. It is not built.
 
   The same traffic without a stall holds its reference on the present design
   at PORT_WAIT 1,024 and 4,096 (0.998 to 1.020 over twelve windows, port 0

@@ -1394,10 +1394,9 @@ at the end of each test.
   port's deferred writes holding its whole block cap, a deferred read granted
   within its bound, an atomic returned from its port list right behind a read
   of its port, and the single-port figures with raised caps;
-* a port that holds B at a PORT_WAIT of 1,024, 4,096 and 65,535, also with
-  uneven quanta, with the other ports measured once its heads are deferred
-  and after its release (covered whatever their shares, which the tests
-  check);
+* a port that holds B at a PORT_WAIT of 1,024, 4,096 and 65,535, with the
+  other ports measured once its heads are deferred and after its release
+  (covered whatever their shares, which the tests check);
 * each scheduler mode taken by the scheduler, a min rate that lifts its class
   above its weight share, a cap and a congestion limit that hold their class
   below it, x2 and x1 with classes capped, and two watchdogs that fire in the

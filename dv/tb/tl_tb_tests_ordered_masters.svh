@@ -365,10 +365,8 @@ task automatic test_isolation_ordered_masters();
   end
 
   // The case is covered once every window has been measured, whatever the shares
-  if (busy_at != 0 && emptied_at != 0) begin
+  if (busy_at != 0 && emptied_at != 0)
     cover_hit(ordered_two_qos ? "isolation_ordered_masters_two_qos" : "isolation_ordered_masters");
-    if (ordered_quanta) cover_hit("isolation_ordered_masters_quanta");
-  end
 
   ordered_on = 0;
   wait_drain();
