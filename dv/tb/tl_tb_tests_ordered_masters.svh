@@ -122,7 +122,6 @@ task automatic ordered_window(string phase, int cycles, output real others, outp
                               output logic [ApbDataWidth-1:0] lists, output real port_rates[NumPorts]);
   logic [NumClasses-1:0] silent;
   logic [ApbDataWidth-1:0] seen = '0;
-  longint unsigned port_start[NumPorts];
   real rates[NumPorts];
   real others_rate;
   real own_rate;
@@ -133,12 +132,9 @@ task automatic ordered_window(string phase, int cycles, output real others, outp
   long_wait_queued_sum = '{default: 0};
   long_wait_samples = 0;
   long_wait_sampling = 1;
-  for (int port = 0; port < NumPorts; port++) port_start[port] = review_port_bytes(port, port);
   fork
     begin
-      shared_measure(cycles, others_rate, own_rate, silent, ports);
-      for (int port = 0; port < NumPorts; port++)
-        rates[port] = real'(review_port_bytes(port, port) - port_start[port]) / real'(cycles);
+      shared_measure(cycles, others_rate, own_rate, silent, ports, rates);
       measured = 1;
     end
     while (!measured) begin
@@ -220,23 +216,13 @@ endtask
 // The scheduler takes new quanta at a round boundary, which with no class
 // backlogged comes at once, so PENDING must clear before the traffic starts
 task automatic ordered_set_quanta();
-  logic [ApbDataWidth-1:0] status;
-  longint unsigned limit;
-
   csr_write(0, RegQuantum0, OrderedQuantum0);
   csr_write(0, RegQuantum1, OrderedQuantum1);
   csr_write(0, RegWdThreshold, 32'(OrderedWdThreshold));
   csr_expect(0, RegQuantum0, OrderedQuantum0, "QUANTUM0");
   csr_expect(0, RegQuantum1, OrderedQuantum1, "QUANTUM1");
   csr_expect(0, RegWdThreshold, 32'(OrderedWdThreshold), "WD_THRESHOLD");
-
-  limit = cycle + SchedApplyCycles;
-  do begin
-    csr_read(0, RegSchedStatus, status);
-  end while (status[0] && cycle < limit);
-  if (status[0])
-    tb_error($sformatf("SCHED_STATUS.PENDING still set %0d cycles after QUANTUM0 and QUANTUM1 were written",
-                       SchedApplyCycles));
+  review_apply_sched();
 endtask
 
 // Port 0 reads beside ports 1 to 3, then writes as well with B held until

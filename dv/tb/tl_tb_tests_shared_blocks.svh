@@ -77,15 +77,18 @@ task automatic shared_source(int port);
   end
 endtask
 
-// Bytes per cycle of each port over one slow_measure window
+// Bytes per cycle of each port over one slow_measure window, as numbers and as text
 task automatic shared_measure(int cycles, output real others, output real own,
-                              output logic [NumClasses-1:0] silent, output string ports);
+                              output logic [NumClasses-1:0] silent, output string ports,
+                              output real rates[NumPorts]);
   longint unsigned start[NumPorts];
   for (int port = 0; port < NumPorts; port++) start[port] = review_port_bytes(port, port);
   slow_measure(cycles, others, own, silent);
   ports = "";
-  for (int port = 0; port < NumPorts; port++)
-    ports = {ports, $sformatf(" %.2f", real'(review_port_bytes(port, port) - start[port]) / real'(cycles))};
+  for (int port = 0; port < NumPorts; port++) begin
+    rates[port] = real'(review_port_bytes(port, port) - start[port]) / real'(cycles);
+    ports = {ports, $sformatf(" %.2f", rates[port])};
+  end
 endtask
 
 // Port 0 reads beside ports 1 to 3 for the reference window, then writes as
@@ -108,6 +111,7 @@ task automatic test_isolation_shared_blocks(bit strict);
   string per_class = "";
   string ports_reference;
   string ports_stalled;
+  real port_rates[NumPorts];
   real reference;
   real own_reference;
   real stalled;
@@ -136,7 +140,8 @@ task automatic test_isolation_shared_blocks(bit strict);
     join_none
   end
   wait_cycles(SharedSettleCycles);
-  shared_measure(SharedReferenceWindow, reference, own_reference, silent, ports_reference);
+  shared_measure(SharedReferenceWindow, reference, own_reference, silent, ports_reference,
+                 port_rates);
   if (silent[SharedOtherClasses-1:0] != '0)
     tb_error($sformatf("classes %b of ports 1 to 3 sent nothing before the stall", silent));
 
@@ -146,7 +151,7 @@ task automatic test_isolation_shared_blocks(bit strict);
   shared_writes_on = 1;
   iso_wait_list(0, held, 1, SharedStallSettle, busy_at);
   while (cycle < held_at + SharedStallSettle) @(posedge clk);
-  shared_measure(SharedWindow, stalled, own_stalled, silent, ports_stalled);
+  shared_measure(SharedWindow, stalled, own_stalled, silent, ports_stalled, port_rates);
   csr_read(0, RegDeferStatus, status);
   review_deferrals(deferrals_end);
   deferred = review_sum(deferrals_end) - review_sum(deferrals_start);
